@@ -1,0 +1,60 @@
+// =============================================================================
+// pbr_fifo.sv : synchronous FIFO in flops
+// =============================================================================
+
+module pbr_fifo #(
+    parameter type         T     = logic,
+    parameter int unsigned DEPTH = 4,
+    parameter int unsigned CNT_W = $clog2(DEPTH + 1)
+) (
+    input  logic             clk,
+    input  logic             rst_n,
+
+    input  logic             in_valid,
+    output logic             in_ready,
+    input  T                 in_data,
+
+    output logic             out_valid,
+    input  logic             out_ready,
+    output T                 out_data,
+
+    output logic [CNT_W-1:0] count
+);
+
+  localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+
+  T               mem[DEPTH];
+  logic [PTR_W-1:0] head;
+  logic [PTR_W-1:0] tail;
+
+  logic in_fire;
+  logic out_fire;
+
+  assign in_ready  = (count != CNT_W'(DEPTH));
+  assign out_valid = (count != '0);
+  assign out_data  = mem[head];
+
+  assign in_fire   = in_valid & in_ready;
+  assign out_fire  = out_valid & out_ready;
+
+  function automatic logic [PTR_W-1:0] next_ptr(input logic [PTR_W-1:0] ptr);
+    return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head  <= '0;
+      tail  <= '0;
+      count <= '0;
+    end else begin
+      if (in_fire) tail <= next_ptr(tail);
+      if (out_fire) head <= next_ptr(head);
+      count <= count + CNT_W'(in_fire) - CNT_W'(out_fire);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_fire) mem[tail] <= in_data;
+  end
+
+endmodule

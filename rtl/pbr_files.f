@@ -1,0 +1,19 @@
+rtl/pbr_hash_pkg.sv
+rtl/pbr_pkg.sv
+rtl/pbr_chan_if.sv
+rtl/pbr_cfg_if.sv
+rtl/pbr_eb2.sv
+rtl/pbr_fifo.sv
+rtl/pbr_ram_1r1w.sv
+rtl/pbr_sync.sv
+rtl/pbr_ingress.sv
+rtl/pbr_report_ingest.sv
+rtl/pbr_sequencer.sv
+rtl/pbr_symbol_resolver.sv
+rtl/pbr_static_check.sv
+rtl/pbr_commit_group.sv
+rtl/pbr_response.sv
+rtl/pbr_audit.sv
+rtl/pbr_egress.sv
+rtl/pbr_control.sv
+rtl/pbr_top.sv

@@ -1,0 +1,284 @@
+// =============================================================================
+// pbr_top.sv : Pittsboro-PTRC pre-trade risk gate
+// =============================================================================
+
+module pbr_top
+  import pbr_pkg::*;
+(
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+
+    // Strategy ports
+    input  logic [N_PORTS-1:0]                     s_order_tvalid,
+    output logic [N_PORTS-1:0]                     s_order_tready,
+    input  logic [N_PORTS-1:0][AXIS_W-1:0]         s_order_tdata,
+    input  logic [N_PORTS-1:0][AXIS_KEEP_W-1:0]    s_order_tkeep,
+    input  logic [N_PORTS-1:0]                     s_order_tlast,
+
+    // Responses per strategy port
+    output logic [N_PORTS-1:0]                     m_resp_tvalid,
+    input  logic [N_PORTS-1:0]                     m_resp_tready,
+    output logic [N_PORTS-1:0][AXIS_W-1:0]         m_resp_tdata,
+    output logic [N_PORTS-1:0][AXIS_KEEP_W-1:0]    m_resp_tkeep,
+    output logic [N_PORTS-1:0]                     m_resp_tlast,
+
+    // Session streams
+    output logic [N_SESSIONS-1:0]                  m_sess_tvalid,
+    input  logic [N_SESSIONS-1:0]                  m_sess_tready,
+    output logic [N_SESSIONS-1:0][AXIS_W-1:0]      m_sess_tdata,
+    output logic [N_SESSIONS-1:0][AXIS_KEEP_W-1:0] m_sess_tkeep,
+    output logic [N_SESSIONS-1:0]                  m_sess_tlast,
+    output logic [N_SESSIONS-1:0][TID_W-1:0]       m_sess_tid,
+
+    // Reference prices
+    input  logic                                   s_ref_tvalid,
+    output logic                                   s_ref_tready,
+    input  logic [REF_W-1:0]                       s_ref_tdata,
+
+    // Execution reports
+    input  logic                                   s_rpt_tvalid,
+    output logic                                   s_rpt_tready,
+    input  logic [RPT_W-1:0]                       s_rpt_tdata,
+
+    // Audit stream
+    output logic                                   m_audit_tvalid,
+    input  logic                                   m_audit_tready,
+    output logic [AUDIT_W-1:0]                     m_audit_tdata,
+
+    // Time of day and kill pin
+    input  logic [TIME_W-1:0]                      tod,
+    input  logic                                   kill_in,
+
+    // AXI4-Lite slave
+    input  logic                                   s_axil_awvalid,
+    output logic                                   s_axil_awready,
+    input  logic [AXIL_ADDR_W-1:0]                 s_axil_awaddr,
+    input  logic                                   s_axil_wvalid,
+    output logic                                   s_axil_wready,
+    input  logic [AXIL_DATA_W-1:0]                 s_axil_wdata,
+    input  logic [AXIL_DATA_W/8-1:0]               s_axil_wstrb,
+    output logic                                   s_axil_bvalid,
+    input  logic                                   s_axil_bready,
+    output logic [1:0]                             s_axil_bresp,
+    input  logic                                   s_axil_arvalid,
+    output logic                                   s_axil_arready,
+    input  logic [AXIL_ADDR_W-1:0]                 s_axil_araddr,
+    output logic                                   s_axil_rvalid,
+    input  logic                                   s_axil_rready,
+    output logic [AXIL_DATA_W-1:0]                 s_axil_rdata,
+    output logic [1:0]                             s_axil_rresp,
+
+    output logic                                   init_done
+);
+
+  // ---------------------------------------------------------------------------
+  // Channels
+  // ---------------------------------------------------------------------------
+  pbr_chan_if #(.T(req_t))        req_c[N_PORTS] ();
+  pbr_chan_if #(.T(beat_t))       payload_c[N_PORTS] ();
+  pbr_chan_if #(.T(rpt_req_t))    rpt_c ();
+  pbr_chan_if #(.T(ctl_req_t))    ctl_c ();
+  pbr_chan_if #(.T(op_t))         issue_c ();
+  pbr_chan_if #(.T(sym_res_t))    sym_c ();
+  pbr_chan_if #(.T(static_res_t)) static_c ();
+  pbr_chan_if #(.T(verdict_t))    verdict_c ();
+  pbr_chan_if #(.T(sym_cmd_t))    sym_cmd_c ();
+  pbr_chan_if #(.T(audit_evt_t))  evt_c ();
+  pbr_cfg_if                      cfg_c ();
+
+  logic                  cfg_busy;
+  logic                  kill_global;
+  logic [N_SESSIONS-1:0] kill_session;
+  sym_status_e           sym_status;
+  logic [SEQ_W-1:0]      next_seq;
+  logic [N_PORTS-1:0]    resp_credit;
+  logic                  audit_credit;
+  logic                  ref_dropped;
+
+  // ---------------------------------------------------------------------------
+  // Ingress adapters
+  // ---------------------------------------------------------------------------
+  for (genvar p = 0; p < N_PORTS; p++) begin : g_ingress
+    pbr_ingress #(
+        .PORT_INDEX(p)
+    ) u_ingress (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .enable  (init_done),
+        .s_tvalid(s_order_tvalid[p]),
+        .s_tready(s_order_tready[p]),
+        .s_tdata (s_order_tdata[p]),
+        .s_tkeep (s_order_tkeep[p]),
+        .s_tlast (s_order_tlast[p]),
+        .payload (payload_c[p]),
+        .req     (req_c[p])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Execution report ingest
+  // ---------------------------------------------------------------------------
+  pbr_report_ingest u_report_ingest (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .enable  (init_done),
+      .s_tvalid(s_rpt_tvalid),
+      .s_tready(s_rpt_tready),
+      .s_tdata (s_rpt_tdata),
+      .rpt     (rpt_c)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Sequencer
+  // ---------------------------------------------------------------------------
+  pbr_sequencer u_sequencer (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .enable      (init_done),
+      .tod         (tod),
+      .req         (req_c),
+      .rpt         (rpt_c),
+      .ctl         (ctl_c),
+      .issue       (issue_c),
+      .resp_credit (resp_credit),
+      .audit_credit(audit_credit),
+      .next_seq    (next_seq)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Symbol resolver
+  // ---------------------------------------------------------------------------
+  pbr_symbol_resolver u_symbol_resolver (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .issue (issue_c),
+      .result(sym_c),
+      .cmd   (sym_cmd_c),
+      .status(sym_status),
+      .cfg   (cfg_c)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Static checks, reference and band table
+  // ---------------------------------------------------------------------------
+  pbr_static_check u_static_check (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .tod         (tod),
+      .issue       (issue_c),
+      .sym         (sym_c),
+      .result      (static_c),
+      .cfg         (cfg_c),
+      .cfg_busy    (cfg_busy),
+      .kill_global (kill_global),
+      .kill_session(kill_session),
+      .s_ref_tvalid(s_ref_tvalid),
+      .s_ref_tready(s_ref_tready),
+      .s_ref_tdata (s_ref_tdata),
+      .ref_dropped (ref_dropped)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Commit group
+  // ---------------------------------------------------------------------------
+  pbr_commit_group u_commit_group (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .issue  (issue_c),
+      .stat   (static_c),
+      .verdict(verdict_c),
+      .cfg    (cfg_c)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Response generator
+  // ---------------------------------------------------------------------------
+  pbr_response u_response (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .verdict    (verdict_c),
+      .m_tvalid   (m_resp_tvalid),
+      .m_tready   (m_resp_tready),
+      .m_tdata    (m_resp_tdata),
+      .m_tkeep    (m_resp_tkeep),
+      .m_tlast    (m_resp_tlast),
+      .resp_credit(resp_credit)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Audit generator
+  // ---------------------------------------------------------------------------
+  if (AUDIT_EN) begin : g_audit
+    pbr_audit u_audit (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .verdict     (verdict_c),
+        .evt         (evt_c),
+        .m_tvalid    (m_audit_tvalid),
+        .m_tready    (m_audit_tready),
+        .m_tdata     (m_audit_tdata),
+        .audit_credit(audit_credit)
+    );
+  end else begin : g_no_audit
+    assign evt_c.ready    = 1'b1;
+    assign m_audit_tvalid = 1'b0;
+    assign m_audit_tdata  = '0;
+    assign audit_credit   = 1'b0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Egress switch
+  // ---------------------------------------------------------------------------
+  pbr_egress u_egress (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .payload (payload_c),
+      .verdict (verdict_c),
+      .m_tvalid(m_sess_tvalid),
+      .m_tready(m_sess_tready),
+      .m_tdata (m_sess_tdata),
+      .m_tkeep (m_sess_tkeep),
+      .m_tlast (m_sess_tlast),
+      .m_tid   (m_sess_tid)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Control and kill
+  // ---------------------------------------------------------------------------
+  pbr_control u_control (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tod           (tod),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .kill_in       (kill_in),
+      .init_done     (init_done),
+      .cfg           (cfg_c),
+      .cfg_busy      (cfg_busy),
+      .kill_global   (kill_global),
+      .kill_session  (kill_session),
+      .sym_cmd       (sym_cmd_c),
+      .sym_status    (sym_status),
+      .ctl           (ctl_c),
+      .verdict       (verdict_c),
+      .next_seq      (next_seq),
+      .evt           (evt_c),
+      .ref_dropped   (ref_dropped)
+  );
+
+endmodule

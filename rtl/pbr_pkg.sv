@@ -378,6 +378,36 @@ package pbr_pkg;
   } verdict_t;
 
   // ---------------------------------------------------------------------------
+  // Commit group stage bus: order book to exposure and throttles
+  // ---------------------------------------------------------------------------
+  // Account and pair of the op, valid at c4 (from the order record for reports)
+  typedef struct packed {
+    logic [SEQ_W-1:0]      seq;
+    logic                  active;
+    logic [ACCOUNT_W-1:0]  account;
+    logic [SESSION_W-1:0]  session;
+    logic [KEY_W-1:0]      sym_key;
+    logic [PAIR_BKT_W-1:0] pair0;
+    logic [PAIR_BKT_W-1:0] pair1;
+    side_e                 side;
+  } cg_key_t;
+
+  // Reservation and release of the op, valid at c7
+  typedef struct packed {
+    logic [SEQ_W-1:0]          seq;
+    logic                      check;
+    logic                      need_pair;
+    logic [NOTIONAL_W-1:0]     cost;
+    logic [POS_W-1:0]          dq;
+    logic                      release_valid;
+    logic [NOTIONAL_W-1:0]     release_notional;
+    logic [POS_W-1:0]          release_buy;
+    logic [POS_W-1:0]          release_sell;
+    logic signed [POS_W-1:0]   position_delta;
+    rpt_outcome_e              outcome;
+  } cg_cost_t;
+
+  // ---------------------------------------------------------------------------
   // Configuration tables committed by control
   // ---------------------------------------------------------------------------
   typedef enum logic [3:0] {

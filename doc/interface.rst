@@ -1,0 +1,629 @@
+===============================================
+Pittsboro-PTRC Pre-Trade Risk Gate: Interface
+===============================================
+
+.. sectnum::
+
+Design
+======
+
+Pittsboro-PTRC sits between the strategy engines and the exchange order-entry
+engines of a gateway chip. Every order message from a strategy port is decided
+by one central decision pipeline, one decision per clock. An approved message
+leaves unchanged on its session stream and is acknowledged on the response
+stream of its port. A rejected message is dropped and answered on the response
+stream with the reason code of the highest-priority failed check and a 32-bit
+bitmap of every failed check. Execution reports from the order-entry engines
+update the order book and release exposure through the same pipeline, so every
+change of risk state has one total order, visible as the decision sequence
+number.
+
+The block has one clock (``clk``) and one synchronous active-low reset
+(``rst_n``). The kill pin is the only asynchronous input.
+
+Parameters and Builds
+=====================
+
+The sizes below are set per build. The message formats do not change with
+them.
+
+============== ================ ========= ======================================
+Parameter      Range            Default   Meaning
+============== ================ ========= ======================================
+N_PORTS        1 to 16          8         Strategy ports
+N_SESSIONS     1 to 8           4         Exchange sessions
+N_SYMBOLS      256 to 65,536    16,384    Symbol indices
+N_ACCOUNTS     16 to 4,096      1,024     Accounts
+N_ORDERS       1,024 to 65,536  16,384    Live orders
+N_PAIRS        2,048 to 131,072 32,768    Account-symbol pair entries
+PRICE_W        32 or 64         64        Price width in bits
+QTY_W          24 or 32         32        Quantity width in bits
+THROTTLE_EN    0 or 1           1         Message and notional throttles
+PAIR_LIMIT_EN  0 or 1           1         Pair table and position limits
+AUDIT_EN       0 or 1           1         Audit stream
+============== ================ ========= ======================================
+
+Derived widths: NOTIONAL_W = PRICE_W + QTY_W bits (reserved notional and
+notional limits) and POS_W = QTY_W + 16 bits (positions, open quantities and
+position limits).
+
+Three builds ship. The table lists their settings.
+
+========= ===== ======== ======= ======== ======= ======= ====== ===== ======
+Build     PORTS SESSIONS SYMBOLS ACCOUNTS ORDERS  PAIRS   PRICE  QTY   Options
+========= ===== ======== ======= ======== ======= ======= ====== ===== ======
+minimum   1     1        256     16       1,024   2,048   32     24    none
+default   8     4        16,384  1,024    16,384  32,768  64     32    all
+maximum   16    8        65,536  4,096    65,536  131,072 64     32    all
+========= ===== ======== ======= ======== ======= ======= ====== ===== ======
+
+Ports of a left-out option stay at the top level. With AUDIT_EN = 0 the audit
+stream never asserts valid.
+
+Ports
+=====
+
+All streams are AXI4-Stream with ``tvalid`` and ``tready``. A transfer happens
+in a cycle where both are high. The table lists the top-level ports of
+``pbr_top``.
+
+=================== ====== ===================== =====================================
+Port group          Dir    Width                 Meaning
+=================== ====== ===================== =====================================
+clk, rst_n          in     1                     Clock, synchronous active-low reset
+s_order_*           in     N_PORTS x 64          Strategy ports: tdata, tkeep (8), tlast
+m_resp_*            out    N_PORTS x 64          Responses: tdata, tkeep (8), tlast
+m_sess_*            out    N_SESSIONS x 64       Sessions: tdata, tkeep (8), tlast, tid (4)
+s_ref_*             in     128                   Reference prices: tdata
+s_rpt_*             in     128                   Execution reports: tdata
+m_audit_*           out    512                   Audit records: tdata
+tod                 in     64                    Time of day in nanoseconds
+kill_in             in     1                     Kill pin, asynchronous, active high
+s_axil_*            in/out 16-bit addr, 32 data  AXI4-Lite slave
+init_done           out    1                     Init sweep complete
+=================== ====== ===================== =====================================
+
+Port vectors are packed with port 0 (or session 0) in the least significant
+position. Byte 0 of a 64-bit beat is ``tdata[7:0]``.
+
+Order Messages
+==============
+
+Formats
+-------
+
+Three message types are carried on the strategy ports. Every beat must have
+``tkeep`` equal to 0xFF, and ``tlast`` must be set on the last beat and no
+other.
+
+======== ===== ====== ==============================================
+Type     Code  Beats  Content
+======== ===== ====== ==============================================
+NEW      0x01  8      Beats 0 to 3 below, beats 4 to 7 forwarded
+CANCEL   0x02  4      Beats 0 to 3 below, quantity and price ignored
+REPLACE  0x03  8      Beats 0 to 3 below, beats 4 to 7 forwarded
+======== ===== ====== ==============================================
+
+The first four beats hold the fields below.
+
+====== ======== ================================================================
+Beat   Bits     Field
+====== ======== ================================================================
+0      7:0      Type
+0      15:8     Session
+0      23:16    Side: 0 buy, 1 sell, 2 sell short
+0      31:24    Flags: bit 0 locate obtained, other bits ignored
+0      47:32    Account
+0      63:48    Ignored
+1      63:0     Symbol key, eight ASCII bytes, compared as one 64-bit value
+2      31:0     Client order ID
+2      63:32    Quantity (unsigned)
+3      63:0     Price (signed two's complement fixed point)
+====== ======== ================================================================
+
+Beats 4 to 7 of NEW and REPLACE are not interpreted. A REPLACE keeps the client
+order ID of its order and carries the new price and the new total quantity.
+An order is identified by its strategy port and client order ID, so one client
+order ID on two ports names two orders.
+
+Malformed Frames
+----------------
+
+A frame is malformed when any beat has ``tkeep`` other than 0xFF, when
+``tlast`` comes before the last beat of its type or is missing on it, or when
+the type byte is unknown. A malformed frame is consumed up to its ``tlast``
+(beats past the eighth are consumed and discarded) and is rejected with the
+MALFORMED bit alone. Every frame, malformed or not, receives exactly one
+response.
+
+Checks
+======
+
+Check Bits
+----------
+
+The failed-check bitmap has one bit per check. The reason code of a reject is
+the index of the lowest set bit, so bit 0 has the highest priority. The table
+lists every check and the message types it applies to (N new, R replace, C
+cancel).
+
+=== ================ ===== =======================================================
+Bit Name             Types Fails when
+=== ================ ===== =======================================================
+0   MALFORMED        all   The frame is malformed (section 4.2)
+1   BAD_SESSION      NRC   Session is N_SESSIONS or more
+2   BAD_ACCOUNT      NRC   Account is N_ACCOUNTS or more
+3   BAD_SIDE         NRC   Side is above 2
+4   BAD_QUANTITY     NR    Quantity is 0 or is 2^QTY_W or more
+5   BAD_PRICE        NR    Price is 0 or negative, or above 2^(PRICE_W-1) - 1
+6   KILL_GLOBAL      NR    The global kill register or the kill pin is set
+7   KILL_SESSION     NR    The kill bit of the session is set
+8   KILL_ACCOUNT     NR    The kill bit of the account is set
+9   UNKNOWN_SYMBOL   NR    The symbol key is not in the symbol table
+10  HALTED           NR    The symbol is halted
+11  RESTRICTED       NR    The symbol is restricted
+12  LOCATE           NR    Side is sell short, the symbol requires a locate and
+                           the locate-obtained flag is clear
+13  NO_REFERENCE     NR    The symbol has no valid reference price
+14  STALE            NR    now - update time > stale limit
+15  ABOVE_BAND       NR    Price > upper bound
+16  BELOW_BAND       NR    Price < lower bound
+17  TICK             NR    Price is not a multiple of the tick size of the
+                           symbol's tick class
+18  LOT              NR    Quantity is not a multiple of the lot size of the
+                           symbol's lot class
+19  MAX_QUANTITY     NR    Quantity > the account's maximum order quantity
+20  MAX_NOTIONAL     NR    Price x quantity > the account's maximum order notional
+21  DUPLICATE_ID     N     The order (port, client order ID) is live
+22  UNKNOWN_ID       RC    No live order has this port and client order ID
+23  MISMATCH         RC    Session, account, symbol key or side differs from the
+                           live order
+24  PENDING          R     A replace or a cancel of the order is pending
+25  BOOK_FULL        N     The order book has no place for the order
+26  PAIR_FULL        N     The pair table has no place for a new pair
+27  CREDIT           NR    Reserved notional + cost > credit limit
+28  LONG_LIMIT       NR    Buy side: position + open buys + growth > long limit
+29  SHORT_LIMIT      NR    Sell side: open sells - position + growth > short limit
+30  MESSAGE_RATE     NR    The session or the account message bucket fails
+31  NOTIONAL_RATE    NR    The session or the account notional bucket fails
+=== ================ ===== =======================================================
+
+Quantities and prices in checks 14 to 31 are those of the message (for a
+replace, the new price and the new total quantity) unless section 6 says
+otherwise. ``now`` is the time of day sampled in the cycle the decision is
+issued. Subtraction in the staleness check is unsigned modulo 2^64. A tick or
+lot size of 0 is taken as 1. Sell and sell short are both sell side.
+
+With THROTTLE_EN = 0 bits 30 and 31 are never set. With PAIR_LIMIT_EN = 0 bits
+26, 28 and 29 are never set.
+
+Skipped Checks
+--------------
+
+Some checks cannot be evaluated once an earlier one has failed. A skipped
+check reports 0. The rules are applied in this order.
+
+1. A malformed frame reports bit 0 alone.
+2. A message with any of bits 1 to 5 set reports those bits alone.
+3. UNKNOWN_SYMBOL skips bits 10 to 18.
+4. NO_REFERENCE skips bits 14 to 16.
+5. A replace with UNKNOWN_ID skips MISMATCH and PENDING. A replace with
+   UNKNOWN_ID, MISMATCH or PENDING skips bits 27 to 31. A cancel with
+   UNKNOWN_ID skips MISMATCH.
+
+No other check is skipped. A new order with DUPLICATE_ID, for example, still
+reports its credit, position and throttle results. A message is approved when
+its bitmap is zero.
+
+Cancels
+-------
+
+A cancel passes every kill, limit, throttle and symbol check. Only a malformed
+frame, a field error (bits 1 to 3), an unknown order ID or a mismatch rejects
+it. An approved cancel marks the order cancel-pending. A cancel of an order
+that is already cancel-pending is approved and changes nothing.
+
+Risk State
+==========
+
+Versions and Reservations
+-------------------------
+
+A live order has one cumulative filled quantity and one or two versions: the
+current version (price, total quantity) and, while a replace is pending, the
+pending version. For each version v
+
+* open_v = max(0, total_v - filled)
+* N_v = price_v x open_v
+
+The order reserves R = max of N_v and holds Q = max of open_v over its
+versions. The risk state satisfies these invariants after every decision.
+
+* An account's reserved notional is the sum of R over its live orders.
+* A pair's open buys (open sells) is the sum of Q over its live buy (sell and
+  sell short) orders.
+* Worst-case long = position + open buys. Worst-case short = open sells -
+  position.
+
+Reserved notional is an unsigned NOTIONAL_W-bit value. Positions are signed
+and open quantities unsigned, POS_W bits each.
+
+Checks on State
+---------------
+
+A new order costs c = price x quantity and grows its pair by dq = quantity. A
+replace of a found, matching, non-pending order costs c = max(0, N_new - N_old)
+and grows dq = max(0, open_new - open_old), where the old values are those of
+the current version. The stateful checks are:
+
+* CREDIT fails when c > 0 and reserved notional + c > credit limit.
+* LONG_LIMIT (buy side) fails when dq > 0 and position + open buys + dq > long
+  limit.
+* SHORT_LIMIT (sell side) fails when dq > 0 and open sells - position + dq >
+  short limit.
+
+A pair that has no entry reads as position, open buys and open sells of 0.
+Limits are per account and apply to every pair of the account.
+
+When approved, a new order enters the book, adds c to the reserved notional,
+adds dq to open buys or open sells and allocates its pair entry if there is
+none. An approved replace sets the pending version and adds c and dq. A
+replace that shrinks the order therefore reserves and releases nothing until
+the exchange answers it.
+
+Execution Reports
+-----------------
+
+Reports are never rejected. Each report has one of four outcomes: applied,
+unmatched (no live order, or a state the report does not fit, and no state
+change), overfill or malformed (no state change). The table gives the effect
+of each report type on a live order.
+
+=============== ================================================================
+Report          Effect
+=============== ================================================================
+ACK_NEW         None.
+FILL f          filled += f. Position moves by f (up for buy, down for sell).
+                When f > Q (before the fill) the outcome is overfill: the
+                order is removed and R and Q are released. Otherwise R and Q
+                are recomputed from the versions and the drops are released,
+                and when the current version's open quantity is 0 the order is
+                removed and the rest is released.
+ACK_REPLACE     Needs a pending replace (else unmatched). The pending version
+                becomes current. Releases R - N_new and Q - open_new. The order
+                is removed when open_new is 0.
+REJECT_REPLACE  Needs a pending replace (else unmatched). The pending version
+                is dropped. Releases R - N_old and Q - open_old.
+REJECT_NEW      Releases R and Q, removes the order.
+CANCEL_CONFIRM  Releases R and Q, removes the order.
+REJECT_CANCEL   Needs a pending cancel (else unmatched). Clears cancel-pending.
+=============== ================================================================
+
+A release subtracts from the account's reserved notional and from the pair's
+open buys or open sells. A pair entry is freed when its position, open buys
+and open sells are all 0. An entry that holds a position is never evicted.
+
+Book and Pair Capacity
+----------------------
+
+The book holds N_ORDERS live orders. Its index is two banks of N_ORDERS/2
+four-way buckets with an eight-entry overflow store, so BOOK_FULL is reported
+only when N_ORDERS orders are live or both candidate buckets and the overflow
+store are full. The pair table is two banks of N_PAIRS/4 four-way buckets.
+PAIR_FULL is reported when a new order needs a new pair and both candidate
+buckets are full. A position load into a full table fails with a status.
+
+Reference Prices
+================
+
+The reference stream carries one 128-bit record per transfer.
+
+======== ====================================================
+Bits     Field
+======== ====================================================
+31:0     Symbol index
+47:32    Band width in basis points
+63:48    Ignored
+127:64   Last sale price (signed)
+======== ====================================================
+
+An update stores, for its symbol index, the bounds
+
+* d = floor(price x bps / 10,000), with bps above 10,000 taken as 10,000
+* upper = price + d, lower = price - d
+
+and the time of day at which it is written, and marks the reference valid. An
+update whose index is N_SYMBOLS or more, or whose price is 0, negative or not
+representable in PRICE_W bits, is dropped and counted. The stream names a
+symbol by the gate's own symbol index, which the market-data handler shares.
+
+Throttles
+=========
+
+Every account and every session has a message bucket and a notional bucket,
+each a GCRA with parameters interval I (ns), tolerance T (ns), notional shift S
+and an enable bit, and state TAT (ns, 0 after reset). A new order or a replace
+meets four buckets: its session's and its account's message and notional
+buckets. The message cost is I. The notional cost is min(c >> S, 2^64 - 1),
+where c is the cost of section 6.2.
+
+A bucket passes when it is disabled, or when max(TAT, now) + cost - now <= T,
+evaluated exactly. When the decision is approved every enabled bucket it met
+takes TAT = max(TAT, now) + cost (modulo 2^64). Rejected messages, cancels and
+reports take no tokens.
+
+Output Records
+==============
+
+Responses
+---------
+
+Each order message, malformed or not, gets one two-beat response record on its
+port's response stream, in arrival order. Both beats have ``tkeep`` 0xFF, and
+``tlast`` is set on beat 1.
+
+====== ======== ==========================================================
+Beat   Bits     Field
+====== ======== ==========================================================
+0      7:0      Status: 0x01 ack, 0x02 reject
+0      15:8     Reason code (0 for an ack)
+0      23:16    Message type (1 new, 2 cancel, 3 replace, 0 malformed)
+0      31:24    0
+0      63:32    Decision sequence number
+1      31:0     Client order ID (0 for a malformed frame)
+1      63:32    Failed-check bitmap
+====== ======== ==========================================================
+
+The decision sequence number increases by one for every decision of any kind,
+including reports and control operations, so the numbers on one port have
+gaps.
+
+Session Streams
+---------------
+
+An approved message leaves on the session stream named by its session field
+with every beat unchanged, ``tkeep`` 0xFF, ``tlast`` on its last beat and
+``tid`` equal to its source port. A message holds its session from its first
+to its last beat. The order-entry engines echo ``tid`` as the port of their
+reports.
+
+Audit Stream
+------------
+
+With AUDIT_EN = 1 every decision on an order message, every execution report,
+every limit write, every kill change and every completed symbol command
+produces one 512-bit record, one record per transfer. The fields are given by
+64-bit lane (lane k is bits 64k+63 to 64k).
+
+====== ======== ==============================================================
+Lane   Bits     Field
+====== ======== ==============================================================
+0      7:0      Kind: 1 decision, 2 report, 3 limit write, 4 kill, 5 symbol
+0      15:8     Op kind (decision: 1 new, 2 cancel, 3 replace, 4 malformed;
+                report: report type) or table ID (limit write)
+0      23:16    Port
+0      31:24    Session
+0      63:32    Sequence number (decision, report), or sequence number of the
+                first decision that sees the new value (limit write, kill)
+1      63:0     Time of day
+2      31:0     Failed-check bitmap (decision), table index (limit write,
+                symbol) or kill scope (0 global, 1 session, 2 account, 3 pin)
+2      47:32    Account
+2      55:48    Side
+2      60:56    Reason code
+2      63       Approved
+3      63:0     Symbol key (decision, symbol command) or kill value
+4      31:0     Client order ID
+4      63:32    Quantity
+5      63:0     Price
+6, 7   95:0     Notional (decision) or released notional (report)
+7      39:32    Report type
+7      41:40    Report outcome: 0 applied, 1 unmatched, 2 overfill, 3 malformed
+====== ======== ==============================================================
+
+A limit-write record carries shadow words 0 to 7 in lanes 3 to 6. Unused bits
+are 0.
+
+Execution Report Stream
+=======================
+
+Reports arrive one 128-bit record per transfer.
+
+======== ============================================================
+Bits     Field
+======== ============================================================
+7:0      Type: 1 ACK_NEW, 2 ACK_REPLACE, 3 FILL, 4 REJECT_NEW,
+         5 REJECT_REPLACE, 6 REJECT_CANCEL, 7 CANCEL_CONFIRM
+15:8     Port, as carried on the session stream's ``tid``
+31:16    Ignored
+63:32    Client order ID
+95:64    Fill quantity (FILL only)
+127:96   Ignored
+======== ============================================================
+
+A report is malformed when its type is outside 1 to 7, its port is N_PORTS or
+more, or it is a fill of quantity 0 or of 2^QTY_W or more. A malformed report
+is counted and audited and changes nothing.
+
+Ordering and Races
+==================
+
+The cases below are every place where requests meet on one resource, with the
+outcome the testbench must accept.
+
+=========================================== ==================================================
+Case                                        Outcome
+=========================================== ==================================================
+Messages of one port                        Responses and session copies in arrival order.
+Messages of several ports to one session    Session order is the grant order of the session's
+                                            round-robin arbiter. It is free, but a message is
+                                            never split.
+Messages, reports and control operations    Decided in the order of the decision sequence
+arriving in the same cycle                  number. Control operations go first, then reports
+                                            under the rule below, then ports round-robin.
+Reports under a full order load             A report is issued in any cycle without an
+                                            issuable order, in every other cycle while the
+                                            report queue is more than half full, and in the
+                                            next cycle once the head report has waited 16
+                                            cycles.
+Limit write, kill, attribute write or       Governs every order whose first beat arrives 16 or
+reference update against an order           more cycles after the write response (the update's
+                                            transfer, or the kill pin's assertion). An earlier
+                                            order may see either value. With AUDIT_EN the
+                                            record of the write names the first sequence
+                                            number that sees the new value, which is exact.
+Kill asserted while a message is arriving   The whole message is decided one way.
+One client order ID on two ports            Two orders. Reports name the port, so each
+                                            releases only its own order.
+Fill and replace of one order               Applied in sequence number order, with the rules
+                                            of section 6.3.
+Two operations on one order close together  Decided in sequence number order. The later one
+                                            may be delayed by up to three issue slots.
+=========================================== ==================================================
+
+Register Map
+============
+
+The AXI4-Lite port has 32-bit data and a 16-bit byte address. It answers from
+the first cycle after reset, during the init sweep included. An access to an
+unmapped address returns SLVERR (2), and a read of one returns 0. The table
+lists the registers.
+
+========== ================ ==== ==============================================
+Offset     Name             Type Content
+========== ================ ==== ==============================================
+0x0000     ID               RO   0x50425452
+0x0004     VERSION          RO   0x00010000
+0x0008     BUILD0           RO   [7:0] N_PORTS, [15:8] N_SESSIONS,
+                                 [23:16] PRICE_W, [31:24] QTY_W
+0x000C     BUILD1           RO   [0] THROTTLE_EN, [1] PAIR_LIMIT_EN,
+                                 [2] AUDIT_EN
+0x0010     N_SYMBOLS        RO   Parameter value
+0x0014     N_ACCOUNTS       RO   Parameter value
+0x0018     N_ORDERS         RO   Parameter value
+0x001C     N_PAIRS          RO   Parameter value
+0x0020     STATUS           RO   [0] init_done, [1] kill pin (synchronized),
+                                 [2] global kill in force
+0x0024     KILL             RW   [0] global kill
+0x0028     SESSION_KILL     RW   One kill bit per session
+0x002C     ACCOUNT_KILL     WO   [30:0] account, [31] kill value
+0x0040+4k  SHADOW0-15       RW   Shadow entry, word k (k = 0 to 15)
+0x0080     COMMIT           WO   [3:0] table ID, [31:8] index
+0x0090     SYM_CMD          WO   [1:0] 0 insert, 1 delete, 2 set class
+0x0094     SYM_STATUS       RO   [2:0] symbol command status
+0x00A0     CTL_OP           WO   [2:0] control operation
+0x00A4     CTL_STATUS       RO   [0] busy, [1] ok
+0x00C0+4k  CTL_RESULT0-7    RO   Result of the last control operation
+0x0100+8p  APPROVED_p       RO   Approved messages of port p
+0x0104+8p  REJECTED_p       RO   Rejected messages of port p
+0x0200+4r  REASON_r         RO   Rejects with reason code r
+0x0280     RPT_APPLIED      RO   Reports applied
+0x0284     RPT_UNMATCHED    RO   Reports unmatched
+0x0288     RPT_OVERFILL     RO   Reports with overfill
+0x028C     RPT_MALFORMED    RO   Malformed reports
+0x0290     REF_DROPPED      RO   Reference updates dropped
+========== ================ ==== ==============================================
+
+All registers reset to 0 except ID, VERSION and the build registers. Counters
+are 32 bits, wrap, and are cleared by reset only.
+
+Limit Tables
+------------
+
+Limits are written into the shadow words and committed by one write of COMMIT,
+which copies the whole entry into the named table in one cycle. The write
+response is returned after the commit has taken effect, so every decision that
+samples the table after the response sees the whole new entry. The table
+gives the entry layouts by shadow word.
+
+==== ================= ======== ================================================
+ID   Table             Index    Shadow words
+==== ================= ======== ================================================
+0x1  ACCOUNT_ORDER     account  w0 maximum order quantity, w1-w3 maximum order
+                                notional (96 bits)
+0x2  ACCOUNT_RISK      account  w0-w2 credit limit (96 bits), w4-w5 long limit,
+                                w6-w7 short limit (64 bits each)
+0x3  ACCOUNT_THROTTLE  account  w0 message interval, w1 message tolerance,
+                                w2[6:0] notional shift, w3 notional tolerance,
+                                w4[0] message enable, w4[1] notional enable
+0x4  SESSION_THROTTLE  session  As ACCOUNT_THROTTLE
+0x5  SYMBOL_ATTR       symbol   w0[0] restricted, [1] locate required, [2] halted
+0x6  TICK_CLASS        0-15     w0-w1 tick size (64 bits)
+0x7  LOT_CLASS         0-15     w0 lot size (32 bits)
+0x8  STALE_LIMIT       0        w0-w1 stale limit in ns (64 bits)
+0x9  REF_INVALIDATE    symbol   None; marks the reference invalid
+==== ================= ======== ================================================
+
+A limit wider than its field saturates to the field's maximum. After reset
+every limit is 0, every class size is 1, the stale limit is 0 and every
+throttle is disabled.
+
+Kill
+----
+
+Kill takes effect at once. Global kill is the KILL register or the kill pin.
+SESSION_KILL holds one bit per session. A write of ACCOUNT_KILL sets or clears
+the kill bit of one account. Each change, and each edge of the synchronized
+pin, produces a kill audit record.
+
+Symbol Table
+------------
+
+A symbol is inserted with its key (SHADOW1:SHADOW0), its index (SHADOW2) and
+its tick and lot classes (SHADOW3[3:0] and [7:4]) by writing SYM_CMD. Delete
+takes the key alone, set class the key and the classes. SYM_STATUS reads 1
+while a command runs and then one of: 2 done, 3 duplicate key or index in use,
+4 key not found, 5 table full, 6 index out of range. A failed insert leaves
+the table unchanged. Lookups never stall while a command runs.
+
+An insert invalidates the reference and clears the attributes of its index
+before the key becomes visible, so a reused index inherits nothing. Live
+orders keep their symbol key, so a cancel never depends on the symbol table
+and a pair, keyed by account and symbol key, survives a delete.
+
+Control Operations
+------------------
+
+Committed risk state is read, and start-of-day positions are loaded, by
+control operations, which are decided in sequence with the traffic. CTL_OP
+starts one with its arguments in the shadow words: account in SHADOW0[15:0],
+port in SHADOW0[27:24], client order ID in SHADOW1, symbol key in
+SHADOW3:SHADOW2 and position in SHADOW5:SHADOW4. CTL_STATUS reads busy until
+the result is in CTL_RESULT0-7, read as four 64-bit results r0 to r3 with the
+low word first.
+
+==== ================ ===========================================================
+Code Operation        Result
+==== ================ ===========================================================
+1    Read account     r0-r1 reserved notional (96 bits)
+2    Read pair        r0 position (sign-extended), r1 open buys, r2 open sells,
+                      ok when the pair exists
+3    Load position    Sets the pair's position, allocating the pair if needed,
+                      ok when loaded (0 when the pair table is full)
+4    Read order       r0 current price, r1 [31:0] current total and [63:32]
+                      filled, r2 pending price, r3 [31:0] pending total, [32]
+                      replace pending, [33] cancel pending, ok when live
+5    Read throttle    r0 account message TAT, r1 account notional TAT
+==== ================ ===========================================================
+
+Reset and Initialization
+========================
+
+Reset clears every control register, counter, queue and buffer. After reset
+the init sweep clears every table, one entry of each per cycle, for as many
+cycles as the deepest table has entries. While reset is asserted and until the
+sweep completes, ``init_done`` is low and every stream input holds ``tready``
+low, so no frame, update or report is accepted. The AXI4-Lite port answers
+from the first cycle after reset. A COMMIT written during the sweep takes
+effect after it, and its write response waits. Messages already inside the
+block when reset is asserted are lost with their responses.
+
+Latency and Throughput
+======================
+
+Uncontended, the first response beat and the first session beat of a message
+are valid 10 cycles after the cycle in which its last beat is accepted, for
+every message of every type, approved or rejected. Under contention a message
+can wait for its port's turn, for credits or for its session. The decision
+pipeline takes one decision per cycle from any mix of ports, reports and
+control operations.

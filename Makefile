@@ -1,0 +1,57 @@
+# =============================================================================
+# Makefile : lint, test and elaboration of Pittsboro-PTRC
+# =============================================================================
+
+include tools/tools.mk
+
+BUILDS    := min default max
+OUT       := build
+LISTS     := $(wildcard dv/lists/*.list)
+VERILATOR ?= verilator
+SLANG     ?= slang
+
+.PHONY: all ci lint test elab tools-check hash-pkg $(addprefix lint-,$(BUILDS)) \
+        $(addprefix elab-,$(BUILDS))
+
+all: ci
+
+ci: lint test elab
+
+# -----------------------------------------------------------------------------
+# Tool presence
+# -----------------------------------------------------------------------------
+tools-check:
+	@for t in $(TOOLS_NEEDED) $(VERILATOR) $(SLANG); do \
+	  command -v $$t >/dev/null || { echo "missing tool: $$t"; exit 1; }; \
+	done
+
+# -----------------------------------------------------------------------------
+# Lint of every shipped build
+# -----------------------------------------------------------------------------
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%: tools-check
+	$(VERILATOR) --lint-only -Wall --top-module pbr_top rtl/lint/verilator.vlt -f rtl/pbr_$*.f
+	$(SLANG) --top pbr_top -Wextra -Werror -f rtl/pbr_$*.f
+
+# -----------------------------------------------------------------------------
+# Self-checking tests under the simulator of record
+# -----------------------------------------------------------------------------
+test: tools-check
+	scripts/run_tests.sh $(SIM_RUN) $(OUT)/test $(LISTS)
+
+# -----------------------------------------------------------------------------
+# Synthesis read of the whole design
+# -----------------------------------------------------------------------------
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%: tools-check
+	@mkdir -p $(OUT)/elab
+	$(call ELAB_RUN,$*) > $(OUT)/elab/$*.log 2>&1 || { cat $(OUT)/elab/$*.log; exit 1; }
+	@echo "elab $*: clean"
+
+# -----------------------------------------------------------------------------
+# Generated hash masks
+# -----------------------------------------------------------------------------
+hash-pkg:
+	python3 scripts/gen_hash_pkg.py rtl/pbr_hash_pkg.sv

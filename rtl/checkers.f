@@ -1,0 +1,2 @@
+rtl/checkers/pbr_eb2_checker.sv
+rtl/checkers/pbr_fifo_checker.sv

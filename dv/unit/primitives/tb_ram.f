@@ -1,0 +1,1 @@
+dv/unit/primitives/tb_ram.sv

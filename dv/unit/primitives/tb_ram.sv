@@ -1,0 +1,102 @@
+// =============================================================================
+// tb_ram.sv : RAM wrapper read-during-write and random access test
+// =============================================================================
+
+module tb_ram;
+
+  localparam int unsigned DEPTH = 32;
+  localparam int unsigned WIDTH = 24;
+  localparam int unsigned ADDR_W = $clog2(DEPTH);
+  localparam int unsigned OPS = 20000;
+
+  logic              clk = 1'b0;
+  logic              we;
+  logic [ADDR_W-1:0] waddr;
+  logic [ WIDTH-1:0] wdata;
+  logic              re;
+  logic [ADDR_W-1:0] raddr;
+  logic [ WIDTH-1:0] rdata;
+
+  pbr_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) dut (
+      .clk  (clk),
+      .we   (we),
+      .waddr(waddr),
+      .wdata(wdata),
+      .re   (re),
+      .raddr(raddr),
+      .rdata(rdata)
+  );
+
+  always #5 clk = ~clk;
+
+  logic        [WIDTH-1:0] model        [DEPTH];
+  logic        [WIDTH-1:0] expect_data;
+  logic                    expect_valid;
+  int unsigned             errors;
+  int unsigned             checked;
+  int unsigned             same_address;
+
+  initial begin
+    errors       = 0;
+    checked      = 0;
+    same_address = 0;
+    we           = 1'b0;
+    re           = 1'b0;
+    waddr        = '0;
+    raddr        = '0;
+    wdata        = '0;
+
+    // Fill every word
+    for (int unsigned a = 0; a < DEPTH; a++) begin
+      @(negedge clk);
+      we       = 1'b1;
+      waddr    = ADDR_W'(a);
+      wdata    = WIDTH'($urandom);
+      model[a] = wdata;
+    end
+    @(negedge clk);
+    we = 1'b0;
+
+    // Random traffic, one read and one write per cycle at most
+    expect_valid = 1'b0;
+    for (int unsigned op = 0; op < OPS; op++) begin
+      @(negedge clk);
+      if (expect_valid) begin
+        checked++;
+        if (rdata !== expect_data) begin
+          $error("read %0d: got %h expected %h", op, rdata, expect_data);
+          errors++;
+        end
+      end
+      we    = $urandom_range(1);
+      re    = $urandom_range(3) != 0;
+      waddr = ADDR_W'($urandom);
+      raddr = ($urandom_range(3) == 0) ? waddr : ADDR_W'($urandom);
+      wdata = WIDTH'($urandom);
+      if (re && we && raddr == waddr) same_address++;
+
+      // Read-during-write returns the old word
+      expect_valid = re;
+      expect_data  = model[raddr];
+      if (we) model[waddr] = wdata;
+    end
+    @(negedge clk);
+    if (expect_valid && rdata !== expect_data) begin
+      $error("last read: got %h expected %h", rdata, expect_data);
+      errors++;
+    end
+
+    if (same_address < 100) begin
+      $error("only %0d read-during-write cycles were exercised", same_address);
+      errors++;
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED tb_ram: %0d reads, %0d on the written address", checked, same_address);
+    end
+    $finish;
+  end
+
+endmodule

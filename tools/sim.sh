@@ -4,7 +4,7 @@
 # =============================================================================
 # Usage: tools/sim.sh BUILD TB_FILELIST TOP DUT SEED WORKDIR [PLUSARGS...]
 # Runs from the repository root. Passes when Poppy exits 0 and the log holds
-# a line starting with "TEST PASSED".
+# a line starting with "TEST PASSED". Exit 3 means the sources did not build, exit 4 a wall-clock time-out.
 set -u
 build=$1 tb_list=$2 top=$3 dut=$4 seed=$5 work=$6
 shift 6
@@ -20,6 +20,14 @@ timeout "${SIM_TIMEOUT:-900}" poppy sim -f "rtl/pbr_$build.f" -f rtl/checkers.f 
 rc=$?
 if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$log"; then
   exit 0
+fi
+if [ $rc -eq 124 ]; then
+  echo "TIMEOUT: wall clock, see $log"
+  exit 4
+fi
+if ! grep -q '^ *Time: ' "$log" && grep -Eq '^[^ ]+:[0-9]+: error:' "$log"; then
+  echo "BUILD ERROR: see $log"
+  exit 3
 fi
 echo "FAIL: exit $rc, see $log"
 exit 1

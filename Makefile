@@ -10,7 +10,7 @@ LISTS     := $(wildcard dv/lists/*.list)
 VERILATOR ?= verilator
 SLANG     ?= slang
 
-.PHONY: all ci lint test elab tools-check hash-pkg $(addprefix lint-,$(BUILDS)) \
+.PHONY: all ci lint test elab formal mutants mutants-draw tools-check hash-pkg $(addprefix lint-,$(BUILDS)) \
         $(addprefix elab-,$(BUILDS))
 
 all: ci
@@ -55,3 +55,28 @@ $(addprefix elab-,$(BUILDS)): elab-%: tools-check
 # -----------------------------------------------------------------------------
 hash-pkg:
 	python3 scripts/gen_hash_pkg.py rtl/pbr_hash_pkg.sv
+
+# -----------------------------------------------------------------------------
+# Formal proofs at small sizes
+# -----------------------------------------------------------------------------
+FORMAL_JOBS := $(wildcard formal/*.sby)
+
+formal:
+	@mkdir -p $(OUT)/formal
+	@fail=0; for job in $(notdir $(FORMAL_JOBS)); do \
+	  if (cd formal && timeout 600 sby -f -d ../$(OUT)/formal/$${job%.sby} $$job \
+	        > ../$(OUT)/formal/$${job%.sby}.log 2>&1); then \
+	    echo "formal $$job: pass"; \
+	  else \
+	    echo "formal $$job: FAIL, see $(OUT)/formal/$${job%.sby}.log"; fail=1; \
+	  fi; \
+	done; exit $$fail
+
+# -----------------------------------------------------------------------------
+# Deliberate test bugs, applied to copies of the RTL
+# -----------------------------------------------------------------------------
+mutants: tools-check
+	scripts/mutants_run.sh $(SIM_RUN) $(OUT)/mutants
+
+mutants-draw:
+	python3 scripts/mutants_draw.py

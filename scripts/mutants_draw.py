@@ -1,0 +1,116 @@
+#!/usr/bin/env python3
+"""Draws one-line RTL faults into dv/mutants/mutants.tsv.
+
+Lines are drawn once with shuf from a fixed random source, half of them in
+control logic, and each line's fault is the first operator of OPERATORS that
+applies to it. Existing rows are kept; a later draw only adds rows.
+"""
+import argparse
+import os
+import re
+import random
+import subprocess
+import tempfile
+
+# Fixed operator list, in order of preference
+OPERATORS = [
+    ("eq_to_ne", r"==", "!="),
+    ("ne_to_eq", r"!=", "=="),
+    ("and_to_or", r"&&", "||"),
+    ("or_to_and", r"\|\|", "&&"),
+    ("lt_to_le", r"(?<![<=!])<(?![<=])", "<="),
+    ("gt_to_ge", r"(?<![>=-])>(?![>=])", ">="),
+    ("one_to_zero", r"1'b1", "1'b0"),
+    ("zero_to_one", r"1'b0", "1'b1"),
+    ("plus_to_minus", r"(?<![+])\+(?![+:])", "-"),
+    ("minus_to_plus", r"(?<![-])-(?![-:>])", "+"),
+    ("drop_not", r"!(?=[A-Za-z_(])", ""),
+    ("bitand_to_or", r"(?<![&])&(?![&])", "|"),
+]
+
+CONTROL = re.compile(
+    r"valid|ready|state|busy|grant|commit|hold|credit|enable|full|empty|hit|"
+    r"pending|kill|sweep|last|fire|head|tail|count|select|pick|match|live|free")
+
+SHARED = {"pbr_pkg.sv", "pbr_hash_pkg.sv", "pbr_chan_if.sv", "pbr_cfg_if.sv",
+          "pbr_top.sv"}
+
+
+def candidates(rtl):
+    rows = []
+    for name in sorted(os.listdir(rtl)):
+        if not name.startswith("pbr_") or not name.endswith(".sv") or name in SHARED:
+            continue
+        with open(os.path.join(rtl, name)) as source:
+            for number, text in enumerate(source, 1):
+                code = text.split("//")[0]
+                stripped = code.strip()
+                if "rst_n" in code:
+                    continue
+                if not stripped or stripped.startswith(("input", "output", "logic", "parameter",
+                                                        "localparam", "typedef", "import",
+                                                        "module", "`")):
+                    continue
+                if "=" not in code and "if" not in code and "?" not in code:
+                    continue
+                for op, pattern, replacement in OPERATORS:
+                    # Skip the nonblocking assignment when looking for <
+                    probe = code.replace("<=", "\0\0") if op == "lt_to_le" else code
+                    match = re.search(pattern, probe)
+                    if match:
+                        new_code = code[:match.start()] + replacement + code[match.end():]
+                        kind = "control" if CONTROL.search(code) else "data"
+                        rows.append((f"rtl/{name}", number, kind, op, text.rstrip("\n"),
+                                     (new_code + text[len(code):]).rstrip("\n")))
+                        break
+    return rows
+
+
+def shuffled(rows, seed):
+    keys = "\n".join(f"{r[0]}:{r[1]}" for r in rows) + "\n"
+    source = random.Random(seed)
+    with tempfile.NamedTemporaryFile() as noise:
+        noise.write(bytes(source.getrandbits(8) for _ in range(1 << 20)))
+        noise.flush()
+        out = subprocess.run(["shuf", f"--random-source={noise.name}"], input=keys,
+                             capture_output=True, text=True, check=True).stdout.split()
+    index = {f"{r[0]}:{r[1]}": r for r in rows}
+    return [index[k] for k in out]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--rtl", default="rtl")
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--seed", type=int, default=20261220)
+    parser.add_argument("--count", type=int, default=30)
+    args = parser.parse_args()
+
+    existing = []
+    if os.path.exists(args.table):
+        with open(args.table) as table:
+            existing = [line.rstrip("\n").split("\t") for line in table
+                        if line.strip() and not line.startswith("#")]
+    taken = {(row[1], row[2]) for row in existing}
+
+    pool = [r for r in shuffled(candidates(args.rtl), args.seed)
+            if (r[0], str(r[1])) not in taken]
+    want = {"control": args.count // 2, "data": args.count - args.count // 2}
+    drawn = []
+    for row in pool:
+        if want[row[2]] > 0:
+            want[row[2]] -= 1
+            drawn.append(row)
+
+    first = len(existing) + 1
+    with open(args.table, "a") as table:
+        if not existing:
+            table.write("# Deliberate test bugs: each row is one fault applied to a copy of the RTL.\n")
+            table.write("# id\tfile\tline\tclass\toperator\told\tnew\ttest\n")
+        for offset, (path, number, kind, op, old, new) in enumerate(drawn):
+            table.write(f"M{first + offset:02d}\t{path}\t{number}\t{kind}\t{op}\t{old}\t{new}\tTBD\n")
+    print(f"drew {len(drawn)} rows into {args.table}")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,67 @@
+#!/usr/bin/env bash
+# =============================================================================
+# mutants_run.sh : apply each drawn fault to a copy and run its test
+# =============================================================================
+# Usage: scripts/mutants_run.sh SIM_RUN OUTDIR
+# A mutant is killed when its test fails in simulation, the testbench's cycle
+# watchdog included. A build error or a wall-clock time-out is no kill.
+set -u
+sim_run=$1 out=$2
+table=dv/mutants/mutants.tsv
+waivers=dv/mutants/waivers.tsv
+jobs=${JOBS:-$(nproc)}
+mkdir -p "$out"
+[ -f "$table" ] || { echo "missing $table"; exit 1; }
+
+run_one() {
+  IFS=$'\t' read -r id file line kind op old new test <<<"$1"
+  dir="$out/$id"
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -r rtl dv tools "$dir"/
+  python3 - "$dir/$file" "$line" "$old" "$new" <<'PY' || { echo "$id nobuild line-changed" >"$out/$id.result"; return; }
+import sys
+path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+lines = open(path).read().split("\n")
+if lines[number - 1] != old:
+    sys.exit(1)
+lines[number - 1] = new
+open(path, "w").write("\n".join(lines))
+PY
+  spec=$(grep -h "^$test " dv/lists/*.list | head -n 1)
+  [ -n "$spec" ] || { echo "$id untested no-test-$test" >"$out/$id.result"; return; }
+  set -- $spec
+  shift 1
+  build=$1 list=$2 top=$3 dut=$4 seed=$5
+  shift 5
+  rc=$(cd "$dir" && { "$sim_run" "$build" "$list" "$top" "$dut" "$seed" work "$@" >/dev/null 2>&1; echo $?; })
+  case $rc in
+    0) echo "$id survived $test" ;;
+    1) echo "$id killed $test" ;;
+    3) echo "$id nobuild $test" ;;
+    *) echo "$id timeout $test" ;;
+  esac >"$out/$id.result"
+}
+export -f run_one
+export out sim_run
+
+rm -f "$out"/*.result
+grep -v '^#' "$table" | grep -v '	TBD$' | tr '\n' '\0' | xargs -0 -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
+
+killed=0 survived=0 waived=0 other=0
+for result in "$out"/*.result; do
+  [ -f "$result" ] || continue
+  read -r id status test <"$result"
+  case $status in
+    killed) killed=$((killed + 1)) ;;
+    survived)
+      if grep -q "^$id	" "$waivers" 2>/dev/null; then
+        waived=$((waived + 1)); echo "WAIVED $id ($test)"
+      else
+        survived=$((survived + 1)); echo "SURVIVED $id ($test)"
+      fi ;;
+    *) other=$((other + 1)); echo "NOT RUN $id: $status" ;;
+  esac
+done
+echo "mutants: $killed killed, $survived survived, $waived waived, $other not run"
+[ "$survived" -eq 0 ] && [ "$other" -eq 0 ] && [ "$waived" -le 2 ]

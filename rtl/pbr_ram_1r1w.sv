@@ -5,30 +5,94 @@
 module pbr_ram_1r1w #(
     parameter int unsigned DEPTH  = 64,
     parameter int unsigned WIDTH  = 32,
-    parameter int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+`ifdef PBR_RAM_MACROS
+    parameter bit          MACROS = 1'b1
+`else
+    parameter bit          MACROS = 1'b0
+`endif
 ) (
-    input  logic              clk,
+    input logic clk,
 
-    input  logic              we,
-    input  logic [ADDR_W-1:0] waddr,
-    input  logic [WIDTH-1:0]  wdata,
+    input logic              we,
+    input logic [ADDR_W-1:0] waddr,
+    input logic [ WIDTH-1:0] wdata,
 
     input  logic              re,
     input  logic [ADDR_W-1:0] raddr,
-    output logic [WIDTH-1:0]  rdata
+    output logic [ WIDTH-1:0] rdata
 );
 
   // Registered read, and a read in the cycle of a write to the same address
   // returns the old word. Contents are not reset; the init sweep clears them.
-  logic [WIDTH-1:0] mem[DEPTH];
+  localparam int unsigned FLOP_LIMIT_BITS = 4096;
 
-  always_ff @(posedge clk) begin
-    if (re) begin
-      rdata <= mem[raddr];
+  localparam bit USE_MACROS = MACROS && (DEPTH * WIDTH > FLOP_LIMIT_BITS);
+
+  if (!USE_MACROS) begin : g_flops
+
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (re) begin
+        rdata <= mem[raddr];
+      end
+      if (we) begin
+        mem[waddr] <= wdata;
+      end
     end
-    if (we) begin
-      mem[waddr] <= wdata;
+
+  end else begin : g_macros
+
+    // Register-file macros of 128 words by 64 bits, tiled in depth and width
+    localparam int unsigned TILE_DEPTH = 128;
+    localparam int unsigned TILE_WIDTH = 64;
+    localparam int unsigned TILE_ADDR_W = 7;
+    localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+    localparam int unsigned COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned PAD_WIDTH = COLUMNS * TILE_WIDTH;
+
+    logic [PAD_WIDTH-1:0]                wdata_pad;
+    logic [     ROWS-1:0][PAD_WIDTH-1:0] row_rdata;
+    logic [    ROW_W-1:0]                read_row;
+    logic [    ROW_W-1:0]                read_row_q;
+    logic [    ROW_W-1:0]                write_row;
+    logic [PAD_WIDTH-1:0]                rdata_pad;
+
+    assign wdata_pad = PAD_WIDTH'(wdata);
+
+    if (ROWS > 1) begin : g_rows
+      assign read_row  = raddr[ADDR_W-1:TILE_ADDR_W];
+      assign write_row = waddr[ADDR_W-1:TILE_ADDR_W];
+    end else begin : g_one_row
+      assign read_row  = '0;
+      assign write_row = '0;
     end
+
+    always_ff @(posedge clk) begin
+      if (re) read_row_q <= read_row;
+    end
+
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      for (genvar column = 0; column < COLUMNS; column++) begin : g_column
+        fakeregfile_128x64 u_macro (
+            .rclk     (clk),
+            .wclk     (clk),
+            .ren_in   (re && read_row == ROW_W'(row)),
+            .raddr_in (TILE_ADDR_W'(raddr)),
+            .rdata_out(row_rdata[row][column*TILE_WIDTH+:TILE_WIDTH]),
+            .wen_in   (we && write_row == ROW_W'(row)),
+            .waddr_in (TILE_ADDR_W'(waddr)),
+            .wdata_in (wdata_pad[column*TILE_WIDTH+:TILE_WIDTH]),
+            .wmask_in ({TILE_WIDTH{1'b1}})
+        );
+      end
+    end
+
+    assign rdata_pad = row_rdata[read_row_q];
+    assign rdata     = rdata_pad[WIDTH-1:0];
+
   end
 
 endmodule

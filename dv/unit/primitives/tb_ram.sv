@@ -4,8 +4,15 @@
 
 module tb_ram;
 
+`ifdef TB_RAM_TILED
+  localparam int unsigned DEPTH = 300;
+  localparam int unsigned WIDTH = 100;
+  localparam bit MACROS = 1'b1;
+`else
   localparam int unsigned DEPTH = 32;
   localparam int unsigned WIDTH = 24;
+  localparam bit MACROS = 1'b0;
+`endif
   localparam int unsigned ADDR_W = $clog2(DEPTH);
   localparam int unsigned OPS = 20000;
 
@@ -18,8 +25,9 @@ module tb_ram;
   logic [ WIDTH-1:0] rdata;
 
   pbr_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .DEPTH (DEPTH),
+      .WIDTH (WIDTH),
+      .MACROS(MACROS)
   ) dut (
       .clk  (clk),
       .we   (we),
@@ -73,8 +81,8 @@ module tb_ram;
       end
       we    = $urandom_range(1);
       re    = $urandom_range(3) != 0;
-      waddr = ADDR_W'($urandom);
-      raddr = ($urandom_range(3) == 0) ? waddr : ADDR_W'($urandom);
+      waddr = ADDR_W'($urandom_range(DEPTH - 1));
+      raddr = ($urandom_range(3) == 0) ? waddr : ADDR_W'($urandom_range(DEPTH - 1));
       wdata = WIDTH'($urandom);
       if (re && we && raddr == waddr) same_address++;
 

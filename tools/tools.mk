@@ -11,3 +11,6 @@ ELAB_RUN      = gatesyn lint --top pbr_top --rules chip --no-latches -f rtl/pbr_
 
 # Tool presence, checked before any target that needs them
 TOOLS_NEEDED := poppy gatesyn
+
+# Synthesis and timing of one build at the slow corner
+SYNTH_RUN     = gatesyn tools/synth.tcl $(1) $(2)

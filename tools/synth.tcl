@@ -1,0 +1,61 @@
+# =============================================================================
+# synth.tcl : synthesis and timing report with gatesyn
+# =============================================================================
+# Usage: gatesyn tools/synth.tcl BUILD OUTDIR [TOP]
+# Reads rtl/pbr_BUILD.f with the RAM wrapper mapped to register-file macros,
+# times it at the slow corner of the PDK and writes the netlist and reports.
+
+set build    [lindex $argv 0]
+set out      [lindex $argv 1]
+set top      [expr {[llength $argv] > 2 ? [lindex $argv 2] : "pbr_top"}]
+set platform $::env(FLOW_HOME)/platforms/asap7
+set libdir   $platform/lib/NLDM
+
+file mkdir $out
+set_thread_count [expr {[info exists ::env(SYNTH_THREADS)] ? $::env(SYNTH_THREADS) : 4}]
+
+# Slow corner cells, macros last
+foreach group {AO INVBUF OA SIMPLE} {
+  read_liberty [glob $libdir/asap7sc7p5t_${group}_RVT_SS_nldm_2*.lib.gz]
+}
+read_liberty $libdir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+read_liberty $libdir/fakeregfile_128x64.lib
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+# Sources from the build's file list
+set defines {PBR_RAM_MACROS}
+set files {}
+proc take_list {path} {
+  global defines files
+  set fh [open $path]
+  foreach line [split [read $fh] "\n"] {
+    set line [string trim $line]
+    if {$line eq ""} continue
+    if {[string match "+define+*" $line]} {
+      lappend defines [string range $line 8 end]
+    } elseif {[string match "-f *" $line]} {
+      take_list [string trim [string range $line 3 end]]
+    } else {
+      lappend files $line
+    }
+  }
+  close $fh
+}
+take_list rtl/pbr_$build.f
+set rtl_args {}
+foreach define $defines {
+  lappend rtl_args -define $define
+}
+read_rtl -top $top {*}$rtl_args {*}$files
+set_design_rules -same_polarity
+read_sdc syn/constraints.sdc
+
+synthesize
+
+report_worst_slack -max > $out/worst_slack.rpt
+report_tns -max >> $out/worst_slack.rpt
+report_checks -path_count 20 -format full > $out/paths.rpt
+report_design_area > $out/area.rpt
+report_cell_usage > $out/cells.rpt
+report_memories > $out/memories.rpt
+write_verilog $out/${top}_$build.v

@@ -10,7 +10,7 @@ LISTS     := $(wildcard dv/lists/*.list)
 VERILATOR ?= verilator
 SLANG     ?= slang
 
-.PHONY: all ci lint test elab formal mutants mutants-draw tools-check hash-pkg $(addprefix lint-,$(BUILDS)) \
+.PHONY: all ci lint test elab formal mutants mutants-draw synth tools-check hash-pkg $(addprefix lint-,$(BUILDS)) \
         $(addprefix elab-,$(BUILDS))
 
 all: ci
@@ -80,3 +80,14 @@ mutants: tools-check
 
 mutants-draw:
 	python3 scripts/mutants_draw.py
+
+# -----------------------------------------------------------------------------
+# Synthesis of the full-size design at the slow corner
+# -----------------------------------------------------------------------------
+SYNTH_BUILD ?= default
+
+synth: tools-check
+	@mkdir -p $(OUT)/synth/$(SYNTH_BUILD)
+	$(call SYNTH_RUN,$(SYNTH_BUILD),$(OUT)/synth/$(SYNTH_BUILD)) > $(OUT)/synth/$(SYNTH_BUILD)/synth.log 2>&1 \
+	  || { tail -20 $(OUT)/synth/$(SYNTH_BUILD)/synth.log; exit 1; }
+	@cat $(OUT)/synth/$(SYNTH_BUILD)/worst_slack.rpt

@@ -1,2 +1,3 @@
 rtl/checkers/pbr_eb2_checker.sv
 rtl/checkers/pbr_fifo_checker.sv
+rtl/checkers/pbr_symbol_resolver_checker.sv

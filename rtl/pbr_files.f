@@ -9,6 +9,9 @@ rtl/pbr_sync.sv
 rtl/pbr_ingress.sv
 rtl/pbr_report_ingest.sv
 rtl/pbr_sequencer.sv
+rtl/pbr_symbol_pkg.sv
+rtl/pbr_symbol_stash.sv
+rtl/pbr_cuckoo_inserter.sv
 rtl/pbr_symbol_resolver.sv
 rtl/pbr_static_check.sv
 rtl/pbr_commit_group.sv

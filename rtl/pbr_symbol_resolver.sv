@@ -22,9 +22,186 @@ module pbr_symbol_resolver
     pbr_cfg_if.unit     cfg
 );
 
-  assign result.valid = 1'b0;
-  assign result.data  = '0;
-  assign cmd.ready    = 1'b0;
-  assign status       = SYM_ST_IDLE;
+  import pbr_symbol_pkg::*;
+
+  logic                         issue_fire;
+  logic                         issue_lookup;
+
+  // c3 stage
+  logic                         c3_valid;
+  logic                         c3_lookup;
+  logic       [      SEQ_W-1:0] c3_seq;
+  logic       [      KEY_W-1:0] c3_key;
+  sym_entry_t                   way_rdata        [2];
+  logic       [            1:0] way_match;
+  logic                         stash_hit;
+  logic       [  SYM_IDX_W-1:0] stash_idx;
+  logic       [    CLASS_W-1:0] stash_tick;
+  logic       [    CLASS_W-1:0] stash_lot;
+  sym_res_t                     c3_res;
+
+  // c4 stage
+  logic                         c4_valid;
+  sym_res_t                     c4_res;
+
+  // Inserter to ways and stash
+  logic       [            1:0] way_we;
+  logic       [  SYM_WAY_W-1:0] way_waddr;
+  sym_entry_t                   way_wdata;
+  logic       [      KEY_W-1:0] stash_find_key;
+  logic                         stash_find_hit;
+  logic       [STASH_POS_W-1:0] stash_find_pos;
+  logic       [STASH_POS_W-1:0] stash_read_pos;
+  sym_entry_t                   stash_read_entry;
+  logic       [STASH_DEPTH-1:0] stash_occupied;
+  logic                         stash_we;
+  logic       [STASH_POS_W-1:0] stash_wpos;
+  sym_entry_t                   stash_wdata;
+
+  // ---------------------------------------------------------------------------
+  // c2: way reads
+  // ---------------------------------------------------------------------------
+  assign issue_fire = issue.valid && issue.ready;
+  assign issue_lookup = (issue.data.kind == OP_NEW) || (issue.data.kind == OP_CANCEL) ||
+                        (issue.data.kind == OP_REPLACE);
+
+  pbr_ram_1r1w #(
+      .DEPTH(N_SYMBOLS),
+      .WIDTH($bits(sym_entry_t))
+  ) u_way0 (
+      .clk  (clk),
+      .we   (way_we[0]),
+      .waddr(way_waddr),
+      .wdata(way_wdata),
+      .re   (issue_fire && issue_lookup),
+      .raddr(issue.data.hash.sym0),
+      .rdata(way_rdata[0])
+  );
+
+  pbr_ram_1r1w #(
+      .DEPTH(N_SYMBOLS),
+      .WIDTH($bits(sym_entry_t))
+  ) u_way1 (
+      .clk  (clk),
+      .we   (way_we[1]),
+      .waddr(way_waddr),
+      .wdata(way_wdata),
+      .re   (issue_fire && issue_lookup),
+      .raddr(issue.data.hash.sym1),
+      .rdata(way_rdata[1])
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      c3_valid <= 1'b0;
+    end else begin
+      c3_valid <= issue_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_fire) begin
+      c3_lookup <= issue_lookup;
+      c3_seq    <= issue.data.seq;
+      c3_key    <= issue.data.sym_key;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // c3: way and stash compare
+  // ---------------------------------------------------------------------------
+  // The stash is compared with its contents in c3, one cycle after the way
+  // read. The inserter clears a stash entry only in the cycle after its way
+  // write, so a key leaving the stash is seen in one place or the other.
+  pbr_symbol_stash u_stash (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .sweep      (cfg.sweep),
+      .lookup_key (c3_key),
+      .lookup_hit (stash_hit),
+      .lookup_idx (stash_idx),
+      .lookup_tick(stash_tick),
+      .lookup_lot (stash_lot),
+      .find_key   (stash_find_key),
+      .find_hit   (stash_find_hit),
+      .find_pos   (stash_find_pos),
+      .read_pos   (stash_read_pos),
+      .read_entry (stash_read_entry),
+      .we         (stash_we),
+      .wpos       (stash_wpos),
+      .wdata      (stash_wdata),
+      .occupied   (stash_occupied)
+  );
+
+  always_comb begin
+    for (int w = 0; w < 2; w++) begin
+      way_match[w] = way_rdata[w].valid && (way_rdata[w].key == c3_key);
+    end
+
+    c3_res     = '0;
+    c3_res.seq = c3_seq;
+    if (c3_lookup) begin
+      c3_res.hit = (|way_match) || stash_hit;
+      if (way_match[0]) begin
+        c3_res.sym_idx    = way_rdata[0].sym_idx;
+        c3_res.tick_class = way_rdata[0].tick_class;
+        c3_res.lot_class  = way_rdata[0].lot_class;
+      end else if (way_match[1]) begin
+        c3_res.sym_idx    = way_rdata[1].sym_idx;
+        c3_res.tick_class = way_rdata[1].tick_class;
+        c3_res.lot_class  = way_rdata[1].lot_class;
+      end else if (stash_hit) begin
+        c3_res.sym_idx    = stash_idx;
+        c3_res.tick_class = stash_tick;
+        c3_res.lot_class  = stash_lot;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // c4: result
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      c4_valid <= 1'b0;
+    end else begin
+      c4_valid <= c3_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (c3_valid) begin
+      c4_res <= c3_res;
+    end
+  end
+
+  assign result.valid = c4_valid;
+  assign result.data  = c4_res;
+
+  // ---------------------------------------------------------------------------
+  // Background inserter
+  // ---------------------------------------------------------------------------
+  pbr_cuckoo_inserter u_inserter (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cmd_valid       (cmd.valid),
+      .cmd_ready       (cmd.ready),
+      .cmd_data        (cmd.data),
+      .status          (status),
+      .sweep           (cfg.sweep),
+      .sweep_addr      (cfg.sweep_addr),
+      .way_we          (way_we),
+      .way_waddr       (way_waddr),
+      .way_wdata       (way_wdata),
+      .stash_find_key  (stash_find_key),
+      .stash_find_hit  (stash_find_hit),
+      .stash_find_pos  (stash_find_pos),
+      .stash_read_pos  (stash_read_pos),
+      .stash_read_entry(stash_read_entry),
+      .stash_occupied  (stash_occupied),
+      .stash_we        (stash_we),
+      .stash_wpos      (stash_wpos),
+      .stash_wdata     (stash_wdata)
+  );
 
 endmodule

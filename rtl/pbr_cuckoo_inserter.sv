@@ -1,0 +1,625 @@
+// =============================================================================
+// pbr_cuckoo_inserter.sv : background symbol insert, delete and displacement
+// =============================================================================
+
+module pbr_cuckoo_inserter
+  import pbr_pkg::*;
+  import pbr_symbol_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Commands from control
+    input  logic        cmd_valid,
+    output logic        cmd_ready,
+    input  sym_cmd_t    cmd_data,
+    output sym_status_e status,
+
+    // Init sweep
+    input logic               sweep,
+    input logic [SWEEP_W-1:0] sweep_addr,
+
+    // Way write ports, shared address and data
+    output logic       [          1:0] way_we,
+    output logic       [SYM_WAY_W-1:0] way_waddr,
+    output sym_entry_t                 way_wdata,
+
+    // Stash
+    output logic       [      KEY_W-1:0] stash_find_key,
+    input  logic                         stash_find_hit,
+    input  logic       [STASH_POS_W-1:0] stash_find_pos,
+    output logic       [STASH_POS_W-1:0] stash_read_pos,
+    input  sym_entry_t                   stash_read_entry,
+    input  logic       [STASH_DEPTH-1:0] stash_occupied,
+    output logic                         stash_we,
+    output logic       [STASH_POS_W-1:0] stash_wpos,
+    output sym_entry_t                   stash_wdata
+);
+
+  typedef enum logic [4:0] {
+    ST_IDLE,
+    ST_FIND_OWN,
+    ST_FIND_DIR0,
+    ST_FIND_DIR1,
+    ST_MATCH,
+    ST_ACT,
+    ST_WALK_START,
+    ST_WALK_OWN,
+    ST_WALK_DIR,
+    ST_WALK_CHECK,
+    ST_WALK_FAIL,
+    ST_EXEC_READ,
+    ST_EXEC_WRITE,
+    ST_HEAD,
+    ST_STASH_PUT,
+    ST_STASH_CLEAR,
+    ST_REHOME_NEXT
+  } state_e;
+
+  typedef enum logic [1:0] {
+    JOB_INSERT,
+    JOB_DELETE,
+    JOB_SET_CLASS,
+    JOB_REHOME
+  } job_e;
+
+  localparam int unsigned REHOME_W = STASH_POS_W + 1;
+
+  state_e                        state;
+  logic                          swept;
+  job_e                          job;
+  sym_status_e                   status_q;
+
+  // Key being placed, deleted or reclassed
+  logic        [      KEY_W-1:0] cur_key;
+  logic        [  SYM_IDX_W-1:0] cur_idx;
+  logic        [    CLASS_W-1:0] cur_tick;
+  logic        [    CLASS_W-1:0] cur_lot;
+  logic        [  SYM_WAY_W-1:0] cur_slot         [       2];
+  logic                          cur_bad_index;
+
+  // Find results
+  logic        [            1:0] occ_valid;
+  logic        [  SYM_IDX_W-1:0] occ_idx          [       2];
+  logic                          idx_used;
+  logic        [            1:0] match;
+  logic                          stash_hit;
+  logic        [STASH_POS_W-1:0] stash_pos;
+
+  // Displacement path: victim[i] sits in path slot i and moves to slot i + 1
+  logic        [   PATH_LEN-1:0] path_way;
+  logic        [  SYM_WAY_W-1:0] path_slot        [PATH_LEN];
+  logic        [  SYM_IDX_W-1:0] victim           [PATH_LEN];
+  logic        [     KICK_W-1:0] depth;
+  logic                          walk_way;
+  logic                          next_way;
+  logic        [  SYM_WAY_W-1:0] next_slot;
+  logic        [   REHOME_W-1:0] rehome_pos;
+
+  // Directory RAM ports
+  logic        [            1:0] own_re;
+  logic        [  SYM_WAY_W-1:0] own_raddr        [       2];
+  sym_owner_t                    own_rdata        [       2];
+  logic        [            1:0] own_we;
+  logic        [  SYM_WAY_W-1:0] own_waddr;
+  sym_owner_t                    own_wdata;
+
+  logic                          dir_re;
+  logic        [  SYM_IDX_W-1:0] dir_raddr;
+  sym_dir_t                      dir_rdata;
+  logic                          dir_we;
+  logic        [  SYM_IDX_W-1:0] dir_waddr;
+  sym_dir_t                      dir_wdata;
+
+  // Decode helpers
+  logic                          sweep_hit;
+  logic                          cmd_fire;
+  logic                          key_present;
+  logic        [STASH_POS_W-1:0] stash_free_pos;
+  logic                          stash_full;
+  logic                          revisit;
+  sym_owner_t                    walk_owner;
+  logic        [STASH_POS_W-1:0] rehome_found_pos;
+  logic                          rehome_found;
+  logic        [  SYM_WAY_W-1:0] exec_slot;
+  logic                          exec_way;
+  logic        [     KICK_W-1:0] exec_step;
+  logic        [     KICK_W-1:0] prev_step;
+
+  if (N_SYMBOLS >= SWEEP_DEPTH) begin : g_sweep_full
+    assign sweep_hit = sweep;
+  end else begin : g_sweep_part
+    assign sweep_hit = sweep && (32'(sweep_addr) < N_SYMBOLS);
+  end
+  assign cmd_ready = (state == ST_IDLE) && swept && !sweep;
+  assign cmd_fire  = cmd_valid && cmd_ready;
+  assign status    = status_q;
+
+  assign key_present = idx_used | (|match) | stash_hit;
+  assign stash_full  = &stash_occupied;
+  assign walk_owner  = own_rdata[path_way[depth]];
+  assign exec_step   = depth + 1'b1;
+  assign exec_way    = path_way[exec_step];
+  assign exec_slot   = path_slot[exec_step];
+  assign prev_step   = depth - 1'b1;
+
+  // ---------------------------------------------------------------------------
+  // Directory tables
+  // ---------------------------------------------------------------------------
+  for (genvar w = 0; w < 2; w++) begin : g_owner
+    pbr_ram_1r1w #(
+        .DEPTH(N_SYMBOLS),
+        .WIDTH($bits(sym_owner_t))
+    ) u_owner (
+        .clk  (clk),
+        .we   (own_we[w]),
+        .waddr(own_waddr),
+        .wdata(own_wdata),
+        .re   (own_re[w]),
+        .raddr(own_raddr[w]),
+        .rdata(own_rdata[w])
+    );
+  end
+
+  pbr_ram_1r1w #(
+      .DEPTH(N_SYMBOLS),
+      .WIDTH($bits(sym_dir_t))
+  ) u_dir (
+      .clk  (clk),
+      .we   (dir_we),
+      .waddr(dir_waddr),
+      .wdata(dir_wdata),
+      .re   (dir_re),
+      .raddr(dir_raddr),
+      .rdata(dir_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stash helpers
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    stash_free_pos = '0;
+    for (int e = STASH_DEPTH - 1; e >= 0; e--) begin
+      if (!stash_occupied[e]) stash_free_pos = STASH_POS_W'(e);
+    end
+  end
+
+  always_comb begin
+    rehome_found     = 1'b0;
+    rehome_found_pos = '0;
+    for (int e = STASH_DEPTH - 1; e >= 0; e--) begin
+      if (stash_occupied[e] && (REHOME_W'(e) >= rehome_pos)) begin
+        rehome_found     = 1'b1;
+        rehome_found_pos = STASH_POS_W'(e);
+      end
+    end
+  end
+
+  assign stash_find_key = cur_key;
+  assign stash_read_pos = (state == ST_REHOME_NEXT) ? rehome_found_pos : stash_pos;
+
+  // ---------------------------------------------------------------------------
+  // Path revisit check
+  // ---------------------------------------------------------------------------
+  // Each step of a walk depends only on the slot it stands on, so a walk
+  // that returns to a slot of its own path can never reach a free one. It is
+  // dropped at once and the walk from the other way is tried.
+  always_comb begin
+    revisit = 1'b0;
+    for (int i = 0; i < PATH_LEN; i++) begin
+      if ((KICK_W'(i) <= depth) && (path_way[i] == next_way) && (path_slot[i] == next_slot)) begin
+        revisit = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Table reads and writes
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    own_re       = '0;
+    own_raddr[0] = cur_slot[0];
+    own_raddr[1] = cur_slot[1];
+    dir_re       = 1'b0;
+    dir_raddr    = cur_idx;
+
+    own_we       = '0;
+    own_waddr    = path_slot[0];
+    own_wdata    = '0;
+    way_we       = '0;
+    way_waddr    = path_slot[0];
+    way_wdata    = '0;
+    dir_we       = 1'b0;
+    dir_waddr    = cur_idx;
+    dir_wdata    = '0;
+    stash_we     = 1'b0;
+    stash_wpos   = stash_pos;
+    stash_wdata  = '0;
+
+    unique case (state)
+      ST_FIND_OWN: begin
+        own_re = 2'b11;
+        dir_re = 1'b1;
+      end
+
+      ST_FIND_DIR0: begin
+        dir_re    = 1'b1;
+        dir_raddr = own_rdata[0].sym_idx;
+      end
+
+      ST_FIND_DIR1: begin
+        dir_re    = 1'b1;
+        dir_raddr = occ_idx[1];
+      end
+
+      ST_ACT: begin
+        if (job == JOB_DELETE) begin
+          way_waddr = match[0] ? cur_slot[0] : cur_slot[1];
+          own_waddr = way_waddr;
+          dir_waddr = match[0] ? occ_idx[0] : occ_idx[1];
+          if (match[0] || match[1]) begin
+            way_we[0] = match[0];
+            way_we[1] = !match[0];
+            own_we    = way_we;
+            dir_we    = 1'b1;
+          end else if (stash_hit) begin
+            stash_we  = 1'b1;
+            dir_we    = 1'b1;
+            dir_waddr = stash_read_entry.sym_idx;
+          end
+        end else if (job == JOB_SET_CLASS) begin
+          way_waddr            = match[0] ? cur_slot[0] : cur_slot[1];
+          way_wdata.valid      = 1'b1;
+          way_wdata.key        = cur_key;
+          way_wdata.sym_idx    = match[0] ? occ_idx[0] : occ_idx[1];
+          way_wdata.tick_class = cur_tick;
+          way_wdata.lot_class  = cur_lot;
+          dir_waddr            = way_wdata.sym_idx;
+          dir_wdata.valid      = 1'b1;
+          dir_wdata.key        = cur_key;
+          dir_wdata.tick_class = cur_tick;
+          dir_wdata.lot_class  = cur_lot;
+          if (match[0] || match[1]) begin
+            way_we[0] = match[0];
+            way_we[1] = !match[0];
+            dir_we    = 1'b1;
+          end else if (stash_hit) begin
+            stash_we               = 1'b1;
+            stash_wdata            = stash_read_entry;
+            stash_wdata.tick_class = cur_tick;
+            stash_wdata.lot_class  = cur_lot;
+            dir_waddr              = stash_read_entry.sym_idx;
+            dir_we                 = 1'b1;
+          end
+        end
+      end
+
+      ST_WALK_START: begin
+        own_re[walk_way] = 1'b1;
+      end
+
+      ST_WALK_OWN: begin
+        dir_re    = 1'b1;
+        dir_raddr = walk_owner.sym_idx;
+      end
+
+      ST_WALK_CHECK: begin
+        own_re[next_way]    = !revisit;
+        own_raddr[next_way] = next_slot;
+      end
+
+      // Victims are written from the free end back toward the new key, one
+      // slot per cycle, so every key is in its new slot before its old slot is
+      // overwritten and a lookup always finds it in one of them.
+      ST_EXEC_READ: begin
+        dir_re    = 1'b1;
+        dir_raddr = victim[depth];
+      end
+
+      ST_EXEC_WRITE: begin
+        way_we[exec_way]     = 1'b1;
+        way_waddr            = exec_slot;
+        way_wdata.valid      = 1'b1;
+        way_wdata.key        = dir_rdata.key;
+        way_wdata.sym_idx    = victim[depth];
+        way_wdata.tick_class = dir_rdata.tick_class;
+        way_wdata.lot_class  = dir_rdata.lot_class;
+        own_we[exec_way]     = 1'b1;
+        own_waddr            = exec_slot;
+        own_wdata.valid      = 1'b1;
+        own_wdata.sym_idx    = victim[depth];
+        dir_re               = (depth != '0);
+        dir_raddr            = victim[prev_step];
+      end
+
+      ST_HEAD: begin
+        way_we[path_way[0]]  = 1'b1;
+        way_wdata.valid      = 1'b1;
+        way_wdata.key        = cur_key;
+        way_wdata.sym_idx    = cur_idx;
+        way_wdata.tick_class = cur_tick;
+        way_wdata.lot_class  = cur_lot;
+        own_we[path_way[0]]  = 1'b1;
+        own_wdata.valid      = 1'b1;
+        own_wdata.sym_idx    = cur_idx;
+        dir_we               = (job == JOB_INSERT);
+        dir_wdata.valid      = 1'b1;
+        dir_wdata.key        = cur_key;
+        dir_wdata.tick_class = cur_tick;
+        dir_wdata.lot_class  = cur_lot;
+      end
+
+      ST_STASH_PUT: begin
+        stash_we               = 1'b1;
+        stash_wpos             = stash_free_pos;
+        stash_wdata.valid      = 1'b1;
+        stash_wdata.key        = cur_key;
+        stash_wdata.sym_idx    = cur_idx;
+        stash_wdata.tick_class = cur_tick;
+        stash_wdata.lot_class  = cur_lot;
+        dir_we                 = 1'b1;
+        dir_wdata.valid        = 1'b1;
+        dir_wdata.key          = cur_key;
+        dir_wdata.tick_class   = cur_tick;
+        dir_wdata.lot_class    = cur_lot;
+      end
+
+      // A lookup that read the ways in the cycle of the head write compares the
+      // stash a cycle later, so the entry is cleared one cycle after that write.
+      ST_STASH_CLEAR: begin
+        stash_we   = 1'b1;
+        stash_wpos = rehome_pos[STASH_POS_W-1:0];
+      end
+
+      default: ;
+    endcase
+
+    // Init sweep clears both ways and the directory
+    if (sweep) begin
+      way_we    = {2{sweep_hit}};
+      way_waddr = SYM_WAY_W'(sweep_addr);
+      way_wdata = '0;
+      own_we    = {2{sweep_hit}};
+      own_waddr = SYM_WAY_W'(sweep_addr);
+      own_wdata = '0;
+      dir_we    = sweep_hit;
+      dir_waddr = SYM_IDX_W'(sweep_addr);
+      dir_wdata = '0;
+      stash_we  = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sequencing
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state      <= ST_IDLE;
+      job        <= JOB_INSERT;
+      status_q   <= SYM_ST_IDLE;
+      depth      <= '0;
+      walk_way   <= 1'b0;
+      rehome_pos <= '0;
+      swept      <= 1'b0;
+    end else if (sweep) begin
+      state    <= ST_IDLE;
+      status_q <= SYM_ST_IDLE;
+      swept    <= 1'b1;
+    end else begin
+      unique case (state)
+        ST_IDLE: begin
+          if (cmd_fire) begin
+            status_q <= SYM_ST_BUSY;
+            state    <= ST_FIND_OWN;
+            unique case (cmd_data.cmd)
+              SYM_CMD_INSERT:    job <= JOB_INSERT;
+              SYM_CMD_DELETE:    job <= JOB_DELETE;
+              SYM_CMD_SET_CLASS: job <= JOB_SET_CLASS;
+              default: begin
+                status_q <= SYM_ST_NOT_FOUND;
+                state    <= ST_IDLE;
+              end
+            endcase
+          end
+        end
+
+        ST_FIND_OWN:  state <= ST_FIND_DIR0;
+        ST_FIND_DIR0: state <= ST_FIND_DIR1;
+        ST_FIND_DIR1: state <= ST_MATCH;
+        ST_MATCH:     state <= ST_ACT;
+
+        ST_ACT: begin
+          walk_way <= 1'b0;
+          unique case (job)
+            JOB_INSERT, JOB_REHOME: begin
+              if (job == JOB_INSERT && cur_bad_index) begin
+                status_q <= SYM_ST_BAD_INDEX;
+                state    <= ST_IDLE;
+              end else if (job == JOB_INSERT && key_present) begin
+                status_q <= SYM_ST_DUPLICATE;
+                state    <= ST_IDLE;
+              end else if (!occ_valid[0] || !occ_valid[1]) begin
+                state <= ST_HEAD;
+              end else begin
+                state <= ST_WALK_START;
+              end
+            end
+
+            // A delete that frees a way slot offers it to every stash entry
+            // before it reports done.
+            JOB_DELETE: begin
+              if (match[0] || match[1]) begin
+                rehome_pos <= '0;
+                state      <= ST_REHOME_NEXT;
+              end else begin
+                status_q <= stash_hit ? SYM_ST_DONE : SYM_ST_NOT_FOUND;
+                state    <= ST_IDLE;
+              end
+            end
+
+            default: begin
+              status_q <= (match[0] || match[1] || stash_hit) ? SYM_ST_DONE : SYM_ST_NOT_FOUND;
+              state    <= ST_IDLE;
+            end
+          endcase
+        end
+
+        ST_WALK_START: begin
+          depth <= '0;
+          state <= ST_WALK_OWN;
+        end
+
+        ST_WALK_OWN: begin
+          if (!walk_owner.valid) begin
+            depth <= depth - 1'b1;
+            state <= (depth == '0) ? ST_HEAD : ST_EXEC_READ;
+          end else if (depth == KICK_W'(MAX_KICKS)) begin
+            state <= ST_WALK_FAIL;
+          end else begin
+            state <= ST_WALK_DIR;
+          end
+        end
+
+        ST_WALK_DIR: state <= ST_WALK_CHECK;
+
+        ST_WALK_CHECK: begin
+          if (revisit) begin
+            state <= ST_WALK_FAIL;
+          end else begin
+            depth <= depth + 1'b1;
+            state <= ST_WALK_OWN;
+          end
+        end
+
+        ST_WALK_FAIL: begin
+          if (!walk_way) begin
+            walk_way <= 1'b1;
+            state    <= ST_WALK_START;
+          end else if (job == JOB_REHOME) begin
+            rehome_pos <= rehome_pos + 1'b1;
+            state      <= ST_REHOME_NEXT;
+          end else if (stash_full) begin
+            status_q <= SYM_ST_FULL;
+            state    <= ST_IDLE;
+          end else begin
+            state <= ST_STASH_PUT;
+          end
+        end
+
+        ST_EXEC_READ: state <= ST_EXEC_WRITE;
+
+        ST_EXEC_WRITE: begin
+          depth <= depth - 1'b1;
+          if (depth == '0) state <= ST_HEAD;
+        end
+
+        ST_HEAD: begin
+          if (job == JOB_REHOME) begin
+            state <= ST_STASH_CLEAR;
+          end else begin
+            status_q <= SYM_ST_DONE;
+            state    <= ST_IDLE;
+          end
+        end
+
+        ST_STASH_PUT: begin
+          status_q <= SYM_ST_DONE;
+          state    <= ST_IDLE;
+        end
+
+        ST_STASH_CLEAR: begin
+          rehome_pos <= rehome_pos + 1'b1;
+          state      <= ST_REHOME_NEXT;
+        end
+
+        ST_REHOME_NEXT: begin
+          if (rehome_found) begin
+            job        <= JOB_REHOME;
+            rehome_pos <= REHOME_W'(rehome_found_pos);
+            state      <= ST_FIND_OWN;
+          end else begin
+            status_q <= SYM_ST_DONE;
+            state    <= ST_IDLE;
+          end
+        end
+
+        default: state <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Working registers
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    unique case (state)
+      ST_IDLE: begin
+        cur_key       <= cmd_data.key;
+        cur_idx       <= cmd_data.sym_idx;
+        cur_tick      <= cmd_data.tick_class;
+        cur_lot       <= cmd_data.lot_class;
+        cur_slot[0]   <= hash_symbol(1'b0, cmd_data.key);
+        cur_slot[1]   <= hash_symbol(1'b1, cmd_data.key);
+        cur_bad_index <= (32'(cmd_data.sym_idx) >= N_SYMBOLS);
+      end
+
+      ST_REHOME_NEXT: begin
+        cur_key       <= stash_read_entry.key;
+        cur_idx       <= stash_read_entry.sym_idx;
+        cur_tick      <= stash_read_entry.tick_class;
+        cur_lot       <= stash_read_entry.lot_class;
+        cur_slot[0]   <= hash_symbol(1'b0, stash_read_entry.key);
+        cur_slot[1]   <= hash_symbol(1'b1, stash_read_entry.key);
+        cur_bad_index <= 1'b0;
+      end
+
+      ST_FIND_OWN: begin
+        stash_hit <= stash_find_hit;
+        stash_pos <= stash_find_pos;
+      end
+
+      ST_FIND_DIR0: begin
+        occ_valid[0] <= own_rdata[0].valid;
+        occ_valid[1] <= own_rdata[1].valid;
+        occ_idx[0]   <= own_rdata[0].sym_idx;
+        occ_idx[1]   <= own_rdata[1].sym_idx;
+        idx_used     <= dir_rdata.valid;
+      end
+
+      ST_FIND_DIR1: begin
+        match[0] <= occ_valid[0] && dir_rdata.valid && (dir_rdata.key == cur_key);
+      end
+
+      ST_MATCH: begin
+        match[1] <= occ_valid[1] && dir_rdata.valid && (dir_rdata.key == cur_key);
+      end
+
+      ST_ACT: begin
+        path_way[0]  <= occ_valid[0];
+        path_slot[0] <= occ_valid[0] ? cur_slot[1] : cur_slot[0];
+      end
+
+      ST_WALK_START: begin
+        path_way[0]  <= walk_way;
+        path_slot[0] <= cur_slot[walk_way];
+      end
+
+      ST_WALK_OWN: begin
+        victim[depth] <= walk_owner.sym_idx;
+      end
+
+      ST_WALK_DIR: begin
+        next_way  <= !path_way[depth];
+        next_slot <= hash_symbol(!path_way[depth], dir_rdata.key);
+      end
+
+      ST_WALK_CHECK: begin
+        path_way[depth+1'b1]  <= next_way;
+        path_slot[depth+1'b1] <= next_slot;
+      end
+
+      default: ;
+    endcase
+  end
+
+endmodule

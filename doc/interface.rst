@@ -571,10 +571,16 @@ Symbol Table
 
 A symbol is inserted with its key (SHADOW1:SHADOW0), its index (SHADOW2) and
 its tick and lot classes (SHADOW3[3:0] and [7:4]) by writing SYM_CMD. Delete
-takes the key alone, set class the key and the classes. SYM_STATUS reads 1
-while a command runs and then one of: 2 done, 3 duplicate key or index in use,
-4 key not found, 5 table full, 6 index out of range. A failed insert leaves
-the table unchanged. Lookups never stall while a command runs.
+takes the key alone, set class the key and the classes, and command code 3
+ends at once as key not found. SYM_STATUS reads 1 while a command runs and
+then one of: 2 done, 3 duplicate key or index in use, 4 key not found, 5 table
+full, 6 index out of range. An index out of range is reported before a
+duplicate. A failed insert leaves the table unchanged. Lookups never stall
+while a command runs. A command takes up to a few thousand cycles, and a
+write of SYM_CMD while one runs is ignored.
+
+The effect of a command is seen by every decision issued once SYM_STATUS shows
+its final value. A decision already in the pipeline may see either state.
 
 An insert invalidates the reference and clears the attributes of its index
 before the key becomes visible, so a reused index inherits nothing. Live

@@ -18,5 +18,6 @@ rtl/pbr_commit_group.sv
 rtl/pbr_response.sv
 rtl/pbr_audit.sv
 rtl/pbr_egress.sv
+rtl/pbr_counter_bank.sv
 rtl/pbr_control.sv
 rtl/pbr_top.sv

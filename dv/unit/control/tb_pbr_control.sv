@@ -1,0 +1,1210 @@
+// =============================================================================
+// tb_pbr_control.sv : control and kill unit test
+// =============================================================================
+
+module tb_pbr_control;
+
+  import pbr_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Register map as the testbench expects it
+  // ---------------------------------------------------------------------------
+  localparam logic [15:0] R_ID = 16'h0000;
+  localparam logic [15:0] R_VERSION = 16'h0004;
+  localparam logic [15:0] R_BUILD0 = 16'h0008;
+  localparam logic [15:0] R_BUILD1 = 16'h000C;
+  localparam logic [15:0] R_N_SYMBOLS = 16'h0010;
+  localparam logic [15:0] R_N_ACCOUNTS = 16'h0014;
+  localparam logic [15:0] R_N_ORDERS = 16'h0018;
+  localparam logic [15:0] R_N_PAIRS = 16'h001C;
+  localparam logic [15:0] R_STATUS = 16'h0020;
+  localparam logic [15:0] R_KILL = 16'h0024;
+  localparam logic [15:0] R_SESSION_KILL = 16'h0028;
+  localparam logic [15:0] R_ACCOUNT_KILL = 16'h002C;
+  localparam logic [15:0] R_SHADOW0 = 16'h0040;
+  localparam logic [15:0] R_COMMIT = 16'h0080;
+  localparam logic [15:0] R_SYM_CMD = 16'h0090;
+  localparam logic [15:0] R_SYM_STATUS = 16'h0094;
+  localparam logic [15:0] R_CTL_OP = 16'h00A0;
+  localparam logic [15:0] R_CTL_STATUS = 16'h00A4;
+  localparam logic [15:0] R_CTL_RESULT0 = 16'h00C0;
+  localparam logic [15:0] R_PORT_COUNT = 16'h0100;
+  localparam logic [15:0] R_REASON_COUNT = 16'h0200;
+  localparam logic [15:0] R_REPORT_COUNT = 16'h0280;
+  localparam logic [15:0] R_REF_DROPPED = 16'h0290;
+
+  localparam logic [1:0] OKAY = 2'd0;
+  localparam logic [1:0] SLVERR = 2'd2;
+
+  localparam int unsigned WATCHDOG_CYCLES = 400000;
+  localparam longint SWEEP_CYCLES = longint'(SWEEP_DEPTH);
+  localparam longint KILL_SAMPLE = longint'(SAMPLE_KILL);
+  localparam longint RISK_SAMPLE = longint'(SAMPLE_ACCOUNT_RISK);
+
+  // ---------------------------------------------------------------------------
+  // Design under test and its surroundings
+  // ---------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n;
+  logic [TIME_W-1:0] tod;
+  logic kill_in;
+  logic init_done;
+  logic cfg_busy;
+  logic kill_global;
+  logic [N_SESSIONS-1:0] kill_session;
+  sym_status_e sym_status;
+  logic [SEQ_W-1:0] next_seq;
+  logic ref_dropped;
+
+  always #5 clk = ~clk;
+
+  tb_axil_master bus (.clk(clk));
+  pbr_cfg_if cfg ();
+  pbr_chan_if #(.T(sym_cmd_t)) sym_cmd ();
+  pbr_chan_if #(.T(ctl_req_t)) ctl ();
+  pbr_chan_if #(.T(verdict_t)) verdict ();
+  pbr_chan_if #(.T(audit_evt_t)) evt ();
+
+  pbr_control dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tod           (tod),
+      .s_axil_awvalid(bus.awvalid),
+      .s_axil_awready(bus.awready),
+      .s_axil_awaddr (bus.awaddr),
+      .s_axil_wvalid (bus.wvalid),
+      .s_axil_wready (bus.wready),
+      .s_axil_wdata  (bus.wdata),
+      .s_axil_wstrb  (bus.wstrb),
+      .s_axil_bvalid (bus.bvalid),
+      .s_axil_bready (bus.bready),
+      .s_axil_bresp  (bus.bresp),
+      .s_axil_arvalid(bus.arvalid),
+      .s_axil_arready(bus.arready),
+      .s_axil_araddr (bus.araddr),
+      .s_axil_rvalid (bus.rvalid),
+      .s_axil_rready (bus.rready),
+      .s_axil_rdata  (bus.rdata),
+      .s_axil_rresp  (bus.rresp),
+      .kill_in       (kill_in),
+      .init_done     (init_done),
+      .cfg           (cfg),
+      .cfg_busy      (cfg_busy),
+      .kill_global   (kill_global),
+      .kill_session  (kill_session),
+      .sym_cmd       (sym_cmd),
+      .sym_status    (sym_status),
+      .ctl           (ctl),
+      .verdict       (verdict),
+      .next_seq      (next_seq),
+      .evt           (evt),
+      .ref_dropped   (ref_dropped)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Reference model state
+  // ---------------------------------------------------------------------------
+  logic [31:0] shadow_model[16];
+  logic kill_model;
+  logic [N_SESSIONS-1:0] session_kill_model;
+  logic [31:0] approve_model[N_PORTS];
+  logic [31:0] reject_model[N_PORTS];
+  logic [31:0] reason_model[32];
+  logic [31:0] outcome_model[4];
+  logic [31:0] dropped_model;
+
+  int unsigned errors;
+
+  function automatic int unsigned sample_of(input cfg_table_e table_id);
+    case (table_id)
+      CFG_ACCOUNT_ORDER: return SAMPLE_ACCOUNT_ORDER;
+      CFG_ACCOUNT_RISK: return SAMPLE_ACCOUNT_RISK;
+      CFG_ACCOUNT_THROTTLE: return SAMPLE_THROTTLE;
+      CFG_SESSION_THROTTLE: return SAMPLE_THROTTLE;
+      CFG_SYMBOL_ATTR: return SAMPLE_SYMBOL_ATTR;
+      CFG_TICK_CLASS: return SAMPLE_CLASS;
+      CFG_LOT_CLASS: return SAMPLE_CLASS;
+      CFG_STALE_LIMIT: return SAMPLE_STALE;
+      CFG_REF_INVALIDATE: return SAMPLE_REFERENCE;
+      default: return SAMPLE_KILL;
+    endcase
+  endfunction
+
+  function automatic int unsigned table_depth(input cfg_table_e table_id);
+    case (table_id)
+      CFG_ACCOUNT_ORDER, CFG_ACCOUNT_RISK, CFG_ACCOUNT_THROTTLE, CFG_ACCOUNT_KILL:
+      return N_ACCOUNTS;
+      CFG_SESSION_THROTTLE: return N_SESSIONS;
+      CFG_SYMBOL_ATTR, CFG_REF_INVALIDATE: return N_SYMBOLS;
+      CFG_TICK_CLASS, CFG_LOT_CLASS: return 16;
+      CFG_STALE_LIMIT: return 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int unsigned lowest_bit(input logic [31:0] value);
+    for (int b = 0; b < 32; b++) begin
+      if (value[b]) return b;
+    end
+    return 0;
+  endfunction
+
+  task automatic fail(input string message);
+    $error("%s", message);
+    errors++;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Cycle logs, indexed by the cycle that ends at a clock edge
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    longint cycle;
+    cfg_table_e table_id;
+    logic [31:0] index;
+    logic [CFG_DATA_W-1:0] data;
+  } commit_t;
+
+  typedef struct {
+    longint cycle;
+    audit_evt_t record;
+  } record_t;
+
+  logic [SEQ_W-1:0] seq_log[longint];
+  logic [TIME_W-1:0] tod_log[longint];
+  logic busy_log[longint];
+  logic kill_global_log[longint];
+  logic [N_SESSIONS-1:0] kill_session_log[longint];
+  logic bvalid_log[longint];
+  commit_t commit_queue[$];
+  record_t record_queue[$];
+  longint reset_end_cycle;
+
+  always @(posedge clk) begin
+    longint c;
+    c = bus.cycle;
+    seq_log[c] = next_seq;
+    tod_log[c] = tod;
+    busy_log[c] = cfg_busy;
+    kill_global_log[c] = kill_global;
+    kill_session_log[c] = kill_session;
+    bvalid_log[c] = bus.bvalid;
+    if (rst_n) begin
+      if (cfg.valid) begin
+        commit_queue.push_back('{c, cfg.table_id, cfg.index, cfg.data});
+        if (cfg.sweep || !init_done) fail($sformatf("commit in cycle %0d during the sweep", c));
+        if (busy_log.exists(c - 1) && busy_log[c-1])
+          fail($sformatf("commit in cycle %0d while busy", c));
+      end
+      if (evt.valid && evt.ready) record_queue.push_back('{c, evt.data});
+    end
+  end
+
+  // Sweep: high from the first cycle after reset, one address per cycle
+  always @(posedge clk) begin
+    longint offset;
+    offset = bus.cycle - reset_end_cycle;
+    if (rst_n && offset >= 0) begin
+      if (offset < SWEEP_CYCLES) begin
+        if (!cfg.sweep || cfg.sweep_addr != SWEEP_W'(offset) || init_done) begin
+          fail($sformatf(
+               "sweep offset %0d: sweep %0b addr %0d init_done %0b",
+               offset,
+               cfg.sweep,
+               cfg.sweep_addr,
+               init_done
+               ));
+        end
+      end else if (cfg.sweep || !init_done) begin
+        fail($sformatf("sweep offset %0d: sweep %0b init_done %0b", offset, cfg.sweep, init_done));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stand-ins for the units around control
+  // ---------------------------------------------------------------------------
+  int unsigned seq_percent;
+  int unsigned busy_max;
+  logic busy_all_tables;
+  int unsigned busy_left;
+  int unsigned evt_percent;
+  int unsigned sym_ready_percent;
+  int unsigned ctl_ready_percent;
+  int unsigned traffic_percent;
+  int unsigned dropped_percent;
+  sym_status_e sym_result;
+  int unsigned sym_busy_cycles;
+  int unsigned sym_left;
+  longint sym_done_cycle;
+  sym_cmd_t sym_taken[$];
+  ctl_req_t ctl_taken[$];
+  int unsigned ctl_delay;
+  int unsigned ctl_left;
+  logic ctl_pending;
+  logic ctl_ok_next;
+  logic [3:0][63:0] ctl_data_next;
+
+  // Sequence numbers, time of day and derived-constant busy
+  always @(posedge clk) begin
+    tod <= tod + 64'd3;
+    if ($urandom_range(99) < seq_percent) next_seq <= next_seq + 1'b1;
+    if (cfg.valid && rst_n &&
+        (busy_all_tables || cfg.table_id inside {CFG_TICK_CLASS, CFG_LOT_CLASS}) && busy_max > 0) begin
+      cfg_busy  <= 1'b1;
+      busy_left <= $urandom_range(busy_max - 1);
+    end else if (busy_left > 0) begin
+      busy_left <= busy_left - 1;
+    end else begin
+      cfg_busy <= 1'b0;
+    end
+    evt.ready <= ($urandom_range(99) < evt_percent);
+  end
+
+  // Symbol resolver: busy from the cycle after it takes a command
+  always @(posedge clk) begin
+    sym_cmd.ready <= ($urandom_range(99) < sym_ready_percent);
+    if (sym_cmd.valid && sym_cmd.ready) begin
+      sym_taken.push_back(sym_cmd.data);
+      sym_status <= SYM_ST_BUSY;
+      sym_left   <= sym_busy_cycles;
+    end else if (sym_status == SYM_ST_BUSY) begin
+      if (sym_left > 0) begin
+        sym_left <= sym_left - 1;
+      end else begin
+        sym_status     <= sym_result;
+        sym_done_cycle <= bus.cycle + 1;
+      end
+    end
+  end
+
+  // Sequencer and commit group for control ops, plus decision traffic
+  always @(posedge clk) begin
+    verdict_t v;
+    ctl.ready <= ($urandom_range(99) < ctl_ready_percent);
+    if (ctl.valid && ctl.ready) begin
+      ctl_taken.push_back(ctl.data);
+      ctl_pending <= 1'b1;
+      ctl_left    <= ctl_delay;
+    end else if (ctl_pending && ctl_left > 0) begin
+      ctl_left <= ctl_left - 1;
+    end
+
+    v = '0;
+    verdict.valid <= 1'b0;
+    if (ctl_pending && ctl_left == 0 && !(ctl.valid && ctl.ready)) begin
+      v.kind     = OP_CONTROL;
+      v.ctl_ok   = ctl_ok_next;
+      v.ctl_data = ctl_data_next;
+      verdict.valid <= 1'b1;
+      ctl_pending   <= 1'b0;
+    end else if ($urandom_range(99) < traffic_percent) begin
+      v.kind = op_kind_e'($urandom_range(1, 5));
+      v.port = PORT_W'($urandom_range(N_PORTS - 1));
+      v.seq  = $urandom;
+      if (v.kind == OP_REPORT) begin
+        v.rpt_outcome = rpt_outcome_e'($urandom_range(3));
+        v.approve     = 1'b1;
+      end else begin
+        v.approve = (v.kind != OP_MALFORMED) && ($urandom_range(1) == 1);
+        v.fail    = v.approve ? '0 : ($urandom | (32'd1 << $urandom_range(31))) & $urandom;
+        if (!v.approve && v.fail == '0) v.fail = 32'd1 << $urandom_range(31);
+        if (v.kind == OP_MALFORMED) v.fail = 32'd1;
+        if (v.approve) approve_model[v.port]++;
+        else begin
+          reject_model[v.port]++;
+          reason_model[lowest_bit(v.fail)]++;
+        end
+      end
+      if (v.kind == OP_REPORT) outcome_model[v.rpt_outcome]++;
+      verdict.valid <= 1'b1;
+    end
+    verdict.data  <= v;
+    verdict.ready <= 1'b1;
+
+    ref_dropped   <= ($urandom_range(99) < dropped_percent);
+    if (ref_dropped) dropped_model++;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Access helpers
+  // ---------------------------------------------------------------------------
+  task automatic check_read(input logic [15:0] addr, input logic [31:0] expected,
+                            input logic [1:0] expected_resp = OKAY, input string what = "");
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    bus.read(addr, data, resp);
+    if (data !== expected || resp !== expected_resp) begin
+      fail($sformatf(
+           "read %s %04h: got %08h resp %0d, expected %08h resp %0d",
+           what,
+           addr,
+           data,
+           resp,
+           expected,
+           expected_resp
+           ));
+    end
+  endtask
+
+  task automatic check_write(input logic [15:0] addr, input logic [31:0] data,
+                             input logic [1:0] expected_resp = OKAY, input logic [3:0] strb = 4'hF);
+    logic [1:0] resp;
+    bus.write(addr, data, resp, strb);
+    if (resp !== expected_resp) begin
+      fail($sformatf("write %04h = %08h: resp %0d, expected %0d", addr, data, resp, expected_resp));
+    end
+  endtask
+
+  task automatic write_shadow(input int k, input logic [31:0] value);
+    check_write(R_SHADOW0 + 16'(4 * k), value);
+    shadow_model[k] = value;
+  endtask
+
+  task automatic settle(input int cycles = 8);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // Waits for the next audit record and returns it with its cycle
+  task automatic next_record(output record_t item, input string what);
+    int unsigned waited;
+    waited = 0;
+    while (record_queue.size() == 0) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 2000) begin
+        fail($sformatf("no audit record for %s", what));
+        item = '{0, '0};
+        return;
+      end
+    end
+    item = record_queue.pop_front();
+  endtask
+
+  task automatic check_record(input record_t item, input audit_evt_t expected, input string what);
+    if (item.record.kind != expected.kind || item.record.table_id != expected.table_id ||
+        item.record.index != expected.index || item.record.seq_first != expected.seq_first ||
+        item.record.data != expected.data) begin
+      fail($sformatf(
+           "%s record: kind %0d table %0d index %0d seq %0d data %h, expected %0d %0d %0d %0d %h",
+           what,
+           item.record.kind,
+           item.record.table_id,
+           item.record.index,
+           item.record.seq_first,
+           item.record.data[63:0],
+           expected.kind,
+           expected.table_id,
+           expected.index,
+           expected.seq_first,
+           expected.data[63:0]
+           ));
+    end
+  endtask
+
+  // First cycle of the last write response
+  function automatic longint response_start();
+    longint c;
+    c = bus.b_cycle;
+    while (c > 0 && bvalid_log.exists(c - 1) && bvalid_log[c-1]) c--;
+    return c;
+  endfunction
+
+  function automatic longint write_taken();
+    return (bus.aw_cycle > bus.w_cycle) ? bus.aw_cycle : bus.w_cycle;
+  endfunction
+
+  // First cycle at or after 'from' where the logged kill_global equals value.
+  // Callers let two edges pass first so that the monitor has logged the cycle.
+  function automatic longint kill_global_change(input longint from, input logic value);
+    for (longint c = from; c <= bus.cycle; c++) begin
+      if (kill_global_log.exists(c) && kill_global_log[c] == value) return c;
+    end
+    return -1;
+  endfunction
+
+  function automatic longint kill_session_change(input longint from,
+                                                 input logic [N_SESSIONS-1:0] value);
+    for (longint c = from; c <= bus.cycle; c++) begin
+      if (kill_session_log.exists(c) && kill_session_log[c] == value) return c;
+    end
+    return -1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reset
+  // ---------------------------------------------------------------------------
+  task automatic apply_reset(input int cycles);
+    rst_n <= 1'b0;
+    bus.idle();
+    repeat (cycles) begin
+      @(posedge clk);
+      if (bus.awready || bus.wready || bus.arready) fail("AXI4-Lite ready during reset");
+    end
+    rst_n <= 1'b1;
+    reset_end_cycle = bus.cycle + 1;
+    kill_model = 1'b0;
+    session_kill_model = '0;
+    for (int k = 0; k < 16; k++) shadow_model[k] = '0;
+    for (int p = 0; p < N_PORTS; p++) begin
+      approve_model[p] = '0;
+      reject_model[p]  = '0;
+    end
+    for (int r = 0; r < 32; r++) reason_model[r] = '0;
+    for (int o = 0; o < 4; o++) outcome_model[o] = '0;
+    dropped_model = '0;
+    commit_queue.delete();
+    record_queue.delete();
+  endtask
+
+  task automatic wait_init();
+    while (!init_done) @(posedge clk);
+    @(posedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // First cycle after reset: a read and a write, then a commit in the sweep
+  // ---------------------------------------------------------------------------
+  task automatic test_first_cycle_and_sweep_commit();
+    logic [31:0] data;
+    logic [1:0] resp;
+    longint w;
+    commit_t commit;
+    record_t item;
+    audit_evt_t expected;
+
+    fork
+      begin
+        bus.read(R_ID, data, resp);
+        if (data !== 32'h5042_5452 || resp !== OKAY) fail("ID read in the first cycle");
+      end
+      begin
+        bus.write(R_SHADOW0, 32'hA5A5_0001, resp);
+        if (resp !== OKAY) fail("shadow write in the first cycle");
+      end
+    join
+    if (bus.aw_cycle != reset_end_cycle || bus.w_cycle != reset_end_cycle) begin
+      fail($sformatf(
+           "first write taken in cycle %0d, reset ended %0d", bus.aw_cycle, reset_end_cycle));
+    end
+    shadow_model[0] = 32'hA5A5_0001;
+    check_read(R_SHADOW0, 32'hA5A5_0001, OKAY, "shadow0 after first write");
+    check_read(R_STATUS, 32'h0, OKAY, "status in the sweep");
+
+    // Commit during the sweep completes after it
+    for (int k = 1; k < 16; k++) write_shadow(k, $urandom);
+    check_write(R_COMMIT, {24'd0, 8'h0} | (32'(N_ACCOUNTS - 1) << 8) | 32'(CFG_ACCOUNT_RISK));
+    if (commit_queue.size() != 1) begin
+      fail($sformatf("%0d commits seen for one COMMIT in the sweep", commit_queue.size()));
+      return;
+    end
+    commit = commit_queue.pop_front();
+    w = commit.cycle;
+    if (w < reset_end_cycle + SWEEP_CYCLES) fail($sformatf("sweep commit in cycle %0d", w));
+    if (response_start() <= w) fail("sweep commit answered before its commit");
+    next_record(item, "sweep commit");
+    expected = '0;
+    expected.kind = AUD_LIMIT_WRITE;
+    expected.table_id = CFG_ACCOUNT_RISK;
+    expected.index = N_ACCOUNTS - 1;
+    expected.seq_first = seq_log[w+2-RISK_SAMPLE];
+    for (int k = 0; k < 8; k++) expected.data[32*k+:32] = shadow_model[k];
+    check_record(item, expected, "sweep commit");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reset values and access of every register
+  // ---------------------------------------------------------------------------
+  task automatic test_reset_values();
+    check_read(R_ID, 32'h5042_5452);
+    check_read(R_VERSION, 32'h0001_0000);
+    check_read(R_BUILD0, {8'(QTY_W), 8'(PRICE_W), 8'(N_SESSIONS), 8'(N_PORTS)});
+    check_read(R_BUILD1, {29'd0, 1'(AUDIT_EN), 1'(PAIR_LIMIT_EN), 1'(THROTTLE_EN)});
+    check_read(R_N_SYMBOLS, N_SYMBOLS);
+    check_read(R_N_ACCOUNTS, N_ACCOUNTS);
+    check_read(R_N_ORDERS, N_ORDERS);
+    check_read(R_N_PAIRS, N_PAIRS);
+    check_read(R_STATUS, 32'h1, OKAY, "status after the sweep");
+    check_read(R_KILL, 32'h0);
+    check_read(R_SESSION_KILL, 32'h0);
+    check_read(R_ACCOUNT_KILL, 32'h0);
+    for (int k = 0; k < 16; k++) check_read(R_SHADOW0 + 16'(4 * k), 32'h0, OKAY, "shadow");
+    check_read(R_COMMIT, 32'h0);
+    check_read(R_SYM_CMD, 32'h0);
+    check_read(R_SYM_STATUS, 32'(SYM_ST_IDLE));
+    check_read(R_CTL_OP, 32'h0);
+    check_read(R_CTL_STATUS, 32'h0);
+    for (int k = 0; k < 8; k++) check_read(R_CTL_RESULT0 + 16'(4 * k), 32'h0, OKAY, "result");
+    for (int p = 0; p < N_PORTS; p++) begin
+      check_read(R_PORT_COUNT + 16'(8 * p), 32'h0, OKAY, "approvals");
+      check_read(R_PORT_COUNT + 16'(8 * p + 4), 32'h0, OKAY, "rejects");
+    end
+    for (int r = 0; r < 32; r++) check_read(R_REASON_COUNT + 16'(4 * r), 32'h0, OKAY, "reason");
+    for (int o = 0; o < 4; o++) check_read(R_REPORT_COUNT + 16'(4 * o), 32'h0, OKAY, "report");
+    check_read(R_REF_DROPPED, 32'h0);
+  endtask
+
+  task automatic test_access();
+    logic [15:0] unmapped[$];
+    logic [31:0] value;
+    logic [ 3:0] strobe;
+
+    // Read-write registers with byte strobes
+    for (int round = 0; round < 4; round++) begin
+      for (int k = 0; k < 16; k++) begin
+        value  = $urandom;
+        strobe = (round == 0) ? 4'hF : 4'($urandom);
+        check_write(R_SHADOW0 + 16'(4 * k), value, OKAY, strobe);
+        for (int b = 0; b < 4; b++) begin
+          if (strobe[b]) shadow_model[k][8*b+:8] = value[8*b+:8];
+        end
+      end
+      for (int k = 0; k < 16; k++) check_read(R_SHADOW0 + 16'(4 * k), shadow_model[k]);
+    end
+
+    // Write-only registers read as zero whatever the shadow holds
+    check_read(R_ACCOUNT_KILL, 32'h0, OKAY, "account kill");
+    check_read(R_COMMIT, 32'h0, OKAY, "commit");
+    check_read(R_SYM_CMD, 32'h0, OKAY, "symbol command");
+    check_read(R_CTL_OP, 32'h0, OKAY, "control op");
+
+    // Read-only registers ignore writes
+    check_write(R_ID, 32'hFFFF_FFFF);
+    check_write(R_BUILD0, 32'h0);
+    check_write(R_STATUS, 32'hFFFF_FFFF);
+    check_write(R_SYM_STATUS, 32'hFFFF_FFFF);
+    check_write(R_CTL_STATUS, 32'hFFFF_FFFF);
+    check_write(R_CTL_RESULT0 + 16'd28, 32'hFFFF_FFFF);
+    check_write(R_PORT_COUNT, 32'hFFFF_FFFF);
+    check_write(R_REASON_COUNT + 16'd124, 32'hFFFF_FFFF);
+    check_write(R_REF_DROPPED, 32'hFFFF_FFFF);
+    check_read(R_ID, 32'h5042_5452);
+    check_read(R_CTL_RESULT0 + 16'd28, 32'h0);
+    check_read(R_PORT_COUNT, 32'h0);
+    check_read(R_REF_DROPPED, 32'h0);
+
+    // Unmapped addresses answer SLVERR and read zero
+    unmapped = '{
+        16'h0030,
+        16'h003C,
+        16'h0084,
+        16'h008C,
+        16'h0098,
+        16'h00A8,
+        16'h00BC,
+        16'h00E0,
+        16'h00FC,
+        16'h0294,
+        16'h0300,
+        16'h1000,
+        16'hFFFC
+    };
+    unmapped.push_back(R_PORT_COUNT + 16'(8 * N_PORTS));
+    for (int k = 0; k < 20; k++) begin
+      value = 32'($urandom_range(16'h0300, 16'hFFFF)) & 32'hFFFC;
+      unmapped.push_back(value[15:0]);
+    end
+    foreach (unmapped[k]) begin
+      check_read(unmapped[k], 32'h0, SLVERR, "unmapped");
+      check_write(unmapped[k], $urandom, SLVERR);
+    end
+    for (int k = 0; k < 16; k++) check_read(R_SHADOW0 + 16'(4 * k), shadow_model[k]);
+    if (commit_queue.size() != 0) fail("commit from a plain register write");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // COMMIT of every table against the busy stand-in and a slow audit channel
+  // ---------------------------------------------------------------------------
+  task automatic one_commit(input cfg_table_e table_id, input logic [23:0] index);
+    commit_t commit;
+    record_t item;
+    audit_evt_t expected;
+    longint w;
+    longint start;
+    longint last_busy;
+    longint bound;
+    logic [CFG_DATA_W-1:0] flat;
+
+    for (int k = 0; k < 16; k++) begin
+      if ($urandom_range(3) == 0) write_shadow(k, $urandom);
+      flat[32*k+:32] = shadow_model[k];
+    end
+    check_write(R_COMMIT, {index, 4'd0, 4'(table_id)});
+    if (commit_queue.size() != 1) begin
+      fail($sformatf("%0d commits for one COMMIT", commit_queue.size()));
+      commit_queue.delete();
+      return;
+    end
+    commit = commit_queue.pop_front();
+    w = commit.cycle;
+    if (commit.table_id != table_id || commit.index != 32'(index) || commit.data != flat) begin
+      fail($sformatf(
+           "commit table %0d index %0d, expected %0d %0d",
+           commit.table_id,
+           commit.index,
+           table_id,
+           index
+           ));
+    end
+
+    // Response after the commit, after busy fell and after the record left
+    start = response_start();
+    last_busy = w;
+    for (longint c = w + 1; c < start; c++) if (busy_log[c]) last_busy = c;
+    if (start <= w) fail("COMMIT answered before its commit");
+    if (busy_log[start-1]) fail("COMMIT answered while cfg_busy was high");
+    next_record(item, "commit");
+    if (item.cycle >= start) fail("COMMIT answered before its audit record was taken");
+    bound = w;
+    if (last_busy > bound) bound = last_busy;
+    if (item.cycle > bound) bound = item.cycle;
+    if (start > bound + 4) begin
+      fail($sformatf(
+           "COMMIT answer late: commit %0d busy %0d record %0d answer %0d",
+           w,
+           last_busy,
+           item.cycle,
+           start
+           ));
+    end
+
+    expected = '0;
+    expected.kind = AUD_LIMIT_WRITE;
+    expected.table_id = table_id;
+    expected.index = 32'(index);
+    expected.seq_first = seq_log[w+2-longint'(sample_of(table_id))];
+    expected.data = flat[255:0];
+    check_record(item, expected, "limit write");
+    if (item.record.now != tod_log[w]) fail("limit write record time");
+  endtask
+
+  task automatic test_commits();
+    cfg_table_e tables[$];
+    tables = '{
+        CFG_ACCOUNT_ORDER,
+        CFG_ACCOUNT_RISK,
+        CFG_ACCOUNT_THROTTLE,
+        CFG_SESSION_THROTTLE,
+        CFG_SYMBOL_ATTR,
+        CFG_TICK_CLASS,
+        CFG_LOT_CLASS,
+        CFG_STALE_LIMIT,
+        CFG_REF_INVALIDATE
+    };
+    for (int round = 0; round < 12; round++) begin
+      busy_all_tables = (round % 3 == 2);
+      busy_max        = (round % 4 == 0) ? 0 : 1 + 3 * round;
+      evt_percent     = (round % 2 == 0) ? 100 : 20;
+      foreach (tables[t]) begin
+        one_commit(tables[t], 24'($urandom_range(table_depth(tables[t]) - 1)));
+        one_commit(tables[t], 24'(table_depth(tables[t]) - 1));
+      end
+    end
+    busy_all_tables = 1'b0;
+    evt_percent     = 100;
+
+    // Undefined tables and indexes past the end commit nothing
+    check_write(R_COMMIT, 32'h0000_0000, SLVERR);
+    check_write(R_COMMIT, 32'h0000_000B, SLVERR);
+    check_write(R_COMMIT, 32'h0000_000F, SLVERR);
+    check_write(R_COMMIT, (32'(N_ACCOUNTS) << 8) | 32'(CFG_ACCOUNT_ORDER), SLVERR);
+    check_write(R_COMMIT, (32'(N_SESSIONS) << 8) | 32'(CFG_SESSION_THROTTLE), SLVERR);
+    check_write(R_COMMIT, (32'(N_SYMBOLS) << 8) | 32'(CFG_SYMBOL_ATTR), SLVERR);
+    check_write(R_COMMIT, (32'd16 << 8) | 32'(CFG_TICK_CLASS), SLVERR);
+    check_write(R_COMMIT, (32'd1 << 8) | 32'(CFG_STALE_LIMIT), SLVERR);
+    settle();
+    if (commit_queue.size() != 0 || record_queue.size() != 0) fail("rejected COMMIT had effect");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Kill registers
+  // ---------------------------------------------------------------------------
+  task automatic kill_write(input logic value, input logic expect_record);
+    longint v;
+    record_t item;
+    audit_evt_t expected;
+    check_write(R_KILL, {31'd0, value});
+    kill_model = value;
+    settle(2);
+    v = kill_global_change(write_taken(), value);
+    if (v < 0 || v > write_taken() + 3) fail($sformatf("global kill took effect in cycle %0d", v));
+    check_read(R_KILL, {31'd0, value});
+    if (!expect_record) return;
+    next_record(item, "global kill");
+    expected = '0;
+    expected.kind = AUD_KILL;
+    expected.index = 0;
+    expected.seq_first = seq_log[v+1-KILL_SAMPLE];
+    expected.data = 256'(value);
+    check_record(item, expected, "global kill");
+  endtask
+
+  task automatic test_kills();
+    longint v;
+    longint v_first;
+    longint v_second;
+    logic [N_SESSIONS-1:0] mask;
+    record_t item;
+    audit_evt_t expected;
+    commit_t commit;
+    logic [31:0] account;
+
+    // Global kill set and clear, and a rewrite of the same value
+    kill_write(1'b1, 1'b1);
+    check_read(R_STATUS, 32'h5);
+    kill_write(1'b1, 1'b0);
+    settle();
+    if (record_queue.size() != 0) fail("record for a kill write that changed nothing");
+    kill_write(1'b0, 1'b1);
+    check_write(R_KILL, 32'h1, OKAY, 4'h0);
+    check_read(R_KILL, 32'h0, OKAY, "kill with no strobe");
+
+    // Session kill
+    for (int round = 0; round < 6; round++) begin
+      mask = N_SESSIONS'($urandom) | N_SESSIONS'(round == 0);
+      if (mask == session_kill_model) mask = ~mask;
+      check_write(R_SESSION_KILL, 32'(mask) | 32'hFFFF_FF00);
+      session_kill_model = mask;
+      settle(2);
+      v = kill_session_change(write_taken(), mask);
+      if (v < 0 || v > write_taken() + 3)
+        fail($sformatf(
+             "session kill late: %0d taken %0d aw %0d w %0d b %0d now %0d",
+             v,
+             write_taken(),
+             bus.aw_cycle,
+             bus.w_cycle,
+             bus.b_cycle,
+             bus.cycle
+             ));
+      check_read(R_SESSION_KILL, 32'(mask));
+      next_record(item, "session kill");
+      expected = '0;
+      expected.kind = AUD_KILL;
+      expected.index = 1;
+      expected.seq_first = seq_log[v+1-KILL_SAMPLE];
+      expected.data = 256'(mask);
+      check_record(item, expected, "session kill");
+    end
+    check_write(R_SESSION_KILL, 32'h0);
+    if (session_kill_model != '0) next_record(item, "session kill clear");
+    session_kill_model = '0;
+
+    // Audit stalled: the first kill acts and is answered at once, the second
+    // acts at once and is answered once the first record has left
+    evt_percent = 0;
+    settle(2);
+    check_write(R_KILL, 32'h1);
+    settle(2);
+    v_first = kill_global_change(write_taken(), 1'b1);
+    if (v_first < 0 || v_first > write_taken() + 3) fail("kill under a stalled audit was late");
+    if (response_start() > write_taken() + 3)
+      fail("first kill under a stalled audit was not answered");
+    fork
+      begin
+        check_write(R_KILL, 32'h0);
+      end
+      begin
+        repeat (40) @(posedge clk);
+        if (kill_global) fail("second kill under a stalled audit did not act at once");
+        if (bus.bvalid) fail("second kill answered while its record had no place");
+        evt_percent = 100;
+      end
+    join
+    v_second   = kill_global_change(v_first, 1'b0);
+    kill_model = 1'b0;
+    next_record(item, "stalled kill 1");
+    expected = '0;
+    expected.kind = AUD_KILL;
+    expected.seq_first = seq_log[v_first+1-KILL_SAMPLE];
+    expected.data = 256'(1);
+    check_record(item, expected, "stalled kill 1");
+    next_record(item, "stalled kill 2");
+    expected.seq_first = seq_log[v_second+1-KILL_SAMPLE];
+    expected.data = 256'(0);
+    check_record(item, expected, "stalled kill 2");
+
+    // Account kill commits its table entry
+    for (int round = 0; round < 4; round++) begin
+      account = $urandom_range(N_ACCOUNTS - 1);
+      check_write(R_ACCOUNT_KILL, {round[0] == 0, account[30:0]});
+      if (commit_queue.size() != 1) begin
+        fail("account kill did not commit once");
+        commit_queue.delete();
+        continue;
+      end
+      commit = commit_queue.pop_front();
+      if (commit.table_id != CFG_ACCOUNT_KILL || commit.index != account ||
+          commit.data != CFG_DATA_W'(round[0] == 0)) begin
+        fail("account kill commit contents");
+      end
+      if (response_start() <= commit.cycle) fail("account kill answered before its commit");
+      next_record(item, "account kill");
+      expected = '0;
+      expected.kind = AUD_KILL;
+      expected.index = 2;
+      expected.seq_first = seq_log[commit.cycle+2-KILL_SAMPLE];
+      expected.data = 256'({round[0] == 0, account[30:0]});
+      check_record(item, expected, "account kill");
+    end
+    check_write(R_ACCOUNT_KILL, 32'h8000_0000 | 32'(N_ACCOUNTS), SLVERR);
+    settle();
+    if (commit_queue.size() != 0) fail("account kill past the last account committed");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Kill pin through the synchronizer
+  // ---------------------------------------------------------------------------
+  task automatic pin_edge(input logic value, output longint v);
+    longint changed;
+    @(posedge clk);
+    #3 kill_in = value;
+    changed = bus.cycle;
+    repeat (5) @(posedge clk);
+    v = kill_global_change(changed, value);
+    if (v < changed + 2 || v > changed + 3) begin
+      fail($sformatf("pin change in cycle %0d reached kill_global in cycle %0d", changed, v));
+    end
+  endtask
+
+  task automatic test_pin();
+    longint v;
+    longint edges[$];
+    record_t item;
+    audit_evt_t expected;
+    logic [31:0] status;
+    logic [1:0] resp;
+
+    expected = '0;
+    expected.kind = AUD_KILL;
+    expected.index = 3;
+    for (int round = 0; round < 4; round++) begin
+      pin_edge(1'b1, v);
+      bus.read(R_STATUS, status, resp);
+      if (status[2:1] != 2'b11) fail("status does not show the pin");
+      next_record(item, "pin set");
+      expected.seq_first = seq_log[v+1-KILL_SAMPLE];
+      expected.data = 256'(1);
+      check_record(item, expected, "pin set");
+      pin_edge(1'b0, v);
+      next_record(item, "pin release");
+      expected.seq_first = seq_log[v+1-KILL_SAMPLE];
+      expected.data = 256'(0);
+      check_record(item, expected, "pin release");
+    end
+
+    // Stalled audit: a set and a release are both kept
+    evt_percent = 0;
+    pin_edge(1'b1, v);
+    edges.push_back(v);
+    pin_edge(1'b0, v);
+    edges.push_back(v);
+    settle(20);
+    evt_percent = 100;
+    next_record(item, "stalled pin set");
+    expected.seq_first = seq_log[edges[0]+1-KILL_SAMPLE];
+    expected.data = 256'(1);
+    check_record(item, expected, "stalled pin set");
+    next_record(item, "stalled pin release");
+    expected.seq_first = seq_log[edges[1]+1-KILL_SAMPLE];
+    expected.data = 256'(0);
+    check_record(item, expected, "stalled pin release");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Symbol commands
+  // ---------------------------------------------------------------------------
+  task automatic one_symbol(input sym_cmd_e cmd, input logic [31:0] index,
+                            input sym_status_e result);
+    logic [63:0] key;
+    logic [7:0] classes;
+    sym_cmd_t taken;
+    commit_t commit;
+    record_t item;
+    audit_evt_t expected;
+    logic [31:0] status;
+    logic [1:0] resp;
+    logic bad_index;
+
+    bad_index = index >= N_SYMBOLS;
+    key = {$urandom, $urandom};
+    classes = 8'($urandom);
+    write_shadow(0, key[31:0]);
+    write_shadow(1, key[63:32]);
+    write_shadow(2, index);
+    write_shadow(3, {24'($urandom), classes});
+    sym_result = result;
+    sym_busy_cycles = $urandom_range(1, 12);
+    check_write(R_SYM_CMD, 32'(cmd));
+
+    if (bad_index) begin
+      if (sym_taken.size() != 0) fail("symbol command with a bad index was sent");
+    end else begin
+      // Reads while busy must show busy
+      bus.read(R_SYM_STATUS, status, resp);
+      if (sym_status == SYM_ST_BUSY && status != 32'(SYM_ST_BUSY)) fail("SYM_STATUS not busy");
+      while (sym_status == SYM_ST_BUSY) @(posedge clk);
+      if (sym_taken.size() != 1) begin
+        fail("symbol command not sent once");
+        sym_taken.delete();
+        return;
+      end
+      taken = sym_taken.pop_front();
+      if (taken.cmd != cmd || taken.key != key || taken.sym_idx != SYM_IDX_W'(index) ||
+          taken.tick_class != classes[3:0] || taken.lot_class != classes[7:4]) begin
+        fail("symbol command contents");
+      end
+    end
+
+    // An insert clears reference and attributes of its index first
+    if (cmd == SYM_CMD_INSERT && !bad_index) begin
+      if (commit_queue.size() != 2) begin
+        fail($sformatf("insert made %0d commits", commit_queue.size()));
+      end else begin
+        commit = commit_queue.pop_front();
+        if (commit.table_id != CFG_REF_INVALIDATE || commit.index != index) fail("invalidate");
+        commit = commit_queue.pop_front();
+        if (commit.table_id != CFG_SYMBOL_ATTR || commit.index != index || commit.data != '0) begin
+          fail("attribute clear");
+        end
+      end
+    end
+    commit_queue.delete();
+
+    settle(4);
+    check_read(R_SYM_STATUS, bad_index ? 32'(SYM_ST_BAD_INDEX) : 32'(result), OKAY, "sym status");
+    next_record(item, "symbol");
+    expected = '0;
+    expected.kind = AUD_SYMBOL;
+    expected.index = index;
+    expected.seq_first = bad_index ? item.record.seq_first : seq_log[sym_done_cycle];
+    expected.data[63:0] = key;
+    expected.data[65:64] = cmd;
+    expected.data[74:72] = bad_index ? SYM_ST_BAD_INDEX : result;
+    expected.data[87:80] = classes;
+    check_record(item, expected, "symbol");
+  endtask
+
+  task automatic test_symbols();
+    sym_status_e results[4];
+    results = '{SYM_ST_DONE, SYM_ST_DUPLICATE, SYM_ST_NOT_FOUND, SYM_ST_FULL};
+    busy_all_tables = 1'b1;
+    busy_max = 6;
+    for (int round = 0; round < 16; round++) begin
+      one_symbol(sym_cmd_e'(round % 3), $urandom_range(N_SYMBOLS - 1), results[round%4]);
+    end
+    one_symbol(SYM_CMD_INSERT, N_SYMBOLS, SYM_ST_DONE);
+    one_symbol(SYM_CMD_DELETE, 32'hFFFF_FFFF, SYM_ST_DONE);
+    one_symbol(SYM_CMD_INSERT, N_SYMBOLS - 1, SYM_ST_DONE);
+    busy_all_tables = 1'b0;
+    check_write(R_SYM_CMD, 32'h3, SLVERR);
+    settle();
+    if (sym_taken.size() != 0) fail("undefined symbol command was sent");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Control ops
+  // ---------------------------------------------------------------------------
+  function automatic logic signed [POS_W-1:0] position_of(input logic signed [63:0] value);
+    longint max_value;
+    longint min_value;
+    max_value = (64'sd1 <<< (POS_W - 1)) - 1;
+    min_value = -(64'sd1 <<< (POS_W - 1));
+    if (value > max_value) return POS_W'(max_value);
+    if (value < min_value) return POS_W'(min_value);
+    return POS_W'(value);
+  endfunction
+
+  task automatic one_control(input ctl_kind_e kind, input logic signed [63:0] position);
+    ctl_req_t expected;
+    ctl_req_t taken;
+    logic [31:0] status;
+    logic [1:0] resp;
+
+    write_shadow(0, $urandom);
+    write_shadow(1, $urandom);
+    write_shadow(2, $urandom);
+    write_shadow(3, $urandom);
+    write_shadow(4, position[31:0]);
+    write_shadow(5, position[63:32]);
+    ctl_delay = $urandom_range(2, 30);
+    ctl_ok_next = 1'($urandom);
+    ctl_data_next = {
+      $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+    };
+    check_write(R_CTL_OP, 32'(kind));
+
+    bus.read(R_CTL_STATUS, status, resp);
+    if (ctl_pending || ctl_taken.size() == 0) begin
+      if (status[0] != 1'b1) fail("CTL_STATUS not busy while the op is out");
+    end
+    while (ctl_taken.size() == 0 || ctl_pending) @(posedge clk);
+    settle(3);
+    check_read(R_CTL_STATUS, {30'd0, ctl_ok_next, 1'b0}, OKAY, "ctl status");
+    for (int k = 0; k < 8; k++) begin
+      check_read(R_CTL_RESULT0 + 16'(4 * k), ctl_data_next[k/2][32*(k%2)+:32], OKAY, "ctl result");
+    end
+
+    expected = '0;
+    expected.ctl = kind;
+    expected.port = PORT_W'(shadow_model[0][27:24]);
+    expected.account = ACCOUNT_W'(shadow_model[0][15:0]);
+    expected.coid = shadow_model[1];
+    expected.sym_key = {shadow_model[3], shadow_model[2]};
+    expected.position = position_of(position);
+    expected.hash.sym0 = hash_symbol(1'b0, expected.sym_key);
+    expected.hash.sym1 = hash_symbol(1'b1, expected.sym_key);
+    expected.hash.book0 = hash_book(1'b0, expected.port, expected.coid);
+    expected.hash.book1 = hash_book(1'b1, expected.port, expected.coid);
+    expected.hash.pair0 = hash_pair(1'b0, expected.account, expected.sym_key);
+    expected.hash.pair1 = hash_pair(1'b1, expected.account, expected.sym_key);
+    taken = ctl_taken.pop_front();
+    if (taken != expected) fail($sformatf("control op request %p, expected %p", taken, expected));
+  endtask
+
+  task automatic test_controls();
+    logic signed [63:0] positions[5];
+    positions = '{
+        64'sd0,
+        -64'sd5,
+        64'sh7FFF_FFFF_FFFF_FFFF,
+        -64'sh8000_0000_0000_0000,
+        64'sd123456
+    };
+    for (int round = 0; round < 15; round++) begin
+      one_control(ctl_kind_e'(1 + round % 5), positions[round%5]);
+    end
+    check_write(R_CTL_OP, 32'h0, SLVERR);
+    check_write(R_CTL_OP, 32'h6, SLVERR);
+    check_write(R_CTL_OP, 32'h7, SLVERR);
+    settle();
+    if (ctl_taken.size() != 0) fail("undefined control op was sent");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Counters from driven verdicts
+  // ---------------------------------------------------------------------------
+  task automatic check_counters();
+    settle(6);
+    for (int p = 0; p < N_PORTS; p++) begin
+      check_read(R_PORT_COUNT + 16'(8 * p), approve_model[p], OKAY, "approvals");
+      check_read(R_PORT_COUNT + 16'(8 * p + 4), reject_model[p], OKAY, "rejects");
+    end
+    for (int r = 0; r < 32; r++) begin
+      check_read(R_REASON_COUNT + 16'(4 * r), reason_model[r], OKAY, "reason");
+    end
+    for (int o = 0; o < 4; o++) check_read(R_REPORT_COUNT + 16'(4 * o), outcome_model[o]);
+    check_read(R_REF_DROPPED, dropped_model);
+  endtask
+
+  task automatic test_counters();
+    traffic_percent = 90;
+    dropped_percent = 10;
+    repeat (3000) @(posedge clk);
+    traffic_percent = 0;
+    dropped_percent = 0;
+    check_counters();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reset in the middle of a commit and of traffic
+  // ---------------------------------------------------------------------------
+  task automatic test_mid_reset();
+    logic [1:0] resp;
+    evt_percent = 0;
+    traffic_percent = 80;
+    check_write(R_KILL, 32'h1);
+
+    // A COMMIT whose record cannot leave, so its response is still owed
+    bus.awvalid <= 1'b1;
+    bus.awaddr  <= R_COMMIT;
+    bus.wvalid  <= 1'b1;
+    bus.wdata   <= 32'(CFG_ACCOUNT_ORDER);
+    bus.wstrb   <= 4'hF;
+    do @(posedge clk); while (!(bus.awready && bus.wready));
+    bus.awvalid <= 1'b0;
+    bus.wvalid  <= 1'b0;
+    repeat (30) begin
+      @(posedge clk);
+      if (bus.bvalid) fail("COMMIT answered while its record could not leave");
+    end
+    traffic_percent = 0;
+    apply_reset(5);
+    evt_percent = 100;
+    if (kill_global) fail("kill survived reset");
+    test_first_cycle_and_sweep_commit();
+    wait_init();
+    test_reset_values_after_commit();
+  endtask
+
+  task automatic test_reset_values_after_commit();
+    check_read(R_KILL, 32'h0);
+    check_read(R_CTL_STATUS, 32'h0);
+    check_counters();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Run
+  // ---------------------------------------------------------------------------
+  initial begin
+    errors = 0;
+    tod = 64'h1000;
+    next_seq = '0;
+    kill_in = 1'b0;
+    cfg_busy = 1'b0;
+    busy_left = 0;
+    busy_max = 4;
+    busy_all_tables = 1'b0;
+    seq_percent = 60;
+    evt_percent = 100;
+    sym_ready_percent = 60;
+    ctl_ready_percent = 60;
+    traffic_percent = 0;
+    dropped_percent = 0;
+    sym_status = SYM_ST_IDLE;
+    sym_result = SYM_ST_DONE;
+    sym_busy_cycles = 3;
+    sym_left = 0;
+    ctl_pending = 1'b0;
+    ctl_left = 0;
+    ctl_delay = 4;
+    ctl_ok_next = 1'b0;
+    ctl_data_next = '0;
+    ref_dropped = 1'b0;
+    evt.ready = 1'b1;
+    sym_cmd.ready = 1'b0;
+    ctl.ready = 1'b0;
+    verdict.valid = 1'b0;
+    verdict.ready = 1'b1;
+    verdict.data = '0;
+
+    apply_reset(4);
+    test_first_cycle_and_sweep_commit();
+    wait_init();
+    apply_reset(3);
+    wait_init();
+    test_reset_values();
+    test_access();
+    bus.order_mode = 3;
+    bus.max_gap = 3;
+    bus.ready_percent = 60;
+    test_commits();
+    test_kills();
+    test_pin();
+    test_symbols();
+    test_controls();
+    test_counters();
+    test_mid_reset();
+    settle(20);
+
+    if (record_queue.size() != 0) fail($sformatf("%0d audit records left", record_queue.size()));
+    if (errors == 0) $display("TEST PASSED tb_pbr_control: %0d cycles", bus.cycle);
+    else $display("TEST FAILED tb_pbr_control: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $fatal(1, "watchdog: test did not finish in %0d cycles", WATCHDOG_CYCLES);
+  end
+
+endmodule

@@ -1,0 +1,491 @@
+// =============================================================================
+// tb_pbr_regs.sv : register header against the running RTL
+// =============================================================================
+
+module tb_pbr_regs;
+
+  import pbr_pkg::*;
+
+  import "DPI-C" function int pbr_regs_count();
+  import "DPI-C" function string pbr_regs_name(input int i);
+  import "DPI-C" function int pbr_regs_offset(input int i);
+  import "DPI-C" function int pbr_regs_access(input int i);
+  import "DPI-C" function int pbr_consts_count();
+  import "DPI-C" function string pbr_consts_name(input int i);
+  import "DPI-C" function int pbr_consts_value(input int i);
+  import "DPI-C" function int pbr_regs_port_approved(input int port);
+  import "DPI-C" function int pbr_regs_port_rejected(input int port);
+  import "DPI-C" function int pbr_regs_reason_rejected(input int reason);
+  import "DPI-C" function int pbr_regs_ctl_result(input int word);
+
+  localparam int ACCESS_RO = 0;
+  localparam int ACCESS_RW = 1;
+  localparam int ACCESS_WO = 2;
+  localparam int unsigned WATCHDOG_CYCLES = 200000;
+
+  // ---------------------------------------------------------------------------
+  // Control unit with always-ready neighbours
+  // ---------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n;
+  logic [TIME_W-1:0] tod;
+  logic kill_in;
+  logic init_done;
+  logic kill_global;
+  logic [N_SESSIONS-1:0] kill_session;
+  sym_status_e sym_status;
+
+  always #5 clk = ~clk;
+
+  tb_axil_master bus (.clk(clk));
+  pbr_cfg_if cfg ();
+  pbr_chan_if #(.T(sym_cmd_t)) sym_cmd ();
+  pbr_chan_if #(.T(ctl_req_t)) ctl ();
+  pbr_chan_if #(.T(verdict_t)) verdict ();
+  pbr_chan_if #(.T(audit_evt_t)) evt ();
+
+  pbr_control dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tod           (tod),
+      .s_axil_awvalid(bus.awvalid),
+      .s_axil_awready(bus.awready),
+      .s_axil_awaddr (bus.awaddr),
+      .s_axil_wvalid (bus.wvalid),
+      .s_axil_wready (bus.wready),
+      .s_axil_wdata  (bus.wdata),
+      .s_axil_wstrb  (bus.wstrb),
+      .s_axil_bvalid (bus.bvalid),
+      .s_axil_bready (bus.bready),
+      .s_axil_bresp  (bus.bresp),
+      .s_axil_arvalid(bus.arvalid),
+      .s_axil_arready(bus.arready),
+      .s_axil_araddr (bus.araddr),
+      .s_axil_rvalid (bus.rvalid),
+      .s_axil_rready (bus.rready),
+      .s_axil_rdata  (bus.rdata),
+      .s_axil_rresp  (bus.rresp),
+      .kill_in       (kill_in),
+      .init_done     (init_done),
+      .cfg           (cfg),
+      .cfg_busy      (1'b0),
+      .kill_global   (kill_global),
+      .kill_session  (kill_session),
+      .sym_cmd       (sym_cmd),
+      .sym_status    (sym_status),
+      .ctl           (ctl),
+      .verdict       (verdict),
+      .next_seq      (32'd0),
+      .evt           (evt),
+      .ref_dropped   (1'b0)
+  );
+
+  assign sym_cmd.ready = 1'b1;
+  assign ctl.ready     = 1'b1;
+  assign evt.ready     = 1'b1;
+  assign verdict.ready = 1'b1;
+
+  // Last commit, symbol command and control op seen
+  cfg_table_e         last_table;
+  logic        [31:0] last_index;
+  logic        [ 0:0] last_bit0;
+  int unsigned        commits;
+  sym_cmd_e           last_sym;
+  ctl_kind_e          last_ctl;
+
+  always @(posedge clk) begin
+    tod <= tod + 1;
+    if (cfg.valid) begin
+      last_table <= cfg.table_id;
+      last_index <= cfg.index;
+      last_bit0  <= cfg.data[0];
+      commits    <= commits + 1;
+    end
+    if (sym_cmd.valid) last_sym <= sym_cmd.data.cmd;
+    if (ctl.valid) last_ctl <= ctl.data.ctl;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Header values
+  // ---------------------------------------------------------------------------
+  int unsigned errors;
+  int reg_offset[string];
+  int reg_access[string];
+  int header[string];
+  bit checked[string];
+
+  task automatic fail(input string message);
+    $error("%s", message);
+    errors++;
+  endtask
+
+  function automatic int value_of(input string name);
+    if (!header.exists(name)) begin
+      $error("header has no %s", name);
+      errors++;
+      return 0;
+    end
+    checked[name] = 1'b1;
+    return header[name];
+  endfunction
+
+  function automatic logic [15:0] offset_of(input string name);
+    if (!reg_offset.exists(name)) begin
+      $error("header has no register %s", name);
+      errors++;
+      return 16'hFFFF;
+    end
+    return 16'(reg_offset[name]);
+  endfunction
+
+  task automatic expect_equal(input string what, input logic [31:0] got, input logic [31:0] want);
+    if (got !== want) fail($sformatf("%s: %08h, expected %08h", what, got, want));
+  endtask
+
+  task automatic read_reg(input logic [15:0] addr, output logic [31:0] data);
+    logic [1:0] resp;
+    bus.read(addr, data, resp);
+    if (resp != 2'(value_of("RESP_OKAY"))) fail($sformatf("read %04h resp %0d", addr, resp));
+  endtask
+
+  task automatic write_reg(input logic [15:0] addr, input logic [31:0] data);
+    logic [1:0] resp;
+    bus.write(addr, data, resp);
+    if (resp != 2'(value_of("RESP_OKAY"))) fail($sformatf("write %04h resp %0d", addr, resp));
+  endtask
+
+  // Field of a word under a header mask and shift
+  function automatic logic [31:0] field(input logic [31:0] word, input string name);
+    return (word & value_of({name, "_MASK"})) >> value_of({name, "_SHIFT"});
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Identification, build and registers
+  // ---------------------------------------------------------------------------
+  task automatic check_identity();
+    logic [31:0] data;
+    read_reg(offset_of("ID"), data);
+    expect_equal("ID", data, value_of("ID_VALUE"));
+    read_reg(offset_of("VERSION"), data);
+    expect_equal("VERSION", data, value_of("VERSION_VALUE"));
+    read_reg(offset_of("BUILD0"), data);
+    expect_equal("BUILD0 ports", field(data, "BUILD0_N_PORTS"), N_PORTS);
+    expect_equal("BUILD0 sessions", field(data, "BUILD0_N_SESSIONS"), N_SESSIONS);
+    expect_equal("BUILD0 price", field(data, "BUILD0_PRICE_W"), PRICE_W);
+    expect_equal("BUILD0 quantity", field(data, "BUILD0_QTY_W"), QTY_W);
+    read_reg(offset_of("BUILD1"), data);
+    expect_equal("BUILD1 throttle", 32'((data & value_of("BUILD1_THROTTLE_EN")) != 0),
+                 32'(THROTTLE_EN));
+    expect_equal("BUILD1 pair", 32'((data & value_of("BUILD1_PAIR_LIMIT_EN")) != 0),
+                 32'(PAIR_LIMIT_EN));
+    expect_equal("BUILD1 audit", 32'((data & value_of("BUILD1_AUDIT_EN")) != 0), 32'(AUDIT_EN));
+    read_reg(offset_of("N_SYMBOLS"), data);
+    expect_equal("N_SYMBOLS", data, N_SYMBOLS);
+    read_reg(offset_of("N_ACCOUNTS"), data);
+    expect_equal("N_ACCOUNTS", data, N_ACCOUNTS);
+    read_reg(offset_of("N_ORDERS"), data);
+    expect_equal("N_ORDERS", data, N_ORDERS);
+    read_reg(offset_of("N_PAIRS"), data);
+    expect_equal("N_PAIRS", data, N_PAIRS);
+  endtask
+
+  task automatic check_registers();
+    logic [31:0] data;
+    logic [31:0] pattern;
+    logic [31:0] mask;
+    int seen[int];
+    foreach (reg_offset[name]) begin
+      if (reg_offset[name] % 4 != 0)
+        fail($sformatf("%s offset %0h not aligned", name, reg_offset[name]));
+      if (seen.exists(reg_offset[name])) fail($sformatf("%s offset used twice", name));
+      seen[reg_offset[name]] = 1;
+
+      // Every register answers OKAY; write-only ones read as zero
+      read_reg(16'(reg_offset[name]), data);
+      if (reg_access[name] == ACCESS_WO) expect_equal({name, " read"}, data, 0);
+
+      if (reg_access[name] == ACCESS_RW) begin
+        if (name == "KILL") mask = value_of("KILL_GLOBAL");
+        else if (name == "SESSION_KILL") mask = (32'd1 << N_SESSIONS) - 1;
+        else mask = 32'hFFFF_FFFF;
+        for (int round = 0; round < 3; round++) begin
+          pattern = (round == 0) ? 32'hFFFF_FFFF : (round == 1) ? 32'h0 : $urandom;
+          write_reg(16'(reg_offset[name]), pattern);
+          read_reg(16'(reg_offset[name]), data);
+          expect_equal({name, " read-back"}, data, pattern & mask);
+        end
+        write_reg(16'(reg_offset[name]), 0);
+      end
+    end
+    expect_equal("shadow words", value_of("SHADOW_WORDS"), 16);
+    expect_equal("SHADOW15 offset", 32'(offset_of("SHADOW15")), 32'(offset_of("SHADOW0")) + 60);
+  endtask
+
+  task automatic check_status();
+    logic [31:0] data;
+    read_reg(offset_of("STATUS"), data);
+    expect_equal("STATUS init", data & value_of("STATUS_INIT_DONE"), value_of("STATUS_INIT_DONE"));
+    write_reg(offset_of("KILL"), value_of("KILL_GLOBAL"));
+    read_reg(offset_of("STATUS"), data);
+    expect_equal("STATUS kill", data & value_of("STATUS_KILL_GLOBAL"), value_of("STATUS_KILL_GLOBAL"
+                 ));
+    write_reg(offset_of("KILL"), 0);
+    kill_in = 1'b1;
+    repeat (4) @(posedge clk);
+    read_reg(offset_of("STATUS"), data);
+    expect_equal("STATUS pin", data & value_of("STATUS_KILL_PIN"), value_of("STATUS_KILL_PIN"));
+    kill_in = 1'b0;
+    repeat (4) @(posedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Commands with the header codes
+  // ---------------------------------------------------------------------------
+  task automatic check_commits();
+    string names[10];
+    cfg_table_e tables[10];
+    int unsigned commits_before;
+    names = '{
+        "TABLE_ACCOUNT_ORDER",
+        "TABLE_ACCOUNT_RISK",
+        "TABLE_ACCOUNT_THROTTLE",
+        "TABLE_SESSION_THROTTLE",
+        "TABLE_SYMBOL_ATTR",
+        "TABLE_TICK_CLASS",
+        "TABLE_LOT_CLASS",
+        "TABLE_STALE_LIMIT",
+        "TABLE_REF_INVALIDATE",
+        "TABLE_ACCOUNT_KILL"
+    };
+    tables = '{
+        CFG_ACCOUNT_ORDER,
+        CFG_ACCOUNT_RISK,
+        CFG_ACCOUNT_THROTTLE,
+        CFG_SESSION_THROTTLE,
+        CFG_SYMBOL_ATTR,
+        CFG_TICK_CLASS,
+        CFG_LOT_CLASS,
+        CFG_STALE_LIMIT,
+        CFG_REF_INVALIDATE,
+        CFG_ACCOUNT_KILL
+    };
+    foreach (names[k]) begin
+      expect_equal(names[k], value_of(names[k]), 32'(tables[k]));
+      commits_before = commits;
+      write_reg(offset_of("COMMIT"), ((value_of(names[k]) << value_of("COMMIT_TABLE_SHIFT"
+                )) & value_of("COMMIT_TABLE_MASK")) | ((0 << value_of("COMMIT_INDEX_SHIFT"
+                )) & value_of("COMMIT_INDEX_MASK")));
+      if (commits != commits_before + 1 || last_table != tables[k] || last_index != 0) begin
+        fail($sformatf("COMMIT with %s gave table %0d", names[k], last_table));
+      end
+    end
+
+    // Index field at its highest account
+    commits_before = commits;
+    write_reg(offset_of("COMMIT"), (value_of("TABLE_ACCOUNT_ORDER") << value_of("COMMIT_TABLE_SHIFT"
+              )) | (((N_ACCOUNTS - 1) << value_of("COMMIT_INDEX_SHIFT")) & value_of(
+              "COMMIT_INDEX_MASK")));
+    if (commits != commits_before + 1 || last_index != N_ACCOUNTS - 1) fail("COMMIT index field");
+
+    commits_before = commits;
+    write_reg(offset_of("ACCOUNT_KILL"), value_of("ACCOUNT_KILL_VALUE"
+              ) | ((N_ACCOUNTS - 1) & value_of("ACCOUNT_KILL_ACCOUNT_MASK")));
+    if (commits != commits_before + 1 || last_table != CFG_ACCOUNT_KILL || last_index != N_ACCOUNTS - 1 ||
+        last_bit0 != 1'b1) begin
+      fail("ACCOUNT_KILL fields");
+    end
+  endtask
+
+  task automatic check_symbols();
+    string commands[3];
+    sym_cmd_e codes[3];
+    string statuses[6];
+    sym_status_e results[6];
+    logic [31:0] data;
+    commands = '{"SYM_CMD_INSERT", "SYM_CMD_DELETE", "SYM_CMD_SET_CLASS"};
+    codes = '{SYM_CMD_INSERT, SYM_CMD_DELETE, SYM_CMD_SET_CLASS};
+    statuses = '{
+        "SYM_STATUS_IDLE",
+        "SYM_STATUS_DONE",
+        "SYM_STATUS_DUPLICATE",
+        "SYM_STATUS_NOT_FOUND",
+        "SYM_STATUS_FULL",
+        "SYM_STATUS_BUSY"
+    };
+    results = '{
+        SYM_ST_IDLE,
+        SYM_ST_DONE,
+        SYM_ST_DUPLICATE,
+        SYM_ST_NOT_FOUND,
+        SYM_ST_FULL,
+        SYM_ST_BUSY
+    };
+
+    foreach (statuses[k]) begin
+      sym_status = results[k];
+      repeat (2) @(posedge clk);
+      read_reg(offset_of("SYM_STATUS"), data);
+      expect_equal(statuses[k], data & value_of("SYM_STATUS_MASK"), value_of(statuses[k]));
+    end
+    sym_status = SYM_ST_DONE;
+
+    foreach (commands[k]) begin
+      expect_equal(commands[k], value_of(commands[k]), 32'(codes[k]));
+      write_reg(offset_of("SHADOW2"), 1);
+      fork
+        write_reg(offset_of("SYM_CMD"), value_of(commands[k]) & value_of("SYM_CMD_MASK"));
+        begin
+          wait (sym_cmd.valid);
+          @(posedge clk);
+          sym_status <= SYM_ST_BUSY;
+          repeat (3) @(posedge clk);
+          sym_status <= SYM_ST_DONE;
+        end
+      join
+      repeat (4) @(posedge clk);
+      if (last_sym != codes[k]) fail($sformatf("SYM_CMD %s sent %0d", commands[k], last_sym));
+    end
+
+    // Bad index is reported by control itself
+    write_reg(offset_of("SHADOW2"), N_SYMBOLS);
+    write_reg(offset_of("SYM_CMD"), value_of("SYM_CMD_DELETE"));
+    repeat (4) @(posedge clk);
+    read_reg(offset_of("SYM_STATUS"), data);
+    expect_equal("SYM_STATUS_BAD_INDEX", data, value_of("SYM_STATUS_BAD_INDEX"));
+  endtask
+
+  task automatic check_controls();
+    string names[5];
+    ctl_kind_e codes[5];
+    logic [31:0] data;
+    verdict_t v;
+    names = '{
+        "CTL_READ_ACCOUNT",
+        "CTL_READ_PAIR",
+        "CTL_LOAD_POSITION",
+        "CTL_READ_ORDER",
+        "CTL_READ_THROTTLE"
+    };
+    codes = '{
+        CTL_READ_ACCOUNT,
+        CTL_READ_PAIR,
+        CTL_LOAD_POSITION,
+        CTL_READ_ORDER,
+        CTL_READ_THROTTLE
+    };
+    foreach (names[k]) begin
+      expect_equal(names[k], value_of(names[k]), 32'(codes[k]));
+      write_reg(offset_of("CTL_OP"), value_of(names[k]) & value_of("CTL_OP_MASK"));
+      @(posedge clk);
+      if (last_ctl != codes[k]) fail($sformatf("CTL_OP %s sent %0d", names[k], last_ctl));
+      read_reg(offset_of("CTL_STATUS"), data);
+      expect_equal("CTL_STATUS_BUSY", data & value_of("CTL_STATUS_BUSY"), value_of("CTL_STATUS_BUSY"
+                   ));
+
+      v = '0;
+      v.kind = OP_CONTROL;
+      v.ctl_ok = 1'b1;
+      for (int w = 0; w < 4; w++) v.ctl_data[w] = {32'(2 * w + 1 + 16 * k), 32'(2 * w + 16 * k)};
+      verdict.data  <= v;
+      verdict.valid <= 1'b1;
+      @(posedge clk);
+      verdict.valid <= 1'b0;
+      repeat (2) @(posedge clk);
+      read_reg(offset_of("CTL_STATUS"), data);
+      expect_equal("CTL_STATUS_OK", data, value_of("CTL_STATUS_OK"));
+      for (int w = 0; w < value_of("CTL_RESULT_WORDS"); w++) begin
+        read_reg(16'(pbr_regs_ctl_result(w)), data);
+        expect_equal("CTL_RESULT", data, 32'(w + 16 * k));
+      end
+    end
+  endtask
+
+  task automatic check_counters();
+    logic [31:0] data;
+    logic [1:0] resp;
+    verdict_t v;
+    for (int p = 0; p < N_PORTS; p++) begin
+      for (int n = 0; n <= p; n++) begin
+        v = '0;
+        v.kind = OP_NEW;
+        v.port = PORT_W'(p);
+        v.approve = 1'b1;
+        verdict.data  <= v;
+        verdict.valid <= 1'b1;
+        @(posedge clk);
+        v.approve = 1'b0;
+        v.fail = 32'd1 << ((p + n) % value_of("REASON_CODES"));
+        verdict.data <= v;
+        @(posedge clk);
+      end
+    end
+    verdict.valid <= 1'b0;
+    repeat (4) @(posedge clk);
+    for (int p = 0; p < N_PORTS; p++) begin
+      read_reg(16'(pbr_regs_port_approved(p)), data);
+      expect_equal("PORT_APPROVED", data, p + 1);
+      read_reg(16'(pbr_regs_port_rejected(p)), data);
+      expect_equal("PORT_REJECTED", data, p + 1);
+    end
+    bus.read(16'(pbr_regs_port_approved(N_PORTS)), data, resp);
+    if (resp != 2'(value_of("RESP_SLVERR"))) fail("port counter past the last port is mapped");
+    for (int r = 0; r < 32; r++) begin
+      int expected;
+      expected = 0;
+      for (int p = 0; p < N_PORTS; p++) begin
+        for (int n = 0; n <= p; n++) if ((p + n) % 32 == r) expected++;
+      end
+      read_reg(16'(pbr_regs_reason_rejected(r)), data);
+      expect_equal("REASON_REJECTED", data, expected);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Run
+  // ---------------------------------------------------------------------------
+  initial begin
+    errors = 0;
+    tod = '0;
+    kill_in = 1'b0;
+    sym_status = SYM_ST_IDLE;
+    commits = 0;
+    verdict.valid = 1'b0;
+    verdict.data = '0;
+
+    for (int i = 0; i < pbr_regs_count(); i++) begin
+      reg_offset[pbr_regs_name(i)] = pbr_regs_offset(i);
+      reg_access[pbr_regs_name(i)] = pbr_regs_access(i);
+    end
+    for (int i = 0; i < pbr_consts_count(); i++) header[pbr_consts_name(i)] = pbr_consts_value(i);
+
+    rst_n = 1'b0;
+    bus.idle();
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    while (!init_done) @(posedge clk);
+
+    check_identity();
+    check_registers();
+    check_status();
+    check_commits();
+    check_symbols();
+    check_controls();
+    check_counters();
+
+    // Every header value must have been checked
+    foreach (header[name]) begin
+      if (!checked.exists(name)) fail($sformatf("header value %s was not checked", name));
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED tb_pbr_regs: %0d registers, %0d values", reg_offset.size(),
+               header.size());
+    end
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $fatal(1, "watchdog: test did not finish in %0d cycles", WATCHDOG_CYCLES);
+  end
+
+endmodule

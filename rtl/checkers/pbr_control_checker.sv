@@ -1,0 +1,209 @@
+// =============================================================================
+// pbr_control_checker.sv : register port, sweep and commit assertions
+// =============================================================================
+
+module pbr_control_checker
+  import pbr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // AXI4-Lite
+    input logic                   awvalid,
+    input logic                   awready,
+    input logic [AXIL_ADDR_W-1:0] awaddr,
+    input logic                   wvalid,
+    input logic                   wready,
+    input logic                   bvalid,
+    input logic                   bready,
+    input logic [            1:0] bresp,
+    input logic                   arvalid,
+    input logic                   arready,
+    input logic                   rvalid,
+    input logic                   rready,
+    input logic [AXIL_DATA_W-1:0] rdata,
+    input logic [            1:0] rresp,
+
+    // Sweep and commits
+    input logic               init_done,
+    input logic               cfg_valid,
+    input logic               cfg_sweep,
+    input logic [SWEEP_W-1:0] cfg_sweep_addr,
+    input logic               cfg_busy,
+
+    // Channels out of control
+    input logic        sym_valid,
+    input logic        sym_ready,
+    input sym_cmd_t    sym_data,
+    input sym_status_e sym_status,
+    input logic        ctl_valid,
+    input logic        ctl_ready,
+    input ctl_req_t    ctl_data,
+    input logic        evt_valid,
+    input logic        evt_ready,
+    input audit_evt_t  evt_data
+);
+
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_ACCOUNT_KILL = 16'h002C;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_COMMIT = 16'h0080;
+  localparam logic [1:0] RESP_OKAY = 2'd0;
+  localparam int unsigned SWEEP_COUNT_W = SWEEP_W + 1;
+
+  // ---------------------------------------------------------------------------
+  // Outstanding requests
+  // ---------------------------------------------------------------------------
+  logic                     aw_open;
+  logic                     w_open;
+  logic                     ar_open;
+  logic                     commit_open;
+  logic                     committed;
+  logic [SWEEP_COUNT_W-1:0] cycles;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_open     <= 1'b0;
+      w_open      <= 1'b0;
+      ar_open     <= 1'b0;
+      commit_open <= 1'b0;
+      committed   <= 1'b0;
+      cycles      <= '0;
+    end else begin
+      if (awvalid && awready) begin
+        aw_open     <= 1'b1;
+        commit_open <= {awaddr[AXIL_ADDR_W-1:2], 2'b00} inside {ADDR_COMMIT, ADDR_ACCOUNT_KILL};
+        committed   <= 1'b0;
+      end
+      if (wvalid && wready) w_open <= 1'b1;
+      if (cfg_valid && commit_open) committed <= 1'b1;
+      if (bvalid && bready) begin
+        aw_open     <= 1'b0;
+        w_open      <= 1'b0;
+        commit_open <= 1'b0;
+      end
+      if (arvalid && arready) ar_open <= 1'b1;
+      if (rvalid && rready) ar_open <= 1'b0;
+      if (cycles <= SWEEP_COUNT_W'(SWEEP_DEPTH)) cycles <= cycles + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // AXI4-Lite handshakes
+  // ---------------------------------------------------------------------------
+  a_closed_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !awready && !wready && !arready);
+
+  a_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n) awvalid && awready |-> !aw_open);
+
+  a_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid && arready |-> !ar_open);
+
+  a_b_after_request :
+  assert property (@(posedge clk) disable iff (!rst_n) bvalid |-> aw_open && w_open);
+
+  a_r_after_request :
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid |-> ar_open);
+
+  a_b_held :
+  assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid && $stable(
+      bresp
+  ));
+
+  a_r_held :
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid && !rready |=> rvalid && $stable(
+      rdata
+  ) && $stable(
+      rresp
+  ));
+
+  // ---------------------------------------------------------------------------
+  // Init sweep
+  // ---------------------------------------------------------------------------
+  a_sweep_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_done == (cycles >= SWEEP_COUNT_W'(SWEEP_DEPTH)));
+
+  a_sweep_until_done :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_sweep == !init_done);
+
+  a_sweep_address :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_sweep |-> SWEEP_COUNT_W'(cfg_sweep_addr) == cycles);
+
+  // ---------------------------------------------------------------------------
+  // Table commits
+  // ---------------------------------------------------------------------------
+  a_no_commit_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_valid |-> !cfg_sweep);
+
+  a_commit_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_valid |=> !cfg_valid);
+
+  a_commit_not_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_valid |-> !$past(cfg_busy));
+
+  a_response_after_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bvalid && commit_open && bresp == RESP_OKAY |-> committed && !cfg_busy);
+
+  // ---------------------------------------------------------------------------
+  // Channels out of control
+  // ---------------------------------------------------------------------------
+  a_sym_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sym_valid && !sym_ready |=> sym_valid && $stable(
+      sym_data
+  ));
+
+  a_ctl_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_valid && !ctl_ready |=> ctl_valid && $stable(
+      ctl_data
+  ));
+
+  a_evt_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_valid && !evt_ready |=> evt_valid && $stable(
+      evt_data
+  ));
+
+  // Completion is taken from the first cycle with a status other than busy
+  a_sym_status_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sym_valid && sym_ready |=> sym_status == SYM_ST_BUSY);
+
+endmodule
+
+bind pbr_control pbr_control_checker u_pbr_control_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .awvalid       (s_axil_awvalid),
+    .awready       (s_axil_awready),
+    .awaddr        (s_axil_awaddr),
+    .wvalid        (s_axil_wvalid),
+    .wready        (s_axil_wready),
+    .bvalid        (s_axil_bvalid),
+    .bready        (s_axil_bready),
+    .bresp         (s_axil_bresp),
+    .arvalid       (s_axil_arvalid),
+    .arready       (s_axil_arready),
+    .rvalid        (s_axil_rvalid),
+    .rready        (s_axil_rready),
+    .rdata         (s_axil_rdata),
+    .rresp         (s_axil_rresp),
+    .init_done     (init_done),
+    .cfg_valid     (cfg.valid),
+    .cfg_sweep     (cfg.sweep),
+    .cfg_sweep_addr(cfg.sweep_addr),
+    .cfg_busy      (cfg_busy),
+    .sym_valid     (sym_cmd.valid),
+    .sym_ready     (sym_cmd.ready),
+    .sym_data      (sym_cmd.data),
+    .sym_status    (sym_status),
+    .ctl_valid     (ctl.valid),
+    .ctl_ready     (ctl.ready),
+    .ctl_data      (ctl.data),
+    .evt_valid     (evt.valid),
+    .evt_ready     (evt.ready),
+    .evt_data      (evt.data)
+);

@@ -1,0 +1,140 @@
+/* =============================================================================
+ * pbr_regs.h : register offsets and fields of the risk gate
+ * =============================================================================
+ */
+
+#ifndef PBR_REGS_H
+#define PBR_REGS_H
+
+/* -----------------------------------------------------------------------------
+ * Identification and build
+ * -----------------------------------------------------------------------------
+ */
+#define PBR_REG_ID                    0x0000u
+#define PBR_REG_VERSION               0x0004u
+#define PBR_REG_BUILD0                0x0008u
+#define PBR_REG_BUILD1                0x000Cu
+#define PBR_REG_N_SYMBOLS             0x0010u
+#define PBR_REG_N_ACCOUNTS            0x0014u
+#define PBR_REG_N_ORDERS              0x0018u
+#define PBR_REG_N_PAIRS               0x001Cu
+
+#define PBR_ID_VALUE                  0x50425452u
+#define PBR_VERSION_VALUE             0x00010000u
+
+#define PBR_BUILD0_N_PORTS_SHIFT      0u
+#define PBR_BUILD0_N_PORTS_MASK       0x000000FFu
+#define PBR_BUILD0_N_SESSIONS_SHIFT   8u
+#define PBR_BUILD0_N_SESSIONS_MASK    0x0000FF00u
+#define PBR_BUILD0_PRICE_W_SHIFT      16u
+#define PBR_BUILD0_PRICE_W_MASK       0x00FF0000u
+#define PBR_BUILD0_QTY_W_SHIFT        24u
+#define PBR_BUILD0_QTY_W_MASK         0xFF000000u
+
+#define PBR_BUILD1_THROTTLE_EN        0x00000001u
+#define PBR_BUILD1_PAIR_LIMIT_EN      0x00000002u
+#define PBR_BUILD1_AUDIT_EN           0x00000004u
+
+/* -----------------------------------------------------------------------------
+ * Status and kill
+ * -----------------------------------------------------------------------------
+ */
+#define PBR_REG_STATUS                0x0020u
+#define PBR_STATUS_INIT_DONE          0x00000001u
+#define PBR_STATUS_KILL_PIN           0x00000002u
+#define PBR_STATUS_KILL_GLOBAL        0x00000004u
+
+#define PBR_REG_KILL                  0x0024u
+#define PBR_KILL_GLOBAL               0x00000001u
+
+#define PBR_REG_SESSION_KILL          0x0028u
+
+#define PBR_REG_ACCOUNT_KILL          0x002Cu
+#define PBR_ACCOUNT_KILL_ACCOUNT_MASK 0x7FFFFFFFu
+#define PBR_ACCOUNT_KILL_VALUE        0x80000000u
+
+/* -----------------------------------------------------------------------------
+ * Shadow entry and table commit
+ * -----------------------------------------------------------------------------
+ */
+#define PBR_REG_SHADOW(k)             (0x0040u + 4u * (k))
+#define PBR_SHADOW_WORDS              16u
+
+#define PBR_REG_COMMIT                0x0080u
+#define PBR_COMMIT_TABLE_SHIFT        0u
+#define PBR_COMMIT_TABLE_MASK         0x0000000Fu
+#define PBR_COMMIT_INDEX_SHIFT        8u
+#define PBR_COMMIT_INDEX_MASK         0xFFFFFF00u
+
+#define PBR_TABLE_ACCOUNT_ORDER       0x1u
+#define PBR_TABLE_ACCOUNT_RISK        0x2u
+#define PBR_TABLE_ACCOUNT_THROTTLE    0x3u
+#define PBR_TABLE_SESSION_THROTTLE    0x4u
+#define PBR_TABLE_SYMBOL_ATTR         0x5u
+#define PBR_TABLE_TICK_CLASS          0x6u
+#define PBR_TABLE_LOT_CLASS           0x7u
+#define PBR_TABLE_STALE_LIMIT         0x8u
+#define PBR_TABLE_REF_INVALIDATE      0x9u
+#define PBR_TABLE_ACCOUNT_KILL        0xAu
+
+/* -----------------------------------------------------------------------------
+ * Symbol commands
+ * -----------------------------------------------------------------------------
+ */
+#define PBR_REG_SYM_CMD               0x0090u
+#define PBR_SYM_CMD_MASK              0x00000003u
+#define PBR_SYM_CMD_INSERT            0u
+#define PBR_SYM_CMD_DELETE            1u
+#define PBR_SYM_CMD_SET_CLASS         2u
+
+#define PBR_REG_SYM_STATUS            0x0094u
+#define PBR_SYM_STATUS_MASK           0x00000007u
+#define PBR_SYM_STATUS_IDLE           0u
+#define PBR_SYM_STATUS_BUSY           1u
+#define PBR_SYM_STATUS_DONE           2u
+#define PBR_SYM_STATUS_DUPLICATE      3u
+#define PBR_SYM_STATUS_NOT_FOUND      4u
+#define PBR_SYM_STATUS_FULL           5u
+#define PBR_SYM_STATUS_BAD_INDEX      6u
+
+/* -----------------------------------------------------------------------------
+ * Control ops on committed state
+ * -----------------------------------------------------------------------------
+ */
+#define PBR_REG_CTL_OP                0x00A0u
+#define PBR_CTL_OP_MASK               0x00000007u
+#define PBR_CTL_READ_ACCOUNT          1u
+#define PBR_CTL_READ_PAIR             2u
+#define PBR_CTL_LOAD_POSITION         3u
+#define PBR_CTL_READ_ORDER            4u
+#define PBR_CTL_READ_THROTTLE         5u
+
+#define PBR_REG_CTL_STATUS            0x00A4u
+#define PBR_CTL_STATUS_BUSY           0x00000001u
+#define PBR_CTL_STATUS_OK             0x00000002u
+
+#define PBR_REG_CTL_RESULT(k)         (0x00C0u + 4u * (k))
+#define PBR_CTL_RESULT_WORDS          8u
+
+/* -----------------------------------------------------------------------------
+ * Counters, 32 bits, wrapping
+ * -----------------------------------------------------------------------------
+ */
+#define PBR_REG_PORT_APPROVED(p)      (0x0100u + 8u * (p))
+#define PBR_REG_PORT_REJECTED(p)      (0x0104u + 8u * (p))
+#define PBR_REG_REASON_REJECTED(r)    (0x0200u + 4u * (r))
+#define PBR_REASON_CODES              32u
+#define PBR_REG_REPORTS_APPLIED       0x0280u
+#define PBR_REG_REPORTS_UNMATCHED     0x0284u
+#define PBR_REG_REPORTS_OVERFILL      0x0288u
+#define PBR_REG_REPORTS_MALFORMED     0x028Cu
+#define PBR_REG_REF_DROPPED           0x0290u
+
+/* -----------------------------------------------------------------------------
+ * Responses
+ * -----------------------------------------------------------------------------
+ */
+#define PBR_RESP_OKAY                 0u
+#define PBR_RESP_SLVERR               2u
+
+#endif /* PBR_REGS_H */

@@ -13,6 +13,9 @@ rtl/pbr_symbol_pkg.sv
 rtl/pbr_symbol_stash.sv
 rtl/pbr_cuckoo_inserter.sv
 rtl/pbr_symbol_resolver.sv
+rtl/pbr_mult_pipe.sv
+rtl/pbr_divisibility.sv
+rtl/pbr_reference.sv
 rtl/pbr_static_check.sv
 rtl/pbr_commit_group.sv
 rtl/pbr_response.sv

@@ -5,39 +5,455 @@
 module pbr_static_check
   import pbr_pkg::*;
 (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic [TIME_W-1:0]     tod,
+    input logic              clk,
+    input logic              rst_n,
+    input logic [TIME_W-1:0] tod,
 
     // Ops from the issue channel at c2
-    pbr_chan_if.tap               issue,
+    pbr_chan_if.tap issue,
 
     // Resolver result at c4
-    pbr_chan_if.dst               sym,
+    pbr_chan_if.dst sym,
 
     // Static result at c8
-    pbr_chan_if.src               result,
+    pbr_chan_if.src result,
 
     // Table commits and init sweep
-    pbr_cfg_if.unit               cfg,
-    output logic                  cfg_busy,
+           pbr_cfg_if.unit cfg,
+    output logic           cfg_busy,
 
     // Kill registers and pin
-    input  logic                  kill_global,
-    input  logic [N_SESSIONS-1:0] kill_session,
+    input logic                  kill_global,
+    input logic [N_SESSIONS-1:0] kill_session,
 
     // Reference stream
-    input  logic                  s_ref_tvalid,
-    output logic                  s_ref_tready,
-    input  logic [REF_W-1:0]      s_ref_tdata,
-    output logic                  ref_dropped
+    input  logic             s_ref_tvalid,
+    output logic             s_ref_tready,
+    input  logic [REF_W-1:0] s_ref_tdata,
+    output logic             ref_dropped
 );
 
-  assign sym.ready     = 1'b1;
-  assign result.valid  = 1'b0;
-  assign result.data   = '0;
-  assign cfg_busy      = 1'b0;
-  assign s_ref_tready  = 1'b0;
-  assign ref_dropped   = 1'b0;
+  localparam int unsigned CLASSES = 16;
+
+  // ---------------------------------------------------------------------------
+  // Table commits
+  // ---------------------------------------------------------------------------
+  logic commit_account_order;
+  logic commit_symbol_attr;
+  logic commit_tick;
+  logic commit_lot;
+  logic commit_stale;
+  logic commit_invalidate;
+  logic commit_account_kill;
+
+  always_comb begin
+    commit_account_order = 1'b0;
+    commit_symbol_attr   = 1'b0;
+    commit_tick          = 1'b0;
+    commit_lot           = 1'b0;
+    commit_stale         = 1'b0;
+    commit_invalidate    = 1'b0;
+    commit_account_kill  = 1'b0;
+    if (cfg.valid) begin
+      case (cfg.table_id)
+        CFG_ACCOUNT_ORDER:  commit_account_order = (cfg.index < N_ACCOUNTS);
+        CFG_SYMBOL_ATTR:    commit_symbol_attr = (cfg.index < N_SYMBOLS);
+        CFG_TICK_CLASS:     commit_tick = (cfg.index < CLASSES);
+        CFG_LOT_CLASS:      commit_lot = (cfg.index < CLASSES);
+        CFG_STALE_LIMIT:    commit_stale = (cfg.index == '0);
+        CFG_REF_INVALIDATE: commit_invalidate = (cfg.index < N_SYMBOLS);
+        CFG_ACCOUNT_KILL:   commit_account_kill = (cfg.index < N_ACCOUNTS);
+        default:            ;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Account kill and stale limit
+  // ---------------------------------------------------------------------------
+  logic [N_ACCOUNTS-1:0] account_kill;
+  logic [    TIME_W-1:0] stale_limit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      account_kill <= '0;
+      stale_limit  <= '0;
+    end else begin
+      if (commit_account_kill) account_kill[ACCOUNT_W'(cfg.index)] <= cfg.data[0];
+      if (commit_stale) stale_limit <= cfg.data[TIME_W-1:0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Account order limits
+  // ---------------------------------------------------------------------------
+  // Written limits wider than the field saturate
+  localparam int unsigned RAW_NOTIONAL_W = 96;
+
+  cfg_account_order_t                 order_limit_written;
+  cfg_account_order_t                 order_limit_read;
+  logic                               order_limit_we;
+  logic               [ACCOUNT_W-1:0] order_limit_waddr;
+  cfg_account_order_t                 order_limit_wdata;
+  logic               [         31:0] raw_max_qty;
+  logic               [         95:0] raw_max_notional;
+
+  assign raw_max_qty      = cfg.data[31:0];
+  assign raw_max_notional = cfg.data[127:32];
+
+  always_comb begin
+    order_limit_written.max_qty = raw_max_qty[QTY_W-1:0];
+    if (QTY_W < 32 && (raw_max_qty >> QTY_W) != '0) order_limit_written.max_qty = '1;
+    order_limit_written.max_notional = raw_max_notional[NOTIONAL_W-1:0];
+    if (NOTIONAL_W < RAW_NOTIONAL_W && (raw_max_notional >> NOTIONAL_W) != '0) begin
+      order_limit_written.max_notional = '1;
+    end
+  end
+
+  always_comb begin
+    if (cfg.sweep) begin
+      order_limit_we    = (32'(cfg.sweep_addr) < N_ACCOUNTS);
+      order_limit_waddr = cfg.sweep_addr[ACCOUNT_W-1:0];
+      order_limit_wdata = '0;
+    end else begin
+      order_limit_we    = commit_account_order;
+      order_limit_waddr = ACCOUNT_W'(cfg.index);
+      order_limit_wdata = order_limit_written;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Symbol attributes
+  // ---------------------------------------------------------------------------
+  cfg_symbol_attr_t                 attr_read;
+  logic                             attr_we;
+  logic             [SYM_IDX_W-1:0] attr_waddr;
+  cfg_symbol_attr_t                 attr_wdata;
+
+  always_comb begin
+    if (cfg.sweep) begin
+      attr_we    = (32'(cfg.sweep_addr) < N_SYMBOLS);
+      attr_waddr = cfg.sweep_addr[SYM_IDX_W-1:0];
+      attr_wdata = '0;
+    end else begin
+      attr_we    = commit_symbol_attr;
+      attr_waddr = SYM_IDX_W'(cfg.index);
+      attr_wdata = cfg.data[$bits(cfg_symbol_attr_t)-1:0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pipeline records
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [SEQ_W-1:0]      seq;
+    logic                  order;
+    logic                  cancel;
+    logic                  malformed;
+    logic [5:1]            field;
+    logic                  short_sale;
+    logic                  locate_flag;
+    logic [PRICE_W-1:0]    price;
+    logic [QTY_W-1:0]      qty;
+    logic [TIME_W-1:0]     now;
+    logic                  kill_global;
+    logic                  kill_session;
+    logic                  kill_account;
+    logic                  max_quantity;
+    logic [NOTIONAL_W-1:0] max_notional;
+    logic                  over_notional;
+    logic [NOTIONAL_W-1:0] notional;
+    logic                  hit;
+    logic [SYM_IDX_W-1:0]  sym_idx;
+    logic                  halted;
+    logic                  restricted;
+    logic                  locate_required;
+    logic                  locate;
+    logic                  reference_valid;
+    logic [PRICE_W-1:0]    upper;
+    logic [PRICE_W-1:0]    lower;
+    logic [TIME_W-1:0]     written;
+    logic                  no_reference;
+    logic                  above_band;
+    logic                  below_band;
+    logic [TIME_W-1:0]     age;
+    logic [TIME_W-1:0]     stale_limit;
+  } stage_t;
+
+  // Each stage reads only the fields it needs
+  /* verilator lint_off UNUSEDSIGNAL */
+  op_t         op;
+  logic        issue_fire;
+  logic        valid        [3:7];
+  stage_t      stage        [3:7];
+  stage_t      entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic        result_valid;
+  static_res_t result_data;
+
+  assign op         = issue.data;
+  assign issue_fire = issue.valid & issue.ready;
+  assign sym.ready  = 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 3; s <= 7; s++) valid[s] <= 1'b0;
+      result_valid <= 1'b0;
+    end else begin
+      valid[3] <= issue_fire;
+      for (int s = 4; s <= 7; s++) valid[s] <= valid[s-1];
+      result_valid <= valid[7];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // c2: fields, kill and account limit read
+  // ---------------------------------------------------------------------------
+  logic is_order_message;
+
+  assign is_order_message = (op.kind == OP_NEW) || (op.kind == OP_REPLACE)
+      || (op.kind == OP_CANCEL) || (op.kind == OP_MALFORMED);
+
+  always_comb begin
+    entry              = '0;
+    entry.seq          = op.seq;
+    entry.order        = (op.kind == OP_NEW) || (op.kind == OP_REPLACE);
+    entry.cancel       = (op.kind == OP_CANCEL);
+    entry.malformed    = (op.kind == OP_MALFORMED) || (is_order_message && op.fail[CHK_MALFORMED]);
+    entry.field        = op.fail[5:1];
+    entry.short_sale   = (op.side == SIDE_E_SHORT);
+    entry.locate_flag  = op.locate;
+    entry.price        = op.price;
+    entry.qty          = op.qty;
+    entry.now          = op.now;
+    entry.kill_global  = kill_global;
+    entry.kill_session = (32'(op.session) < N_SESSIONS) && kill_session[op.session];
+    entry.kill_account = (32'(op.account) < N_ACCOUNTS) && account_kill[op.account];
+  end
+
+  always_ff @(posedge clk) begin
+    stage[3] <= entry;
+  end
+
+  pbr_ram_1r1w #(
+      .DEPTH(N_ACCOUNTS),
+      .WIDTH($bits(cfg_account_order_t))
+  ) u_order_limits (
+      .clk  (clk),
+      .we   (order_limit_we),
+      .waddr(order_limit_waddr),
+      .wdata(order_limit_wdata),
+      .re   (issue_fire),
+      .raddr(op.account),
+      .rdata(order_limit_read)
+  );
+
+  // Notional, c2 to c4
+  logic [PRICE_W+QTY_W-2:0] product;
+
+  pbr_mult_pipe #(
+      .A_W(PRICE_W - 1),
+      .B_W(QTY_W),
+      .P_W(PRICE_W + QTY_W - 1)
+  ) u_notional (
+      .clk(clk),
+      .en (1'b1),
+      .a  (op.price[PRICE_W-2:0]),
+      .b  (op.qty),
+      .p  (product)
+  );
+
+  // ---------------------------------------------------------------------------
+  // c3: maximum quantity
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    stage[4]              <= stage[3];
+    stage[4].max_quantity <= (stage[3].qty > order_limit_read.max_qty);
+    stage[4].max_notional <= order_limit_read.max_notional;
+  end
+
+  // ---------------------------------------------------------------------------
+  // c4: symbol result, table reads, class checks start
+  // ---------------------------------------------------------------------------
+  // The sequence number is compared by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  sym_res_t sym_result;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic     tick_fail;
+  logic     lot_fail;
+  logic     tick_busy;
+  logic     lot_busy;
+
+  assign sym_result = sym.data;
+
+  always_ff @(posedge clk) begin
+    stage[5] <= stage[4];
+    stage[5].over_notional <= (NOTIONAL_W'(product) > stage[4].max_notional);
+    stage[5].notional <= (stage[4].order && !stage[4].price[PRICE_W-1]) ? NOTIONAL_W'(product) : '0;
+    stage[5].hit <= sym_result.hit;
+    stage[5].sym_idx <= sym_result.sym_idx;
+    stage[5].stale_limit <= stale_limit;
+  end
+
+  pbr_ram_1r1w #(
+      .DEPTH(N_SYMBOLS),
+      .WIDTH($bits(cfg_symbol_attr_t))
+  ) u_attributes (
+      .clk  (clk),
+      .we   (attr_we),
+      .waddr(attr_waddr),
+      .wdata(attr_wdata),
+      .re   (valid[4]),
+      .raddr(sym_result.sym_idx),
+      .rdata(attr_read)
+  );
+
+  pbr_divisibility #(
+      .W      (PRICE_W),
+      .SIZE_W (64),
+      .CLASSES(CLASSES),
+      .CLASS_W(CLASS_W)
+  ) u_tick (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .write_valid(commit_tick),
+      .write_class(CLASS_W'(cfg.index)),
+      .write_size (cfg.data[63:0]),
+      .busy       (tick_busy),
+      .value      (stage[4].price),
+      .value_class(sym_result.tick_class),
+      .fail       (tick_fail)
+  );
+
+  pbr_divisibility #(
+      .W      (QTY_W),
+      .SIZE_W (32),
+      .CLASSES(CLASSES),
+      .CLASS_W(CLASS_W)
+  ) u_lot (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .write_valid(commit_lot),
+      .write_class(CLASS_W'(cfg.index)),
+      .write_size (cfg.data[31:0]),
+      .busy       (lot_busy),
+      .value      (stage[4].qty),
+      .value_class(sym_result.lot_class),
+      .fail       (lot_fail)
+  );
+
+  assign cfg_busy = tick_busy | lot_busy;
+
+  // ---------------------------------------------------------------------------
+  // Reference table
+  // ---------------------------------------------------------------------------
+  logic               reference_valid;
+  logic [PRICE_W-1:0] upper;
+  logic [PRICE_W-1:0] lower;
+  logic [ TIME_W-1:0] written;
+
+  pbr_reference u_reference (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .tod             (tod),
+      .s_ref_tvalid    (s_ref_tvalid),
+      .s_ref_tready    (s_ref_tready),
+      .s_ref_tdata     (s_ref_tdata),
+      .ref_dropped     (ref_dropped),
+      .invalidate      (commit_invalidate),
+      .invalidate_index(SYM_IDX_W'(cfg.index)),
+      .sweep           (cfg.sweep),
+      .sweep_addr      (cfg.sweep_addr),
+      .lookup          (valid[4]),
+      .lookup_index    (sym_result.sym_idx),
+      .entry_valid     (reference_valid),
+      .entry_upper     (upper),
+      .entry_lower     (lower),
+      .entry_time      (written)
+  );
+
+  // ---------------------------------------------------------------------------
+  // c5: table words
+  // ---------------------------------------------------------------------------
+  // The reference read comes through the row multiplexer of the tiled
+  // register files, so it is registered before any compare.
+  always_ff @(posedge clk) begin
+    stage[6]                 <= stage[5];
+    stage[6].halted          <= attr_read.halted;
+    stage[6].restricted      <= attr_read.restricted;
+    stage[6].locate_required <= attr_read.locate_required;
+    stage[6].reference_valid <= reference_valid;
+    stage[6].upper           <= upper;
+    stage[6].lower           <= lower;
+    stage[6].written         <= written;
+  end
+
+  // ---------------------------------------------------------------------------
+  // c6: locate, band and age
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    stage[7] <= stage[6];
+    stage[7].locate <= stage[6].short_sale && stage[6].locate_required && !stage[6].locate_flag;
+    stage[7].no_reference <= !stage[6].reference_valid;
+    stage[7].above_band <= (stage[6].price > stage[6].upper);
+    stage[7].below_band <= (stage[6].price < stage[6].lower);
+    stage[7].age <= stage[6].now - stage[6].written;
+  end
+
+  // ---------------------------------------------------------------------------
+  // c7: staleness and bitmap with skipped checks
+  // ---------------------------------------------------------------------------
+  check_map_t fail;
+  logic       stale;
+  /* verilator lint_off UNUSEDSIGNAL */
+  stage_t     last;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign last  = stage[7];
+  assign stale = (last.age > last.stale_limit);
+
+  always_comb begin
+    fail = '0;
+    if (last.malformed) begin
+      fail[CHK_MALFORMED] = 1'b1;
+    end else if (last.cancel) begin
+      fail[CHK_BAD_SIDE:CHK_BAD_SESSION] = last.field[3:1];
+    end else if (last.order) begin
+      if (last.field != '0) begin
+        fail[CHK_BAD_PRICE:CHK_BAD_SESSION] = last.field;
+      end else begin
+        fail[CHK_KILL_GLOBAL]    = last.kill_global;
+        fail[CHK_KILL_SESSION]   = last.kill_session;
+        fail[CHK_KILL_ACCOUNT]   = last.kill_account;
+        fail[CHK_UNKNOWN_SYMBOL] = !last.hit;
+        if (last.hit) begin
+          fail[CHK_HALTED]       = last.halted;
+          fail[CHK_RESTRICTED]   = last.restricted;
+          fail[CHK_LOCATE]       = last.locate;
+          fail[CHK_NO_REFERENCE] = last.no_reference;
+          if (!last.no_reference) begin
+            fail[CHK_STALE]      = stale;
+            fail[CHK_ABOVE_BAND] = last.above_band;
+            fail[CHK_BELOW_BAND] = last.below_band;
+          end
+          fail[CHK_TICK] = tick_fail;
+          fail[CHK_LOT]  = lot_fail;
+        end
+        fail[CHK_MAX_QUANTITY] = last.max_quantity;
+        fail[CHK_MAX_NOTIONAL] = last.over_notional;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    result_data.seq      <= last.seq;
+    result_data.fail     <= fail;
+    result_data.notional <= last.notional;
+    result_data.sym_idx  <= last.sym_idx;
+  end
+
+  assign result.valid = result_valid;
+  assign result.data  = result_data;
 
 endmodule

@@ -1,0 +1,1 @@
+dv/unit/static_check/tb_band.sv

@@ -1,0 +1,159 @@
+// =============================================================================
+// pbr_mult_pipe.sv : pipelined unsigned multiplier in 16-bit blocks
+// =============================================================================
+
+module pbr_mult_pipe #(
+    parameter int unsigned A_W        = 64,
+    parameter int unsigned B_W        = 32,
+    parameter int unsigned P_W        = A_W + B_W,
+    parameter int unsigned SUM_STAGES = 1
+) (
+    input  logic           clk,
+    input  logic           en,
+    input  logic [A_W-1:0] a,
+    input  logic [B_W-1:0] b,
+    output logic [P_W-1:0] p
+);
+
+  // ---------------------------------------------------------------------------
+  // Geometry
+  // ---------------------------------------------------------------------------
+  localparam int unsigned BLOCK_W = 16;
+  localparam int unsigned A_BLOCKS = (A_W + BLOCK_W - 1) / BLOCK_W;
+  localparam int unsigned B_BLOCKS = (B_W + BLOCK_W - 1) / BLOCK_W;
+  localparam bit RANK_BY_B = (B_BLOCKS <= A_BLOCKS);
+  localparam int unsigned RANKS = RANK_BY_B ? B_BLOCKS : A_BLOCKS;
+  localparam int unsigned LANES = 2 * RANKS;
+  localparam int unsigned WIDE_W = P_W + 2 * BLOCK_W;
+
+  // Operands left after each 3:2 compressor level
+  function automatic int unsigned after_levels(int unsigned n, int unsigned levels);
+    int unsigned count;
+    count = n;
+    for (int level = 0; level < levels; level++) begin
+      if (count > 2) count = (count / 3) * 2 + (count % 3);
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned levels_needed(int unsigned n);
+    int unsigned levels;
+    levels = 0;
+    while (after_levels(n, levels) > 2) levels++;
+    return levels;
+  endfunction
+
+  localparam int unsigned LEVELS = levels_needed(LANES);
+
+  initial begin
+    if (SUM_STAGES < 1 || SUM_STAGES > 2) $fatal(1, "SUM_STAGES must be 1 or 2");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Partial products
+  // ---------------------------------------------------------------------------
+  logic [A_BLOCKS*BLOCK_W-1:0] a_wide;
+  logic [B_BLOCKS*BLOCK_W-1:0] b_wide;
+  logic [       2*BLOCK_W-1:0] partial[A_BLOCKS][B_BLOCKS];
+
+  always_comb begin
+    a_wide = '0;
+    b_wide = '0;
+    a_wide[A_W-1:0] = a;
+    b_wide[B_W-1:0] = b;
+  end
+
+  for (genvar i = 0; i < A_BLOCKS; i++) begin : g_row
+    for (genvar j = 0; j < B_BLOCKS; j++) begin : g_col
+      if (BLOCK_W * (i + j) < P_W) begin : g_kept
+        logic [2*BLOCK_W-1:0] product;
+        always_ff @(posedge clk) begin
+          if (en) product <= a_wide[i*BLOCK_W+:BLOCK_W] * b_wide[j*BLOCK_W+:BLOCK_W];
+        end
+        assign partial[i][j] = product;
+      end else begin : g_dropped
+        assign partial[i][j] = '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lanes
+  // ---------------------------------------------------------------------------
+  // Products on diagonals of equal parity never overlap, so each lane is a
+  // plain concatenation and needs no adder.
+  logic [P_W-1:0] lane[LANES];
+
+  always_comb begin
+    logic [WIDE_W-1:0] placed[LANES];
+    for (int l = 0; l < LANES; l++) placed[l] = '0;
+    for (int i = 0; i < A_BLOCKS; i++) begin
+      for (int j = 0; j < B_BLOCKS; j++) begin
+        if (BLOCK_W * (i + j) < P_W) begin
+          placed[2*(RANK_BY_B?j : i)+((i+j)%2)][BLOCK_W*(i+j)+:2*BLOCK_W] = partial[i][j];
+        end
+      end
+    end
+    for (int l = 0; l < LANES; l++) lane[l] = placed[l][P_W-1:0];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Compressor tree
+  // ---------------------------------------------------------------------------
+  logic [P_W-1:0] tree[LEVELS+1][LANES]  /* verilator split_var */;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_leaf
+    assign tree[0][l] = lane[l];
+  end
+
+  for (genvar level = 0; level < LEVELS; level++) begin : g_level
+    localparam int unsigned IN_COUNT = after_levels(LANES, level);
+    localparam int unsigned GROUPS = IN_COUNT / 3;
+    localparam int unsigned OUT_COUNT = after_levels(LANES, level + 1);
+
+    for (genvar g = 0; g < GROUPS; g++) begin : g_group
+      logic [P_W-1:0] x;
+      logic [P_W-1:0] y;
+      logic [P_W-1:0] z;
+      logic [P_W-2:0] majority;
+      assign x = tree[level][3*g];
+      assign y = tree[level][3*g+1];
+      assign z = tree[level][3*g+2];
+      assign majority = (x[P_W-2:0] & y[P_W-2:0]) | (x[P_W-2:0] & z[P_W-2:0])
+          | (y[P_W-2:0] & z[P_W-2:0]);
+      assign tree[level+1][2*g] = x ^ y ^ z;
+      assign tree[level+1][2*g+1] = {majority, 1'b0};
+    end
+
+    for (genvar r = 0; r < IN_COUNT - 3 * GROUPS; r++) begin : g_pass
+      assign tree[level+1][2*GROUPS+r] = tree[level][3*GROUPS+r];
+    end
+
+    for (genvar u = OUT_COUNT; u < LANES; u++) begin : g_unused
+      assign tree[level+1][u] = '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Final add
+  // ---------------------------------------------------------------------------
+  logic [P_W-1:0] sum_x;
+  logic [P_W-1:0] sum_y;
+
+  if (SUM_STAGES == 2) begin : g_split
+    always_ff @(posedge clk) begin
+      if (en) begin
+        sum_x <= tree[LEVELS][0];
+        sum_y <= tree[LEVELS][1];
+      end
+    end
+  end else begin : g_joined
+    assign sum_x = tree[LEVELS][0];
+    assign sum_y = tree[LEVELS][1];
+  end
+
+  always_ff @(posedge clk) begin
+    if (en) p <= sum_x + sum_y;
+  end
+
+endmodule

@@ -107,8 +107,9 @@ module pbr_control
   localparam logic [31:0] SCOPE_ACCOUNT = 32'd2;
   localparam logic [31:0] SCOPE_PIN = 32'd3;
 
-  // next_seq of this cycle and of the two before, enough for every SAMPLE_*
-  localparam int unsigned SEQ_HISTORY = 3;
+  // next_seq of this cycle and of the three before. Class commits take
+  // effect in the last cycle of cfg_busy and are stamped one cycle later.
+  localparam int unsigned SEQ_HISTORY = 4;
 
   typedef logic [AXIL_DATA_W-1:0] word_t;
   typedef logic [$clog2(SEQ_HISTORY)-1:0] history_index_t;
@@ -360,6 +361,9 @@ module pbr_control
 
   // Slots for audit records
   logic                            write_rec_valid;
+  logic                            class_commit;
+  logic                            class_wait;
+  logic [SEQ_W-1:0]                class_seq;
   audit_evt_t                      write_rec;
   logic                            global_rec_valid;
   audit_evt_t                      global_rec;
@@ -430,6 +434,7 @@ module pbr_control
       cfg_from_shadow   <= 1'b0;
       cfg_bit0          <= 1'b0;
       write_rec_valid   <= 1'b0;
+      class_wait        <= 1'b0;
       global_rec_valid  <= 1'b0;
       session_rec_valid <= 1'b0;
       sym_bad_index     <= 1'b0;
@@ -538,13 +543,17 @@ module pbr_control
         end
 
         WR_COMMIT_CYCLE: begin
-          write_rec_valid <= 1'b1;
+          write_rec_valid <= !class_commit;
+          class_wait      <= class_commit;
           wr_state        <= WR_SETTLE;
         end
 
         // cfg_busy is sampled from the cycle after the commit, when it has risen
         WR_SETTLE: begin
-          if (!cfg_busy && !write_rec_valid) begin
+          if (!cfg_busy && class_wait) begin
+            write_rec_valid <= 1'b1;
+            class_wait      <= 1'b0;
+          end else if (!cfg_busy && !write_rec_valid) begin
             wr_state <= WR_RESP;
             b_valid  <= 1'b1;
           end
@@ -630,6 +639,9 @@ module pbr_control
     end
   end
 
+  assign class_commit = cfg_table_q == CFG_TICK_CLASS || cfg_table_q == CFG_LOT_CLASS;
+  assign class_seq    = seq_history[history_index_t'(SAMPLE_CLASS - 1)];
+
   // The pin change is seen one cycle after it reached kill_global
   assign pin_seq = seq_history[history_index_t'(SAMPLE_KILL-1)];
 
@@ -655,8 +667,21 @@ module pbr_control
       end
     end
 
+    // A class entry changes in the last cycle of cfg_busy, so its record is
+    // stamped in the cycle after that
+    if (wr_state == WR_SETTLE && class_wait && !cfg_busy) begin
+      write_rec <= audit_record(
+          AUD_LIMIT_WRITE,
+          cfg_table_q,
+          cfg_index_q,
+          class_seq,
+          tod,
+          {shadow[7], shadow[6], shadow[5], shadow[4], shadow[3], shadow[2], shadow[1], shadow[0]}
+      );
+    end
+
     // An account kill is logged with the word as written, value and account
-    if (wr_state == WR_COMMIT_CYCLE) begin
+    if (wr_state == WR_COMMIT_CYCLE && !class_commit) begin
       if (cfg_table_q == CFG_ACCOUNT_KILL) begin
         write_rec <= audit_record(AUD_KILL, CFG_NONE, SCOPE_ACCOUNT, commit_seq, tod,
                                   256'({cfg_bit0, cfg_index_q[30:0]}));

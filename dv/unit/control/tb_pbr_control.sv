@@ -671,10 +671,16 @@ module tb_pbr_control;
     expected.kind = AUD_LIMIT_WRITE;
     expected.table_id = table_id;
     expected.index = 32'(index);
-    expected.seq_first = seq_log[w+2-longint'(sample_of(table_id))];
+    // Class constants take effect in the last cycle of cfg_busy
+    if (table_id inside {CFG_TICK_CLASS, CFG_LOT_CLASS}) begin
+      expected.seq_first = seq_log[last_busy+2-longint'(sample_of(table_id))];
+      if (item.record.now != tod_log[last_busy+1]) fail("class write record time");
+    end else begin
+      expected.seq_first = seq_log[w+2-longint'(sample_of(table_id))];
+      if (item.record.now != tod_log[w]) fail("limit write record time");
+    end
     expected.data = flat[255:0];
     check_record(item, expected, "limit write");
-    if (item.record.now != tod_log[w]) fail("limit write record time");
   endtask
 
   task automatic test_commits();

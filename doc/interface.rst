@@ -421,8 +421,13 @@ Lane   Bits     Field
 7      41:40    Report outcome: 0 applied, 1 unmatched, 2 overfill, 3 malformed
 ====== ======== ==============================================================
 
-A limit-write record carries shadow words 0 to 7 in lanes 3 to 6. Unused bits
-are 0.
+A limit-write record carries shadow words 0 to 7 in lanes 3 to 6. A symbol
+record carries the index in lane 2, the key in lane 3, and in lane 4 the
+command ([1:0]), the final status ([10:8]), the tick class ([19:16]) and the
+lot class ([23:20]); its sequence number is that of the first decision issued
+after the status became final. The commits that precede an insert produce no
+records of their own. The notional of a cancel, a malformed frame and a report
+is 0. Unused bits are 0.
 
 Execution Report Stream
 =======================
@@ -525,7 +530,28 @@ Offset     Name             Type Content
 ========== ================ ==== ==============================================
 
 All registers reset to 0 except ID, VERSION and the build registers. Counters
-are 32 bits, wrap, and are cleared by reset only.
+are 32 bits, wrap, and are cleared by reset only. Address bits 1:0 are
+ignored, and byte strobes apply to SHADOW0-15, KILL and SESSION_KILL only. A
+write to a read-only register is answered OKAY and ignored, and a write-only
+register reads as 0. The writes below are answered SLVERR and change nothing.
+
+* COMMIT with an undefined table ID or an index past the table's depth
+* ACCOUNT_KILL with an account of N_ACCOUNTS or more
+* SYM_CMD with command code 3
+* CTL_OP with code 0, 6 or 7
+
+Write responses follow the rules below.
+
+* KILL and SESSION_KILL take effect and are answered at once, unless the
+  previous audit record of the same register has not yet left, in which case
+  the change still takes effect at once and the response waits for that
+  record.
+* COMMIT and ACCOUNT_KILL are answered after the entry has taken effect and
+  its audit record has been accepted.
+* SYM_CMD is answered once the command has started. A new SYM_CMD waits until
+  the previous command has completed.
+* CTL_OP is answered once the operation has been handed to the decision
+  pipeline.
 
 Limit Tables
 ------------
@@ -556,15 +582,23 @@ ID   Table             Index    Shadow words
 
 A limit wider than its field saturates to the field's maximum. After reset
 every limit is 0, every class size is 1, the stale limit is 0 and every
-throttle is disabled.
+throttle is disabled. A TICK_CLASS or LOT_CLASS write takes effect when the
+block has derived the class's divisibility constants from it, up to 70 cycles
+after the COMMIT write, and its write response waits for that.
 
 Kill
 ----
 
 Kill takes effect at once. Global kill is the KILL register or the kill pin.
 SESSION_KILL holds one bit per session. A write of ACCOUNT_KILL sets or clears
-the kill bit of one account. Each change, and each edge of the synchronized
-pin, produces a kill audit record.
+the kill bit of one account. Each change of KILL or SESSION_KILL, each write of
+ACCOUNT_KILL (changed or not) and each edge of the synchronized pin produces a
+kill audit record. A kill record has table ID 0, its scope in lane 2 and the
+new value in lane 3: the bit for global and pin, the mask for session, and the
+written word ([31] value, [30:0] account) for account. While the audit stream
+is stalled, one pin record waits and one further pin change is held behind
+it, so a pin pulse that begins and ends while an older pin record still waits
+leaves no record of its own.
 
 Symbol Table
 ------------
@@ -575,9 +609,9 @@ takes the key alone, set class the key and the classes, and command code 3
 ends at once as key not found. SYM_STATUS reads 1 while a command runs and
 then one of: 2 done, 3 duplicate key or index in use, 4 key not found, 5 table
 full, 6 index out of range. An index out of range is reported before a
-duplicate. A failed insert leaves the table unchanged. Lookups never stall
-while a command runs. A command takes up to a few thousand cycles, and a
-write of SYM_CMD while one runs is ignored.
+duplicate, and an index out of range is answered without touching the
+table. A failed insert leaves the table unchanged. Lookups never stall while
+a command runs. A command takes up to a few thousand cycles.
 
 The effect of a command is seen by every decision issued once SYM_STATUS shows
 its final value. A decision already in the pipeline may see either state.

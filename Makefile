@@ -10,7 +10,7 @@ LISTS     := $(wildcard dv/lists/*.list)
 VERILATOR ?= verilator
 SLANG     ?= slang
 
-.PHONY: all ci lint test elab formal mutants mutants-draw synth tools-check hash-pkg $(addprefix lint-,$(BUILDS)) \
+.PHONY: all ci lint test elab coverage formal mutants mutants-draw synth tools-check hash-pkg $(addprefix lint-,$(BUILDS)) \
         $(addprefix elab-,$(BUILDS))
 
 all: ci
@@ -55,6 +55,12 @@ $(addprefix elab-,$(BUILDS)): elab-%: tools-check
 # -----------------------------------------------------------------------------
 hash-pkg:
 	python3 scripts/gen_hash_pkg.py rtl/pbr_hash_pkg.sv
+
+# -----------------------------------------------------------------------------
+# Line and branch coverage of the top-level tests
+# -----------------------------------------------------------------------------
+coverage:
+	scripts/coverage.sh $(OUT)/coverage
 
 # -----------------------------------------------------------------------------
 # Formal proofs at small sizes

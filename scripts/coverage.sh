@@ -1,0 +1,43 @@
+#!/usr/bin/env bash
+# =============================================================================
+# coverage.sh : line and branch coverage of the top-level tests
+# =============================================================================
+# Usage: scripts/coverage.sh OUTDIR
+# Builds the top-level testbench under Verilator with line and branch
+# coverage for each build named in dv/lists/top.list, runs every top-level
+# test of that build and summarizes the RTL's coverage against 90 percent.
+set -u
+out=$1
+jobs=${JOBS:-$(nproc)}
+mkdir -p "$out"
+command -v verilator >/dev/null || { echo "missing tool: verilator"; exit 1; }
+
+status=0
+for build in $(awk '!/^#/ && NF {print $2}' dv/lists/top.list | sort -u); do
+  obj="$out/$build/obj"
+  mkdir -p "$out/$build"
+  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+      --coverage-line --top-module pbr_tb_top -Mdir "$obj" -j "$jobs" -o tb \
+      -f "rtl/pbr_$build.f" -f rtl/checkers.f -f dv/tb/top.f >"$out/$build/build.log" 2>&1; then
+    echo "FAIL: coverage build $build, see $out/$build/build.log"
+    status=1
+    continue
+  fi
+  awk -v b="$build" '!/^#/ && NF && $2 == b' dv/lists/top.list |
+    while read -r name _ _ _ _ seed plusargs; do
+      echo "$name $seed $plusargs"
+    done |
+    xargs -P "$jobs" -L 1 bash -c '
+      name=$1 seed=$2; shift 2
+      if timeout 900 "'"$obj"'/tb" +verilator+seed+"$seed" +verilator+coverage+file+"'"$out/$build"'/$name.dat" "$@" \
+          >"'"$out/$build"'/$name.log" 2>&1 && grep -q "^TEST PASSED" "'"$out/$build"'/$name.log"; then
+        echo "ran $name"
+      else
+        echo "ran $name (test failed; its coverage still counts)"
+      fi' _
+done
+
+python3 scripts/coverage_summary.py --exclusions dv/coverage/exclusions.txt \
+  --report "$out/summary.txt" "$out"/*/*.dat || status=1
+cat "$out/summary.txt"
+exit $status

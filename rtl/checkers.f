@@ -1,5 +1,9 @@
 rtl/checkers/pbr_eb2_checker.sv
 rtl/checkers/pbr_fifo_checker.sv
+rtl/checkers/pbr_sequencer_checker.sv
+rtl/checkers/pbr_report_ingest_checker.sv
+rtl/checkers/pbr_response_checker.sv
+rtl/checkers/pbr_audit_checker.sv
 rtl/checkers/pbr_symbol_resolver_checker.sv
 rtl/checkers/pbr_control_checker.sv
 rtl/checkers/pbr_static_check_checker.sv

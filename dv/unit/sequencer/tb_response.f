@@ -1,0 +1,1 @@
+dv/unit/sequencer/tb_response.sv

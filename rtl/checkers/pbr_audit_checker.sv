@@ -1,0 +1,69 @@
+// =============================================================================
+// pbr_audit_checker.sv : audit buffer and stream assertions
+// =============================================================================
+
+module pbr_audit_checker
+  import pbr_pkg::*;
+#(
+    parameter int unsigned STORED_W = 5
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                verdict_valid,
+    input logic                verdict_ready,
+    input logic                store,
+    input logic [STORED_W-1:0] stored,
+    input logic                fetch_pending,
+    input logic                prefetch_room,
+    input logic                evt_ready,
+    input logic                m_tvalid,
+    input logic                m_tready,
+    input logic [ AUDIT_W-1:0] m_tdata
+);
+
+  // Verdict tap never stalls
+  a_verdict_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) verdict_valid |-> verdict_ready);
+
+  // Credits bound the record RAM
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) store |-> stored < STORED_W'(AUDIT_DEPTH));
+
+  a_prefetch_room :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_pending |-> prefetch_room);
+
+  // Closed in reset
+  a_evt_closed :
+  assert property (@(posedge clk) !rst_n |-> !evt_ready);
+
+  // Stream rules
+  a_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_tvalid && !m_tready |=> m_tvalid && $stable(
+      m_tdata
+  ));
+
+  // Only decision, report and event kinds leave
+  a_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_tvalid |-> m_tdata[7:0] inside {AUD_DECISION, AUD_REPORT, AUD_LIMIT_WRITE, AUD_KILL,
+                                        AUD_SYMBOL});
+
+endmodule
+
+bind pbr_audit pbr_audit_checker #(
+    .STORED_W(STORED_W)
+) u_pbr_audit_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .verdict_valid(verdict.valid),
+    .verdict_ready(verdict.ready),
+    .store        (store),
+    .stored       (stored),
+    .fetch_pending(fetch_pending),
+    .prefetch_room(prefetch_room),
+    .evt_ready    (evt.ready),
+    .m_tvalid     (m_tvalid),
+    .m_tready     (m_tready),
+    .m_tdata      (m_tdata)
+);

@@ -90,8 +90,12 @@ module pbr_ram_1r1w #(
       end
     end
 
-    assign rdata_pad = row_rdata[read_row_q];
-    assign rdata     = rdata_pad[WIDTH-1:0];
+    if (ROWS > 1) begin : g_row_select
+      assign rdata_pad = row_rdata[read_row_q];
+    end else begin : g_single_row
+      assign rdata_pad = row_rdata[0];
+    end
+    assign rdata = rdata_pad[WIDTH-1:0];
 
   end
 

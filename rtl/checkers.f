@@ -4,6 +4,9 @@ rtl/checkers/pbr_sequencer_checker.sv
 rtl/checkers/pbr_report_ingest_checker.sv
 rtl/checkers/pbr_response_checker.sv
 rtl/checkers/pbr_audit_checker.sv
+rtl/checkers/pbr_ingress_checker.sv
+rtl/checkers/pbr_egress_port_checker.sv
+rtl/checkers/pbr_egress_checker.sv
 rtl/checkers/pbr_symbol_resolver_checker.sv
 rtl/checkers/pbr_control_checker.sv
 rtl/checkers/pbr_static_check_checker.sv

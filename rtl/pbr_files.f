@@ -20,6 +20,8 @@ rtl/pbr_static_check.sv
 rtl/pbr_commit_group.sv
 rtl/pbr_response.sv
 rtl/pbr_audit.sv
+rtl/pbr_egress_arbiter.sv
+rtl/pbr_egress_port.sv
 rtl/pbr_egress.sv
 rtl/pbr_counter_bank.sv
 rtl/pbr_control.sv

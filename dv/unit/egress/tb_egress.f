@@ -1,0 +1,2 @@
++incdir+dv/unit/egress
+dv/unit/egress/tb_egress.sv

@@ -1,0 +1,2 @@
++incdir+dv/unit/ingress
+dv/unit/ingress/tb_ingress.sv

@@ -459,7 +459,11 @@ outcome the testbench must accept.
 =========================================== ==================================================
 Case                                        Outcome
 =========================================== ==================================================
-Messages of one port                        Responses and session copies in arrival order.
+Messages of one port                        Responses in arrival order. Session copies are
+                                            granted in arrival order, so each session stream
+                                            shows them in that order. Copies on two different
+                                            sessions may appear in either order, because each
+                                            session has its own output buffer.
 Messages of several ports to one session    Session order is the grant order of the session's
                                             round-robin arbiter. It is free, but a message is
                                             never split.

@@ -10,3 +10,4 @@ rtl/checkers/pbr_egress_checker.sv
 rtl/checkers/pbr_symbol_resolver_checker.sv
 rtl/checkers/pbr_control_checker.sv
 rtl/checkers/pbr_static_check_checker.sv
+rtl/checkers/pbr_order_book_checker.sv

@@ -17,6 +17,10 @@ rtl/pbr_mult_pipe.sv
 rtl/pbr_divisibility.sv
 rtl/pbr_reference.sv
 rtl/pbr_static_check.sv
+rtl/pbr_book_pkg.sv
+rtl/pbr_book_free_list.sv
+rtl/pbr_lifecycle.sv
+rtl/pbr_order_book.sv
 rtl/pbr_commit_group.sv
 rtl/pbr_response.sv
 rtl/pbr_audit.sv

@@ -1,0 +1,349 @@
+// =============================================================================
+// book_model_pkg.sv : order book and lifecycle reference model
+// =============================================================================
+
+package book_model_pkg;
+
+  import pbr_pkg::*;
+
+  localparam int CAM_ENTRIES = 8;
+  localparam int WAYS = 4;
+
+  typedef logic [127:0] wide_t;
+
+  typedef struct {
+    logic [SESSION_W-1:0]  session;
+    logic [ACCOUNT_W-1:0]  account;
+    logic [KEY_W-1:0]      sym_key;
+    side_e                 side;
+    logic [PAIR_BKT_W-1:0] pair0;
+    logic [PAIR_BKT_W-1:0] pair1;
+    wide_t                 price;
+    wide_t                 total;
+    wide_t                 filled;
+    wide_t                 pend_price;
+    wide_t                 pend_total;
+    bit                    replace_pending;
+    bit                    cancel_pending;
+    int                    place;            // 0 bank 0, 1 bank 1, 2 overflow store
+  } order_t;
+
+  // What the book must show for one op, against the state ahead of it
+  typedef struct {
+    cg_key_t          key;
+    cg_cost_t         cost;
+    check_map_t       fail;
+    logic             found;
+    logic [3:0][63:0] data;
+    bit               applied;
+  } expect_t;
+
+  function automatic bit [35:0] order_id(input logic [PORT_W-1:0] port,
+                                         input logic [COID_W-1:0] coid);
+    return {4'(port), coid};
+  endfunction
+
+  function automatic bit fields_good(input op_t op);
+    return op.kind != OP_MALFORMED && (op.fail & (FIELD_MASK | 32'h1)) == 0;
+  endfunction
+
+  class book_model;
+
+    order_t orders[bit       [35:0]];
+    int     bank_count[int];
+    int     store_count;
+    int     live;
+    int     book_full_count;
+
+    function new();
+      store_count     = 0;
+      live            = 0;
+      book_full_count = 0;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Version arithmetic
+    // -------------------------------------------------------------------------
+    static function wide_t open_of(input wide_t total, input wide_t filled);
+      return (total > filled) ? total - filled : 0;
+    endfunction
+
+    static function wide_t reserved(input order_t o);
+      wide_t n_cur;
+      wide_t n_pend;
+      n_cur  = o.price * open_of(o.total, o.filled);
+      n_pend = o.replace_pending ? o.pend_price * open_of(o.pend_total, o.filled) : 0;
+      return (n_pend > n_cur) ? n_pend : n_cur;
+    endfunction
+
+    static function wide_t open_qty(input order_t o);
+      wide_t q_cur;
+      wide_t q_pend;
+      q_cur  = open_of(o.total, o.filled);
+      q_pend = o.replace_pending ? open_of(o.pend_total, o.filled) : 0;
+      return (q_pend > q_cur) ? q_pend : q_cur;
+    endfunction
+
+    // Orders held by one bucket
+    function int bucket_count(input int bank, input int bucket);
+      int id;
+      id = bank * BOOK_BUCKETS + bucket;
+      return bank_count.exists(id) ? bank_count[id] : 0;
+    endfunction
+
+    function void bucket_add(input int bank, input int bucket, input int delta);
+      bank_count[bank*BOOK_BUCKETS+bucket] = bucket_count(bank, bucket) + delta;
+    endfunction
+
+    function bit is_live(input logic [PORT_W-1:0] port, input logic [COID_W-1:0] coid);
+      return orders.exists(order_id(port, coid));
+    endfunction
+
+    function bit book_full(input op_t op);
+      if (live >= N_ORDERS) return 1;
+      return bucket_count(
+          0, int'(op.hash.book0)
+      ) == WAYS && bucket_count(
+          1, int'(op.hash.book1)
+      ) == WAYS && store_count == CAM_ENTRIES;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Report effect: next order state, removal and outcome
+    // -------------------------------------------------------------------------
+    static function void report_effect(input op_t op, input order_t prior,
+                                       output order_t next_order, output bit applied,
+                                       output bit removed, output bit overfill);
+      wide_t f;
+      next_order = prior;
+      applied    = 1;
+      removed    = 0;
+      overfill   = 0;
+      f          = wide_t'(op.qty);
+      case (op.rpt)
+        RPT_ACK_NEW:                        ;
+        RPT_FILL: begin
+          if (f > open_qty(prior)) begin
+            overfill = 1;
+            removed  = 1;
+          end else begin
+            next_order.filled = prior.filled + f;
+            if (open_of(next_order.total, next_order.filled) == 0) removed = 1;
+          end
+        end
+        RPT_ACK_REPLACE: begin
+          if (!prior.replace_pending) begin
+            applied = 0;
+          end else begin
+            next_order.price           = prior.pend_price;
+            next_order.total           = prior.pend_total;
+            next_order.replace_pending = 0;
+            if (open_of(next_order.total, next_order.filled) == 0) removed = 1;
+          end
+        end
+        RPT_REJECT_REPLACE: begin
+          if (!prior.replace_pending) applied = 0;
+          else next_order.replace_pending = 0;
+        end
+        RPT_REJECT_NEW, RPT_CANCEL_CONFIRM: removed = 1;
+        RPT_REJECT_CANCEL: begin
+          if (!prior.cancel_pending) applied = 0;
+          else next_order.cancel_pending = 0;
+        end
+        default:                            applied = 0;
+      endcase
+      if (!next_order.replace_pending) begin
+        next_order.pend_price = 0;
+        next_order.pend_total = 0;
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Expected outputs of one op
+    // -------------------------------------------------------------------------
+    function expect_t evaluate(input op_t op);
+      expect_t e;
+      bit      good;
+      bit      found;
+      bit      differ;
+      order_t  o;
+      order_t  next_order;
+      bit      applied;
+      bit      removed;
+      bit      overfill;
+      wide_t   rel_n;
+      wide_t   rel_q;
+
+      e              = '{default: '0};
+      e.key.seq      = op.seq;
+      e.cost.seq     = op.seq;
+      e.cost.outcome = RPT_OUT_APPLIED;
+      good           = fields_good(op);
+      found          = is_live(op.port, op.coid);
+      if (found) o = orders[order_id(op.port, op.coid)];
+      differ = found && (o.session != op.session || o.account != op.account ||
+                         o.sym_key != op.sym_key || o.side != op.side);
+
+      // Account and pair
+      if (op.kind == OP_REPORT) begin
+        e.key.active = !op.fail[CHK_MALFORMED] && found;
+        e.key.side   = SIDE_E_BUY;
+        if (e.key.active) begin
+          e.key.account = o.account;
+          e.key.session = o.session;
+          e.key.sym_key = o.sym_key;
+          e.key.side    = o.side;
+          e.key.pair0   = o.pair0;
+          e.key.pair1   = o.pair1;
+        end
+      end else begin
+        e.key.active  = (op.kind == OP_NEW || op.kind == OP_REPLACE) && good;
+        e.key.account = op.account;
+        e.key.session = op.session;
+        e.key.sym_key = op.sym_key;
+        e.key.side    = op.side;
+        e.key.pair0   = op.hash.pair0;
+        e.key.pair1   = op.hash.pair1;
+      end
+
+      case (op.kind)
+        OP_NEW:
+        if (good) begin
+          e.cost.check             = 1;
+          e.cost.need_pair         = 1;
+          e.cost.cost              = NOTIONAL_W'(wide_t'(op.price) * wide_t'(op.qty));
+          e.cost.dq                = POS_W'(op.qty);
+          e.fail[CHK_DUPLICATE_ID] = found;
+          e.fail[CHK_BOOK_FULL]    = book_full(op);
+        end
+        OP_REPLACE:
+        if (good) begin
+          e.fail[CHK_UNKNOWN_ID] = !found;
+          if (found) begin
+            e.fail[CHK_MISMATCH] = differ;
+            e.fail[CHK_PENDING]  = o.replace_pending || o.cancel_pending;
+          end
+          if (found && !differ && !o.replace_pending && !o.cancel_pending) begin
+            wide_t n_new;
+            wide_t n_old;
+            wide_t q_new;
+            wide_t q_old;
+            q_new        = open_of(wide_t'(op.qty), o.filled);
+            q_old        = open_of(o.total, o.filled);
+            n_new        = wide_t'(op.price) * q_new;
+            n_old        = o.price * q_old;
+            e.cost.check = 1;
+            e.cost.cost  = NOTIONAL_W'((n_new > n_old) ? n_new - n_old : 0);
+            e.cost.dq    = POS_W'((q_new > q_old) ? q_new - q_old : 0);
+          end
+        end
+        OP_CANCEL:
+        if (good) begin
+          e.fail[CHK_UNKNOWN_ID] = !found;
+          e.fail[CHK_MISMATCH]   = differ;
+        end
+        OP_REPORT: begin
+          if (op.fail[CHK_MALFORMED]) begin
+            e.cost.outcome = RPT_OUT_MALFORMED;
+          end else if (!found) begin
+            e.cost.outcome = RPT_OUT_UNMATCHED;
+          end else begin
+            report_effect(op, o, next_order, applied, removed, overfill);
+            if (!applied) begin
+              e.cost.outcome = RPT_OUT_UNMATCHED;
+            end else begin
+              e.applied = 1;
+              if (overfill) e.cost.outcome = RPT_OUT_OVERFILL;
+              rel_n = reserved(o) - (removed ? 0 : reserved(next_order));
+              rel_q = open_qty(o) - (removed ? 0 : open_qty(next_order));
+              e.cost.release_valid    = 1;
+              e.cost.release_notional = NOTIONAL_W'(rel_n);
+              if (o.side == SIDE_E_BUY) e.cost.release_buy = POS_W'(rel_q);
+              else e.cost.release_sell = POS_W'(rel_q);
+              if (op.rpt == RPT_FILL) begin
+                e.cost.position_delta = (o.side == SIDE_E_BUY) ? POS_W'(op.qty) : -POS_W'(op.qty);
+              end
+            end
+          end
+        end
+        OP_CONTROL:
+        if (op.ctl == CTL_READ_ORDER && found) begin
+          e.found          = 1;
+          e.data[0]        = 64'(signed'(PRICE_W'(o.price)));
+          e.data[1][31:0]  = 32'(o.total);
+          e.data[1][63:32] = 32'(o.filled);
+          e.data[2]        = o.replace_pending ? 64'(signed'(PRICE_W'(o.pend_price))) : 0;
+          e.data[3][31:0]  = o.replace_pending ? 32'(o.pend_total) : 0;
+          e.data[3][32]    = o.replace_pending;
+          e.data[3][33]    = o.cancel_pending;
+        end
+        default: ;
+      endcase
+      return e;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // State update of a committed op
+    // -------------------------------------------------------------------------
+    function void apply(input op_t op);
+      bit     [35:0] id;
+      order_t        o;
+      order_t        next_order;
+      bit            applied;
+      bit            removed;
+      bit            overfill;
+      int            c0;
+      int            c1;
+
+      id = order_id(op.port, op.coid);
+      case (op.kind)
+        OP_NEW: begin
+          o         = '{side: SIDE_E_BUY, default: '0};
+          o.session = op.session;
+          o.account = op.account;
+          o.sym_key = op.sym_key;
+          o.side    = op.side;
+          o.pair0   = op.hash.pair0;
+          o.pair1   = op.hash.pair1;
+          o.price   = wide_t'(op.price);
+          o.total   = wide_t'(op.qty);
+          c0        = bucket_count(0, int'(op.hash.book0));
+          c1        = bucket_count(1, int'(op.hash.book1));
+          // Emptier bucket, bank 0 on a tie, then the overflow store
+          if (c0 < WAYS || c1 < WAYS) begin
+            o.place = (c0 == WAYS || (c1 < WAYS && c1 < c0)) ? 1 : 0;
+            if (o.place == 0) bucket_add(0, int'(op.hash.book0), 1);
+            else bucket_add(1, int'(op.hash.book1), 1);
+          end else begin
+            o.place = 2;
+            store_count++;
+          end
+          orders[id] = o;
+          live++;
+        end
+        OP_REPLACE: begin
+          orders[id].pend_price      = wide_t'(op.price);
+          orders[id].pend_total      = wide_t'(op.qty);
+          orders[id].replace_pending = 1;
+        end
+        OP_CANCEL: orders[id].cancel_pending = 1;
+        OP_REPORT: begin
+          o = orders[id];
+          report_effect(op, o, next_order, applied, removed, overfill);
+          if (removed) begin
+            if (o.place == 0) bucket_add(0, int'(op.hash.book0), -1);
+            else if (o.place == 1) bucket_add(1, int'(op.hash.book1), -1);
+            else store_count--;
+            orders.delete(id);
+            live--;
+          end else begin
+            orders[id] = next_order;
+          end
+        end
+        default:   ;
+      endcase
+    endfunction
+
+  endclass
+
+endpackage

@@ -1,0 +1,815 @@
+// =============================================================================
+// tb_order_book.sv : order book unit testbench
+// =============================================================================
+
+module tb_order_book;
+
+  import pbr_pkg::*;
+  import book_model_pkg::*;
+  import pbr_book_pkg::index_way_t;
+
+  localparam int RING = 16;
+  localparam int WATCHDOG = 400000;
+  localparam int SHARED_KEYS = 20;
+  localparam longint unsigned PRICE_MAX = (PRICE_W == 64) ? 64'h7FFF_FFFF_FFFF_FFFF :
+      (64'h1 << (PRICE_W - 1)) - 1;
+  localparam longint unsigned QTY_MAX = (64'h1 << QTY_W) - 1;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // ---------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #5 clk = ~clk;
+
+  pbr_cfg_if cfg ();
+
+  logic                   op_valid;
+  op_t                    op;
+  logic                   key_valid;
+  cg_key_t                key;
+  logic                   cost_valid;
+  cg_cost_t               cost;
+  check_map_t             book_fail;
+  logic                   order_found;
+  logic       [3:0][63:0] order_data;
+  logic                   commit_valid;
+  logic                   commit;
+
+  pbr_order_book dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .op_valid    (op_valid),
+      .op          (op),
+      .key_valid   (key_valid),
+      .key         (key),
+      .cost_valid  (cost_valid),
+      .cost        (cost),
+      .book_fail   (book_fail),
+      .order_found (order_found),
+      .order_data  (order_data),
+      .commit_valid(commit_valid),
+      .commit      (commit),
+      .cfg         (cfg)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Issued ops, one slot per cycle
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    bit       valid;
+    op_t      op;
+    cg_key_t  key_seen;
+    cg_cost_t cost_seen;
+    bit       committed;
+  } slot_t;
+
+  typedef struct {
+    bit  bubble;
+    op_t op;
+  } item_t;
+
+  slot_t                    ring            [RING];
+  item_t                    queue           [   $];
+  book_model                model;
+  int unsigned              cycle;
+  int unsigned              errors;
+  int unsigned              seq;
+  int unsigned              pass_pct;
+  int unsigned              checked;
+  int unsigned              tentative_skips;
+  int unsigned              held;
+
+  // Coverage counters
+  int unsigned              full_seen;
+  int unsigned              dup_seen;
+  int unsigned              overfill_seen;
+  int unsigned              removed_seen;
+  int unsigned              same_order_gap  [   9];
+  int unsigned              same_bucket_gap [   8];
+
+  // Key pools
+  logic        [PORT_W-1:0] pool_port       [   $];
+  logic        [COID_W-1:0] pool_coid       [   $];
+  logic        [ KEY_W-1:0] symbols         [   4];
+  logic        [COID_W-1:0] shared_coid     [   $];
+  logic        [PORT_W-1:0] shared_port     [   $];
+
+  // ---------------------------------------------------------------------------
+  // Op construction
+  // ---------------------------------------------------------------------------
+  function automatic op_t base_op(input op_kind_e kind, input logic [PORT_W-1:0] port,
+                                  input logic [COID_W-1:0] coid);
+    op_t o;
+    o            = '0;
+    o.kind       = kind;
+    o.port       = port;
+    o.coid       = coid;
+    o.hash.book0 = hash_book(1'b0, port, coid);
+    o.hash.book1 = hash_book(1'b1, port, coid);
+    return o;
+  endfunction
+
+  function automatic op_t order_op(
+      input op_kind_e kind, input logic [PORT_W-1:0] port, input logic [COID_W-1:0] coid,
+      input logic [SESSION_W-1:0] session, input logic [ACCOUNT_W-1:0] account,
+      input logic [KEY_W-1:0] sym_key, input side_e side, input longint unsigned qty,
+      input longint unsigned price);
+    op_t o;
+    o            = base_op(kind, port, coid);
+    o.session    = session;
+    o.account    = account;
+    o.sym_key    = sym_key;
+    o.side       = side;
+    o.qty        = QTY_W'(qty);
+    o.price      = PRICE_W'(price);
+    o.hash.pair0 = hash_pair(1'b0, account, sym_key);
+    o.hash.pair1 = hash_pair(1'b1, account, sym_key);
+    return o;
+  endfunction
+
+  function automatic op_t report_op(input rpt_kind_e rpt, input logic [PORT_W-1:0] port,
+                                    input logic [COID_W-1:0] coid, input longint unsigned qty);
+    op_t o;
+    o     = base_op(OP_REPORT, port, coid);
+    o.rpt = rpt;
+    o.qty = QTY_W'(qty);
+    return o;
+  endfunction
+
+  function automatic op_t read_op(input logic [PORT_W-1:0] port, input logic [COID_W-1:0] coid);
+    op_t o;
+    o     = base_op(OP_CONTROL, port, coid);
+    o.ctl = CTL_READ_ORDER;
+    return o;
+  endfunction
+
+  function automatic longint unsigned random_price();
+    if ($urandom_range(19) == 0) return PRICE_MAX - longint'($urandom_range(1000));
+    return longint'($urandom_range(1 << 20, 1));
+  endfunction
+
+  function automatic longint unsigned random_qty();
+    if ($urandom_range(19) == 0) return QTY_MAX - longint'($urandom_range(1000));
+    return longint'($urandom_range(500, 1));
+  endfunction
+
+  function automatic side_e random_side();
+    return side_e'($urandom_range(2));
+  endfunction
+
+  function automatic op_t random_new(input logic [PORT_W-1:0] port, input logic [COID_W-1:0] coid);
+    return order_op(
+        OP_NEW,
+        port,
+        coid,
+        SESSION_W'($urandom_range(
+            N_SESSIONS - 1
+        )),
+        ACCOUNT_W'($urandom_range(
+            N_ACCOUNTS - 1
+        )),
+        symbols[$urandom_range(
+            3
+        )],
+        random_side(),
+        random_qty(),
+        random_price()
+    );
+  endfunction
+
+  // Cancel or replace that matches the live order, or a stray one
+  function automatic op_t follow_op(input op_kind_e kind, input logic [PORT_W-1:0] port,
+                                    input logic [COID_W-1:0] coid, input longint unsigned qty,
+                                    input longint unsigned price);
+    bit  [35:0] id;
+    op_t        o;
+    id = order_id(port, coid);
+    o  = random_new(port, coid);
+    if (model.orders.exists(id) && $urandom_range(9) != 0) begin
+      o = order_op(
+          kind,
+          port,
+          coid,
+          model.orders[id].session,
+          model.orders[id].account,
+          model.orders[id].sym_key,
+          model.orders[id].side,
+          qty,
+          price
+      );
+    end
+    o.kind  = kind;
+    o.qty   = QTY_W'(qty);
+    o.price = PRICE_W'(price);
+    return o;
+  endfunction
+
+  // Fill sized against the order: part, exact rest, or beyond
+  function automatic longint unsigned fill_qty(input logic [PORT_W-1:0] port,
+                                               input logic [COID_W-1:0] coid);
+    bit [35:0] id;
+    longint unsigned q;
+    id = order_id(port, coid);
+    if (!model.orders.exists(id)) return longint'($urandom_range(100, 1));
+    q = longint'(book_model::open_qty(model.orders[id]));
+    if (q == 0) q = 1;
+    case ($urandom_range(
+        5
+    ))
+      0: return q;
+      1: return longint'(book_model::open_of(model.orders[id].total, model.orders[id].filled));
+      2: return q + longint'($urandom_range(5, 1));
+      default: return longint'($urandom_range(q > 1 ? q - 1 : 1, 1));
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Queue and issue
+  // ---------------------------------------------------------------------------
+  function automatic void push(input op_t o);
+    item_t item;
+    item.bubble = 1'b0;
+    item.op     = o;
+    queue.push_back(item);
+  endfunction
+
+  function automatic void bubble(input int count);
+    item_t item;
+    item.bubble = 1'b1;
+    item.op     = '0;
+    for (int i = 0; i < count; i++) queue.push_back(item);
+  endfunction
+
+  // Ops that the sequencer spaces by order key
+  function automatic bit keyed(input op_t o);
+    return ((o.kind == OP_NEW || o.kind == OP_CANCEL || o.kind == OP_REPLACE) ||
+            (o.kind == OP_REPORT && !o.fail[CHK_MALFORMED]));
+  endfunction
+
+  function automatic bit same_order(input op_t a, input op_t b);
+    return a.port == b.port && a.coid == b.coid;
+  endfunction
+
+  function automatic bit held_back(input op_t o);
+    bit receiver;
+    receiver = keyed(o) || (o.kind == OP_CONTROL && o.ctl == CTL_READ_ORDER);
+    if (!receiver) return 1'b0;
+    for (int d = 1; d <= 3; d++) begin
+      slot_t s;
+      s = ring[(cycle-d)%RING];
+      if (cycle >= d && s.valid && keyed(s.op) && same_order(s.op, o)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // One cycle: check the outputs and drive the next op
+  // ---------------------------------------------------------------------------
+  task automatic step();
+    @(negedge clk);
+    cycle_body();
+  endtask
+
+  function automatic void cycle_body();
+    slot_t   s4;
+    slot_t   s7;
+    slot_t   s8;
+    slot_t   ahead;
+    expect_t e;
+    bit      take;
+
+    if (cycle > WATCHDOG) $fatal(1, "watchdog: %0d cycles", cycle);
+
+    // Account and pair at c4
+    s4 = ring[(cycle-2)%RING];
+    if (key_valid !== (cycle >= 2 && s4.valid)) begin
+      $error("cycle %0d: key_valid %b", cycle, key_valid);
+      errors++;
+    end
+    if (cycle >= 2 && s4.valid) ring[(cycle-2)%RING].key_seen = key;
+
+    // Reservation and release at c7
+    s7 = ring[(cycle-5)%RING];
+    if (cost_valid !== (cycle >= 5 && s7.valid)) begin
+      $error("cycle %0d: cost_valid %b", cycle, cost_valid);
+      errors++;
+    end
+    if (cycle >= 5 && s7.valid) ring[(cycle-5)%RING].cost_seen = cost;
+
+    // Decision and commit at c8
+    s8           = ring[(cycle-6)%RING];
+    commit_valid = 1'b0;
+    commit       = 1'b0;
+    if (cycle >= 6 && s8.valid) begin
+      e = model.evaluate(s8.op);
+      checked++;
+
+      // A report four slots behind an uncommitted new order of its own key
+      // sees that order as live at c4, so its key is not compared.
+      ahead = ring[(cycle-10)%RING];
+      if (s8.op.kind == OP_REPORT && cycle >= 10 && ahead.valid && ahead.op.kind == OP_NEW &&
+          same_order(
+              ahead.op, s8.op
+          ) && !ahead.committed) begin
+        tentative_skips++;
+      end else if (s8.key_seen !== e.key) begin
+        $error("seq %0d kind %s: key %p expected %p", s8.op.seq, s8.op.kind.name(), s8.key_seen,
+               e.key);
+        errors++;
+      end
+      if (s8.cost_seen !== e.cost) begin
+        $error("seq %0d kind %s rpt %s: cost %p expected %p", s8.op.seq, s8.op.kind.name(),
+               s8.op.rpt.name(), s8.cost_seen, e.cost);
+        errors++;
+      end
+      if ((book_fail & COMMIT_MASK) !== e.fail) begin
+        $error("seq %0d kind %s: book_fail %h expected %h", s8.op.seq, s8.op.kind.name(),
+               book_fail, e.fail);
+        errors++;
+      end
+      if (order_found !== e.found || (e.found && order_data !== e.data)) begin
+        $error("seq %0d: read order %b %h expected %b %h", s8.op.seq, order_found, order_data,
+               e.found, e.data);
+        errors++;
+      end
+      if (e.fail[CHK_BOOK_FULL]) full_seen++;
+      if (e.fail[CHK_DUPLICATE_ID]) dup_seen++;
+      if (e.cost.outcome == RPT_OUT_OVERFILL) overfill_seen++;
+
+      // Commit rule: clean order with a random exposure pass, applied report
+      case (s8.op.kind)
+        OP_NEW, OP_REPLACE:
+        take = fields_good(s8.op) && e.fail == '0 && ($urandom_range(99) < pass_pct);
+        OP_CANCEL: take = fields_good(s8.op) && e.fail == '0;
+        OP_REPORT: take = e.applied;
+        default: take = 1'b0;
+      endcase
+      if (take && s8.op.kind == OP_REPORT && !model.is_live(s8.op.port, s8.op.coid)) take = 0;
+      commit_valid                   = 1'b1;
+      commit                         = take;
+      ring[(cycle-6)%RING].committed = take;
+      if (take) begin
+        int prior;
+        prior = model.live;
+        model.apply(s8.op);
+        if (model.live < prior) removed_seen++;
+      end
+    end else if (book_fail !== '0 || order_found !== 1'b0) begin
+      $error("cycle %0d: book outputs without an op", cycle);
+      errors++;
+    end
+
+    // Next op, held while an op on its order is one to three slots ahead
+    op_valid = 1'b0;
+    op       = '0;
+    if (queue.size() > 0) begin
+      if (queue[0].bubble) begin
+        void'(queue.pop_front());
+      end else if (held_back(queue[0].op)) begin
+        held++;
+      end else begin
+        op_valid = 1'b1;
+        op       = queue[0].op;
+        op.seq   = seq;
+        seq++;
+        void'(queue.pop_front());
+      end
+    end
+    ring[cycle%RING]       = '{default: '0};
+    ring[cycle%RING].valid = op_valid;
+    ring[cycle%RING].op    = op;
+
+    // Spacing coverage
+    if (op_valid) begin
+      for (int d = 1; d <= 8; d++) begin
+        slot_t s;
+        s = ring[(cycle-d)%RING];
+        if (cycle >= d && s.valid && keyed(s.op) && keyed(op)) begin
+          if (same_order(s.op, op)) same_order_gap[d]++;
+          else if (d <= 7 && s.op.hash.book0 == op.hash.book0) same_bucket_gap[d]++;
+        end
+      end
+    end
+    cycle++;
+  endfunction
+
+  task automatic drain(input int keep);
+    while (queue.size() > keep) step();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Keys that share both buckets
+  // ---------------------------------------------------------------------------
+  // The book hash is linear, so keys that differ by a vector of its kernel
+  // land in the same two buckets. Port bits join the search when every port
+  // value is in range.
+  localparam int PORT_BITS = (N_PORTS > 1 && (1 << PORT_W) == N_PORTS) ? PORT_W : 0;
+  localparam int SEARCH_W = COID_W + PORT_BITS;
+
+  function automatic void find_shared_keys(input logic [SEARCH_W-1:0] base);
+    localparam int VEC_W = 2 * BOOK_BKT_W;
+    logic [   VEC_W-1:0] pivot_vec [VEC_W];
+    logic [SEARCH_W-1:0] pivot_key [VEC_W];
+    bit                  pivot_used[VEC_W];
+    logic [SEARCH_W-1:0] kernel    [    $];
+    logic [   VEC_W-1:0] v;
+    logic [SEARCH_W-1:0] c;
+    logic [  PORT_W-1:0] port;
+
+    for (int b = 0; b < VEC_W; b++) pivot_used[b] = 0;
+    for (int i = 0; i < SEARCH_W; i++) begin
+      c    = SEARCH_W'(1) << i;
+      port = PORT_W'(c >> COID_W);
+      v    = {hash_book(1'b1, port, c[COID_W-1:0]), hash_book(1'b0, port, c[COID_W-1:0])};
+      for (int b = VEC_W - 1; b >= 0; b--) begin
+        if (v[b]) begin
+          if (pivot_used[b]) begin
+            v = v ^ pivot_vec[b];
+            c = c ^ pivot_key[b];
+          end else begin
+            pivot_used[b] = 1;
+            pivot_vec[b]  = v;
+            pivot_key[b]  = c;
+            break;
+          end
+        end
+      end
+      if (v == '0) kernel.push_back(c);
+    end
+
+    shared_port.delete();
+    shared_coid.delete();
+    for (int n = 0; n < SHARED_KEYS && n < (1 << kernel.size()); n++) begin
+      c = base;
+      for (int k = 0; k < kernel.size(); k++) if (n[k]) c = c ^ kernel[k];
+      shared_port.push_back(PORT_W'(c >> COID_W));
+      shared_coid.push_back(c[COID_W-1:0]);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Phases
+  // ---------------------------------------------------------------------------
+  function automatic op_t random_op(input logic [PORT_W-1:0] port, input logic [COID_W-1:0] coid);
+    int  r;
+    op_t o;
+    r = $urandom_range(99);
+    if (r < 25) begin
+      o = random_new(port, coid);
+    end else if (r < 33) begin
+      o = follow_op(OP_CANCEL, port, coid, random_qty(), random_price());
+    end else if (r < 48) begin
+      o = follow_op(OP_REPLACE, port, coid, random_qty(), random_price());
+    end else if (r < 88) begin
+      rpt_kind_e kinds[10] = '{
+          RPT_FILL,
+          RPT_FILL,
+          RPT_FILL,
+          RPT_FILL,
+          RPT_ACK_NEW,
+          RPT_ACK_REPLACE,
+          RPT_REJECT_REPLACE,
+          RPT_REJECT_NEW,
+          RPT_CANCEL_CONFIRM,
+          RPT_REJECT_CANCEL
+      };
+      rpt_kind_e kind;
+      kind = kinds[$urandom_range(9)];
+      o    = report_op(kind, port, coid, (kind == RPT_FILL) ? fill_qty(port, coid) : 0);
+    end else if (r < 93) begin
+      o = read_op(port, coid);
+    end else if (r < 96) begin
+      o = follow_op(op_kind_e'($urandom_range(3, 1)), port, coid, random_qty(), random_price());
+      o.fail[CHK_BAD_QUANTITY] = 1'b1;
+    end else if (r < 98) begin
+      o      = random_new(port, coid);
+      o.kind = OP_MALFORMED;
+      o.fail = 32'h1;
+    end else begin
+      o      = report_op(RPT_FILL, port, coid, 1);
+      o.fail = 32'h1;
+    end
+    return o;
+  endfunction
+
+  task automatic phase_random(input int ops);
+    pass_pct = 80;
+    for (int i = 0; i < ops; i++) begin
+      int k;
+      k = $urandom_range(pool_coid.size() - 1);
+      push(random_op(pool_port[k], pool_coid[k]));
+      if ($urandom_range(7) == 0) bubble($urandom_range(3));
+      drain(2);
+    end
+  endtask
+
+  // Insert, remove and reuse on one pair of buckets at every distance
+  task automatic phase_collide(input int ops);
+    pass_pct = 100;
+    find_shared_keys(SEARCH_W'({$urandom, $urandom}));
+    if (shared_coid.size() < 17) begin
+      $error("only %0d keys share one bucket pair", shared_coid.size());
+      errors++;
+      return;
+    end
+    for (int i = 0; i < 17; i++) push(random_new(shared_port[i], shared_coid[i]));
+    drain(0);
+    for (int i = 0; i < ops; i++) begin
+      logic [COID_W-1:0] coid;
+      logic [PORT_W-1:0] port;
+      int k;
+      int r;
+      k    = $urandom_range(shared_coid.size() - 1);
+      coid = shared_coid[k];
+      port = shared_port[k];
+      r    = $urandom_range(9);
+      if (r < 4) push(random_new(port, coid));
+      else if (r < 6) push(report_op(RPT_CANCEL_CONFIRM, port, coid, 0));
+      else if (r < 8) push(report_op(RPT_FILL, port, coid, fill_qty(port, coid)));
+      else if (r < 9) push(read_op(port, coid));
+      else push(follow_op(OP_CANCEL, port, coid, 1, 1));
+      bubble($urandom_range(7));
+      drain(1);
+    end
+    drain(0);
+  endtask
+
+  // Fill against replace, in both orders, on orders four to eight slots apart
+  task automatic phase_race(input int rounds);
+    pass_pct = 100;
+    for (int r = 0; r < rounds; r++) begin
+      logic [COID_W-1:0] coid[4];
+      longint unsigned total;
+      for (int k = 0; k < 4; k++) coid[k] = COID_W'($urandom) | 32'h8000_0000;
+      for (int k = 0; k < 4; k++) begin
+        op_t o;
+        total = longint'($urandom_range(200, 20));
+        o     = random_new('0, coid[k]);
+        o.qty = QTY_W'(total);
+        push(o);
+      end
+      bubble($urandom_range(4));
+      for (int k = 0; k < 4; k++) begin
+        longint unsigned new_total;
+        new_total = ($urandom_range(1)) ? longint'($urandom_range(15, 1)) :
+            longint'($urandom_range(400, 100));
+        push(follow_op(OP_REPLACE, '0, coid[k], new_total, random_price()));
+      end
+      bubble($urandom_range(4));
+      for (int pass = 0; pass < 3; pass++) begin
+        for (int k = 0; k < 4; k++) begin
+          case ($urandom_range(
+              5
+          ))
+            0: push(report_op(RPT_ACK_REPLACE, '0, coid[k], 0));
+            1: push(report_op(RPT_REJECT_REPLACE, '0, coid[k], 0));
+            2: push(read_op('0, coid[k]));
+            default: push(report_op(RPT_FILL, '0, coid[k], longint'($urandom_range(40, 1))));
+          endcase
+        end
+        bubble($urandom_range(4));
+      end
+      for (int k = 0; k < 4; k++) push(report_op(RPT_FILL, '0, coid[k], fill_qty('0, coid[k])));
+      drain(4);
+      for (int k = 0; k < 4; k++) push(report_op(RPT_CANCEL_CONFIRM, '0, coid[k], 0));
+      drain(0);
+    end
+  endtask
+
+  // Fill the book, overflow it, empty it by fills and fill it again
+  task automatic phase_full();
+    int unsigned full_before;
+    pass_pct = 100;
+    drain(0);
+    repeat (12) step();
+
+    // Start from an empty book
+    foreach (model.orders[id]) begin
+      push(report_op(RPT_CANCEL_CONFIRM, PORT_W'(id[35:32]), id[31:0], 0));
+    end
+    drain(0);
+    repeat (12) step();
+
+    for (int i = 0; i < N_ORDERS; i++) begin
+      push(random_new('0, COID_W'(32'h4000_0000 + i)));
+      drain(8);
+    end
+    drain(0);
+    repeat (12) step();
+    full_before = full_seen;
+    push(random_new('0, 32'h7FFF_FFFF));
+    drain(0);
+    repeat (12) step();
+    if (full_seen != full_before + 1) begin
+      $error("new order on a full book was not rejected as full");
+      errors++;
+    end
+    for (int i = 0; i < N_ORDERS; i++) begin
+      bit [35:0] id;
+      id = order_id('0, COID_W'(32'h4000_0000 + i));
+      if (model.orders.exists(id)) begin
+        push(report_op(RPT_FILL, '0, COID_W'(32'h4000_0000 + i), longint'(model.orders[id].total)));
+      end
+      drain(8);
+    end
+    drain(0);
+    repeat (12) step();
+    if (model.live != 0) begin
+      $error("%0d orders left after every order filled", model.live);
+      errors++;
+    end
+    full_before = full_seen;
+    for (int i = 0; i < N_ORDERS; i++) begin
+      push(random_new('0, COID_W'(32'h5000_0000 + i)));
+      drain(8);
+    end
+    drain(0);
+    repeat (12) step();
+    if (full_seen != full_before || model.live != N_ORDERS) begin
+      $error("refill of an emptied book: %0d rejected full, %0d live", full_seen - full_before,
+             model.live);
+      errors++;
+    end
+
+    // On the full book, a removal and a new order one to eight slots behind
+    // it, which must get the freed slot
+    full_before = full_seen;
+    for (int i = 0; i < 64; i++) begin
+      logic [COID_W-1:0] coid;
+      coid = COID_W'(32'h5000_0000 + i);
+      push(report_op(RPT_CANCEL_CONFIRM, '0, coid, 0));
+      bubble(i % 8);
+      push(random_new('0, COID_W'(32'h6000_0000 + i)));
+      drain(0);
+    end
+    drain(0);
+    repeat (12) step();
+    if (full_seen != full_before || model.live != N_ORDERS) begin
+      $error("new orders behind removals on a full book: %0d rejected full, %0d live",
+             full_seen - full_before, model.live);
+      errors++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Index occupancy against the model
+  // ---------------------------------------------------------------------------
+  function automatic logic way_valid(int bank, int way, int bucket);
+    index_way_t entry;
+    case (bank * 4 + way)
+      0: entry = dut.g_bank[0].g_way[0].u_way.g_flops.mem[bucket];
+      1: entry = dut.g_bank[0].g_way[1].u_way.g_flops.mem[bucket];
+      2: entry = dut.g_bank[0].g_way[2].u_way.g_flops.mem[bucket];
+      3: entry = dut.g_bank[0].g_way[3].u_way.g_flops.mem[bucket];
+      4: entry = dut.g_bank[1].g_way[0].u_way.g_flops.mem[bucket];
+      5: entry = dut.g_bank[1].g_way[1].u_way.g_flops.mem[bucket];
+      6: entry = dut.g_bank[1].g_way[2].u_way.g_flops.mem[bucket];
+      default: entry = dut.g_bank[1].g_way[3].u_way.g_flops.mem[bucket];
+    endcase
+    return entry.valid;
+  endfunction
+
+  // Run when no op is in flight
+  task automatic check_occupancy(input string phase);
+    int mismatches;
+    int store;
+    mismatches = 0;
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int bucket = 0; bucket < BOOK_BUCKETS; bucket++) begin
+        int count;
+        count = 0;
+        for (int way = 0; way < 4; way++) count += int'(way_valid(bank, way, bucket));
+        if (count != model.bucket_count(bank, bucket)) mismatches++;
+      end
+    end
+    store = $countones(dut.cam_valid);
+    if (mismatches != 0 || store != model.store_count) begin
+      $error("%s: %0d buckets and an overflow store of %0d differ from the model (%0d)", phase,
+             mismatches, store, model.store_count);
+      errors++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reset and init sweep, dropping every op in flight
+  // ---------------------------------------------------------------------------
+  task automatic reset_and_sweep();
+    rst_n          = 1'b0;
+    op_valid       = 1'b0;
+    op             = '0;
+    commit_valid   = 1'b0;
+    commit         = 1'b0;
+    cfg.sweep      = 1'b0;
+    cfg.sweep_addr = '0;
+    queue.delete();
+    foreach (ring[i]) ring[i] = '{default: '0};
+    model = new();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    for (int a = 0; a < SWEEP_DEPTH; a++) begin
+      cfg.sweep      = 1'b1;
+      cfg.sweep_addr = SWEEP_W'(a);
+      @(negedge clk);
+    end
+    cfg.sweep = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+  initial begin
+    int ops;
+    bit full;
+    model           = new();
+    errors          = 0;
+    cycle           = 0;
+    seq             = 0;
+    checked         = 0;
+    held            = 0;
+    tentative_skips = 0;
+    full_seen       = 0;
+    dup_seen        = 0;
+    overfill_seen   = 0;
+    removed_seen    = 0;
+    pass_pct        = 80;
+    foreach (same_order_gap[i]) same_order_gap[i] = 0;
+    foreach (same_bucket_gap[i]) same_bucket_gap[i] = 0;
+    foreach (ring[i]) ring[i] = '{default: '0};
+    if (!$value$plusargs("ops=%d", ops)) ops = 4000;
+    full = $test$plusargs("full");
+
+    for (int i = 0; i < 4; i++) symbols[i] = {$urandom, $urandom};
+    for (int i = 0; i < 40; i++) begin
+      pool_port.push_back(PORT_W'($urandom_range(N_PORTS - 1)));
+      pool_coid.push_back(COID_W'($urandom_range(15)));
+    end
+
+    cfg.valid    = 1'b0;
+    cfg.table_id = CFG_NONE;
+    cfg.index    = '0;
+    cfg.data     = '0;
+    reset_and_sweep();
+    repeat (8) step();
+
+    phase_random(ops);
+    drain(0);
+    repeat (12) step();
+    check_occupancy("random");
+    phase_collide(ops / 2);
+    repeat (12) step();
+    check_occupancy("collide");
+    phase_race(ops / 40);
+    if (full) begin
+      phase_full();
+      check_occupancy("full");
+    end
+    phase_random(ops / 4);
+
+    // Reset in mid-traffic, then an op in the first cycle after the sweep
+    for (int i = 0; i < 20; i++) push(random_op(pool_port[i], pool_coid[i]));
+    drain(12);
+    reset_and_sweep();
+    push(random_new(pool_port[0], pool_coid[0]));
+    cycle_body();
+    if (!op_valid) begin
+      $error("no op in the first cycle after the sweep");
+      errors++;
+    end
+    phase_random(ops / 4);
+    drain(0);
+    repeat (12) step();
+    check_occupancy("reset");
+
+    // Coverage of the forwarding window
+    for (int d = 4; d <= 8; d++) begin
+      if (same_order_gap[d] == 0) begin
+        $error("no ops on one order %0d slots apart", d);
+        errors++;
+      end
+    end
+    for (int d = 1; d <= 7; d++) begin
+      if (same_bucket_gap[d] == 0) begin
+        $error("no ops on one bucket %0d slots apart", d);
+        errors++;
+      end
+    end
+    if (full_seen == 0 || dup_seen == 0 || overfill_seen == 0 || removed_seen == 0) begin
+      $error("missed a case: full %0d duplicate %0d overfill %0d removed %0d", full_seen, dup_seen,
+             overfill_seen, removed_seen);
+      errors++;
+    end
+
+    $display(
+        "ops %0d, held %0d, untested keys %0d, full %0d, duplicate %0d, overfill %0d, removed %0d",
+        checked, held, tentative_skips, full_seen, dup_seen, overfill_seen, removed_seen);
+    $display("same order by distance 4-8: %0d %0d %0d %0d %0d", same_order_gap[4],
+             same_order_gap[5], same_order_gap[6], same_order_gap[7], same_order_gap[8]);
+    if (errors == 0) $display("TEST PASSED tb_order_book: %0d ops checked", checked);
+    else $display("TEST FAILED tb_order_book: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,187 @@
+// =============================================================================
+// pbr_order_book_checker.sv : order book invariants
+// =============================================================================
+
+module pbr_order_book_checker
+  import pbr_pkg::*;
+  import pbr_book_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Ports
+    input logic                   op_valid,
+    input logic       [SEQ_W-1:0] op_seq,
+    input logic                   key_valid,
+    input logic       [SEQ_W-1:0] key_seq,
+    input logic                   cost_valid,
+    input logic       [SEQ_W-1:0] cost_seq,
+    input logic                   release_valid,
+    input check_map_t             book_fail,
+    input logic                   commit_valid,
+    input logic                   commit,
+    input logic                   sweep,
+
+    // Internals
+    input logic                         valid4,
+    input op_kind_e                     kind4,
+    input check_map_t                   fail4,
+    input order_key_t                   key4,
+    input logic       [            2:0] near_valid,
+    input logic       [            2:0] near_mod,
+    input order_key_t [            2:0] near_key,
+    input logic                         do_insert,
+    input logic                         do_remove,
+    input logic       [ORDER_IDX_W-1:0] insert_slot,
+    input logic       [ORDER_IDX_W-1:0] remove_slot,
+    input logic                         free_valid,
+    input logic       [     LIVE_W-1:0] free_count,
+    input logic       [     LIVE_W-1:0] live_count,
+    input logic       [  CAM_DEPTH-1:0] cam_valid,
+    input order_key_t                   cam_key    [CAM_DEPTH]
+);
+
+  // ---------------------------------------------------------------------------
+  // Stage spacing and sequence numbers
+  // ---------------------------------------------------------------------------
+  // Armed once the history that $past looks at lies after reset
+  logic [2:0] since_reset;
+  logic       armed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) since_reset <= '0;
+    else if (!armed) since_reset <= since_reset + 1'b1;
+  end
+
+  assign armed = (since_reset == 3'd6);
+
+  a_key_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) armed |-> key_valid == $past(op_valid, 2));
+
+  a_cost_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) armed |-> cost_valid == $past(op_valid, 5));
+
+  a_commit_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) armed |-> commit_valid == $past(
+      op_valid, 6
+  ));
+
+  a_key_seq :
+  assert property (@(posedge clk) disable iff (!rst_n) key_valid |-> key_seq == $past(op_seq, 2));
+
+  a_cost_seq :
+  assert property (@(posedge clk) disable iff (!rst_n) cost_valid |-> cost_seq == $past(op_seq, 5));
+
+  // ---------------------------------------------------------------------------
+  // Inputs
+  // ---------------------------------------------------------------------------
+  a_no_op_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) op_valid |-> !sweep);
+
+  // Modifying ops on one order arrive at least four slots apart
+  logic       mod4;
+  logic [2:0] near_same;
+
+  assign mod4 = ((kind4 == OP_NEW || kind4 == OP_CANCEL || kind4 == OP_REPLACE) &&
+                 (fail4 & (FIELD_MASK | 32'h1)) == '0) ||
+      (kind4 == OP_REPORT && !fail4[CHK_MALFORMED]);
+
+  for (genvar d = 0; d < 3; d++) begin : g_near
+    assign near_same[d] = near_valid[d] && near_mod[d] && (near_key[d] == key4);
+  end
+
+  a_order_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) valid4 && mod4 |-> near_same == '0);
+
+  // A book check bit always blocks the commit
+  a_commit_clean :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_valid && commit |-> book_fail == '0);
+
+  // An applied report is always committed
+  a_report_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cost_valid && release_valid |=> commit_valid && commit);
+
+  // ---------------------------------------------------------------------------
+  // Slots
+  // ---------------------------------------------------------------------------
+  logic swept;
+  logic owned [N_ORDERS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      swept <= 1'b0;
+      for (int i = 0; i < N_ORDERS; i++) owned[i] <= 1'b0;
+    end else begin
+      if ($fell(sweep)) swept <= 1'b1;
+      if (do_insert) owned[insert_slot] <= 1'b1;
+      if (do_remove) owned[remove_slot] <= 1'b0;
+    end
+  end
+
+  a_live_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) live_count <= LIVE_W'(N_ORDERS));
+
+  a_slot_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      swept && !sweep |-> free_count + live_count == LIVE_W'(N_ORDERS));
+
+  a_head_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) do_insert |-> free_valid);
+
+  a_slot_once :
+  assert property (@(posedge clk) disable iff (!rst_n) do_insert |-> !owned[insert_slot]);
+
+  a_slot_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) do_remove |-> owned[remove_slot]);
+
+  // ---------------------------------------------------------------------------
+  // Overflow CAM holds each key once
+  // ---------------------------------------------------------------------------
+  logic cam_twice;
+
+  always_comb begin
+    cam_twice = 1'b0;
+    for (int i = 0; i < CAM_DEPTH; i++) begin
+      for (int j = i + 1; j < CAM_DEPTH; j++) begin
+        if (cam_valid[i] && cam_valid[j] && cam_key[i] == cam_key[j]) cam_twice = 1'b1;
+      end
+    end
+  end
+
+  a_cam_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) !cam_twice);
+
+endmodule
+
+bind pbr_order_book pbr_order_book_checker u_pbr_order_book_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .op_valid     (op_valid),
+    .op_seq       (op.seq),
+    .key_valid    (key_valid),
+    .key_seq      (key.seq),
+    .cost_valid   (cost_valid),
+    .cost_seq     (cost.seq),
+    .release_valid(cost.release_valid),
+    .book_fail    (book_fail),
+    .commit_valid (commit_valid),
+    .commit       (commit),
+    .sweep        (cfg.sweep),
+    .valid4       (valid4),
+    .kind4        (op4.kind),
+    .fail4        (op4.fail),
+    .key4         ({op4.port, op4.coid}),
+    .near_valid   ({stage_valid[7], stage_valid[6], stage_valid[5]}),
+    .near_mod     ({stage_mod[7], stage_mod[6], stage_mod[5]}),
+    .near_key     ({stage_key[7], stage_key[6], stage_key[5]}),
+    .do_insert    (do_insert),
+    .do_remove    (do_remove),
+    .insert_slot  (free_slot),
+    .remove_slot  (stage_pre[8].slot),
+    .free_valid   (free_valid),
+    .free_count   (free_count),
+    .live_count   (live_count),
+    .cam_valid    (cam_valid),
+    .cam_key      (cam_key)
+);

@@ -1,0 +1,85 @@
+// =============================================================================
+// pbr_book_pkg.sv : order book records
+// =============================================================================
+
+package pbr_book_pkg;
+
+  import pbr_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  localparam int unsigned BOOK_WAY_W = idx_w(BOOK_WAYS);
+  localparam int unsigned CAM_DEPTH = 8;
+  localparam int unsigned CAM_W = idx_w(CAM_DEPTH);
+  localparam int unsigned LIVE_W = ORDER_IDX_W + 1;
+
+  // ---------------------------------------------------------------------------
+  // Index
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [PORT_W-1:0] port;
+    logic [COID_W-1:0] coid;
+  } order_key_t;
+
+  typedef struct packed {
+    logic                   valid;
+    order_key_t             key;
+    logic [ORDER_IDX_W-1:0] slot;
+  } index_way_t;
+
+  // Where an order sits in the index
+  typedef struct packed {
+    logic                  in_cam;
+    logic                  bank;
+    logic [BOOK_WAY_W-1:0] way;
+    logic [CAM_W-1:0]      cam_entry;
+  } book_loc_t;
+
+  // ---------------------------------------------------------------------------
+  // Order array entry
+  // ---------------------------------------------------------------------------
+  // The current version keeps its open quantity rather than its total, so
+  // that the notional multiplies start straight from the array. The current
+  // total is open plus filled, exact while the order is live.
+  typedef struct packed {
+    order_key_t            key;
+    logic [SESSION_W-1:0]  session;
+    logic [ACCOUNT_W-1:0]  account;
+    logic [KEY_W-1:0]      sym_key;
+    side_e                 side;
+    logic [PAIR_BKT_W-1:0] pair0;
+    logic [PAIR_BKT_W-1:0] pair1;
+    logic [PRICE_W-1:0]    price;
+    logic [QTY_W-1:0]      open;
+    logic [QTY_W-1:0]      filled;
+    logic [PRICE_W-1:0]    pend_price;
+    logic [QTY_W-1:0]      pend_total;
+    logic [QTY_W-1:0]      pend_open;
+    logic                  replace_pending;
+    logic                  cancel_pending;
+  } book_entry_t;
+
+  // Liveness and place of one order as an op sees it
+  typedef struct packed {
+    logic live;
+    logic replace_pending;
+    logic cancel_pending;
+  } order_flags_t;
+
+  typedef struct packed {
+    order_flags_t           flags;
+    book_loc_t              loc;
+    logic [ORDER_IDX_W-1:0] slot;
+  } book_status_t;
+
+  // One index way write, at write-back
+  typedef struct packed {
+    logic                  valid;
+    logic                  bank;
+    logic [BOOK_BKT_W-1:0] bucket;
+    logic [BOOK_WAY_W-1:0] way;
+    logic                  set;
+  } index_write_t;
+
+endpackage

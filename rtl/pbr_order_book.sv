@@ -1,0 +1,651 @@
+// =============================================================================
+// pbr_order_book.sv : live order index, order array and forwarding
+// =============================================================================
+
+module pbr_order_book
+  import pbr_pkg::*;
+  import pbr_book_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Op at c2
+    input logic op_valid,
+    input op_t  op,
+
+    // Account and pair at c4
+    output logic    key_valid,
+    output cg_key_t key,
+
+    // Reservation and release at c7
+    output logic     cost_valid,
+    output cg_cost_t cost,
+
+    // Book check bits at c8
+    output check_map_t book_fail,
+
+    // Read order result at c8
+    output logic             order_found,
+    output logic [3:0][63:0] order_data,
+
+    // Commit at c8
+    input logic commit_valid,
+    input logic commit,
+
+    // Init sweep
+    pbr_cfg_if.unit cfg
+);
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  typedef logic [1:0][BOOK_WAYS-1:0] occupancy_t;
+
+  // Helpers read only the fields they need
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic fields_good(input op_t o);
+    return (o.kind != OP_MALFORMED) && ((o.fail & (FIELD_MASK | 32'h1)) == '0);
+  endfunction
+
+  // An op that can change its order, and so forwards its result
+  function automatic logic modifies(input op_t o);
+    logic order_op;
+    order_op = (o.kind == OP_NEW) || (o.kind == OP_CANCEL) || (o.kind == OP_REPLACE);
+    return (order_op && fields_good(o)) || (o.kind == OP_REPORT && !o.fail[CHK_MALFORMED]);
+  endfunction
+
+  function automatic order_key_t key_of(input op_t o);
+    order_key_t k;
+    k.port = o.port;
+    k.coid = o.coid;
+    return k;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic occupancy_t patch(input occupancy_t occ, input index_write_t wr,
+                                       input logic [BOOK_BKT_W-1:0] book0,
+                                       input logic [BOOK_BKT_W-1:0] book1);
+    occupancy_t result;
+    result = occ;
+    if (wr.valid && (wr.bucket == (wr.bank ? book1 : book0))) begin
+      result[wr.bank][wr.way] = wr.set;
+    end
+    return result;
+  endfunction
+
+  function automatic logic [2:0] popcount(input logic [BOOK_WAYS-1:0] ways);
+    logic [2:0] count;
+    count = '0;
+    for (int w = 0; w < BOOK_WAYS; w++) count = count + 3'(ways[w]);
+    return count;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Pipeline state
+  // ---------------------------------------------------------------------------
+  // Stages are numbered by cycle. Ops in c8 to c11 are the forwarding
+  // sources for the order record of a younger op in c4.
+  localparam int unsigned SRC_FIRST = 8;
+  localparam int unsigned SRC_LAST = 11;
+  localparam int unsigned SOURCES = SRC_LAST - SRC_FIRST + 1;
+
+  logic                           stage_valid     [        5:SRC_LAST];
+  order_key_t                     stage_key       [        5:SRC_LAST];
+  logic                           stage_mod       [        5:SRC_LAST];
+  logic         [ BOOK_BKT_W-1:0] stage_book0     [               5:8];
+  logic         [ BOOK_BKT_W-1:0] stage_book1     [               5:8];
+  logic                           stage_new       [               5:8];
+  logic                           stage_read      [               5:8];
+  book_status_t                   stage_pre       [        6:SRC_LAST];
+
+  book_entry_t                    stage_entry     [SRC_FIRST:SRC_LAST];
+  logic                           stage_live      [SRC_FIRST:SRC_LAST];
+  logic                           stage_insert    [SRC_FIRST:SRC_LAST];
+  logic                           stage_remove    [SRC_FIRST:SRC_LAST];
+  logic                           stage_write;
+  check_map_t                     stage_fail;
+  logic                           stage_commit    [        9:SRC_LAST];
+  book_loc_t                      stage_alloc_loc [        9:SRC_LAST];
+  logic         [ORDER_IDX_W-1:0] stage_alloc_slot[        9:SRC_LAST];
+
+  // Write-back in c9
+  index_write_t                   wb;
+  index_write_t                   wb_prev;
+  index_way_t                     wb_way;
+  logic                           array_we;
+  logic         [ORDER_IDX_W-1:0] array_waddr;
+  book_entry_t                    array_wdata;
+
+  // Overflow CAM
+  logic         [  CAM_DEPTH-1:0] cam_valid;
+  order_key_t                     cam_key         [         CAM_DEPTH];
+  logic         [ORDER_IDX_W-1:0] cam_slot        [         CAM_DEPTH];
+
+  // Live orders and free slots
+  logic         [     LIVE_W-1:0] live_count;
+  // Head valid and free count are read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                           free_valid;
+  logic         [ORDER_IDX_W-1:0] free_slot;
+  logic                           free_pop;
+  logic                           free_push;
+  logic         [     LIVE_W-1:0] free_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------
+  // c2: index read
+  // ---------------------------------------------------------------------------
+  logic                           sweep_index;
+  index_way_t                     index_rdata     [                 2] [BOOK_WAYS];
+
+  assign sweep_index = cfg.sweep && (cfg.sweep_addr < SWEEP_W'(BOOK_BUCKETS));
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    for (genvar w = 0; w < BOOK_WAYS; w++) begin : g_way
+      logic                        we;
+      logic       [BOOK_BKT_W-1:0] waddr;
+      index_way_t                  wdata;
+
+      always_comb begin
+        if (sweep_index) begin
+          we    = 1'b1;
+          waddr = BOOK_BKT_W'(cfg.sweep_addr);
+          wdata = '0;
+        end else begin
+          we    = wb.valid && (wb.bank == 1'(b)) && (wb.way == BOOK_WAY_W'(w));
+          waddr = wb.bucket;
+          wdata = wb_way;
+        end
+      end
+
+      pbr_ram_1r1w #(
+          .DEPTH(BOOK_BUCKETS),
+          .WIDTH($bits(index_way_t))
+      ) u_way (
+          .clk  (clk),
+          .we   (we),
+          .waddr(waddr),
+          .wdata(wdata),
+          .re   (op_valid),
+          .raddr(b ? op.hash.book1 : op.hash.book0),
+          .rdata(index_rdata[b][w])
+      );
+    end
+  end
+
+  logic       valid3;
+  op_t        op3;
+  order_key_t key3;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid3 <= 1'b0;
+    end else begin
+      valid3 <= op_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    op3     <= op;
+    wb_prev <= wb;
+  end
+
+  assign key3 = key_of(op3);
+
+  // ---------------------------------------------------------------------------
+  // c3: index compare and order array read
+  // ---------------------------------------------------------------------------
+  logic                         hit3;
+  book_loc_t                    loc3;
+  logic       [ORDER_IDX_W-1:0] slot3;
+  occupancy_t                   occ3;
+  logic       [    SOURCES-1:0] source_match3;
+
+  always_comb begin
+    hit3  = 1'b0;
+    loc3  = '0;
+    slot3 = '0;
+    for (int e = CAM_DEPTH - 1; e >= 0; e--) begin
+      if (cam_valid[e] && cam_key[e] == key3) begin
+        hit3           = 1'b1;
+        loc3           = '0;
+        loc3.in_cam    = 1'b1;
+        loc3.cam_entry = CAM_W'(e);
+        slot3          = cam_slot[e];
+      end
+    end
+    for (int b = 1; b >= 0; b--) begin
+      for (int w = BOOK_WAYS - 1; w >= 0; w--) begin
+        if (index_rdata[b][w].valid && index_rdata[b][w].key == key3) begin
+          hit3      = 1'b1;
+          loc3      = '0;
+          loc3.bank = 1'(b);
+          loc3.way  = BOOK_WAY_W'(w);
+          slot3     = index_rdata[b][w].slot;
+        end
+      end
+    end
+  end
+
+  // Writes of this and the previous cycle missed the read
+  always_comb begin
+    occupancy_t raw;
+    for (int b = 0; b < 2; b++) begin
+      for (int w = 0; w < BOOK_WAYS; w++) begin
+        raw[b][w] = index_rdata[b][w].valid;
+      end
+    end
+    occ3 = patch(patch(raw, wb_prev, op3.hash.book0, op3.hash.book1), wb, op3.hash.book0,
+                 op3.hash.book1);
+  end
+
+  // Same order in c7 to c10, which is c8 to c11 when the record is needed
+  always_comb begin
+    for (int d = 0; d < SOURCES; d++) begin
+      source_match3[d] = stage_valid[SRC_FIRST-1+d] && stage_mod[SRC_FIRST-1+d] &&
+          (stage_key[SRC_FIRST-1+d] == key3);
+    end
+  end
+
+  book_entry_t array_rdata;
+
+  pbr_ram_1r1w #(
+      .DEPTH(N_ORDERS),
+      .WIDTH($bits(book_entry_t))
+  ) u_orders (
+      .clk  (clk),
+      .we   (array_we),
+      .waddr(array_waddr),
+      .wdata(array_wdata),
+      .re   (valid3),
+      .raddr(slot3),
+      .rdata(array_rdata)
+  );
+
+  logic                         valid4;
+  op_t                          op4;
+  logic                         hit4;
+  book_loc_t                    loc4;
+  logic       [ORDER_IDX_W-1:0] slot4;
+  occupancy_t                   occ4;
+  logic       [    SOURCES-1:0] source_match4;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid4 <= 1'b0;
+    end else begin
+      valid4 <= valid3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    op4           <= op3;
+    hit4          <= hit3;
+    loc4          <= loc3;
+    slot4         <= slot3;
+    occ4          <= occ3;
+    source_match4 <= source_match3;
+  end
+
+  // ---------------------------------------------------------------------------
+  // c4: order record after forwarding
+  // ---------------------------------------------------------------------------
+  // Status that an older op leaves behind, by its commit
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic book_status_t resolve(
+      input book_status_t pre, input logic live, input book_entry_t entry, input logic insert,
+      input logic committed, input book_loc_t alloc_loc, input logic [ORDER_IDX_W-1:0] alloc_slot);
+    book_status_t status;
+    status = pre;
+    if (committed) begin
+      status.flags.live            = live;
+      status.flags.replace_pending = entry.replace_pending;
+      status.flags.cancel_pending  = entry.cancel_pending;
+      if (insert) begin
+        status.loc  = alloc_loc;
+        status.slot = alloc_slot;
+      end
+    end
+    return status;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  book_status_t source_status[SOURCES];
+
+  // The op in c8 has not committed yet. Its result is taken as if it commits,
+  // which gives the right products either way, and c5 corrects the status.
+  always_comb begin
+    source_status[0] = resolve(stage_pre[SRC_FIRST], stage_live[SRC_FIRST], stage_entry[SRC_FIRST],
+                               1'b0, 1'b1, '0, '0);
+    for (int s = SRC_FIRST + 1; s <= SRC_LAST; s++) begin
+      source_status[s-SRC_FIRST] = resolve(
+        stage_pre[s],
+        stage_live[s],
+        stage_entry[s],
+        stage_insert[s],
+        stage_commit[s],
+        stage_alloc_loc[s],
+        stage_alloc_slot[s]
+      );
+    end
+  end
+
+  book_status_t status4;
+  book_entry_t  entry4;
+
+  always_comb begin
+    entry4                        = array_rdata;
+    status4.flags.live            = hit4;
+    status4.flags.replace_pending = array_rdata.replace_pending;
+    status4.flags.cancel_pending  = array_rdata.cancel_pending;
+    status4.loc                   = loc4;
+    status4.slot                  = slot4;
+    for (int d = SOURCES - 1; d >= 0; d--) begin
+      if (source_match4[d]) begin
+        entry4  = stage_entry[SRC_FIRST+d];
+        status4 = source_status[d];
+      end
+    end
+    entry4.replace_pending = status4.flags.replace_pending;
+    entry4.cancel_pending  = status4.flags.cancel_pending;
+  end
+
+  // Account and pair
+  always_comb begin
+    key         = '0;
+    key.seq     = op4.seq;
+    key.account = op4.account;
+    key.session = op4.session;
+    key.sym_key = op4.sym_key;
+    key.side    = op4.side;
+    key.pair0   = op4.hash.pair0;
+    key.pair1   = op4.hash.pair1;
+    if (op4.kind == OP_REPORT) begin
+      key.active  = !op4.fail[CHK_MALFORMED] && status4.flags.live;
+      key.account = key.active ? entry4.account : '0;
+      key.session = key.active ? entry4.session : '0;
+      key.sym_key = key.active ? entry4.sym_key : '0;
+      key.side    = key.active ? entry4.side : SIDE_E_BUY;
+      key.pair0   = key.active ? entry4.pair0 : '0;
+      key.pair1   = key.active ? entry4.pair1 : '0;
+    end else begin
+      key.active = ((op4.kind == OP_NEW) || (op4.kind == OP_REPLACE)) && fields_good(op4);
+    end
+  end
+
+  assign key_valid = valid4;
+
+  // ---------------------------------------------------------------------------
+  // c5: status correction
+  // ---------------------------------------------------------------------------
+  book_status_t status4_q;
+  logic         near5;
+  book_status_t status5;
+
+  always_ff @(posedge clk) begin
+    status4_q <= status4;
+    near5     <= source_match4[0];
+  end
+
+  // The op that was in c8 is in c9 now, with its commit known
+  assign status5 = near5 ? source_status[1] : status4_q;
+
+  // ---------------------------------------------------------------------------
+  // Lifecycle arithmetic, c4 to c7
+  // ---------------------------------------------------------------------------
+  logic        life_valid;
+  check_map_t  life_fail;
+  book_entry_t life_entry;
+  logic        life_live;
+  logic        life_insert;
+  logic        life_remove;
+  logic        life_write;
+
+  pbr_lifecycle u_lifecycle (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (valid4),
+      .in_op     (op4),
+      .in_entry  (entry4),
+      .status    (status5.flags),
+      .out_valid (life_valid),
+      .cost      (cost),
+      .book_fail (life_fail),
+      .next_entry(life_entry),
+      .next_live (life_live),
+      .insert    (life_insert),
+      .remove    (life_remove),
+      .write     (life_write)
+  );
+
+  assign cost_valid = life_valid;
+
+  // ---------------------------------------------------------------------------
+  // Stage registers
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 5; s <= SRC_LAST; s++) stage_valid[s] <= 1'b0;
+    end else begin
+      stage_valid[5] <= valid4;
+      for (int s = 6; s <= SRC_LAST; s++) stage_valid[s] <= stage_valid[s-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage_key[5]   <= key_of(op4);
+    stage_mod[5]   <= modifies(op4);
+    stage_book0[5] <= op4.hash.book0;
+    stage_book1[5] <= op4.hash.book1;
+    stage_new[5]   <= (op4.kind == OP_NEW) && fields_good(op4);
+    stage_read[5]  <= (op4.kind == OP_CONTROL) && (op4.ctl == CTL_READ_ORDER);
+    for (int s = 6; s <= SRC_LAST; s++) begin
+      stage_key[s] <= stage_key[s-1];
+      stage_mod[s] <= stage_mod[s-1];
+    end
+    for (int s = 6; s <= 8; s++) begin
+      stage_book0[s] <= stage_book0[s-1];
+      stage_book1[s] <= stage_book1[s-1];
+      stage_new[s]   <= stage_new[s-1];
+      stage_read[s]  <= stage_read[s-1];
+    end
+
+    stage_pre[6] <= status5;
+    for (int s = 7; s <= SRC_LAST; s++) stage_pre[s] <= stage_pre[s-1];
+
+    stage_entry[SRC_FIRST]  <= life_entry;
+    stage_live[SRC_FIRST]   <= life_live;
+    stage_insert[SRC_FIRST] <= life_insert;
+    stage_remove[SRC_FIRST] <= life_remove;
+    stage_write             <= life_write;
+    stage_fail              <= life_fail;
+    for (int s = SRC_FIRST + 1; s <= SRC_LAST; s++) begin
+      stage_entry[s]  <= stage_entry[s-1];
+      stage_live[s]   <= stage_live[s-1];
+      stage_insert[s] <= stage_insert[s-1];
+      stage_remove[s] <= stage_remove[s-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Bucket occupancy, c4 to c8
+  // ---------------------------------------------------------------------------
+  occupancy_t   occ5;
+  occupancy_t   occ6;
+  occupancy_t   occ7;
+  occupancy_t   occ8;
+  occupancy_t   occ7_now;
+  index_write_t pending_wr;
+  logic         take;
+
+  assign occ7_now = patch(occ7, wb, stage_book0[7], stage_book1[7]);
+
+  always_ff @(posedge clk) begin
+    occ5 <= patch(occ4, wb, op4.hash.book0, op4.hash.book1);
+    occ6 <= patch(occ5, wb, stage_book0[5], stage_book1[5]);
+    occ7 <= patch(occ6, wb, stage_book0[6], stage_book1[6]);
+    // Both outcomes of the op ahead are ready, and its commit picks one
+    occ8 <= take ? patch(occ7_now, pending_wr, stage_book0[7], stage_book1[7]) : occ7_now;
+  end
+
+  // ---------------------------------------------------------------------------
+  // c8: allocation and decision
+  // ---------------------------------------------------------------------------
+  book_loc_t       alloc_loc;
+  logic            full8;
+  logic            bucket0_full;
+  logic            bucket1_full;
+  logic            live_full;
+  logic      [2:0] count0;
+  logic      [2:0] count1;
+
+  assign bucket0_full = &occ8[0];
+  assign bucket1_full = &occ8[1];
+  assign live_full    = (live_count == LIVE_W'(N_ORDERS));
+  assign full8        = live_full || (bucket0_full && bucket1_full && (&cam_valid));
+  assign count0       = popcount(occ8[0]);
+  assign count1       = popcount(occ8[1]);
+
+  // Emptier bucket first, bank 0 on a tie, the CAM only when both are full
+  always_comb begin
+    alloc_loc = '0;
+    if (!bucket0_full || !bucket1_full) begin
+      alloc_loc.bank = bucket0_full || (!bucket1_full && (count1 < count0));
+      for (int w = BOOK_WAYS - 1; w >= 0; w--) begin
+        if (!occ8[alloc_loc.bank][w]) alloc_loc.way = BOOK_WAY_W'(w);
+      end
+    end else begin
+      alloc_loc.in_cam = 1'b1;
+      for (int e = CAM_DEPTH - 1; e >= 0; e--) begin
+        if (!cam_valid[e]) alloc_loc.cam_entry = CAM_W'(e);
+      end
+    end
+  end
+
+  always_comb begin
+    book_fail = '0;
+    if (stage_valid[8]) begin
+      book_fail = stage_fail;
+      book_fail[CHK_BOOK_FULL] = stage_new[8] && full8;
+    end
+  end
+
+  // Read order result
+  always_comb begin
+    order_found = stage_valid[8] && stage_read[8] && stage_pre[8].flags.live;
+    order_data  = '0;
+    if (order_found) begin
+      order_data[0]        = 64'(signed'(stage_entry[8].price));
+      order_data[1][31:0]  = 32'(stage_entry[8].open + stage_entry[8].filled);
+      order_data[1][63:32] = 32'(stage_entry[8].filled);
+      order_data[2]        = 64'(signed'(stage_entry[8].pend_price));
+      order_data[3][31:0]  = 32'(stage_entry[8].pend_total);
+      order_data[3][32]    = stage_entry[8].replace_pending;
+      order_data[3][33]    = stage_entry[8].cancel_pending;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Commit
+  // ---------------------------------------------------------------------------
+  logic do_insert;
+  logic do_remove;
+  logic do_write;
+  logic insert_way;
+  logic remove_way;
+
+  assign take       = stage_valid[8] && commit_valid && commit;
+  assign do_insert  = take && stage_insert[8] && !full8;
+  assign do_remove  = take && stage_remove[8];
+  assign do_write   = take && stage_write && !(stage_insert[8] && full8);
+
+  assign insert_way = stage_insert[8] && !full8 && !alloc_loc.in_cam;
+  assign remove_way = stage_remove[8] && !stage_pre[8].loc.in_cam;
+
+  always_comb begin
+    pending_wr.valid  = insert_way || remove_way;
+    pending_wr.bank   = insert_way ? alloc_loc.bank : stage_pre[8].loc.bank;
+    pending_wr.way    = insert_way ? alloc_loc.way : stage_pre[8].loc.way;
+    pending_wr.bucket = pending_wr.bank ? stage_book1[8] : stage_book0[8];
+    pending_wr.set    = insert_way;
+  end
+
+  // Write-back registers for c9
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wb.valid <= 1'b0;
+      array_we <= 1'b0;
+    end else begin
+      wb.valid <= take && pending_wr.valid;
+      array_we <= do_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wb.bank             <= pending_wr.bank;
+    wb.bucket           <= pending_wr.bucket;
+    wb.way              <= pending_wr.way;
+    wb.set              <= pending_wr.set;
+    wb_way.valid        <= pending_wr.set;
+    wb_way.key          <= stage_key[8];
+    wb_way.slot         <= free_slot;
+    array_waddr         <= stage_insert[8] ? free_slot : stage_pre[8].slot;
+    array_wdata         <= stage_entry[8];
+
+    stage_commit[9]     <= take;
+    stage_alloc_loc[9]  <= alloc_loc;
+    stage_alloc_slot[9] <= free_slot;
+    for (int s = 10; s <= SRC_LAST; s++) begin
+      stage_commit[s]     <= stage_commit[s-1];
+      stage_alloc_loc[s]  <= stage_alloc_loc[s-1];
+      stage_alloc_slot[s] <= stage_alloc_slot[s-1];
+    end
+  end
+
+  // Overflow CAM, written at the commit
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cam_valid <= '0;
+    end else begin
+      if (do_insert && alloc_loc.in_cam) cam_valid[alloc_loc.cam_entry] <= 1'b1;
+      if (do_remove && stage_pre[8].loc.in_cam) cam_valid[stage_pre[8].loc.cam_entry] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (do_insert && alloc_loc.in_cam) begin
+      cam_key[alloc_loc.cam_entry]  <= stage_key[8];
+      cam_slot[alloc_loc.cam_entry] <= free_slot;
+    end
+  end
+
+  // Live count
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live_count <= '0;
+    end else begin
+      if (do_insert) live_count <= live_count + 1'b1;
+      else if (do_remove) live_count <= live_count - 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Free slots
+  // ---------------------------------------------------------------------------
+  assign free_pop  = do_insert;
+  assign free_push = do_remove;
+
+  pbr_book_free_list u_free_list (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .sweep     (cfg.sweep),
+      .sweep_addr(cfg.sweep_addr),
+      .head_valid(free_valid),
+      .head_slot (free_slot),
+      .pop       (free_pop),
+      .push      (free_push),
+      .push_slot (stage_pre[8].slot),
+      .free_count(free_count)
+  );
+
+endmodule

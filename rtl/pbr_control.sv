@@ -124,6 +124,7 @@ module pbr_control
     WR_SYM_ATTR,
     WR_SYM_SEND,
     WR_CTL_WAIT,
+    WR_CTL_SEND,
     WR_RESP
   } write_state_e;
 
@@ -606,8 +607,16 @@ module pbr_control
             ctl_req_q   <= ctl_req_next;
             ctl_busy    <= 1'b1;
             ctl_ok      <= 1'b0;
-            wr_state    <= WR_RESP;
-            b_valid     <= 1'b1;
+            wr_state    <= WR_CTL_SEND;
+          end
+        end
+
+        // Answered once the sequencer has taken the op, so that traffic sent
+        // after the response is decided after it
+        WR_CTL_SEND: begin
+          if (ctl.valid && ctl.ready) begin
+            wr_state <= WR_RESP;
+            b_valid  <= 1'b1;
           end
         end
 
@@ -722,7 +731,8 @@ module pbr_control
   logic sym_done;
 
   assign sym_start  = wr_state == WR_SYM_WAIT && init_done && sym_idle;
-  assign sym_reject = sym_start && shadow[2] >= N_SYMBOLS;
+  // Only an insert names an index; delete and set class take the key alone
+  assign sym_reject = sym_start && wr_data[1:0] == SYM_CMD_INSERT && shadow[2] >= N_SYMBOLS;
   assign sym_done   = sym_wait && sym_status != SYM_ST_BUSY;
 
   // Command fields are held for the whole command because software may load

@@ -931,7 +931,8 @@ module tb_pbr_control;
     logic [1:0] resp;
     logic bad_index;
 
-    bad_index = index >= N_SYMBOLS;
+    // Only an insert names an index; delete and set class ignore SHADOW2
+    bad_index = cmd == SYM_CMD_INSERT && index >= N_SYMBOLS;
     key = {$urandom, $urandom};
     classes = 8'($urandom);
     write_shadow(0, key[31:0]);

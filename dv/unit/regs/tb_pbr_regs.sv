@@ -348,7 +348,7 @@ module tb_pbr_regs;
 
     // Bad index is reported by control itself
     write_reg(offset_of("SHADOW2"), N_SYMBOLS);
-    write_reg(offset_of("SYM_CMD"), value_of("SYM_CMD_DELETE"));
+    write_reg(offset_of("SYM_CMD"), value_of("SYM_CMD_INSERT"));
     repeat (4) @(posedge clk);
     read_reg(offset_of("SYM_STATUS"), data);
     expect_equal("SYM_STATUS_BAD_INDEX", data, value_of("SYM_STATUS_BAD_INDEX"));

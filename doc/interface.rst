@@ -307,9 +307,12 @@ Book and Pair Capacity
 ----------------------
 
 The book holds N_ORDERS live orders. Its index is two banks of N_ORDERS/2
-four-way buckets with an eight-entry overflow store, so BOOK_FULL is reported
-only when N_ORDERS orders are live or both candidate buckets and the overflow
-store are full. The pair table is two banks of N_PAIRS/4 four-way buckets.
+four-way buckets with an eight-entry overflow store. A new order is placed in
+the emptier of its two candidate buckets (bank 0 on a tie) and in the overflow
+store only when both are full, so BOOK_FULL is reported only when N_ORDERS
+orders are live or both candidate buckets and the overflow store are full. The
+candidate buckets are given by the H3 hashes of the RTL hash package
+(``pbr_pkg::hash_book`` of port and client order ID). The pair table is two banks of N_PAIRS/4 four-way buckets.
 PAIR_FULL is reported when a new order needs a new pair and both candidate
 buckets are full. A position load into a full table fails with a status.
 
@@ -332,7 +335,9 @@ An update stores, for its symbol index, the bounds
 * d = floor(price x bps / 10,000), with bps above 10,000 taken as 10,000
 * upper = price + d, lower = price - d
 
-and the time of day at which it is written, and marks the reference valid. An
+and the time of day at which its transfer is accepted, and marks the reference
+valid. Because the update is stored a few cycles after it is accepted, every
+decision that reads it has a time of day no earlier than its update time. An
 update whose index is N_SYMBOLS or more, or whose price is 0, negative or not
 representable in PRICE_W bits, is dropped and counted. The stream names a
 symbol by the gate's own symbol index, which the market-data handler shares.

@@ -55,6 +55,7 @@ synthesize
 report_worst_slack -max > $out/worst_slack.rpt
 report_tns -max >> $out/worst_slack.rpt
 report_checks -path_count 20 -format full > $out/paths.rpt
+report_checks -path_count 2000 -format end > $out/endpoints.rpt
 report_design_area > $out/area.rpt
 report_cell_usage > $out/cells.rpt
 report_memories > $out/memories.rpt

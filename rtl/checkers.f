@@ -12,3 +12,4 @@ rtl/checkers/pbr_control_checker.sv
 rtl/checkers/pbr_static_check_checker.sv
 rtl/checkers/pbr_order_book_checker.sv
 rtl/checkers/pbr_ram_1r1w_checker.sv
+rtl/checkers/pbr_reference_checker.sv

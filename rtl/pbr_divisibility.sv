@@ -54,18 +54,19 @@ module pbr_divisibility #(
   logic   [ SIZE_W-1:0] size;
   logic   [ZEROS_W-1:0] zeros;
   logic   [      W-1:0] odd;
-  logic   [ SIZE_W-1:0] remainder;
+  logic   [   SIZE_W:0] remainder;
   logic   [      W-1:0] quotient;
   logic   [      W-1:0] inverse;
-  logic   [        W:0] residue;
+  logic   [        W:0] residue_sum;
+  logic   [        W:0] residue_carry;
   logic   [ STEP_W-1:0] step;
 
   logic   [ZEROS_W-1:0] zeros_found;
   logic   [SHIFT_W-1:0] zeros_wide;
   logic   [ SIZE_W-1:0] odd_found;
-  logic   [   SIZE_W:0] remainder_shifted;
-  logic                 quotient_bit;
-  logic   [        W:0] residue_next;
+  logic   [   SIZE_W:0] remainder_next;
+  logic                 inverse_bit;
+  logic   [        W:0] addend;
   class_t               derived;
 
   // Trailing zeros of a nonzero size
@@ -76,15 +77,52 @@ module pbr_divisibility #(
     end
   end
 
-  assign odd_found         = size >> zeros;
+  assign odd_found = size >> zeros;
 
-  // Restoring division of 2^W - 1 by the size, one quotient bit per step
-  assign remainder_shifted = {remainder, 1'b1};
-  assign quotient_bit      = (remainder_shifted >= {1'b0, size});
+  // Non-restoring division of 2^W - 1 by the size. The signed remainder picks
+  // add or subtract from its own sign bit, and the sign of the result is the
+  // inverted quotient bit. Both sums are formed in carry-select chunks while
+  // the sign is still fanning out, and the sign only picks between them.
+  localparam int unsigned CHUNK_W = 16;
+  localparam int unsigned CHUNKS = (SIZE_W + CHUNK_W) / CHUNK_W;
+  localparam int unsigned PAD_W = CHUNKS * CHUNK_W;
 
-  // Inverse modulo 2^W of the odd part, one bit per step. The residue holds
-  // (odd * inverse - 1) / 2^i, so adding odd clears its low bit.
-  assign residue_next      = residue[0] ? ((residue + {1'b0, odd}) >> 1) : (residue >> 1);
+  logic [PAD_W-1:0] shifted;
+  logic [PAD_W-1:0] operand[2];
+  logic [PAD_W-1:0] total[2];
+
+  assign shifted    = PAD_W'({remainder[SIZE_W-1:0], 1'b1});
+  assign operand[0] = PAD_W'({1'b0, size});
+  assign operand[1] = ~PAD_W'({1'b0, size});
+
+  // Sum 0 adds the size, sum 1 subtracts it
+  for (genvar v = 0; v < 2; v++) begin : g_sum
+    // The carry out of the padded top chunk is dropped
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [CHUNKS:0] carry;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign carry[0] = (v == 1);
+
+    for (genvar k = 0; k < CHUNKS; k++) begin : g_chunk
+      logic [CHUNK_W:0] plain;
+      logic [CHUNK_W:0] plus_one;
+
+      assign plain = {1'b0, shifted[k*CHUNK_W+:CHUNK_W]} + {1'b0, operand[v][k*CHUNK_W+:CHUNK_W]};
+      assign plus_one = {1'b0, shifted[k*CHUNK_W+:CHUNK_W]}
+          + {1'b0, operand[v][k*CHUNK_W+:CHUNK_W]} + 1'b1;
+      assign total[v][k*CHUNK_W+:CHUNK_W] = carry[k] ? plus_one[CHUNK_W-1:0] : plain[CHUNK_W-1:0];
+      assign carry[k+1] = carry[k] ? plus_one[CHUNK_W] : plain[CHUNK_W];
+    end
+  end
+
+  assign remainder_next = remainder[SIZE_W] ? total[0][SIZE_W:0] : total[1][SIZE_W:0];
+
+  // Inverse modulo 2^W of the odd part, one bit per step. The residue
+  // (odd * inverse - 1) / 2^i is kept in carry-save form, because only its
+  // low bit is ever needed and that bit is exact without carry propagation.
+  assign inverse_bit = residue_sum[0] ^ residue_carry[0];
+  assign addend = inverse_bit ? (W + 1)'(odd) : '0;
 
   always_comb begin
     zeros_wide = '0;
@@ -124,21 +162,23 @@ module pbr_divisibility #(
       end
 
       ST_SHIFT: begin
-        odd       <= odd_found[W-1:0];
-        remainder <= '0;
-        quotient  <= '0;
-        inverse   <= {1'b1, (W - 1)'(0)};
-        residue   <= (W + 1)'(odd_found[SIZE_W-1:1]);
-        step      <= '0;
+        odd           <= odd_found[W-1:0];
+        remainder     <= '0;
+        quotient      <= '0;
+        inverse       <= {1'b1, (W - 1)'(0)};
+        residue_sum   <= (W + 1)'(odd_found[SIZE_W-1:1]);
+        residue_carry <= '0;
+        step          <= '0;
       end
 
       ST_ITERATE: begin
-        remainder <= quotient_bit ? SIZE_W'(remainder_shifted - {1'b0, size})
-                                  : SIZE_W'(remainder_shifted);
-        quotient <= {quotient[W-2:0], quotient_bit};
+        remainder <= remainder_next;
+        quotient  <= {quotient[W-2:0], ~remainder_next[SIZE_W]};
         if (step != STEP_W'(W - 1)) begin
-          inverse <= {residue[0], inverse[W-1:1]};
-          residue <= residue_next;
+          inverse <= {inverse_bit, inverse[W-1:1]};
+          residue_sum <= (residue_sum ^ residue_carry ^ addend) >> 1;
+          residue_carry <= (residue_sum & residue_carry) | (residue_sum & addend)
+              | (residue_carry & addend);
         end
         step <= step + 1'b1;
       end
@@ -165,6 +205,8 @@ module pbr_divisibility #(
   // ---------------------------------------------------------------------------
   // Check pipeline
   // ---------------------------------------------------------------------------
+  // The class word is registered before the block products. The high half of
+  // the product sum and the limit compare then share the last cycle.
   class_t         selected;
   logic   [W-1:0] value_q;
   logic   [W-1:0] inverse_q;
@@ -186,9 +228,11 @@ module pbr_divisibility #(
   end
 
   pbr_mult_pipe #(
-      .A_W(W),
-      .B_W(W),
-      .P_W(W)
+      .A_W       (W),
+      .B_W       (W),
+      .P_W       (W),
+      .SUM_STAGES(2),
+      .OUT_REG   (1'b0)
   ) u_mult (
       .clk(clk),
       .en (1'b1),

@@ -1,12 +1,14 @@
 // =============================================================================
-// pbr_mult_pipe.sv : pipelined unsigned multiplier in 16-bit blocks
+// pbr_mult_pipe.sv : pipelined unsigned multiplier in square blocks
 // =============================================================================
 
 module pbr_mult_pipe #(
     parameter int unsigned A_W        = 64,
     parameter int unsigned B_W        = 32,
     parameter int unsigned P_W        = A_W + B_W,
-    parameter int unsigned SUM_STAGES = 1
+    parameter int unsigned SUM_STAGES = 1,
+    parameter bit          OUT_REG    = 1'b1,
+    parameter int unsigned BLOCK_W    = 8
 ) (
     input  logic           clk,
     input  logic           en,
@@ -18,7 +20,6 @@ module pbr_mult_pipe #(
   // ---------------------------------------------------------------------------
   // Geometry
   // ---------------------------------------------------------------------------
-  localparam int unsigned BLOCK_W = 16;
   localparam int unsigned A_BLOCKS = (A_W + BLOCK_W - 1) / BLOCK_W;
   localparam int unsigned B_BLOCKS = (B_W + BLOCK_W - 1) / BLOCK_W;
   localparam bit RANK_BY_B = (B_BLOCKS <= A_BLOCKS);
@@ -45,8 +46,11 @@ module pbr_mult_pipe #(
 
   localparam int unsigned LEVELS = levels_needed(LANES);
 
-  initial begin
-    if (SUM_STAGES < 1 || SUM_STAGES > 2) $fatal(1, "SUM_STAGES must be 1 or 2");
+  if (SUM_STAGES < 1 || SUM_STAGES > 6) begin : g_bad_stages
+    $error("SUM_STAGES must be 1 to 6");
+  end
+  if (!OUT_REG && SUM_STAGES < 2) begin : g_bad_output
+    $error("an unregistered output needs two or more sum stages");
   end
 
   // ---------------------------------------------------------------------------
@@ -137,23 +141,64 @@ module pbr_mult_pipe #(
   // ---------------------------------------------------------------------------
   // Final add
   // ---------------------------------------------------------------------------
-  logic [P_W-1:0] sum_x;
-  logic [P_W-1:0] sum_y;
+  // The carry-propagate add is cut into one chunk per sum stage, lowest
+  // first, with the carry registered between chunks. Without the output
+  // register the last chunk is left to the caller's cycle.
+  localparam int unsigned CHUNK_W = (P_W + SUM_STAGES - 1) / SUM_STAGES;
 
-  if (SUM_STAGES == 2) begin : g_split
-    always_ff @(posedge clk) begin
-      if (en) begin
-        sum_x <= tree[LEVELS][0];
-        sum_y <= tree[LEVELS][1];
-      end
-    end
-  end else begin : g_joined
-    assign sum_x = tree[LEVELS][0];
-    assign sum_y = tree[LEVELS][1];
+  if ((SUM_STAGES - 1) * CHUNK_W >= P_W) begin : g_bad_chunks
+    $error("more sum stages than product chunks");
   end
 
-  always_ff @(posedge clk) begin
-    if (en) p <= sum_x + sum_y;
+  for (genvar s = 0; s < SUM_STAGES; s++) begin : g_sum
+    localparam int unsigned LOW = s * CHUNK_W;
+    localparam int unsigned HIGH = (LOW + CHUNK_W < P_W) ? LOW + CHUNK_W : P_W;
+    localparam int unsigned WIDTH = HIGH - LOW;
+
+    logic           carry_in;
+    logic [WIDTH:0] chunk;
+    logic [P_W-1:0] finished;
+
+    // Bits outside the chunk, and the top carry, are pruned where unused
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [P_W-1:0] x;
+    logic [P_W-1:0] y;
+    logic [P_W-1:0] done;
+    logic           carry_out;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    if (s == 0) begin : g_first
+      assign x        = tree[LEVELS][0];
+      assign y        = tree[LEVELS][1];
+      assign done     = '0;
+      assign carry_in = 1'b0;
+    end else begin : g_later
+      always_ff @(posedge clk) begin
+        if (en) begin
+          x        <= g_sum[s-1].x;
+          y        <= g_sum[s-1].y;
+          done     <= g_sum[s-1].finished;
+          carry_in <= g_sum[s-1].carry_out;
+        end
+      end
+    end
+
+    assign chunk = {1'b0, x[HIGH-1:LOW]} + {1'b0, y[HIGH-1:LOW]} + (WIDTH + 1)'(carry_in);
+
+    always_comb begin
+      finished = done;
+      finished[HIGH-1:LOW] = chunk[WIDTH-1:0];
+    end
+
+    assign carry_out = chunk[WIDTH];
+  end
+
+  if (OUT_REG) begin : g_out_reg
+    always_ff @(posedge clk) begin
+      if (en) p <= g_sum[SUM_STAGES-1].finished;
+    end
+  end else begin : g_out_comb
+    assign p = g_sum[SUM_STAGES-1].finished;
   end
 
 endmodule

@@ -12,7 +12,10 @@ module pbr_reference
     // Reference stream
     input  logic             s_ref_tvalid,
     output logic             s_ref_tready,
+    // Bits 63:48 of a record are ignored
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [REF_W-1:0] s_ref_tdata,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic             ref_dropped,
 
     // Invalidate and init sweep
@@ -66,31 +69,38 @@ module pbr_reference
   end
 
   // ---------------------------------------------------------------------------
-  // Input buffer
+  // Input slots
   // ---------------------------------------------------------------------------
-  logic             in_ready;
-  logic             buffered_valid;
-  // Bits 63:48 of a record are ignored
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [REF_W-1:0] buffered;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic             advance;
-  logic             pop;
-  logic             sweep_done;
-  logic             sweep_seen;
+  // An invalidate must clear every update of its index that was accepted in
+  // or before its cycle. pbr_eb2 cannot drop a held record, so the two input
+  // slots are kept here, where an invalidate can clear them.
+  typedef struct packed {
+    logic [TIME_W-1:0]      accepted;
+    logic                   drop;
+    logic [SYM_IDX_W-1:0]   index;
+    logic [REF_PRICE_W-1:0] price;
+    logic [BPS_CLAMP_W-1:0] bps;
+  } slot_t;
 
-  pbr_eb2 #(
-      .T(logic [REF_W-1:0])
-  ) u_in_buffer (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (s_ref_tvalid & sweep_done),
-      .in_ready (in_ready),
-      .in_data  (s_ref_tdata),
-      .out_valid(buffered_valid),
-      .out_ready(advance),
-      .out_data (buffered)
-  );
+  logic  [     31:0] raw_index;
+  logic  [BPS_W-1:0] raw_bps;
+  logic  [     63:0] raw_price;
+  slot_t             incoming;
+  slot_t             head;
+  slot_t             spare;
+  logic              head_valid;
+  logic              spare_valid;
+  logic              accept;
+  logic              advance;
+  logic              pop;
+  logic              kill_incoming;
+  logic              kill_head;
+  logic              kill_spare;
+  logic              head_stays;
+  logic              spare_stays;
+  logic              incoming_stays;
+  logic              sweep_done;
+  logic              sweep_seen;
 
   // Nothing is accepted before the sweep has run once
   always_ff @(posedge clk) begin
@@ -103,75 +113,113 @@ module pbr_reference
     end
   end
 
-  assign s_ref_tready = in_ready & sweep_done;
+  assign s_ref_tready = sweep_done & ~spare_valid;
+  assign accept = s_ref_tvalid & s_ref_tready;
 
   // The write port belongs to the sweep and to invalidates in their cycle, so
   // the whole ingest pipeline holds while either is active.
-  assign advance      = ~(sweep | invalidate);
-  assign pop          = buffered_valid & advance;
+  assign advance = ~(sweep | invalidate);
+  assign pop = head_valid & advance;
 
-  // ---------------------------------------------------------------------------
-  // Decode and drop
-  // ---------------------------------------------------------------------------
-  logic [     31:0] raw_index;
-  logic [BPS_W-1:0] raw_bps;
-  logic [     63:0] raw_price;
-  logic             drop;
+  // Decode and time stamp
+  assign raw_index = s_ref_tdata[31:0];
+  assign raw_bps = s_ref_tdata[47:32];
+  assign raw_price = s_ref_tdata[127:64];
 
-  assign raw_index = buffered[31:0];
-  assign raw_bps = buffered[47:32];
-  assign raw_price = buffered[127:64];
-  assign drop = (raw_index >= N_SYMBOLS) || (raw_price == '0) || (raw_price[63:REF_PRICE_W] != '0);
+  always_comb begin
+    incoming.accepted = tod;
+    incoming.drop = (raw_index >= N_SYMBOLS) || (raw_price == '0)
+        || (raw_price[63:REF_PRICE_W] != '0);
+    incoming.index = SYM_IDX_W'(raw_index);
+    incoming.price = REF_PRICE_W'(raw_price);
+    incoming.bps = (raw_bps > BPS_W'(BPS_MAX)) ? BPS_MAX : BPS_CLAMP_W'(raw_bps);
+  end
+
+  // Dropped records are kept to be counted
+  assign kill_incoming = invalidate && !incoming.drop && (incoming.index == invalidate_index);
+  assign kill_head = invalidate && !head.drop && (head.index == invalidate_index);
+  assign kill_spare = invalidate && !spare.drop && (spare.index == invalidate_index);
+
+  assign head_stays = head_valid & ~pop & ~kill_head;
+  assign spare_stays = spare_valid & ~kill_spare;
+  assign incoming_stays = accept & ~kill_incoming;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_valid  <= 1'b0;
+      spare_valid <= 1'b0;
+    end else if (head_stays) begin
+      spare_valid <= spare_stays | incoming_stays;
+    end else begin
+      head_valid  <= spare_stays | incoming_stays;
+      spare_valid <= spare_stays & incoming_stays;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_stays) begin
+      if (!spare_stays) spare <= incoming;
+    end else begin
+      head  <= spare_stays ? spare : incoming;
+      spare <= incoming;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) ref_dropped <= 1'b0;
-    else ref_dropped <= pop & drop;
+    else ref_dropped <= pop & head.drop;
   end
 
   // ---------------------------------------------------------------------------
   // Band pipeline
   // ---------------------------------------------------------------------------
-  localparam int unsigned STAGES = 7;
+  localparam int unsigned STAGES = 13;
 
-  logic                   stage_valid[1:STAGES];
-  logic [  SYM_IDX_W-1:0] stage_index[1:STAGES];
-  logic [REF_PRICE_W-1:0] stage_price[1:STAGES];
-  logic [BPS_CLAMP_W-1:0] bps_q;
+  logic [       STAGES:1]                  stage_valid;
+  logic [       STAGES:1]                  stage_kill;
+  logic [       STAGES:1][  SYM_IDX_W-1:0] stage_index;
+  logic [       STAGES:1][REF_PRICE_W-1:0] stage_price;
+  logic [       STAGES:1][     TIME_W-1:0] stage_time;
+  logic [BPS_CLAMP_W-1:0]                  bps_q;
   // The low bits fall below the division
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [   SCALED_W-1:0] scaled;
-  logic [  PRODUCT_W-1:0] product;
+  logic [   SCALED_W-1:0]                  scaled;
+  logic [  PRODUCT_W-1:0]                  product;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [REF_PRICE_W-1:0] band;
-  logic [    PRICE_W-1:0] upper_q;
-  logic [REF_PRICE_W-1:0] lower_q;
+  logic [REF_PRICE_W-1:0]                  band;
+  logic [    PRICE_W-1:0]                  upper_q;
+  logic [REF_PRICE_W-1:0]                  lower_q;
 
+  for (genvar s = 1; s <= STAGES; s++) begin : g_kill
+    assign stage_kill[s] = invalidate && (stage_index[s] == invalidate_index);
+  end
+
+  // An invalidate holds the pipeline, so its kills land on the held stages
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int s = 1; s <= STAGES; s++) stage_valid[s] <= 1'b0;
+      stage_valid <= '0;
     end else if (advance) begin
-      stage_valid[1] <= pop & ~drop;
-      for (int s = 2; s <= STAGES; s++) stage_valid[s] <= stage_valid[s-1];
+      stage_valid <= {stage_valid[STAGES-1:1], pop & ~head.drop};
+    end else begin
+      stage_valid <= stage_valid & ~stage_kill;
     end
   end
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      stage_index[1] <= SYM_IDX_W'(raw_index);
-      stage_price[1] <= REF_PRICE_W'(raw_price);
-      bps_q          <= (raw_bps > BPS_W'(BPS_MAX)) ? BPS_MAX : BPS_CLAMP_W'(raw_bps);
-      for (int s = 2; s <= STAGES; s++) begin
-        stage_index[s] <= stage_index[s-1];
-        stage_price[s] <= stage_price[s-1];
-      end
+      stage_index <= {stage_index[STAGES-1:1], head.index};
+      stage_price <= {stage_price[STAGES-1:1], head.price};
+      stage_time  <= {stage_time[STAGES-1:1], head.accepted};
+      bps_q       <= head.bps;
     end
   end
 
-  // x = ref * bps, stages 1 to 3
+  // x = ref * bps, stages 1 to 5
   pbr_mult_pipe #(
-      .A_W(REF_PRICE_W),
-      .B_W(BPS_CLAMP_W),
-      .P_W(SCALED_W)
+      .A_W       (REF_PRICE_W),
+      .B_W       (BPS_CLAMP_W),
+      .P_W       (SCALED_W),
+      .SUM_STAGES(3)
   ) u_scale (
       .clk(clk),
       .en (advance),
@@ -180,12 +228,13 @@ module pbr_reference
       .p  (scaled)
   );
 
-  // x / 10000, stages 3 to 6
+  // x / 10000, stages 5 to 11. The constant operand keeps wide blocks short.
   pbr_mult_pipe #(
       .A_W       (QUOTIENT_IN_W),
       .B_W       (RECIP_W),
       .P_W       (PRODUCT_W),
-      .SUM_STAGES(2)
+      .SUM_STAGES(5),
+      .BLOCK_W   (16)
   ) u_divide (
       .clk(clk),
       .en (advance),
@@ -196,10 +245,34 @@ module pbr_reference
 
   assign band = product[BAND_SHIFT+:REF_PRICE_W];
 
+  // Bounds, stages 12 and 13, in two halves with the carries registered
+  localparam int unsigned HALF_W = REF_PRICE_W / 2;
+
+  logic [              HALF_W:0] upper_low_q;
+  logic [              HALF_W:0] lower_low_q;
+  logic [REF_PRICE_W-HALF_W-1:0] price_high_q;
+  logic [REF_PRICE_W-HALF_W-1:0] band_high_q;
+
   always_ff @(posedge clk) begin
     if (advance) begin
-      upper_q <= PRICE_W'(stage_price[STAGES-1]) + PRICE_W'(band);
-      lower_q <= stage_price[STAGES-1] - band;
+      upper_low_q  <= {1'b0, stage_price[STAGES-2][HALF_W-1:0]} + {1'b0, band[HALF_W-1:0]};
+      lower_low_q  <= {1'b0, stage_price[STAGES-2][HALF_W-1:0]} - {1'b0, band[HALF_W-1:0]};
+      price_high_q <= stage_price[STAGES-2][REF_PRICE_W-1:HALF_W];
+      band_high_q  <= band[REF_PRICE_W-1:HALF_W];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      upper_q <= {
+        (PRICE_W - HALF_W)'(price_high_q) + (PRICE_W - HALF_W)'(band_high_q)
+            + (PRICE_W - HALF_W)'(upper_low_q[HALF_W]),
+        upper_low_q[HALF_W-1:0]
+      };
+      lower_q <= {
+        price_high_q - band_high_q - (REF_PRICE_W - HALF_W)'(lower_low_q[HALF_W]),
+        lower_low_q[HALF_W-1:0]
+      };
     end
   end
 
@@ -221,7 +294,7 @@ module pbr_reference
   always_comb begin
     write_enable = 1'b0;
     write_index  = stage_index[STAGES];
-    write_entry  = '{valid: 1'b1, upper: upper_q, lower: lower_q, written: tod};
+    write_entry  = '{valid: 1'b1, upper: upper_q, lower: lower_q, written: stage_time[STAGES]};
     if (sweep) begin
       write_enable = (32'(sweep_addr) < N_SYMBOLS);
       write_index  = sweep_addr[SYM_IDX_W-1:0];

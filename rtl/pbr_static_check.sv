@@ -34,6 +34,7 @@ module pbr_static_check
 );
 
   localparam int unsigned CLASSES = 16;
+  localparam int unsigned TIME_HALF_W = TIME_W / 2;
 
   // ---------------------------------------------------------------------------
   // Table commits
@@ -161,8 +162,6 @@ module pbr_static_check
     logic                  kill_account;
     logic                  max_quantity;
     logic [NOTIONAL_W-1:0] max_notional;
-    logic                  over_notional;
-    logic [NOTIONAL_W-1:0] notional;
     logic                  hit;
     logic [SYM_IDX_W-1:0]  sym_idx;
     logic                  halted;
@@ -176,7 +175,7 @@ module pbr_static_check
     logic                  no_reference;
     logic                  above_band;
     logic                  below_band;
-    logic [TIME_W-1:0]     age;
+    logic [TIME_HALF_W:0]  age_low;
     logic [TIME_W-1:0]     stale_limit;
   } stage_t;
 
@@ -249,24 +248,24 @@ module pbr_static_check
       .rdata(order_limit_read)
   );
 
-  // Notional, c2 to c4
+  // ---------------------------------------------------------------------------
+  // c3: maximum quantity, notional from registered operands to c7
+  // ---------------------------------------------------------------------------
   logic [PRICE_W+QTY_W-2:0] product;
 
   pbr_mult_pipe #(
-      .A_W(PRICE_W - 1),
-      .B_W(QTY_W),
-      .P_W(PRICE_W + QTY_W - 1)
+      .A_W       (PRICE_W - 1),
+      .B_W       (QTY_W),
+      .P_W       (PRICE_W + QTY_W - 1),
+      .SUM_STAGES(3)
   ) u_notional (
       .clk(clk),
       .en (1'b1),
-      .a  (op.price[PRICE_W-2:0]),
-      .b  (op.qty),
+      .a  (stage[3].price[PRICE_W-2:0]),
+      .b  (stage[3].qty),
       .p  (product)
   );
 
-  // ---------------------------------------------------------------------------
-  // c3: maximum quantity
-  // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     stage[4]              <= stage[3];
     stage[4].max_quantity <= (stage[3].qty > order_limit_read.max_qty);
@@ -289,8 +288,6 @@ module pbr_static_check
 
   always_ff @(posedge clk) begin
     stage[5] <= stage[4];
-    stage[5].over_notional <= (NOTIONAL_W'(product) > stage[4].max_notional);
-    stage[5].notional <= (stage[4].order && !stage[4].price[PRICE_W-1]) ? NOTIONAL_W'(product) : '0;
     stage[5].hit <= sym_result.hit;
     stage[5].sym_idx <= sym_result.sym_idx;
     stage[5].stale_limit <= stale_limit;
@@ -398,20 +395,33 @@ module pbr_static_check
     stage[7].no_reference <= !stage[6].reference_valid;
     stage[7].above_band <= (stage[6].price > stage[6].upper);
     stage[7].below_band <= (stage[6].price < stage[6].lower);
-    stage[7].age <= stage[6].now - stage[6].written;
+    stage[7].age_low <= {1'b0, stage[6].now[TIME_HALF_W-1:0]}
+        - {1'b0, stage[6].written[TIME_HALF_W-1:0]};
   end
 
   // ---------------------------------------------------------------------------
-  // c7: staleness and bitmap with skipped checks
+  // c7: staleness, notional and bitmap with skipped checks
   // ---------------------------------------------------------------------------
-  check_map_t fail;
-  logic       stale;
+  check_map_t                  fail;
+  logic       [    TIME_W-1:0] age;
+  logic                        stale;
+  logic                        over_notional;
+  logic       [NOTIONAL_W-1:0] notional;
   /* verilator lint_off UNUSEDSIGNAL */
-  stage_t     last;
+  stage_t                      last;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign last  = stage[7];
-  assign stale = (last.age > last.stale_limit);
+  assign last = stage[7];
+
+  // The age subtract is split over c6 and c7 with the borrow registered
+  assign age = {
+    last.now[TIME_W-1:TIME_HALF_W] - last.written[TIME_W-1:TIME_HALF_W]
+        - (TIME_W - TIME_HALF_W)'(last.age_low[TIME_HALF_W]),
+    last.age_low[TIME_HALF_W-1:0]
+  };
+  assign stale = (age > last.stale_limit);
+  assign over_notional = (NOTIONAL_W'(product) > last.max_notional);
+  assign notional = (last.order && !last.price[PRICE_W-1]) ? NOTIONAL_W'(product) : '0;
 
   always_comb begin
     fail = '0;
@@ -441,7 +451,7 @@ module pbr_static_check
           fail[CHK_LOT]  = lot_fail;
         end
         fail[CHK_MAX_QUANTITY] = last.max_quantity;
-        fail[CHK_MAX_NOTIONAL] = last.over_notional;
+        fail[CHK_MAX_NOTIONAL] = over_notional;
       end
     end
   end
@@ -449,7 +459,7 @@ module pbr_static_check
   always_ff @(posedge clk) begin
     result_data.seq      <= last.seq;
     result_data.fail     <= fail;
-    result_data.notional <= last.notional;
+    result_data.notional <= notional;
     result_data.sym_idx  <= last.sym_idx;
   end
 

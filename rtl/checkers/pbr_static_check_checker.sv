@@ -5,23 +5,27 @@
 module pbr_static_check_checker
   import pbr_pkg::*;
 (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   issue_valid,
-    input logic                   issue_ready,
-    input logic       [SEQ_W-1:0] issue_seq,
-    input logic                   sym_valid,
-    input logic                   sym_ready,
-    input logic       [SEQ_W-1:0] sym_seq,
-    input logic                   result_valid,
-    input logic                   result_ready,
-    input logic       [SEQ_W-1:0] result_seq,
-    input check_map_t             result_fail,
-    input logic                   cfg_valid,
-    input cfg_table_e             cfg_table_id,
-    input logic                   cfg_sweep,
-    input logic                   cfg_busy,
-    input logic                   s_ref_tready
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    issue_valid,
+    input logic                    issue_ready,
+    input logic       [ SEQ_W-1:0] issue_seq,
+    input logic                    sym_valid,
+    input logic                    sym_ready,
+    input logic       [ SEQ_W-1:0] sym_seq,
+    input logic                    result_valid,
+    input logic                    result_ready,
+    input logic       [ SEQ_W-1:0] result_seq,
+    input check_map_t              result_fail,
+    input logic                    cfg_valid,
+    input cfg_table_e              cfg_table_id,
+    input logic                    cfg_sweep,
+    input logic                    cfg_busy,
+    input logic                    s_ref_tready,
+    input logic       [TIME_W-1:0] tod,
+    input logic                    read_valid,
+    input logic                    read_reference,
+    input logic       [TIME_W-1:0] read_time
 );
 
   // Derivation of the widest class constants, with margin
@@ -124,24 +128,41 @@ module pbr_static_check_checker
   a_no_reference_in_sweep :
   assert property (p_no_reference_in_sweep);
 
+  // ---------------------------------------------------------------------------
+  // Reference time
+  // ---------------------------------------------------------------------------
+  // The entry read at c4 reaches c6. Its update time may not be later than the
+  // reading op's now, the time of day at its c1 five cycles earlier.
+  property p_reference_not_late;
+    @(posedge clk) disable iff (!rst_n) read_valid && read_reference |-> read_time <= $past(
+        tod, 5
+    );
+  endproperty
+  a_reference_not_late :
+  assert property (p_reference_not_late);
+
 endmodule
 
 bind pbr_static_check pbr_static_check_checker u_pbr_static_check_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .issue_valid (issue.valid),
-    .issue_ready (issue.ready),
-    .issue_seq   (issue.data.seq),
-    .sym_valid   (sym.valid),
-    .sym_ready   (sym.ready),
-    .sym_seq     (sym.data.seq),
-    .result_valid(result.valid),
-    .result_ready(result.ready),
-    .result_seq  (result.data.seq),
-    .result_fail (result.data.fail),
-    .cfg_valid   (cfg.valid),
-    .cfg_table_id(cfg.table_id),
-    .cfg_sweep   (cfg.sweep),
-    .cfg_busy    (cfg_busy),
-    .s_ref_tready(s_ref_tready)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .issue_valid   (issue.valid),
+    .issue_ready   (issue.ready),
+    .issue_seq     (issue.data.seq),
+    .sym_valid     (sym.valid),
+    .sym_ready     (sym.ready),
+    .sym_seq       (sym.data.seq),
+    .result_valid  (result.valid),
+    .result_ready  (result.ready),
+    .result_seq    (result.data.seq),
+    .result_fail   (result.data.fail),
+    .cfg_valid     (cfg.valid),
+    .cfg_table_id  (cfg.table_id),
+    .cfg_sweep     (cfg.sweep),
+    .cfg_busy      (cfg_busy),
+    .s_ref_tready  (s_ref_tready),
+    .tod           (tod),
+    .read_valid    (valid[6]),
+    .read_reference(stage[6].reference_valid),
+    .read_time     (stage[6].written)
 );

@@ -12,6 +12,10 @@ module tb_band;
   localparam int unsigned INVALIDATE_BASE = 0;
   localparam int unsigned INVALIDATE_SET = 32;
   localparam int unsigned STREAM_BASE = 64;
+  localparam int unsigned RACE_BASE = 40;
+  localparam int RACE_FIRST = -3;
+  localparam int RACE_LAST = 12;
+  localparam int unsigned RACE_SETTLE = 32;
 
   typedef logic [127:0] wide_t;
 
@@ -188,7 +192,7 @@ module tb_band;
     @(posedge clk);
   endtask
 
-  task automatic compare(int unsigned index, longint unsigned latest);
+  task automatic compare(int unsigned index);
     logic            valid;
     wide_t           upper;
     wide_t           lower;
@@ -208,29 +212,108 @@ module tb_band;
                model[index].lower, model[index].upper);
         errors++;
       end
-      if (written < model[index].accepted || written > model[index].accepted + latest) begin
+      if (written != model[index].accepted) begin
         $error("index %0d written at %0d, accepted at %0d", index, written, model[index].accepted);
         errors++;
       end
     end
   endtask
 
-  // Invalidates at random while the stream runs
-  logic invalidating;
+  // Invalidates at random while the stream runs, or at scheduled cycles
+  logic            invalidating;
+  longint unsigned scheduled_cycle[2];
+  int unsigned     scheduled_index[2];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       invalidate       <= 1'b0;
       invalidate_index <= '0;
-    end else begin
+    end else if (invalidating) begin
       automatic int unsigned index = INVALIDATE_BASE + $urandom_range(INVALIDATE_SET - 1);
-      invalidate       <= invalidating && ($urandom_range(3) == 0);
+      invalidate       <= ($urandom_range(3) == 0);
       invalidate_index <= SYM_IDX_W'(index);
-      if (invalidating && invalidate && model.exists(int'(invalidate_index))) begin
-        model[int'(invalidate_index)].valid = 1'b0;
+    end else begin
+      invalidate <= 1'b0;
+      for (int k = 0; k < 2; k++) begin
+        if (cycle + 1 == scheduled_cycle[k]) begin
+          invalidate       <= 1'b1;
+          invalidate_index <= SYM_IDX_W'(scheduled_index[k]);
+        end
       end
     end
+    if (rst_n && invalidate && model.exists(int'(invalidate_index))) begin
+      model[int'(invalidate_index)].valid = 1'b0;
+    end
   end
+
+  // An update accepted in cycle a and an invalidate of its index in cycle
+  // a + offset. The update must survive only an earlier invalidate.
+  task automatic race(int offset);
+    update_t         u;
+    longint unsigned at;
+    longint unsigned start;
+    int unsigned     index;
+    index   = RACE_BASE + $urandom_range(7);
+    u.index = index;
+    u.bps   = random_bps();
+    u.price = random_price();
+    @(posedge clk);
+    start              = cycle + 3;
+    scheduled_cycle[0] = start + longint'(offset);
+    scheduled_index[0] = index;
+    repeat (2) @(posedge clk);
+    send(u, at);
+    if (at != start) begin
+      $error("race update accepted at %0d, planned for %0d", at, start);
+      errors++;
+    end
+    repeat (RACE_SETTLE) @(posedge clk);
+    model[index] = expected_entry(u, at);
+    if (offset >= 0) model[index].valid = 1'b0;
+    compare(index);
+    scheduled_cycle[0] = 0;
+  endtask
+
+  // Two updates back to back while invalidates hold the pipeline, so the
+  // second waits in the spare slot when its own invalidate arrives.
+  task automatic race_buffered(logic kill_first);
+    update_t         first;
+    update_t         second;
+    longint unsigned at;
+    longint unsigned start;
+    first.index  = RACE_BASE + 8;
+    first.bps    = random_bps();
+    first.price  = random_price();
+    second.index = RACE_BASE + 9;
+    second.bps   = random_bps();
+    second.price = random_price();
+    @(posedge clk);
+    start              = cycle + 3;
+    scheduled_cycle[0] = start + 1;
+    scheduled_index[0] = kill_first ? first.index : RACE_BASE + 10;
+    scheduled_cycle[1] = start + 2;
+    scheduled_index[1] = second.index;
+    repeat (2) @(posedge clk);
+    send(first, at);
+    if (at != start) begin
+      $error("first update accepted at %0d, planned for %0d", at, start);
+      errors++;
+    end
+    model[first.index] = expected_entry(first, at);
+    send(second, at);
+    if (at != start + 1) begin
+      $error("second update accepted at %0d, planned for %0d", at, start + 1);
+      errors++;
+    end
+    repeat (RACE_SETTLE) @(posedge clk);
+    if (kill_first) model[first.index].valid = 1'b0;
+    model[second.index]       = expected_entry(second, at);
+    model[second.index].valid = 1'b0;
+    compare(first.index);
+    compare(second.index);
+    scheduled_cycle[0] = 0;
+    scheduled_cycle[1] = 0;
+  endtask
 
   // ---------------------------------------------------------------------------
   // Sequence
@@ -245,16 +328,18 @@ module tb_band;
     longint unsigned at;
     int unsigned     index;
 
-    errors           = 0;
-    dropped_expected = 0;
-    invalidating     = 1'b0;
-    rst_n            = 1'b0;
-    s_ref_tvalid     = 1'b0;
-    s_ref_tdata      = '0;
-    sweep            = 1'b0;
-    sweep_addr       = '0;
-    lookup           = 1'b0;
-    lookup_index     = '0;
+    errors             = 0;
+    scheduled_cycle[0] = 0;
+    scheduled_cycle[1] = 0;
+    dropped_expected   = 0;
+    invalidating       = 1'b0;
+    rst_n              = 1'b0;
+    s_ref_tvalid       = 1'b0;
+    s_ref_tdata        = '0;
+    sweep              = 1'b0;
+    sweep_addr         = '0;
+    lookup             = 1'b0;
+    lookup_index       = '0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
 
@@ -274,7 +359,7 @@ module tb_band;
       $error("%0d updates accepted before the sweep ended", accepted);
       errors++;
     end
-    for (int k = 0; k < 64; k++) compare($urandom_range(N_SYMBOLS - 1), 0);
+    for (int k = 0; k < 64; k++) compare($urandom_range(N_SYMBOLS - 1));
 
     // One update at a time, visible 16 cycles after its transfer
     for (int n = 0; n < SERIAL_UPDATES; n++) begin
@@ -293,9 +378,14 @@ module tb_band;
         model[index] = expected_entry(u, at);
       end
       repeat (VISIBLE_AFTER) @(posedge clk);
-      if (!is_dropped(u)) compare(index, VISIBLE_AFTER);
-      else if (u.index < N_SYMBOLS) compare(u.index, VISIBLE_AFTER);
+      if (!is_dropped(u)) compare(index);
+      else if (u.index < N_SYMBOLS) compare(u.index);
     end
+
+    // Updates racing invalidates of their own index
+    for (int offset = RACE_FIRST; offset <= RACE_LAST; offset++) race(offset);
+    race_buffered(1'b0);
+    race_buffered(1'b1);
 
     // Back to back, one distinct index each, with invalidates taking the port
     invalidating = 1'b1;
@@ -331,7 +421,7 @@ module tb_band;
     invalidating = 1'b0;
     repeat (VISIBLE_AFTER) @(posedge clk);
 
-    for (int n = 0; n < N_SYMBOLS; n++) compare(n, 64);
+    for (int n = 0; n < N_SYMBOLS; n++) compare(n);
 
     if (dropped_seen != dropped_expected) begin
       $error("%0d drops reported, %0d expected", dropped_seen, dropped_expected);

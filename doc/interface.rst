@@ -339,7 +339,10 @@ and the time of day at which its transfer is accepted, and marks the reference
 valid. Because the update is stored a few cycles after it is accepted, every
 decision that reads it has a time of day no earlier than its update time. An
 update whose index is N_SYMBOLS or more, or whose price is 0, negative or not
-representable in PRICE_W bits, is dropped and counted. The stream names a
+representable in PRICE_W bits, is dropped and counted. A REF_INVALIDATE commit
+also discards every update of its index whose transfer was accepted in or
+before the cycle of the commit, so no earlier update can mark the reference
+valid again. The stream names a
 symbol by the gate's own symbol index, which the market-data handler shares.
 
 Throttles

@@ -382,9 +382,9 @@ Beat   Bits     Field
 1      63:32    Failed-check bitmap
 ====== ======== ==========================================================
 
-The decision sequence number increases by one for every decision of any kind,
-including reports and control operations, so the numbers on one port have
-gaps.
+The decision sequence number is 0 for the first decision after reset and
+increases by one for every decision of any kind, including reports and
+control operations, so the numbers on one port have gaps.
 
 Session Streams
 ---------------
@@ -434,8 +434,12 @@ record carries the index in lane 2, the key in lane 3, and in lane 4 the
 command ([1:0]), the final status ([10:8]), the tick class ([19:16]) and the
 lot class ([23:20]); its sequence number is that of the first decision issued
 after the status became final. The commits that precede an insert produce no
-records of their own. The notional of a cancel, a malformed frame and a report
-is 0. Unused bits are 0.
+records of their own. In a decision record the notional is price times
+quantity of the message (0 for a cancel and a malformed frame), and in a
+report record lanes 6 and 7 carry the released notional. The time of day of a
+decision or report record is that of its issue cycle. A malformed report has
+report type 0. In the record of a message with a field error the session,
+account and side fields are not defined. Unused bits are 0.
 
 Execution Report Stream
 =======================
@@ -628,8 +632,10 @@ a command runs. A command takes up to a few thousand cycles.
 The effect of a command is seen by every decision issued once SYM_STATUS shows
 its final value. A decision already in the pipeline may see either state.
 
-An insert invalidates the reference and clears the attributes of its index
-before the key becomes visible, so a reused index inherits nothing. Live
+An insert that passes its index and key checks invalidates the reference and
+clears the attributes of its index before the key becomes visible, so a
+reused index inherits nothing. An insert that fails on its index or key
+changes nothing, the state of another symbol at that index included. Live
 orders keep their symbol key, so a cancel never depends on the symbol table
 and a pair, keyed by account and symbol key, survives a delete.
 
@@ -657,6 +663,8 @@ Code Operation        Result
                       replace pending, [33] cancel pending, ok when live
 5    Read throttle    r0 account message TAT, r1 account notional TAT
 ==== ================ ===========================================================
+
+With PAIR_LIMIT_EN = 0, read pair and load position return ok = 0.
 
 Reset and Initialization
 ========================

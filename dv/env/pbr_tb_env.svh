@@ -1,0 +1,626 @@
+// =============================================================================
+// pbr_tb_env.svh : environment and register access by name
+// =============================================================================
+
+class pbr_tb_env;
+  virtual pbr_tb_sys_if sys;
+  pbr_tb_port_driver    ports          [   N_PORTS];
+  pbr_tb_record_driver  ref_driver;
+  pbr_tb_record_driver  rpt_driver;
+  pbr_tb_axis_monitor   resp_monitors  [   N_PORTS];
+  pbr_tb_axis_monitor   sess_monitors  [N_SESSIONS];
+  pbr_tb_audit_monitor  audit_monitor;
+  pbr_tb_axil_master    axil;
+  pbr_tb_scoreboard     scoreboard;
+  pbr_tb_model          model;
+  int unsigned          control_errors;
+
+  function new(virtual pbr_tb_sys_if sys, virtual pbr_tb_axis_if order_vifs[N_PORTS],
+               virtual pbr_tb_axis_if resp_vifs[N_PORTS],
+               virtual pbr_tb_axis_if sess_vifs[N_SESSIONS], virtual pbr_tb_rec_if ref_vif,
+               virtual pbr_tb_rec_if rpt_vif, virtual pbr_tb_rec_if audit_vif,
+               virtual pbr_tb_axil_if axil_vif);
+    this.sys = sys;
+    scoreboard = new(sys);
+    model = scoreboard.model;
+    for (int p = 0; p < N_PORTS; p++) begin
+      ports[p] = new(p, order_vifs[p], sys);
+      ports[p].scoreboard = scoreboard;
+      resp_monitors[p] = new(0, p, resp_vifs[p], sys);
+      resp_monitors[p].scoreboard = scoreboard;
+    end
+    for (int s = 0; s < N_SESSIONS; s++) begin
+      sess_monitors[s] = new(1, s, sess_vifs[s], sys);
+      sess_monitors[s].scoreboard = scoreboard;
+    end
+    ref_driver = new(0, ref_vif, sys);
+    ref_driver.scoreboard = scoreboard;
+    rpt_driver = new(1, rpt_vif, sys);
+    rpt_driver.scoreboard = scoreboard;
+    audit_monitor = new(audit_vif, sys);
+    audit_monitor.scoreboard = scoreboard;
+    axil = new(axil_vif, sys);
+  endfunction
+
+  function void start();
+    axil.idle();
+    for (int p = 0; p < N_PORTS; p++) begin
+      automatic int q = p;
+      fork
+        ports[q].run();
+        resp_monitors[q].run();
+      join_none
+    end
+    for (int s = 0; s < N_SESSIONS; s++) begin
+      automatic int q = s;
+      fork
+        sess_monitors[q].run();
+      join_none
+    end
+    fork
+      ref_driver.run();
+      rpt_driver.run();
+      audit_monitor.run();
+    join_none
+  endfunction
+
+  function void control_error(string text);
+    control_errors++;
+    $error("[%0d] %s", sys.cycle, text);
+  endfunction
+
+  task cycles(int unsigned count);
+    repeat (count) @(posedge sys.clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reset and init sweep
+  // ---------------------------------------------------------------------------
+  task reset(int unsigned hold = 8);
+    sys.rst_n <= 1'b0;
+    foreach (ports[p]) begin
+      ports[p].abort = 1;
+      ports[p].flush();
+    end
+    ref_driver.abort = 1;
+    ref_driver.flush();
+    rpt_driver.abort = 1;
+    rpt_driver.flush();
+    cycles(hold);
+    scoreboard.reset();
+    sys.rst_n <= 1'b1;
+  endtask
+
+  task wait_init();
+    int unsigned limit = 2 * SWEEP_DEPTH + 1000;
+    while (sys.init_done !== 1'b1) begin
+      @(posedge sys.clk);
+      if (limit-- == 0) $fatal(1, "init_done never rose after reset");
+    end
+    cycles(2);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Register access
+  // ---------------------------------------------------------------------------
+  task write(logic [15:0] addr, logic [31:0] data);
+    logic [1:0] resp;
+    axil.write(addr, data, resp);
+    if (resp !== AXI_OKAY) control_error($sformatf("write %04h answered %0d", addr, resp));
+  endtask
+
+  task read(logic [15:0] addr, output logic [31:0] data);
+    logic [1:0] resp;
+    axil.read(addr, data, resp);
+    if (resp !== AXI_OKAY) control_error($sformatf("read %04h answered %0d", addr, resp));
+  endtask
+
+  task expect_read(logic [15:0] addr, logic [31:0] expected, string name);
+    logic [31:0] data;
+    read(addr, data);
+    if (data !== expected)
+      control_error($sformatf("%s (%04h) read %08h, expected %08h", name, addr, data, expected));
+  endtask
+
+  // A limit-write record carries shadow words 0 to 7 as they were at the commit
+  function void snapshot_shadow(pbr_tb_change change);
+    change.check_words = 1;
+    for (int w = 0; w < 8; w++) change.audit_words[32*w+:32] = axil.shadow[w];
+  endfunction
+
+  task write_shadow(logic [511:0] data, int unsigned words = 8);
+    for (int w = 0; w < words; w++) write(REG_SHADOW0 + 16'(4 * w), data[32*w+:32]);
+  endtask
+
+  // Commits one table entry. The model orders it against traffic by the
+  // 16-cycle rule, or exactly by its audit record.
+  task commit_entry(logic [3:0] table_id, int unsigned index, logic [511:0] data);
+    pbr_tb_change change = new();
+    write_shadow(data);
+    change.table_id = table_id;
+    change.index = index;
+    change.data = data;
+    change.expect_audit = AUDIT_EN;
+    change.audit_kind = AUD_LIMIT_WRITE;
+    change.audit_sub = 8'(table_id);
+    change.issue_cycle = sys.cycle;
+    snapshot_shadow(change);
+    model.add_change(change);
+    write(REG_COMMIT, {index[23:0], 4'h0, table_id});
+    change.resp_cycle = axil.last_resp_cycle;
+  endtask
+
+  task kill_register(logic [15:0] addr, int unsigned table_id, int unsigned index,
+                     logic [7:0] scope, logic [31:0] value, logic [511:0] data);
+    pbr_tb_change change = new();
+    change.table_id = table_id;
+    change.index = index;
+    change.data = data;
+
+    // Every account kill write is audited, the other registers only on a change
+    change.expect_audit = AUDIT_EN &&
+        (table_id == TBL_ACCOUNT_KILL || model.latest(table_id, index) != data);
+    change.audit_kind = AUD_KILL;
+    change.audit_sub = scope;
+    change.audit_value = (table_id == TBL_ACCOUNT_KILL) ? 64'(value) : data[63:0];
+    change.issue_cycle = sys.cycle;
+    model.add_change(change);
+    write(addr, value);
+    change.resp_cycle = axil.last_resp_cycle;
+  endtask
+
+  task set_global_kill(bit value);
+    kill_register(REG_KILL, TBL_GLOBAL_KILL, 0, AUDIT_SCOPE_GLOBAL, 32'(value), 512'(value));
+  endtask
+
+  task set_session_kill(logic [7:0] mask);
+    logic [7:0] kept = mask & 8'((1 << N_SESSIONS) - 1);
+    kill_register(REG_SESSION_KILL, TBL_SESSION_KILL, 0, AUDIT_SCOPE_SESSION, 32'(mask),
+                  512'(kept));
+  endtask
+
+  task set_account_kill(int unsigned account, bit value);
+    kill_register(REG_ACCOUNT_KILL, TBL_ACCOUNT_KILL, account, AUDIT_SCOPE_ACCOUNT, {
+                  value, 31'(account)}, 512'(value));
+  endtask
+
+  // The pin acts as a change seen from the cycle it is sampled
+  task set_kill_pin(bit value);
+    pbr_tb_change change = new();
+    change.table_id = TBL_KILL_PIN;
+    change.index = 0;
+    change.data = 512'(value);
+    change.expect_audit = AUDIT_EN && (model.latest(TBL_KILL_PIN, 0) != 512'(value));
+    change.audit_kind = AUD_KILL;
+    change.audit_sub = AUDIT_SCOPE_PIN;
+    change.audit_value = 64'(value);
+    change.issue_cycle = sys.cycle;
+    change.resp_cycle = sys.cycle + 1;
+    model.add_change(change);
+    sys.kill <= value;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tables by name
+  // ---------------------------------------------------------------------------
+  task set_account_order(int unsigned account, wide_t max_qty, wide_t max_notional);
+    logic [511:0] data = '0;
+    data[0+:32]  = max_qty[31:0];
+    data[32+:96] = max_notional[95:0];
+    commit_entry(TBL_ACCOUNT_ORDER, account, data);
+  endtask
+
+  task set_account_risk(int unsigned account, wide_t credit, logic [63:0] long_limit,
+                        logic [63:0] short_limit);
+    logic [511:0] data = '0;
+    data[0+:96]   = credit[95:0];
+    data[128+:64] = long_limit;
+    data[192+:64] = short_limit;
+    commit_entry(TBL_ACCOUNT_RISK, account, data);
+  endtask
+
+  task set_throttle(bit session_table, int unsigned index, logic [31:0] interval,
+                    logic [31:0] message_tolerance, logic [6:0] shift,
+                    logic [31:0] notional_tolerance, bit message_enable, bit notional_enable);
+    logic [511:0] data = '0;
+    data[0+:32]  = interval;
+    data[32+:32] = message_tolerance;
+    data[64+:7]  = shift;
+    data[96+:32] = notional_tolerance;
+    data[128]    = message_enable;
+    data[129]    = notional_enable;
+    commit_entry(session_table ? TBL_SESSION_THROTTLE : TBL_ACCOUNT_THROTTLE, index, data);
+  endtask
+
+  task set_symbol_attr(int unsigned index, bit restricted, bit locate_required, bit halted);
+    commit_entry(TBL_SYMBOL_ATTR, index, 512'({halted, locate_required, restricted}));
+  endtask
+
+  task set_tick_class(int unsigned tick_class, logic [63:0] size);
+    commit_entry(TBL_TICK_CLASS, tick_class, 512'(size));
+  endtask
+
+  task set_lot_class(int unsigned lot_class, logic [31:0] size);
+    commit_entry(TBL_LOT_CLASS, lot_class, 512'(size));
+  endtask
+
+  task set_stale_limit(logic [63:0] limit);
+    commit_entry(TBL_STALE_LIMIT, 0, 512'(limit));
+  endtask
+
+  task invalidate_reference(int unsigned index);
+    pbr_tb_change change = new();
+    write_shadow('0, 1);
+    change.table_id = TBL_REFERENCE;
+    change.index = index;
+    change.data = '0;
+    change.expect_audit = AUDIT_EN;
+    change.audit_kind = AUD_LIMIT_WRITE;
+    change.audit_sub = 8'(TBL_REF_INVALIDATE);
+    change.issue_cycle = sys.cycle;
+    model.add_change(change);
+    write(REG_COMMIT, {index[23:0], 4'h0, TBL_REF_INVALIDATE});
+    change.resp_cycle = axil.last_resp_cycle;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Symbols
+  // ---------------------------------------------------------------------------
+  task symbol_command(logic [1:0] command, logic [63:0] key, int unsigned index,
+                      int unsigned tick_class, int unsigned lot_class, output logic [2:0] status);
+    logic [31:0] data;
+    int unsigned polls = 0;
+    write(REG_SHADOW0, key[31:0]);
+    write(REG_SHADOW0 + 4, key[63:32]);
+    write(REG_SHADOW0 + 8, index);
+    write(REG_SHADOW0 + 12, {24'h0, 4'(lot_class), 4'(tick_class)});
+    write(REG_SYM_CMD, 32'(command));
+    do begin
+      read(REG_SYM_STATUS, data);
+      if (++polls > 5000) $fatal(1, "symbol command %0d on %016h never finished", command, key);
+    end while (data[2:0] == SYM_BUSY);
+    status = data[2:0];
+    if (AUDIT_EN) scoreboard.symbol_done(command, key, index, status);
+  endtask
+
+  task insert_symbol(logic [63:0] key, int unsigned index, int unsigned tick_class = 0,
+                     int unsigned lot_class = 0, bit full_allowed = 0);
+    logic [2:0] status;
+    symbol_command(SYM_INSERT, key, index, tick_class, lot_class, status);
+    if (status === SYM_DONE) model.insert_symbol(key, index, tick_class, lot_class);
+    else if (!(full_allowed && status === SYM_FULL))
+      control_error($sformatf("insert of symbol %016h at %0d: status %0d", key, index, status));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reference updates and reports
+  // ---------------------------------------------------------------------------
+  function void send_reference(int unsigned index, int unsigned bps, logic [63:0] price);
+    pbr_tb_ref_update update = new();
+    update.index = index;
+    update.bps   = bps;
+    update.price = price;
+    ref_driver.updates.push_back(update);
+  endfunction
+
+  function void send_report(int unsigned kind, int unsigned port, logic [31:0] coid,
+                            logic [31:0] qty = 0);
+    pbr_tb_report report = new();
+    report.kind = kind;
+    report.port = port;
+    report.coid = coid;
+    report.qty  = qty;
+    rpt_driver.reports.push_back(report);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Waiting for the pipeline to drain
+  // ---------------------------------------------------------------------------
+  function bit drivers_idle();
+    foreach (ports[p]) if (ports[p].busy || ports[p].queue.size() > 0) return 0;
+    return !ref_driver.busy && ref_driver.pending_count() == 0 && !rpt_driver.busy &&
+        rpt_driver.pending_count() == 0;
+  endfunction
+
+  task wait_quiet(int unsigned settle = 64, int unsigned limit = 2000000);
+    int unsigned quiet = 0;
+    int unsigned waited = 0;
+    while (quiet < settle) begin
+      @(posedge sys.clk);
+      if (drivers_idle()) quiet++;
+      else quiet = 0;
+      if (++waited > limit) $fatal(1, "traffic never drained");
+    end
+    waited = 0;
+    while (!scoreboard.idle()) begin
+      @(posedge sys.clk);
+      scoreboard.drain();
+      if (++waited > 20000) begin
+        scoreboard.final_check();
+        $fatal(1, "scoreboard never drained: outputs missing or stalled");
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Control ops on committed state
+  // ---------------------------------------------------------------------------
+  task control_op(logic [2:0] kind, int unsigned account, int unsigned port, logic [31:0] coid,
+                  logic [63:0] key, logic [63:0] position, output bit ok,
+                  output logic [63:0] results[4]);
+    logic [31:0] data;
+    int unsigned polls = 0;
+    wait_quiet(16);
+    write(REG_SHADOW0, {4'h0, 4'(port), 8'h0, 16'(account)});
+    write(REG_SHADOW0 + 4, coid);
+    write(REG_SHADOW0 + 8, key[31:0]);
+    write(REG_SHADOW0 + 12, key[63:32]);
+    write(REG_SHADOW0 + 16, position[31:0]);
+    write(REG_SHADOW0 + 20, position[63:32]);
+    write(REG_CTL_OP, 32'(kind));
+    scoreboard.control_issued();
+    do begin
+      read(REG_CTL_STATUS, data);
+      if (++polls > 5000) $fatal(1, "control op %0d never finished", kind);
+    end while (data[0]);
+    ok = data[1];
+    for (int r = 0; r < 4; r++) begin
+      logic [31:0] low, high;
+      read(REG_CTL_RESULT0 + 16'(8 * r), low);
+      read(REG_CTL_RESULT0 + 16'(8 * r + 4), high);
+      results[r] = {high, low};
+    end
+  endtask
+
+  task check_account(int unsigned account);
+    bit ok;
+    logic [63:0] results[4];
+    wide_t expected;
+    control_op(CTL_OP_READ_ACCOUNT, account, 0, 0, 0, 0, ok, results);
+    expected = model.reserved_of(account);
+    if (scoreboard.verbose) begin
+      $display("[%0d] read account %0d: %0d, expected %0d", sys.cycle, account, {
+               results[1][31:0], results[0]}, expected);
+    end
+    if ({results[1][31:0], results[0]} !== expected[95:0])
+      control_error($sformatf(
+                    "account %0d reserved notional %0d, expected %0d",
+                    account,
+                    {
+                      results[1][31:0], results[0]
+                    },
+                    expected
+                    ));
+  endtask
+
+  task check_pair(int unsigned account, logic [63:0] key);
+    bit ok;
+    logic [63:0] results[4];
+    pbr_tb_pair pair;
+    control_op(CTL_OP_READ_PAIR, account, 0, 0, key, 0, ok, results);
+    // Without the pair table no pair is ever found
+    pair = PAIR_LIMIT_EN ? model.pair_of(account, key) : null;
+    if (scoreboard.verbose) begin
+      $display("[%0d] read pair %0d/%016h: ok %0d position %0d buys %0d sells %0d", sys.cycle,
+               account, key, ok, $signed(results[0]), results[1], results[2]);
+    end
+    if (ok !== (pair != null))
+      control_error($sformatf(
+                    "pair %0d/%016h found %0d, expected %0d", account, key, ok, pair != null));
+    else if (pair != null &&
+             (results[0] !== 64'(pair.position) || results[1] !== 64'(pair.open_buys) ||
+              results[2] !== 64'(pair.open_sells)))
+      control_error($sformatf(
+                    "pair %0d/%016h position %0d buys %0d sells %0d, expected %0d %0d %0d",
+                    account,
+                    key,
+                    $signed(
+                        results[0]
+                    ),
+                    results[1],
+                    results[2],
+                    pair.position,
+                    pair.open_buys,
+                    pair.open_sells
+                    ));
+  endtask
+
+  task check_order(int unsigned port, logic [31:0] coid);
+    bit ok;
+    logic [63:0] results[4];
+    logic [63:0] expected[4];
+    pbr_tb_order order;
+    longint key = pbr_tb_model::order_key(port, coid);
+    control_op(CTL_OP_READ_ORDER, 0, port, coid, 0, 0, ok, results);
+    if (!model.orders.exists(key)) begin
+      if (ok) control_error($sformatf("order %0d/%0d found, expected none", port, coid));
+      return;
+    end
+    order = model.orders[key];
+    expected[0] = 64'(order.price);
+    expected[1] = {32'(order.filled), 32'(order.total)};
+    expected[2] = order.replace_pending ? 64'(order.new_price) : 64'h0;
+    expected[3] = {
+      30'h0,
+      order.cancel_pending,
+      order.replace_pending,
+      order.replace_pending ? 32'(order.new_total) : 32'h0
+    };
+    if (!ok) control_error($sformatf("order %0d/%0d not found", port, coid));
+    // The pending price and total are compared only while a replace is pending
+    else if (results[0] !== expected[0] || results[1] !== expected[1] ||
+             results[3][33:32] !== expected[3][33:32] ||
+             (order.replace_pending && (results[2] !== expected[2] ||
+                                        results[3][31:0] !== expected[3][31:0])))
+      control_error($sformatf(
+                    "order %0d/%0d read %h %h %h %h, expected %h %h %h %h",
+                    port,
+                    coid,
+                    results[0],
+                    results[1],
+                    results[2],
+                    results[3],
+                    expected[0],
+                    expected[1],
+                    expected[2],
+                    expected[3]
+                    ));
+  endtask
+
+  // Position load with no traffic, writing only the key and starting the op
+  task load_position_fast(int unsigned account, logic [63:0] key, longint position, output bit ok);
+    logic [31:0] data;
+    int unsigned polls = 0;
+    write(REG_SHADOW0, {16'h0, 16'(account)});
+    write(REG_SHADOW0 + 8, key[31:0]);
+    write(REG_SHADOW0 + 12, key[63:32]);
+    write(REG_SHADOW0 + 16, position[31:0]);
+    write(REG_SHADOW0 + 20, position[63:32]);
+    write(REG_CTL_OP, 32'(CTL_OP_LOAD_POSITION));
+    scoreboard.control_issued();
+    do begin
+      read(REG_CTL_STATUS, data);
+      if (++polls > 5000) $fatal(1, "position load never finished");
+    end while (data[0]);
+    ok = data[1];
+    if (ok) begin
+      pbr_tb_pair pair = model.pair_alloc(account, key);
+      pair.position = position;
+    end else model.pair_refused[pbr_tb_model::pair_key(account, key)] = 1;
+  endtask
+
+  task load_position(int unsigned account, logic [63:0] key, longint position, bit expect_ok);
+    bit ok;
+    logic [63:0] results[4];
+    pbr_tb_pair pair;
+    control_op(CTL_OP_LOAD_POSITION, account, 0, 0, key, 64'(position), ok, results);
+    if (!PAIR_LIMIT_EN) expect_ok = 0;
+    if (ok !== expect_ok)
+      control_error($sformatf("position load %0d/%016h answered ok %0d", account, key, ok));
+    if (ok) begin
+      pair = model.pair_alloc(account, key);
+      pair.position = position;
+      model.pair_free_check(account, key);
+    end
+  endtask
+
+  task check_throttle(int unsigned account);
+    bit ok;
+    logic [63:0] results[4];
+    logic [63:0] message_tat;
+    logic [63:0] notional_tat;
+    control_op(CTL_OP_READ_THROTTLE, account, 0, 0, 0, 0, ok, results);
+    message_tat  = model.tat_of($sformatf("a%0dm", account));
+    notional_tat = model.tat_of($sformatf("a%0dn", account));
+    if (results[0] !== message_tat || results[1] !== notional_tat)
+      control_error($sformatf(
+                    "account %0d throttle TAT %0d %0d, expected %0d %0d",
+                    account,
+                    results[0],
+                    results[1],
+                    message_tat,
+                    notional_tat
+                    ));
+  endtask
+
+  task expect_symbol(logic [1:0] command, logic [63:0] key, int unsigned index,
+                     logic [2:0] expected);
+    logic [2:0] status;
+    symbol_command(command, key, index, 0, 0, status);
+    if (status !== expected)
+      control_error($sformatf(
+                    "symbol command %0d on %016h index %0d: status %0d, expected %0d",
+                    command,
+                    key,
+                    index,
+                    status,
+                    expected
+                    ));
+    if (status == SYM_DONE && command == SYM_DELETE) model.delete_symbol(key);
+  endtask
+
+  task check_unmapped();
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    axil.read(16'h0300, data, resp);
+    if (resp !== AXI_SLVERR || data !== 0)
+      control_error($sformatf("unmapped read answered %0d with %08h", resp, data));
+    axil.write(16'h0300, 32'h1234, resp);
+    if (resp !== AXI_SLVERR) control_error($sformatf("unmapped write answered %0d", resp));
+  endtask
+
+  // Writes that are refused, and writes and reads of the wrong direction
+  task expect_write_response(logic [15:0] addr, logic [31:0] data, logic [1:0] expected);
+    logic [1:0] resp;
+    axil.write(addr, data, resp);
+    if (resp !== expected)
+      control_error($sformatf(
+                    "write of %08h to %04h answered %0d, expected %0d", data, addr, resp, expected
+                    ));
+  endtask
+
+  task set_symbol_classes(logic [63:0] key, int unsigned tick_class, int unsigned lot_class);
+    logic [2:0] status;
+    symbol_command(SYM_SET_CLASS, key, 0, tick_class, lot_class, status);
+    if (status !== SYM_DONE)
+      control_error($sformatf("set class of symbol %016h: status %0d", key, status));
+    else model.set_classes(key, tick_class, lot_class);
+  endtask
+
+  task check_access_rules();
+    logic [1:0] resp;
+    expect_write_response(REG_COMMIT, 32'h0000_000B, AXI_SLVERR);
+    expect_write_response(REG_COMMIT, {24'(N_ACCOUNTS), 4'h0, TBL_ACCOUNT_ORDER}, AXI_SLVERR);
+    expect_write_response(REG_COMMIT, {24'(16), 4'h0, TBL_TICK_CLASS}, AXI_SLVERR);
+    expect_write_response(REG_ACCOUNT_KILL, 32'h8000_0000 | N_ACCOUNTS, AXI_SLVERR);
+    expect_write_response(REG_SYM_CMD, 32'h3, AXI_SLVERR);
+    expect_write_response(REG_CTL_OP, 32'h0, AXI_SLVERR);
+    expect_write_response(REG_CTL_OP, 32'h6, AXI_SLVERR);
+    expect_write_response(REG_CTL_OP, 32'h7, AXI_SLVERR);
+    expect_write_response(REG_ID, 32'h0, AXI_OKAY);
+    expect_read(REG_ID, ID_VALUE, "ID after a write");
+    expect_write_response(REG_PORT_APPROVALS, 32'h0, AXI_OKAY);
+    expect_read(REG_COMMIT, 32'h0, "COMMIT");
+    expect_read(REG_ACCOUNT_KILL, 32'h0, "ACCOUNT_KILL");
+    expect_read(REG_CTL_OP, 32'h0, "CTL_OP");
+    write(REG_SHADOW0 + 8, 32'h1234_5678);
+    expect_read(REG_SHADOW0 + 8, 32'h1234_5678, "SHADOW2");
+    expect_read(REG_SHADOW0 + 8 + 2, 32'h1234_5678, "SHADOW2 with address bits 1:0 set");
+    axil.write(REG_SHADOW0 + 8, 32'hAABB_CCDD, resp, 4'b0101);
+    expect_read(REG_SHADOW0 + 8, 32'h12BB_56DD, "SHADOW2 after a write of bytes 0 and 2");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Counters and identification
+  // ---------------------------------------------------------------------------
+  task check_counters();
+    wait_quiet(16);
+    for (int p = 0; p < N_PORTS; p++) begin
+      logic [15:0] offset = 16'(PORT_STRIDE * p);
+      expect_read(REG_PORT_APPROVALS + offset, 32'(model.port_approvals[p]), "APPROVED");
+      expect_read(REG_PORT_REJECTS + offset, 32'(model.port_rejects[p]), "REJECTED");
+    end
+    for (int r = 0; r < 32; r++)
+      expect_read(REG_REASON_REJECTS + 16'(4 * r), 32'(model.reason_rejects[r]), "REASON");
+    expect_read(REG_RPT_APPLIED, 32'(model.rpt_applied), "RPT_APPLIED");
+    expect_read(REG_RPT_UNMATCHED, 32'(model.rpt_unmatched), "RPT_UNMATCHED");
+    expect_read(REG_RPT_OVERFILL, 32'(model.rpt_overfill), "RPT_OVERFILL");
+    expect_read(REG_RPT_MALFORMED, 32'(model.rpt_malformed), "RPT_MALFORMED");
+    expect_read(REG_REF_DROPPED, 32'(model.ref_dropped), "REF_DROPPED");
+  endtask
+
+  task check_identity();
+    expect_read(REG_ID, ID_VALUE, "ID");
+    expect_read(REG_VERSION, VERSION_VALUE, "VERSION");
+    expect_read(REG_BUILD0, {8'(QTY_W), 8'(PRICE_W), 8'(N_SESSIONS), 8'(N_PORTS)}, "BUILD0");
+    expect_read(REG_BUILD1, {29'h0, AUDIT_EN, PAIR_LIMIT_EN, THROTTLE_EN}, "BUILD1");
+    expect_read(REG_N_SYMBOLS, N_SYMBOLS, "N_SYMBOLS");
+    expect_read(REG_N_ACCOUNTS, N_ACCOUNTS, "N_ACCOUNTS");
+    expect_read(REG_N_ORDERS, N_ORDERS, "N_ORDERS");
+    expect_read(REG_N_PAIRS, N_PAIRS, "N_PAIRS");
+  endtask
+
+  function int unsigned total_errors();
+    return scoreboard.errors + control_errors;
+  endfunction
+endclass

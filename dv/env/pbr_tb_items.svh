@@ -1,0 +1,264 @@
+// =============================================================================
+// pbr_tb_items.svh : frames, records and stream items
+// =============================================================================
+
+// -----------------------------------------------------------------------------
+// Strategy frame as driven on one port
+// -----------------------------------------------------------------------------
+class pbr_tb_frame;
+  int unsigned        port;
+  logic        [63:0] beats       [$];
+  logic        [ 7:0] keeps       [$];
+  bit                 lasts       [$];
+  int unsigned        idle_before;
+
+  longint             first_cycle;
+  longint             last_cycle;
+  logic        [63:0] last_tod;
+
+  static function pbr_tb_frame order(int unsigned port, logic [7:0] msg_type, int unsigned session,
+                                     int unsigned account, int unsigned side, bit locate,
+                                     logic [63:0] key, logic [31:0] coid, logic [31:0] qty,
+                                     logic [63:0] price);
+    pbr_tb_frame frame = new();
+    int unsigned count;
+    frame.port = port;
+    count = (msg_type == MSG_CANCEL) ? BEATS_SHORT : BEATS_LONG;
+    frame.beats.push_back({16'h0, 16'(account), 7'h0, locate, 8'(side), 8'(session), msg_type});
+    frame.beats.push_back(key);
+    frame.beats.push_back({qty, coid});
+    frame.beats.push_back(price);
+    for (int b = 4; b < count; b++) frame.beats.push_back({$urandom(), $urandom()});
+    for (int b = 0; b < count; b++) begin
+      frame.keeps.push_back(8'hFF);
+      frame.lasts.push_back(b == count - 1);
+    end
+    return frame;
+  endfunction
+
+  function pbr_tb_frame copy();
+    pbr_tb_frame frame = new();
+    frame.port  = port;
+    frame.beats = beats;
+    frame.keeps = keeps;
+    frame.lasts = lasts;
+    return frame;
+  endfunction
+
+  // Fields
+  function logic [7:0] msg_type();
+    return beats[0][7:0];
+  endfunction
+  function int unsigned session();
+    return beats[0][15:8];
+  endfunction
+  function int unsigned side();
+    return beats[0][23:16];
+  endfunction
+  function bit locate();
+    return beats[0][24];
+  endfunction
+  function int unsigned account();
+    return beats[0][47:32];
+  endfunction
+  function logic [63:0] key();
+    return (beats.size() > 1) ? beats[1] : '0;
+  endfunction
+  function logic [31:0] coid();
+    return (beats.size() > 2) ? beats[2][31:0] : '0;
+  endfunction
+  function logic [31:0] qty();
+    return (beats.size() > 2) ? beats[2][63:32] : '0;
+  endfunction
+  function logic [63:0] price();
+    return (beats.size() > 3) ? beats[3] : '0;
+  endfunction
+
+  function bit known_type();
+    return msg_type() inside {MSG_NEW, MSG_CANCEL, MSG_REPLACE};
+  endfunction
+
+  function string type_name();
+    case (msg_type())
+      MSG_NEW:     return "NEW";
+      MSG_CANCEL:  return "CANCEL";
+      MSG_REPLACE: return "REPLACE";
+      default:     return "OTHER";
+    endcase
+  endfunction
+
+  function int unsigned length();
+    return (msg_type() == MSG_CANCEL) ? BEATS_SHORT : BEATS_LONG;
+  endfunction
+
+  // Framing: tkeep, tlast position and type
+  function bit malformed();
+    if (!known_type()) return 1;
+    if (beats.size() != length()) return 1;
+    foreach (keeps[b]) if (keeps[b] != 8'hFF) return 1;
+    foreach (lasts[b]) if (lasts[b] != (b == beats.size() - 1)) return 1;
+    return 0;
+  endfunction
+
+  function string describe();
+    return $sformatf(
+        "port %0d type %0h session %0d account %0d side %0d coid %0d qty %0d price %0d",
+        port,
+        msg_type(),
+        session(),
+        account(),
+        side(),
+        coid(),
+        qty(),
+        $signed(
+            price()
+        )
+    );
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Response record
+// -----------------------------------------------------------------------------
+class pbr_tb_response;
+  int unsigned        port;
+  logic        [ 7:0] status;
+  logic        [ 7:0] reason;
+  logic        [ 7:0] msg_type;
+  logic        [ 7:0] spare;
+  logic        [31:0] seq;
+  logic        [31:0] coid;
+  logic        [31:0] fail;
+  bit                 framing_ok;
+  longint             first_cycle;
+
+  function string describe();
+    return $sformatf(
+        "status %0h reason %0d type %0h seq %0d coid %0d bitmap %08h",
+        status,
+        reason,
+        msg_type,
+        seq,
+        coid,
+        fail
+    );
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Message seen on a session stream
+// -----------------------------------------------------------------------------
+class pbr_tb_copy;
+  int unsigned        session;
+  int unsigned        tid;
+  logic        [63:0] beats       [$];
+  bit                 framing_ok;
+  longint             first_cycle;
+endclass
+
+// -----------------------------------------------------------------------------
+// Execution report and reference update records
+// -----------------------------------------------------------------------------
+class pbr_tb_report;
+  int unsigned        kind;
+  int unsigned        port;
+  logic        [31:0] coid;
+  logic        [31:0] qty;
+  longint             accept_cycle;
+
+  function logic [127:0] pack();
+    return {32'h0, qty, coid, 16'h0, 8'(port), 8'(kind)};
+  endfunction
+
+  function bit malformed();
+    if (kind < 1 || kind > 7) return 1;
+    if (port >= N_PORTS) return 1;
+    if (kind == RPT_FILL && (qty == 0 || (QTY_W < 32 && qty >= (33'd1 << QTY_W)))) return 1;
+    return 0;
+  endfunction
+
+  function string describe();
+    return $sformatf("report kind %0d port %0d coid %0d qty %0d", kind, port, coid, qty);
+  endfunction
+endclass
+
+class pbr_tb_ref_update;
+  int unsigned        index;
+  int unsigned        bps;
+  logic        [63:0] price;
+  longint             accept_cycle;
+  logic        [63:0] accept_tod;
+
+  function logic [127:0] pack();
+    return {price, 16'h0, 16'(bps), 32'(index)};
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Audit record, split into its lanes
+// -----------------------------------------------------------------------------
+class pbr_tb_audit;
+  logic   [511:0] raw;
+  longint         cycle;
+
+  function logic [63:0] lane(int unsigned n);
+    return raw[64*n+:64];
+  endfunction
+  function logic [7:0] kind();
+    return raw[7:0];
+  endfunction
+  function logic [7:0] sub_kind();
+    return raw[15:8];
+  endfunction
+  function logic [7:0] port();
+    return raw[23:16];
+  endfunction
+  function logic [31:0] seq();
+    return raw[63:32];
+  endfunction
+  function logic [63:0] time_of_day();
+    return lane(1);
+  endfunction
+  function logic [31:0] fail();
+    return raw[128+:32];
+  endfunction
+  function logic [31:0] index();
+    return raw[128+:32];
+  endfunction
+  function logic [4:0] reason();
+    return raw[128+56+:5];
+  endfunction
+  function bit approve();
+    return raw[128+63];
+  endfunction
+  function logic [1:0] report_outcome();
+    return raw[448+40+:2];
+  endfunction
+  function logic [7:0] report_type();
+    return raw[448+32+:8];
+  endfunction
+  function logic [7:0] session();
+    return raw[31:24];
+  endfunction
+  function logic [15:0] account();
+    return raw[128+32+:16];
+  endfunction
+  function logic [7:0] side();
+    return raw[128+48+:8];
+  endfunction
+  function logic [95:0] notional();
+    return raw[384+:96];
+  endfunction
+  function logic [63:0] key_or_value();
+    return raw[192+:64];
+  endfunction
+  function logic [31:0] coid();
+    return raw[256+:32];
+  endfunction
+  function logic [31:0] quantity();
+    return raw[288+:32];
+  endfunction
+  function logic [63:0] price();
+    return raw[320+:64];
+  endfunction
+endclass

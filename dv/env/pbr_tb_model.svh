@@ -1,0 +1,810 @@
+// =============================================================================
+// pbr_tb_model.svh : transaction-level reference model of the gate
+// =============================================================================
+
+typedef logic [127:0] wide_t;
+typedef logic signed [127:0] swide_t;
+
+localparam int unsigned TBL_GLOBAL_KILL = 'h10;
+localparam int unsigned TBL_SESSION_KILL = 'h11;
+localparam int unsigned TBL_KILL_PIN = 'h12;
+localparam int unsigned TBL_REFERENCE = 'h13;
+
+localparam logic [7:0] AUDIT_SCOPE_GLOBAL = 8'd0;
+localparam logic [7:0] AUDIT_SCOPE_SESSION = 8'd1;
+localparam logic [7:0] AUDIT_SCOPE_ACCOUNT = 8'd2;
+localparam logic [7:0] AUDIT_SCOPE_PIN = 8'd3;
+
+function automatic wide_t max_value(int unsigned width);
+  return (width >= 128) ? '1 : ((wide_t'(1) << width) - 1);
+endfunction
+
+function automatic wide_t saturate(wide_t value, int unsigned width);
+  return (value > max_value(width)) ? max_value(width) : value;
+endfunction
+
+// -----------------------------------------------------------------------------
+// One write that orders may or may not see yet
+// -----------------------------------------------------------------------------
+class pbr_tb_change;
+  int unsigned         table_id;
+  int unsigned         index;
+  logic        [511:0] data;
+
+  // Audit record that names the first op to see it
+  bit                  expect_audit;
+  logic        [  7:0] audit_kind;
+  logic        [  7:0] audit_sub;
+  longint              seq_first     = -1;
+  logic        [ 63:0] audit_value;
+  bit                  check_words;
+  logic        [255:0] audit_words;
+
+  longint              issue_cycle;
+  longint              resp_cycle    = -1;
+
+  // Value replaced while trying it out
+  bit                  had_old;
+  logic        [511:0] old_data;
+
+  function string describe();
+    return $sformatf("table %0h index %0d resp cycle %0d seq_first %0d", table_id, index,
+                     resp_cycle, seq_first);
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Live order and pair records
+// -----------------------------------------------------------------------------
+class pbr_tb_order;
+  int unsigned        port;
+  int unsigned        session;
+  int unsigned        account;
+  int unsigned        side;
+  logic        [63:0] key;
+  logic        [31:0] coid;
+  longint             price;
+  longint             total;
+  longint             filled;
+  bit                 replace_pending;
+  longint             new_price;
+  longint             new_total;
+  bit                 cancel_pending;
+
+  static function longint open_of(longint total, longint filled);
+    return (total > filled) ? total - filled : 0;
+  endfunction
+
+  function longint current_open();
+    return open_of(total, filled);
+  endfunction
+
+  function wide_t reserve();
+    wide_t value = wide_t'(price) * wide_t'(current_open());
+    wide_t pending;
+    if (replace_pending) begin
+      pending = wide_t'(new_price) * wide_t'(open_of(new_total, filled));
+      if (pending > value) value = pending;
+    end
+    return value;
+  endfunction
+
+  function longint open_quantity();
+    longint value = current_open();
+    if (replace_pending && open_of(new_total, filled) > value) value = open_of(new_total, filled);
+    return value;
+  endfunction
+endclass
+
+class pbr_tb_pair;
+  longint position;
+  longint open_buys;
+  longint open_sells;
+endclass
+
+// -----------------------------------------------------------------------------
+// Result of evaluating one order op
+// -----------------------------------------------------------------------------
+class pbr_tb_eval;
+  logic   [31:0] fail;
+  logic   [31:0] free;
+  bit            found;
+  wide_t         cost;
+  longint        dq;
+  wide_t         notional;
+
+  function bit approve();
+    return fail == 0;
+  endfunction
+
+  // Bits that the model leaves free take the observed value
+  function bit accept(logic [31:0] observed);
+    if (((fail ^ observed) & ~free) != 0) return 0;
+    fail = observed;
+    return 1;
+  endfunction
+
+  function logic [4:0] reason();
+    for (int b = 0; b < 32; b++) if (fail[b]) return 5'(b);
+    return 0;
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Model
+// -----------------------------------------------------------------------------
+class pbr_tb_model;
+
+  // Cycles by which an op's time of day may exceed the estimate
+  int                      now_slack;
+
+  // Configuration, raw shadow entries by table and index
+  logic            [511:0] cfg_entries[longint];
+  pbr_tb_change            pending                      [$];
+
+  // Symbol directory
+  int unsigned             sym_index[logic                   [63:0]];
+  int unsigned             sym_tick[logic                    [63:0]];
+  int unsigned             sym_lot[logic                     [63:0]];
+  logic            [ 63:0] sym_key_of[int unsigned];
+
+  // Committed state
+  pbr_tb_order             orders[longint];
+  wide_t                   reserved[int unsigned];
+  pbr_tb_pair              pairs[string];
+
+  // Pairs whose position load was refused, so their buckets are full
+  bit                      pair_refused[string];
+  logic            [ 63:0] tat[string];
+
+  // Counters
+  longint unsigned         port_approvals[int unsigned];
+  longint unsigned         port_rejects[int unsigned];
+  longint unsigned         reason_rejects[int unsigned];
+  longint unsigned         rpt_applied;
+  longint unsigned         rpt_unmatched;
+  longint unsigned         rpt_overfill;
+  longint unsigned         rpt_malformed;
+  longint unsigned         ref_dropped;
+
+  function new();
+    reset();
+  endfunction
+
+  function void reset();
+    cfg_entries.delete();
+    pending.delete();
+    sym_index.delete();
+    sym_tick.delete();
+    sym_lot.delete();
+    sym_key_of.delete();
+    orders.delete();
+    reserved.delete();
+    pairs.delete();
+    pair_refused.delete();
+    tat.delete();
+    for (int p = 0; p < N_PORTS; p++) begin
+      port_approvals[p] = 0;
+      port_rejects[p]   = 0;
+    end
+    for (int r = 0; r < 32; r++) reason_rejects[r] = 0;
+    rpt_applied   = 0;
+    rpt_unmatched = 0;
+    rpt_overfill  = 0;
+    rpt_malformed = 0;
+    ref_dropped   = 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Configuration access
+  // ---------------------------------------------------------------------------
+  static function longint entry_key(int unsigned table_id, int unsigned index);
+    return (longint'(table_id) << 40) | longint'(index);
+  endfunction
+
+  function logic [511:0] entry(int unsigned table_id, int unsigned index);
+    longint key = entry_key(table_id, index);
+    return cfg_entries.exists(key) ? cfg_entries[key] : '0;
+  endfunction
+
+  function logic [31:0] word(int unsigned table_id, int unsigned index, int unsigned w);
+    logic [511:0] data = entry(table_id, index);
+    return data[32*w+:32];
+  endfunction
+
+  function void write_entry(int unsigned table_id, int unsigned index, logic [511:0] data);
+    cfg_entries[entry_key(table_id, index)] = data;
+  endfunction
+
+  function void apply_change(pbr_tb_change change);
+    longint key = entry_key(change.table_id, change.index);
+    change.had_old = cfg_entries.exists(key);
+    if (change.had_old) change.old_data = cfg_entries[key];
+    cfg_entries[key] = change.data;
+  endfunction
+
+  function void undo_change(pbr_tb_change change);
+    longint key = entry_key(change.table_id, change.index);
+    if (change.had_old) cfg_entries[key] = change.old_data;
+    else cfg_entries.delete(key);
+  endfunction
+
+  function void add_change(pbr_tb_change change);
+    pending.push_back(change);
+  endfunction
+
+  // Latest value written to an entry, answered or not
+  function logic [511:0] latest(int unsigned table_id, int unsigned index);
+    for (int i = pending.size() - 1; i >= 0; i--)
+    if (pending[i].table_id == table_id && pending[i].index == index) return pending[i].data;
+    return entry(table_id, index);
+  endfunction
+
+  // Writes seen at once, with no traffic in flight
+  function void apply_now(int unsigned table_id, int unsigned index, logic [511:0] data);
+    write_entry(table_id, index, data);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Decoded limits
+  // ---------------------------------------------------------------------------
+  function wide_t max_qty(int unsigned account);
+    return saturate(wide_t'(word(TBL_ACCOUNT_ORDER, account, 0)), QTY_W);
+  endfunction
+
+  function wide_t max_notional(int unsigned account);
+    logic [511:0] data = entry(TBL_ACCOUNT_ORDER, account);
+    return saturate(wide_t'(data[32+:96]), NOTIONAL_W);
+  endfunction
+
+  function wide_t credit_limit(int unsigned account);
+    logic [511:0] data = entry(TBL_ACCOUNT_RISK, account);
+    return saturate(wide_t'(data[0+:96]), NOTIONAL_W);
+  endfunction
+
+  function wide_t long_limit(int unsigned account);
+    logic [511:0] data = entry(TBL_ACCOUNT_RISK, account);
+    return saturate(wide_t'(data[128+:64]), POS_W);
+  endfunction
+
+  function wide_t short_limit(int unsigned account);
+    logic [511:0] data = entry(TBL_ACCOUNT_RISK, account);
+    return saturate(wide_t'(data[192+:64]), POS_W);
+  endfunction
+
+  function wide_t tick_size(int unsigned tick_class);
+    logic [511:0] data = entry(TBL_TICK_CLASS, tick_class);
+    return (data[63:0] == 0) ? 1 : wide_t'(data[63:0]);
+  endfunction
+
+  function wide_t lot_size(int unsigned lot_class);
+    logic [511:0] data = entry(TBL_LOT_CLASS, lot_class);
+    return (data[31:0] == 0) ? 1 : wide_t'(data[31:0]);
+  endfunction
+
+  function bit global_kill();
+    return word(TBL_GLOBAL_KILL, 0, 0) [0] | word(TBL_KILL_PIN, 0, 0) [0];
+  endfunction
+
+  function bit session_kill(int unsigned session);
+    return word(TBL_SESSION_KILL, 0, 0) [session];
+  endfunction
+
+  function bit account_kill(int unsigned account);
+    return word(TBL_ACCOUNT_KILL, account, 0) [0];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Symbols and references
+  // ---------------------------------------------------------------------------
+  // Every answered write is in force once traffic has drained
+  function void commit_answered();
+    pbr_tb_change keep[$];
+    foreach (pending[i]) begin
+      if (pending[i].resp_cycle >= 0) apply_change(pending[i]);
+      else keep.push_back(pending[i]);
+    end
+    pending = keep;
+  endfunction
+
+  function void insert_symbol(logic [63:0] key, int unsigned index, int unsigned tick_class,
+                              int unsigned lot_class);
+    commit_answered();
+    sym_index[key] = index;
+    sym_tick[key] = tick_class;
+    sym_lot[key] = lot_class;
+    sym_key_of[index] = key;
+    write_entry(TBL_REFERENCE, index, '0);
+    write_entry(TBL_SYMBOL_ATTR, index, '0);
+  endfunction
+
+  function void set_classes(logic [63:0] key, int unsigned tick_class, int unsigned lot_class);
+    if (!sym_index.exists(key)) return;
+    sym_tick[key] = tick_class;
+    sym_lot[key]  = lot_class;
+  endfunction
+
+  function void delete_symbol(logic [63:0] key);
+    if (!sym_index.exists(key)) return;
+    sym_key_of.delete(sym_index[key]);
+    sym_index.delete(key);
+    sym_tick.delete(key);
+    sym_lot.delete(key);
+  endfunction
+
+  // Reference update as a change, or null when it is dropped
+  function pbr_tb_change reference_change(pbr_tb_ref_update update);
+    pbr_tb_change change;
+    wide_t price, bps, delta;
+    logic signed [63:0] signed_price = update.price;
+    if (update.index >= N_SYMBOLS || signed_price <= 0 ||
+        (PRICE_W < 64 && signed_price > (64'sd1 <<< (PRICE_W - 1)) - 1)) begin
+      ref_dropped++;
+      return null;
+    end
+    price = wide_t'(update.price);
+    bps = (update.bps > 10000) ? 10000 : update.bps;
+    delta = (price * bps) / 10000;
+    change = new();
+    change.table_id = TBL_REFERENCE;
+    change.index = update.index;
+    change.data = '0;
+    change.data[0] = 1'b1;
+    change.data[64+:128] = price + delta;
+    change.data[192+:128] = price - delta;
+    change.data[320+:64] = update.accept_tod;
+    change.issue_cycle = update.accept_cycle;
+    change.resp_cycle = update.accept_cycle;
+    return change;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Keys
+  // ---------------------------------------------------------------------------
+  static function longint order_key(int unsigned port, logic [31:0] coid);
+    return (longint'(port) << 32) | longint'(coid);
+  endfunction
+
+  static function string pair_key(int unsigned account, logic [63:0] key);
+    return $sformatf("%0d:%016h", account, key);
+  endfunction
+
+  function pbr_tb_pair pair_of(int unsigned account, logic [63:0] key);
+    string name = pair_key(account, key);
+    if (pairs.exists(name)) return pairs[name];
+    return null;
+  endfunction
+
+  function pbr_tb_pair pair_alloc(int unsigned account, logic [63:0] key);
+    string name = pair_key(account, key);
+    if (!pairs.exists(name)) begin
+      pairs[name] = new();
+    end
+    return pairs[name];
+  endfunction
+
+  function void pair_free_check(int unsigned account, logic [63:0] key);
+    string name = pair_key(account, key);
+    if (pairs.exists(
+            name
+        ) && pairs[name].position == 0 && pairs[name].open_buys == 0 && pairs[name].open_sells == 0)
+      pairs.delete(name);
+  endfunction
+
+  function wide_t reserved_of(int unsigned account);
+    return reserved.exists(account) ? reserved[account] : 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Throttles
+  // ---------------------------------------------------------------------------
+  function logic [63:0] tat_of(string name);
+    return tat.exists(name) ? tat[name] : 0;
+  endfunction
+
+  // Pass test of one bucket: max(TAT, now) + cost - now <= T, exact
+  function bit bucket_pass(string name, logic [63:0] now, wide_t cost, logic [31:0] tolerance);
+    wide_t start = (tat_of(name) > now) ? wide_t'(tat_of(name)) : wide_t'(now);
+    return (start + cost - wide_t'(now)) <= wide_t'(tolerance);
+  endfunction
+
+  function void bucket_take(string name, logic [63:0] now, wide_t cost);
+    wide_t start = (tat_of(name) > now) ? wide_t'(tat_of(name)) : wide_t'(now);
+    wide_t next = start + cost;
+    tat[name] = next[63:0];
+  endfunction
+
+  function wide_t notional_cost(wide_t cost, logic [31:0] shift_word);
+    int unsigned shift = shift_word[6:0];
+    wide_t value = (shift >= 128) ? 0 : (cost >> shift);
+    return (value > 64'hFFFF_FFFF_FFFF_FFFF) ? 64'hFFFF_FFFF_FFFF_FFFF : value;
+  endfunction
+
+  // Message and notional results of the four buckets, and their update
+  function void throttle(int unsigned session, int unsigned account, logic [63:0] now, wide_t cost,
+                         bit take, output bit message_fail, output bit notional_fail);
+    string names[2];
+    int unsigned tables[2];
+    int unsigned indexes[2];
+    message_fail = 0;
+    notional_fail = 0;
+    names[0] = $sformatf("s%0d", session);
+    names[1] = $sformatf("a%0d", account);
+    tables[0] = TBL_SESSION_THROTTLE;
+    tables[1] = TBL_ACCOUNT_THROTTLE;
+    indexes[0] = session;
+    indexes[1] = account;
+    for (int b = 0; b < 2; b++) begin
+      logic [31:0] interval = word(tables[b], indexes[b], 0);
+      logic [31:0] message_tolerance = word(tables[b], indexes[b], 1);
+      logic [31:0] shift = word(tables[b], indexes[b], 2);
+      logic [31:0] notional_tolerance = word(tables[b], indexes[b], 3);
+      logic [31:0] enables = word(tables[b], indexes[b], 4);
+      wide_t n_cost = notional_cost(cost, shift);
+      if (take) begin
+        if (enables[0]) bucket_take({names[b], "m"}, now, wide_t'(interval));
+        if (enables[1]) bucket_take({names[b], "n"}, now, n_cost);
+      end else begin
+        if (enables[0] && !bucket_pass({names[b], "m"}, now, wide_t'(interval), message_tolerance))
+          message_fail = 1;
+        if (enables[1] && !bucket_pass({names[b], "n"}, now, n_cost, notional_tolerance))
+          notional_fail = 1;
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Order evaluation, with no change of state
+  // ---------------------------------------------------------------------------
+  function pbr_tb_eval evaluate(pbr_tb_frame frame, logic [63:0] now);
+    pbr_tb_eval result = new();
+    logic [31:0] fail = 0;
+    logic [7:0] msg_type = frame.msg_type();
+    int unsigned session = frame.session();
+    int unsigned account = frame.account();
+    int unsigned side = frame.side();
+    logic [63:0] key = frame.key();
+    logic signed [63:0] price = frame.price();
+    wide_t qty = wide_t'(frame.qty());
+    longint order_id = order_key(frame.port, frame.coid());
+    pbr_tb_order order;
+    bit skip_commit_checks = 0;
+    result.free = 0;
+    result.cost = 0;
+    result.dq = 0;
+    result.found = orders.exists(order_id);
+    if (result.found) order = orders[order_id];
+
+    // Framing and fields
+    if (frame.malformed()) begin
+      result.fail = 32'h1;
+      return result;
+    end
+    if (session >= N_SESSIONS) fail[CHK_BAD_SESSION] = 1;
+    if (account >= N_ACCOUNTS) fail[CHK_BAD_ACCOUNT] = 1;
+    if (side > 2) fail[CHK_BAD_SIDE] = 1;
+    if (msg_type != MSG_CANCEL) begin
+      if (qty == 0 || (QTY_W < 32 && qty >= (wide_t'(1) << QTY_W))) fail[CHK_BAD_QUANTITY] = 1;
+      if (price <= 0 || (PRICE_W < 64 && price > (64'sd1 <<< (PRICE_W - 1)) - 1))
+        fail[CHK_BAD_PRICE] = 1;
+    end
+    if (fail != 0) begin
+      result.fail = fail;
+      return result;
+    end
+
+    // Cancels check the book only
+    if (msg_type == MSG_CANCEL) begin
+      if (!result.found) fail[CHK_UNKNOWN_ID] = 1;
+      else if (order.session != session || order.account != account || order.key != key ||
+               order.side != side)
+        fail[CHK_MISMATCH] = 1;
+      result.fail = fail;
+      return result;
+    end
+
+    // Kill
+    if (global_kill()) fail[CHK_KILL_GLOBAL] = 1;
+    if (session_kill(session)) fail[CHK_KILL_SESSION] = 1;
+    if (account_kill(account)) fail[CHK_KILL_ACCOUNT] = 1;
+
+    // Symbol, attributes, reference, tick and lot
+    if (!sym_index.exists(key)) begin
+      fail[CHK_UNKNOWN_SYMBOL] = 1;
+    end else begin
+      int unsigned index = sym_index[key];
+      logic [31:0] attr = word(TBL_SYMBOL_ATTR, index, 0);
+      logic [511:0] reference = entry(TBL_REFERENCE, index);
+      logic [63:0] stale_limit = {word(TBL_STALE_LIMIT, 0, 1), word(TBL_STALE_LIMIT, 0, 0)};
+      if (attr[2]) fail[CHK_HALTED] = 1;
+      if (attr[0]) fail[CHK_RESTRICTED] = 1;
+      if (side == SIDE_SHORT && attr[1] && !frame.locate()) fail[CHK_LOCATE] = 1;
+      if (!reference[0]) begin
+        fail[CHK_NO_REFERENCE] = 1;
+      end else begin
+        // The update is written up to 16 cycles after its transfer, and
+        // without audit the op's own time is known only from below. An op
+        // near the update may even find a negative age, so the result is free
+        // wherever the candidate times disagree.
+        for (int d = -16; d <= now_slack; d++) begin
+          logic [63:0] age = now - reference[320+:64] + 64'(longint'(d) * TOD_STEP);
+          if (d == -16) fail[CHK_STALE] = age > stale_limit;
+          else if ((age > stale_limit) != fail[CHK_STALE]) result.free[CHK_STALE] = 1;
+        end
+        if (wide_t'(price) > reference[64+:128]) fail[CHK_ABOVE_BAND] = 1;
+        if (wide_t'(price) < reference[192+:128]) fail[CHK_BELOW_BAND] = 1;
+      end
+      if ((wide_t'(price) % tick_size(sym_tick[key])) != 0) fail[CHK_TICK] = 1;
+      if ((qty % lot_size(sym_lot[key])) != 0) fail[CHK_LOT] = 1;
+    end
+
+    // Per-order limits
+    result.notional = wide_t'(price) * qty;
+    if (qty > max_qty(account)) fail[CHK_MAX_QUANTITY] = 1;
+    if (result.notional > max_notional(account)) fail[CHK_MAX_NOTIONAL] = 1;
+
+    // Book
+    if (msg_type == MSG_NEW) begin
+      if (result.found) fail[CHK_DUPLICATE_ID] = 1;
+      if (orders.size() >= N_ORDERS) fail[CHK_BOOK_FULL] = 1;
+      if (PAIR_LIMIT_EN && pair_of(
+              account, key
+          ) == null && pair_refused.exists(
+              pair_key(account, key)
+          ))
+        fail[CHK_PAIR_FULL] = 1;
+      result.cost = result.notional;
+      result.dq   = longint'(qty);
+    end else begin
+      if (!result.found) begin
+        fail[CHK_UNKNOWN_ID] = 1;
+        skip_commit_checks   = 1;
+      end else begin
+        if (order.session != session || order.account != account || order.key != key ||
+            order.side != side)
+          fail[CHK_MISMATCH] = 1;
+        if (order.replace_pending || order.cancel_pending) fail[CHK_PENDING] = 1;
+        if (fail[CHK_MISMATCH] || fail[CHK_PENDING]) skip_commit_checks = 1;
+        else begin
+          longint open_new = pbr_tb_order::open_of(longint'(qty), order.filled);
+          wide_t  n_new = wide_t'(price) * wide_t'(open_new);
+          wide_t  n_old = order.reserve();
+          longint open_old = order.open_quantity();
+          result.cost = (n_new > n_old) ? n_new - n_old : 0;
+          result.dq   = (open_new > open_old) ? open_new - open_old : 0;
+        end
+      end
+    end
+
+    // Exposure and throttles
+    if (!skip_commit_checks) begin
+      bit message_fail, notional_fail;
+      if (result.cost > 0 && reserved_of(account) + result.cost > credit_limit(account))
+        fail[CHK_CREDIT] = 1;
+      if (PAIR_LIMIT_EN && result.dq > 0) begin
+        pbr_tb_pair pair = pair_of(account, key);
+        swide_t position = (pair != null) ? swide_t'(pair.position) : 0;
+        swide_t buys = (pair != null) ? swide_t'(pair.open_buys) : 0;
+        swide_t sells = (pair != null) ? swide_t'(pair.open_sells) : 0;
+        if (side == SIDE_BUY) begin
+          if (position + buys + swide_t'(result.dq) > swide_t'(long_limit(account)))
+            fail[CHK_LONG_LIMIT] = 1;
+        end else begin
+          if (sells - position + swide_t'(result.dq) > swide_t'(short_limit(account)))
+            fail[CHK_SHORT_LIMIT] = 1;
+        end
+      end
+      if (THROTTLE_EN) begin
+        throttle(session, account, now, result.cost, 0, message_fail, notional_fail);
+        if (message_fail) fail[CHK_MESSAGE_RATE] = 1;
+        if (notional_fail) fail[CHK_NOTIONAL_RATE] = 1;
+      end
+    end
+    result.fail = fail;
+    return result;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Order commit
+  // ---------------------------------------------------------------------------
+  function void commit(pbr_tb_frame frame, pbr_tb_eval result, logic [63:0] now);
+    logic [7:0] msg_type = frame.msg_type();
+    longint order_id = order_key(frame.port, frame.coid());
+    int unsigned account = frame.account();
+    pbr_tb_order order;
+    pbr_tb_pair pair;
+    bit message_fail, notional_fail;
+
+    if (!result.approve()) begin
+      port_rejects[frame.port]++;
+      reason_rejects[result.reason()]++;
+      return;
+    end
+    port_approvals[frame.port]++;
+
+    case (msg_type)
+      MSG_NEW: begin
+        order = new();
+        order.port = frame.port;
+        order.session = frame.session();
+        order.account = account;
+        order.side = frame.side();
+        order.key = frame.key();
+        order.coid = frame.coid();
+        order.price = longint'(frame.price());
+        order.total = longint'(frame.qty());
+        order.filled = 0;
+        orders[order_id] = order;
+      end
+      MSG_REPLACE: begin
+        order = orders[order_id];
+        order.replace_pending = 1;
+        order.new_price = longint'(frame.price());
+        order.new_total = longint'(frame.qty());
+      end
+      default: begin
+        orders[order_id].cancel_pending = 1;
+        return;
+      end
+    endcase
+
+    reserved[account] = reserved_of(account) + result.cost;
+    pair = pair_alloc(account, frame.key());
+    if (frame.side() == SIDE_BUY) pair.open_buys += result.dq;
+    else pair.open_sells += result.dq;
+    if (THROTTLE_EN)
+      throttle(frame.session(), account, now, result.cost, 1, message_fail, notional_fail);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Pending writes: which ones an op sees
+  // ---------------------------------------------------------------------------
+  // Applies every write the op must see, and returns those it may or may not see
+  function void settle(longint seq, longint first_cycle, ref pbr_tb_change open_changes[$]);
+    pbr_tb_change keep[$];
+    open_changes.delete();
+    foreach (pending[i]) begin
+      pbr_tb_change change = pending[i];
+      bit must_see = 0;
+      bit must_not = 0;
+      if (change.seq_first >= 0) begin
+        must_see = (seq >= change.seq_first);
+        must_not = !must_see;
+      end else if (change.resp_cycle >= 0 && first_cycle >= change.resp_cycle + 16) begin
+        must_see = 1;
+      end
+      if (must_see) apply_change(change);
+      else begin
+        keep.push_back(change);
+        if (!must_not) open_changes.push_back(change);
+      end
+    end
+    pending = keep;
+  endfunction
+
+  // Evaluates an op, choosing among the writes it may see the set that
+  // matches the observed bitmap
+  function pbr_tb_eval decide(pbr_tb_frame frame, longint seq, logic [63:0] now,
+                              logic [31:0] observed_fail, output bit ambiguous);
+    pbr_tb_change open_changes[$];
+    pbr_tb_eval result, first;
+    settle(seq, frame.first_cycle, open_changes);
+    ambiguous = open_changes.size() > 0;
+    if (!ambiguous) begin
+      result = evaluate(frame, now);
+      void'(result.accept(observed_fail));
+      return result;
+    end
+    for (int mask = 0; mask < (1 << open_changes.size()); mask++) begin
+      foreach (open_changes[i]) if (mask[i]) apply_change(open_changes[i]);
+      result = evaluate(frame, now);
+      if (mask == 0) first = result;
+      if (result.accept(observed_fail)) begin
+        pbr_tb_change keep[$];
+        foreach (pending[i]) begin
+          bit chosen = 0;
+          foreach (open_changes[j]) if (mask[j] && open_changes[j] == pending[i]) chosen = 1;
+          if (!chosen) keep.push_back(pending[i]);
+        end
+        pending = keep;
+        return result;
+      end
+      for (int i = open_changes.size() - 1; i >= 0; i--) if (mask[i]) undo_change(open_changes[i]);
+    end
+    return first;
+  endfunction
+
+  // Reports and control ops see every write made before them
+  function void settle_all_before(longint seq, longint cycle);
+    pbr_tb_change open_changes[$];
+    settle(seq, cycle, open_changes);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Execution reports
+  // ---------------------------------------------------------------------------
+  function void release_order(pbr_tb_order order, wide_t reserve_before, longint open_before,
+                              bit remove);
+    wide_t reserve_after = remove ? 0 : order.reserve();
+    longint open_after = remove ? 0 : order.open_quantity();
+    pbr_tb_pair pair = pair_alloc(order.account, order.key);
+    reserved[order.account] = reserved_of(order.account) - (reserve_before - reserve_after);
+    released += reserve_before - reserve_after;
+    if (order.side == SIDE_BUY) pair.open_buys -= (open_before - open_after);
+    else pair.open_sells -= (open_before - open_after);
+    if (remove) orders.delete(order_key(order.port, order.coid));
+    pair_free_check(order.account, order.key);
+  endfunction
+
+  // Notional released by the last report
+  wide_t released;
+
+  function rpt_outcome_e apply_report(pbr_tb_report report);
+    longint order_id;
+    pbr_tb_order order;
+    wide_t reserve_before;
+    longint open_before;
+    rpt_outcome_e outcome = RPT_OUT_APPLIED;
+
+    released = 0;
+    if (report.malformed()) begin
+      rpt_malformed++;
+      return RPT_OUT_MALFORMED;
+    end
+    order_id = order_key(report.port, report.coid);
+    if (!orders.exists(order_id)) begin
+      rpt_unmatched++;
+      return RPT_OUT_UNMATCHED;
+    end
+    order = orders[order_id];
+    reserve_before = order.reserve();
+    open_before = order.open_quantity();
+
+    case (report.kind)
+      RPT_ACK_NEW: ;
+      RPT_FILL: begin
+        longint quantity = longint'(report.qty);
+        pbr_tb_pair pair = pair_alloc(order.account, order.key);
+        if (order.side == SIDE_BUY) pair.position += quantity;
+        else pair.position -= quantity;
+        order.filled += quantity;
+        if (quantity > open_before) begin
+          outcome = RPT_OUT_OVERFILL;
+          release_order(order, reserve_before, open_before, 1);
+        end else begin
+          release_order(order, reserve_before, open_before, order.current_open() == 0);
+        end
+      end
+      RPT_ACK_REPLACE: begin
+        if (!order.replace_pending) outcome = RPT_OUT_UNMATCHED;
+        else begin
+          order.replace_pending = 0;
+          order.price = order.new_price;
+          order.total = order.new_total;
+          release_order(order, reserve_before, open_before, order.current_open() == 0);
+        end
+      end
+      RPT_REJECT_REPLACE: begin
+        if (!order.replace_pending) outcome = RPT_OUT_UNMATCHED;
+        else begin
+          order.replace_pending = 0;
+          release_order(order, reserve_before, open_before, order.current_open() == 0);
+        end
+      end
+      RPT_REJECT_CANCEL: begin
+        if (!order.cancel_pending) outcome = RPT_OUT_UNMATCHED;
+        else order.cancel_pending = 0;
+      end
+      default: release_order(order, reserve_before, open_before, 1);
+    endcase
+
+    case (outcome)
+      RPT_OUT_APPLIED:   rpt_applied++;
+      RPT_OUT_UNMATCHED: rpt_unmatched++;
+      RPT_OUT_OVERFILL:  rpt_overfill++;
+      default:           rpt_malformed++;
+    endcase
+    return outcome;
+  endfunction
+
+endclass

@@ -1,0 +1,19 @@
+// =============================================================================
+// pbr_tb_pkg.sv : testbench classes and reference model
+// =============================================================================
+
+package pbr_tb_pkg;
+
+  import pbr_pkg::*;
+  import pbr_tb_regs_pkg::*;
+
+  // Time of day advances by this many nanoseconds every clock
+  localparam int unsigned TOD_STEP = 3;
+
+  `include "pbr_tb_items.svh"
+  `include "pbr_tb_model.svh"
+  `include "pbr_tb_agents.svh"
+  `include "pbr_tb_scoreboard.svh"
+  `include "pbr_tb_env.svh"
+
+endpackage

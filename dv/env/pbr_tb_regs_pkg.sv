@@ -1,0 +1,100 @@
+// =============================================================================
+// pbr_tb_regs_pkg.sv : register offsets and field codes
+// =============================================================================
+
+package pbr_tb_regs_pkg;
+
+  typedef logic [15:0] reg_addr_t;
+
+  // ---------------------------------------------------------------------------
+  // Identification and status
+  // ---------------------------------------------------------------------------
+  localparam reg_addr_t REG_ID = 16'h0000;
+  localparam reg_addr_t REG_VERSION = 16'h0004;
+  localparam reg_addr_t REG_BUILD0 = 16'h0008;
+  localparam reg_addr_t REG_BUILD1 = 16'h000C;
+  localparam reg_addr_t REG_N_SYMBOLS = 16'h0010;
+  localparam reg_addr_t REG_N_ACCOUNTS = 16'h0014;
+  localparam reg_addr_t REG_N_ORDERS = 16'h0018;
+  localparam reg_addr_t REG_N_PAIRS = 16'h001C;
+  localparam reg_addr_t REG_STATUS = 16'h0020;
+
+  localparam logic [31:0] ID_VALUE = 32'h5042_5452;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+
+  // ---------------------------------------------------------------------------
+  // Kill
+  // ---------------------------------------------------------------------------
+  localparam reg_addr_t REG_KILL = 16'h0024;
+  localparam reg_addr_t REG_SESSION_KILL = 16'h0028;
+  localparam reg_addr_t REG_ACCOUNT_KILL = 16'h002C;
+
+  // ---------------------------------------------------------------------------
+  // Shadow words and table commit
+  // ---------------------------------------------------------------------------
+  localparam reg_addr_t REG_SHADOW0 = 16'h0040;
+  localparam int unsigned SHADOW_WORDS = 16;
+  localparam reg_addr_t REG_COMMIT = 16'h0080;
+
+  localparam logic [3:0] TBL_ACCOUNT_ORDER = 4'h1;
+  localparam logic [3:0] TBL_ACCOUNT_RISK = 4'h2;
+  localparam logic [3:0] TBL_ACCOUNT_THROTTLE = 4'h3;
+  localparam logic [3:0] TBL_SESSION_THROTTLE = 4'h4;
+  localparam logic [3:0] TBL_SYMBOL_ATTR = 4'h5;
+  localparam logic [3:0] TBL_TICK_CLASS = 4'h6;
+  localparam logic [3:0] TBL_LOT_CLASS = 4'h7;
+  localparam logic [3:0] TBL_STALE_LIMIT = 4'h8;
+  localparam logic [3:0] TBL_REF_INVALIDATE = 4'h9;
+  localparam logic [3:0] TBL_ACCOUNT_KILL = 4'hA;
+
+  // ---------------------------------------------------------------------------
+  // Symbol commands
+  // ---------------------------------------------------------------------------
+  localparam reg_addr_t REG_SYM_CMD = 16'h0090;
+  localparam reg_addr_t REG_SYM_STATUS = 16'h0094;
+
+  localparam logic [1:0] SYM_INSERT = 2'd0;
+  localparam logic [1:0] SYM_DELETE = 2'd1;
+  localparam logic [1:0] SYM_SET_CLASS = 2'd2;
+
+  localparam logic [2:0] SYM_IDLE = 3'd0;
+  localparam logic [2:0] SYM_BUSY = 3'd1;
+  localparam logic [2:0] SYM_DONE = 3'd2;
+  localparam logic [2:0] SYM_DUPLICATE = 3'd3;
+  localparam logic [2:0] SYM_NOT_FOUND = 3'd4;
+  localparam logic [2:0] SYM_FULL = 3'd5;
+  localparam logic [2:0] SYM_BAD_INDEX = 3'd6;
+
+  // ---------------------------------------------------------------------------
+  // Control ops on committed state
+  // ---------------------------------------------------------------------------
+  localparam reg_addr_t REG_CTL_OP = 16'h00A0;
+  localparam reg_addr_t REG_CTL_STATUS = 16'h00A4;
+  localparam reg_addr_t REG_CTL_RESULT0 = 16'h00C0;
+
+  localparam logic [2:0] CTL_OP_READ_ACCOUNT = 3'd1;
+  localparam logic [2:0] CTL_OP_READ_PAIR = 3'd2;
+  localparam logic [2:0] CTL_OP_LOAD_POSITION = 3'd3;
+  localparam logic [2:0] CTL_OP_READ_ORDER = 3'd4;
+  localparam logic [2:0] CTL_OP_READ_THROTTLE = 3'd5;
+
+  // ---------------------------------------------------------------------------
+  // Counters
+  // ---------------------------------------------------------------------------
+  localparam reg_addr_t REG_PORT_APPROVALS = 16'h0100;
+  localparam reg_addr_t REG_PORT_REJECTS = 16'h0104;
+  localparam int unsigned PORT_STRIDE = 8;
+  localparam reg_addr_t REG_REASON_REJECTS = 16'h0200;
+  localparam reg_addr_t REG_RPT_APPLIED = 16'h0280;
+  localparam reg_addr_t REG_RPT_UNMATCHED = 16'h0284;
+  localparam reg_addr_t REG_RPT_OVERFILL = 16'h0288;
+  localparam reg_addr_t REG_RPT_MALFORMED = 16'h028C;
+  localparam reg_addr_t REG_REF_DROPPED = 16'h0290;
+
+  // ---------------------------------------------------------------------------
+  // Responses
+  // ---------------------------------------------------------------------------
+  localparam logic [1:0] AXI_OKAY = 2'd0;
+  localparam logic [1:0] AXI_SLVERR = 2'd2;
+
+endpackage

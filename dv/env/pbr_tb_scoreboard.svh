@@ -1,0 +1,542 @@
+// =============================================================================
+// pbr_tb_scoreboard.svh : ordering, outcome and copy checks
+// =============================================================================
+
+// -----------------------------------------------------------------------------
+// One decided frame, waiting for its turn in sequence order
+// -----------------------------------------------------------------------------
+class pbr_tb_decision;
+  pbr_tb_frame    frame;
+  pbr_tb_response response;
+endclass
+
+class pbr_tb_latency;
+  int unsigned samples[string][int];
+endclass
+
+class pbr_tb_scoreboard;
+  pbr_tb_model                  model;
+  int unsigned                  errors;
+  int unsigned                  max_errors                                              = 30;
+
+  // Frames whose last beat was accepted, per port, awaiting a response
+  pbr_tb_frame                  inflight[int unsigned]                         [$];
+
+  // Responses by sequence number, awaiting the model
+  pbr_tb_decision               decided[longint];
+  longint                       last_seq[int unsigned];
+  longint                       max_seen_seq                                            = -1;
+  longint                       next_seq;
+
+  // Invisible ops: reports in stream order, control ops
+  pbr_tb_report                 reports                                    [$];
+  longint                       control_cycles                             [$];
+  pbr_tb_audit                  audits[longint];
+  pbr_tb_audit                  symbol_records                             [$];
+  logic                 [159:0] symbol_expected                            [$];
+
+  // Session copies: expected and seen, by session and source port
+  pbr_tb_frame                  expected_copies[int unsigned][int unsigned]        [$];
+  pbr_tb_copy                   seen_copies[int unsigned][int unsigned]            [$];
+
+  // Results
+  longint unsigned              decisions_checked;
+  longint unsigned              approvals_checked;
+  longint unsigned              reports_checked;
+  longint unsigned              copies_checked;
+  longint unsigned              ambiguous_decisions;
+  pbr_tb_latency                latency;
+  bit                           measure_latency;
+  bit                           measure_egress;
+  bit                           verbose;
+  longint                       max_report_delay;
+  longint                       window_start;
+  longint                       window_end;
+  longint                       window_count;
+  virtual pbr_tb_sys_if         sys;
+
+  function new(virtual pbr_tb_sys_if sys);
+    this.sys = sys;
+    model = new();
+    latency = new();
+    verbose = $test$plusargs("VERBOSE");
+    measure_egress = 1;
+    reset();
+  endfunction
+
+  function void reset();
+    model.reset();
+    inflight.delete();
+    decided.delete();
+    last_seq.delete();
+    reports.delete();
+    control_cycles.delete();
+    audits.delete();
+    symbol_records.delete();
+    symbol_expected.delete();
+    expected_copies.delete();
+    seen_copies.delete();
+    for (int p = 0; p < N_PORTS; p++) last_seq[p] = -1;
+    max_seen_seq = -1;
+    next_seq = 0;
+  endfunction
+
+  function void fail(string text);
+    errors++;
+    if (errors <= max_errors) $error("[%0d] %s", sys.cycle, text);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Inputs from agents
+  // ---------------------------------------------------------------------------
+  function void frame_sent(pbr_tb_frame frame);
+    inflight[frame.port].push_back(frame);
+  endfunction
+
+  function void report_sent(pbr_tb_report report);
+    reports.push_back(report);
+    advance();
+  endfunction
+
+  function void reference_sent(pbr_tb_ref_update update);
+    pbr_tb_change change = model.reference_change(update);
+    if (change != null) model.add_change(change);
+  endfunction
+
+  function void control_issued();
+    control_cycles.push_back(sys.cycle);
+  endfunction
+
+  function void response_seen(pbr_tb_response response);
+    pbr_tb_decision decision;
+    if (!response.framing_ok) fail($sformatf("port %0d: response record framing", response.port));
+    if (!inflight.exists(response.port) || inflight[response.port].size() == 0) begin
+      fail($sformatf(
+           "port %0d: response with no frame in flight: %s", response.port, response.describe()));
+      return;
+    end
+    decision = new();
+    decision.frame = inflight[response.port].pop_front();
+    decision.response = response;
+    if (longint'(response.seq) <= last_seq[response.port])
+      fail($sformatf(
+           "port %0d: sequence %0d after %0d", response.port, response.seq, last_seq[response.port]
+           ));
+    if (decided.exists(response.seq)) fail($sformatf("sequence %0d used twice", response.seq));
+    last_seq[response.port] = response.seq;
+    if (longint'(response.seq) > max_seen_seq) max_seen_seq = response.seq;
+    decided[response.seq] = decision;
+    if (response.first_cycle >= window_start && response.first_cycle < window_end) window_count++;
+    if (measure_latency) begin
+      string name = $sformatf(
+          "response %s %0d beats", decision.frame.type_name(), decision.frame.beats.size()
+      );
+      latency.samples[name][int'(response.first_cycle-decision.frame.last_cycle)]++;
+    end
+    advance();
+  endfunction
+
+  function void copy_seen(pbr_tb_copy copy);
+    if (!copy.framing_ok)
+      fail($sformatf("session %0d: tkeep or TID changed inside a message", copy.session));
+    if (copy.tid >= N_PORTS) begin
+      fail($sformatf("session %0d: TID %0d out of range", copy.session, copy.tid));
+      return;
+    end
+    seen_copies[copy.session][copy.tid].push_back(copy);
+    match_copies(copy.session, copy.tid);
+  endfunction
+
+  function void audit_seen(pbr_tb_audit record);
+    if (!AUDIT_EN) begin
+      fail("audit record on a build without audit");
+      return;
+    end
+    case (record.kind())
+      AUD_DECISION, AUD_REPORT: begin
+        if (audits.exists(record.seq())) fail($sformatf("audit sequence %0d twice", record.seq()));
+        audits[record.seq()] = record;
+        if (longint'(record.seq()) > max_seen_seq) max_seen_seq = record.seq();
+      end
+      AUD_LIMIT_WRITE, AUD_KILL: match_change(record);
+      AUD_SYMBOL: begin
+        symbol_records.push_back(record);
+        match_symbols();
+      end
+      default: fail($sformatf("audit record of unknown kind %0h", record.kind()));
+    endcase
+    advance();
+  endfunction
+
+  // Limit-write and kill records name the first op that sees the change
+  function void match_change(pbr_tb_audit record);
+    foreach (model.pending[i]) begin
+      pbr_tb_change change = model.pending[i];
+      bit same;
+      if (!change.expect_audit || change.seq_first >= 0) continue;
+      if (record.kind() == AUD_LIMIT_WRITE)
+        same = ((change.audit_kind == AUD_LIMIT_WRITE && change.audit_sub == record.sub_kind()) ||
+                (change.table_id == TBL_ACCOUNT_KILL && record.sub_kind() == CFG_ACCOUNT_KILL)) &&
+            change.index == record.index();
+      else same = change.audit_kind == AUD_KILL && change.audit_sub == record.index();
+      if (same) begin
+        change.seq_first = record.seq();
+        if (record.kind() == AUD_LIMIT_WRITE && change.check_words &&
+            record.raw[192+:256] !== change.audit_words)
+          fail($sformatf(
+               "limit-write record of table %0d index %0d: shadow words %h, expected %h",
+               record.sub_kind(),
+               record.index(),
+               record.raw[192+:256],
+               change.audit_words
+               ));
+        if (record.kind() == AUD_KILL && (record.sub_kind() !== 8'h00 || record.key_or_value() !== change.audit_value))
+          fail($sformatf(
+               "kill record of scope %0d: table ID %0d value %h, expected %h",
+               record.index(),
+               record.sub_kind(),
+               record.key_or_value(),
+               change.audit_value
+               ));
+        return;
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Symbol command records, matched in command order
+  // ---------------------------------------------------------------------------
+  function void symbol_done(logic [1:0] command, logic [63:0] key, int unsigned index,
+                            logic [2:0] status);
+    symbol_expected.push_back({29'(index), status, key, 64'(command)});
+    match_symbols();
+  endfunction
+
+  function void match_symbols();
+    while (symbol_expected.size() > 0 && symbol_records.size() > 0) begin
+      logic [159:0] expected = symbol_expected.pop_front();
+      pbr_tb_audit record = symbol_records.pop_front();
+      logic [1:0] command = expected[1:0];
+      logic [63:0] key = expected[127:64];
+      logic [2:0] status = expected[130:128];
+      logic [31:0] index = 32'(expected[159:131]);
+      if (record.key_or_value() !== key || record.raw[256+:2] !== command ||
+          record.raw[256+8+:3] !== status ||
+          (command == SYM_INSERT && status == SYM_DONE && record.index() !== index))
+        fail($sformatf(
+             "symbol record key %h command %0d status %0d index %0d, expected %h %0d %0d %0d",
+             record.key_or_value(),
+             record.raw[256+:2],
+             record.raw[256+8+:3],
+             record.index(),
+             key,
+             command,
+             status,
+             index
+             ));
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Session copies, matched per session and source port
+  // ---------------------------------------------------------------------------
+  function void match_copies(int unsigned session, int unsigned port);
+    while (expected_copies.exists(
+        session
+    ) && expected_copies[session].exists(
+        port
+    ) && expected_copies[session][port].size() > 0 && seen_copies.exists(
+        session
+    ) && seen_copies[session].exists(
+        port
+    ) && seen_copies[session][port].size() > 0) begin
+      pbr_tb_frame expected = expected_copies[session][port].pop_front();
+      pbr_tb_copy  copy = seen_copies[session][port].pop_front();
+      copies_checked++;
+      if (copy.beats != expected.beats)
+        fail($sformatf(
+             "session %0d port %0d: copy differs from %s", session, port, expected.describe()));
+      if (measure_latency && measure_egress)
+        latency.samples[$sformatf(
+            "egress %0d beats", expected.beats.size()
+        )][int'(copy.first_cycle-expected.last_cycle)]++;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Sequence-order processing
+  // ---------------------------------------------------------------------------
+  // An op with no response took sequence number n when a later op has been
+  // seen and no port can still answer with n
+  function bit invisible(longint n);
+    if (max_seen_seq <= n) return 0;
+    for (int p = 0; p < N_PORTS; p++)
+    if (last_seq[p] < n && inflight.exists(p) && inflight[p].size() > 0) return 0;
+    return 1;
+  endfunction
+
+  // Waits on limit-write and kill records that the audit stream will name
+  function bit waiting_for_audit();
+    if (!AUDIT_EN) return 0;
+    foreach (model.pending[i]) begin
+      pbr_tb_change change = model.pending[i];
+      if (change.expect_audit && change.seq_first < 0) begin
+        if (change.resp_cycle >= 0 && sys.cycle > change.resp_cycle + 20000) begin
+          fail($sformatf("no audit record for write %s", change.describe()));
+          change.expect_audit = 0;
+          continue;
+        end
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function void advance();
+    forever begin
+      longint n = next_seq;
+      if (decided.exists(n)) begin
+        if (AUDIT_EN && !audits.exists(n)) return;
+        if (waiting_for_audit()) return;
+        process_decision(decided[n], n);
+        decided.delete(n);
+      end else if (AUDIT_EN && audits.exists(n)) begin
+        if (audits[n].kind() != AUD_REPORT) return;
+        if (reports.size() == 0) begin
+          fail($sformatf("audit report record %0d with no report sent", n));
+          audits.delete(n);
+        end else begin
+          if (waiting_for_audit()) return;
+          process_report(reports.pop_front(), n);
+        end
+      end else if (invisible(
+              n
+          ) && (control_cycles.size() > 0 || (!AUDIT_EN && reports.size() > 0))) begin
+        if (waiting_for_audit()) return;
+        if (control_cycles.size() > 0 && (AUDIT_EN || reports.size() == 0 ||
+                                          control_cycles[0] < reports[0].accept_cycle))
+          void'(control_cycles.pop_front());
+        else process_report(reports.pop_front(), n);
+      end else return;
+      next_seq++;
+    end
+  endfunction
+
+  // With nothing in flight, trailing reports and control ops come in order
+  function void drain();
+    advance();
+    if (AUDIT_EN) return;
+    foreach (inflight[p]) if (inflight[p].size() > 0) return;
+    if (decided.size() > 0) return;
+    while (reports.size() > 0 || control_cycles.size() > 0) begin
+      if (control_cycles.size() > 0 &&
+          (reports.size() == 0 || control_cycles[0] < reports[0].accept_cycle))
+        void'(control_cycles.pop_front());
+      else process_report(reports.pop_front(), next_seq);
+      next_seq++;
+    end
+  endfunction
+
+  function bit idle();
+    foreach (inflight[p]) if (inflight[p].size() > 0) return 0;
+    foreach (expected_copies[s, p]) if (expected_copies[s][p].size() > 0) return 0;
+    return decided.size() == 0 && reports.size() == 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Checks of one decision
+  // ---------------------------------------------------------------------------
+  function void process_decision(pbr_tb_decision decision, longint seq);
+    pbr_tb_frame frame = decision.frame;
+    pbr_tb_response response = decision.response;
+    pbr_tb_eval result;
+    logic [63:0] now;
+    bit ambiguous;
+    logic [7:0] expected_type;
+    logic [31:0] expected_coid;
+    string where = $sformatf("seq %0d %s", seq, frame.describe());
+
+    // Time of issue: from the audit record when built, else c1 uncontended
+    now = frame.last_tod + TOD_STEP;
+    if (AUDIT_EN) now = audits[seq].time_of_day();
+
+    // Without audit the op was issued before its response left, no later
+    model.now_slack = AUDIT_EN ? 0 : int'(response.first_cycle - frame.last_cycle);
+
+    result = model.decide(frame, seq, now, response.fail, ambiguous);
+    if (ambiguous) ambiguous_decisions++;
+    if (verbose) begin
+      $display("[%0d] %s: first beat %0d last %0d, expected %08h, seen %s", sys.cycle, where,
+               frame.first_cycle, frame.last_cycle, result.fail, response.describe());
+    end
+    expected_type = frame.malformed() ? 8'h00 : frame.msg_type();
+    expected_coid = frame.malformed() ? 32'h0 : frame.coid();
+    decisions_checked++;
+
+    if (response.status !== (result.approve() ? 8'h01 : 8'h02) ||
+        response.fail !== result.fail || response.reason !== 8'(result.reason()))
+      fail($sformatf(
+           "%s: expected %s bitmap %08h reason %0d, seen %s",
+           where,
+           result.approve() ? "ack" : "reject",
+           result.fail,
+           result.reason(),
+           response.describe()
+           ));
+    if (response.coid !== expected_coid || response.msg_type !== expected_type ||
+        response.spare !== 8'h00)
+      fail($sformatf("%s: response fields, seen %s", where, response.describe()));
+
+    if (AUDIT_EN) check_decision_audit(audits[seq], frame, result, seq);
+    if (AUDIT_EN) audits.delete(seq);
+
+    if (result.approve()) begin
+      approvals_checked++;
+      expected_copies[frame.session()][frame.port].push_back(frame);
+      match_copies(frame.session(), frame.port);
+    end
+    model.commit(frame, result, now);
+  endfunction
+
+  function void check_decision_audit(pbr_tb_audit record, pbr_tb_frame frame, pbr_tb_eval result,
+                                     longint seq);
+    logic [7:0] op_kind = frame.malformed() ? 8'd4 : frame.msg_type();
+    if (record.kind() !== AUD_DECISION || record.sub_kind() !== op_kind ||
+        record.port() !== 8'(frame.port) ||
+        record.fail() !== result.fail || record.approve() !== result.approve() ||
+        record.reason() !== result.reason())
+      fail($sformatf(
+           "seq %0d: audit decision record kind %0h op %0d port %0d bitmap %08h approve %0d",
+           seq,
+           record.kind(),
+           record.sub_kind(),
+           record.port(),
+           record.fail(),
+           record.approve()
+           ));
+    // Out-of-range session, account or side values are not compared, because
+    // the record holds them at the build's widths
+    if (!frame.malformed() && (result.fail & 32'hE) == 0 &&
+        (record.session() !== 8'(frame.session()) || record.account() !== 16'(frame.account()) ||
+         record.side() !== 8'(frame.side()) || record.key_or_value() !== frame.key() || record.coid() !== frame.coid()))
+      fail($sformatf(
+           "seq %0d: audit decision fields session %0d account %0d side %0d key %h coid %0d",
+           seq,
+           record.session(),
+           record.account(),
+           record.side(),
+           record.key_or_value(),
+           record.coid()
+           ));
+    if (!frame.malformed() && frame.msg_type() != MSG_CANCEL && (record.quantity() !== frame.qty() || record.price() !== frame.price()))
+      fail($sformatf(
+           "seq %0d: audit decision quantity %0d price %0d",
+           seq,
+           record.quantity(),
+           $signed(
+               record.price()
+           )
+           ));
+    if ((frame.malformed() || frame.msg_type() == MSG_CANCEL) && record.notional() !== 0)
+      fail($sformatf(
+           "seq %0d: audit notional %0d of a cancel or malformed frame", seq, record.notional()));
+    if (record.time_of_day() < frame.last_tod || record.time_of_day() > frame.last_tod + 4096)
+      fail($sformatf(
+           "seq %0d: audit time %0d outside the op's window from %0d",
+           seq,
+           record.time_of_day(),
+           frame.last_tod
+           ));
+  endfunction
+
+  function void process_report(pbr_tb_report report, longint seq);
+    rpt_outcome_e outcome;
+    model.settle_all_before(seq, report.accept_cycle);
+    outcome = model.apply_report(report);
+    reports_checked++;
+    if (verbose) begin
+      $display("[%0d] seq %0d %s accepted at %0d: outcome %0d", sys.cycle, seq, report.describe(),
+               report.accept_cycle, outcome);
+    end
+    if (AUDIT_EN && audits.exists(seq)) begin
+      pbr_tb_audit record = audits[seq];
+
+      // A report type outside 1 to 7 is audited as 0, as a malformed frame is
+      logic [7:0] expected_type = (report.kind >= 1 && report.kind <= 7) ? 8'(report.kind) : 8'h00;
+      if (record.cycle - report.accept_cycle > max_report_delay)
+        max_report_delay = record.cycle - report.accept_cycle;
+      if (record.notional() !== model.released[95:0])
+        fail($sformatf(
+             "seq %0d %s: audit released notional %0d, expected %0d",
+             seq,
+             report.describe(),
+             record.notional(),
+             model.released
+             ));
+      if (!report.malformed() && (record.port() !== 8'(report.port) || record.coid() !== report.coid))
+        fail($sformatf(
+             "seq %0d %s: audit port %0d coid %0d",
+             seq,
+             report.describe(),
+             record.port(),
+             record.coid()
+             ));
+      if (record.kind() !== AUD_REPORT || record.report_outcome() !== outcome ||
+          record.report_type() !== expected_type)
+        fail($sformatf(
+             "seq %0d %s: audit outcome %0d type %0d, expected %0d",
+             seq,
+             report.describe(),
+             record.report_outcome(),
+             record.report_type(),
+             outcome
+             ));
+      audits.delete(seq);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // End of test
+  // ---------------------------------------------------------------------------
+  function void final_check();
+    drain();
+    foreach (inflight[p])
+    if (inflight[p].size() > 0)
+      fail($sformatf("port %0d: %0d frames never answered", p, inflight[p].size()));
+    if (decided.size() > 0)
+      fail($sformatf(
+           "%0d responses never reached in sequence order (next %0d)", decided.size(), next_seq));
+    if (reports.size() > 0) fail($sformatf("%0d reports never placed in sequence", reports.size()));
+    if (symbol_expected.size() > 0)
+      fail($sformatf("%0d symbol commands without an audit record", symbol_expected.size()));
+    if (symbol_records.size() > 0)
+      fail($sformatf("%0d symbol audit records without a command", symbol_records.size()));
+    foreach (expected_copies[s, p])
+    if (expected_copies[s][p].size() > 0)
+      fail($sformatf(
+           "session %0d port %0d: %0d approved messages never seen",
+           s,
+           p,
+           expected_copies[s][p].size()
+           ));
+    foreach (seen_copies[s, p])
+    if (seen_copies[s][p].size() > 0)
+      fail($sformatf(
+           "session %0d port %0d: %0d messages seen that were not approved",
+           s,
+           p,
+           seen_copies[s][p].size()
+           ));
+  endfunction
+
+  function void print_latency();
+    string lines[string];
+    foreach (latency.samples[name, cycles]) begin
+      if (!lines.exists(name)) lines[name] = $sformatf("latency %s:", name);
+      lines[name] = {
+        lines[name], $sformatf(" %0d cycles x%0d", cycles, latency.samples[name][cycles])
+      };
+    end
+    foreach (lines[name]) $display("%s", lines[name]);
+  endfunction
+endclass

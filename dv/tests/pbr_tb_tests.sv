@@ -1,0 +1,1493 @@
+// =============================================================================
+// pbr_tb_tests.sv : top-level tests selected by name
+// =============================================================================
+
+package pbr_tb_tests_pkg;
+
+  import pbr_pkg::*;
+  import pbr_tb_regs_pkg::*;
+  import pbr_tb_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Base test: common setup, order builders and the final verdict
+  // ---------------------------------------------------------------------------
+  class pbr_tb_test;
+    pbr_tb_env   env;
+    string       name;
+    int unsigned min_decisions            = 1;
+    int unsigned min_reports;
+    int unsigned next_coid[int unsigned];
+    pbr_tb_frame live[longint];
+    int unsigned accounts_used;
+    int unsigned symbols_used             = 4;
+
+    localparam longint REF_PRICE = 1_000_000;
+    localparam int unsigned REF_BPS = 500;
+
+    function new(pbr_tb_env env, string name);
+      this.env = env;
+      this.name = name;
+      accounts_used = (N_ACCOUNTS < 8) ? N_ACCOUNTS : 8;
+    endfunction
+
+    virtual task body();
+    endtask
+
+    // Symbol keys are eight ASCII bytes, SYM00000 and up
+    static function logic [63:0] key_of(int unsigned index);
+      logic [63:0] key = {"SYM", 40'h0};
+      int unsigned value = index;
+      for (int b = 0; b < 5; b++) begin
+        key[8*b+:8] = 8'h30 + 8'(value % 10);
+        value /= 10;
+      end
+      return key;
+    endfunction
+
+    function logic [31:0] fresh_coid(int unsigned port);
+      if (!next_coid.exists(port)) next_coid[port] = 1;
+      return next_coid[port]++;
+    endfunction
+
+    // Builders
+    function pbr_tb_frame order(int unsigned port, int unsigned session, int unsigned account,
+                                int unsigned symbol, int unsigned side, longint qty, longint price,
+                                logic [31:0] coid = 0, logic [7:0] msg_type = MSG_NEW);
+      pbr_tb_frame frame;
+      if (coid == 0) coid = fresh_coid(port);
+      frame = pbr_tb_frame::order(port, msg_type, session, account, side, 1'b0, key_of(symbol),
+                                  coid, 32'(qty), 64'(price));
+      return frame;
+    endfunction
+
+    function pbr_tb_frame follow_up(pbr_tb_frame original, logic [7:0] msg_type, longint qty,
+                                    longint price);
+      return pbr_tb_frame::order(
+          original.port,
+          msg_type,
+          original.session(),
+          original.account(),
+          original.side(),
+          original.locate(),
+          original.key(),
+          original.coid(),
+          32'(qty),
+          64'(price)
+      );
+    endfunction
+
+    function void send(pbr_tb_frame frame);
+      if (frame.msg_type() == MSG_NEW)
+        live[pbr_tb_model::order_key(frame.port, frame.coid())] = frame;
+      env.ports[frame.port].send(frame);
+    endfunction
+
+    // Sends one frame and waits for it to be decided
+    task send_wait(pbr_tb_frame frame, int unsigned after = 24);
+      send(frame);
+      env.wait_quiet(after);
+    endtask
+
+    // ---------------------------------------------------------------------------
+    // Setup shared by every test
+    // ---------------------------------------------------------------------------
+    task setup();
+      env.reset();
+      env.wait_init();
+      env.check_identity();
+      env.set_stale_limit(64'h4000_0000_0000_0000);
+      env.set_tick_class(1, 100);
+      env.set_lot_class(1, 10);
+      for (int s = 0; s < symbols_used; s++) env.insert_symbol(key_of(s), s, s == 2, s == 2);
+      for (int s = 0; s < symbols_used; s++) if (s != 3) env.send_reference(s, REF_BPS, REF_PRICE);
+      for (int a = 0; a < accounts_used; a++) begin
+        env.set_account_order(a, 100_000, wide_t'(1) << 80);
+        env.set_account_risk(a, wide_t'(1) << 80, 64'd1 << 40, 64'd1 << 40);
+      end
+      env.wait_quiet(40);
+    endtask
+
+    task finish();
+      int unsigned errors;
+      env.wait_quiet(64);
+      env.scoreboard.final_check();
+      env.check_counters();
+      errors = env.total_errors();
+      $display(
+          "%s: %0d decisions, %0d approvals, %0d copies, %0d reports checked, %0d decided by either value",
+          name, env.scoreboard.decisions_checked, env.scoreboard.approvals_checked,
+          env.scoreboard.copies_checked, env.scoreboard.reports_checked,
+          env.scoreboard.ambiguous_decisions);
+      if (env.scoreboard.decisions_checked < min_decisions) begin
+        $error("%s: only %0d decisions checked, at least %0d needed", name,
+               env.scoreboard.decisions_checked, min_decisions);
+      end else if (env.scoreboard.reports_checked < min_reports) begin
+        $error("%s: only %0d reports checked, at least %0d needed", name,
+               env.scoreboard.reports_checked, min_reports);
+      end else if (errors == 0) $display("TEST PASSED %s", name);
+      if (errors != 0) $display("TEST FAILED %s: %0d errors", name, errors);
+    endtask
+
+    task run();
+      setup();
+      body();
+      finish();
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // smoke: one approval, one band reject, one cancel
+  // ---------------------------------------------------------------------------
+  class pbr_tb_test_smoke extends pbr_tb_test;
+    function new(pbr_tb_env env);
+      super.new(env, "smoke");
+      min_decisions = 3;
+    endfunction
+
+    task body();
+      pbr_tb_frame first = order(0, 0, 1, 0, SIDE_BUY, 100, REF_PRICE);
+      send_wait(first);
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 100, 2 * REF_PRICE));
+      send_wait(follow_up(first, MSG_CANCEL, 0, 0));
+      env.check_account(1);
+      env.check_pair(1, key_of(0));
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // checks: every message type, report type and check bit on one port
+  // ---------------------------------------------------------------------------
+  class pbr_tb_test_checks extends pbr_tb_test;
+    function new(pbr_tb_env env);
+      super.new(env, "checks");
+      min_decisions = 40;
+      min_reports   = 10;
+    endfunction
+
+    function pbr_tb_frame malformed(int unsigned variant);
+      pbr_tb_frame frame = order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE);
+      case (variant)
+        0: frame.keeps[2] = 8'h0F;
+        1: begin
+          frame.lasts[5] = 1;
+          frame.beats = frame.beats[0:5];
+          frame.keeps = frame.keeps[0:5];
+          frame.lasts = frame.lasts[0:5];
+        end
+        2: frame.beats[0][7:0] = 8'h07;
+        default: begin
+          frame.lasts[7] = 0;
+          frame.beats.push_back(64'h1111);
+          frame.keeps.push_back(8'hFF);
+          frame.lasts.push_back(1);
+        end
+      endcase
+      return frame;
+    endfunction
+
+    task body();
+      pbr_tb_frame base, grow, other;
+      int unsigned sym_attr = 1;
+
+      // Malformed frames
+      for (int v = 0; v < 4; v++) send_wait(malformed(v));
+
+      // Field checks
+      send_wait(order(0, N_SESSIONS, 1, 0, SIDE_BUY, 10, REF_PRICE));
+      send_wait(order(0, 0, 16'hFFFF, 0, SIDE_BUY, 10, REF_PRICE));
+      send_wait(order(0, 0, 1, 0, 3, 10, REF_PRICE));
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 0, REF_PRICE));
+      if (QTY_W < 32) send_wait(order(0, 0, 1, 0, SIDE_BUY, longint'(1) << QTY_W, REF_PRICE));
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, 0));
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, -5));
+      if (PRICE_W < 64) send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, longint'(1) << (PRICE_W - 1)));
+      send_wait(order(0, N_SESSIONS, 16'hFFFF, 0, 4, 0, 0));
+
+      // Kill, with the registers read back
+      env.set_global_kill(1);
+      env.cycles(20);
+      env.expect_read(REG_KILL, 32'h1, "KILL");
+      env.expect_read(REG_STATUS, 32'h5, "STATUS with global kill");
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+      env.set_global_kill(0);
+      env.set_kill_pin(1);
+      env.cycles(20);
+      env.expect_read(REG_STATUS, 32'h7, "STATUS with the kill pin");
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+      env.set_kill_pin(0);
+      env.set_session_kill(8'h01);
+      env.cycles(20);
+      env.expect_read(REG_SESSION_KILL, 32'h1, "SESSION_KILL");
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+      env.set_session_kill(8'h00);
+      env.set_account_kill(1, 1);
+      env.cycles(20);
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+      env.set_account_kill(1, 0);
+      env.cycles(20);
+
+      // Symbol, attributes and reference
+      send_wait(order(0, 0, 1, 50, SIDE_BUY, 10, REF_PRICE));
+      env.set_symbol_attr(sym_attr, 0, 0, 1);
+      env.cycles(20);
+      send_wait(order(0, 0, 1, sym_attr, SIDE_BUY, 10, REF_PRICE));
+      env.set_symbol_attr(sym_attr, 1, 0, 0);
+      env.cycles(20);
+      send_wait(order(0, 0, 1, sym_attr, SIDE_BUY, 10, REF_PRICE));
+      env.set_symbol_attr(sym_attr, 0, 1, 0);
+      env.cycles(20);
+      send_wait(order(0, 0, 1, sym_attr, SIDE_SHORT, 10, REF_PRICE));
+      other = order(0, 0, 1, sym_attr, SIDE_SHORT, 10, REF_PRICE);
+      other.beats[0][24] = 1'b1;
+      send_wait(other);
+      env.set_symbol_attr(sym_attr, 0, 0, 0);
+      env.cycles(20);
+      send_wait(order(0, 0, 1, 3, SIDE_BUY, 10, REF_PRICE));
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE + REF_PRICE / 10));
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE - REF_PRICE / 10));
+      send_wait(order(0, 0, 1, 2, SIDE_BUY, 10, REF_PRICE + 50));
+      send_wait(order(0, 0, 1, 2, SIDE_BUY, 15, REF_PRICE));
+      send_wait(order(0, 0, 1, 2, SIDE_BUY, 20, REF_PRICE + 100));
+
+      // Staleness: age the reference past a short limit, then refresh it
+      env.set_stale_limit(1_000_000);
+      env.sys.tod_jump <= 2_000_000;
+      env.sys.tod_jump_valid <= 1'b1;
+      env.cycles(1);
+      env.sys.tod_jump_valid <= 1'b0;
+      env.cycles(20);
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+      env.send_reference(0, REF_BPS, REF_PRICE);
+      env.cycles(30);
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+      env.set_stale_limit(64'h4000_0000_0000_0000);
+      env.invalidate_reference(1);
+      env.cycles(20);
+      send_wait(order(0, 0, 1, 1, SIDE_BUY, 10, REF_PRICE));
+      env.send_reference(1, 20000, REF_PRICE);
+      env.send_reference(N_SYMBOLS, REF_BPS, REF_PRICE);
+      env.send_reference(1, REF_BPS, -7);
+      env.cycles(30);
+      send_wait(order(0, 0, 1, 1, SIDE_BUY, 10, REF_PRICE * 19 / 10));
+
+      // Per-order limits
+      env.set_account_order(2, 50, 40 * REF_PRICE);
+      env.cycles(20);
+      send_wait(order(0, 0, 2, 0, SIDE_BUY, 51, REF_PRICE));
+      send_wait(order(0, 0, 2, 0, SIDE_BUY, 41, REF_PRICE));
+      send_wait(order(0, 0, 2, 0, SIDE_BUY, 40, REF_PRICE));
+
+      // Book: duplicate, unknown, mismatch, pending, replace both ways
+      base = order(0, 0, 1, 0, SIDE_BUY, 100, REF_PRICE);
+      send_wait(base);
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 100, REF_PRICE, base.coid()));
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 100, REF_PRICE, 32'hFFFF_0000, MSG_CANCEL));
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 100, REF_PRICE, 32'hFFFF_0000, MSG_REPLACE));
+      other = follow_up(base, MSG_CANCEL, 0, 0);
+      other.beats[0][23:16] = SIDE_SELL;
+      send_wait(other);
+      other = follow_up(base, MSG_REPLACE, 120, REF_PRICE);
+      other.beats[1] = key_of(1);
+      send_wait(other);
+      grow = follow_up(base, MSG_REPLACE, 150, REF_PRICE + 1000);
+      send_wait(grow);
+      send_wait(follow_up(base, MSG_REPLACE, 160, REF_PRICE));
+      env.send_report(RPT_ACK_REPLACE, 0, base.coid());
+      env.wait_quiet(24);
+      send_wait(follow_up(base, MSG_REPLACE, 60, REF_PRICE));
+      env.send_report(RPT_FILL, 0, base.coid(), 30);
+      env.wait_quiet(24);
+      env.check_account(1);
+      env.check_pair(1, key_of(0));
+      env.send_report(RPT_REJECT_REPLACE, 0, base.coid());
+      env.send_report(RPT_ACK_NEW, 0, base.coid());
+      env.send_report(RPT_REJECT_CANCEL, 0, base.coid());
+      send_wait(follow_up(base, MSG_CANCEL, 0, 0));
+      send_wait(follow_up(base, MSG_CANCEL, 0, 0));
+      env.send_report(RPT_REJECT_CANCEL, 0, base.coid());
+      env.send_report(RPT_FILL, 0, base.coid(), 10);
+      env.check_account(1);
+      env.check_pair(1, key_of(0));
+      env.send_report(RPT_CANCEL_CONFIRM, 0, base.coid());
+      env.send_report(RPT_CANCEL_CONFIRM, 0, base.coid());
+      env.check_account(1);
+      env.check_pair(1, key_of(0));
+
+      // Orders read back, position load, registers and symbol commands
+      grow = order(0, 0, 1, 0, SIDE_BUY, 100, REF_PRICE);
+      send_wait(grow);
+      send_wait(follow_up(grow, MSG_REPLACE, 90, REF_PRICE + 100));
+      env.send_report(RPT_FILL, 0, grow.coid(), 25);
+      env.check_order(0, grow.coid());
+      send_wait(follow_up(grow, MSG_CANCEL, 0, 0));
+      env.check_order(0, grow.coid());
+      env.check_order(0, 32'h7777_7777);
+      env.load_position(1, key_of(2), -500, 1);
+      env.check_pair(1, key_of(2));
+      send_wait(order(0, 0, 1, 2, SIDE_SHORT, 20, REF_PRICE));
+      env.check_pair(1, key_of(2));
+      env.check_unmapped();
+      env.check_access_rules();
+      env.expect_symbol(SYM_INSERT, key_of(0), N_SYMBOLS, SYM_BAD_INDEX);
+      env.expect_read(REG_STATUS, 32'h1, "STATUS");
+      env.expect_symbol(SYM_INSERT, key_of(0), 40, SYM_DUPLICATE);
+      env.expect_symbol(SYM_INSERT, key_of(40), 0, SYM_DUPLICATE);
+      env.send_reference(0, REF_BPS, REF_PRICE);
+      env.cycles(30);
+      env.expect_symbol(SYM_INSERT, key_of(41), N_SYMBOLS, SYM_BAD_INDEX);
+      env.expect_symbol(SYM_DELETE, key_of(42), 0, SYM_NOT_FOUND);
+      env.set_symbol_classes(key_of(0), 1, 1);
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 15, REF_PRICE + 50));
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 20, REF_PRICE + 100));
+      env.set_symbol_classes(key_of(0), 0, 0);
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 15, REF_PRICE + 50));
+      env.expect_symbol(SYM_DELETE, key_of(1), 0, SYM_DONE);
+      send_wait(order(0, 0, 1, 1, SIDE_BUY, 10, REF_PRICE));
+      env.insert_symbol(key_of(1), 1);
+      send_wait(order(0, 0, 1, 1, SIDE_BUY, 10, REF_PRICE));
+      env.send_reference(1, REF_BPS, REF_PRICE);
+      env.cycles(30);
+      send_wait(order(0, 0, 1, 1, SIDE_BUY, 10, REF_PRICE));
+
+      // Reports: reject of a new order, overfill, malformed
+      base = order(0, 0, 1, 0, SIDE_SELL, 100, REF_PRICE);
+      send_wait(base);
+      env.send_report(RPT_REJECT_NEW, 0, base.coid());
+      base = order(0, 0, 1, 0, SIDE_SHORT, 100, REF_PRICE);
+      send_wait(base);
+      env.send_report(RPT_FILL, 0, base.coid(), 150);
+      env.send_report(9, 0, base.coid());
+      env.send_report(RPT_FILL, N_PORTS, base.coid(), 5);
+      env.send_report(RPT_FILL, 0, base.coid(), 0);
+      env.wait_quiet(24);
+      env.check_account(1);
+      env.check_pair(1, key_of(0));
+
+      // Credit and position limits
+      env.set_account_risk(3, 250 * REF_PRICE, 300, 200);
+      env.cycles(20);
+      send_wait(order(0, 0, 3, 0, SIDE_BUY, 200, REF_PRICE));
+      send_wait(order(0, 0, 3, 0, SIDE_BUY, 100, REF_PRICE));
+      send_wait(order(0, 0, 3, 1, SIDE_SELL, 40, REF_PRICE));
+      send_wait(order(0, 0, 3, 1, SIDE_SELL, 11, REF_PRICE));
+      send_wait(order(0, 0, 3, 1, SIDE_SELL, 10, REF_PRICE));
+      env.set_account_risk(3, wide_t'(1) << 60, 250, 30);
+      env.cycles(20);
+      send_wait(order(0, 0, 3, 0, SIDE_BUY, 60, REF_PRICE));
+      send_wait(order(0, 0, 3, 0, SIDE_BUY, 50, REF_PRICE));
+      send_wait(order(0, 0, 3, 0, SIDE_SELL, 40, REF_PRICE));
+      send_wait(order(0, 0, 3, 0, SIDE_SHORT, 20, REF_PRICE));
+      send_wait(order(0, 0, 3, 0, SIDE_SELL, 10, REF_PRICE));
+      send_wait(order(0, 0, 3, 0, SIDE_SELL, 1, REF_PRICE));
+      env.check_account(3);
+      env.check_pair(3, key_of(0));
+
+      // Throttles: a message bucket, then a notional bucket
+      if (THROTTLE_EN) begin
+        env.set_throttle(0, 4, 1000, 1000, 0, 0, 1, 0);
+        env.cycles(20);
+        send(order(0, 0, 4, 0, SIDE_BUY, 10, REF_PRICE));
+        send_wait(order(0, 0, 4, 0, SIDE_BUY, 10, REF_PRICE));
+        env.set_throttle(1, 1, 0, 0, 4, 32'(10 * REF_PRICE >> 4), 0, 1);
+        env.cycles(20);
+        send(order(0, 1 % N_SESSIONS, 5, 0, SIDE_BUY, 10, REF_PRICE));
+        send_wait(order(0, 1 % N_SESSIONS, 5, 0, SIDE_BUY, 10, REF_PRICE));
+        env.check_throttle(4);
+        env.set_throttle(1, 1, 0, 0, 0, 0, 0, 0);
+        env.set_throttle(0, 4, 0, 0, 0, 0, 0, 0);
+      end
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // random: ports, sessions, a random mix, reports and backpressure
+  // ---------------------------------------------------------------------------
+  class pbr_tb_test_random extends pbr_tb_test;
+    int unsigned orders         = 3000;
+    int unsigned random_symbols = 16;
+    bit          writing;
+
+    function new(pbr_tb_env env);
+      super.new(env, "random");
+      min_decisions = 1000;
+      min_reports   = 100;
+      void'($value$plusargs("ORDERS=%d", orders));
+    endfunction
+
+    function void set_sinks();
+      foreach (env.resp_monitors[p]) begin
+        env.resp_monitors[p].sink.mode = ready_mode_e'($urandom_range(2));
+      end
+      foreach (env.sess_monitors[s]) begin
+        env.sess_monitors[s].sink.mode = ready_mode_e'($urandom_range(2));
+      end
+      env.audit_monitor.sink.mode = ready_mode_e'($urandom_range(2));
+    endfunction
+
+    function pbr_tb_frame pick_live();
+      longint key;
+      if (live.size() == 0) return null;
+      void'(live.first(key));
+      repeat ($urandom_range(live.size() - 1)) void'(live.next(key));
+      return live[key];
+    endfunction
+
+    // Malformed frames of every kind
+    function pbr_tb_frame malformed(int unsigned port);
+      pbr_tb_frame frame = order(port, 0, 0, 0, SIDE_BUY, 1, REF_PRICE);
+      int unsigned cut = $urandom_range(6);
+      case ($urandom_range(
+          3
+      ))
+        0: frame.keeps[$urandom_range(frame.keeps.size()-1)] = 8'h7F;
+        1: begin
+          frame.beats = frame.beats[0:cut];
+          frame.keeps = frame.keeps[0:cut];
+          frame.lasts = frame.lasts[0:cut];
+          frame.lasts[cut] = 1;
+        end
+        2: begin
+          frame.lasts[7] = 0;
+          repeat ($urandom_range(
+              3, 1
+          )) begin
+            frame.beats.push_back({$urandom(), $urandom()});
+            frame.keeps.push_back(8'hFF);
+            frame.lasts.push_back(0);
+          end
+          frame.lasts[frame.lasts.size()-1] = 1;
+        end
+        default: frame.beats[0][7:0] = 8'($urandom_range(255, 4));
+      endcase
+      return frame;
+    endfunction
+
+    function pbr_tb_frame random_frame(int unsigned port);
+      int unsigned choice = $urandom_range(99);
+      int unsigned session = $urandom_range(N_SESSIONS - 1);
+      int unsigned account = $urandom_range(accounts_used - 1);
+      int unsigned symbol = $urandom_range(random_symbols - 1);
+      int unsigned side = $urandom_range(2);
+      longint qty = $urandom_range(200, 1);
+      longint price = REF_PRICE + longint'($urandom_range(120_000)) - 60_000;
+      pbr_tb_frame original = pick_live();
+      pbr_tb_frame frame;
+
+      // Follow-ups of a live order of this port
+      if (choice >= 60 && choice < 92 && original != null && original.port == port) begin
+        if (choice < 75) begin
+          frame = follow_up(original, MSG_CANCEL, 0, 0);
+          if ($urandom_range(19) == 0) frame.beats[0][15:8] = 8'((original.session() + 1) % 8);
+          return frame;
+        end
+        return follow_up(original, MSG_REPLACE, $urandom_range(300, 1), price);
+      end
+      if (choice >= 97) return malformed(port);
+      if (choice == 96 && original != null && original.port == port)
+        return order(port, session, account, symbol, side, qty, price, original.coid());
+      return order(port, session, account, symbol, side, qty, price);
+    endfunction
+
+    function void random_report();
+      int unsigned kinds[] = '{1, 2, 3, 3, 3, 3, 4, 5, 6, 7, 7};
+      int unsigned kind = kinds[$urandom_range(kinds.size()-1)];
+      longint quantity = $urandom_range(120, 1);
+      pbr_tb_frame original = pick_live();
+      longint key;
+      if (original == null) return;
+      key = pbr_tb_model::order_key(original.port, original.coid());
+
+      // Fills that close the order exactly, or overfill it by one
+      if (kind == RPT_FILL && env.model.orders.exists(key) && $urandom_range(2) == 0)
+        quantity = env.model.orders[key].open_quantity() + $urandom_range(1);
+      if ($urandom_range(49) == 0) kind = $urandom_range(15, 8);
+      env.send_report(kind, original.port, original.coid(), 32'(quantity));
+      if ($urandom_range(9) == 0) live.delete(key);
+    endfunction
+
+    // Limits, kills and references changed under traffic
+    task random_write();
+      int unsigned account = $urandom_range(accounts_used - 1);
+      int unsigned choice = $urandom_range(5);
+      int unsigned symbol = $urandom_range(random_symbols - 1, 4);
+      int unsigned bps = $urandom_range(800, 300);
+      logic [7:0] mask = ($urandom_range(1) == 0) ? 8'h00 : 8'(1 << $urandom_range(7));
+      wide_t credit = wide_t'($urandom_range(30_000, 5_000)) * REF_PRICE;
+      case (choice)
+        0: env.set_account_order(account, $urandom_range(250, 100), wide_t'(1) << 80);
+        1: env.set_account_kill(account, $urandom_range(3) == 0);
+        2: env.set_account_risk(account, credit, $urandom_range(2000, 500), 1500);
+        3: env.send_reference(symbol % 3, bps, REF_PRICE);
+        4: env.send_reference(symbol, bps, REF_PRICE + 1000);
+        default: env.set_session_kill(mask);
+      endcase
+    endtask
+
+    task body();
+      int unsigned sent = 0;
+      for (int s = symbols_used; s < random_symbols; s++) begin
+        env.insert_symbol(key_of(s), s);
+        env.send_reference(s, REF_BPS, REF_PRICE);
+      end
+      for (int a = 0; a < accounts_used; a++) begin
+        env.set_account_risk(a, 20_000 * REF_PRICE, 1500, 1500);
+        if (a % 3 == 0) env.set_throttle(0, a, 200, 4000, 22, 3000, 1, 1);
+      end
+      env.set_throttle(1, 0, 100, 2000, 23, 3000, 1, 1);
+      env.wait_quiet(40);
+      set_sinks();
+      fork
+        begin
+          writing = 1;
+          forever begin
+            env.cycles($urandom_range(900, 300));
+            if (sent >= orders) break;
+            random_write();
+          end
+          writing = 0;
+        end
+      join_none
+      while (sent < orders) begin
+        for (int p = 0; p < N_PORTS; p++) begin
+          if (env.ports[p].queue.size() < 2 && sent < orders) begin
+            send(random_frame(p));
+            sent++;
+          end
+        end
+        if ($urandom_range(3) == 0) random_report();
+        if ($urandom_range(999) == 0) set_sinks();
+        env.cycles(1);
+      end
+      wait (!writing);
+      env.wait_quiet(100);
+      foreach (env.resp_monitors[p]) env.resp_monitors[p].sink.mode = READY_ALWAYS;
+      foreach (env.sess_monitors[s]) env.sess_monitors[s].sink.mode = READY_ALWAYS;
+      env.audit_monitor.sink.mode = READY_ALWAYS;
+      env.wait_quiet(64);
+      for (int a = 0; a < accounts_used; a++) begin
+        env.check_account(a);
+        for (int s = 0; s < random_symbols; s++) env.check_pair(a, key_of(s));
+      end
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // latency: uncontended first beat after the last ingress beat
+  // ---------------------------------------------------------------------------
+  class pbr_tb_test_latency extends pbr_tb_test;
+    function new(pbr_tb_env env);
+      super.new(env, "latency");
+      min_decisions = 18;
+    endfunction
+
+    task body();
+      pbr_tb_frame first, second;
+      int unsigned seen[int unsigned][int];
+      env.scoreboard.measure_latency = 1;
+
+      // Lone messages, approved and rejected
+      for (int k = 0; k < 2; k++) begin
+        first = order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE);
+        send_wait(first, 40);
+        send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, 2 * REF_PRICE), 40);
+        send_wait(follow_up(first, MSG_REPLACE, 20, REF_PRICE), 40);
+        send_wait(follow_up(first, MSG_REPLACE, 20, REF_PRICE), 40);
+        send_wait(follow_up(first, MSG_CANCEL, 0, 0), 40);
+        send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE, 32'hFFFF_FF00, MSG_CANCEL), 40);
+      end
+
+      // Follow-ups right behind their order on one port. Their session copies
+      // wait for the order's own copy, so only responses are timed.
+      env.scoreboard.measure_egress = 0;
+      env.ports[0].back_to_back = 1;
+      first = order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE);
+      send(first);
+      send_wait(follow_up(first, MSG_CANCEL, 0, 0), 40);
+      first = order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE);
+      send(first);
+      send_wait(follow_up(first, MSG_REPLACE, 30, REF_PRICE), 40);
+      first = order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE);
+      send(first);
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE, first.coid()), 40);
+      env.ports[0].back_to_back = 0;
+
+      env.scoreboard.print_latency();
+      foreach (env.scoreboard.latency.samples[name, cycles]) begin
+        int unsigned beats = name.substr(name.len() - 7, name.len() - 7).atoi();
+        if (cycles > STAGE_OUTPUT)
+          env.control_error($sformatf("%s: %0d cycles, above 10", name, cycles));
+        seen[beats][cycles] = 1;
+      end
+      foreach (seen[beats])
+        if (seen[beats].size() != 1) begin
+          env.control_error(
+              $sformatf(
+              "%0d-beat messages leave after %0d different latencies", beats, seen[beats].size()));
+        end
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // throughput: every port back to back, one account and one symbol
+  // ---------------------------------------------------------------------------
+  class pbr_tb_test_throughput extends pbr_tb_test;
+    int unsigned window   = 100_000;
+    int unsigned admitted = 1000;
+
+    function new(pbr_tb_env env);
+      super.new(env, "throughput");
+      void'($value$plusargs("WINDOW=%d", window));
+      min_decisions = window / 16;
+      min_reports   = window / 1000;
+    endfunction
+
+    task body();
+      longint start, count;
+      real rate;
+      env.set_account_risk(1, admitted * 10 * REF_PRICE, 64'd1 << 40, 64'd1 << 40);
+      env.wait_quiet(40);
+      foreach (env.ports[p]) env.ports[p].back_to_back = 1;
+      start = env.sys.cycle;
+      env.scoreboard.window_start = start + 200;
+      env.scoreboard.window_end = start + 200 + window;
+      while (env.sys.cycle < start + window + 400) begin
+        foreach (env.ports[p]) begin
+          if (env.ports[p].queue.size() < 3)
+            env.ports[p].send(order(p, p % N_SESSIONS, 1, 0, SIDE_BUY, 10, REF_PRICE));
+        end
+
+        // Sparse reports and reference updates under the full order load
+        if ((env.sys.cycle - start) % 997 == 0)
+          env.send_report(RPT_ACK_NEW, $urandom_range(N_PORTS - 1), $urandom_range(50, 1));
+        if ((env.sys.cycle - start) % 1499 == 0) env.send_reference(0, REF_BPS, REF_PRICE);
+        env.cycles(1);
+      end
+      foreach (env.ports[p]) env.ports[p].back_to_back = 0;
+      env.wait_quiet(64);
+      count = env.scoreboard.window_count;
+      rate  = real'(count) / real'(window);
+      $display("throughput: %0d responses in %0d cycles, %0.3f decisions per cycle on %0d ports",
+               count, window, rate, N_PORTS);
+      if (N_PORTS >= 8 && rate < 0.95)
+        env.control_error($sformatf("throughput %0.3f below the 0.95 target", rate));
+      if (AUDIT_EN) begin
+        $display("throughput: longest report wait from transfer to audit record %0d cycles",
+                 env.scoreboard.max_report_delay);
+        if (env.scoreboard.max_report_delay > 40) begin
+          env.control_error(
+              $sformatf(
+              "a report waited %0d cycles under full load", env.scoreboard.max_report_delay));
+        end
+      end
+      live.delete();
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // limit_update: a limit written around an order's first beat
+  // ---------------------------------------------------------------------------
+  class pbr_tb_test_limit_update extends pbr_tb_test;
+    function new(pbr_tb_env env);
+      super.new(env, "limit_update");
+      min_decisions = 40;
+    endfunction
+
+    task body();
+      int unsigned offsets[int];
+      for (int k = 0; k < 60; k++) begin
+        int delay = k % 30;
+        pbr_tb_frame frame = order(0, 0, 1, 0, SIDE_BUY, 500, REF_PRICE);
+        logic [511:0] data = '0;
+        data[0+:32] = (k % 2) ? 1000 : 100;
+        data[32+:96] = wide_t'(1) << 80;
+        frame.idle_before = 1;
+        env.write_shadow(data, 4);
+        fork
+          begin
+            pbr_tb_change change = new();
+            change.table_id = TBL_ACCOUNT_ORDER;
+            change.index = 1;
+            change.data = data;
+            change.expect_audit = AUDIT_EN;
+            change.audit_kind = AUD_LIMIT_WRITE;
+            change.audit_sub = 8'(TBL_ACCOUNT_ORDER);
+            change.issue_cycle = env.sys.cycle;
+            env.snapshot_shadow(change);
+            env.model.add_change(change);
+            env.write(REG_COMMIT, {24'd1, 4'h0, TBL_ACCOUNT_ORDER});
+            change.resp_cycle = env.axil.last_resp_cycle;
+          end
+          begin
+            env.cycles(delay);
+            send(frame);
+          end
+        join
+        env.wait_quiet(30);
+        offsets[int'(frame.first_cycle-env.axil.last_resp_cycle)]++;
+      end
+      begin
+        string line = "limit_update: first-beat offsets from the write response:";
+        foreach (offsets[o]) line = {line, $sformatf(" %0d", o)};
+        $display("%s", line);
+      end
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // reset: reset under traffic, then every input in the first cycle after it
+  // ---------------------------------------------------------------------------
+  class pbr_tb_test_reset extends pbr_tb_test;
+    function new(pbr_tb_env env);
+      super.new(env, "reset");
+      min_decisions = 50;
+    endfunction
+
+    task body();
+      logic [31:0] data;
+      logic [1:0] resp;
+      longint start;
+      for (int k = 0; k < 200; k++) begin
+        int unsigned p = $urandom_range(N_PORTS - 1);
+        if (env.ports[p].queue.size() < 3)
+          send(order(p, $urandom_range(N_SESSIONS - 1), 1, 0, SIDE_BUY, 10, REF_PRICE));
+        env.send_report(RPT_FILL, p, $urandom_range(20, 1), 1);
+        env.send_reference(0, REF_BPS, REF_PRICE);
+        env.cycles(2);
+      end
+
+      // Reset in mid-traffic, with an access queued on every input for the
+      // first cycle after reset ends
+      env.sys.rst_n <= 1'b0;
+      foreach (env.ports[p]) begin
+        env.ports[p].abort = 1;
+        env.ports[p].flush();
+      end
+      env.ref_driver.abort = 1;
+      env.rpt_driver.abort = 1;
+      env.cycles(4);
+      env.scoreboard.reset();
+      live.delete();
+      next_coid.delete();
+      env.cycles(4);
+      foreach (env.ports[p]) send(order(p, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+      env.send_reference(0, REF_BPS, REF_PRICE);
+      env.send_report(RPT_ACK_NEW, 0, 1);
+      env.sys.rst_n <= 1'b1;
+      start = env.sys.cycle;
+      env.axil.read(REG_ID, data, resp);
+      if (data !== ID_VALUE || resp !== AXI_OKAY)
+        env.control_error($sformatf("ID read right after reset gave %08h resp %0d", data, resp));
+      if (env.sys.cycle - start > 20) begin
+        env.control_error($sformatf("first read after reset took %0d cycles", env.sys.cycle - start
+                          ));
+      end
+
+      // A commit written during the init sweep is answered after it and survives it
+      env.set_account_order(1, 100_000, wide_t'(1) << 80);
+      if (env.sys.init_done !== 1'b1)
+        env.control_error("COMMIT written during the init sweep answered before init_done");
+      env.wait_init();
+      env.wait_quiet(40);
+      setup_again();
+      for (int k = 0; k < 40; k++) send(order(k % N_PORTS, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+    endtask
+
+    task setup_again();
+      env.set_stale_limit(64'h4000_0000_0000_0000);
+      env.insert_symbol(key_of(0), 0);
+      env.send_reference(0, REF_BPS, REF_PRICE);
+      env.set_account_risk(1, wide_t'(1) << 80, 64'd1 << 40, 64'd1 << 40);
+      env.wait_quiet(40);
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Corner cases
+  // ---------------------------------------------------------------------------
+  class pbr_tb_test_ref_race extends pbr_tb_test;
+    function new(pbr_tb_env env);
+      super.new(env, "ref_race");
+      min_decisions = 60;
+    endfunction
+
+    task body();
+      // The band moves between two references, and an order at 1.45 times
+      // the first passes only under the second
+      for (int k = 0; k < 30; k++) begin
+        longint high = (k % 2) ? REF_PRICE : 3 * REF_PRICE / 2;
+        env.send_reference(0, 1000, high);
+        env.cycles($urandom_range(6));
+        send(order(0, 0, 1, 0, SIDE_BUY, 10, 3 * REF_PRICE / 2 - 50_000));
+        env.cycles(20);
+        send(order(0, 0, 1, 0, SIDE_BUY, 10, 3 * REF_PRICE / 2 - 50_000));
+        env.wait_quiet(30);
+      end
+    endtask
+  endclass
+
+  class pbr_tb_test_same_coid extends pbr_tb_test;
+    function new(pbr_tb_env env);
+      super.new(env, "same_coid");
+      min_decisions = 4;
+      min_reports   = 2;
+    endfunction
+
+    task body();
+      pbr_tb_frame first, second;
+      if (N_PORTS < 2) begin
+        $display("same_coid: one port in this build, two ports needed; single-port run only");
+        first = order(0, 0, 1, 0, SIDE_BUY, 100, REF_PRICE, 5);
+        send_wait(first);
+        env.send_report(RPT_FILL, 0, 5, 40);
+        send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+        env.send_report(RPT_CANCEL_CONFIRM, 0, 5);
+        send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+        env.check_account(1);
+        return;
+      end
+      first  = order(0, 0, 1, 0, SIDE_BUY, 100, REF_PRICE, 5);
+      second = order(1, 0, 2, 0, SIDE_SELL, 70, REF_PRICE, 5);
+      send(first);
+      send(second);
+      env.wait_quiet(30);
+      env.send_report(RPT_FILL, 0, 5, 40);
+      env.send_report(RPT_CANCEL_CONFIRM, 1, 5);
+      env.wait_quiet(30);
+      env.check_account(1);
+      env.check_account(2);
+      env.check_pair(1, key_of(0));
+      env.check_pair(2, key_of(0));
+      env.send_report(RPT_FILL, 1, 5, 10);
+      env.send_report(RPT_CANCEL_CONFIRM, 0, 5);
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 100, REF_PRICE, 5));
+      send_wait(order(1, 0, 2, 0, SIDE_SELL, 70, REF_PRICE, 5));
+      env.check_account(1);
+      env.check_account(2);
+      env.check_pair(1, key_of(0));
+      env.check_pair(2, key_of(0));
+    endtask
+  endclass
+
+  class pbr_tb_test_kill_mid extends pbr_tb_test;
+    function new(pbr_tb_env env);
+      super.new(env, "kill_mid");
+      min_decisions = 40;
+    endfunction
+
+    task body();
+      // The kill pin and register change while a frame is on the wire
+      env.ports[0].gap_percent = 0;
+      for (int k = 0; k < 10; k++) begin
+        send(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+        env.cycles(2 + k % 4);
+        env.set_kill_pin(1);
+        env.cycles(30);
+        send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+        send(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+        env.cycles(2 + k % 4);
+        env.set_kill_pin(0);
+        env.cycles(30);
+        send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+      end
+      for (int k = 0; k < 4; k++) begin
+        send(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+        env.set_global_kill(!(k % 2));
+        env.cycles(20);
+      end
+    endtask
+  endclass
+
+  class pbr_tb_test_saturation extends pbr_tb_test;
+    function new(pbr_tb_env env);
+      super.new(env, "saturation");
+      min_decisions = 6;
+    endfunction
+
+    task body();
+      longint top_price = (PRICE_W >= 64) ? 64'h7FFF_FFFF_FFFF_FFFF : (longint'(1) << (PRICE_W - 1)) - 1;
+      longint top_qty = (longint'(1) << QTY_W) - 1;
+      wide_t all_ones = '1;
+      env.set_account_order(6 % N_ACCOUNTS, top_qty, all_ones);
+      env.set_account_risk(6 % N_ACCOUNTS, all_ones, '1, '1);
+      env.send_reference(3, 10000, top_price);
+      env.set_tick_class(0, 1);
+      env.cycles(30);
+      send_wait(order(0, 0, 6 % N_ACCOUNTS, 3, SIDE_BUY, top_qty, top_price));
+      send_wait(order(0, 0, 6 % N_ACCOUNTS, 3, SIDE_BUY, top_qty, top_price));
+      send_wait(order(0, 0, 6 % N_ACCOUNTS, 3, SIDE_BUY, 1, top_price));
+      send_wait(order(0, 0, 6 % N_ACCOUNTS, 3, SIDE_SELL, top_qty, top_price));
+      send_wait(order(0, 0, 6 % N_ACCOUNTS, 3, SIDE_BUY, top_qty, top_price));
+      env.set_account_order(7 % N_ACCOUNTS, top_qty, wide_t'(top_price) * wide_t'(top_qty) - 1);
+      env.cycles(20);
+      send_wait(order(0, 0, 7 % N_ACCOUNTS, 3, SIDE_BUY, top_qty, top_price));
+      send_wait(order(0, 0, 7 % N_ACCOUNTS, 3, SIDE_BUY, top_qty - 1, top_price));
+      env.check_account(6 % N_ACCOUNTS);
+      env.check_pair(6 % N_ACCOUNTS, key_of(3));
+    endtask
+  endclass
+
+  // Fill every order of a full book, then fill the book again
+  class pbr_tb_test_book_refill extends pbr_tb_test;
+    function new(pbr_tb_env env);
+      super.new(env, "book_refill");
+      min_decisions = 2 * N_ORDERS + 1;
+    endfunction
+
+    task body();
+      env.set_account_risk(1, wide_t'(1) << 80, 64'd1 << 40, 64'd1 << 40);
+      env.cycles(20);
+      for (int round = 0; round < 2; round++) begin
+        for (int k = 0; k < N_ORDERS; k++) begin
+          int unsigned p = k % N_PORTS;
+          while (env.ports[p].queue.size() > 4) env.cycles(1);
+          send(order(p, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+        end
+        env.wait_quiet(40);
+        if (round == 0) begin
+          send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+          foreach (live[key]) begin
+            while (env.rpt_driver.reports.size() > 8) env.cycles(1);
+            env.send_report(RPT_FILL, live[key].port, live[key].coid(), 10);
+          end
+          live.delete();
+          env.wait_quiet(40);
+        end
+      end
+      env.check_account(1);
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // fill_replace: a fill and a replace of one order meeting in the pipeline
+  // ---------------------------------------------------------------------------
+  class pbr_tb_test_fill_replace extends pbr_tb_test;
+    function new(pbr_tb_env env);
+      super.new(env, "fill_replace");
+      min_decisions = 96;
+      min_reports   = 100;
+    endfunction
+
+    task body();
+      env.ports[0].gap_percent   = 0;
+      env.rpt_driver.gap_percent = 0;
+      for (int k = 0; k < 48; k++) begin
+        int offset = k % 16 - 4;
+        bit grow = k < 24;
+        pbr_tb_frame base = order(0, 0, 1, 0, (k % 3 == 0) ? SIDE_SELL : SIDE_BUY, 100, REF_PRICE);
+        send_wait(base);
+        fork
+          begin
+            if (offset < 0) env.cycles(-offset);
+            send(follow_up(
+                 base, MSG_REPLACE, grow ? 150 : 60, grow ? REF_PRICE + 100 : REF_PRICE - 100));
+          end
+          begin
+            env.cycles(7 + ((offset > 0) ? offset : 0));
+            env.send_report(RPT_FILL, 0, base.coid(), (k % 2) ? 30 : 80);
+          end
+        join
+        env.wait_quiet(30);
+        env.check_account(1);
+        env.check_pair(1, key_of(0));
+        env.send_report((k % 4 == 0) ? RPT_REJECT_REPLACE : RPT_ACK_REPLACE, 0, base.coid());
+        env.send_report(RPT_CANCEL_CONFIRM, 0, base.coid());
+        env.wait_quiet(30);
+      end
+      env.check_account(1);
+      env.check_pair(1, key_of(0));
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // throttle: bursts at the bucket edge and after a long idle period
+  // ---------------------------------------------------------------------------
+  class pbr_tb_test_throttle extends pbr_tb_test;
+    function new(pbr_tb_env env);
+      super.new(env, "throttle");
+      min_decisions = 100;
+    endfunction
+
+    task burst(int unsigned session, int unsigned account, int unsigned count);
+      env.ports[0].back_to_back = 1;
+      for (int k = 0; k < count; k++) send(order(0, session, account, 0, SIDE_BUY, 10, REF_PRICE));
+      env.wait_quiet(30);
+      env.ports[0].back_to_back = 0;
+    endtask
+
+    task idle_minute();
+      env.sys.tod_jump <= 64'd60_000_000_000;
+      env.sys.tod_jump_valid <= 1'b1;
+      env.cycles(1);
+      env.sys.tod_jump_valid <= 1'b0;
+      env.cycles(20);
+    endtask
+
+    task body();
+      // Account message bucket
+      env.set_throttle(0, 2, 1000, 9000, 0, 0, 1, 0);
+      env.cycles(20);
+      burst(0, 2, 14);
+      idle_minute();
+      burst(0, 2, 14);
+
+      // Account notional bucket, 10^7 per order
+      env.set_throttle(0, 3, 0, 0, 10, 32'(5 * 10_000_000 >> 10), 0, 1);
+      env.cycles(20);
+      burst(0, 3, 10);
+      idle_minute();
+      burst(0, 3, 10);
+      if (THROTTLE_EN) begin
+        env.check_throttle(2);
+        env.check_throttle(3);
+      end
+
+      // Session buckets
+      env.set_throttle(1, N_SESSIONS - 1, 2000, 6000, 0, 0, 1, 0);
+      env.cycles(20);
+      burst(N_SESSIONS - 1, 4, 8);
+      idle_minute();
+      burst(N_SESSIONS - 1, 4, 8);
+      env.set_throttle(1, N_SESSIONS - 1, 0, 0, 4, 32'(3 * 10_000_000 >> 4), 0, 1);
+      env.cycles(20);
+      burst(N_SESSIONS - 1, 4, 8);
+      idle_minute();
+      burst(N_SESSIONS - 1, 4, 8);
+
+      // Both buckets of one account, spaced bursts
+      env.set_throttle(0, 5, 500, 2000, 8, 32'(4 * 10_000_000 >> 8), 1, 1);
+      env.cycles(20);
+      for (int k = 0; k < 12; k++) begin
+        burst(0, 5, 3);
+        env.cycles(40 * k);
+      end
+      if (THROTTLE_EN) env.check_throttle(5);
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // audit_stall: kills and limit writes while the audit stream is held off
+  // ---------------------------------------------------------------------------
+  class pbr_tb_test_audit_stall extends pbr_tb_test;
+    function new(pbr_tb_env env);
+      super.new(env, "audit_stall");
+      min_decisions = 80;
+    endfunction
+
+    task body();
+      longint start;
+      bit written = 0;
+      env.audit_monitor.sink.mode = READY_NEVER;
+      for (int k = 0; k < 40; k++) send(order(k % N_PORTS, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+      env.cycles(300);
+      start = env.sys.cycle;
+      env.set_global_kill(1);
+      env.set_session_kill(8'h01);
+      if (env.sys.cycle - start > 40)
+        env.control_error($sformatf(
+                          "kill writes took %0d cycles with audit stalled", env.sys.cycle - start));
+      env.set_kill_pin(1);
+
+      // A second KILL write waits for the first record, the commit for its own
+      fork
+        begin
+          env.set_global_kill(0);
+          env.set_account_order(1, 5, wide_t'(1) << 80);
+          written = 1;
+        end
+      join_none
+      env.cycles(500);
+      env.audit_monitor.sink.mode = READY_ALWAYS;
+      wait (written);
+      env.wait_quiet(40);
+      for (int k = 0; k < 20; k++) send(order(k % N_PORTS, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+      env.wait_quiet(40);
+      env.set_kill_pin(0);
+      env.set_session_kill(8'h00);
+      env.cycles(20);
+      for (int k = 0; k < 20; k++)
+        send(order(k % N_PORTS, 0, 1, 0, SIDE_BUY, (k % 2) ? 5 : 6, REF_PRICE));
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // symbol_churn: inserts and deletes under full lookup load
+  // ---------------------------------------------------------------------------
+  class pbr_tb_test_symbol_churn extends pbr_tb_test;
+    logic [63:0] present [$];
+    bit          running;
+
+    function new(pbr_tb_env env);
+      super.new(env, "symbol_churn");
+      min_decisions = 1000;
+    endfunction
+
+    task traffic();
+      while (running) begin
+        foreach (env.ports[p])
+        if (env.ports[p].queue.size() < 2) begin
+          pbr_tb_frame frame = order(p, 0, 9, 0, SIDE_BUY, 10, REF_PRICE);
+          frame.beats[1] = present[$urandom_range(present.size()-1)];
+          env.ports[p].send(frame);
+        end
+        env.cycles(1);
+      end
+    endtask
+
+    task body();
+      int unsigned target = (N_SYMBOLS * 7 / 8 < 1500) ? N_SYMBOLS * 7 / 8 : 1500;
+      int unsigned inserted = 0;
+
+      // Account 9 rejects every order on quantity, so only the lookup varies
+      env.set_account_order(9, 0, 0);
+      env.cycles(20);
+      for (int s = 0; s < symbols_used; s++) present.push_back(key_of(s));
+      foreach (env.ports[p]) env.ports[p].back_to_back = 1;
+      running = 1;
+      fork
+        traffic();
+      join_none
+      for (int s = symbols_used; s < symbols_used + target; s++) begin
+        logic [63:0] key = {$urandom(), $urandom()};
+        env.insert_symbol(key, s, 0, 0, 1);
+        if (!env.model.sym_index.exists(key)) break;
+        present.push_back(key);
+        inserted++;
+      end
+
+      // Deletes run with traffic stopped, then the deleted keys are sent again
+      running = 0;
+      env.wait_quiet(30);
+      for (int k = 0; k < inserted / 4; k++) begin
+        env.expect_symbol(SYM_DELETE, present[symbols_used+k], 0, SYM_DONE);
+      end
+      env.cycles(20);
+      running = 1;
+      fork
+        traffic();
+      join_none
+      env.cycles(2000);
+      running = 0;
+      foreach (env.ports[p]) env.ports[p].back_to_back = 0;
+      $display("symbol_churn: %0d symbols inserted under load, %0d deleted", inserted,
+               inserted / 4);
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // hazard: ops on one order close together, under contention
+  // ---------------------------------------------------------------------------
+  class pbr_tb_test_hazard extends pbr_tb_test_random;
+    pbr_tb_frame recent[$];
+
+    function new(pbr_tb_env env);
+      super.new(env);
+      name = "hazard";
+    endfunction
+
+    // A new order with its follow-ups right behind it on the same port
+    function void burst(int unsigned port, ref int unsigned sent);
+      pbr_tb_frame base = order(
+          port,
+          $urandom_range(
+              N_SESSIONS - 1
+          ),
+          $urandom_range(
+              accounts_used - 1
+          ),
+          $urandom_range(
+              2
+          ),
+          $urandom_range(
+              2
+          ),
+          $urandom_range(
+              200, 1
+          ),
+          REF_PRICE
+      );
+      send(base);
+      sent++;
+      repeat ($urandom_range(
+          3
+      )) begin
+        case ($urandom_range(
+            3
+        ))
+          0: send(follow_up(base, MSG_CANCEL, 0, 0));
+          1: send(follow_up(base, MSG_REPLACE, $urandom_range(300, 1), REF_PRICE + 100));
+          2: send(follow_up(base, MSG_REPLACE, $urandom_range(100, 1), REF_PRICE - 100));
+          default: send(follow_up(base, MSG_NEW, 10, REF_PRICE));
+        endcase
+        sent++;
+      end
+      recent.push_back(base);
+      if (recent.size() > 4 * N_PORTS) void'(recent.pop_front());
+    endfunction
+
+    function void recent_report();
+      pbr_tb_frame original = recent[$urandom_range(recent.size()-1)];
+      int unsigned kinds[] = '{2, 3, 3, 5, 6, 7};
+      int unsigned kind = kinds[$urandom_range(kinds.size()-1)];
+      longint key = pbr_tb_model::order_key(original.port, original.coid());
+      longint quantity = $urandom_range(150, 1);
+      if (kind == RPT_FILL && env.model.orders.exists(key) && $urandom_range(1) == 0)
+        quantity = env.model.orders[key].open_quantity();
+      env.send_report(kind, original.port, original.coid(), 32'(quantity));
+    endfunction
+
+    task body();
+      int unsigned sent = 0;
+      for (int a = 0; a < accounts_used; a++)
+        env.set_account_risk(a, 50_000 * REF_PRICE, 3000, 3000);
+      env.wait_quiet(40);
+      set_sinks();
+      foreach (env.ports[p]) env.ports[p].back_to_back = 1;
+      env.rpt_driver.gap_percent = 0;
+      while (sent < orders) begin
+        for (int p = 0; p < N_PORTS; p++) begin
+          if (env.ports[p].queue.size() < 2 && sent < orders) burst(p, sent);
+        end
+        if (recent.size() > 0 && $urandom_range(1) == 0) recent_report();
+        if ($urandom_range(999) == 0) set_sinks();
+        env.cycles(1);
+      end
+      foreach (env.ports[p]) env.ports[p].back_to_back = 0;
+      env.wait_quiet(100);
+      foreach (env.resp_monitors[p]) env.resp_monitors[p].sink.mode = READY_ALWAYS;
+      foreach (env.sess_monitors[s]) env.sess_monitors[s].sink.mode = READY_ALWAYS;
+      env.audit_monitor.sink.mode = READY_ALWAYS;
+      env.wait_quiet(64);
+      for (int a = 0; a < accounts_used; a++) begin
+        env.check_account(a);
+        for (int s = 0; s < 3; s++) env.check_pair(a, key_of(s));
+      end
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // symbol_stash: keys that share both cuckoo slots, under lookup load
+  // ---------------------------------------------------------------------------
+  class pbr_tb_test_symbol_stash extends pbr_tb_test_symbol_churn;
+    function new(pbr_tb_env env);
+      super.new(env);
+      name = "symbol_stash";
+      min_decisions = 300;
+    endfunction
+
+    task body();
+      logic [63:0] groups[longint][$];
+      longint slot_pair;
+      int unsigned index = symbols_used;
+      int unsigned refused = 0;
+      int unsigned inserted = 0;
+      logic [63:0] removed[$];
+      int unsigned removed_index[$];
+
+      // Random keys bucketed by their two slots; groups of two or more collide
+      for (int k = 0; k < 20000; k++) begin
+        logic [63:0] key = {$urandom(), $urandom()};
+        slot_pair = (longint'(hash_symbol(1'b0, key)) << 32) | longint'(hash_symbol(1'b1, key));
+        groups[slot_pair].push_back(key);
+      end
+
+      env.set_account_order(9, 0, 0);
+      env.cycles(20);
+      for (int s = 0; s < symbols_used; s++) present.push_back(key_of(s));
+      foreach (env.ports[p]) env.ports[p].back_to_back = 1;
+      running = 1;
+      fork
+        traffic();
+      join_none
+      foreach (groups[pair_key]) begin
+        if (groups[pair_key].size() < 2) continue;
+        for (int k = 0; k < groups[pair_key].size(); k++) begin
+          logic [63:0] key = groups[pair_key][k];
+          if (index >= N_SYMBOLS) break;
+          env.insert_symbol(key, index, 0, 0, 1);
+          if (env.model.sym_index.exists(key)) begin
+            present.push_back(key);
+            index++;
+            inserted++;
+          end else refused++;
+        end
+        if (index >= N_SYMBOLS || refused > 8) break;
+      end
+
+      // Remove every other colliding key, then put them back under load. A key
+      // joins the traffic again only once its insert has finished.
+      running = 0;
+      env.wait_quiet(30);
+      for (int k = present.size() - 1; k >= int'(symbols_used); k -= 2) begin
+        env.expect_symbol(SYM_DELETE, present[k], 0, SYM_DONE);
+        removed.push_back(present[k]);
+        removed_index.push_back(k);
+        present.delete(k);
+      end
+      running = 1;
+      fork
+        traffic();
+      join_none
+      foreach (removed[k]) begin
+        env.insert_symbol(removed[k], removed_index[k], 0, 0, 1);
+        if (env.model.sym_index.exists(removed[k])) present.push_back(removed[k]);
+      end
+      env.cycles(500);
+      running = 0;
+      foreach (env.ports[p]) env.ports[p].back_to_back = 0;
+      $display("symbol_stash: %0d colliding keys inserted, %0d refused as full", inserted, refused);
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // pair_full: the pair table filled by position loads
+  // ---------------------------------------------------------------------------
+  class pbr_tb_test_pair_full extends pbr_tb_test;
+    function new(pbr_tb_env env);
+      super.new(env, "pair_full");
+      min_decisions = PAIR_LIMIT_EN ? 8 : 4;
+    endfunction
+
+    task body();
+      logic [63:0] loaded[$];
+      logic [63:0] refused[$];
+      int unsigned attempts = 0;
+
+      // Loads succeed at least until half the table is used, and may be
+      // refused after that when both buckets of a pair are full
+      while (refused.size() < 8 && attempts < 2 * N_PAIRS) begin
+        logic [63:0] key = {"P", 24'($urandom()), 32'($urandom())};
+        bit ok;
+        env.load_position_fast(1, key, 1 + (attempts % 5), ok);
+        attempts++;
+        if (ok) loaded.push_back(key);
+        else refused.push_back(key);
+        if (!ok && PAIR_LIMIT_EN && loaded.size() < N_PAIRS / 2)
+          env.control_error(
+              $sformatf("position load refused with %0d of %0d pairs in use", loaded.size(), N_PAIRS
+              ));
+      end
+      $display("pair_full: %0d pairs loaded, %0d refused, after %0d loads", loaded.size(),
+               refused.size(), attempts);
+
+      // Symbols for the keys traded below
+      for (int k = 0; k < 4 && k < refused.size(); k++) begin
+        env.insert_symbol(refused[k], 20 + k);
+        env.send_reference(20 + k, REF_BPS, REF_PRICE);
+      end
+      for (int k = 0; k < 4 && k < loaded.size(); k++) begin
+        env.insert_symbol(loaded[k], 30 + k);
+        env.send_reference(30 + k, REF_BPS, REF_PRICE);
+      end
+      env.wait_quiet(40);
+
+      // A refused pair rejects a new order, loaded pairs still trade
+      for (int k = 0; k < 4; k++) begin
+        pbr_tb_frame frame;
+        if (k < refused.size()) begin
+          frame = order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE);
+          frame.beats[1] = refused[k];
+          send_wait(frame);
+        end
+        if (k < loaded.size()) begin
+          frame = order(0, 0, 1, 0, SIDE_SELL, 10, REF_PRICE);
+          frame.beats[1] = loaded[k];
+          send_wait(frame);
+        end
+      end
+      for (int k = 0; k < 4 && k < loaded.size(); k++) env.check_pair(1, loaded[k]);
+      for (int k = 0; k < 2 && k < refused.size(); k++) begin
+        bit ok;
+        env.load_position_fast(1, refused[k], 7, ok);
+        if (ok && PAIR_LIMIT_EN) env.control_error("a refused pair was loaded on a second try");
+        env.check_pair(1, refused[k]);
+      end
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Selection by name
+  // ---------------------------------------------------------------------------
+  task automatic run(string name, pbr_tb_env env);
+    pbr_tb_test test;
+    pbr_tb_test_smoke test_smoke;
+    pbr_tb_test_checks test_checks;
+    pbr_tb_test_random test_random;
+    pbr_tb_test_latency test_latency;
+    pbr_tb_test_throughput test_throughput;
+    pbr_tb_test_limit_update test_limit_update;
+    pbr_tb_test_reset test_reset;
+    pbr_tb_test_ref_race test_ref_race;
+    pbr_tb_test_same_coid test_same_coid;
+    pbr_tb_test_kill_mid test_kill_mid;
+    pbr_tb_test_saturation test_saturation;
+    pbr_tb_test_book_refill test_book_refill;
+    pbr_tb_test_pair_full test_pair_full;
+    pbr_tb_test_symbol_stash test_symbol_stash;
+    pbr_tb_test_hazard test_hazard;
+    pbr_tb_test_fill_replace test_fill_replace;
+    pbr_tb_test_throttle test_throttle;
+    pbr_tb_test_audit_stall test_audit_stall;
+    pbr_tb_test_symbol_churn test_symbol_churn;
+
+    if (name == "smoke") begin
+      test_smoke = new(env);
+      test = test_smoke;
+    end else if (name == "checks") begin
+      test_checks = new(env);
+      test = test_checks;
+    end else if (name == "random") begin
+      test_random = new(env);
+      test = test_random;
+    end else if (name == "latency") begin
+      test_latency = new(env);
+      test = test_latency;
+    end else if (name == "throughput") begin
+      test_throughput = new(env);
+      test = test_throughput;
+    end else if (name == "limit_update") begin
+      test_limit_update = new(env);
+      test = test_limit_update;
+    end else if (name == "reset") begin
+      test_reset = new(env);
+      test = test_reset;
+    end else if (name == "ref_race") begin
+      test_ref_race = new(env);
+      test = test_ref_race;
+    end else if (name == "same_coid") begin
+      test_same_coid = new(env);
+      test = test_same_coid;
+    end else if (name == "kill_mid") begin
+      test_kill_mid = new(env);
+      test = test_kill_mid;
+    end else if (name == "saturation") begin
+      test_saturation = new(env);
+      test = test_saturation;
+    end else if (name == "book_refill") begin
+      test_book_refill = new(env);
+      test = test_book_refill;
+    end else if (name == "fill_replace") begin
+      test_fill_replace = new(env);
+      test = test_fill_replace;
+    end else if (name == "throttle") begin
+      test_throttle = new(env);
+      test = test_throttle;
+    end else if (name == "audit_stall") begin
+      test_audit_stall = new(env);
+      test = test_audit_stall;
+    end else if (name == "symbol_churn") begin
+      test_symbol_churn = new(env);
+      test = test_symbol_churn;
+    end else if (name == "hazard") begin
+      test_hazard = new(env);
+      test = test_hazard;
+    end else if (name == "symbol_stash") begin
+      test_symbol_stash = new(env);
+      test = test_symbol_stash;
+    end else if (name == "pair_full") begin
+      test_pair_full = new(env);
+      test = test_pair_full;
+    end else $fatal(1, "unknown test '%s'", name);
+    test.run();
+  endtask
+
+endpackage

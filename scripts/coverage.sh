@@ -17,7 +17,7 @@ for build in $(awk '!/^#/ && NF {print $2}' dv/lists/top.list | sort -u); do
   obj="$out/$build/obj"
   mkdir -p "$out/$build"
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      --coverage-line --top-module pbr_tb_top -Mdir "$obj" -j "$jobs" -o tb \
+      --coverage-line --coverage-user --top-module pbr_tb_top -Mdir "$obj" -j "$jobs" -o tb \
       -f "rtl/pbr_$build.f" -f rtl/checkers.f -f dv/tb/top.f >"$out/$build/build.log" 2>&1; then
     echo "FAIL: coverage build $build, see $out/$build/build.log"
     status=1

@@ -36,6 +36,7 @@ def main():
             excluded[location] = reason.strip()
 
     hits = defaultdict(int)
+    cover = defaultdict(int)
     for path in args.data:
         with open(path, encoding="latin-1") as data:
             for line in data:
@@ -44,6 +45,10 @@ def main():
                     continue
                 key = fields(match.group(1))
                 source = key.get("f", "")
+                if key.get("page", "").startswith("v_user") and source.startswith("dv/"):
+                    name = f"{key.get('h', '')}.{key.get('o', '')}"
+                    cover[name] += int(match.group(2))
+                    continue
                 if not source.startswith("rtl/") or source.startswith("rtl/checkers/"):
                     continue
                 kind = key.get("t", "")
@@ -88,6 +93,11 @@ def main():
     stale = sorted(set(excluded) - used_exclusions)
     for location in stale:
         lines.append(f"exclusion matches no point: {location}")
+    if cover:
+        reached = sum(1 for count in cover.values() if count > 0)
+        lines.append(f"test plan cover points: {reached}/{len(cover)} reached")
+        lines.extend(f"  cover point never reached: {name}" for name, count in sorted(cover.items())
+                     if count == 0)
     lines.append("")
     lines.append("Points never reached:")
     lines.extend(missed)

@@ -32,6 +32,30 @@ CONTROL = re.compile(
     r"valid|ready|state|busy|grant|commit|hold|credit|enable|full|empty|hit|"
     r"pending|kill|sweep|last|fire|head|tail|count|select|pick|match|live|free")
 
+# Test list that must catch a fault, by the file's unit
+UNIT_LISTS = [
+    ("pbr_order_book", "order_book"), ("pbr_lifecycle", "order_book"),
+    ("pbr_book_", "order_book"), ("pbr_exposure", "commit_group"),
+    ("pbr_throttle", "commit_group"), ("pbr_commit_group", "commit_group"),
+    ("pbr_symbol_", "symbol_resolver"), ("pbr_cuckoo_", "symbol_resolver"),
+    ("pbr_static_check", "static_check"), ("pbr_reference", "static_check"),
+    ("pbr_divisibility", "static_check"), ("pbr_mult_pipe", "static_check"),
+    ("pbr_ingress", "io"), ("pbr_egress", "io"), ("pbr_sequencer", "sequencer"),
+    ("pbr_report_ingest", "sequencer"), ("pbr_response", "sequencer"),
+    ("pbr_audit", "sequencer"), ("pbr_control", "control"), ("pbr_counter_bank", "control"),
+    ("pbr_eb2", "primitives"), ("pbr_fifo", "primitives"), ("pbr_ram_1r1w", "primitives"),
+    ("pbr_sync", "control"),
+]
+
+
+def unit_list(path):
+    name = os.path.basename(path)
+    for prefix, listname in UNIT_LISTS:
+        if name.startswith(prefix):
+            return f"list:{listname}"
+    return "list:top"
+
+
 SHARED = {"pbr_pkg.sv", "pbr_hash_pkg.sv", "pbr_chan_if.sv", "pbr_cfg_if.sv",
           "pbr_top.sv"}
 
@@ -108,7 +132,8 @@ def main():
             table.write("# Deliberate test bugs: each row is one fault applied to a copy of the RTL.\n")
             table.write("# id\tfile\tline\tclass\toperator\told\tnew\ttest\n")
         for offset, (path, number, kind, op, old, new) in enumerate(drawn):
-            table.write(f"M{first + offset:02d}\t{path}\t{number}\t{kind}\t{op}\t{old}\t{new}\tTBD\n")
+            table.write(f"M{first + offset:02d}\t{path}\t{number}\t{kind}\t{op}\t{old}\t{new}"
+                        f"\t{unit_list(path)}\n")
     print(f"drew {len(drawn)} rows into {args.table}")
 
 

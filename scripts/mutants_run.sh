@@ -28,25 +28,28 @@ if lines[number - 1] != old:
 lines[number - 1] = new
 open(path, "w").write("\n".join(lines))
 PY
-  spec=$(grep -h "^$test " dv/lists/*.list | head -n 1)
-  [ -n "$spec" ] || { echo "$id untested no-test-$test" >"$out/$id.result"; return; }
-  set -- $spec
-  shift 1
-  build=$1 list=$2 top=$3 dut=$4 seed=$5
-  shift 5
-  rc=$(cd "$dir" && { "$sim_run" "$build" "$list" "$top" "$dut" "$seed" work "$@" >/dev/null 2>&1; echo $?; })
-  case $rc in
-    0) echo "$id survived $test" ;;
-    1) echo "$id killed $test" ;;
-    3) echo "$id nobuild $test" ;;
-    *) echo "$id timeout $test" ;;
-  esac >"$out/$id.result"
+  # The named test list runs in order until one of its tests fails
+  specs=$(grep -hv '^\s*\(#\|$\)' "dv/lists/${test#list:}.list" 2>/dev/null)
+  [ -n "$specs" ] || { echo "$id untested no-list-$test" >"$out/$id.result"; return; }
+  verdict=survived catcher=$test
+  while read -r name build list top dut seed plusargs; do
+    rc=$(cd "$dir" && { "$sim_run" "$build" "$list" "$top" "$dut" "$seed" "work_$name" $plusargs \
+          >/dev/null 2>&1; echo $?; })
+    case $rc in
+      0) ;;
+      1) verdict=killed catcher=$name; break ;;
+      3) verdict=nobuild catcher=$name; break ;;
+      *) verdict=timeout catcher=$name; break ;;
+    esac
+  done <<<"$specs"
+  rm -rf "$dir"/rtl "$dir"/dv "$dir"/tools
+  echo "$id $verdict $catcher" >"$out/$id.result"
 }
 export -f run_one
 export out sim_run
 
 rm -f "$out"/*.result
-grep -v '^#' "$table" | grep -v '	TBD$' | tr '\n' '\0' | xargs -0 -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
+grep -v '^#' "$table" | tr '\n' '\0' | xargs -0 -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
 
 killed=0 survived=0 waived=0 other=0
 for result in "$out"/*.result; do

@@ -48,9 +48,12 @@ module pbr_control
     output logic                     kill_global,
     output logic [N_SESSIONS-1:0]    kill_session,
 
-    // Symbol commands
+    // Symbol commands and the index clear of an insert
     pbr_chan_if.src                  sym_cmd,
     input  sym_status_e              sym_status,
+    input  logic                     clear_valid,
+    input  logic [SYM_IDX_W-1:0]     clear_index,
+    output logic                     clear_done,
 
     // Control ops through the sequencer and their results
     pbr_chan_if.src                  ctl,
@@ -113,6 +116,7 @@ module pbr_control
 
   typedef logic [AXIL_DATA_W-1:0] word_t;
   typedef logic [$clog2(SEQ_HISTORY)-1:0] history_index_t;
+  typedef logic [SYM_IDX_W-1:0] sym_index_t;
 
   typedef enum logic [3:0] {
     WR_IDLE,
@@ -120,13 +124,18 @@ module pbr_control
     WR_COMMIT_CYCLE,
     WR_SETTLE,
     WR_SYM_WAIT,
-    WR_SYM_INVALIDATE,
-    WR_SYM_ATTR,
     WR_SYM_SEND,
     WR_CTL_WAIT,
     WR_CTL_SEND,
     WR_RESP
   } write_state_e;
+
+  typedef enum logic [1:0] {
+    CLR_IDLE,
+    CLR_INVALIDATE,
+    CLR_ATTR,
+    CLR_DONE
+  } clear_state_e;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -359,12 +368,22 @@ module pbr_control
   logic                            cfg_from_shadow;
   logic                            cfg_bit0;
   logic                            cfg_launch_ok;
+  logic                            commit_launch;
+  logic                            commit_held;
+
+  // Index clear of an insert
+  clear_state_e                    clear_state;
+  logic                            clear_launch;
+  logic                            clear_commit;
+  cfg_table_e                      clear_table;
+  sym_index_t                      clear_index_q;
+  logic                            clear_owed;
 
   // Slots for audit records
   logic                            write_rec_valid;
   logic                            class_commit;
   logic                            class_wait;
-  logic [SEQ_W-1:0]                class_seq;
+  logic         [ SEQ_W-1:0]       class_seq;
   audit_evt_t                      write_rec;
   logic                            global_rec_valid;
   audit_evt_t                      global_rec;
@@ -402,7 +421,8 @@ module pbr_control
   logic                            symbol_fire;
   logic                            pin_fire;
 
-  assign cfg_launch_ok = init_done & ~cfg_busy & ~cfg_valid_q;
+  assign cfg_launch_ok = init_done & ~cfg_busy & ~cfg.valid;
+  assign commit_launch = (wr_state == WR_COMMIT) & cfg_launch_ok & ~commit_held;
   assign sym_idle      = ~sym_wait & ~symbol_rec_valid;
   assign sym_fire      = sym_cmd.valid & sym_cmd.ready;
 
@@ -537,7 +557,7 @@ module pbr_control
         end
 
         WR_COMMIT: begin
-          if (cfg_launch_ok) begin
+          if (commit_launch) begin
             cfg_valid_q <= 1'b1;
             wr_state    <= WR_COMMIT_CYCLE;
           end
@@ -566,31 +586,9 @@ module pbr_control
             if (sym_reject) begin
               wr_state <= WR_RESP;
               b_valid  <= 1'b1;
-            end else if (wr_data[1:0] == SYM_CMD_INSERT) begin
-              wr_state <= WR_SYM_INVALIDATE;
             end else begin
               wr_state <= WR_SYM_SEND;
             end
-          end
-        end
-
-        // An insert clears the reference and attributes of its index first
-        WR_SYM_INVALIDATE: begin
-          if (cfg_launch_ok) begin
-            cfg_valid_q     <= 1'b1;
-            cfg_table_q     <= CFG_REF_INVALIDATE;
-            cfg_index_q     <= sym_active_index;
-            cfg_from_shadow <= 1'b0;
-            cfg_bit0        <= 1'b0;
-            wr_state        <= WR_SYM_ATTR;
-          end
-        end
-
-        WR_SYM_ATTR: begin
-          if (cfg_launch_ok) begin
-            cfg_valid_q <= 1'b1;
-            cfg_table_q <= CFG_SYMBOL_ATTR;
-            wr_state    <= WR_SYM_SEND;
           end
         end
 
@@ -685,7 +683,9 @@ module pbr_control
           cfg_index_q,
           class_seq,
           tod,
-          {shadow[7], shadow[6], shadow[5], shadow[4], shadow[3], shadow[2], shadow[1], shadow[0]}
+          {
+            shadow[7], shadow[6], shadow[5], shadow[4], shadow[3], shadow[2], shadow[1], shadow[0]
+          }
       );
     end
 
@@ -720,10 +720,10 @@ module pbr_control
     end
   end
 
-  assign cfg.valid    = cfg_valid_q;
-  assign cfg.table_id = cfg_table_q;
-  assign cfg.index    = cfg_index_q;
-  assign cfg.data     = cfg_from_shadow ? shadow_flat : CFG_DATA_W'(cfg_bit0);
+  assign cfg.valid    = cfg_valid_q | clear_commit;
+  assign cfg.table_id = clear_commit ? clear_table : cfg_table_q;
+  assign cfg.index    = clear_commit ? 32'(clear_index_q) : cfg_index_q;
+  assign cfg.data     = clear_commit ? '0 : cfg_from_shadow ? shadow_flat : CFG_DATA_W'(cfg_bit0);
 
   // ---------------------------------------------------------------------------
   // Symbol commands
@@ -795,6 +795,61 @@ module pbr_control
           }
       );
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Index clear of an insert
+  // ---------------------------------------------------------------------------
+  // The resolver asks for the clear once the index and key checks of an
+  // insert have passed and makes no table write before the acknowledge, which
+  // is given in the cycle of the attribute commit.
+
+  // SYM_CMD is answered before the clear, so a COMMIT of SYMBOL_ATTR waits
+  // until the clear is done or the insert has failed. Otherwise attributes
+  // set for the new symbol right after the response could be wiped.
+  assign commit_held = clear_owed && cfg_table_q == CFG_SYMBOL_ATTR;
+  assign clear_launch = (clear_state inside {CLR_INVALIDATE, CLR_ATTR}) && cfg_launch_ok &&
+                        !commit_launch;
+  assign clear_done = clear_state == CLR_DONE;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clear_state  <= CLR_IDLE;
+      clear_commit <= 1'b0;
+      clear_table  <= CFG_REF_INVALIDATE;
+      clear_owed   <= 1'b0;
+    end else begin
+      clear_commit <= clear_launch;
+
+      case (clear_state)
+        CLR_IDLE: begin
+          if (clear_valid) clear_state <= CLR_INVALIDATE;
+        end
+
+        CLR_INVALIDATE: begin
+          if (clear_launch) begin
+            clear_table <= CFG_REF_INVALIDATE;
+            clear_state <= CLR_ATTR;
+          end
+        end
+
+        CLR_ATTR: begin
+          if (clear_launch) begin
+            clear_table <= CFG_SYMBOL_ATTR;
+            clear_state <= CLR_DONE;
+          end
+        end
+
+        default: clear_state <= CLR_IDLE;
+      endcase
+
+      if (sym_fire) clear_owed <= sym_active.cmd == SYM_CMD_INSERT;
+      else if (clear_done || sym_done) clear_owed <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (clear_state == CLR_IDLE && clear_valid) clear_index_q <= clear_index;
   end
 
   // ---------------------------------------------------------------------------
@@ -931,7 +986,7 @@ module pbr_control
   assign s_axil_rvalid  = r_valid;
 
   always_comb begin
-    if (sym_wait || wr_state inside {WR_SYM_INVALIDATE, WR_SYM_ATTR, WR_SYM_SEND}) begin
+    if (sym_wait || wr_state == WR_SYM_SEND) begin
       sym_status_shown = SYM_ST_BUSY;
     end else if (sym_bad_index) begin
       sym_status_shown = SYM_ST_BAD_INDEX;

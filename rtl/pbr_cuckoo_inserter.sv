@@ -15,6 +15,11 @@ module pbr_cuckoo_inserter
     input  sym_cmd_t    cmd_data,
     output sym_status_e status,
 
+    // Index clear by control before an insert writes
+    output logic                 clear_valid,
+    output logic [SYM_IDX_W-1:0] clear_index,
+    input  logic                 clear_done,
+
     // Init sweep
     input logic               sweep,
     input logic [SWEEP_W-1:0] sweep_addr,
@@ -43,6 +48,7 @@ module pbr_cuckoo_inserter
     ST_FIND_DIR1,
     ST_MATCH,
     ST_ACT,
+    ST_CLEAR,
     ST_WALK_START,
     ST_WALK_OWN,
     ST_WALK_DIR,
@@ -134,6 +140,9 @@ module pbr_cuckoo_inserter
   assign cmd_ready = (state == ST_IDLE) && swept && !sweep;
   assign cmd_fire  = cmd_valid && cmd_ready;
   assign status    = status_q;
+
+  assign clear_valid = (state == ST_CLEAR);
+  assign clear_index = cur_idx;
 
   assign key_present = idx_used | (|match) | stash_hit;
   assign stash_full  = &stash_occupied;
@@ -236,7 +245,7 @@ module pbr_cuckoo_inserter
     stash_wpos   = stash_pos;
     stash_wdata  = '0;
 
-    unique case (state)
+    case (state)
       ST_FIND_OWN: begin
         own_re = 2'b11;
         dir_re = 1'b1;
@@ -377,13 +386,13 @@ module pbr_cuckoo_inserter
     // Init sweep clears both ways and the directory
     if (sweep) begin
       way_we    = {2{sweep_hit}};
-      way_waddr = SYM_WAY_W'(sweep_addr);
+      way_waddr = sweep_addr[SYM_WAY_W-1:0];
       way_wdata = '0;
       own_we    = {2{sweep_hit}};
-      own_waddr = SYM_WAY_W'(sweep_addr);
+      own_waddr = sweep_addr[SYM_WAY_W-1:0];
       own_wdata = '0;
       dir_we    = sweep_hit;
-      dir_waddr = SYM_IDX_W'(sweep_addr);
+      dir_waddr = sweep_addr[SYM_IDX_W-1:0];
       dir_wdata = '0;
       stash_we  = 1'b0;
     end
@@ -406,12 +415,12 @@ module pbr_cuckoo_inserter
       status_q <= SYM_ST_IDLE;
       swept    <= 1'b1;
     end else begin
-      unique case (state)
+      case (state)
         ST_IDLE: begin
           if (cmd_fire) begin
             status_q <= SYM_ST_BUSY;
             state    <= ST_FIND_OWN;
-            unique case (cmd_data.cmd)
+            case (cmd_data.cmd)
               SYM_CMD_INSERT:    job <= JOB_INSERT;
               SYM_CMD_DELETE:    job <= JOB_DELETE;
               SYM_CMD_SET_CLASS: job <= JOB_SET_CLASS;
@@ -430,7 +439,7 @@ module pbr_cuckoo_inserter
 
         ST_ACT: begin
           walk_way <= 1'b0;
-          unique case (job)
+          case (job)
             JOB_INSERT, JOB_REHOME: begin
               if (job == JOB_INSERT && cur_bad_index) begin
                 status_q <= SYM_ST_BAD_INDEX;
@@ -438,6 +447,8 @@ module pbr_cuckoo_inserter
               end else if (job == JOB_INSERT && key_present) begin
                 status_q <= SYM_ST_DUPLICATE;
                 state    <= ST_IDLE;
+              end else if (job == JOB_INSERT) begin
+                state <= ST_CLEAR;
               end else if (!occ_valid[0] || !occ_valid[1]) begin
                 state <= ST_HEAD;
               end else begin
@@ -462,6 +473,15 @@ module pbr_cuckoo_inserter
               state    <= ST_IDLE;
             end
           endcase
+        end
+
+        // The old reference and attributes of the index are cleared before
+        // the first table write. A failing insert never gets here, so it
+        // leaves the state of the symbol that owns the index alone.
+        ST_CLEAR: begin
+          if (clear_done) begin
+            state <= (!occ_valid[0] || !occ_valid[1]) ? ST_HEAD : ST_WALK_START;
+          end
         end
 
         ST_WALK_START: begin
@@ -552,7 +572,7 @@ module pbr_cuckoo_inserter
   // Working registers
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
-    unique case (state)
+    case (state)
       ST_IDLE: begin
         cur_key       <= cmd_data.key;
         cur_idx       <= cmd_data.sym_idx;

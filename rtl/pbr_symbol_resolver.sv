@@ -2,25 +2,33 @@
 // pbr_symbol_resolver.sv : cuckoo symbol lookup and background inserter
 // =============================================================================
 
+// The formatter does not converge on interface ports, so the list is kept by hand
+// verilog_format: off
 module pbr_symbol_resolver
   import pbr_pkg::*;
 (
-    input  logic        clk,
-    input  logic        rst_n,
+    input  logic                 clk,
+    input  logic                 rst_n,
 
     // Ops from the issue channel, lookup at c2
-    pbr_chan_if.tap     issue,
+    pbr_chan_if.tap              issue,
 
     // Result at c4
-    pbr_chan_if.src     result,
+    pbr_chan_if.src              result,
 
     // Insert, delete and class commands from control
-    pbr_chan_if.dst     cmd,
-    output sym_status_e status,
+    pbr_chan_if.dst              cmd,
+    output sym_status_e          status,
+
+    // Index clear by control before an insert writes
+    output logic                 clear_valid,
+    output logic [SYM_IDX_W-1:0] clear_index,
+    input  logic                 clear_done,
 
     // Init sweep
-    pbr_cfg_if.unit     cfg
+    pbr_cfg_if.unit              cfg
 );
+// verilog_format: on
 
   import pbr_symbol_pkg::*;
 
@@ -188,6 +196,9 @@ module pbr_symbol_resolver
       .cmd_ready       (cmd.ready),
       .cmd_data        (cmd.data),
       .status          (status),
+      .clear_valid     (clear_valid),
+      .clear_index     (clear_index),
+      .clear_done      (clear_done),
       .sweep           (cfg.sweep),
       .sweep_addr      (cfg.sweep_addr),
       .way_we          (way_we),

@@ -90,6 +90,9 @@ module pbr_top
   logic                  kill_global;
   logic [N_SESSIONS-1:0] kill_session;
   sym_status_e           sym_status;
+  logic                  sym_clear_valid;
+  logic [SYM_IDX_W-1:0]  sym_clear_index;
+  logic                  sym_clear_done;
   logic [SEQ_W-1:0]      next_seq;
   logic [N_PORTS-1:0]    resp_credit;
   logic                  audit_credit;
@@ -149,13 +152,16 @@ module pbr_top
   // Symbol resolver
   // ---------------------------------------------------------------------------
   pbr_symbol_resolver u_symbol_resolver (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .issue (issue_c),
-      .result(sym_c),
-      .cmd   (sym_cmd_c),
-      .status(sym_status),
-      .cfg   (cfg_c)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .issue      (issue_c),
+      .result     (sym_c),
+      .cmd        (sym_cmd_c),
+      .status     (sym_status),
+      .clear_valid(sym_clear_valid),
+      .clear_index(sym_clear_index),
+      .clear_done (sym_clear_done),
+      .cfg        (cfg_c)
   );
 
   // ---------------------------------------------------------------------------
@@ -274,6 +280,9 @@ module pbr_top
       .kill_session  (kill_session),
       .sym_cmd       (sym_cmd_c),
       .sym_status    (sym_status),
+      .clear_valid   (sym_clear_valid),
+      .clear_index   (sym_clear_index),
+      .clear_done    (sym_clear_done),
       .ctl           (ctl_c),
       .verdict       (verdict_c),
       .next_seq      (next_seq),

@@ -25,11 +25,20 @@ module pbr_control_checker
     input logic [            1:0] rresp,
 
     // Sweep and commits
-    input logic               init_done,
-    input logic               cfg_valid,
-    input logic               cfg_sweep,
-    input logic [SWEEP_W-1:0] cfg_sweep_addr,
-    input logic               cfg_busy,
+    input logic                        init_done,
+    input logic                        cfg_valid,
+    input logic                        cfg_sweep,
+    input logic       [   SWEEP_W-1:0] cfg_sweep_addr,
+    input logic                        cfg_busy,
+    input cfg_table_e                  cfg_table,
+    input logic       [          31:0] cfg_index,
+    input logic       [CFG_DATA_W-1:0] cfg_data,
+
+    // Index clear of an insert
+    input logic                 clear_valid,
+    input logic [SYM_IDX_W-1:0] clear_index,
+    input logic                 clear_done,
+    input logic                 clear_commit,
 
     // Channels out of control
     input logic        sym_valid,
@@ -58,6 +67,7 @@ module pbr_control_checker
   logic                     commit_open;
   logic                     committed;
   logic [SWEEP_COUNT_W-1:0] cycles;
+  logic                     invalidated;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -74,7 +84,7 @@ module pbr_control_checker
         committed   <= 1'b0;
       end
       if (wvalid && wready) w_open <= 1'b1;
-      if (cfg_valid && commit_open) committed <= 1'b1;
+      if (cfg_valid && !clear_commit && commit_open) committed <= 1'b1;
       if (bvalid && bready) begin
         aw_open     <= 1'b0;
         w_open      <= 1'b0;
@@ -83,6 +93,15 @@ module pbr_control_checker
       if (arvalid && arready) ar_open <= 1'b1;
       if (rvalid && rready) ar_open <= 1'b0;
       if (cycles <= SWEEP_COUNT_W'(SWEEP_DEPTH)) cycles <= cycles + 1'b1;
+    end
+  end
+
+  // Reference invalidated for the clear in progress
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      invalidated <= 1'b0;
+    end else if (clear_commit) begin
+      invalidated <= cfg_table == CFG_REF_INVALIDATE;
     end
   end
 
@@ -147,6 +166,27 @@ module pbr_control_checker
       bvalid && commit_open && bresp == RESP_OKAY |-> committed && !cfg_busy);
 
   // ---------------------------------------------------------------------------
+  // Index clear
+  // ---------------------------------------------------------------------------
+  a_clear_requested :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear_commit |-> clear_valid && cfg_valid && cfg_index == 32'(clear_index));
+
+  a_clear_invalidate_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear_commit && cfg_table == CFG_REF_INVALIDATE |-> !invalidated);
+
+  a_clear_attr_second :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear_commit && cfg_table != CFG_REF_INVALIDATE |->
+      invalidated && cfg_table == CFG_SYMBOL_ATTR && cfg_data == '0);
+
+  // The acknowledge comes with the attribute commit
+  a_clear_done_after_commits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear_done |-> clear_valid && clear_commit && cfg_table == CFG_SYMBOL_ATTR);
+
+  // ---------------------------------------------------------------------------
   // Channels out of control
   // ---------------------------------------------------------------------------
   a_sym_held :
@@ -196,6 +236,13 @@ bind pbr_control pbr_control_checker u_pbr_control_checker (
     .cfg_sweep     (cfg.sweep),
     .cfg_sweep_addr(cfg.sweep_addr),
     .cfg_busy      (cfg_busy),
+    .cfg_table     (cfg.table_id),
+    .cfg_index     (cfg.index),
+    .cfg_data      (cfg.data),
+    .clear_valid   (clear_valid),
+    .clear_index   (clear_index),
+    .clear_done    (clear_done),
+    .clear_commit  (clear_commit),
     .sym_valid     (sym_cmd.valid),
     .sym_ready     (sym_cmd.ready),
     .sym_data      (sym_cmd.data),

@@ -22,6 +22,10 @@ module pbr_symbol_resolver_checker
     input sym_cmd_t    cmd_data,
     input sym_status_e status,
 
+    input logic                 clear_valid,
+    input logic [SYM_IDX_W-1:0] clear_index,
+    input logic                 clear_done,
+
     input logic       [            1:0] way_we,
     input logic       [  SYM_WAY_W-1:0] way_waddr,
     input sym_entry_t                   way_wdata,
@@ -29,14 +33,31 @@ module pbr_symbol_resolver_checker
     input logic       [STASH_DEPTH-1:0] stash_occupied
 );
 
-  logic issue_fire;
-  logic issue_lookup;
-  logic cmd_fire;
+  logic                 issue_fire;
+  logic                 issue_lookup;
+  logic                 cmd_fire;
+  logic                 clear_owed;
+  logic [SYM_IDX_W-1:0] insert_index;
 
   assign issue_fire = issue_valid && issue_ready;
   assign issue_lookup = (issue_data.kind == OP_NEW) || (issue_data.kind == OP_CANCEL) ||
                         (issue_data.kind == OP_REPLACE);
   assign cmd_fire = cmd_valid && cmd_ready;
+
+  // An accepted insert owes one clear until it is acknowledged or ends
+  always_ff @(posedge clk) begin
+    if (!rst_n || sweep) begin
+      clear_owed <= 1'b0;
+    end else if (cmd_fire) begin
+      clear_owed <= cmd_data.cmd == SYM_CMD_INSERT;
+    end else if (clear_done || status != SYM_ST_BUSY) begin
+      clear_owed <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cmd_fire) insert_index <= cmd_data.sym_idx;
+  end
 
   // ---------------------------------------------------------------------------
   // Lookup handshake
@@ -158,6 +179,38 @@ module pbr_symbol_resolver_checker
   a_stash_apart_from_way :
   assert property (p_stash_apart_from_way);
 
+  // ---------------------------------------------------------------------------
+  // Index clear
+  // ---------------------------------------------------------------------------
+  // At most one clear per insert, for its own index
+  property p_clear_for_insert;
+    @(posedge clk) disable iff (!rst_n) clear_valid |-> clear_owed && clear_index == insert_index;
+  endproperty
+  a_clear_for_insert :
+  assert property (p_clear_for_insert);
+
+  property p_clear_held;
+    @(posedge clk) disable iff (!rst_n || sweep)
+      clear_valid && !clear_done |=> clear_valid && $stable(
+        clear_index
+    );
+  endproperty
+  a_clear_held :
+  assert property (p_clear_held);
+
+  property p_clear_done_requested;
+    @(posedge clk) disable iff (!rst_n) clear_done |-> clear_valid;
+  endproperty
+  a_clear_done_requested :
+  assert property (p_clear_done_requested);
+
+  // Nothing is written for an insert before its clear is acknowledged
+  property p_no_write_before_clear;
+    @(posedge clk) disable iff (!rst_n) !sweep && clear_owed |-> way_we == 2'b00 && !stash_we;
+  endproperty
+  a_no_write_before_clear :
+  assert property (p_no_write_before_clear);
+
   // A full table always has a full stash
   property p_full_means_stash_full;
     @(posedge clk) disable iff (!rst_n) status == SYM_ST_FULL |-> &stash_occupied;
@@ -181,6 +234,9 @@ bind pbr_symbol_resolver pbr_symbol_resolver_checker u_pbr_symbol_resolver_check
     .cmd_ready     (cmd.ready),
     .cmd_data      (cmd.data),
     .status        (status),
+    .clear_valid   (clear_valid),
+    .clear_index   (clear_index),
+    .clear_done    (clear_done),
     .way_we        (way_we),
     .way_waddr     (way_waddr),
     .way_wdata     (way_wdata),

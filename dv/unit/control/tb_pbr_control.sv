@@ -53,6 +53,9 @@ module tb_pbr_control;
   logic kill_global;
   logic [N_SESSIONS-1:0] kill_session;
   sym_status_e sym_status;
+  logic clear_valid;
+  logic [SYM_IDX_W-1:0] clear_index;
+  logic clear_done;
   logic [SEQ_W-1:0] next_seq;
   logic ref_dropped;
 
@@ -94,6 +97,9 @@ module tb_pbr_control;
       .kill_session  (kill_session),
       .sym_cmd       (sym_cmd),
       .sym_status    (sym_status),
+      .clear_valid   (clear_valid),
+      .clear_index   (clear_index),
+      .clear_done    (clear_done),
       .ctl           (ctl),
       .verdict       (verdict),
       .next_seq      (next_seq),
@@ -169,6 +175,7 @@ module tb_pbr_control;
     audit_evt_t record;
   } record_t;
 
+  logic clear_valid_before;
   logic [SEQ_W-1:0] seq_log[longint];
   logic [TIME_W-1:0] tod_log[longint];
   logic busy_log[longint];
@@ -177,6 +184,8 @@ module tb_pbr_control;
   logic bvalid_log[longint];
   commit_t commit_queue[$];
   record_t record_queue[$];
+  longint clear_request_queue[$];
+  longint clear_done_queue[$];
   longint reset_end_cycle;
 
   always @(posedge clk) begin
@@ -196,7 +205,13 @@ module tb_pbr_control;
           fail($sformatf("commit in cycle %0d while busy", c));
       end
       if (evt.valid && evt.ready) record_queue.push_back('{c, evt.data});
+      if (clear_valid && !clear_valid_before) clear_request_queue.push_back(c);
+      if (clear_done) begin
+        clear_done_queue.push_back(c);
+        if (!clear_valid) fail($sformatf("clear acknowledged in cycle %0d without a request", c));
+      end
     end
+    clear_valid_before = clear_valid;
   end
 
   // Sweep: high from the first cycle after reset, one address per cycle
@@ -236,6 +251,9 @@ module tb_pbr_control;
   int unsigned sym_busy_cycles;
   int unsigned sym_left;
   longint sym_done_cycle;
+  int unsigned clear_wait;
+  int unsigned clear_left;
+  logic clear_owed;
   sym_cmd_t sym_taken[$];
   ctl_req_t ctl_taken[$];
   int unsigned ctl_delay;
@@ -260,15 +278,34 @@ module tb_pbr_control;
     evt.ready <= ($urandom_range(99) < evt_percent);
   end
 
-  // Symbol resolver: busy from the cycle after it takes a command
+  // Symbol resolver: busy from the cycle after it takes a command. An insert
+  // that passes its checks (done or full) asks for the index clear after
+  // clear_wait cycles and holds the request until the acknowledge.
   always @(posedge clk) begin
     sym_cmd.ready <= ($urandom_range(99) < sym_ready_percent);
-    if (sym_cmd.valid && sym_cmd.ready) begin
+    if (!rst_n) begin
+      sym_status  <= SYM_ST_IDLE;
+      clear_valid <= 1'b0;
+      clear_owed  <= 1'b0;
+    end else if (sym_cmd.valid && sym_cmd.ready) begin
       sym_taken.push_back(sym_cmd.data);
       sym_status <= SYM_ST_BUSY;
-      sym_left   <= sym_busy_cycles;
+      sym_left <= sym_busy_cycles;
+      clear_owed  <= sym_cmd.data.cmd == SYM_CMD_INSERT &&
+          sym_result inside {SYM_ST_DONE, SYM_ST_FULL};
+      clear_left <= clear_wait;
+      clear_index <= sym_cmd.data.sym_idx;
     end else if (sym_status == SYM_ST_BUSY) begin
-      if (sym_left > 0) begin
+      if (clear_owed) begin
+        if (clear_valid && clear_done) begin
+          clear_valid <= 1'b0;
+          clear_owed  <= 1'b0;
+        end else if (!clear_valid && clear_left > 0) begin
+          clear_left <= clear_left - 1;
+        end else begin
+          clear_valid <= 1'b1;
+        end
+      end else if (sym_left > 0) begin
         sym_left <= sym_left - 1;
       end else begin
         sym_status     <= sym_result;
@@ -454,6 +491,8 @@ module tb_pbr_control;
     dropped_model = '0;
     commit_queue.delete();
     record_queue.delete();
+    clear_request_queue.delete();
+    clear_done_queue.delete();
   endtask
 
   task automatic wait_init();
@@ -930,9 +969,15 @@ module tb_pbr_control;
     logic [31:0] status;
     logic [1:0] resp;
     logic bad_index;
+    logic clear_expected;
+    longint request;
+    longint done;
+    longint invalidate;
 
     // Only an insert names an index; delete and set class ignore SHADOW2
     bad_index = cmd == SYM_CMD_INSERT && index >= N_SYMBOLS;
+    clear_expected = cmd == SYM_CMD_INSERT && !bad_index &&
+        result inside {SYM_ST_DONE, SYM_ST_FULL};
     key = {$urandom, $urandom};
     classes = 8'($urandom);
     write_shadow(0, key[31:0]);
@@ -941,6 +986,7 @@ module tb_pbr_control;
     write_shadow(3, {24'($urandom), classes});
     sym_result = result;
     sym_busy_cycles = $urandom_range(1, 12);
+    clear_wait = $urandom_range(0, 6);
     check_write(R_SYM_CMD, 32'(cmd));
 
     if (bad_index) begin
@@ -962,20 +1008,38 @@ module tb_pbr_control;
       end
     end
 
-    // An insert clears reference and attributes of its index first
-    if (cmd == SYM_CMD_INSERT && !bad_index) begin
-      if (commit_queue.size() != 2) begin
-        fail($sformatf("insert made %0d commits", commit_queue.size()));
+    // Only an insert that passed its checks clears its index: the invalidate
+    // after the request, then the attribute clear, then the acknowledge
+    if (clear_expected) begin
+      if (commit_queue.size() != 2 || clear_request_queue.size() != 1 ||
+          clear_done_queue.size() != 1) begin
+        fail($sformatf(
+             "insert made %0d commits, %0d clear requests and %0d acknowledges",
+             commit_queue.size(),
+             clear_request_queue.size(),
+             clear_done_queue.size()
+             ));
       end else begin
+        request = clear_request_queue.pop_front();
+        done = clear_done_queue.pop_front();
         commit = commit_queue.pop_front();
+        invalidate = commit.cycle;
         if (commit.table_id != CFG_REF_INVALIDATE || commit.index != index) fail("invalidate");
+        if (invalidate <= request) fail("invalidate before the clear request");
         commit = commit_queue.pop_front();
         if (commit.table_id != CFG_SYMBOL_ATTR || commit.index != index || commit.data != '0) begin
           fail("attribute clear");
         end
+        if (commit.cycle <= invalidate) fail("attribute clear before the invalidate");
+        if (done < commit.cycle) fail("clear acknowledged before the attribute clear");
       end
+    end else if (commit_queue.size() != 0 || clear_request_queue.size() != 0 ||
+                 clear_done_queue.size() != 0) begin
+      fail($sformatf("%s with status %s committed or cleared", cmd.name(), result.name()));
     end
     commit_queue.delete();
+    clear_request_queue.delete();
+    clear_done_queue.delete();
 
     settle(4);
     check_read(R_SYM_STATUS, bad_index ? 32'(SYM_ST_BAD_INDEX) : 32'(result), OKAY, "sym status");
@@ -1006,6 +1070,99 @@ module tb_pbr_control;
     check_write(R_SYM_CMD, 32'h3, SLVERR);
     settle();
     if (sym_taken.size() != 0) fail("undefined symbol command was sent");
+  endtask
+
+  // An attribute COMMIT written straight after the SYM_CMD response of an
+  // insert lands after the clear, or after the end of a failed insert
+  task automatic test_attr_behind_insert();
+    int unsigned index;
+    logic passes;
+    logic [CFG_DATA_W-1:0] flat;
+    commit_t commit;
+    record_t item;
+    logic seen_limit;
+    logic seen_symbol;
+
+    busy_all_tables = 1'b1;
+    busy_max = 6;
+    for (int round = 0; round < 6; round++) begin
+      index  = $urandom_range(N_SYMBOLS - 1);
+      passes = (round % 2 == 0);
+      write_shadow(0, $urandom);
+      write_shadow(1, $urandom);
+      write_shadow(2, index);
+      write_shadow(3, 32'($urandom_range(255)));
+      sym_result = passes ? SYM_ST_DONE : SYM_ST_DUPLICATE;
+      sym_busy_cycles = 40;
+      clear_wait = 40;
+      check_write(R_SYM_CMD, 32'(SYM_CMD_INSERT));
+      write_shadow(0, 32'(1 + round % 7));
+      for (int k = 0; k < 16; k++) flat[32*k+:32] = shadow_model[k];
+      check_write(R_COMMIT, {24'(index), 4'd0, 4'(CFG_SYMBOL_ATTR)});
+      while (sym_status == SYM_ST_BUSY) @(posedge clk);
+      settle(4);
+
+      if (commit_queue.size() != (passes ? 3 : 1)) begin
+        fail($sformatf("%0d commits around an attribute write behind an insert", commit_queue.size()
+             ));
+      end else begin
+        if (passes) begin
+          commit = commit_queue.pop_front();
+          if (commit.table_id != CFG_REF_INVALIDATE) fail("held write: invalidate not first");
+          commit = commit_queue.pop_front();
+          if (commit.table_id != CFG_SYMBOL_ATTR || commit.data != '0) begin
+            fail("held write: attribute clear not second");
+          end
+        end
+        commit = commit_queue.pop_front();
+        if (commit.table_id != CFG_SYMBOL_ATTR || commit.index != index ||
+            commit.data != flat) begin
+          fail("held write: software attributes not last");
+        end
+        if (!passes && commit.cycle < sym_done_cycle)
+          fail("attribute write before the insert ended");
+      end
+      commit_queue.delete();
+      clear_request_queue.delete();
+      clear_done_queue.delete();
+
+      // One limit-write and one symbol record, in either order
+      seen_limit  = 1'b0;
+      seen_symbol = 1'b0;
+      repeat (2) begin
+        next_record(item, "attribute write behind an insert");
+        if (item.record.kind == AUD_LIMIT_WRITE && item.record.table_id == CFG_SYMBOL_ATTR &&
+            item.record.index == index && item.record.data == flat[255:0]) begin
+          seen_limit = 1'b1;
+        end else if (item.record.kind == AUD_SYMBOL && item.record.index == index &&
+                     item.record.data[74:72] == sym_result) begin
+          seen_symbol = 1'b1;
+        end
+      end
+      if (!seen_limit || !seen_symbol) fail("records of an attribute write behind an insert");
+    end
+    busy_all_tables = 1'b0;
+  endtask
+
+  // Reset while an insert waits for its clear, or part way through it
+  task automatic test_reset_in_clear();
+    for (int round = 0; round < 4; round++) begin
+      write_shadow(2, $urandom_range(N_SYMBOLS - 1));
+      sym_result = SYM_ST_DONE;
+      sym_busy_cycles = 4;
+      clear_wait = 0;
+      check_write(R_SYM_CMD, 32'(SYM_CMD_INSERT));
+      while (!clear_valid) @(posedge clk);
+      repeat (round) @(posedge clk);
+      apply_reset(3);
+      wait_init();
+      settle(20);
+      if (commit_queue.size() != 0 || clear_done_queue.size() != 0) begin
+        fail("commit or clear acknowledge after a reset in the middle of a clear");
+      end
+      check_read(R_SYM_STATUS, 32'(SYM_ST_IDLE), OKAY, "sym status after reset");
+      sym_taken.delete();
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1171,6 +1328,12 @@ module tb_pbr_control;
     sym_result = SYM_ST_DONE;
     sym_busy_cycles = 3;
     sym_left = 0;
+    clear_wait = 0;
+    clear_left = 0;
+    clear_owed = 1'b0;
+    clear_valid = 1'b0;
+    clear_index = '0;
+    clear_valid_before = 1'b0;
     ctl_pending = 1'b0;
     ctl_left = 0;
     ctl_delay = 4;
@@ -1198,6 +1361,8 @@ module tb_pbr_control;
     test_kills();
     test_pin();
     test_symbols();
+    test_attr_behind_insert();
+    test_reset_in_clear();
     test_controls();
     test_counters();
     test_mid_reset();

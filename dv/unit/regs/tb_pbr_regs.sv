@@ -34,6 +34,7 @@ module tb_pbr_regs;
   logic kill_global;
   logic [N_SESSIONS-1:0] kill_session;
   sym_status_e sym_status;
+  logic clear_done;
 
   always #5 clk = ~clk;
 
@@ -73,6 +74,9 @@ module tb_pbr_regs;
       .kill_session  (kill_session),
       .sym_cmd       (sym_cmd),
       .sym_status    (sym_status),
+      .clear_valid   (1'b0),
+      .clear_index   ('0),
+      .clear_done    (clear_done),
       .ctl           (ctl),
       .verdict       (verdict),
       .next_seq      (32'd0),
@@ -103,6 +107,7 @@ module tb_pbr_regs;
     end
     if (sym_cmd.valid) last_sym <= sym_cmd.data.cmd;
     if (ctl.valid) last_ctl <= ctl.data.ctl;
+    if (rst_n && clear_done) fail("index clear acknowledged without a request");
   end
 
   // ---------------------------------------------------------------------------
@@ -302,6 +307,7 @@ module tb_pbr_regs;
     string statuses[6];
     sym_status_e results[6];
     logic [31:0] data;
+    int unsigned commits_before;
     commands = '{"SYM_CMD_INSERT", "SYM_CMD_DELETE", "SYM_CMD_SET_CLASS"};
     codes = '{SYM_CMD_INSERT, SYM_CMD_DELETE, SYM_CMD_SET_CLASS};
     statuses = '{
@@ -329,6 +335,8 @@ module tb_pbr_regs;
     end
     sym_status = SYM_ST_DONE;
 
+    // Without a clear request from the resolver no command commits anything
+    commits_before = commits;
     foreach (commands[k]) begin
       expect_equal(commands[k], value_of(commands[k]), 32'(codes[k]));
       write_reg(offset_of("SHADOW2"), 1);
@@ -345,6 +353,7 @@ module tb_pbr_regs;
       repeat (4) @(posedge clk);
       if (last_sym != codes[k]) fail($sformatf("SYM_CMD %s sent %0d", commands[k], last_sym));
     end
+    if (commits != commits_before) fail("symbol command committed without a clear request");
 
     // Bad index is reported by control itself
     write_reg(offset_of("SHADOW2"), N_SYMBOLS);

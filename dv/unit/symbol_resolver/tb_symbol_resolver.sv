@@ -11,9 +11,12 @@ module tb_symbol_resolver;
   localparam int unsigned HOT_DEPTH = 16;
   localparam int unsigned CROWD_SLOTS = 128;
 
-  logic        clk = 1'b0;
-  logic        rst_n;
-  sym_status_e status;
+  logic                        clk = 1'b0;
+  logic                        rst_n;
+  sym_status_e                 status;
+  logic                        clear_valid;
+  logic        [SYM_IDX_W-1:0] clear_index;
+  logic                        clear_done;
 
   pbr_chan_if #(.T(op_t)) issue_c ();
   pbr_chan_if #(.T(sym_res_t)) result_c ();
@@ -21,13 +24,16 @@ module tb_symbol_resolver;
   pbr_cfg_if cfg_c ();
 
   pbr_symbol_resolver dut (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .issue (issue_c),
-      .result(result_c),
-      .cmd   (cmd_c),
-      .status(status),
-      .cfg   (cfg_c)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .issue      (issue_c),
+      .result     (result_c),
+      .cmd        (cmd_c),
+      .status     (status),
+      .clear_valid(clear_valid),
+      .clear_index(clear_index),
+      .clear_done (clear_done),
+      .cfg        (cfg_c)
   );
 
   always #5 clk = ~clk;
@@ -71,6 +77,13 @@ module tb_symbol_resolver;
   int unsigned               accept_cycle;
   int unsigned               longest_insert;
   int unsigned               longest_delete;
+
+  // Index clear stand-in for control
+  int unsigned               clear_delay;
+  int unsigned               clears_in_cmd;
+  bit                        clear_acked;
+  int unsigned               clear_count;
+  int unsigned               lookups_in_clear;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -169,6 +182,7 @@ module tb_symbol_resolver;
     sym_status_e want;
     sym_val_t    value;
     bit          full_allowed;
+    int unsigned clears_wanted;
     full_allowed = 1'b0;
 
     unique case (c.cmd)
@@ -207,6 +221,14 @@ module tb_symbol_resolver;
         end
       end
     endcase
+
+    // Exactly one clear for an insert that passes its index and key checks
+    clears_wanted = (c.cmd == SYM_CMD_INSERT && want inside {SYM_ST_DONE, SYM_ST_FULL}) ? 1 : 0;
+    if (clears_in_cmd != clears_wanted) begin
+      $error("command %s key %h index %0d status %s: %0d clear requests", c.cmd.name(), c.key,
+             c.sym_idx, got.name(), clears_in_cmd);
+      errors++;
+    end
 
     if (got != want && !full_allowed) begin
       $error("command %s key %h index %0d: status %s, expected %s", c.cmd.name(), c.key, c.sym_idx,
@@ -288,11 +310,42 @@ module tb_symbol_resolver;
 
     // Command accepted at the last rising edge
     if (fire_next) begin
-      inflight     = 1'b1;
-      seen_busy    = 1'b0;
-      inflight_cmd = cmd_c.data;
-      moves_in_cmd = 0;
-      accept_cycle = cycle;
+      inflight      = 1'b1;
+      seen_busy     = 1'b0;
+      inflight_cmd  = cmd_c.data;
+      moves_in_cmd  = 0;
+      accept_cycle  = cycle;
+      clears_in_cmd = 0;
+      clear_acked   = 1'b0;
+    end
+
+    // Acknowledge taken at the last rising edge
+    if (clear_done) begin
+      clear_done  = 1'b0;
+      clear_acked = 1'b1;
+      clears_in_cmd++;
+      clear_count++;
+    end
+
+    // An insert writes nothing before its clear is acknowledged
+    if (inflight && inflight_cmd.cmd == SYM_CMD_INSERT && !clear_acked &&
+        (dut.way_we != 2'b00 || dut.stash_we)) begin
+      $error("insert of key %h wrote a table before its clear was acknowledged", inflight_cmd.key);
+      errors++;
+    end
+
+    // Clear request: only for the insert in flight, for its index
+    if (clear_valid) begin
+      if (!inflight || inflight_cmd.cmd != SYM_CMD_INSERT || clear_index != inflight_cmd.sym_idx ||
+          clear_acked) begin
+        $error("clear request for index %0d outside an insert that owes one", clear_index);
+        errors++;
+      end
+      if (traffic) lookups_in_clear++;
+      if (clear_delay == 0) clear_done = 1'b1;
+      else clear_delay--;
+    end else begin
+      clear_delay = $urandom_range(0, 8);
     end
 
     // Command completion
@@ -385,6 +438,8 @@ module tb_symbol_resolver;
     issue_c.valid = 1'b0;
     cmd_c.valid   = 1'b0;
     cfg_c.sweep   = 1'b0;
+    clear_done    = 1'b0;
+    clear_acked   = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -614,6 +669,10 @@ module tb_symbol_resolver;
     cfg_c.data       = '0;
     cfg_c.sweep      = 1'b0;
     cfg_c.sweep_addr = '0;
+    clear_done       = 1'b0;
+    clear_delay      = 0;
+    clear_count      = 0;
+    lookups_in_clear = 0;
 
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("commands=%d", commands)) commands = 2000;
@@ -653,6 +712,10 @@ module tb_symbol_resolver;
       $error("%0d results never arrived", board.pending.size());
       errors++;
     end
+    if (clear_count == 0 || lookups_in_clear == 0) begin
+      $error("%0d clears, %0d lookups while a clear was pending", clear_count, lookups_in_clear);
+      errors++;
+    end
     if (moves == 0) begin
       $error("no key was displaced");
       errors++;
@@ -671,6 +734,8 @@ module tb_symbol_resolver;
         count_status[SYM_ST_FULL], count_status[SYM_ST_BAD_INDEX], rehome_writes);
     $display("deletes queued behind a displacement %0d, longest insert %0d delete %0d cycles",
              delete_behind_moves, longest_insert, longest_delete);
+    $display("index clears %0d, lookups while a clear was pending %0d", clear_count,
+             lookups_in_clear);
     if (errors == 0) $display("TEST PASSED tb_symbol_resolver %s", test_name);
     else $display("TEST FAILED tb_symbol_resolver %s: %0d errors", test_name, errors);
     $finish;

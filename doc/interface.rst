@@ -635,7 +635,11 @@ its final value. A decision already in the pipeline may see either state.
 An insert that passes its index and key checks invalidates the reference and
 clears the attributes of its index before the key becomes visible, so a
 reused index inherits nothing. An insert that fails on its index or key
-changes nothing, the state of another symbol at that index included. Live
+changes nothing, the state of another symbol at that index included. The
+clear happens a few cycles after SYM_CMD is answered. A SYMBOL_ATTR commit
+written in that time waits until the clear is done, and a reference update
+for the index accepted before the clear is discarded, so the first reference
+of a new symbol should be sent once SYM_STATUS shows the insert done. Live
 orders keep their symbol key, so a cancel never depends on the symbol table
 and a pair, keyed by account and symbol key, survives a delete.
 

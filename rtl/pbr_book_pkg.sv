@@ -41,7 +41,10 @@ package pbr_book_pkg;
   // ---------------------------------------------------------------------------
   // The current version keeps its open quantity rather than its total, so
   // that the notional multiplies start straight from the array. The current
-  // total is open plus filled, exact while the order is live.
+  // total is open plus filled, exact while the order is live. pend_larger
+  // holds whether the pending version reserves at least as much as the
+  // current one, so that a report picks its release without a compare of
+  // two products.
   typedef struct packed {
     order_key_t            key;
     logic [SESSION_W-1:0]  session;
@@ -56,6 +59,7 @@ package pbr_book_pkg;
     logic [PRICE_W-1:0]    pend_price;
     logic [QTY_W-1:0]      pend_total;
     logic [QTY_W-1:0]      pend_open;
+    logic                  pend_larger;
     logic                  replace_pending;
     logic                  cancel_pending;
   } book_entry_t;

@@ -20,6 +20,9 @@ rtl/pbr_static_check.sv
 rtl/pbr_book_pkg.sv
 rtl/pbr_book_free_list.sv
 rtl/pbr_lifecycle.sv
+rtl/pbr_csa_tree.sv
+rtl/pbr_csa_mult.sv
+rtl/pbr_prefix_adder.sv
 rtl/pbr_order_book.sv
 rtl/pbr_commit_group.sv
 rtl/pbr_response.sv

@@ -29,36 +29,39 @@ module pbr_lifecycle
 );
 
   // ---------------------------------------------------------------------------
-  // Widths
+  // Widths and sum terms
   // ---------------------------------------------------------------------------
-  localparam int unsigned LO_W = QTY_W / 2;
-  localparam int unsigned HI_W = QTY_W - LO_W;
-  localparam int unsigned PART_LO_W = PRICE_W + LO_W;
-  localparam int unsigned PART_HI_W = PRICE_W + HI_W;
   localparam int unsigned SUM_W = NOTIONAL_W + 2;
+  localparam int unsigned DIFF_W = QTY_W + 2;
 
-  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic [NOTIONAL_W-1:0] notional_t;
+  typedef logic [SUM_W-1:0] wide_t;
+  typedef logic signed [DIFF_W-1:0] diff_t;
 
+  // A product in carry-save form
   typedef struct packed {
-    logic [PART_HI_W-1:0] hi;
-    logic [PART_LO_W-1:0] lo;
-  } partial_t;
+    wide_t sum;
+    wide_t carry;
+  } redundant_t;
 
-  // Half products at c4, summed at c5
-  function automatic partial_t multiply(input logic [PRICE_W-1:0] price,
-                                        input logic [QTY_W-1:0] qty);
-    partial_t product;
-    product.lo = PART_LO_W'(price) * PART_LO_W'(qty[LO_W-1:0]);
-    product.hi = PART_HI_W'(price) * PART_HI_W'(qty[QTY_W-1:LO_W]);
-    return product;
+  // How a product enters a sum
+  typedef enum logic [1:0] {
+    TERM_NONE  = 2'b00,
+    TERM_PLUS  = 2'b01,
+    TERM_MINUS = 2'b10
+  } term_e;
+
+  // Negating a carry-save pair inverts both vectors and adds two
+  function automatic redundant_t enter(input redundant_t product, input term_e term);
+    redundant_t vectors;
+    vectors = '0;
+    if (term == TERM_PLUS) vectors = product;
+    if (term == TERM_MINUS) vectors = ~product;
+    return vectors;
   endfunction
 
-  function automatic sum_t widen(input partial_t product);
-    return sum_t'(product.lo) + (sum_t'(product.hi) << LO_W);
-  endfunction
-
-  function automatic logic [NOTIONAL_W-1:0] clamp(input sum_t value);
-    return value[SUM_W-1] ? '0 : value[NOTIONAL_W-1:0];
+  function automatic wide_t negations(input term_e first, input term_e second);
+    return wide_t'({(first == TERM_MINUS), 1'b0}) + wide_t'({(second == TERM_MINUS), 1'b0});
   endfunction
 
   // Only the kind and the fail bits decide
@@ -69,27 +72,32 @@ module pbr_lifecycle
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
-  // c4: operands and partial products
+  // c4: op, order record and multiplier operands
   // ---------------------------------------------------------------------------
-  logic                    s5_valid;
-  op_t                     s5_op;
-  book_entry_t             s5_entry;
-  partial_t                s5_cur;
-  partial_t                s5_pend;
-  partial_t                s5_cur_fill;
-  partial_t                s5_pend_fill;
-  logic                    s5_fill_covers;
-  logic                    s5_fill_below_pend;
-  logic                    s5_qty_above_filled;
-  logic        [QTY_W-1:0] s5_open_after;
-  logic        [QTY_W-1:0] s5_pend_after;
-  logic        [QTY_W-1:0] s5_new_pend_open;
+  // The record comes from the order array through its row select and the
+  // forwarding multiplexer, so nothing but an operand pick follows it here.
+  // Multiplier quantities are registered apart from the record, and zero
+  // where the op needs no product, so that the compares in c5 do not share
+  // drivers with the partial-product rows.
+  logic                      new4;
+  logic                      replace4;
+  logic                      report4;
+  logic                      fill4;
 
-  logic                    order_kind;
-  logic                    replace_kind;
+  logic                      s5_valid;
+  op_t                       s5_op;
+  book_entry_t               s5_entry;
+  logic        [  QTY_W-1:0] s5_cur_qty;
+  logic        [  QTY_W-1:0] s5_pend_qty;
+  logic        [PRICE_W-1:0] s5_share_price;
+  logic        [  QTY_W-1:0] s5_share_qty;
+  logic        [PRICE_W-1:0] s5_order_price;
+  logic        [  QTY_W-1:0] s5_order_qty;
 
-  assign order_kind   = (in_op.kind == OP_NEW) || (in_op.kind == OP_REPLACE);
-  assign replace_kind = (in_op.kind == OP_REPLACE);
+  assign new4     = (in_op.kind == OP_NEW);
+  assign replace4 = (in_op.kind == OP_REPLACE);
+  assign report4  = (in_op.kind == OP_REPORT);
+  assign fill4    = report4 && (in_op.rpt == RPT_FILL);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -100,79 +108,86 @@ module pbr_lifecycle
   end
 
   always_ff @(posedge clk) begin
-    s5_op    <= in_op;
-    s5_entry <= in_entry;
+    s5_op          <= in_op;
+    s5_entry       <= in_entry;
 
-    // Current version, or N_old of a replace
-    s5_cur <= multiply(in_entry.price, in_entry.open);
+    // Current version N_cur
+    s5_cur_qty     <= (replace4 || report4) ? in_entry.open : '0;
 
-    // Pending version, or price times filled of a replace
-    if (replace_kind) begin
-      s5_pend <= multiply(PRICE_W'(in_op.price), in_entry.filled);
-    end else begin
-      s5_pend <= multiply(in_entry.pend_price, in_entry.pend_open);
-    end
+    // Pending version N_pend
+    s5_pend_qty    <= report4 ? in_entry.pend_open : '0;
 
-    // Fill share of the current version, or the order notional
-    if (order_kind) begin
-      s5_cur_fill <= multiply(PRICE_W'(in_op.price), in_op.qty);
-    end else begin
-      s5_cur_fill <= multiply(in_entry.price, in_op.qty);
-    end
+    // Shared: new price times filled, or the fill on the current version
+    s5_share_price <= replace4 ? PRICE_W'(in_op.price) : in_entry.price;
+    s5_share_qty   <= replace4 ? in_entry.filled : (fill4 ? in_op.qty : '0);
 
-    s5_pend_fill        <= multiply(in_entry.pend_price, in_op.qty);
-
-    // Quantities
-    s5_fill_covers      <= in_op.qty >= in_entry.open;
-    s5_fill_below_pend  <= in_op.qty < in_entry.pend_open;
-    s5_qty_above_filled <= in_op.qty > in_entry.filled;
-    s5_open_after       <= in_entry.open - in_op.qty;
-    s5_pend_after       <= (in_op.qty < in_entry.pend_open) ? in_entry.pend_open - in_op.qty : '0;
-    s5_new_pend_open    <= (in_op.qty > in_entry.filled) ? in_op.qty - in_entry.filled : '0;
+    // Order: order notional, or the fill on the pending version
+    s5_order_price <= (new4 || replace4) ? PRICE_W'(in_op.price) : in_entry.pend_price;
+    s5_order_qty   <= (new4 || replace4 || fill4) ? in_op.qty : '0;
   end
 
   // ---------------------------------------------------------------------------
-  // c5: products, differences and book decisions
+  // c5: products, quantities and book decisions
   // ---------------------------------------------------------------------------
-  // Products and the differences of versions are summed straight from the
-  // half products, so no sum here has more than four terms.
-  logic                          s6_valid;
-  // Only the fields that c6 needs are read
-  /* verilator lint_off UNUSEDSIGNAL */
-  op_t                           s6_op;
-  /* verilator lint_on UNUSEDSIGNAL */
-  book_entry_t                   s6_entry;
-  order_flags_t                  s6_status;
-  logic         [NOTIONAL_W-1:0] s6_cur;
-  logic         [NOTIONAL_W-1:0] s6_pend;
-  logic         [NOTIONAL_W-1:0] s6_order;
-  logic         [NOTIONAL_W-1:0] s6_cur_after;
-  logic         [NOTIONAL_W-1:0] s6_pend_after_n;
-  logic         [NOTIONAL_W-1:0] s6_pend_fill;
-  sum_t                          s6_cur_minus_pend;
-  logic                          s6_fill_covers;
-  logic                          s6_fill_below_pend;
-  logic                          s6_qty_above_filled;
-  logic                          s6_overfill;
-  logic         [     QTY_W-1:0] s6_q_before;
-  logic         [     QTY_W-1:0] s6_q_after;
-  logic         [     QTY_W-1:0] s6_open_after;
-  logic         [     QTY_W-1:0] s6_pend_after;
-  logic         [     QTY_W-1:0] s6_new_pend_open;
-  logic         [     QTY_W-1:0] s6_replace_dq;
-  logic         [     QTY_W-1:0] s6_ack_release;
-  logic         [     QTY_W-1:0] s6_reject_release;
-  logic                          s6_good;
-  logic                          s6_mismatch;
-  logic                          s6_pending;
-  check_map_t                    s6_fail;
+  redundant_t cur5;
+  redundant_t pend5;
+  redundant_t share5;
+  redundant_t order5;
 
-  logic                          good5;
-  logic                          mismatch5;
-  logic                          pending5;
-  logic         [     QTY_W-1:0] q_before5;
-  logic         [     QTY_W-1:0] q_after5;
-  check_map_t                    fail5;
+  pbr_csa_mult #(
+      .A_W  (PRICE_W),
+      .B_W  (QTY_W),
+      .OUT_W(SUM_W)
+  ) u_cur_mult (
+      .a    (s5_entry.price),
+      .b    (s5_cur_qty),
+      .sum  (cur5.sum),
+      .carry(cur5.carry)
+  );
+
+  pbr_csa_mult #(
+      .A_W  (PRICE_W),
+      .B_W  (QTY_W),
+      .OUT_W(SUM_W)
+  ) u_pend_mult (
+      .a    (s5_entry.pend_price),
+      .b    (s5_pend_qty),
+      .sum  (pend5.sum),
+      .carry(pend5.carry)
+  );
+
+  pbr_csa_mult #(
+      .A_W  (PRICE_W),
+      .B_W  (QTY_W),
+      .OUT_W(SUM_W)
+  ) u_share_mult (
+      .a    (s5_share_price),
+      .b    (s5_share_qty),
+      .sum  (share5.sum),
+      .carry(share5.carry)
+  );
+
+  pbr_csa_mult #(
+      .A_W  (PRICE_W),
+      .B_W  (QTY_W),
+      .OUT_W(SUM_W)
+  ) u_order_mult (
+      .a    (s5_order_price),
+      .b    (s5_order_qty),
+      .sum  (order5.sum),
+      .carry(order5.carry)
+  );
+
+  // Quantities
+  logic       good5;
+  logic       mismatch5;
+  logic       pending5;
+  logic       pend_larger5;
+  logic       fill_covers5;
+  logic       fill_below_pend5;
+  logic       pend_over_open5;
+  diff_t      replace_growth5;
+  check_map_t fail5;
 
   assign good5 = fields_good(s5_op);
 
@@ -180,12 +195,14 @@ module pbr_lifecycle
       (s5_entry.sym_key != s5_op.sym_key) || (s5_entry.side != s5_op.side);
 
   assign pending5 = status.replace_pending || status.cancel_pending;
+  assign pend_larger5 = status.replace_pending && s5_entry.pend_larger;
 
-  assign q_before5 = (status.replace_pending && s5_entry.pend_open > s5_entry.open) ?
-      s5_entry.pend_open : s5_entry.open;
+  assign fill_covers5 = s5_op.qty >= s5_entry.open;
+  assign fill_below_pend5 = s5_op.qty < s5_entry.pend_open;
+  assign pend_over_open5 = s5_entry.pend_open > s5_entry.open;
 
-  assign q_after5 = (status.replace_pending && s5_pend_after > s5_open_after) ?
-      s5_pend_after : s5_open_after;
+  // Growth of the open quantity by a replace, clamped at zero in c6
+  assign replace_growth5 = diff_t'(s5_op.qty) - diff_t'(s5_entry.filled) - diff_t'(s5_entry.open);
 
   // Book check bits
   always_comb begin
@@ -209,6 +226,86 @@ module pbr_lifecycle
     end
   end
 
+  // Release terms: R, a replace answer, or the fill release while the
+  // current version stays the larger
+  term_e release_cur5;
+  term_e release_pend5;
+  term_e release_share5;
+
+  always_comb begin
+    release_cur5   = TERM_NONE;
+    release_pend5  = TERM_NONE;
+    release_share5 = TERM_NONE;
+    if (s5_op.kind == OP_REPORT) begin
+      case (s5_op.rpt)
+        RPT_FILL: begin
+          if (!fill_covers5) begin
+            release_share5 = TERM_PLUS;
+            if (pend_larger5) begin
+              release_cur5  = TERM_MINUS;
+              release_pend5 = TERM_PLUS;
+            end
+          end else if (pend_larger5) begin
+            release_pend5 = TERM_PLUS;
+          end else begin
+            release_cur5 = TERM_PLUS;
+          end
+        end
+        RPT_REJECT_NEW, RPT_CANCEL_CONFIRM: begin
+          if (pend_larger5) release_pend5 = TERM_PLUS;
+          else release_cur5 = TERM_PLUS;
+        end
+        RPT_ACK_REPLACE: begin
+          if (!pend_larger5) begin
+            release_cur5  = TERM_PLUS;
+            release_pend5 = TERM_MINUS;
+          end
+        end
+        RPT_REJECT_REPLACE: begin
+          if (pend_larger5) begin
+            release_cur5  = TERM_MINUS;
+            release_pend5 = TERM_PLUS;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  logic                     s6_valid;
+  // Only the fields that c6 needs are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  op_t                      s6_op;
+  /* verilator lint_on UNUSEDSIGNAL */
+  book_entry_t              s6_entry;
+  order_flags_t             s6_status;
+  redundant_t               s6_cur;
+  redundant_t               s6_pend;
+  redundant_t               s6_share;
+  redundant_t               s6_order;
+  term_e                    s6_release_cur;
+  term_e                    s6_release_pend;
+  term_e                    s6_release_share;
+  logic                     s6_pend_larger;
+  logic                     s6_fill_covers;
+  logic                     s6_fill_below_pend;
+  logic                     s6_pend_over_open;
+  logic                     s6_qty_above_open;
+  logic                     s6_qty_above_pend;
+  logic                     s6_qty_above_filled;
+  logic         [QTY_W-1:0] s6_open_after;
+  logic         [QTY_W-1:0] s6_pend_after;
+  logic         [QTY_W-1:0] s6_new_pend_open;
+  diff_t                    s6_replace_growth;
+  logic         [QTY_W-1:0] s6_open_minus_pend;
+  logic         [QTY_W-1:0] s6_pend_minus_open;
+  logic         [QTY_W-1:0] s6_filled_after;
+  logic         [POS_W-1:0] s6_position_delta;
+  logic                     s6_good;
+  logic                     s6_mismatch;
+  logic                     s6_pending;
+  check_map_t               s6_fail;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s6_valid <= 1'b0;
@@ -218,84 +315,231 @@ module pbr_lifecycle
   end
 
   always_ff @(posedge clk) begin
-    s6_op <= s5_op;
-    s6_entry <= s5_entry;
-    s6_status <= status;
-    s6_good <= good5;
-    s6_fail <= fail5;
+    s6_op               <= s5_op;
+    s6_entry            <= s5_entry;
+    s6_status           <= status;
+    s6_good             <= good5;
+    s6_fail             <= fail5;
+    s6_mismatch         <= mismatch5;
+    s6_pending          <= pending5;
 
-    s6_mismatch <= mismatch5;
-    s6_pending <= pending5;
+    // Products and the terms whose signs vary
+    s6_cur              <= cur5;
+    s6_pend             <= pend5;
+    s6_share            <= share5;
+    s6_order            <= order5;
+    s6_release_cur      <= release_cur5;
+    s6_release_pend     <= release_pend5;
+    s6_release_share    <= release_share5;
+    s6_pend_larger      <= pend_larger5;
 
-    s6_cur <= NOTIONAL_W'(widen(s5_cur));
-    s6_pend <= NOTIONAL_W'(widen(s5_pend));
-    s6_order <= NOTIONAL_W'(widen(s5_cur_fill));
-    s6_cur_after <= NOTIONAL_W'(widen(s5_cur) - widen(s5_cur_fill));
-    s6_pend_after_n <= NOTIONAL_W'(widen(s5_pend) - widen(s5_pend_fill));
-    s6_pend_fill <= NOTIONAL_W'(widen(s5_pend_fill));
-    s6_cur_minus_pend <= widen(s5_cur) - widen(s5_pend);
-
-    s6_fill_covers <= s5_fill_covers;
-    s6_fill_below_pend <= s5_fill_below_pend;
-    s6_qty_above_filled <= s5_qty_above_filled;
-    s6_overfill <= s5_op.qty > q_before5;
-    s6_q_before <= q_before5;
-    s6_q_after <= q_after5;
-    s6_open_after <= s5_open_after;
-    s6_pend_after <= s5_pend_after;
-    s6_new_pend_open <= s5_new_pend_open;
-
-    s6_replace_dq <= (s5_new_pend_open > s5_entry.open) ? s5_new_pend_open - s5_entry.open : '0;
-    s6_ack_release <= (s5_entry.open > s5_entry.pend_open) ?
-        s5_entry.open - s5_entry.pend_open : '0;
-    s6_reject_release <= (s5_entry.pend_open > s5_entry.open) ?
-        s5_entry.pend_open - s5_entry.open : '0;
+    // Compares and differences, picked in c6
+    s6_fill_covers      <= fill_covers5;
+    s6_fill_below_pend  <= fill_below_pend5;
+    s6_pend_over_open   <= pend_over_open5;
+    s6_qty_above_open   <= s5_op.qty > s5_entry.open;
+    s6_qty_above_pend   <= s5_op.qty > s5_entry.pend_open;
+    s6_qty_above_filled <= s5_op.qty > s5_entry.filled;
+    s6_open_after       <= s5_entry.open - s5_op.qty;
+    s6_pend_after       <= s5_entry.pend_open - s5_op.qty;
+    s6_new_pend_open    <= s5_op.qty - s5_entry.filled;
+    s6_replace_growth   <= replace_growth5;
+    s6_open_minus_pend  <= s5_entry.open - s5_entry.pend_open;
+    s6_pend_minus_open  <= s5_entry.pend_open - s5_entry.open;
+    s6_filled_after     <= s5_entry.filled + s5_op.qty;
+    s6_position_delta   <= (s5_entry.side == SIDE_E_BUY) ? POS_W'(s5_op.qty) : -POS_W'(s5_op.qty);
   end
 
   // ---------------------------------------------------------------------------
-  // c6: cost, release and next entry
+  // c6: sums, cost, release and next entry
   // ---------------------------------------------------------------------------
-  logic        [NOTIONAL_W-1:0] reserved6;
-  logic                         pend_larger6;
-  logic                         pend_larger_after6;
-  logic        [NOTIONAL_W-1:0] fill_release6;
-  sum_t                         replace_cost6;
-  logic                         live6;
-  logic                         malformed6;
-  logic                         applied6;
-  logic                         remove6;
-  logic                         insert6;
-  logic                         write6;
-  logic                         check6;
-  cg_cost_t                     cost6;
-  book_entry_t                  entry6;
-  book_entry_t                  base6;
+  // Each sum is one carry-save tree and one prefix adder, with every sign
+  // fixed or chosen in c5. Only the replace clamp and the choice of fill
+  // release wait for a sign here.
+  localparam wide_t TWO_NEGATIONS = wide_t'(4);
+
+  term_e                       swap_cur6;
+  term_e                       swap_pend6;
+  redundant_t                  release_cur6;
+  redundant_t                  release_pend6;
+  redundant_t                  release_share6;
+  redundant_t                  swap_cur_vectors6;
+  redundant_t                  swap_pend_vectors6;
+  logic       [6:0][SUM_W-1:0] cost_vectors6;
+  logic       [6:0][SUM_W-1:0] release_vectors6;
+  logic       [6:0][SUM_W-1:0] swap_vectors6;
+  logic       [8:0][SUM_W-1:0] lead_vectors6;
+  wide_t                       cost_sum6;
+  wide_t                       cost_carry6;
+  wide_t                       release_sum6;
+  wide_t                       release_carry6;
+  wide_t                       swap_sum6;
+  wide_t                       swap_carry6;
+  wide_t                       lead_sum6;
+  wide_t                       lead_carry6;
+  wide_t                       cost_total6;
+  // A release is never negative, so the two top bits are not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  wide_t                       release_total6;
+  wide_t                       swap_total6;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wide_t                       lead_total6;
+  logic                        cost_negative6;
+  logic                        pend_larger_after6;
+  notional_t                   fill_release6;
+
+  // Fill release when the pending version becomes the larger
+  assign swap_cur6 = s6_pend_larger ? TERM_NONE : TERM_PLUS;
+  assign swap_pend6 = s6_pend_larger ? TERM_NONE : TERM_MINUS;
+
+  assign release_cur6 = enter(s6_cur, s6_release_cur);
+  assign release_pend6 = enter(s6_pend, s6_release_pend);
+  assign release_share6 = enter(s6_share, s6_release_share);
+  assign swap_cur_vectors6 = enter(s6_cur, swap_cur6);
+  assign swap_pend_vectors6 = enter(s6_pend, swap_pend6);
+
+  // Order notional, or N_new - N_old of a replace
+  assign cost_vectors6 = {
+    s6_order.sum,
+    s6_order.carry,
+    ~s6_share.sum,
+    ~s6_share.carry,
+    ~s6_cur.sum,
+    ~s6_cur.carry,
+    TWO_NEGATIONS
+  };
+
+  assign release_vectors6 = {
+    release_cur6.sum,
+    release_cur6.carry,
+    release_pend6.sum,
+    release_pend6.carry,
+    release_share6.sum,
+    release_share6.carry,
+    negations(s6_release_cur, s6_release_pend)
+  };
+
+  assign swap_vectors6 = {
+    s6_order.sum,
+    s6_order.carry,
+    swap_cur_vectors6.sum,
+    swap_cur_vectors6.carry,
+    swap_pend_vectors6.sum,
+    swap_pend_vectors6.carry,
+    negations(swap_cur6, swap_pend6)
+  };
+
+  // A' - B', the lead of the current version after the fill
+  assign lead_vectors6 = {
+    s6_cur.sum,
+    s6_cur.carry,
+    ~s6_pend.sum,
+    ~s6_pend.carry,
+    ~s6_share.sum,
+    ~s6_share.carry,
+    s6_order.sum,
+    s6_order.carry,
+    TWO_NEGATIONS
+  };
+
+  pbr_csa_tree #(
+      .COUNT(7),
+      .WIDTH(SUM_W)
+  ) u_cost_tree (
+      .operands(cost_vectors6),
+      .sum     (cost_sum6),
+      .carry   (cost_carry6)
+  );
+
+  pbr_csa_tree #(
+      .COUNT(7),
+      .WIDTH(SUM_W)
+  ) u_release_tree (
+      .operands(release_vectors6),
+      .sum     (release_sum6),
+      .carry   (release_carry6)
+  );
+
+  pbr_csa_tree #(
+      .COUNT(7),
+      .WIDTH(SUM_W)
+  ) u_swap_tree (
+      .operands(swap_vectors6),
+      .sum     (swap_sum6),
+      .carry   (swap_carry6)
+  );
+
+  pbr_csa_tree #(
+      .COUNT(9),
+      .WIDTH(SUM_W)
+  ) u_lead_tree (
+      .operands(lead_vectors6),
+      .sum     (lead_sum6),
+      .carry   (lead_carry6)
+  );
+
+  pbr_prefix_adder #(
+      .WIDTH(SUM_W)
+  ) u_cost_adder (
+      .a  (cost_sum6),
+      .b  (cost_carry6),
+      .sum(cost_total6)
+  );
+
+  pbr_prefix_adder #(
+      .WIDTH(SUM_W)
+  ) u_release_adder (
+      .a  (release_sum6),
+      .b  (release_carry6),
+      .sum(release_total6)
+  );
+
+  pbr_prefix_adder #(
+      .WIDTH(SUM_W)
+  ) u_swap_adder (
+      .a  (swap_sum6),
+      .b  (swap_carry6),
+      .sum(swap_total6)
+  );
+
+  pbr_prefix_adder #(
+      .WIDTH(SUM_W)
+  ) u_lead_adder (
+      .a  (lead_sum6),
+      .b  (lead_carry6),
+      .sum(lead_total6)
+  );
+
+  assign cost_negative6 = cost_total6[SUM_W-1];
+
+  assign pend_larger_after6 = s6_status.replace_pending && s6_fill_below_pend &&
+      lead_total6[SUM_W-1];
+
+  assign fill_release6 = pend_larger_after6 ? swap_total6[NOTIONAL_W-1:0] :
+      release_total6[NOTIONAL_W-1:0];
+
+  // Quantities
+  logic             pend_leads6;
+  logic [QTY_W-1:0] q_before6;
+  logic             overfill6;
+
+  assign pend_leads6 = s6_status.replace_pending && s6_pend_over_open;
+  assign q_before6   = pend_leads6 ? s6_entry.pend_open : s6_entry.open;
+  assign overfill6   = pend_leads6 ? s6_qty_above_pend : s6_qty_above_open;
+
+  logic        live6;
+  logic        malformed6;
+  logic        applied6;
+  logic        remove6;
+  logic        insert6;
+  logic        write6;
+  logic        check6;
+  cg_cost_t    cost6;
+  book_entry_t entry6;
+  book_entry_t base6;
 
   assign live6 = s6_status.live;
   assign malformed6 = s6_op.fail[CHK_MALFORMED];
-
-  // Reserved notional R before the report
-  assign reserved6 = pend_larger6 ? s6_pend : s6_cur;
-
-  // The fill release R - R' is one of four differences, picked by which
-  // version is the larger before and after the fill
-  assign pend_larger6 = s6_status.replace_pending && s6_cur_minus_pend[SUM_W-1];
-  assign pend_larger_after6 = s6_status.replace_pending && s6_fill_below_pend &&
-      (s6_pend_after_n > s6_cur_after);
-
-  always_comb begin
-    case ({
-      pend_larger6, pend_larger_after6
-    })
-      2'b00:   fill_release6 = s6_order;
-      2'b01:   fill_release6 = NOTIONAL_W'(s6_cur_minus_pend + sum_t'(s6_pend_fill));
-      2'b10:   fill_release6 = NOTIONAL_W'(sum_t'(s6_order) - s6_cur_minus_pend);
-      default: fill_release6 = s6_pend_fill;
-    endcase
-  end
-
-  // Replace cost N_new - N_old, with N_new from price times (total - filled)
-  assign replace_cost6 = sum_t'(s6_order) - sum_t'(s6_pend) - sum_t'(s6_cur);
 
   // Entry as read, with the forwarded flags and an idle pending version cleared
   always_comb begin
@@ -303,9 +547,10 @@ module pbr_lifecycle
     base6.replace_pending = s6_status.replace_pending;
     base6.cancel_pending  = s6_status.cancel_pending;
     if (!s6_status.replace_pending) begin
-      base6.pend_price = '0;
-      base6.pend_total = '0;
-      base6.pend_open  = '0;
+      base6.pend_price  = '0;
+      base6.pend_total  = '0;
+      base6.pend_open   = '0;
+      base6.pend_larger = 1'b0;
     end
   end
 
@@ -328,7 +573,7 @@ module pbr_lifecycle
         cost6.check     = s6_good;
         cost6.need_pair = s6_good;
         if (s6_good) begin
-          cost6.cost = s6_order;
+          cost6.cost = cost_total6[NOTIONAL_W-1:0];
           cost6.dq   = POS_W'(s6_op.qty);
         end
         insert6         = s6_good && !live6;
@@ -350,14 +595,14 @@ module pbr_lifecycle
       OP_REPLACE: begin
         cost6.check = check6;
         if (check6) begin
-          cost6.cost = (s6_qty_above_filled && !replace_cost6[SUM_W-1]) ?
-              replace_cost6[NOTIONAL_W-1:0] : '0;
-          cost6.dq = POS_W'(s6_replace_dq);
+          cost6.cost = (s6_qty_above_filled && !cost_negative6) ? cost_total6[NOTIONAL_W-1:0] : '0;
+          cost6.dq   = s6_replace_growth[DIFF_W-1] ? '0 : POS_W'(s6_replace_growth[QTY_W-1:0]);
         end
         write6                 = check6;
         entry6.pend_price      = PRICE_W'(s6_op.price);
         entry6.pend_total      = s6_op.qty;
-        entry6.pend_open       = s6_new_pend_open;
+        entry6.pend_open       = s6_qty_above_filled ? s6_new_pend_open : '0;
+        entry6.pend_larger     = s6_qty_above_filled && !cost_negative6;
         entry6.replace_pending = 1'b1;
       end
 
@@ -376,39 +621,41 @@ module pbr_lifecycle
           RPT_FILL: begin
             applied6 = live6;
             remove6 = s6_fill_covers;
-            cost6.position_delta = (s6_entry.side == SIDE_E_BUY) ?
-                POS_W'(s6_op.qty) : -POS_W'(s6_op.qty);
+            cost6.position_delta = s6_position_delta;
             if (s6_fill_covers) begin
-              cost6.release_notional = reserved6;
-              cost6.release_buy      = POS_W'(s6_q_before);
+              cost6.release_notional = release_total6[NOTIONAL_W-1:0];
+              cost6.release_buy      = POS_W'(q_before6);
             end else begin
+              // Both versions drop by the fill and the larger stays open,
+              // so Q drops by exactly the fill
               cost6.release_notional = fill_release6;
-              cost6.release_buy      = POS_W'(s6_q_before - s6_q_after);
+              cost6.release_buy      = POS_W'(s6_op.qty);
             end
-            entry6.open      = s6_open_after;
-            entry6.filled    = s6_entry.filled + s6_op.qty;
-            entry6.pend_open = s6_pend_after;
+            entry6.open        = s6_open_after;
+            entry6.filled      = s6_filled_after;
+            entry6.pend_open   = s6_fill_below_pend ? s6_pend_after : '0;
+            entry6.pend_larger = pend_larger_after6;
           end
           RPT_ACK_REPLACE: begin
             applied6               = live6 && s6_status.replace_pending;
             remove6                = (s6_entry.pend_open == '0);
-            cost6.release_notional = clamp(s6_cur_minus_pend);
-            cost6.release_buy      = POS_W'(s6_ack_release);
+            cost6.release_notional = release_total6[NOTIONAL_W-1:0];
+            cost6.release_buy      = s6_pend_over_open ? '0 : POS_W'(s6_open_minus_pend);
             entry6.price           = s6_entry.pend_price;
             entry6.open            = s6_entry.pend_open;
             entry6.replace_pending = 1'b0;
           end
           RPT_REJECT_REPLACE: begin
             applied6               = live6 && s6_status.replace_pending;
-            cost6.release_notional = clamp(-s6_cur_minus_pend);
-            cost6.release_buy      = POS_W'(s6_reject_release);
+            cost6.release_notional = release_total6[NOTIONAL_W-1:0];
+            cost6.release_buy      = s6_pend_over_open ? POS_W'(s6_pend_minus_open) : '0;
             entry6.replace_pending = 1'b0;
           end
           RPT_REJECT_NEW, RPT_CANCEL_CONFIRM: begin
             applied6               = live6;
             remove6                = 1'b1;
-            cost6.release_notional = reserved6;
-            cost6.release_buy      = POS_W'(s6_q_before);
+            cost6.release_notional = release_total6[NOTIONAL_W-1:0];
+            cost6.release_buy      = POS_W'(q_before6);
           end
           RPT_REJECT_CANCEL: begin
             applied6              = live6 && s6_status.cancel_pending;
@@ -428,7 +675,7 @@ module pbr_lifecycle
           applied6      = 1'b0;
         end else if (!applied6) begin
           cost6.outcome = RPT_OUT_UNMATCHED;
-        end else if (s6_op.rpt == RPT_FILL && s6_overfill) begin
+        end else if (s6_op.rpt == RPT_FILL && overfill6) begin
           cost6.outcome = RPT_OUT_OVERFILL;
         end
 
@@ -450,9 +697,10 @@ module pbr_lifecycle
     if (!write6) begin
       entry6 = base6;
     end else if (!entry6.replace_pending) begin
-      entry6.pend_price = '0;
-      entry6.pend_total = '0;
-      entry6.pend_open  = '0;
+      entry6.pend_price  = '0;
+      entry6.pend_total  = '0;
+      entry6.pend_open   = '0;
+      entry6.pend_larger = 1'b0;
     end
   end
 

@@ -23,22 +23,27 @@ module pbr_order_book_checker
     input logic                   sweep,
 
     // Internals
-    input logic                         valid4,
-    input op_kind_e                     kind4,
-    input check_map_t                   fail4,
-    input order_key_t                   key4,
-    input logic       [            2:0] near_valid,
-    input logic       [            2:0] near_mod,
-    input order_key_t [            2:0] near_key,
-    input logic                         do_insert,
-    input logic                         do_remove,
-    input logic       [ORDER_IDX_W-1:0] insert_slot,
-    input logic       [ORDER_IDX_W-1:0] remove_slot,
-    input logic                         free_valid,
-    input logic       [     LIVE_W-1:0] free_count,
-    input logic       [     LIVE_W-1:0] live_count,
-    input logic       [  CAM_DEPTH-1:0] cam_valid,
-    input order_key_t                   cam_key    [CAM_DEPTH]
+    input logic                          valid4,
+    input op_kind_e                      kind4,
+    input check_map_t                    fail4,
+    input order_key_t                    key4,
+    input logic        [            2:0] near_valid,
+    input logic        [            2:0] near_mod,
+    input order_key_t  [            2:0] near_key,
+    input logic                          do_insert,
+    input logic                          do_remove,
+    input logic        [ORDER_IDX_W-1:0] insert_slot,
+    input logic        [ORDER_IDX_W-1:0] remove_slot,
+    input logic                          free_valid,
+    input logic        [     LIVE_W-1:0] free_count,
+    input logic        [     LIVE_W-1:0] live_count,
+    input logic        [  CAM_DEPTH-1:0] cam_valid,
+    input order_key_t                    cam_key    [CAM_DEPTH],
+    input logic                          array_we,
+    // Only the version fields of the written entry are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input book_entry_t                   array_wdata
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // ---------------------------------------------------------------------------
@@ -152,6 +157,26 @@ module pbr_order_book_checker
   a_cam_unique :
   assert property (@(posedge clk) disable iff (!rst_n) !cam_twice);
 
+  // ---------------------------------------------------------------------------
+  // Stored order of the two versions
+  // ---------------------------------------------------------------------------
+  logic [NOTIONAL_W-1:0] written_cur;
+  logic [NOTIONAL_W-1:0] written_pend;
+  logic                  order_kept;
+
+  assign written_cur = NOTIONAL_W'(array_wdata.price) * NOTIONAL_W'(array_wdata.open);
+  assign written_pend = NOTIONAL_W'(array_wdata.pend_price) * NOTIONAL_W'(array_wdata.pend_open);
+  assign order_kept   = array_wdata.pend_larger ? (written_pend >= written_cur) :
+      (written_pend <= written_cur);
+
+  a_flag_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      array_we && !array_wdata.replace_pending |-> !array_wdata.pend_larger);
+
+  a_flag_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      array_we && array_wdata.replace_pending |-> order_kept);
+
 endmodule
 
 bind pbr_order_book pbr_order_book_checker u_pbr_order_book_checker (
@@ -183,5 +208,7 @@ bind pbr_order_book pbr_order_book_checker u_pbr_order_book_checker (
     .free_count   (free_count),
     .live_count   (live_count),
     .cam_valid    (cam_valid),
-    .cam_key      (cam_key)
+    .cam_key      (cam_key),
+    .array_we     (array_we),
+    .array_wdata  (array_wdata)
 );

@@ -40,6 +40,7 @@ UNIT_LISTS = [
     ("pbr_symbol_", "symbol_resolver"), ("pbr_cuckoo_", "symbol_resolver"),
     ("pbr_static_check", "static_check"), ("pbr_reference", "static_check"),
     ("pbr_divisibility", "static_check"), ("pbr_mult_pipe", "static_check"),
+    ("pbr_csa_", "order_book"), ("pbr_prefix_adder", "order_book"),
     ("pbr_ingress", "io"), ("pbr_egress", "io"), ("pbr_sequencer", "sequencer"),
     ("pbr_report_ingest", "sequencer"), ("pbr_response", "sequencer"),
     ("pbr_audit", "sequencer"), ("pbr_control", "control"), ("pbr_counter_bank", "control"),
@@ -77,9 +78,11 @@ def candidates(rtl):
                     continue
                 if "=" not in code and "if" not in code and "?" not in code:
                     continue
+                # Bit and part selects are masked, so a fault never lands in an index
+                masked = re.sub(r"\[[^\]]*\]", lambda m: "#" * len(m.group(0)), code)
                 for op, pattern, replacement in OPERATORS:
                     # Skip the nonblocking assignment when looking for <
-                    probe = code.replace("<=", "\0\0") if op == "lt_to_le" else code
+                    probe = masked.replace("<=", "\0\0") if op == "lt_to_le" else masked
                     match = re.search(pattern, probe)
                     if match:
                         new_code = code[:match.start()] + replacement + code[match.end():]

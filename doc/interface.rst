@@ -35,7 +35,7 @@ N_SESSIONS     1 to 8           4         Exchange sessions
 N_SYMBOLS      256 to 65,536    16,384    Symbol indices
 N_ACCOUNTS     16 to 4,096      1,024     Accounts
 N_ORDERS       1,024 to 65,536  16,384    Live orders
-N_PAIRS        2,048 to 131,072 32,768    Account-symbol pair entries
+N_PAIRS        2,048 to 131,072 32,768    Pair table size (section 6.4)
 PRICE_W        32 or 64         64        Price width in bits
 QTY_W          24 or 32         32        Quantity width in bits
 THROTTLE_EN    0 or 1           1         Message and notional throttles
@@ -314,7 +314,10 @@ orders are live or both candidate buckets and the overflow store are full. The
 candidate buckets are given by the H3 hashes of the RTL hash package
 (``pbr_pkg::hash_book`` of port and client order ID). The pair table is two banks of N_PAIRS/4 four-way buckets.
 PAIR_FULL is reported when a new order needs a new pair and both candidate
-buckets are full. A position load into a full table fails with a status.
+buckets are full. The table has 2 x N_PAIRS ways, and pairs are placed like
+orders (emptier bucket, bank 0 on a tie) by ``pbr_pkg::hash_pair`` of account
+and symbol key, so random pairs fill most but not all of N_PAIRS before the
+first PAIR_FULL. A position load into a full table fails with a status.
 
 Reference Prices
 ================
@@ -355,7 +358,9 @@ meets four buckets: its session's and its account's message and notional
 buckets. The message cost is I. The notional cost is min(c >> S, 2^64 - 1),
 where c is the cost of section 6.2.
 
-A bucket passes when it is disabled, or when max(TAT, now) + cost - now <= T,
+With THROTTLE_EN = 0 there are no buckets: throttle table commits are
+answered and audited but have no effect, and the read throttle operation
+returns zero times. A bucket passes when it is disabled, or when max(TAT, now) + cost - now <= T,
 evaluated exactly. When the decision is approved every enabled bucket it met
 takes TAT = max(TAT, now) + cost (modulo 2^64). Rejected messages, cancels and
 reports take no tokens.
@@ -621,8 +626,7 @@ Symbol Table
 
 A symbol is inserted with its key (SHADOW1:SHADOW0), its index (SHADOW2) and
 its tick and lot classes (SHADOW3[3:0] and [7:4]) by writing SYM_CMD. Delete
-takes the key alone, set class the key and the classes, and command code 3
-ends at once as key not found. SYM_STATUS reads 1 while a command runs and
+takes the key alone, and set class the key and the classes. SYM_STATUS reads 1 while a command runs and
 then one of: 2 done, 3 duplicate key or index in use, 4 key not found, 5 table
 full, 6 index out of range. An index out of range is reported before a
 duplicate, and an index out of range is answered without touching the
@@ -674,8 +678,8 @@ Reset and Initialization
 ========================
 
 Reset clears every control register, counter, queue and buffer. After reset
-the init sweep clears every table, one entry of each per cycle, for as many
-cycles as the deepest table has entries. While reset is asserted and until the
+the init sweep initializes every table whose contents are read, one entry of
+each per cycle, for as many cycles as the deepest table has entries. While reset is asserted and until the
 sweep completes, ``init_done`` is low and every stream input holds ``tready``
 low, so no frame, update or report is accepted. The AXI4-Lite port answers
 from the first cycle after reset. A COMMIT written during the sweep takes

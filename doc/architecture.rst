@@ -1,0 +1,485 @@
+==================================================
+Pittsboro-PTRC Pre-Trade Risk Gate: Architecture
+==================================================
+
+.. sectnum::
+
+Design
+======
+
+Pittsboro-PTRC is built around one decision pipeline that accepts one
+operation (op) per clock and does not stall once the op is issued. An op is an
+order message, an execution report or a control operation. The ingress
+adapters turn each strategy frame into one request, and the sequencer merges
+requests, reports and control operations into a single issue stream. The
+symbol resolver, the static checks and the commit group then work on each op
+at fixed cycles after issue. The commit group holds the order book, the
+exposure engine and the throttles. Its verdict goes to the response generator,
+the audit generator, the egress switch and the control unit.
+
+Unit boundaries are ready/valid channels (``pbr_chan_if``) built from two-slot
+elastic buffers (``pbr_eb2``), following "Router Designs for Elastic-Buffer
+On-Chip Networks". Inside the pipeline the channels keep their ready signals,
+but no consumer refuses a transfer, and the bound checkers assert that ready
+is high while valid is high. Backpressure from the session, response and audit
+streams reaches the strategy ports only through the egress payload buffers and
+the sequencer credits. The commit group is the one place where units are
+joined by plain stage registers instead of channels, because the book, the
+exposure engine and the throttles share one commit cycle.
+
+Each channel carries the decision sequence number, and the checker at each
+join asserts that the numbers match. The behaviour at the ports is specified
+in Pittsboro-PTRC Pre-Trade Risk Gate: Interface (the interface specification
+below) and is not repeated here.
+
+Decision Pipeline
+=================
+
+Cycle Plan
+----------
+
+Cycles are counted from c0, the cycle in which the last beat of a frame is
+accepted, as in ``STAGE_ISSUE`` to ``STAGE_OUTPUT`` of ``pbr_pkg``. A report
+or control op enters at c1. The table gives the work done in each stage.
+
+===== ============= ============================================================
+Cycle Units         Work
+===== ============= ============================================================
+c0    Ingress       Last beat accepted, request written into the request
+                    buffer with its field-check bits and hashes.
+c1    Sequencer     Source pick, credit and hazard test, sequence number and
+                    time of day stamped, op written into the issue buffer.
+c2    Resolver,     Cuckoo ways read. Kill bits sampled, account order limits
+      static, book  read. Book index banks read.
+c3    Resolver,     Way and stash compare. Maximum quantity compared, notional
+      static, book  multiply started. Index compared, order array read.
+c4    Resolver,     Symbol result to static, attributes and reference read,
+      static,       class words selected. Order record forwarded, account and
+      commit group  pair tables read with the key from the book.
+c5    Static,       Table words registered. Version products, book checks and
+      commit group  pair tag compare.
+c6    Static,       Locate, band and low age. Cost, release and next order
+      commit group  entry. Message-rate bounds.
+c7    Static,       Staleness, maximum notional, static bitmap. Credit and
+      commit group  position bounds, notional-rate costs.
+c8    Commit group  Commit. Bitmap merged and masked, reserved notional
+                    written, pair way and book slot chosen.
+c9    Commit group, Verdict valid. Book index, order array, pair ways and
+      response,     account throttle times written. Response buffered, egress
+      egress        slot marked, session arbiter grant.
+c10   Response,     First response beat and first session beat valid.
+      egress
+===== ============= ============================================================
+
+Sample Stages
+-------------
+
+Each configured value is read at one stage. A value committed by control in
+cycle w is seen by an op whose c1 falls in cycle w + 2 - S or later, where S
+is the sample stage (``SAMPLE_*`` in ``pbr_pkg``). Control uses the same
+figures to stamp each audit record with the first sequence number that sees
+the new value. The table lists the sample stages.
+
+============================================= ===== ===============
+Value                                         Stage Read in
+============================================= ===== ===============
+Global, session and account kill              2     Static checks
+Account order limits                          2     Static checks
+Symbol attributes, tick and lot classes       4     Static checks
+Stale limit                                   4     Static checks
+Reference entry                               4     Reference table
+Account risk limits and throttle parameters   4     Commit group
+============================================= ===== ===============
+
+Units
+=====
+
+Ingress Adapter
+---------------
+
+One ``pbr_ingress`` (``g_ingress[p].u_ingress``) serves each strategy port. A
+beat counter drives the framing check of ``tkeep``, the type byte and the
+``tlast`` position, and a sticky flag marks a malformed frame until its end.
+Fields are captured by beat with their range checks. The symbol, pair and book
+hashes are registered as beats 1 and 2 arrive and are ready at the last beat
+of a cancel. A cancel ends on its price beat, which is taken from the live
+data.
+
+Payload beats go straight to the port buffer in the egress switch. Beats past
+the eighth are accepted without waiting for buffer space and are not written,
+and the eighth beat is marked last even without ``tlast``. A malformed frame
+is buffered and then dropped by its reject verdict. The request is written at
+c0 into ``u_req_buffer`` (``pbr_eb2``). ``s_tready`` is high after
+``init_done`` while the request buffer has a free slot and the payload buffer
+has room.
+
+Sequencer
+---------
+
+``pbr_sequencer`` (``u_sequencer``) issues one op per cycle. Control ops go
+first. A report goes next when no order is issuable, when the head report has
+waited 16 cycles, or when the queue holds more than 8 reports and the previous
+op was not a report. Otherwise the ports are served round-robin from the port
+after the last one served. The report queue (``u_report_queue``, a 16-entry
+``pbr_fifo``) sits here rather than in the report ingest, because its fill and
+the age of its head decide the issue order.
+
+An order needs a response credit of its port and an audit credit, and a report
+needs an audit credit. The counters start at ``RESP_DEPTH`` (8) per port and
+``AUDIT_DEPTH`` (16), and a credit returns when its record leaves the response
+or audit buffer. Control ops produce no record and take no credit.
+
+The hazard hold keeps the order key (port and client order ID) issued in each
+of the last three cycles. A request, report or read-order control op whose key
+matches one of them waits. Malformed frames and reports carry no key. From
+four cycles apart the order book forwards instead (section 3.6). The op leaves
+through ``u_issue_buffer`` with its sequence number and the time of day of c1.
+
+Symbol Resolver
+---------------
+
+``pbr_symbol_resolver`` (``u_symbol_resolver``) looks up the key of each new,
+cancel and replace op. Ways ``u_way0`` and ``u_way1`` are read at c2 with the
+H3 hashes of ``pbr_hash_pkg``. The ways and the 16-entry stash CAM
+(``pbr_symbol_stash``, in flops) are compared at c3 with way 0 first, and the
+result is registered for c4.
+
+Lookups alone use the read ports of the ways. The background inserter
+(``pbr_cuckoo_inserter``) uses only their write ports and keeps a separate
+directory, which is two owner tables (the symbol index in each slot of a way)
+and a key table (the key and classes of each symbol index). An insert that
+finds both slots taken walks a displacement path of up to 15 kicks through the
+directory, from way 0 and then from way 1, and drops a walk that returns to a
+slot of its path. The path is carried out backward from the free end, which
+puts each key in its new slot before its old one is overwritten. When both
+walks fail the key goes into the stash, or the command ends as table full.
+Before its first table write, an insert that has passed its index and key
+checks asks control to clear the index (``clear_valid``) and waits for
+``clear_done``. A failed index or key check therefore changes nothing. A
+delete that frees a way slot offers it to each stash entry before it reports
+done. A stash entry that moves into a way is cleared one cycle after the way
+write, because a lookup that read the ways in that cycle compares the stash a
+cycle later.
+
+Static Checks
+-------------
+
+``pbr_static_check`` (``u_static_check``) carries one stage record from c3 to
+c7 and produces bits 0 to 20 with the notional. At c2 it samples the kill
+register (with the synchronized pin), the session kill mask and the account
+kill bits, one flop per account, and reads ``u_order_limits``. The notional is
+formed on ``u_notional`` (``pbr_mult_pipe``, PRICE_W - 1 by QTY_W bits, one
+partial-product stage and three sum stages) and is ready at c7. The sign bit
+is left out because a negative price is already a field error. At c4 the
+attributes and the reference are read by symbol index. Their words are
+registered at c5 before any compare, because the reference word comes through
+the row multiplexer of the tiled macros. The age subtraction is split over c6
+and c7 with the borrow registered. At c7 rules 1 to 4 of the interface
+specification, section Skipped Checks, are applied.
+
+Tick and lot use two ``pbr_divisibility`` instances (``u_tick`` with W =
+PRICE_W, ``u_lot`` with W = QTY_W). Each holds 16 class words in flops, made
+of the trailing-zero count k of the size, the inverse modulo 2^W of its odd
+part, and the limit floor((2^W - 1) / size) shifted left by k. A value passes
+when its low k bits are zero and its product with the inverse, modulo 2^W, is
+not above the limit. The result is ready at c7.
+
+A class commit derives its word sequentially. W steps of non-restoring
+division of 2^W - 1 by the size run beside the inverse. The sign of the
+remainder picks add or subtract, and both sums are formed in 16-bit
+carry-select chunks so that the sign only selects between them. The inverse
+gains one bit per step from a residue kept in carry-save form, whose low bit
+is exact without carry propagation. ``cfg_busy`` is high during a derivation,
+and control holds the COMMIT response until it falls. A size of 0 is taken as
+1, and reset loads the pass word (size 1).
+
+Reference and Band Table
+------------------------
+
+``pbr_reference`` (``u_static_check.u_reference``) stamps each accepted record
+with the time of day, clamps its band width to 10,000 basis points and marks
+an out-of-range record to be dropped and counted. Its two input slots are kept
+in the unit instead of a ``pbr_eb2``, so that a REF_INVALIDATE commit can
+remove held records of its index.
+
+The band pipeline has 13 stages. Stages 1 to 5 form price times basis points
+on ``u_scale``. Stages 5 to 11 divide by 10,000 on ``u_divide``, by dropping
+four bits (a division by 16) and multiplying by ceil(2^79 / 625), or ceil(2^50
+/ 625) when PRICE_W is 32. An elaboration check rejects a reciprocal that is
+not exact over the price range. Stages 12 and 13 add and subtract the band in
+two halves with the carry registered.
+
+The write port of ``u_table`` serves the sweep first, then an invalidate, then
+the band pipeline. While the sweep or an invalidate holds the port the ingest
+pipeline holds too, and an invalidate clears each held record and stage of its
+index. ``s_ref_tready`` stays low until the sweep has run once.
+
+Order Book
+----------
+
+``pbr_order_book`` keeps the live orders, with ``pbr_lifecycle``,
+``pbr_book_free_list`` and the records of ``pbr_book_pkg``. The index is two
+banks of four ways of ``BOOK_BUCKETS`` = N_ORDERS/2 entries, each a valid bit,
+the key (port and client order ID) and a slot, read at c2. An eight-entry
+overflow store in flops takes an order only when both candidate buckets are
+full. The order array is read by slot at c3. Its entry keeps the open quantity
+of the current version rather than the total, so that the notional products
+start straight from the array. The free list keeps free slots in a ring with a
+four-entry prefetch queue in flops, which has a slot ready in the commit
+cycle. A live-order counter enforces N_ORDERS.
+
+The c2 index read and the c3 array read miss the writes of the ops 4 to 7
+slots ahead. The op in c4 therefore takes the order record from the youngest
+of them on the same order, which are in c8 to c11. The op in c8 has not
+committed yet. Its result is taken as if it commits, which gives the right
+products either way, and the live and pending flags and the location are
+corrected at c5 once its commit is known. Ops 1 to 3 slots apart are held by
+the sequencer. Bucket occupancy is patched with each write-back from c3 to c7,
+and at c8 the commit of the op one ahead picks between its two prepared
+outcomes. A new order takes the emptier bucket (bank 0 on a tie) and its
+lowest free way.
+
+``pbr_lifecycle`` registers the record and the multiplier operands at c4. At
+c5 four ``pbr_csa_mult`` instances form the current-version, pending-version,
+fill and order products in carry-save form, beside the quantity compares and
+checks 21 to 24, and the terms of each sum are chosen. At c6 each sum is one
+carry-save tree (``pbr_csa_tree``) and one prefix adder
+(``pbr_prefix_adder``), giving the cost, the release and the next entry. The
+entry keeps a flag that tells whether the pending version reserves at least as
+much as the current one, so that a report picks its release without comparing
+two products. At c7 the cost record (``cg_cost_t``) goes to the exposure
+engine and the throttles. For a report the account, session, symbol key, side
+and pair hashes come from the order record at c4. At the commit the overflow
+store and the live count are written, and the index way and the order array
+are written at c9 from registers.
+
+Exposure Engine
+---------------
+
+``pbr_exposure`` keeps the account risk limits, the reserved notional and the
+pair table. The pair table is two banks of four ways of ``PAIR_BUCKETS`` =
+N_PAIRS/4 entries of account, symbol key, position, open buys and open sells.
+All are read at c4 with the key from the book, and pair tags are compared at
+c5.
+
+Each stage from c5 to c8 holds a view of the reserved notional and the pair,
+and merges the write of the op that committed in the previous cycle when the
+account, pair or bucket matches. The matches are computed one cycle ahead. At
+c7 the bounds are formed (limit minus cost or growth). At c8 the stage value
+and the last write are both compared and advanced, and the forwarding select
+comes last. The reserved notional is written at c8. The pair ways are written
+at c9 from the last-write registers, because each data bit fans out to every
+macro row, and a read in that cycle takes the write through a bypass. A pair
+hit is written back in place and freed when its position, open buys and open
+sells are all zero. A new order or position load that misses takes the lowest
+free way of bank 0, then of bank 1. If neither bucket has one, the order fails
+as PAIR_FULL and the load fails.
+
+Throttles
+---------
+
+``pbr_throttle`` keeps four GCRA buckets per op. Session parameters and times
+(TAT) are in flops, and account parameters and times in RAM, all sampled at
+c4. The message bound (now plus tolerance minus interval) is formed at c6 and
+the notional cost at c7. Only the low 32 bits of c >> S are formed, and a mask
+of the bits at 32 + S and above flags a cost beyond the 32-bit tolerance. The
+saturation to 2^64 - 1 never reaches the arithmetic. At c8 the test and
+max(TAT, now) + cost run on both the stage TAT and the last write, with the
+compare split into 16-bit parts. The account TAT RAM is written one cycle
+after the commit from the last-write registers, to keep the commit off the
+macro data pins, and a read in that cycle takes the written word through a
+bypass.
+
+Commit Group
+------------
+
+``pbr_commit_group`` (``u_commit_group``) joins the book, the exposure engine
+and the throttles with a lockstep stage bus. The book passes the key
+(``cg_key_t``) at c4 and the cost record at c7, and the commit returns to all
+three at c8. Control ops that read or load risk state are marked active here,
+because the book marks only order and report ops. At c8 the static bits (0 to
+20), the book bits (21 to 25) and the pair and state bits are merged. The
+credit, position and rate bits count only when the cost record asks for a
+check, which carries rule 5 of the skipped checks. The bitmap is masked by op
+type and gated for malformed frames and field errors. An order commits when
+its bitmap is zero, and reports and control ops always commit. The verdict is
+registered for c9.
+
+Response and Audit
+------------------
+
+``pbr_response`` (``u_response``) builds each response record in the verdict
+cycle, with the reason code from ``pbr_pkg::reason_code``, and keeps one
+``pbr_fifo`` of ``RESP_DEPTH`` records per port. A credit returns when the
+second beat leaves. ``pbr_audit`` (``g_audit.u_audit``) writes the records of
+order and report verdicts into its record RAM in the verdict cycle, and a
+two-record prefetch FIFO reads ahead to hide the registered read. Limit-write,
+kill and symbol records from control use a separate two-entry event buffer
+outside the credit pool. The output register takes events first, because they
+are rare and a credited record that waits behind one only lengthens the credit
+loop.
+
+Egress Switch
+-------------
+
+``pbr_egress`` (``u_egress``) holds one ``pbr_egress_port`` per strategy port
+and one ``pbr_egress_arbiter`` and output ``pbr_eb2`` per session. A port
+buffer is a flop array of ``PAYLOAD_BEATS`` (64) beats with 16 frame slots,
+one per four-beat frame, that hold the session, the last beat position, the
+verdict and a retired flag. The frame pointers carry a wrap bit, and both
+depths must be powers of two.
+
+Verdicts reach the egress in issue order, which keeps the arrival order of
+each port. The sync module therefore gives each verdict to the oldest
+undecided frame of its port. The frame at the dispatch pointer is offered when
+it is complete, approved and a read lane is free, and dropped when rejected. A
+verdict is used in the cycle it arrives. The session and verdict of the
+dispatch frame are held in registers loaded from this slot or the next, with
+the writes of the cycle bypassed, to keep the slot multiplexers off the grant
+path. This is the look-ahead selection of the enhanced two-stage router in
+"Router Designs for Elastic-Buffer On-Chip Networks".
+
+Each port has two read lanes, which keep a short message from waiting behind a
+longer one of its port that is still leaving on another session. Lanes finish
+out of order, and the head walks over finished frames one per cycle. A session
+arbiter grants round-robin over the ports while the session is idle and its
+output buffer can take the first beat. When the frames of a port wait for a
+stalled session, its buffer fills and its ``s_tready`` falls.
+
+Execution-Report Ingest
+-----------------------
+
+``pbr_report_ingest`` (``u_report_ingest``) decodes and checks each report
+record, computes its book hashes and writes the report op into one
+``pbr_eb2``. A malformed report still becomes an op, so that it is counted and
+audited. The release arithmetic is in ``pbr_lifecycle``.
+
+Control and Kill
+----------------
+
+``pbr_control`` (``u_control``) holds the AXI4-Lite slave, the shadow words,
+the kill registers, the init sweep generator, the symbol command sequence and
+the audit event slots. A COMMIT drives the configuration bus (``pbr_cfg_if``)
+for one cycle, and each unit takes the tables it keeps. The kill pin enters
+through ``u_kill_sync`` (``pbr_sync``), and global kill is the KILL register
+or the synchronized pin. For the index clear of an insert, control commits
+REF_INVALIDATE and a zero SYMBOL_ATTR and then acknowledges. Because SYM_CMD
+is answered before that clear, a SYMBOL_ATTR commit waits while a clear is
+owed, to avoid wiping attributes written for the new symbol. A control op goes
+to the sequencer as a ``ctl_req_t`` with its hashes, and its result is taken
+from the verdict.
+
+The audit stamp of a write comes from a four-cycle history of the next
+sequence number, indexed by the sample stage of the table. A class commit is
+stamped one cycle after ``cfg_busy`` falls. The counters are in
+``pbr_counter_bank``, which registers the decoded verdict events so that each
+increment is a plain 32-bit add.
+
+Memories
+========
+
+Each table below is a ``pbr_ram_1r1w``, with one read and one write port, a
+registered read and old data on a read of the word being written. Contents are
+not reset. The wrapper keeps arrays of 4,096 bits or fewer in flops. When
+``PBR_RAM_MACROS`` is defined, as synthesis does, larger arrays are tiled onto
+128-word by 64-bit register-file macros (``fakeregfile_128x64``), one row of
+macros per 128 words and one column per 64 bits. Without the define the
+wrapper is a flop array, which is the simulation model. The table lists the
+wrapper tables at the default build, each of which is above 4,096 bits and
+maps to macros.
+
+=========================== ========================================================= ====== ===== ========= =======
+Table                       Instance below ``pbr_top``                                Depth  Width Bits      Macros
+=========================== ========================================================= ====== ===== ========= =======
+Cuckoo ways (2)             ``u_symbol_resolver.u_way0``, ``u_way1``                  16,384 87    1,425,408 2 x 256
+Slot owners (2)             ``u_symbol_resolver.u_inserter.g_owner[w].u_owner``       16,384 15    245,760   2 x 128
+Key directory               ``u_symbol_resolver.u_inserter.u_dir``                    16,384 73    1,196,032 256
+Account order limits        ``u_static_check.u_order_limits``                         1,024  128   131,072   16
+Symbol attributes           ``u_static_check.u_attributes``                           16,384 3     49,152    128
+Reference                   ``u_static_check.u_reference.u_table``                    16,384 192   3,145,728 384
+Book index ways (8)         ``u_commit_group.u_order_book.g_bank[b].g_way[w].u_way``  8,192  50    409,600   8 x 64
+Order array                 ``u_commit_group.u_order_book.u_orders``                  16,384 398   6,520,832 896
+Free slot ring              ``u_commit_group.u_order_book.u_free_list.u_ring``        16,384 14    229,376   128
+Account risk limits         ``u_commit_group.u_exposure.u_limits``                    1,024  192   196,608   24
+Reserved notional           ``u_commit_group.u_exposure.u_reserved``                  1,024  96    98,304    16
+Pair ways (8)               ``u_commit_group.u_exposure.g_pair.g_bank[b].g_way[w]``   8,192  219   1,794,048 8 x 256
+Account throttle parameters ``u_commit_group.g_throttle.u_throttle.u_account_params`` 1,024  105   107,520   16
+Account throttle times      ``u_commit_group.g_throttle.u_throttle.u_account_tat``    1,024  128   131,072   16
+Audit records               ``g_audit.u_audit.u_record_ram``                          16     512   8,192     8
+=========================== ========================================================= ====== ===== ========= =======
+
+Bits are given per instance. The tiling rule gives 5,216 macros. A synthesis
+run of ``make synth`` at the default build placed 5,088 register-file macros,
+because it mapped the order array onto six columns (768 macros) instead of
+seven. The order key at the top of the entry is written but not read back, and
+synthesis removes those bits. The pair ways are the largest group.
+
+Some tables are kept in flops outside the wrapper, because they need several
+read ports, a CAM compare or a reset value. The table gives their sizes at the
+default build.
+
+============================== ======================== ===== =====
+Array                          Module                   Depth Width
+============================== ======================== ===== =====
+Symbol stash                   ``pbr_symbol_stash``     16    87
+Book overflow store            ``pbr_order_book``       8     49
+Tick classes                   ``pbr_divisibility``     16    135
+Lot classes                    ``pbr_divisibility``     16    70
+Account kill bits              ``pbr_static_check``     1,024 1
+Session throttle parameters    ``pbr_throttle``         4     105
+Session throttle times         ``pbr_throttle``         4     128
+Payload beats (per port)       ``pbr_egress_port``      64    64
+============================== ======================== ===== =====
+
+Parameters and Options
+======================
+
+The sizes and options are set by the ``PBR_*`` defines of the build file lists
+(``pbr_min.f``, ``pbr_default.f`` and ``pbr_max.f``) and read into
+``pbr_pkg``. The tables scale with them, and at the minimum build the slot
+owners, the account order limits, the symbol attributes, the account risk
+limits and the reserved notional fall to 4,096 bits or fewer and stay in
+flops. The three options remove the logic listed below.
+
+============== ================================================================
+Option         Left out when 0
+============== ================================================================
+THROTTLE_EN    ``pbr_throttle`` with its four throttle arrays. The rate bits
+               are tied to 0, and a read-throttle control op returns zero
+               times. Throttle commits are still answered and audited, and
+               have no effect.
+PAIR_LIMIT_EN  The eight pair ways and their forwarding in ``pbr_exposure``.
+               PAIR_FULL, LONG_LIMIT and SHORT_LIMIT are tied to 0, and
+               read-pair and load-position control ops fail. The long and
+               short limits are still stored in ``u_limits``.
+AUDIT_EN       ``pbr_audit`` with its record RAM. The audit stream is tied
+               idle, the event channel from control is always ready and the
+               sequencer stops counting audit credits.
+============== ================================================================
+
+Reset and Init Sweep
+====================
+
+Reset is synchronous and active low. It clears the control state of the units,
+including the pointers and counts of the buffers, the stage valid bits, the
+stash valid bits, the book overflow store, the session throttle state, the
+account kill bits and the class words. Table contents, FIFO storage and egress
+beats are not reset, and their pointers say what is valid.
+
+Control starts the init sweep in the first cycle after reset. ``cfg.sweep``
+stays high for ``SWEEP_DEPTH`` cycles, the largest of N_SYMBOLS, N_ORDERS,
+N_PAIRS/4 and N_ACCOUNTS (16,384 at the default build), while ``sweep_addr``
+counts from 0, and ``init_done`` rises in the cycle after the last one. The
+sweep owns the write port of each table while it runs, and each unit writes
+entry ``sweep_addr`` of its tables when it is in range. The sweep clears each
+wrapper table except three. The free slot ring is loaded with the slot numbers
+0 to N_ORDERS - 1. The order array and the audit records are not written,
+because the order array is read only through a valid index way and the audit
+RAM only behind its reset pointers.
+
+The ingress adapters, the report ingest and the sequencer are enabled by
+``init_done``, and the reference ingest waits until it has seen the sweep end.
+The symbol inserter takes commands only after the sweep, and control launches
+no table commit before ``init_done``. A COMMIT written during the sweep
+therefore takes effect after it. The AXI4-Lite port answers from the first
+cycle after reset.

@@ -314,10 +314,10 @@ orders are live or both candidate buckets and the overflow store are full. The
 candidate buckets are given by the H3 hashes of the RTL hash package
 (``pbr_pkg::hash_book`` of port and client order ID). The pair table is two banks of N_PAIRS/4 four-way buckets.
 PAIR_FULL is reported when a new order needs a new pair and both candidate
-buckets are full. The table has 2 x N_PAIRS ways, and pairs are placed like
-orders (emptier bucket, bank 0 on a tie) by ``pbr_pkg::hash_pair`` of account
-and symbol key, so random pairs fill most but not all of N_PAIRS before the
-first PAIR_FULL. A position load into a full table fails with a status.
+buckets are full. The table has 2 x N_PAIRS ways. A new pair takes the
+lowest free way of its bank 0 bucket, else of its bank 1 bucket, where the
+buckets are given by ``pbr_pkg::hash_pair`` of account and symbol key, so
+random pairs fill most but not all of N_PAIRS before the first PAIR_FULL. A position load into a full table fails with a status.
 
 Reference Prices
 ================

@@ -28,11 +28,14 @@ tools-check:
 # -----------------------------------------------------------------------------
 # Lint of every shipped build
 # -----------------------------------------------------------------------------
+# Useless-cast warnings are off because a cast that is needed at one build's
+# widths is redundant at another's. Verilator waivers and their reasons are in
+# rtl/lint/verilator.vlt.
 lint: $(addprefix lint-,$(BUILDS))
 
 $(addprefix lint-,$(BUILDS)): lint-%: tools-check
 	$(VERILATOR) --lint-only -Wall --top-module pbr_top rtl/lint/verilator.vlt -f rtl/pbr_$*.f
-	$(SLANG) --top pbr_top -Wextra -Werror -f rtl/pbr_$*.f
+	$(SLANG) --top pbr_top -Wextra -Wno-useless-cast -Werror -f rtl/pbr_$*.f
 
 # -----------------------------------------------------------------------------
 # Self-checking tests under the simulator of record

@@ -39,7 +39,7 @@ module pbr_egress
   assign verdict_fire = verdict.valid & verdict.ready;
 
   always_comb begin
-    unique case (verdict.data.kind)
+    case (verdict.data.kind)
       OP_NEW, OP_CANCEL, OP_REPLACE, OP_MALFORMED: verdict_frame = 1'b1;
       default:                                     verdict_frame = 1'b0;
     endcase

@@ -154,7 +154,7 @@ module pbr_ingress
   // by the last beat of the shortest frame
   always_ff @(posedge clk) begin
     if (fire) begin
-      unique case (beat)
+      case (beat)
         BEAT_W'(0): begin
           session_q     <= raw_session[SESSION_W-1:0];
           account_q     <= raw_account[ACCOUNT_W-1:0];
@@ -197,7 +197,7 @@ module pbr_ingress
       req_in_data.kind = OP_MALFORMED;
       req_in_data.fail[CHK_MALFORMED] = 1'b1;
     end else begin
-      unique case (msg_type)
+      case (msg_type)
         MSG_NEW:     req_in_data.kind = OP_NEW;
         MSG_REPLACE: req_in_data.kind = OP_REPLACE;
         default:     req_in_data.kind = OP_CANCEL;

@@ -294,7 +294,7 @@ module pbr_order_book
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic book_status_t resolve(
       input book_status_t pre, input logic live, input book_entry_t entry, input logic insert,
-      input logic committed, input book_loc_t alloc_loc, input logic [ORDER_IDX_W-1:0] alloc_slot);
+      input logic committed, input book_loc_t new_loc, input logic [ORDER_IDX_W-1:0] alloc_slot);
     book_status_t status;
     status = pre;
     if (committed) begin
@@ -302,7 +302,7 @@ module pbr_order_book
       status.flags.replace_pending = entry.replace_pending;
       status.flags.cancel_pending  = entry.cancel_pending;
       if (insert) begin
-        status.loc  = alloc_loc;
+        status.loc  = new_loc;
         status.slot = alloc_slot;
       end
     end

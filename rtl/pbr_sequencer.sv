@@ -46,12 +46,12 @@ module pbr_sequencer
 
   typedef order_key_t [HAZARD_SLOTS-1:0] key_history_t;
 
-  function automatic logic key_held(input key_history_t history, input logic [PORT_W-1:0] port,
+  function automatic logic key_held(input key_history_t recent, input logic [PORT_W-1:0] port,
                                     input logic [COID_W-1:0] coid);
     logic hit;
     hit = 1'b0;
     for (int slot = 0; slot < HAZARD_SLOTS; slot++) begin
-      if (history[slot].valid && history[slot].port == port && history[slot].coid == coid) begin
+      if (recent[slot].valid && recent[slot].port == port && recent[slot].coid == coid) begin
         hit = 1'b1;
       end
     end

@@ -9,6 +9,7 @@ rtl/checkers/pbr_egress_port_checker.sv
 rtl/checkers/pbr_egress_checker.sv
 rtl/checkers/pbr_symbol_resolver_checker.sv
 rtl/checkers/pbr_control_checker.sv
+rtl/checkers/pbr_commit_group_checker.sv
 rtl/checkers/pbr_static_check_checker.sv
 rtl/checkers/pbr_order_book_checker.sv
 rtl/checkers/pbr_ram_1r1w_checker.sv

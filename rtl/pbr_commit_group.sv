@@ -5,8 +5,8 @@
 module pbr_commit_group
   import pbr_pkg::*;
 (
-    input  logic    clk,
-    input  logic    rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // Ops from the issue channel at c2
     pbr_chan_if.dst issue,
@@ -21,9 +21,289 @@ module pbr_commit_group
     pbr_cfg_if.unit cfg
 );
 
-  assign issue.ready   = 1'b1;
-  assign stat.ready    = 1'b1;
-  assign verdict.valid = 1'b0;
-  assign verdict.data  = '0;
+  // ---------------------------------------------------------------------------
+  // Check groups
+  // ---------------------------------------------------------------------------
+  localparam check_map_t BOOK_MASK = 32'h03E0_0000;
+  localparam check_map_t STATIC_MASK = ~COMMIT_MASK;
+  localparam check_map_t CANCEL_MASK = 32'h00C0_000F;
+  localparam check_map_t REPLACE_MASK = ~32'h0620_0000;
+  localparam int unsigned FIRST = 3;
+  localparam int unsigned LAST = 8;
+
+  // ---------------------------------------------------------------------------
+  // Op pipeline, c3 to c8
+  // ---------------------------------------------------------------------------
+  logic valid_q[FIRST:LAST];
+  op_t op_q[FIRST:LAST];
+
+  assign issue.ready = 1'b1;
+  assign stat.ready  = 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = FIRST; s <= LAST; s++) valid_q[s] <= 1'b0;
+    end else begin
+      valid_q[FIRST] <= issue.valid;
+      for (int s = FIRST + 1; s <= LAST; s++) valid_q[s] <= valid_q[s-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    op_q[FIRST] <= issue.data;
+    for (int s = FIRST + 1; s <= LAST; s++) op_q[s] <= op_q[s-1];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Order book
+  // ---------------------------------------------------------------------------
+  logic                   key_valid;
+  cg_key_t                key;
+  // Read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                   cost_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  cg_cost_t               cost;
+  check_map_t             book_fail;
+  logic                   order_found;
+  logic       [3:0][63:0] order_data;
+  logic                   commit;
+
+  pbr_order_book u_order_book (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .op_valid    (issue.valid),
+      .op          (issue.data),
+      .key_valid   (key_valid),
+      .key         (key),
+      .cost_valid  (cost_valid),
+      .cost        (cost),
+      .book_fail   (book_fail),
+      .order_found (order_found),
+      .order_data  (order_data),
+      .commit_valid(valid_q[LAST]),
+      .commit      (commit),
+      .cfg         (cfg)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Exposure engine
+  // ---------------------------------------------------------------------------
+  ctl_kind_e                    key_ctl;
+  logic                         credit_fail;
+  logic                         long_fail;
+  logic                         short_fail;
+  logic                         pair_full;
+  logic        [NOTIONAL_W-1:0] reserved;
+  logic                         pair_found;
+  logic signed [     POS_W-1:0] pair_position;
+  logic        [     POS_W-1:0] pair_open_buys;
+  logic        [     POS_W-1:0] pair_open_sells;
+  logic                         load_ok;
+
+  // The book marks only order and report ops active, so control ops that
+  // read or load risk state are added here.
+  cg_key_t                      unit_key;
+
+  assign key_ctl = (op_q[4].kind == OP_CONTROL) ? op_q[4].ctl : CTL_NONE;
+
+  always_comb begin
+    unit_key = key;
+    if (key_ctl inside {CTL_READ_ACCOUNT, CTL_READ_PAIR, CTL_LOAD_POSITION, CTL_READ_THROTTLE}) begin
+      unit_key.active = 1'b1;
+    end
+  end
+
+  pbr_exposure u_exposure (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .key_valid      (key_valid),
+      .key            (unit_key),
+      .key_ctl        (key_ctl),
+      .key_position   (op_q[4].position),
+      .cost           (cost),
+      .commit         (commit),
+      .credit_fail    (credit_fail),
+      .long_fail      (long_fail),
+      .short_fail     (short_fail),
+      .pair_full      (pair_full),
+      .reserved       (reserved),
+      .pair_found     (pair_found),
+      .pair_position  (pair_position),
+      .pair_open_buys (pair_open_buys),
+      .pair_open_sells(pair_open_sells),
+      .load_ok        (load_ok),
+      .cfg            (cfg)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Throttles
+  // ---------------------------------------------------------------------------
+  logic                   message_fail;
+  logic                   notional_fail;
+  logic [1:0][TIME_W-1:0] account_tat;
+
+  if (THROTTLE_EN) begin : g_throttle
+    pbr_throttle u_throttle (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .key_valid    (key_valid),
+        .key          (unit_key),
+        .key_now      (op_q[4].now),
+        .cost         (cost),
+        .commit       (commit),
+        .message_fail (message_fail),
+        .notional_fail(notional_fail),
+        .account_tat  (account_tat),
+        .cfg          (cfg)
+    );
+  end else begin : g_no_throttle
+    assign message_fail  = 1'b0;
+    assign notional_fail = 1'b0;
+    assign account_tat   = '0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cost carried into the commit cycle
+  // ---------------------------------------------------------------------------
+  // Only the check, release and outcome fields are used after c7
+  /* verilator lint_off UNUSEDSIGNAL */
+  cg_cost_t cost_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk) begin
+    cost_q <= cost;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Failed-check bitmap and commit at c8
+  // ---------------------------------------------------------------------------
+  // Hashes and the ingress bitmap end with the book and static checks
+  /* verilator lint_off UNUSEDSIGNAL */
+  op_t        op;
+  /* verilator lint_on UNUSEDSIGNAL */
+  check_map_t raw;
+  check_map_t bitmap;
+  logic       order_kind;
+
+  assign op = op_q[LAST];
+
+  always_comb begin
+    raw = (stat.data.fail & STATIC_MASK) | (book_fail & BOOK_MASK);
+    raw[CHK_CREDIT] = cost_q.check & credit_fail;
+    if (PAIR_LIMIT_EN) begin
+      raw[CHK_PAIR_FULL]   = pair_full;
+      raw[CHK_LONG_LIMIT]  = cost_q.check & long_fail;
+      raw[CHK_SHORT_LIMIT] = cost_q.check & short_fail;
+    end
+    if (THROTTLE_EN) begin
+      raw[CHK_MESSAGE_RATE]  = cost_q.check & message_fail;
+      raw[CHK_NOTIONAL_RATE] = cost_q.check & notional_fail;
+    end
+
+    case (op.kind)
+      OP_NEW:       bitmap = raw;
+      OP_REPLACE:   bitmap = raw & REPLACE_MASK;
+      OP_CANCEL:    bitmap = raw & CANCEL_MASK;
+      OP_MALFORMED: bitmap = 32'h1;
+      default:      bitmap = '0;
+    endcase
+
+    // Gating by malformed frame and field checks
+    if (bitmap[CHK_MALFORMED]) bitmap = 32'h1;
+    else if ((bitmap & FIELD_MASK) != '0) bitmap = bitmap & FIELD_MASK;
+  end
+
+  assign order_kind = (op.kind == OP_NEW) | (op.kind == OP_REPLACE) | (op.kind == OP_CANCEL);
+
+  always_comb begin
+    if (order_kind) commit = bitmap == '0;
+    else commit = (op.kind == OP_REPORT) | (op.kind == OP_CONTROL);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Control op results
+  // ---------------------------------------------------------------------------
+  logic             ctl_ok;
+  logic [3:0][63:0] ctl_data;
+
+  always_comb begin
+    ctl_ok   = 1'b0;
+    ctl_data = '0;
+    if (op.kind == OP_CONTROL) begin
+      case (op.ctl)
+        CTL_READ_ACCOUNT: begin
+          ctl_ok                     = 1'b1;
+          {ctl_data[1], ctl_data[0]} = 128'(reserved);
+        end
+        CTL_READ_PAIR: begin
+          ctl_ok      = pair_found;
+          ctl_data[0] = 64'(pair_position);
+          ctl_data[1] = 64'(pair_open_buys);
+          ctl_data[2] = 64'(pair_open_sells);
+        end
+        CTL_LOAD_POSITION: ctl_ok = load_ok;
+        CTL_READ_ORDER: begin
+          ctl_ok   = order_found;
+          ctl_data = order_data;
+        end
+        CTL_READ_THROTTLE: begin
+          ctl_ok      = 1'b1;
+          ctl_data[0] = account_tat[0];
+          ctl_data[1] = account_tat[1];
+        end
+        default:           ctl_ok = 1'b0;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Verdict at c9
+  // ---------------------------------------------------------------------------
+  verdict_t next_verdict;
+
+  always_comb begin
+    next_verdict          = '0;
+    next_verdict.seq      = op.seq;
+    next_verdict.kind     = op.kind;
+    next_verdict.now      = op.now;
+    next_verdict.approve  = commit;
+    next_verdict.fail     = bitmap;
+    next_verdict.port     = op.port;
+    next_verdict.session  = op.session;
+    next_verdict.account  = op.account;
+    next_verdict.side     = op.side;
+    next_verdict.sym_key  = op.sym_key;
+    next_verdict.coid     = op.coid;
+    next_verdict.qty      = op.qty;
+    next_verdict.price    = op.price;
+    next_verdict.notional = stat.data.notional;
+    next_verdict.ctl      = (op.kind == OP_CONTROL) ? op.ctl : CTL_NONE;
+    next_verdict.ctl_ok   = ctl_ok;
+    next_verdict.ctl_data = ctl_data;
+    if (op.kind == OP_REPORT) begin
+      next_verdict.rpt         = op.rpt;
+      next_verdict.rpt_outcome = cost_q.outcome;
+      if (cost_q.release_valid) next_verdict.released = cost_q.release_notional;
+    end
+  end
+
+  logic     verdict_valid;
+  verdict_t verdict_data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      verdict_valid <= 1'b0;
+    end else begin
+      verdict_valid <= valid_q[LAST];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    verdict_data <= next_verdict;
+  end
+
+  assign verdict.valid = verdict_valid;
+  assign verdict.data  = verdict_data;
 
 endmodule

@@ -17,6 +17,8 @@ rtl/pbr_mult_pipe.sv
 rtl/pbr_divisibility.sv
 rtl/pbr_reference.sv
 rtl/pbr_static_check.sv
+rtl/pbr_exposure.sv
+rtl/pbr_throttle.sv
 rtl/pbr_book_pkg.sv
 rtl/pbr_book_free_list.sv
 rtl/pbr_lifecycle.sv

@@ -1,0 +1,663 @@
+// =============================================================================
+// cg_model_pkg.sv : commit group transaction-level model
+// =============================================================================
+
+package cg_model_pkg;
+
+  import pbr_pkg::*;
+
+  typedef bit [127:0] wide_t;
+  typedef longint signed pos_t;
+
+  // ---------------------------------------------------------------------------
+  // One issued op with the static result that the testbench pairs with it
+  // ---------------------------------------------------------------------------
+  class cg_item;
+    op_t        op;
+    check_map_t static_fail;
+    longint     issue_cycle;
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Expected verdict fields
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    bit               approve;
+    check_map_t       fail;
+    rpt_outcome_e     outcome;
+    wide_t            released;
+    bit               ctl_ok;
+    logic [3:0][63:0] ctl_data;
+  } expect_t;
+
+  typedef struct {
+    int unsigned     account;
+    int unsigned     session;
+    bit [63:0]       sym_key;
+    side_e           side;
+    longint unsigned cur_price;
+    longint unsigned cur_total;
+    longint unsigned filled;
+    bit              replace_pending;
+    longint unsigned pend_price;
+    longint unsigned pend_total;
+    bit              cancel_pending;
+  } order_t;
+
+  typedef struct {
+    pos_t position;
+    pos_t open_buys;
+    pos_t open_sells;
+    bit   bank;
+    int   bucket;
+  } pair_t;
+
+  typedef struct {
+    longint unsigned message_interval;
+    longint unsigned message_tolerance;
+    int unsigned     notional_shift;
+    longint unsigned notional_tolerance;
+    bit              message_enable;
+    bit              notional_enable;
+  } throttle_t;
+
+  // ---------------------------------------------------------------------------
+  // Model of the book, exposure and throttles, one op at a time
+  // ---------------------------------------------------------------------------
+  class cg_model;
+
+    wide_t           reserved        [N_ACCOUNTS];
+    wide_t           credit_limit    [N_ACCOUNTS];
+    wide_t           long_limit      [N_ACCOUNTS];
+    wide_t           short_limit     [N_ACCOUNTS];
+    throttle_t       account_thr     [N_ACCOUNTS];
+    throttle_t       session_thr     [N_SESSIONS];
+    longint unsigned account_tat     [N_ACCOUNTS]               [2];
+    longint unsigned session_tat     [N_SESSIONS]               [2];
+
+    order_t          orders[bit                         [63:0]];
+    pair_t           pairs[bit                          [79:0]];
+    int              bucket_count    [         2][int];
+
+    int unsigned     pair_full_count;
+
+    function new();
+      for (int a = 0; a < N_ACCOUNTS; a++) begin
+        reserved[a]     = 0;
+        credit_limit[a] = 0;
+        long_limit[a]   = 0;
+        short_limit[a]  = 0;
+        account_thr[a]  = '{default: 0};
+        account_tat[a]  = '{0, 0};
+      end
+      for (int s = 0; s < N_SESSIONS; s++) begin
+        session_thr[s] = '{default: 0};
+        session_tat[s] = '{0, 0};
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Keys, sizes and reservations
+    // -------------------------------------------------------------------------
+    static function bit [63:0] order_id(op_t op);
+      return {32'(op.port), op.coid};
+    endfunction
+
+    static function bit [79:0] pair_id(int unsigned account, bit [63:0] sym_key);
+      return {16'(account), sym_key};
+    endfunction
+
+    static function longint unsigned open_of(longint unsigned total, longint unsigned filled);
+      return (total > filled) ? total - filled : 0;
+    endfunction
+
+    static function wide_t saturate(wide_t value, int unsigned width);
+      wide_t max_value;
+      max_value = (wide_t'(1) << width) - 1;
+      return (value > max_value) ? max_value : value;
+    endfunction
+
+    function void reserve_of(order_t o, output wide_t r, output longint unsigned q);
+      longint unsigned open_cur, open_pend;
+      wide_t n_pend;
+      open_cur = open_of(o.cur_total, o.filled);
+      r = wide_t'(o.cur_price) * wide_t'(open_cur);
+      q = open_cur;
+      if (o.replace_pending) begin
+        open_pend = open_of(o.pend_total, o.filled);
+        n_pend = wide_t'(o.pend_price) * wide_t'(open_pend);
+        if (n_pend > r) r = n_pend;
+        if (open_pend > q) q = open_pend;
+      end
+    endfunction
+
+    function bit pair_exists(int unsigned account, bit [63:0] sym_key);
+      return pairs.exists(pair_id(account, sym_key));
+    endfunction
+
+    function int count(bit bank, int bucket);
+      if (!bucket_count[bank].exists(bucket)) return 0;
+      return bucket_count[bank][bucket];
+    endfunction
+
+    function bit has_room(int unsigned account, bit [63:0] sym_key);
+      return count(0, int'(hash_pair(0, ACCOUNT_W'(account), sym_key))) < PAIR_WAYS ||
+          count(1, int'(hash_pair(1, ACCOUNT_W'(account), sym_key))) < PAIR_WAYS;
+    endfunction
+
+    function void allocate(int unsigned account, bit [63:0] sym_key);
+      pair_t p;
+      int b0, b1;
+      b0 = int'(hash_pair(0, ACCOUNT_W'(account), sym_key));
+      b1 = int'(hash_pair(1, ACCOUNT_W'(account), sym_key));
+      p  = '{position: 0, open_buys: 0, open_sells: 0, bank: 0, bucket: b0};
+      if (count(0, b0) >= PAIR_WAYS) begin
+        p.bank   = 1;
+        p.bucket = b1;
+      end
+      bucket_count[p.bank][p.bucket]   = count(p.bank, p.bucket) + 1;
+      pairs[pair_id(account, sym_key)] = p;
+    endfunction
+
+    // A pair entry is freed when position, open buys and open sells are all 0
+    function void release_if_empty(int unsigned account, bit [63:0] sym_key);
+      bit [79:0] id;
+      id = pair_id(account, sym_key);
+      if (!pairs.exists(id)) return;
+      if (pairs[id].position == 0 && pairs[id].open_buys == 0 && pairs[id].open_sells == 0) begin
+        bucket_count[pairs[id].bank][pairs[id].bucket]--;
+        pairs.delete(id);
+      end
+    endfunction
+
+    function void pair_values(int unsigned account, bit [63:0] sym_key, output pos_t position,
+                              output pos_t buys, output pos_t sells);
+      bit [79:0] id;
+      id = pair_id(account, sym_key);
+      position = 0;
+      buys = 0;
+      sells = 0;
+      if (pairs.exists(id)) begin
+        position = pairs[id].position;
+        buys     = pairs[id].open_buys;
+        sells    = pairs[id].open_sells;
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Configuration
+    // -------------------------------------------------------------------------
+    function void set_risk(int unsigned account, wide_t credit, wide_t long_lim, wide_t short_lim);
+      credit_limit[account] = saturate(credit, NOTIONAL_W);
+      long_limit[account]   = saturate(long_lim, POS_W);
+      short_limit[account]  = saturate(short_lim, POS_W);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // GCRA
+    // -------------------------------------------------------------------------
+    static function longint unsigned notional_cost(wide_t c, int unsigned shift);
+      wide_t shifted;
+      shifted = (shift >= 128) ? 0 : c >> shift;
+      return (shifted > 64'hFFFF_FFFF_FFFF_FFFF) ? 64'hFFFF_FFFF_FFFF_FFFF : 64'(shifted);
+    endfunction
+
+    static function bit gcra_pass(longint unsigned tat, longint unsigned now, longint unsigned cost,
+                                  longint unsigned tolerance);
+      wide_t start;
+      start = (tat > now) ? wide_t'(tat) : wide_t'(now);
+      return start + wide_t'(cost) - wide_t'(now) <= wide_t'(tolerance);
+    endfunction
+
+    static function longint unsigned gcra_next(longint unsigned tat, longint unsigned now,
+                                               longint unsigned cost);
+      return ((tat > now) ? tat : now) + cost;
+    endfunction
+
+    function void throttle_costs(throttle_t t, wide_t c, output longint unsigned costs[2]);
+      costs[0] = t.message_interval;
+      costs[1] = notional_cost(c, t.notional_shift);
+    endfunction
+
+    function void throttle_check(op_t op, int unsigned account, wide_t c, output bit message_fail,
+                                 output bit notional_fail);
+      longint unsigned sc[2], ac[2];
+      message_fail  = 0;
+      notional_fail = 0;
+      if (!THROTTLE_EN) return;
+      throttle_costs(session_thr[op.session], c, sc);
+      throttle_costs(account_thr[account], c, ac);
+      if (session_thr[op.session].message_enable && !gcra_pass(
+              session_tat[op.session][0], op.now, sc[0], session_thr[op.session].message_tolerance
+          ))
+        message_fail = 1;
+      if (account_thr[account].message_enable && !gcra_pass(
+              account_tat[account][0], op.now, ac[0], account_thr[account].message_tolerance
+          ))
+        message_fail = 1;
+      if (session_thr[op.session].notional_enable && !gcra_pass(
+              session_tat[op.session][1], op.now, sc[1], session_thr[op.session].notional_tolerance
+          ))
+        notional_fail = 1;
+      if (account_thr[account].notional_enable && !gcra_pass(
+              account_tat[account][1], op.now, ac[1], account_thr[account].notional_tolerance
+          ))
+        notional_fail = 1;
+    endfunction
+
+    function void throttle_update(op_t op, int unsigned account, wide_t c);
+      longint unsigned sc[2], ac[2];
+      if (!THROTTLE_EN) return;
+      throttle_costs(session_thr[op.session], c, sc);
+      throttle_costs(account_thr[account], c, ac);
+      if (session_thr[op.session].message_enable)
+        session_tat[op.session][0] = gcra_next(session_tat[op.session][0], op.now, sc[0]);
+      if (session_thr[op.session].notional_enable)
+        session_tat[op.session][1] = gcra_next(session_tat[op.session][1], op.now, sc[1]);
+      if (account_thr[account].message_enable)
+        account_tat[account][0] = gcra_next(account_tat[account][0], op.now, ac[0]);
+      if (account_thr[account].notional_enable)
+        account_tat[account][1] = gcra_next(account_tat[account][1], op.now, ac[1]);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Bitmap gating
+    // -------------------------------------------------------------------------
+    static function check_map_t gate(op_kind_e kind, check_map_t raw);
+      check_map_t allowed;
+      case (kind)
+        OP_NEW: allowed = '1;
+        OP_REPLACE:
+        allowed = ~((32'h1 << CHK_DUPLICATE_ID) | (32'h1 << CHK_BOOK_FULL) |
+                                (32'h1 << CHK_PAIR_FULL));
+        OP_CANCEL: allowed = 32'h0000_000F | (32'h1 << CHK_UNKNOWN_ID) | (32'h1 << CHK_MISMATCH);
+        OP_MALFORMED: allowed = 32'h1;
+        default: allowed = '0;
+      endcase
+      raw &= allowed;
+      if (!PAIR_LIMIT_EN) begin
+        raw[CHK_PAIR_FULL]   = 0;
+        raw[CHK_LONG_LIMIT]  = 0;
+        raw[CHK_SHORT_LIMIT] = 0;
+      end
+      if (!THROTTLE_EN) begin
+        raw[CHK_MESSAGE_RATE]  = 0;
+        raw[CHK_NOTIONAL_RATE] = 0;
+      end
+      if (raw[CHK_MALFORMED]) return 32'h1;
+      if ((raw & 32'h3E) != 0) return raw & 32'h3E;
+      return raw;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Order ops
+    // -------------------------------------------------------------------------
+    function void order_op(cg_item item, output expect_t e);
+      op_t                    op;
+      bit              [63:0] id;
+      check_map_t             raw;
+      bit                     found;
+      bit                     check;
+      order_t                 o;
+      wide_t                  c;
+      longint unsigned        dq;
+      pos_t position, buys, sells;
+      bit message_fail, notional_fail;
+      bit need_pair;
+
+      op        = item.op;
+      id        = order_id(op);
+      raw       = item.static_fail & ~COMMIT_MASK;
+      found     = orders.exists(id);
+      check     = 0;
+      need_pair = 0;
+      c         = 0;
+      dq        = 0;
+      if (found) o = orders[id];
+
+      case (op.kind)
+        OP_NEW: begin
+          check     = 1;
+          need_pair = 1;
+          c         = wide_t'(op.price) * wide_t'(op.qty);
+          dq        = op.qty;
+          if (found) raw[CHK_DUPLICATE_ID] = 1;
+        end
+        OP_REPLACE, OP_CANCEL: begin
+          // MISMATCH does not skip PENDING, only UNKNOWN_ID skips both
+          if (!found) raw[CHK_UNKNOWN_ID] = 1;
+          else begin
+            raw[CHK_MISMATCH] = o.account != op.account || o.session != op.session ||
+                o.sym_key != op.sym_key || o.side != op.side;
+            raw[CHK_PENDING] = op.kind == OP_REPLACE && (o.replace_pending || o.cancel_pending);
+          end
+          if (found && !raw[CHK_MISMATCH] && !raw[CHK_PENDING] && op.kind == OP_REPLACE) begin
+            longint unsigned open_old, open_new;
+            wide_t n_old, n_new;
+            check    = 1;
+            open_old = open_of(o.cur_total, o.filled);
+            open_new = open_of(op.qty, o.filled);
+            n_old    = wide_t'(o.cur_price) * wide_t'(open_old);
+            n_new    = wide_t'(op.price) * wide_t'(open_new);
+            c        = (n_new > n_old) ? n_new - n_old : 0;
+            dq       = (open_new > open_old) ? open_new - open_old : 0;
+          end
+        end
+        default: ;
+      endcase
+
+      // Exposure and throttle checks
+      pair_values(op.account, op.sym_key, position, buys, sells);
+      if (check) begin
+        if (c > 0 && reserved[op.account] + c > credit_limit[op.account]) raw[CHK_CREDIT] = 1;
+        if (op.side == SIDE_E_BUY) begin
+          if (dq > 0 && position + buys + pos_t'(dq) > pos_t'(long_limit[op.account]))
+            raw[CHK_LONG_LIMIT] = 1;
+        end else begin
+          if (dq > 0 && sells - position + pos_t'(dq) > pos_t'(short_limit[op.account]))
+            raw[CHK_SHORT_LIMIT] = 1;
+        end
+        throttle_check(op, op.account, c, message_fail, notional_fail);
+        raw[CHK_MESSAGE_RATE]  = message_fail;
+        raw[CHK_NOTIONAL_RATE] = notional_fail;
+      end
+      if (PAIR_LIMIT_EN && need_pair && !pair_exists(
+              op.account, op.sym_key
+          ) && !has_room(
+              op.account, op.sym_key
+          ))
+        raw[CHK_PAIR_FULL] = 1;
+
+      e.fail    = gate(op.kind, (op.kind == OP_MALFORMED) ? 32'h1 : raw);
+      e.approve = (op.kind != OP_MALFORMED) && e.fail == 0;
+      if (e.fail[CHK_PAIR_FULL]) pair_full_count++;
+
+      // Commit
+      if (e.approve) begin
+        case (op.kind)
+          OP_NEW: begin
+            o = '{
+                account: op.account,
+                session: op.session,
+                sym_key: op.sym_key,
+                side: op.side,
+                cur_price: op.price,
+                cur_total: op.qty,
+                filled: 0,
+                replace_pending: 0,
+                pend_price: 0,
+                pend_total: 0,
+                cancel_pending: 0
+            };
+            orders[id] = o;
+          end
+          OP_REPLACE: begin
+            o.replace_pending = 1;
+            o.pend_price      = op.price;
+            o.pend_total      = op.qty;
+            orders[id]        = o;
+          end
+          OP_CANCEL: begin
+            o.cancel_pending = 1;
+            orders[id]       = o;
+          end
+          default: ;
+        endcase
+        if (check) begin
+          reserved[op.account] += c;
+          throttle_update(op, op.account, c);
+          if (PAIR_LIMIT_EN) begin
+            bit [79:0] pid;
+            pid = pair_id(op.account, op.sym_key);
+            if (!pairs.exists(pid)) allocate(op.account, op.sym_key);
+            if (op.side == SIDE_E_BUY) pairs[pid].open_buys += pos_t'(dq);
+            else pairs[pid].open_sells += pos_t'(dq);
+          end
+        end
+      end
+      if (op.kind != OP_MALFORMED) touch(op.account, op.sym_key);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Execution reports
+    // -------------------------------------------------------------------------
+    function void report_op(cg_item item, output expect_t e);
+      op_t           op;
+      bit     [63:0] id;
+      order_t        o;
+      wide_t r_before, r_after;
+      longint unsigned q_before, q_after;
+      bit   remove;
+      pos_t position_delta;
+
+      op             = item.op;
+      id             = order_id(op);
+      e.approve      = 1;
+      e.fail         = 0;
+      e.outcome      = RPT_OUT_APPLIED;
+      e.released     = 0;
+      remove         = 0;
+      position_delta = 0;
+      if (op.fail[CHK_MALFORMED]) begin
+        e.outcome = RPT_OUT_MALFORMED;
+        return;
+      end
+      if (!orders.exists(id)) begin
+        e.outcome = RPT_OUT_UNMATCHED;
+        return;
+      end
+      o = orders[id];
+      touch(o.account, o.sym_key);
+      reserve_of(o, r_before, q_before);
+      case (op.rpt)
+        RPT_ACK_NEW:                        ;
+        RPT_FILL: begin
+          position_delta = (o.side == SIDE_E_BUY) ? pos_t'(op.qty) : -pos_t'(op.qty);
+          if (op.qty > q_before) begin
+            e.outcome = RPT_OUT_OVERFILL;
+            remove    = 1;
+          end else begin
+            o.filled += op.qty;
+            if (open_of(o.cur_total, o.filled) == 0) remove = 1;
+          end
+        end
+        RPT_ACK_REPLACE, RPT_REJECT_REPLACE: begin
+          if (!o.replace_pending) begin
+            e.outcome = RPT_OUT_UNMATCHED;
+            return;
+          end
+          if (op.rpt == RPT_ACK_REPLACE) begin
+            o.cur_price = o.pend_price;
+            o.cur_total = o.pend_total;
+          end
+          o.replace_pending = 0;
+          o.pend_price      = 0;
+          o.pend_total      = 0;
+          if (open_of(o.cur_total, o.filled) == 0) remove = 1;
+        end
+        RPT_REJECT_NEW, RPT_CANCEL_CONFIRM: remove = 1;
+        RPT_REJECT_CANCEL: begin
+          if (!o.cancel_pending) begin
+            e.outcome = RPT_OUT_UNMATCHED;
+            return;
+          end
+          o.cancel_pending = 0;
+        end
+        default:                            ;
+      endcase
+      if (remove) begin
+        r_after = 0;
+        q_after = 0;
+        orders.delete(id);
+      end else begin
+        reserve_of(o, r_after, q_after);
+        orders[id] = o;
+      end
+      e.released = r_before - r_after;
+      reserved[o.account] -= e.released;
+      if (PAIR_LIMIT_EN) begin
+        bit [79:0] pid;
+        pid = pair_id(o.account, o.sym_key);
+        if (pairs.exists(pid)) begin
+          pairs[pid].position += position_delta;
+          if (o.side == SIDE_E_BUY) pairs[pid].open_buys -= pos_t'(q_before - q_after);
+          else pairs[pid].open_sells -= pos_t'(q_before - q_after);
+        end
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Control ops
+    // -------------------------------------------------------------------------
+    function void control_op(cg_item item, output expect_t e);
+      op_t        op;
+      bit  [63:0] id;
+      pos_t position, buys, sells;
+
+      op         = item.op;
+      e.approve  = 1;
+      e.fail     = 0;
+      e.ctl_ok   = 0;
+      e.ctl_data = '0;
+      case (op.ctl)
+        CTL_READ_ACCOUNT: begin
+          e.ctl_ok = 1;
+          {e.ctl_data[1], e.ctl_data[0]} = reserved[op.account];
+        end
+        CTL_READ_PAIR: begin
+          if (PAIR_LIMIT_EN && pair_exists(op.account, op.sym_key)) begin
+            pair_values(op.account, op.sym_key, position, buys, sells);
+            e.ctl_ok      = 1;
+            e.ctl_data[0] = 64'(position);
+            e.ctl_data[1] = 64'(buys);
+            e.ctl_data[2] = 64'(sells);
+          end
+        end
+        CTL_LOAD_POSITION: begin
+          if (PAIR_LIMIT_EN) begin
+            bit [79:0] pid;
+            pid = pair_id(op.account, op.sym_key);
+            if (!pairs.exists(pid) && has_room(op.account, op.sym_key))
+              allocate(op.account, op.sym_key);
+            if (pairs.exists(pid)) begin
+              e.ctl_ok = 1;
+              pairs[pid].position = pos_t'(op.position);
+            end
+          end
+        end
+        CTL_READ_ORDER: begin
+          id = order_id(op);
+          if (orders.exists(id)) begin
+            order_t o;
+            o             = orders[id];
+            e.ctl_ok      = 1;
+            e.ctl_data[0] = o.cur_price;
+            e.ctl_data[1] = {32'(o.filled), 32'(o.cur_total)};
+            e.ctl_data[2] = o.pend_price;
+            e.ctl_data[3] = {30'd0, o.cancel_pending, o.replace_pending, 32'(o.pend_total)};
+          end
+        end
+        CTL_READ_THROTTLE: begin
+          e.ctl_ok = 1;
+          if (THROTTLE_EN) begin
+            e.ctl_data[0] = account_tat[op.account][0];
+            e.ctl_data[1] = account_tat[op.account][1];
+          end
+        end
+        default: ;
+      endcase
+      if (op.ctl != CTL_READ_ORDER && op.ctl != CTL_NONE) touch(op.account, op.sym_key);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Pair key that an op carries into the window
+    // -------------------------------------------------------------------------
+    function bit pair_key_of(op_t op, output int unsigned account, output bit [63:0] sym_key);
+      bit [63:0] id;
+      account = op.account;
+      sym_key = op.sym_key;
+      case (op.kind)
+        OP_NEW, OP_REPLACE, OP_CANCEL: return 1;
+        OP_REPORT: begin
+          id = order_id(op);
+          if (!orders.exists(id)) return 0;
+          account = orders[id].account;
+          sym_key = orders[id].sym_key;
+          return 1;
+        end
+        OP_CONTROL: return op.ctl != CTL_READ_ORDER && op.ctl != CTL_NONE;
+        default: return 0;
+      endcase
+    endfunction
+
+    // Pair key that the last processed op wrote back
+    bit                 touched;
+    int unsigned        touched_account;
+    bit          [63:0] touched_key;
+
+    function void touch(int unsigned account, bit [63:0] sym_key);
+      touched         = 1;
+      touched_account = account;
+      touched_key     = sym_key;
+    endfunction
+
+    function void process(cg_item item, output expect_t e);
+      e.approve = 0;
+      e.fail = 0;
+      e.outcome = RPT_OUT_APPLIED;
+      e.released = 0;
+      e.ctl_ok = 0;
+      e.ctl_data = '0;
+      touched = 0;
+      case (item.op.kind)
+        OP_REPORT:  report_op(item, e);
+        OP_CONTROL: control_op(item, e);
+        default:    order_op(item, e);
+      endcase
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Invariants inside the model
+    // -------------------------------------------------------------------------
+    function int check_invariants(int unsigned account);
+      wide_t sum;
+      int errors;
+      pos_t buys[bit [79:0]];
+      pos_t sells[bit [79:0]];
+      errors = 0;
+      sum = 0;
+      foreach (orders[id]) begin
+        wide_t r;
+        longint unsigned q;
+        bit [79:0] pid;
+        reserve_of(orders[id], r, q);
+        pid = pair_id(orders[id].account, orders[id].sym_key);
+        if (orders[id].account == account) sum += r;
+        if (orders[id].side == SIDE_E_BUY) buys[pid] = (buys.exists(pid) ? buys[pid] : 0) + q;
+        else sells[pid] = (sells.exists(pid) ? sells[pid] : 0) + q;
+      end
+      if (sum != reserved[account]) begin
+        $error("model: account %0d reserved %0h, sum over live orders %0h", account,
+               reserved[account], sum);
+        errors++;
+      end
+      if (PAIR_LIMIT_EN) begin
+        foreach (pairs[pid]) begin
+          if (pairs[pid].open_buys != (buys.exists(
+                  pid
+              ) ? buys[pid] : 0) || pairs[pid].open_sells != (sells.exists(
+                  pid
+              ) ? sells[pid] : 0)) begin
+            $error("model: pair %h open %0d/%0d, live orders %0d/%0d", pid, pairs[pid].open_buys,
+                   pairs[pid].open_sells, buys.exists(pid) ? buys[pid] : 0, sells.exists(pid
+                   ) ? sells[pid] : 0);
+            errors++;
+          end
+        end
+      end
+      return errors;
+    endfunction
+
+  endclass
+
+endpackage

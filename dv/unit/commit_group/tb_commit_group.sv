@@ -1,0 +1,1298 @@
+// =============================================================================
+// tb_commit_group.sv : commit group unit testbench
+// =============================================================================
+
+module tb_commit_group;
+
+  import pbr_pkg::*;
+  import cg_model_pkg::*;
+
+  localparam int WATCHDOG = 3000000;
+  localparam int STATIC_DELAY = STAGE_STATIC - STAGE_ISSUE;
+  localparam int WINDOW = 4;
+  localparam int ENTRY_W = 1 + ACCOUNT_W + KEY_W + 3 * POS_W;
+  localparam longint unsigned PRICE_MAX = (PRICE_W == 64) ? 64'h7FFF_FFFF_FFFF_FFFF :
+      (64'h1 << (PRICE_W - 1)) - 1;
+  localparam longint unsigned QTY_MAX = (64'h1 << QTY_W) - 1;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // ---------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #5 clk = ~clk;
+
+  pbr_chan_if #(.T(op_t)) issue ();
+  pbr_chan_if #(.T(static_res_t)) stat ();
+  pbr_chan_if #(.T(verdict_t)) verdict ();
+  pbr_cfg_if cfg ();
+
+  pbr_commit_group dut (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .issue  (issue),
+      .stat   (stat),
+      .verdict(verdict),
+      .cfg    (cfg)
+  );
+
+  assign verdict.ready = 1'b1;
+
+  // ---------------------------------------------------------------------------
+  // Backdoor reads of committed state
+  // ---------------------------------------------------------------------------
+  function automatic logic [NOTIONAL_W-1:0] rtl_reserved(int account);
+    return dut.u_exposure.u_reserved.g_flops.mem[account];
+  endfunction
+
+  if (PAIR_LIMIT_EN) begin : g_backdoor
+    // The RAM is written a cycle after the commit, so the pending write counts
+    function automatic logic [ENTRY_W-1:0] entry(int bank, int way, int bucket);
+      if (dut.u_exposure.g_pair.last_write.we && dut.u_exposure.g_pair.last_write.bank == 1'(bank) &&
+          dut.u_exposure.g_pair.last_write.way == 2'(way) &&
+          int'(dut.u_exposure.g_pair.last_write.bucket) == bucket)
+        return dut.u_exposure.g_pair.last_write.entry;
+      case (bank * 4 + way)
+        0: return dut.u_exposure.g_pair.g_bank[0].g_way[0].u_way.g_flops.mem[bucket];
+        1: return dut.u_exposure.g_pair.g_bank[0].g_way[1].u_way.g_flops.mem[bucket];
+        2: return dut.u_exposure.g_pair.g_bank[0].g_way[2].u_way.g_flops.mem[bucket];
+        3: return dut.u_exposure.g_pair.g_bank[0].g_way[3].u_way.g_flops.mem[bucket];
+        4: return dut.u_exposure.g_pair.g_bank[1].g_way[0].u_way.g_flops.mem[bucket];
+        5: return dut.u_exposure.g_pair.g_bank[1].g_way[1].u_way.g_flops.mem[bucket];
+        6: return dut.u_exposure.g_pair.g_bank[1].g_way[2].u_way.g_flops.mem[bucket];
+        default: return dut.u_exposure.g_pair.g_bank[1].g_way[3].u_way.g_flops.mem[bucket];
+      endcase
+    endfunction
+  end else begin : g_backdoor
+    function automatic logic [ENTRY_W-1:0] entry(int bank, int way, int bucket);
+      return '0;
+    endfunction
+  end
+
+  // Entry fields, most significant first: valid, account, key, position, buys, sells
+  function automatic int rtl_pair(int unsigned account, bit [63:0] sym_key, output pos_t position,
+                                  output pos_t buys, output pos_t sells);
+    int hits;
+    hits = 0;
+    position = 0;
+    buys = 0;
+    sells = 0;
+    for (int b = 0; b < 2; b++) begin
+      int bucket;
+      bucket = int'(hash_pair(1'(b), ACCOUNT_W'(account), sym_key));
+      for (int w = 0; w < PAIR_WAYS; w++) begin
+        logic [ENTRY_W-1:0] e;
+        e = g_backdoor.entry(b, w, bucket);
+        if (e[ENTRY_W-1] && e[ENTRY_W-2-:ACCOUNT_W] == ACCOUNT_W'(account) &&
+            e[3*POS_W+:KEY_W] == sym_key) begin
+          hits++;
+          position = pos_t'($signed(e[2*POS_W+:POS_W]));
+          buys     = pos_t'(e[POS_W+:POS_W]);
+          sells    = pos_t'(e[0+:POS_W]);
+        end
+      end
+    end
+    return hits;
+  endfunction
+
+  function automatic int rtl_pair_count();
+    int n;
+    n = 0;
+    for (int b = 0; b < 2; b++) begin
+      for (int w = 0; w < PAIR_WAYS; w++) begin
+        for (int k = 0; k < PAIR_BUCKETS; k++) begin
+          logic [ENTRY_W-1:0] e;
+          e = g_backdoor.entry(b, w, k);
+          if (e[ENTRY_W-1]) n++;
+        end
+      end
+    end
+    return n;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Testbench state
+  // ---------------------------------------------------------------------------
+  cg_model                model;
+  cg_item                 pending      [       $];
+  cg_item                 inflight     [       $];
+  cg_item                 stat_line    [       $];
+  longint                 cycle;
+  longint unsigned        tod;
+  longint unsigned        tod_step;
+  bit              [31:0] next_seq;
+  int                     errors;
+  int                     checked;
+  int                     slots;
+  int                     last_slot    [bit        [63:0]];
+  int                     count_fail   [      32];
+  int                     count_outcome[       4];
+  int                     shared_count;
+  int                     resets;
+  bit                     trace;
+  int                     approved;
+  int                     rejected;
+  int                     forward_hits [1:WINDOW];
+
+  // Config commits queued for the driver
+  typedef struct {
+    bit               sweep;
+    bit [SWEEP_W-1:0] sweep_addr;
+    cfg_table_e       table_id;
+    bit [31:0]        index;
+    bit [511:0]       data;
+  } cfg_cmd_t;
+
+  cfg_cmd_t cfg_queue[$];
+
+  // Commits as driven, waiting for the first op that samples them
+  typedef struct {
+    longint   cycle;
+    cfg_cmd_t cmd;
+  } cfg_done_t;
+
+  cfg_done_t cfg_done[$];
+
+  // ---------------------------------------------------------------------------
+  // Driver, one op or idle slot per cycle
+  // ---------------------------------------------------------------------------
+  always @(negedge clk) begin
+    cg_item it;
+    cg_item st;
+    cycle <= cycle + 1;
+    tod = tod + tod_step;
+
+    issue.valid <= 1'b0;
+    issue.data  <= '0;
+    cfg.valid   <= 1'b0;
+    cfg.sweep   <= 1'b0;
+    it = null;
+    // Nothing is issued until the sweep has ended
+    if (rst_n && pending.size() > 0 && !(cfg_queue.size() > 0 && cfg_queue[0].sweep)) begin
+      it = pending.pop_front();
+      if (it != null) begin
+        it.op.seq    = next_seq;
+        it.op.now    = tod;
+        it.issue_cycle = cycle;
+        next_seq++;
+        issue.valid <= 1'b1;
+        issue.data  <= it.op;
+        inflight.push_back(it);
+      end
+    end
+
+    // Static result six cycles after issue
+    stat_line.push_back(it);
+    stat.valid <= 1'b0;
+    stat.data  <= '0;
+    if (stat_line.size() > STATIC_DELAY) begin
+      st = stat_line.pop_front();
+      if (st != null) begin
+        static_res_t r;
+        r.seq = st.op.seq;
+        r.fail = st.static_fail;
+        r.notional = (st.op.kind inside {OP_NEW, OP_REPLACE, OP_CANCEL}) ?
+            NOTIONAL_W'(wide_t'(st.op.price) * wide_t'(st.op.qty)) : '0;
+        r.sym_idx = '0;
+        stat.valid <= 1'b1;
+        stat.data  <= r;
+      end
+    end
+
+    if (cfg_queue.size() > 0) begin
+      cfg_cmd_t c;
+      c = cfg_queue.pop_front();
+      cfg.sweep      <= c.sweep;
+      cfg.sweep_addr <= c.sweep_addr;
+      cfg.valid      <= !c.sweep;
+      cfg.table_id   <= c.table_id;
+      cfg.index      <= c.index;
+      cfg.data       <= c.data;
+      if (!c.sweep) cfg_done.push_back('{cycle: cycle, cmd: c});
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scoreboard
+  // ---------------------------------------------------------------------------
+  // A commit driven in cycle n is seen by an op whose c4 is n + 1 or later,
+  // that is by an op issued (c2) in cycle n - 1 or later.
+  function automatic void apply_config(longint issue_cycle);
+    while (cfg_done.size() > 0 && cfg_done[0].cycle <= issue_cycle + 1) begin
+      cfg_cmd_t c;
+      c = cfg_done.pop_front().cmd;
+      case (c.table_id)
+        CFG_ACCOUNT_RISK: model.set_risk(c.index, c.data[95:0], c.data[191:128], c.data[255:192]);
+        CFG_ACCOUNT_THROTTLE: model.account_thr[c.index] = decode_throttle(c.data);
+        CFG_SESSION_THROTTLE: model.session_thr[c.index] = decode_throttle(c.data);
+        default: ;
+      endcase
+    end
+  endfunction
+
+  function automatic throttle_t decode_throttle(bit [511:0] d);
+    throttle_t t;
+    t.message_interval   = d[31:0];
+    t.message_tolerance  = d[63:32];
+    t.notional_shift     = d[70:64];
+    t.notional_tolerance = d[127:96];
+    t.message_enable     = d[128];
+    t.notional_enable    = d[129];
+    return t;
+  endfunction
+
+  function automatic bit carries_key(cg_item b, int unsigned account, bit [63:0] sym_key);
+    int unsigned a;
+    bit [63:0] k;
+    if (!model.pair_key_of(b.op, a, k)) return 0;
+    return a == account && k == sym_key;
+  endfunction
+
+  task automatic check_verdict(verdict_t v);
+    cg_item  it;
+    expect_t e;
+    bit      shared;
+    int      local_errors;
+
+    if (inflight.size() == 0) begin
+      $error("verdict seq %0d with no op in flight", v.seq);
+      errors++;
+      return;
+    end
+    it = inflight.pop_front();
+    apply_config(it.issue_cycle);
+    model.process(it, e);
+
+    // Younger ops on the same pair inside the forwarding window
+    if (model.touched) begin
+      shared = 0;
+      foreach (inflight[i]) begin
+        if (inflight[i].issue_cycle - it.issue_cycle <= WINDOW && carries_key(
+                inflight[i], model.touched_account, model.touched_key
+            )) begin
+          shared = 1;
+          forward_hits[inflight[i].issue_cycle-it.issue_cycle]++;
+        end
+      end
+      if (shared) shared_count++;
+      if (PAIR_LIMIT_EN) model.release_if_empty(model.touched_account, model.touched_key);
+    end
+
+    local_errors = 0;
+    if (v.seq != it.op.seq || v.kind != it.op.kind) begin
+      $error("verdict seq %0d kind %0d, expected seq %0d kind %0d", v.seq, v.kind, it.op.seq,
+             it.op.kind);
+      local_errors++;
+    end
+    if (v.approve != e.approve || v.fail != e.fail) begin
+      $error("seq %0d kind %0d: approve %0b bitmap %08h, expected %0b %08h", v.seq, v.kind,
+             v.approve, v.fail, e.approve, e.fail);
+      local_errors++;
+    end
+    if (v.port != it.op.port || v.coid != it.op.coid || v.qty != it.op.qty ||
+        v.price != it.op.price || v.account != it.op.account || v.sym_key != it.op.sym_key) begin
+      $error("seq %0d: op fields not copied", v.seq);
+      local_errors++;
+    end
+    if (it.op.kind inside {OP_NEW, OP_REPLACE, OP_CANCEL} &&
+        v.notional != NOTIONAL_W'(wide_t'(it.op.price) * wide_t'(it.op.qty))) begin
+      $error("seq %0d: notional %0h", v.seq, v.notional);
+      local_errors++;
+    end
+    if (it.op.kind == OP_REPORT) begin
+      if (v.rpt != it.op.rpt || v.rpt_outcome != e.outcome ||
+          wide_t'(v.released) != e.released) begin
+        $error("seq %0d report %0d: outcome %0d released %0h, expected %0d %0h", v.seq, it.op.rpt,
+               v.rpt_outcome, v.released, e.outcome, e.released);
+        local_errors++;
+      end
+      count_outcome[e.outcome]++;
+    end
+    if (it.op.kind == OP_CONTROL) begin
+      if (v.ctl != it.op.ctl || v.ctl_ok != e.ctl_ok || v.ctl_data != e.ctl_data) begin
+        $error("seq %0d control %0d: ok %0b data %h, expected %0b %h", v.seq, it.op.ctl, v.ctl_ok,
+               v.ctl_data, e.ctl_ok, e.ctl_data);
+        local_errors++;
+      end
+    end
+
+    // Committed state against the model
+    begin
+      int unsigned account;
+      account = model.touched ? model.touched_account : it.op.account;
+      if (account < N_ACCOUNTS) begin
+        local_errors += model.check_invariants(account);
+        if (wide_t'(rtl_reserved(account)) != model.reserved[account]) begin
+          $error("seq %0d: account %0d reserved %0h, model %0h", v.seq, account, rtl_reserved(
+                 account), model.reserved[account]);
+          local_errors++;
+        end
+      end
+    end
+    if (PAIR_LIMIT_EN && model.touched) begin
+      pos_t rp, rb, rs, mp, mb, ms;
+      int hits;
+      hits = rtl_pair(model.touched_account, model.touched_key, rp, rb, rs);
+      model.pair_values(model.touched_account, model.touched_key, mp, mb, ms);
+      if (hits != int'(model.pair_exists(
+              model.touched_account, model.touched_key
+          )) || rp != mp || rb != mb || rs != ms) begin
+        $error(
+            "seq %0d: pair (%0d, %h) entries %0d pos %0d buys %0d sells %0d, model %0b %0d %0d %0d",
+            v.seq, model.touched_account, model.touched_key, hits, rp, rb, rs, model.pair_exists(
+            model.touched_account, model.touched_key), mp, mb, ms);
+        local_errors++;
+      end
+      if (rp + rb != mp + mb || rs - rp != ms - mp) begin
+        $error("seq %0d: worst-case positions differ", v.seq);
+        local_errors++;
+      end
+    end
+
+    if (trace)
+      $display(
+          "seq %0d kind %0d ctl %0d acct %0d now %0h approve %0b bitmap %08h ctl %h",
+          v.seq,
+          v.kind,
+          v.ctl,
+          it.op.account,
+          it.op.now,
+          v.approve,
+          v.fail,
+          v.ctl_data[1:0]
+      );
+    if (it.op.kind inside {OP_NEW, OP_REPLACE, OP_CANCEL, OP_MALFORMED}) begin
+      if (e.approve) approved++;
+      else rejected++;
+    end
+    for (int b = 0; b < 32; b++) if (e.fail[b]) count_fail[b]++;
+    errors += local_errors;
+    checked++;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && verdict.valid) check_verdict(verdict.data);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Op builders
+  // ---------------------------------------------------------------------------
+  function automatic cg_item make_order(op_kind_e kind, int port, bit [31:0] coid, int account,
+                                        int session, side_e side, bit [63:0] sym_key,
+                                        longint unsigned price, longint unsigned qty);
+    cg_item it;
+    it               = new();
+    it.op            = '0;
+    it.op.kind       = kind;
+    it.op.port       = PORT_W'(port);
+    it.op.coid       = coid;
+    it.op.account    = ACCOUNT_W'(account);
+    it.op.session    = SESSION_W'(session);
+    it.op.side       = side;
+    it.op.sym_key    = sym_key;
+    it.op.price      = PRICE_W'(price);
+    it.op.qty        = QTY_W'(qty);
+    it.op.hash.pair0 = hash_pair(0, ACCOUNT_W'(account), sym_key);
+    it.op.hash.pair1 = hash_pair(1, ACCOUNT_W'(account), sym_key);
+    it.op.hash.book0 = hash_book(0, PORT_W'(port), coid);
+    it.op.hash.book1 = hash_book(1, PORT_W'(port), coid);
+    it.static_fail   = (kind == OP_MALFORMED) ? 32'h1 : '0;
+    return it;
+  endfunction
+
+  function automatic cg_item make_report(rpt_kind_e rpt, int port, bit [31:0] coid,
+                                         longint unsigned qty);
+    cg_item it;
+    it               = new();
+    it.op            = '0;
+    it.op.kind       = OP_REPORT;
+    it.op.rpt        = rpt;
+    it.op.port       = PORT_W'(port);
+    it.op.coid       = coid;
+    it.op.qty        = QTY_W'(qty);
+    it.op.hash.book0 = hash_book(0, PORT_W'(port), coid);
+    it.op.hash.book1 = hash_book(1, PORT_W'(port), coid);
+    it.static_fail   = '0;
+    return it;
+  endfunction
+
+  function automatic cg_item make_control(ctl_kind_e ctl, int account, bit [63:0] sym_key, int port,
+                                          bit [31:0] coid, pos_t position);
+    cg_item it;
+    it               = new();
+    it.op            = '0;
+    it.op.kind       = OP_CONTROL;
+    it.op.ctl        = ctl;
+    it.op.account    = ACCOUNT_W'(account);
+    it.op.sym_key    = sym_key;
+    it.op.port       = PORT_W'(port);
+    it.op.coid       = coid;
+    it.op.position   = POS_W'(position);
+    it.op.hash.pair0 = hash_pair(0, ACCOUNT_W'(account), sym_key);
+    it.op.hash.pair1 = hash_pair(1, ACCOUNT_W'(account), sym_key);
+    it.op.hash.book0 = hash_book(0, PORT_W'(port), coid);
+    it.op.hash.book1 = hash_book(1, PORT_W'(port), coid);
+    it.static_fail   = '0;
+    return it;
+  endfunction
+
+  // Ops on one order stay at least four issue slots apart
+  function automatic void push(cg_item it);
+    bit [63:0] id;
+    id = cg_model::order_id(it.op);
+    if (it.op.kind != OP_CONTROL || it.op.ctl == CTL_READ_ORDER) begin
+      if (last_slot.exists(id)) begin
+        while (slots - last_slot[id] < WINDOW) begin
+          pending.push_back(null);
+          slots++;
+        end
+      end
+      last_slot[id] = slots;
+    end
+    pending.push_back(it);
+    slots++;
+  endfunction
+
+  function automatic void idle(int n);
+    repeat (n) begin
+      pending.push_back(null);
+      slots++;
+    end
+  endfunction
+
+  task automatic drain();
+    while (pending.size() > 0 || inflight.size() > 0) @(posedge clk);
+    repeat (4) @(posedge clk);
+    apply_config(cycle + 8);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Configuration through the commit bus
+  // ---------------------------------------------------------------------------
+  task automatic cfg_commit(cfg_table_e table_id, int index, bit [511:0] data);
+    cfg_cmd_t c;
+    c = '{sweep: 0, sweep_addr: '0, table_id: table_id, index: index, data: data};
+    cfg_queue.push_back(c);
+    while (cfg_queue.size() > 0) @(posedge clk);
+    @(posedge clk);
+    // With no traffic behind it the commit is already in force
+    if (pending.size() == 0 && inflight.size() == 0) apply_config(cycle + 8);
+  endtask
+
+  task automatic set_risk(int account, wide_t credit, wide_t long_lim, wide_t short_lim);
+    bit [511:0] d;
+    d = '0;
+    d[95:0] = credit[95:0];
+    if (credit > {32'd0, {96{1'b1}}}) d[95:0] = '1;
+    d[191:128] = (long_lim > 64'hFFFF_FFFF_FFFF_FFFF) ? 64'hFFFF_FFFF_FFFF_FFFF : long_lim[63:0];
+    d[255:192] = (short_lim > 64'hFFFF_FFFF_FFFF_FFFF) ? 64'hFFFF_FFFF_FFFF_FFFF : short_lim[63:0];
+    cfg_commit(CFG_ACCOUNT_RISK, account, d);
+  endtask
+
+  task automatic set_throttle(bit session_table, int index, throttle_t t);
+    bit [511:0] d;
+    d         = '0;
+    d[31:0]   = 32'(t.message_interval);
+    d[63:32]  = 32'(t.message_tolerance);
+    d[70:64]  = 7'(t.notional_shift);
+    d[127:96] = 32'(t.notional_tolerance);
+    d[128]    = t.message_enable;
+    d[129]    = t.notional_enable;
+    if (session_table) cfg_commit(CFG_SESSION_THROTTLE, index, d);
+    else cfg_commit(CFG_ACCOUNT_THROTTLE, index, d);
+  endtask
+
+  task automatic sweep();
+    for (int a = 0; a < SWEEP_DEPTH; a++) begin
+      cfg_cmd_t c;
+      c = '{sweep: 1, sweep_addr: SWEEP_W'(a), table_id: CFG_NONE, index: 0, data: '0};
+      cfg_queue.push_back(c);
+    end
+    while (cfg_queue.size() > 0) @(posedge clk);
+    repeat (2) @(posedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Random traffic over small sets of accounts, keys and orders
+  // ---------------------------------------------------------------------------
+  bit [31:0] issued_coids [$];
+  int        issued_ports [$];
+  bit [31:0] coid_next;
+  bit        stop_traffic;
+
+  function automatic longint unsigned rand_range(longint unsigned low, longint unsigned high);
+    longint unsigned span;
+    span = high - low + 1;
+    if (span == 0) return {$urandom(), $urandom()};
+    return low + ({$urandom(), $urandom()} % span);
+  endfunction
+
+  function automatic side_e rand_side();
+    int r;
+    r = $urandom_range(0, 2);
+    return side_e'(r);
+  endfunction
+
+  // Static bits for some orders, field and symbol checks included
+  function automatic check_map_t rand_static(op_kind_e kind, int percent);
+    int b;
+    if ($urandom_range(0, 99) >= percent) return '0;
+    if (kind == OP_CANCEL) b = $urandom_range(0, 3);
+    else b = $urandom_range(0, 20);
+    return 32'h1 << b;
+  endfunction
+
+  task automatic random_traffic(int n, int accounts[$], bit [63:0] keys[$], int ports,
+                                longint unsigned max_price, longint unsigned max_qty,
+                                int idle_percent, int static_percent);
+    for (int i = 0; i < n; i++) begin
+      int r;
+      cg_item it;
+      int account;
+      bit [63:0] key;
+      int port;
+      if (stop_traffic) break;
+      account = accounts[$urandom_range(0, accounts.size()-1)];
+      key     = keys[$urandom_range(0, keys.size()-1)];
+      port    = $urandom_range(0, ports - 1);
+      r       = $urandom_range(0, 99);
+      if (r < 35 || issued_coids.size() == 0) begin
+        it = make_order(
+            OP_NEW,
+            port,
+            coid_next,
+            account,
+            0,
+            rand_side(),
+            key,
+            rand_range(
+                1, max_price
+            ),
+            rand_range(
+                1, max_qty)
+        );
+        it.op.session = SESSION_W'($urandom_range(0, N_SESSIONS - 1));
+        issued_coids.push_back(coid_next);
+        issued_ports.push_back(port);
+        coid_next++;
+        it.static_fail = rand_static(OP_NEW, static_percent);
+      end else begin
+        int pick;
+        pick = $urandom_range(0, issued_coids.size() - 1);
+        // Recent orders are picked more often
+        if ($urandom_range(0, 1) && issued_coids.size() > 8)
+          pick = $urandom_range(issued_coids.size() - 8, issued_coids.size() - 1);
+        port = issued_ports[pick];
+        if (r < 47 || r >= 95) begin
+          bit [63:0] id;
+          op_kind_e kind;
+          kind = (r < 42) ? OP_REPLACE : ((r < 47) ? OP_CANCEL : OP_MALFORMED);
+          id   = {32'(port), issued_coids[pick]};
+          if (model.orders.exists(id) && $urandom_range(0, 3) != 0) begin
+            order_t o;
+            o = model.orders[id];
+            it = make_order(
+                kind,
+                port,
+                issued_coids[pick],
+                o.account,
+                o.session,
+                o.side,
+                o.sym_key,
+                rand_range(
+                    1, max_price
+                ),
+                rand_range(
+                    1, max_qty)
+            );
+          end else begin
+            it = make_order(
+                kind,
+                port,
+                issued_coids[pick],
+                account,
+                0,
+                rand_side(),
+                key,
+                rand_range(
+                    1, max_price
+                ),
+                rand_range(
+                    1, max_qty)
+            );
+          end
+          if (kind != OP_MALFORMED) it.static_fail = rand_static(kind, static_percent);
+        end else if (r < 90) begin
+          rpt_kind_e rpt;
+          int q;
+          q = $urandom_range(0, 99);
+          if (q < 40) rpt = RPT_FILL;
+          else if (q < 55) rpt = RPT_CANCEL_CONFIRM;
+          else if (q < 67) rpt = RPT_ACK_REPLACE;
+          else if (q < 75) rpt = RPT_REJECT_REPLACE;
+          else if (q < 82) rpt = RPT_REJECT_NEW;
+          else if (q < 90) rpt = RPT_REJECT_CANCEL;
+          else if (q < 98) rpt = RPT_ACK_NEW;
+          else rpt = RPT_FILL;
+          it = make_report(rpt, port, issued_coids[pick], rand_range(1, max_qty / 2 + 1));
+          // Report ingest marks a malformed record with the malformed bit
+          if (q >= 98) it.op.fail[CHK_MALFORMED] = 1'b1;
+        end else begin
+          ctl_kind_e ctl;
+          ctl = ctl_kind_e'($urandom_range(1, 5));
+          it = make_control(
+              ctl,
+              account,
+              key,
+              port,
+              issued_coids[pick],
+              pos_t'(rand_range(
+                  0, max_qty)) - pos_t'(max_qty / 2)
+          );
+          if (ctl == CTL_LOAD_POSITION && $urandom_range(0, 1)) it.op.position = '0;
+        end
+      end
+      push(it);
+      if ($urandom_range(0, 99) < idle_percent) idle($urandom_range(1, 5));
+      // Keep the generator a little ahead of the pipeline
+      while (pending.size() > 32) @(posedge clk);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Keys that share a bucket
+  // ---------------------------------------------------------------------------
+  bit [63:0] key_counter = 64'h5359_4D00_0000_0000;
+
+  function automatic bit [63:0] key_in_bucket(int account, bit bank, int bucket);
+    forever begin
+      key_counter++;
+      if (int'(hash_pair(bank, ACCOUNT_W'(account), key_counter)) == bucket) return key_counter;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Phases
+  // ---------------------------------------------------------------------------
+  task automatic phase_credit_and_position();
+    longint unsigned price, qty;
+    bit [63:0] key;
+    bit [31:0] first;
+    price = 1000;
+    qty   = 50;
+    key   = 64'h4142_4344_4546_4748;
+    set_risk(1, wide_t'(price * qty * 10), 60 * qty, 40 * qty);
+    set_risk(2, wide_t'(price * qty * 1000), 8 * qty, 6 * qty);
+
+    // Credit crossed by back-to-back buys
+    first = coid_next;
+    for (int i = 0; i < 24; i++) begin
+      push(make_order(OP_NEW, 0, coid_next, 1, 0, SIDE_E_BUY, key, price, qty));
+      coid_next++;
+    end
+    for (int i = 0; i < 6; i++) push(make_report(RPT_CANCEL_CONFIRM, 0, first + i, 0));
+    for (int i = 0; i < 8; i++) begin
+      push(make_order(OP_NEW, 0, coid_next, 1, 0, SIDE_E_BUY, key, price, qty));
+      coid_next++;
+    end
+
+    // Position limits crossed by fills and new orders on one pair
+    first = coid_next;
+    for (int i = 0; i < 12; i++) begin
+      push(make_order(OP_NEW, 1 % N_PORTS, coid_next, 2, 0, SIDE_E_BUY, key, price, qty));
+      coid_next++;
+    end
+    for (int i = 0; i < 8; i++) push(make_report(RPT_FILL, 1 % N_PORTS, first + i, qty / 2));
+    for (int i = 0; i < 8; i++) begin
+      push(make_order(
+           OP_NEW,
+           1 % N_PORTS,
+           coid_next,
+           2,
+           0,
+           (i % 2) ? SIDE_E_SELL : SIDE_E_SHORT,
+           key,
+           price,
+           qty
+           ));
+      coid_next++;
+    end
+    for (int i = 0; i < 8; i++) push(make_report(RPT_FILL, 1 % N_PORTS, first + i, qty / 2));
+    for (int i = 0; i < 8; i++) begin
+      push(make_order(OP_NEW, 1 % N_PORTS, coid_next, 2, 0, SIDE_E_BUY, key, price, qty));
+      coid_next++;
+    end
+    push(make_control(CTL_READ_PAIR, 2, key, 0, 0, 0));
+    push(make_control(CTL_READ_ACCOUNT, 1, key, 0, 0, 0));
+    drain();
+  endtask
+
+  task automatic phase_replace_and_fill();
+    bit [63:0] key;
+    bit [31:0] c;
+    key = 64'h5245_504C_4143_4521;
+    set_risk(3, wide_t'(1) << 60, 1 << 30, 1 << 30);
+    for (int round = 0; round < 40; round++) begin
+      longint unsigned qty;
+      side_e side;
+      c    = coid_next++;
+      qty  = rand_range(10, 100);
+      side = rand_side();
+      push(make_order(OP_NEW, 0, c, 3, 0, side, key, rand_range(50, 200), qty));
+      idle($urandom_range(0, 2));
+      // Grow or shrink, then a fill racing the pending replace
+      push(make_order(OP_REPLACE, 0, c, 3, 0, side, key, rand_range(50, 200), rand_range(1, 2 * qty)
+           ));
+      push(make_report(RPT_FILL, 0, c, rand_range(1, qty)));
+      case ($urandom_range(
+          0, 3
+      ))
+        0: push(make_report(RPT_ACK_REPLACE, 0, c, 0));
+        1: push(make_report(RPT_REJECT_REPLACE, 0, c, 0));
+        2: push(make_report(RPT_FILL, 0, c, rand_range(1, 2 * qty)));
+        default: push(make_order(OP_REPLACE, 0, c, 3, 0, side, key, 100, qty));
+      endcase
+      push(make_control(CTL_READ_ORDER, 3, key, 0, c, 0));
+      if ($urandom_range(0, 1)) push(make_order(OP_CANCEL, 0, c, 3, 0, side, key, 0, 0));
+      push(make_report(RPT_CANCEL_CONFIRM, 0, c, 0));
+    end
+    drain();
+  endtask
+
+  // Free, reuse and allocate on one bucket at every distance
+  task automatic phase_bucket();
+    int bucket;
+    bit [63:0] keys[$];
+    int accounts[$];
+    if (!PAIR_LIMIT_EN) return;
+    bucket = $urandom_range(0, PAIR_BUCKETS - 1);
+    for (int i = 0; i < 6; i++) keys.push_back(key_in_bucket(4, 0, bucket));
+    accounts.push_back(4);
+    set_risk(4, wide_t'(1) << 50, 400, 400);
+    for (int d = 0; d <= WINDOW + 1; d++) begin
+      for (int k = 0; k < 3; k++) begin
+        bit [31:0] c;
+        c = coid_next++;
+        push(make_order(OP_NEW, 0, c, 4, 0, SIDE_E_BUY, keys[k], 10, 5));
+        idle(WINDOW);
+        push(make_report(RPT_CANCEL_CONFIRM, 0, c, 0));
+        idle(d);
+        push(make_order(OP_NEW, 1 % N_PORTS, coid_next++, 4, 0, SIDE_E_SELL, keys[(k+d)%6], 10, 5));
+        push(make_order(OP_NEW, 1 % N_PORTS, coid_next++, 4, 0, SIDE_E_BUY, keys[(k+1)%6], 10, 5));
+      end
+    end
+    // Position loads followed at each distance by orders at the exact limit
+    for (int d = 0; d <= WINDOW; d++) begin
+      for (int k = 0; k < 2; k++) begin
+        bit [63:0] lk;
+        lk = keys[k];
+        push(make_control(CTL_LOAD_POSITION, 4, lk, 0, 0, (k == 0) ? -40 : 40));
+        idle(d);
+        push(make_order(OP_NEW, 0, coid_next++, 4, 0, SIDE_E_SELL, lk, 10, (k == 0) ? 360 : 440));
+        push(make_order(OP_NEW, 0, coid_next++, 4, 0, SIDE_E_BUY, lk, 10, (k == 0) ? 440 : 360));
+        push(make_order(OP_NEW, 0, coid_next++, 4, 0, SIDE_E_SELL, lk, 10, 1));
+        push(make_order(OP_NEW, 0, coid_next++, 4, 0, SIDE_E_BUY, lk, 10, 1));
+        cleanup();
+        push(make_control(CTL_LOAD_POSITION, 4, lk, 0, 0, 0));
+      end
+    end
+    random_traffic(1500, accounts, keys, N_PORTS < 3 ? N_PORTS : 3, 100, 40, 20, 5);
+    drain();
+  endtask
+
+  // Both candidate buckets of one pair filled by position loads
+  task automatic phase_pair_full();
+    int a;
+    bit [63:0] target;
+    int b0, b1;
+    bit [63:0] bank1_keys[$];
+    int full_before;
+    if (!PAIR_LIMIT_EN) return;
+    a = 5;
+    set_risk(a, wide_t'(1) << 50, 1 << 20, 1 << 20);
+    target = key_counter + 64'h1000;
+    key_counter = target;
+    b0 = int'(hash_pair(0, ACCOUNT_W'(a), target));
+    b1 = int'(hash_pair(1, ACCOUNT_W'(a), target));
+
+    // Bank 1 bucket: keys whose bank 0 bucket is filled first
+    for (int i = 0; i < PAIR_WAYS; i++) begin
+      bit [63:0] k;
+      int kb0;
+      k   = key_in_bucket(a, 1, b1);
+      kb0 = int'(hash_pair(0, ACCOUNT_W'(a), k));
+      for (int j = model.count(0, kb0); j < PAIR_WAYS; j++) begin
+        push(make_control(CTL_LOAD_POSITION, a, key_in_bucket(a, 0, kb0), 0, 0, 7));
+        drain();
+      end
+      push(make_control(CTL_LOAD_POSITION, a, k, 0, 0, -3));
+      bank1_keys.push_back(k);
+      drain();
+    end
+    for (int j = model.count(0, b0); j < PAIR_WAYS; j++)
+      push(make_control(CTL_LOAD_POSITION, a, key_in_bucket(a, 0, b0), 0, 0, 11));
+    drain();
+
+    // New pair rejected, a further load fails, existing pairs still trade
+    full_before = model.pair_full_count;
+    push(make_order(OP_NEW, 0, coid_next++, a, 0, SIDE_E_BUY, target, 10, 5));
+    push(make_control(CTL_LOAD_POSITION, a, target, 0, 0, 1));
+    push(make_order(OP_NEW, 0, coid_next++, a, 0, SIDE_E_BUY, bank1_keys[0], 10, 5));
+    push(make_control(CTL_READ_PAIR, a, bank1_keys[1], 0, 0, 0));
+    drain();
+    if (model.pair_full_count != full_before + 1) begin
+      $error("pair table full case did not reject the new pair");
+      errors++;
+    end
+
+    // Free one way by loading zero, then the new pair fits
+    push(make_control(CTL_LOAD_POSITION, a, bank1_keys[2], 0, 0, 0));
+    push(make_order(OP_NEW, 0, coid_next++, a, 0, SIDE_E_BUY, target, 10, 5));
+    push(make_control(CTL_READ_PAIR, a, target, 0, 0, 0));
+    drain();
+  endtask
+
+  task automatic phase_throttle();
+    throttle_t t;
+    bit [63:0] key;
+    if (!THROTTLE_EN) return;
+    key = 64'h5448_524F_5454_4C45;
+    set_risk(6, {96{1'b1}}, 1 << 40, 1 << 40);
+    set_risk(7, {96{1'b1}}, 1 << 40, 1 << 40);
+
+    // Session 1 message bucket: four orders at one instant, then one per interval
+    t = '{
+        message_interval: 100,
+        message_tolerance: 300,
+        notional_shift: 4,
+        notional_tolerance: 5000,
+        message_enable: 1,
+        notional_enable: 1
+    };
+    set_throttle(1, 1 % N_SESSIONS, t);
+    t = '{
+        message_interval: 40,
+        message_tolerance: 200,
+        notional_shift: 0,
+        notional_tolerance: 20000,
+        message_enable: 1,
+        notional_enable: 1
+    };
+    set_throttle(0, 7, t);
+    t = '{
+        message_interval: 30,
+        message_tolerance: 90,
+        notional_shift: 2,
+        notional_tolerance: 900,
+        message_enable: 1,
+        notional_enable: 1
+    };
+    set_throttle(1, 0, t);
+    tod_step = 0;
+    tod = 64'd1_000_000;
+    for (int rep = 0; rep < 3; rep++) begin
+      for (int i = 0; i < 12; i++) begin
+        push(make_order(
+             OP_NEW, 0, coid_next, 6, 1 % N_SESSIONS, SIDE_E_BUY, key, 10, rand_range(1, 30)));
+        push(make_order(
+             OP_NEW, 0, coid_next + 1, 7, 1 % N_SESSIONS, SIDE_E_SELL, key, 20, rand_range(1, 30)));
+        push(make_order(OP_NEW, 0, coid_next + 2, 7, 0, SIDE_E_SELL, key, 20, rand_range(1, 30)));
+        coid_next += 3;
+      end
+      push(make_control(CTL_READ_THROTTLE, 7, key, 0, 0, 0));
+      drain();
+      // Long idle: the burst allowance must not build up
+      tod += 64'd60_000_000_000;
+    end
+
+    // Orders spaced near the interval, crossing the burst edge
+    tod_step = 9;
+    for (int i = 0; i < 300; i++) begin
+      push(make_order(
+           OP_NEW,
+           0,
+           coid_next++,
+           $urandom_range(
+               6, 7
+           ),
+           $urandom_range(
+               0, 1
+           ) % N_SESSIONS,
+           rand_side(),
+           key,
+           rand_range(
+               1, 40
+           ),
+           rand_range(
+               1, 40)
+           ));
+      if ($urandom_range(0, 3) == 0) idle($urandom_range(1, 12));
+      if (i % 50 == 0) push(make_control(CTL_READ_THROTTLE, 6, key, 0, 0, 0));
+    end
+    drain();
+
+    // TAT near the wrap of the 64-bit time
+    tod = 64'hFFFF_FFFF_FFFF_FF00;
+    for (int i = 0; i < 40; i++) begin
+      push(make_order(OP_NEW, 0, coid_next++, 7, 0, SIDE_E_BUY, key, 3, 3));
+    end
+    drain();
+    t = '{default: 0};
+    set_throttle(1, 1 % N_SESSIONS, t);
+    set_throttle(1, 0, t);
+    set_throttle(0, 7, t);
+    tod_step = 3;
+  endtask
+
+  task automatic phase_saturation();
+    bit [63:0] key;
+    longint unsigned big_price, big_qty;
+    wide_t n;
+    key = 64'h5341_5455_5241_5445;
+    big_price = PRICE_MAX;
+    big_qty = QTY_MAX;
+    n = wide_t'(big_price) * wide_t'(big_qty);
+    set_risk(8, (wide_t'(1) << NOTIONAL_W) - 1, wide_t'(1) << POS_W, wide_t'(1) << POS_W);
+    for (int i = 0; i < 3; i++) begin
+      push(make_order(OP_NEW, 0, coid_next++, 8, 0, SIDE_E_BUY, key, big_price, big_qty));
+    end
+    push(make_control(CTL_READ_ACCOUNT, 8, key, 0, 0, 0));
+    push(make_order(OP_NEW, 0, coid_next++, 8, 0, SIDE_E_SELL, key + 1, big_price - 1, 1));
+    push(make_order(OP_NEW, 0, coid_next++, 8, 0, SIDE_E_SELL, key + 1, 1, 1));
+    push(make_report(RPT_FILL, 0, coid_next - 5, big_qty));
+    push(make_control(CTL_READ_ACCOUNT, 8, key, 0, 0, 0));
+    drain();
+    // Limit exactly at the reserved sum
+    set_risk(8, model.reserved[8] + n, wide_t'(1) << POS_W, wide_t'(1) << POS_W);
+    push(make_order(OP_NEW, 0, coid_next++, 8, 0, SIDE_E_BUY, key, big_price, big_qty));
+    push(make_order(OP_NEW, 0, coid_next++, 8, 0, SIDE_E_BUY, key, 1, 1));
+    drain();
+    if (!(n > (wide_t'(1) << (NOTIONAL_W - 2)))) begin
+      $error("saturation case does not reach the top of the notional range");
+      errors++;
+    end
+
+    // Notional bucket with costs at the 32-bit edge of c >> S and past it
+    if (THROTTLE_EN && PRICE_W == 64 && QTY_W == 32) begin
+      int shifts[$];
+      throttle_t t_edge;
+      longint unsigned edge_lows[$];
+      edge_lows = '{64'h10, 64'hFFFF_FF00, 64'h8000_0000, 64'h7FFF_FFF0, 64'h0};
+      shifts = '{0, 1, 17, 31, 40, 61, 64, 95, 100, 127};
+      foreach (shifts[i]) begin
+        throttle_t t;
+        int sh;
+        longint unsigned price_at, qty_at;
+        sh = shifts[i];
+        t = '{
+            message_interval: 0,
+            message_tolerance: 0,
+            notional_shift: sh,
+            notional_tolerance: 64'hFFFF_FFFF,
+            message_enable: 0,
+            notional_enable: 1
+        };
+        set_throttle(0, 8, t);
+        tod += 64'd1_000_000_000_000;
+        if (sh <= 61) begin
+          // c = 2^S (2^32 - 1) gives a cost of 2^32 - 1, and c = 2^(32 + S) one of 2^32
+          price_at = (sh <= 31) ? 64'hFFFF_FFFF : 64'hFFFF_FFFF << (sh - 31);
+          qty_at   = (sh <= 31) ? 64'h1 << sh : 64'h8000_0000;
+          push(make_order(OP_NEW, 0, coid_next++, 8, 0, SIDE_E_BUY, key + 2, price_at, qty_at));
+          push(make_order(OP_NEW, 0, coid_next++, 8, 0, SIDE_E_BUY, key + 2, price_at, qty_at));
+          price_at = (sh <= 30) ? 64'h1 << (32 + sh) : 64'h1 << 62;
+          qty_at   = (sh <= 30) ? 64'h1 : 64'h1 << (sh - 30);
+          push(make_order(OP_NEW, 0, coid_next++, 8, 0, SIDE_E_BUY, key + 2, price_at, qty_at));
+        end
+        push(make_order(OP_NEW, 0, coid_next++, 8, 0, SIDE_E_SELL, key + 2, big_price, big_qty));
+        push(make_order(OP_NEW, 0, coid_next++, 8, 0, SIDE_E_SELL, key + 2, 12345, 678));
+        push(make_control(CTL_READ_THROTTLE, 8, key, 0, 0, 0));
+        drain();
+      end
+      set_throttle(0, 8, '{default: 0});
+
+      // Costs of 2^31 at times whose low word carries or borrows into the high word
+      t_edge = '{
+          message_interval: 64'h6000_0000,
+          message_tolerance: 64'hFFFF_FFFF,
+          notional_shift: 0,
+          notional_tolerance: 64'hFFFF_FFFF,
+          message_enable: 1,
+          notional_enable: 1
+      };
+      set_risk(8, (wide_t'(1) << NOTIONAL_W) - 1, wide_t'(1) << POS_W, wide_t'(1) << POS_W);
+      set_throttle(0, 8, t_edge);
+      t_edge.notional_shift = 1;
+      t_edge.message_enable = 1;
+      t_edge.message_interval = 64'h4000_0000;
+      t_edge.message_tolerance = 64'hFFFF_FFFF;
+      set_throttle(1, 1 % N_SESSIONS, t_edge);
+      tod_step = 0;
+      foreach (edge_lows[i]) begin
+        tod = ((tod >> 32) + 64'd4) << 32 | edge_lows[i];
+        for (int k = 0; k < 3; k++) begin
+          push(make_order(
+               OP_NEW, 0, coid_next++, 8, 1 % N_SESSIONS, SIDE_E_BUY, key + 3, 64'h8000_0000, 1));
+          push(make_order(
+               OP_NEW, 0, coid_next++, 8, 1 % N_SESSIONS, SIDE_E_BUY, key + 3, 64'h4000_0000, 3));
+          push(make_order(OP_NEW, 0, coid_next++, 8, 1 % N_SESSIONS, SIDE_E_BUY, key + 3, 5, 1));
+          push(make_control(CTL_READ_THROTTLE, 8, key, 0, 0, 0));
+        end
+        drain();
+      end
+      tod_step = 3;
+      set_throttle(0, 8, '{default: 0});
+      set_throttle(1, 1 % N_SESSIONS, '{default: 0});
+    end
+  endtask
+
+  task automatic phase_interleave(int n);
+    int accounts[$];
+    bit [63:0] keys[$];
+    for (int a = 9; a < 12; a++) begin
+      accounts.push_back(a % N_ACCOUNTS);
+      set_risk(a % N_ACCOUNTS, wide_t'(2_000_000), 3000, 3000);
+    end
+    keys.push_back(64'h1111);
+    keys.push_back(64'h2222);
+    keys.push_back(64'h3333);
+    random_traffic(n, accounts, keys, N_PORTS < 4 ? N_PORTS : 4, 500, 60, 15, 8);
+    drain();
+  endtask
+
+  // Limit and throttle commits while traffic runs on the account
+  task automatic phase_limits_in_flight();
+    int accounts[$];
+    bit [63:0] keys[$];
+    accounts.push_back(12);
+    keys.push_back(64'h4C49_4D49_5453_0001);
+    keys.push_back(64'h4C49_4D49_5453_0002);
+    set_risk(12, wide_t'(20_000), 200, 200);
+    tod_step = 5;
+    fork
+      random_traffic(1200, accounts, keys, N_PORTS < 2 ? N_PORTS : 2, 50, 20, 5, 3);
+      begin
+        repeat (150) begin
+          throttle_t t;
+          repeat ($urandom_range(0, 12)) @(posedge clk);
+          case ($urandom_range(
+              0, 2
+          ))
+            0: set_risk(12, wide_t'(rand_range(0, 40_000)), rand_range(0, 400), rand_range(0, 400));
+            1: begin
+              t = '{
+                  message_interval: rand_range(0, 20),
+                  message_tolerance: rand_range(0, 100),
+                  notional_shift: $urandom_range(0, 8),
+                  notional_tolerance: rand_range(0, 3000),
+                  message_enable: $urandom_range(0, 1),
+                  notional_enable: $urandom_range(0, 1)
+              };
+              set_throttle(0, 12, t);
+            end
+            default: begin
+              t = '{
+                  message_interval: rand_range(0, 10),
+                  message_tolerance: rand_range(0, 60),
+                  notional_shift: $urandom_range(0, 8),
+                  notional_tolerance: rand_range(0, 5000),
+                  message_enable: $urandom_range(0, 1),
+                  notional_enable: $urandom_range(0, 1)
+              };
+              set_throttle(1, $urandom_range(0, N_SESSIONS - 1), t);
+            end
+          endcase
+        end
+      end
+    join
+    drain();
+    for (int i = 0; i < N_SESSIONS; i++) set_throttle(1, i, '{default: 0});
+    set_throttle(0, 12, '{default: 0});
+    tod_step = 3;
+  endtask
+
+  // One account and one pair, back to back from every port
+  task automatic phase_hot_pair();
+    int accounts[$];
+    bit [63:0] keys[$];
+    accounts.push_back(14);
+    keys.push_back(64'h484F_5450_4149_5231);
+    set_risk(14, wide_t'(150_000), 900, 700);
+    random_traffic(3000, accounts, keys, N_PORTS, 120, 40, 0, 3);
+    drain();
+  endtask
+
+  // Reset in mid-traffic, then an op in the first cycle after the sweep
+  task automatic phase_reset();
+    int accounts[$];
+    bit [63:0] keys[$];
+    accounts.push_back(13);
+    accounts.push_back(14);
+    keys.push_back(64'h5253_5431);
+    keys.push_back(64'h5253_5432);
+    set_risk(13, wide_t'(500_000), 2000, 2000);
+    stop_traffic = 0;
+    fork
+      random_traffic(100000, accounts, keys, N_PORTS, 200, 50, 5, 3);
+      begin
+        repeat ($urandom_range(80, 300)) @(negedge clk);
+        rst_n = 1'b0;
+        stop_traffic = 1;
+        pending.delete();
+        inflight.delete();
+        stat_line.delete();
+        cfg_queue.delete();
+        cfg_done.delete();
+        repeat ($urandom_range(1, 4)) @(negedge clk);
+      end
+    join
+    model = new();
+    last_slot.delete();
+    issued_coids.delete();
+    issued_ports.delete();
+    resets++;
+    rst_n = 1'b1;
+    push(make_control(CTL_READ_ACCOUNT, 13, keys[0], 0, 0, 0));
+    push(make_order(OP_NEW, 0, coid_next++, 13, 0, SIDE_E_BUY, keys[0], 10, 10));
+    push(make_control(CTL_READ_PAIR, 13, keys[0], 0, 0, 0));
+    push(make_control(CTL_READ_THROTTLE, 13, keys[0], 0, 0, 0));
+    sweep();
+    drain();
+    stop_traffic = 0;
+    set_risk(13, wide_t'(500_000), 2000, 2000);
+    random_traffic(600, accounts, keys, N_PORTS, 200, 50, 5, 3);
+    drain();
+  endtask
+
+  // Cancel confirms for every live order, so the book stays far from full
+  task automatic cleanup();
+    bit [63:0] ids[$];
+    drain();
+    foreach (model.orders[id]) ids.push_back(id);
+    foreach (ids[i]) push(make_report(RPT_CANCEL_CONFIRM, int'(ids[i][63:32]), ids[i][31:0], 0));
+    drain();
+  endtask
+
+  // Full comparison of committed state
+  task automatic compare_all();
+    for (int a = 0; a < N_ACCOUNTS; a++) begin
+      if (wide_t'(rtl_reserved(a)) != model.reserved[a]) begin
+        $error("account %0d reserved %0h, model %0h", a, rtl_reserved(a), model.reserved[a]);
+        errors++;
+      end
+      errors += model.check_invariants(a);
+    end
+    if (PAIR_LIMIT_EN) begin
+      int n;
+      n = rtl_pair_count();
+      if (n != model.pairs.num()) begin
+        $error("pair table holds %0d entries, model %0d", n, model.pairs.num());
+        errors++;
+      end
+      foreach (model.pairs[pid]) begin
+        pos_t rp, rb, rs;
+        if (rtl_pair(
+                pid[79:64], pid[63:0], rp, rb, rs
+            ) != 1 || rp != model.pairs[pid].position || rb != model.pairs[pid].open_buys ||
+                rs != model.pairs[pid].open_sells) begin
+          $error("pair %h differs from the model", pid);
+          errors++;
+        end
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    string phases;
+    int    interleave_ops;
+    model        = new();
+    errors       = 0;
+    checked      = 0;
+    slots        = 0;
+    cycle        = 0;
+    next_seq     = 0;
+    tod          = 64'd5000;
+    tod_step     = 3;
+    coid_next    = 32'd100;
+    shared_count = 0;
+    resets       = 0;
+    approved     = 0;
+    rejected     = 0;
+    stop_traffic = 0;
+    foreach (count_fail[b]) count_fail[b] = 0;
+    foreach (count_outcome[o]) count_outcome[o] = 0;
+    foreach (forward_hits[d]) forward_hits[d] = 0;
+    trace = $test$plusargs("trace");
+    if (!$value$plusargs("phases=%s", phases)) phases = "all";
+    if (!$value$plusargs("ops=%d", interleave_ops)) interleave_ops = 4000;
+
+    issue.valid    = 1'b0;
+    issue.data     = '0;
+    stat.valid     = 1'b0;
+    stat.data      = '0;
+    cfg.valid      = 1'b0;
+    cfg.sweep      = 1'b0;
+    cfg.sweep_addr = '0;
+    cfg.table_id   = CFG_NONE;
+    cfg.index      = '0;
+    cfg.data       = '0;
+    rst_n          = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    sweep();
+
+    phase_credit_and_position();
+    if (phases == "all") begin
+      phase_replace_and_fill();
+      phase_bucket();
+      cleanup();
+      phase_pair_full();
+      phase_throttle();
+      cleanup();
+      phase_saturation();
+      phase_interleave(interleave_ops);
+      cleanup();
+      phase_limits_in_flight();
+      cleanup();
+      phase_hot_pair();
+      compare_all();
+      cleanup();
+      phase_reset();
+    end else begin
+      phase_saturation();
+      phase_interleave(interleave_ops / 8);
+    end
+    compare_all();
+
+    $display(
+        "ops checked %0d, orders approved %0d, rejected %0d, ops sharing a pair in the window %0d",
+        checked, approved, rejected, shared_count);
+    $display("window hits by distance: %0d %0d %0d %0d", forward_hits[1], forward_hits[2],
+             forward_hits[3], forward_hits[4]);
+    $display("credit %0d long %0d short %0d pair full %0d message %0d notional %0d",
+             count_fail[CHK_CREDIT], count_fail[CHK_LONG_LIMIT], count_fail[CHK_SHORT_LIMIT],
+             count_fail[CHK_PAIR_FULL], count_fail[CHK_MESSAGE_RATE],
+             count_fail[CHK_NOTIONAL_RATE]);
+    $display("reports applied %0d unmatched %0d overfill %0d malformed %0d", count_outcome[0],
+             count_outcome[1], count_outcome[2], count_outcome[3]);
+    if (count_fail[CHK_CREDIT] == 0) begin
+      $error("no credit rejection was exercised");
+      errors++;
+    end
+    if (errors == 0 && checked > 0) $display("TEST PASSED");
+    else $error("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $fatal(1, "watchdog: %0d ops checked, %0d pending, %0d in flight", checked, pending.size(),
+           inflight.size());
+  end
+
+endmodule

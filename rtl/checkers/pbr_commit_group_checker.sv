@@ -1,0 +1,121 @@
+// =============================================================================
+// pbr_commit_group_checker.sv : commit group joins and forwarding assertions
+// =============================================================================
+
+module pbr_commit_group_checker
+  import pbr_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  issue_valid,
+    input logic                  issue_ready,
+    input logic                  stat_valid,
+    input logic [     SEQ_W-1:0] stat_seq,
+    input logic                  verdict_valid,
+    input logic                  verdict_ready,
+    input logic                  key_valid,
+    input logic [     SEQ_W-1:0] key_seq,
+    input logic                  cost_valid,
+    input logic [     SEQ_W-1:0] cost_seq,
+    input logic                  valid4,
+    input logic [     SEQ_W-1:0] seq4,
+    input logic                  valid7,
+    input logic [     SEQ_W-1:0] seq7,
+    input logic                  valid8,
+    input logic [     SEQ_W-1:0] seq8,
+    input logic                  account_we,
+    input logic                  release_valid,
+    input logic [NOTIONAL_W-1:0] release_notional,
+    input logic [NOTIONAL_W-1:0] reserved,
+    input logic [NOTIONAL_W-1:0] reserved_next,
+    input logic                  pair_we,
+    input logic                  pair_freed,
+    input logic                  pair_empty,
+    input logic                  pair_hit,
+    input logic                  pair_target_free,
+    input logic                  pair_hit_free
+);
+
+  // Pipeline channels never stall
+  a_issue_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> issue_ready);
+
+  a_verdict_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) verdict_valid |-> verdict_ready);
+
+  // Joins line up by sequence number
+  a_stat_present :
+  assert property (@(posedge clk) disable iff (!rst_n) stat_valid == valid8);
+
+  a_stat_seq :
+  assert property (@(posedge clk) disable iff (!rst_n) stat_valid |-> stat_seq == seq8);
+
+  a_key_present :
+  assert property (@(posedge clk) disable iff (!rst_n) key_valid == valid4);
+
+  a_key_seq :
+  assert property (@(posedge clk) disable iff (!rst_n) key_valid |-> key_seq == seq4);
+
+  a_cost_present :
+  assert property (@(posedge clk) disable iff (!rst_n) cost_valid == valid7);
+
+  a_cost_seq :
+  assert property (@(posedge clk) disable iff (!rst_n) cost_valid |-> cost_seq == seq7);
+
+  // Reserved notional never wraps
+  a_reserve_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      account_we && !release_valid |-> reserved_next >= reserved);
+
+  a_release_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      account_we && release_valid |-> reserved_next <= reserved);
+
+  a_release_covered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      account_we && release_valid |-> release_notional <= reserved);
+
+  // Pair entries are freed only when empty
+  a_free_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) pair_we && pair_freed |-> pair_empty);
+
+  // Forwarded pair view stays consistent
+  a_hit_occupied :
+  assert property (@(posedge clk) disable iff (!rst_n) !pair_hit_free);
+
+  a_allocate_free :
+  assert property (@(posedge clk) disable iff (!rst_n) pair_we && !pair_hit |-> pair_target_free);
+
+endmodule
+
+bind pbr_commit_group pbr_commit_group_checker u_pbr_commit_group_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .issue_valid     (issue.valid),
+    .issue_ready     (issue.ready),
+    .stat_valid      (stat.valid),
+    .stat_seq        (stat.data.seq),
+    .verdict_valid   (verdict.valid),
+    .verdict_ready   (verdict.ready),
+    .key_valid       (key_valid),
+    .key_seq         (key.seq),
+    .cost_valid      (cost_valid),
+    .cost_seq        (cost.seq),
+    .valid4          (valid_q[4]),
+    .seq4            (op_q[4].seq),
+    .valid7          (valid_q[7]),
+    .seq7            (op_q[7].seq),
+    .valid8          (valid_q[8]),
+    .seq8            (op_q[8].seq),
+    .account_we      (u_exposure.account_we),
+    .release_valid   (cost_q.release_valid),
+    .release_notional(cost_q.release_notional),
+    .reserved        (u_exposure.reserved),
+    .reserved_next   (u_exposure.reserved_next),
+    .pair_we         (u_exposure.pair_we),
+    .pair_freed      (u_exposure.pair_freed),
+    .pair_empty      (u_exposure.pair_empty),
+    .pair_hit        (u_exposure.pair_found),
+    .pair_target_free(u_exposure.pair_target_free),
+    .pair_hit_free   (u_exposure.pair_hit_free)
+);

@@ -1,0 +1,590 @@
+// =============================================================================
+// pbr_throttle.sv : GCRA message and notional rate buckets
+// =============================================================================
+
+module pbr_throttle
+  import pbr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Stage records carry fields that this unit does not read
+    /* verilator lint_off UNUSEDSIGNAL */
+
+    // Op at c4
+    input logic                 key_valid,
+    input cg_key_t              key,
+    input logic    [TIME_W-1:0] key_now,
+
+    // Reservation at c7
+    input cg_cost_t cost,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Commit of the op in c8
+    input logic commit,
+
+    // Check results and account state seen by the op in c8
+    output logic                   message_fail,
+    output logic                   notional_fail,
+    output logic [1:0][TIME_W-1:0] account_tat,
+
+    pbr_cfg_if.unit cfg
+);
+
+  // ---------------------------------------------------------------------------
+  // Records
+  // ---------------------------------------------------------------------------
+  localparam int unsigned SHIFT_W = 7;
+  localparam int unsigned BUCKETS = 4;
+  localparam int unsigned MESSAGE = 0;
+  localparam int unsigned NOTIONAL = 1;
+  localparam int unsigned BOUND_W = TIME_W + 2;
+
+  // Shadow words of a throttle entry
+  localparam int unsigned INTERVAL_WORD = 0;
+  localparam int unsigned MESSAGE_TOLERANCE_WORD = 1;
+  localparam int unsigned SHIFT_WORD = 2;
+  localparam int unsigned NOTIONAL_TOLERANCE_WORD = 3;
+  localparam int unsigned ENABLE_WORD = 4;
+
+  // Bucket order in the four-wide arrays below
+  localparam int unsigned SESSION_MESSAGE = 0;
+  localparam int unsigned SESSION_NOTIONAL = 1;
+  localparam int unsigned ACCOUNT_MESSAGE = 2;
+  localparam int unsigned ACCOUNT_NOTIONAL = 3;
+
+  typedef struct packed {
+    logic               notional_enable;
+    logic               message_enable;
+    logic [31:0]        notional_tolerance;
+    logic [SHIFT_W-1:0] notional_shift;
+    logic [31:0]        message_tolerance;
+    logic [31:0]        message_interval;
+  } params_t;
+
+  localparam int unsigned PARAMS_W = $bits(params_t);
+  localparam int unsigned TATS_W = 2 * TIME_W;
+
+  typedef logic [1:0][TIME_W-1:0] tats_t;
+
+  typedef struct packed {
+    logic                 active;
+    logic                 account_ok;
+    logic                 session_ok;
+    logic [ACCOUNT_W-1:0] account;
+    logic [SESSION_W-1:0] session;
+    logic [TIME_W-1:0]    now;
+  } context_t;
+
+  localparam int unsigned FIRST = 4;
+  localparam int unsigned LAST = 8;
+
+  // ---------------------------------------------------------------------------
+  // Stage context
+  // ---------------------------------------------------------------------------
+  context_t ctx_in;
+  context_t ctx_q  [FIRST+1:LAST];
+  context_t ctx    [  FIRST:LAST];
+  logic     valid  [FIRST+1:LAST];
+  logic     active [  FIRST:LAST];
+
+  always_comb begin
+    ctx_in.active     = key_valid & key.active;
+    ctx_in.account_ok = 32'(key.account) < N_ACCOUNTS;
+    ctx_in.session_ok = 32'(key.session) < N_SESSIONS;
+    ctx_in.account    = key.account;
+    ctx_in.session    = key.session;
+    ctx_in.now        = key_now;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = FIRST + 1; s <= LAST; s++) valid[s] <= 1'b0;
+    end else begin
+      valid[FIRST+1] <= ctx_in.active;
+      for (int s = FIRST + 2; s <= LAST; s++) valid[s] <= valid[s-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ctx_q[FIRST+1] <= ctx_in;
+    for (int s = FIRST + 2; s <= LAST; s++) ctx_q[s] <= ctx_q[s-1];
+  end
+
+  always_comb begin
+    ctx[FIRST]    = ctx_in;
+    active[FIRST] = ctx_in.active;
+    for (int s = FIRST + 1; s <= LAST; s++) begin
+      ctx[s]    = ctx_q[s];
+      active[s] = valid[s];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Account matches against the op in c8
+  // ---------------------------------------------------------------------------
+  logic account_match [FIRST+1:LAST];
+  logic session_match;
+
+  always_ff @(posedge clk) begin
+    for (int s = FIRST + 1; s <= LAST; s++) begin
+      account_match[s] <= active[s-1] & active[LAST] & (ctx[s-1].account == ctx[LAST].account);
+    end
+    session_match <= active[LAST-1] & active[LAST] & (ctx[LAST-1].session == ctx[LAST].session);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Config and sweep
+  // ---------------------------------------------------------------------------
+  params_t                 cfg_params;
+  logic                    sweep_account;
+  logic    [ACCOUNT_W-1:0] sweep_account_addr;
+  logic                    cfg_account_we;
+
+  always_comb begin
+    cfg_params.message_interval   = cfg.data[32*INTERVAL_WORD+:32];
+    cfg_params.message_tolerance  = cfg.data[32*MESSAGE_TOLERANCE_WORD+:32];
+    cfg_params.notional_shift     = cfg.data[32*SHIFT_WORD+:SHIFT_W];
+    cfg_params.notional_tolerance = cfg.data[32*NOTIONAL_TOLERANCE_WORD+:32];
+    cfg_params.message_enable     = cfg.data[32*ENABLE_WORD];
+    cfg_params.notional_enable    = cfg.data[32*ENABLE_WORD+1];
+  end
+
+  assign sweep_account = cfg.sweep & (32'(cfg.sweep_addr) < N_ACCOUNTS);
+  assign sweep_account_addr = ACCOUNT_W'(cfg.sweep_addr);
+  assign cfg_account_we     = cfg.valid & (cfg.table_id == CFG_ACCOUNT_THROTTLE) &
+      (cfg.index < N_ACCOUNTS);
+
+  // ---------------------------------------------------------------------------
+  // Parameters, sampled at c4
+  // ---------------------------------------------------------------------------
+  params_t session_params[N_SESSIONS];
+  params_t account_params_rdata;
+  params_t session_params_q[FIRST+1:LAST-1];
+  params_t account_params_q[FIRST+2:LAST-1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < N_SESSIONS; i++) session_params[i] <= '0;
+    end else if (cfg.valid && cfg.table_id == CFG_SESSION_THROTTLE && cfg.index < N_SESSIONS) begin
+      session_params[SESSION_W'(cfg.index)] <= cfg_params;
+    end
+  end
+
+  pbr_ram_1r1w #(
+      .DEPTH(N_ACCOUNTS),
+      .WIDTH(PARAMS_W)
+  ) u_account_params (
+      .clk  (clk),
+      .we   (sweep_account | cfg_account_we),
+      .waddr(sweep_account ? sweep_account_addr : ACCOUNT_W'(cfg.index)),
+      .wdata(sweep_account ? PARAMS_W'(0) : cfg_params),
+      .re   (ctx[FIRST].active),
+      .raddr(ctx[FIRST].account),
+      .rdata(account_params_rdata)
+  );
+
+  always_ff @(posedge clk) begin
+    session_params_q[FIRST+1] <= ctx[FIRST].session_ok ? session_params[ctx[FIRST].session] : '0;
+    for (int s = FIRST + 2; s <= LAST - 1; s++) session_params_q[s] <= session_params_q[s-1];
+    account_params_q[FIRST+2] <= account_params_rdata;
+    account_params_q[LAST-1]  <= account_params_q[FIRST+2];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Costs and bounds at c7
+  // ---------------------------------------------------------------------------
+  // Message costs come from the parameters alone, so their bounds are made
+  // at c6. Notional costs wait for the cost at c7, and only the reach
+  // (now + tolerance) and the decoded shift are made ahead for them.
+  //
+  // A notional cost above the 32-bit tolerance fails whatever the TAT, so
+  // only the low 32 bits of c >> S are formed, and a mask of the bits at
+  // 32 + S and above tells when the cost is larger. The saturation to
+  // 2^64 - 1 then never reaches the arithmetic.
+  localparam int unsigned COST_W = 32;
+  localparam int unsigned HIGH_W = BOUND_W - COST_W;
+  localparam int unsigned NOW_HIGH_W = TIME_W - COST_W;
+
+  // Tolerances, intervals and costs fit 32 bits. Each sum adds them to the
+  // low word of now, and takes the high word from now's high word, its
+  // increment or its decrement, all made at c5, as the carry selects.
+  logic [    HIGH_W-1:0]                 now_high_q;
+  logic [    HIGH_W-1:0]                 now_high_less_q;
+  logic [    HIGH_W-1:0]                 now_high_more_c6_q;
+
+  logic [   BUCKETS-1:0][          31:0] tolerance_early;
+  logic [   BUCKETS-1:0][    TIME_W-1:0] interval_early;
+  logic [   BUCKETS-1:0][   SHIFT_W-1:0] shift_early;
+  logic [   BUCKETS-1:0][    COST_W-1:0] reach_low_q;
+  logic [   BUCKETS-1:0][    HIGH_W-1:0] reach_high_q;
+  logic [   BUCKETS-1:0][    HIGH_W-1:0] reach_high_less_q;
+  logic [NOW_HIGH_W-1:0]                 now_high_more_q;
+  logic [   BUCKETS-1:0]                 early_fits_q;
+  logic [   BUCKETS-1:0][   BOUND_W-1:0] early_bound_q;
+  logic [   BUCKETS-1:0][    TIME_W-1:0] early_now_plus_q;
+  logic [   BUCKETS-1:0][NOTIONAL_W-1:0] shift_select_q;
+  logic [   BUCKETS-1:0][NOTIONAL_W-1:0] over_mask_q;
+
+  always_comb begin
+    tolerance_early[SESSION_MESSAGE]  = session_params_q[LAST-2].message_tolerance;
+    tolerance_early[SESSION_NOTIONAL] = session_params_q[LAST-2].notional_tolerance;
+    tolerance_early[ACCOUNT_MESSAGE]  = account_params_q[LAST-2].message_tolerance;
+    tolerance_early[ACCOUNT_NOTIONAL] = account_params_q[LAST-2].notional_tolerance;
+    interval_early                    = '0;
+    interval_early[SESSION_MESSAGE]   = TIME_W'(session_params_q[LAST-2].message_interval);
+    interval_early[ACCOUNT_MESSAGE]   = TIME_W'(account_params_q[LAST-2].message_interval);
+    shift_early                       = '0;
+    shift_early[SESSION_NOTIONAL]     = session_params_q[LAST-2].notional_shift;
+    shift_early[ACCOUNT_NOTIONAL]     = account_params_q[LAST-2].notional_shift;
+  end
+
+  always_ff @(posedge clk) begin
+    now_high_q         <= HIGH_W'(ctx[FIRST+1].now[TIME_W-1:COST_W]);
+    now_high_less_q    <= HIGH_W'(ctx[FIRST+1].now[TIME_W-1:COST_W]) - HIGH_W'(1);
+    now_high_more_c6_q <= HIGH_W'(ctx[FIRST+1].now[TIME_W-1:COST_W]) + HIGH_W'(1);
+  end
+
+  // Low words at c6: now + tolerance, and now + tolerance - interval. The
+  // latter is only used when the interval fits the tolerance, so it never
+  // borrows from the high word.
+  logic [BUCKETS-1:0][COST_W:0] reach_low;
+  logic [BUCKETS-1:0][COST_W:0] bound_low;
+  logic [BUCKETS-1:0][COST_W:0] now_plus_low;
+
+  always_comb begin
+    for (int b = 0; b < BUCKETS; b++) begin
+      reach_low[b] = {1'b0, ctx[LAST-2].now[COST_W-1:0]} + {1'b0, tolerance_early[b]};
+      bound_low[b]    = {1'b0, ctx[LAST-2].now[COST_W-1:0]} + {1'b0, tolerance_early[b]} -
+          {1'b0, interval_early[b][COST_W-1:0]};
+      now_plus_low[b] = {1'b0, ctx[LAST-2].now[COST_W-1:0]} + {1'b0, interval_early[b][COST_W-1:0]};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    now_high_more_q <= ctx[LAST-2].now[TIME_W-1:COST_W] + 1'b1;
+    for (int b = 0; b < BUCKETS; b++) begin
+      reach_low_q[b] <= reach_low[b][COST_W-1:0];
+      reach_high_q[b] <= reach_low[b][COST_W] ? now_high_more_c6_q : now_high_q;
+      reach_high_less_q[b] <= reach_low[b][COST_W] ? now_high_q : now_high_less_q;
+      early_fits_q[b] <= interval_early[b] <= TIME_W'(tolerance_early[b]);
+      early_bound_q[b] <= {
+        bound_low[b][COST_W] ? now_high_more_c6_q : now_high_q, bound_low[b][COST_W-1:0]
+      };
+      early_now_plus_q[b] <= {
+        now_plus_low[b][COST_W] ? now_high_more_c6_q[NOW_HIGH_W-1:0] : now_high_q[NOW_HIGH_W-1:0],
+        now_plus_low[b][COST_W-1:0]
+      };
+      for (int i = 0; i < NOTIONAL_W; i++) begin
+        shift_select_q[b][i] <= 32'(shift_early[b]) == i;
+        over_mask_q[b][i]    <= i >= 32'(shift_early[b]) + COST_W;
+      end
+    end
+  end
+
+  // Parallel-prefix 32-bit sum with carry in. It is written out by hand
+  // because synthesis builds the plain operator on these late paths as a
+  // ripple chain, which misses the clock.
+  function automatic logic [COST_W:0] prefix_add(input logic [COST_W-1:0] a,
+                                                 input logic [COST_W-1:0] b, input logic carry_in);
+    logic [COST_W-1:0] generate_bits;
+    logic [COST_W-1:0] propagate_bits;
+    logic [COST_W-1:0] group_generate;
+    logic [COST_W-1:0] group_propagate;
+    logic [  COST_W:0] carry;
+    generate_bits = a & b;
+    propagate_bits = a ^ b;
+    group_generate = generate_bits;
+    group_propagate = propagate_bits;
+    group_generate[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
+    for (int span = 1; span < COST_W; span = span * 2) begin
+      for (int i = COST_W - 1; i >= span; i--) begin
+        group_generate[i]  = group_generate[i] | (group_propagate[i] & group_generate[i-span]);
+        group_propagate[i] = group_propagate[i] & group_propagate[i-span];
+      end
+    end
+    carry = {group_generate, carry_in};
+    return {carry[COST_W], propagate_bits ^ carry[COST_W-1:0]};
+  endfunction
+
+  // Low cost bits of c >> S from the one-hot shift select
+  function automatic logic [COST_W-1:0] shifted_cost(input logic [NOTIONAL_W-1:0] notional,
+                                                     input logic [NOTIONAL_W-1:0] select);
+    logic [COST_W-1:0] result;
+    result = '0;
+    for (int k = 0; k < NOTIONAL_W; k++) begin
+      for (int i = 0; i < COST_W; i++) begin
+        if (k + i < NOTIONAL_W) result[i] |= select[k] & notional[k+i];
+      end
+    end
+    return result;
+  endfunction
+
+  logic [BUCKETS-1:0]              enable;
+  logic [BUCKETS-1:0][ COST_W-1:0] bucket_cost;
+  logic [BUCKETS-1:0]              fits;
+  logic [BUCKETS-1:0][BOUND_W-1:0] bound;
+  logic [BUCKETS-1:0][ TIME_W-1:0] now_plus_cost;
+
+  always_comb begin
+    enable[SESSION_MESSAGE] = session_params_q[LAST-1].message_enable;
+    enable[SESSION_NOTIONAL] = session_params_q[LAST-1].notional_enable;
+    enable[ACCOUNT_MESSAGE] = account_params_q[LAST-1].message_enable;
+    enable[ACCOUNT_NOTIONAL] = account_params_q[LAST-1].notional_enable;
+    bucket_cost[SESSION_MESSAGE] = session_params_q[LAST-1].message_interval;
+    bucket_cost[ACCOUNT_MESSAGE] = account_params_q[LAST-1].message_interval;
+    bucket_cost[SESSION_NOTIONAL] = shifted_cost(cost.cost, shift_select_q[SESSION_NOTIONAL]);
+    bucket_cost[ACCOUNT_NOTIONAL] = shifted_cost(cost.cost, shift_select_q[ACCOUNT_NOTIONAL]);
+    if (!ctx[LAST-1].session_ok) begin
+      enable[SESSION_MESSAGE]  = 1'b0;
+      enable[SESSION_NOTIONAL] = 1'b0;
+    end
+    if (!ctx[LAST-1].account_ok) begin
+      enable[ACCOUNT_MESSAGE]  = 1'b0;
+      enable[ACCOUNT_NOTIONAL] = 1'b0;
+    end
+    fits = early_fits_q;
+    bound = early_bound_q;
+    now_plus_cost = early_now_plus_q;
+    fits[SESSION_NOTIONAL]          = ((cost.cost & over_mask_q[SESSION_NOTIONAL]) == '0) &
+        (bucket_cost[SESSION_NOTIONAL] <= session_params_q[LAST-1].notional_tolerance);
+    fits[ACCOUNT_NOTIONAL]          = ((cost.cost & over_mask_q[ACCOUNT_NOTIONAL]) == '0) &
+        (bucket_cost[ACCOUNT_NOTIONAL] <= account_params_q[LAST-1].notional_tolerance);
+    for (int b = 0; b < BUCKETS; b++) begin
+      if (b == SESSION_NOTIONAL || b == ACCOUNT_NOTIONAL) begin
+        logic [COST_W:0] low_difference;
+        logic [COST_W:0] low_sum;
+        low_difference = prefix_add(reach_low_q[b], ~bucket_cost[b], 1'b1);
+        low_sum = prefix_add(ctx[LAST-1].now[COST_W-1:0], bucket_cost[b], 1'b0);
+        bound[b] = {
+          low_difference[COST_W] ? reach_high_q[b] : reach_high_less_q[b],
+          low_difference[COST_W-1:0]
+        };
+        now_plus_cost[b] = {
+          low_sum[COST_W] ? now_high_more_q : ctx[LAST-1].now[TIME_W-1:COST_W], low_sum[COST_W-1:0]
+        };
+      end
+    end
+  end
+
+  logic                            check_q;
+  logic [BUCKETS-1:0]              enable_q;
+  logic [BUCKETS-1:0]              fits_q;
+  logic [BUCKETS-1:0][BOUND_W-1:0] bound_q;
+  logic [BUCKETS-1:0][ COST_W-1:0] cost_q;
+  logic [BUCKETS-1:0][ TIME_W-1:0] now_plus_cost_q;
+
+  // The bound is now + tolerance - cost, so TAT <= bound is the GCRA test
+  // once the cost alone fits the tolerance.
+  always_ff @(posedge clk) begin
+    check_q         <= cost.check;
+    enable_q        <= enable;
+    fits_q          <= fits;
+    bound_q         <= bound;
+    cost_q          <= bucket_cost;
+    now_plus_cost_q <= now_plus_cost;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Session TATs in flops
+  // ---------------------------------------------------------------------------
+  tats_t                 session_tat      [N_SESSIONS];
+  tats_t                 session_tat_q;
+  logic                  session_we;
+  tats_t                 session_wdata;
+  logic                  last_session_we;
+  tats_t                 last_session_tat;
+  logic  [SESSION_W-1:0] last_session;
+
+  // Like the account RAM, the flops are written one cycle after the commit,
+  // and the c7 read takes the word being written through a bypass.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < N_SESSIONS; i++) session_tat[i] <= '0;
+      last_session_we <= 1'b0;
+    end else begin
+      if (last_session_we) session_tat[last_session] <= last_session_tat;
+      last_session_we <= session_we;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (last_session_we && last_session == ctx[LAST-1].session) session_tat_q <= last_session_tat;
+    else if (ctx[LAST-1].session_ok) session_tat_q <= session_tat[ctx[LAST-1].session];
+    else session_tat_q <= '0;
+    last_session_tat <= session_wdata;
+    last_session     <= ctx[LAST].session;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Account TATs with forwarding from the last write
+  // ---------------------------------------------------------------------------
+  tats_t                 account_rdata;
+  tats_t                 account_seen     [FIRST+1:LAST-1];
+  tats_t                 account_q        [  FIRST+2:LAST];
+  logic                  account_we;
+  tats_t                 account_wdata;
+  logic                  last_account_we;
+  tats_t                 last_account_tat;
+  logic  [ACCOUNT_W-1:0] last_account;
+  logic                  bypass_hit;
+  tats_t                 bypass_tat;
+
+  // The RAM is written one cycle after the commit, from the last-write
+  // registers, to keep the commit off the macro data pins. A read in that
+  // cycle takes the word being written through the bypass instead.
+  pbr_ram_1r1w #(
+      .DEPTH(N_ACCOUNTS),
+      .WIDTH(TATS_W)
+  ) u_account_tat (
+      .clk  (clk),
+      .we   (sweep_account | last_account_we),
+      .waddr(sweep_account ? sweep_account_addr : last_account),
+      .wdata(sweep_account ? TATS_W'(0) : last_account_tat),
+      .re   (ctx[FIRST].active),
+      .raddr(ctx[FIRST].account),
+      .rdata(account_rdata)
+  );
+
+  always_ff @(posedge clk) begin
+    bypass_hit <= last_account_we & (ctx[FIRST].account == last_account);
+    bypass_tat <= last_account_tat;
+  end
+
+  always_comb begin
+    for (int s = FIRST + 1; s <= LAST - 1; s++) begin
+      if (s == FIRST + 1) account_seen[s] = bypass_hit ? bypass_tat : account_rdata;
+      else account_seen[s] = account_q[s];
+      if (last_account_we && account_match[s]) account_seen[s] = last_account_tat;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = FIRST + 2; s <= LAST; s++) account_q[s] <= account_seen[s-1];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_account_we <= 1'b0;
+    end else begin
+      last_account_we <= account_we;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    last_account_tat <= account_wdata;
+    last_account     <= ctx[LAST].account;
+  end
+
+  // ---------------------------------------------------------------------------
+  // GCRA test and update at c8
+  // ---------------------------------------------------------------------------
+  // Both candidates of each TAT (the stage value and the last write) are
+  // tested and advanced in parallel, and the forwarding select comes last.
+  logic [BUCKETS-1:0][TIME_W-1:0] tat_stage;
+  logic [BUCKETS-1:0][TIME_W-1:0] tat_last;
+  logic [BUCKETS-1:0]             use_last;
+  logic [BUCKETS-1:0][TIME_W-1:0] tat;
+  logic [BUCKETS-1:0]             pass;
+  logic [BUCKETS-1:0][TIME_W-1:0] advanced;
+  logic [BUCKETS-1:0][TIME_W-1:0] next_tat;
+  logic [BUCKETS-1:0]             update;
+
+  // The compare is split in 16-bit parts, so the late TAT meets a short
+  // carry network. A bound at 2^64 or above passes any TAT.
+  localparam int unsigned PART_W = 16;
+  localparam int unsigned PARTS = TIME_W / PART_W;
+
+  function automatic logic at_most(input logic [TIME_W-1:0] a, input logic [TIME_W-1:0] b);
+    logic result;
+    result = 1'b1;
+    for (int p = 0; p < PARTS; p++) begin
+      logic less;
+      logic equal;
+      less   = a[p*PART_W+:PART_W] < b[p*PART_W+:PART_W];
+      equal  = a[p*PART_W+:PART_W] == b[p*PART_W+:PART_W];
+      result = less | (equal & result);
+    end
+    return result;
+  endfunction
+
+  function automatic logic gcra_pass(input logic enable_bit, input logic fits_bit,
+                                     input logic [BOUND_W-1:0] limit,
+                                     input logic [TIME_W-1:0] time_value);
+    return ~enable_bit |
+        (fits_bit & ((limit[BOUND_W-1:TIME_W] != '0) | at_most(time_value, limit[TIME_W-1:0])));
+  endfunction
+
+
+  // Costs fit 32 bits, so the sum is a 32-bit add and a select of the
+  // incremented high word.
+  function automatic logic [TIME_W-1:0] gcra_next(
+      input logic [TIME_W-1:0] time_value, input logic [TIME_W-1:0] now,
+      input logic [COST_W-1:0] step, input logic [TIME_W-1:0] now_plus_step);
+    logic [COST_W:0] low;
+    // The carry out of bit 63 is dropped, the TAT wraps modulo 2^64
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [COST_W:0] high_more;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [NOW_HIGH_W-1:0] high;
+    low       = prefix_add(time_value[COST_W-1:0], step, 1'b0);
+    high_more = prefix_add(time_value[TIME_W-1:COST_W], '0, 1'b1);
+    high      = low[COST_W] ? high_more[COST_W-1:0] : time_value[TIME_W-1:COST_W];
+    return (time_value > now) ? {high, low[COST_W-1:0]} : now_plus_step;
+  endfunction
+
+  always_comb begin
+    tat_stage[SESSION_MESSAGE]  = session_tat_q[MESSAGE];
+    tat_stage[SESSION_NOTIONAL] = session_tat_q[NOTIONAL];
+    tat_stage[ACCOUNT_MESSAGE]  = account_q[LAST][MESSAGE];
+    tat_stage[ACCOUNT_NOTIONAL] = account_q[LAST][NOTIONAL];
+    tat_last[SESSION_MESSAGE]   = last_session_tat[MESSAGE];
+    tat_last[SESSION_NOTIONAL]  = last_session_tat[NOTIONAL];
+    tat_last[ACCOUNT_MESSAGE]   = last_account_tat[MESSAGE];
+    tat_last[ACCOUNT_NOTIONAL]  = last_account_tat[NOTIONAL];
+    use_last[SESSION_MESSAGE]   = last_session_we & session_match;
+    use_last[SESSION_NOTIONAL]  = last_session_we & session_match;
+    use_last[ACCOUNT_MESSAGE]   = last_account_we & account_match[LAST];
+    use_last[ACCOUNT_NOTIONAL]  = last_account_we & account_match[LAST];
+  end
+
+  always_comb begin
+    for (int b = 0; b < BUCKETS; b++) begin
+      logic pass_stage;
+      logic pass_last;
+      pass_stage = gcra_pass(enable_q[b], fits_q[b], bound_q[b], tat_stage[b]);
+      pass_last  = gcra_pass(enable_q[b], fits_q[b], bound_q[b], tat_last[b]);
+      pass[b]    = use_last[b] ? pass_last : pass_stage;
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < BUCKETS; b++) begin
+      logic [TIME_W-1:0] next_stage;
+      logic [TIME_W-1:0] next_last;
+      next_stage  = gcra_next(tat_stage[b], ctx[LAST].now, cost_q[b], now_plus_cost_q[b]);
+      next_last   = gcra_next(tat_last[b], ctx[LAST].now, cost_q[b], now_plus_cost_q[b]);
+      tat[b]      = use_last[b] ? tat_last[b] : tat_stage[b];
+      advanced[b] = use_last[b] ? next_last : next_stage;
+    end
+  end
+
+  // The commit picks last
+  always_comb begin
+    for (int b = 0; b < BUCKETS; b++) begin
+      update[b]   = active[LAST] & check_q & commit & enable_q[b];
+      next_tat[b] = update[b] ? advanced[b] : tat[b];
+    end
+  end
+
+  assign message_fail = active[LAST] & check_q & ~(pass[SESSION_MESSAGE] & pass[ACCOUNT_MESSAGE]);
+  assign notional_fail = active[LAST] & check_q &
+      ~(pass[SESSION_NOTIONAL] & pass[ACCOUNT_NOTIONAL]);
+
+  assign session_we = update[SESSION_MESSAGE] | update[SESSION_NOTIONAL];
+  assign session_wdata = {next_tat[SESSION_NOTIONAL], next_tat[SESSION_MESSAGE]};
+  assign account_we = update[ACCOUNT_MESSAGE] | update[ACCOUNT_NOTIONAL];
+  assign account_wdata = {next_tat[ACCOUNT_NOTIONAL], next_tat[ACCOUNT_MESSAGE]};
+  assign account_tat = {tat[ACCOUNT_NOTIONAL], tat[ACCOUNT_MESSAGE]};
+
+endmodule

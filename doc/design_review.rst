@@ -1,0 +1,178 @@
+=====================================
+Pittsboro-PTRC Design Review Findings
+=====================================
+
+.. sectnum::
+
+Findings
+========
+
+The architecture plan was reviewed against the requirements by reviewers who
+had no part in it, working concrete cases through it. A second reading of the
+plan added four cases (R2 rows), and the review and verification of the
+implementation four more (R3 rows). Each finding below is a case that failed on
+the plan, with its severity, the change made to the design and the test or
+run that covers it. The tests named are registered in the lists under dv/lists and
+run by ``make test``, and the proofs by ``make formal``.
+
+.. list-table:: Review findings
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-01
+     - Every order of a full book fills completely, but nothing removes a
+       filled order, so the book stays full and the next new order is rejected
+       as book full.
+     - High
+     - An order is removed, and its slot and index way freed, when the open
+       quantity of its current version reaches zero.
+     - Top-level ``book_refill`` at all three builds (fill the book, fill every order, place N_ORDERS new orders), unit ``book_full_default``.
+   * - DR-02
+     - A shrinking replace is pending when the old version fills beyond the
+       new total. Releasing from every version drove the new version negative
+       and understated the worst-case long position.
+     - High
+     - One cumulative filled quantity per order, open quantity per version is
+       max(0, total - filled), overfill is judged against the larger version.
+     - Top-level ``fill_replace`` (default, minimum) with the reserved-notional and position reads after each op, unit ``book_random_*`` and ``cg_random*``.
+   * - DR-03
+     - A cancel sent four cycles after its new order was held until the new
+       order's write-back, so its answer came 12 to 13 cycles after its last
+       beat.
+     - High
+     - Ops on one order are forwarded from four issue slots apart. Only ops
+       one to three slots apart are held, which needs queued requests.
+     - Top-level ``latency`` at all three builds, which sends cancel, replace and duplicate new right behind their order, unit ``seq_hazard``, proof ``pbr_sequencer_flow`` (hold only at one to three slots).
+   * - DR-04
+     - With the pair table sized by the order count, position-only entries
+       filled it and every new pair was rejected while the book was empty.
+     - High
+     - The pair table has its own depth N_PAIRS. An entry holding a position
+       is never evicted. A full table rejects new pairs and fails position
+       loads with a status.
+     - Top-level ``pair_full`` (default, maximum; 30,258 position loads before the first refusal at the default build), unit ``cg_random*``.
+   * - DR-05
+     - A cancel confirm frees a pair entry in the cycle in which the next op
+       on the pair commits a buy, and a third op allocates the freed way and
+       overwrites it.
+     - High
+     - An entry is not freed while a younger op in the window carries its key.
+       A younger op that missed on a pair allocated by an older op in the
+       window follows that op's outcome, with both results computed in
+       advance. Book bucket ways follow the same rule.
+     - Unit ``cg_random*`` (free, reuse and allocate on one pair bucket at every distance), unit ``book_random_*`` (one book bucket at distances 1 to 7).
+   * - DR-06
+     - Two ports send client order ID 5 to one session. The order-entry engine
+       sees only session and ID, so its report cannot name the order.
+     - High
+     - Session streams carry the source port on TID, and reports echo it.
+     - Top-level ``same_coid``, with TID checked and fills and cancel confirms for each order.
+   * - DR-07
+     - Under full order load a lone report in a queue less than half full was
+       never issued.
+     - High
+     - The head report takes the next issue slot once it has waited 16
+       cycles.
+     - Unit ``seq_report_age``, proof ``pbr_sequencer_flow`` (a head report is issued within 19 issuable cycles), top-level ``hazard``.
+   * - DR-08
+     - A 64-bit audit stream drains one record every four cycles and allows
+       about 0.2 decisions per cycle. Limit-write and kill records had no slot
+       while the stream was stalled.
+     - High
+     - The audit stream is 512 bits with one record per beat, its buffer holds
+       16 credited records, and control events have reserved entries. A kill
+       acts at once and a limit write's response waits for its entry.
+     - Top-level ``throughput`` with audit on (0.990 decisions per cycle), top-level ``audit_stall`` and ``kill_pulse``, unit ``resp_stall``.
+   * - DR-09
+     - During a cuckoo displacement a key is overwritten before it is written
+       in its new slot, or leaves the stash in the cycle of its way write, so
+       a lookup misses and a valid order is rejected.
+     - High
+     - The inserter finds the whole path first and carries it out backward
+       from the free end. A stash entry stays valid until the cycle after its
+       way write, and the stash compare is aligned with the way reads.
+     - Unit ``symres_random_*`` and ``symres_overflow_*`` (every present key looked up on every cycle of a displacement), top-level ``symbol_churn`` and ``symbol_stash``.
+   * - DR-10
+     - A bucket updated as state plus cost lets an account idle for 60 seconds
+       send about 60,000 orders in a burst where ten are allowed.
+     - High
+     - The next state is max(state, now) plus cost, with now sampled at issue.
+     - Top-level ``throttle`` (60 s idle, burst edge, message and notional, session and account), unit ``cg_random*``.
+   * - DR-11
+     - A reference stream naming symbols by key would need a cuckoo lookup,
+       and the ways have no spare read port under full load.
+     - High
+     - The reference stream names a symbol by the gate's symbol index.
+     - Top-level ``ref_race`` and ``stale_race``, unit ``band_*``.
+   * - DR-12
+     - A limit write that begins after an order's last beat can still be seen
+       by that order, so a rule that no earlier order sees it would fail a
+       correct design.
+     - Medium
+     - Only the 16-cycle rule stands. An earlier order may see either value,
+       and the audit record of each write names the first decision that sees
+       it.
+     - Top-level ``limit_update`` at all three builds (offsets -4 to +25 cycles, boundary checked against the audit record).
+   * - R2-1
+     - Deleting a symbol strands its live orders (a cancel misses in the
+       resolver) and a reused index inherits the old reference, attributes
+       and pair positions.
+     - High
+     - Orders keep their symbol key, cancels and replaces match the book by
+       key, pairs are keyed by account and symbol key, and an insert
+       invalidates the reference and clears the attributes of its index first.
+     - Top-level ``symbol_churn`` and ``failed_insert``, unit ``symres_*`` and ``control_*`` (clear only after the checks pass).
+   * - R2-2
+     - An exchange reject of a cancel had no defined outcome and could be
+       taken as a reject of the new order, releasing live exposure.
+     - High
+     - REJECT_CANCEL is its own report type and only clears cancel-pending.
+     - Top-level ``checks`` and ``report_outcomes`` (reject of a cancel keeps the order and its reservation).
+   * - R2-3
+     - A report names its order by port and ID, so its account is known only
+       from the order array at c4, but the account table was read at c2.
+     - High
+     - Account state is read at c4 for every op, from the order record for
+       reports.
+     - Top-level ``random`` and ``fill_replace`` (reports change the right account, read back by control operations).
+   * - R2-4
+     - Two banks of N_ORDERS/4 four-way buckets reject about one new order in
+       450 as book full at a steady book of N_ORDERS - 1 orders.
+     - Medium
+     - Two banks of N_ORDERS/2 buckets and an eight-entry overflow store.
+     - Top-level ``book_refill`` at all three builds (no book-full reject below N_ORDERS live orders), unit ``book_full_default``.
+   * - R3-1
+     - An insert cleared the reference and attributes of its index before its
+       checks, so an insert into an index used by another symbol made a halted
+       symbol tradable.
+     - High
+     - The resolver asks for the clear only after the index and key checks
+       pass, and control clears before the key becomes visible.
+     - Top-level ``failed_insert``, unit ``symres_*`` and ``control_*``.
+   * - R3-2
+     - A reference update was stamped with the time of its table write, so an
+       order issued one or two cycles earlier read a later update time and
+       failed as stale.
+     - Medium
+     - The update time is taken when the update is accepted.
+     - Top-level ``stale_race``, unit ``band_*``.
+   * - R3-3
+     - A reference update in the band pipeline when its index was invalidated
+       was written afterwards as valid, so a reused index inherited the old
+       band.
+     - High
+     - An invalidate discards every update of its index accepted in or before
+       its cycle.
+     - Unit ``band_*`` (invalidate at offsets -3 to +12 cycles).
+   * - R3-4
+     - The commit-bit path crosses the book, the exposure engine and the
+       throttles in one cycle and was estimated at 2.5 ns against 2.78 ns.
+     - Medium
+     - Bounds are computed before the commit cycle. The path is reported by
+       synthesis.
+     - ``make synth`` (see the README for the figure).

@@ -19,13 +19,16 @@ run_one() {
   rm -rf "$dir"
   mkdir -p "$dir"
   cp -r rtl dv tools "$dir"/
-  python3 - "$dir/$file" "$line" "$old" "$new" <<'PY' || { echo "$id nobuild line-changed" >"$out/$id.result"; return; }
+  # A line that has moved is found by its text, the nearest copy first
+  python3 - "$dir/$file" "$line" "$old" "$new" <<'PY' || { echo "$id gone line-not-found" >"$out/$id.result"; return; }
 import sys
 path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 lines = open(path).read().split("\n")
-if lines[number - 1] != old:
+places = [k for k, text in enumerate(lines) if text == old]
+if not places:
     sys.exit(1)
-lines[number - 1] = new
+place = min(places, key=lambda k: abs(k - (number - 1)))
+lines[place] = new
 open(path, "w").write("\n".join(lines))
 PY
   # The named test list runs in order until one of its tests fails

@@ -113,11 +113,12 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     args = parser.parse_args()
 
+    # Rows that left the table (marked #-) still hold their line and number
     existing = []
     if os.path.exists(args.table):
         with open(args.table) as table:
-            existing = [line.rstrip("\n").split("\t") for line in table
-                        if line.strip() and not line.startswith("#")]
+            existing = [line.rstrip("\n").removeprefix("#-").split("\t") for line in table
+                        if line.strip() and (not line.startswith("#") or line.startswith("#-"))]
     taken = {(row[1], row[2]) for row in existing}
 
     pool = [r for r in shuffled(candidates(args.rtl), args.seed)
@@ -129,7 +130,7 @@ def main():
             want[row[2]] -= 1
             drawn.append(row)
 
-    first = len(existing) + 1
+    first = max([int(row[0][1:]) for row in existing], default=0) + 1
     with open(args.table, "a") as table:
         if not existing:
             table.write("# Deliberate test bugs: each row is one fault applied to a copy of the RTL.\n")

@@ -15,7 +15,7 @@ SLANG     ?= slang
 
 all: ci
 
-ci: lint test elab
+ci: lint test elab coverage formal mutants
 
 # -----------------------------------------------------------------------------
 # Tool presence

@@ -19,12 +19,13 @@ class pbr_tb_port_driver;
   virtual pbr_tb_sys_if  sys;
   pbr_tb_scoreboard      scoreboard;
   int unsigned           port;
-  pbr_tb_frame           queue        [$];
-  int unsigned           gap_percent       = 30;
-  int unsigned           gap_max           = 6;
+  pbr_tb_frame           queue          [$];
+  int unsigned           gap_percent         = 30;
+  int unsigned           gap_max             = 6;
   bit                    back_to_back;
   bit                    busy;
   bit                    abort;
+  int unsigned           beats_accepted;
 
   function new(int unsigned port, virtual pbr_tb_axis_if vif, virtual pbr_tb_sys_if sys);
     this.port = port;
@@ -76,16 +77,19 @@ class pbr_tb_port_driver;
         vif.last  <= frame.lasts[b];
         do @(posedge vif.clk); while (!(vif.ready === 1'b1) && !abort);
         if (abort) break;
+        beats_accepted = b + 1;
         if (b == 0) frame.first_cycle = sys.cycle;
         if (b == frame.beats.size() - 1) begin
           frame.last_cycle = sys.cycle;
           frame.last_tod   = sys.tod;
+          beats_accepted   = 0;
           scoreboard.frame_sent(frame);
         end
       end
       if (abort) begin
         queue.delete();
         abort = 0;
+        beats_accepted = 0;
       end
       if (queue.size() == 0) idle();
     end
@@ -140,6 +144,9 @@ class pbr_tb_record_driver;
         idle();
         @(posedge vif.clk);
       end
+
+      // A reset in the gap flushes the queue
+      if (pending_count() == 0) continue;
       vif.valid <= 1'b1;
       if (is_report) vif.data <= 512'(reports[0].pack());
       else vif.data <= 512'(updates[0].pack());
@@ -203,6 +210,7 @@ class pbr_tb_axis_monitor;
   pbr_tb_sink            sink;
   int unsigned           index;
   bit                    is_session;
+  int unsigned           beats_seen;
 
   function new(bit is_session, int unsigned index, virtual pbr_tb_axis_if vif,
                virtual pbr_tb_sys_if sys);
@@ -218,12 +226,21 @@ class pbr_tb_axis_monitor;
     bit framing_ok = 1;
     int unsigned tid = 0;
     longint first_cycle = 0;
+    longint valid_cycle = -1;
+    bit stalled = 0;
     vif.ready <= 1'b1;
     forever begin
       @(posedge vif.clk);
+      if (sys.rst_n === 1'b1 && vif.valid === 1'b1 && valid_cycle < 0) begin
+        valid_cycle = sys.cycle;
+        stalled = (vif.ready !== 1'b1);
+        scoreboard.coverage.sample_output(is_session ? STREAM_SESSION : STREAM_RESPONSE, stalled);
+      end
       if (sys.rst_n !== 1'b1) begin
         beats.delete();
-        framing_ok = 1;
+        beats_seen  = 0;
+        framing_ok  = 1;
+        valid_cycle = -1;
       end else if (vif.valid === 1'b1 && vif.ready === 1'b1) begin
         if (beats.size() == 0) begin
           first_cycle = sys.cycle;
@@ -231,11 +248,14 @@ class pbr_tb_axis_monitor;
         end
         if (vif.keep !== 8'hFF || (is_session && vif.id !== 4'(tid))) framing_ok = 0;
         beats.push_back(vif.data);
+        beats_seen = beats.size();
         if (vif.last === 1'b1) begin
           if (is_session) deliver_copy(beats, tid, framing_ok, first_cycle);
-          else deliver_response(beats, framing_ok, first_cycle);
+          else deliver_response(beats, framing_ok, first_cycle, valid_cycle, stalled);
           beats.delete();
-          framing_ok = 1;
+          beats_seen  = 0;
+          framing_ok  = 1;
+          valid_cycle = -1;
         end
       end
       vif.ready <= sink.next_ready();
@@ -253,11 +273,14 @@ class pbr_tb_axis_monitor;
     scoreboard.copy_seen(copy);
   endfunction
 
-  function void deliver_response(logic [63:0] beats[$], bit framing_ok, longint first_cycle);
+  function void deliver_response(logic [63:0] beats[$], bit framing_ok, longint first_cycle,
+                                 longint valid_cycle, bit stalled);
     pbr_tb_response response = new();
     response.port = index;
     response.framing_ok = framing_ok && beats.size() == 2;
     response.first_cycle = first_cycle;
+    response.valid_cycle = valid_cycle;
+    response.stalled = stalled;
     response.status = beats[0][7:0];
     response.reason = beats[0][15:8];
     response.msg_type = beats[0][23:16];
@@ -286,14 +309,19 @@ class pbr_tb_audit_monitor;
     sink = new();
   endfunction
 
+  // Records count as waited from a stall until the stream next runs empty
   task run();
+    bit draining = 0;
     vif.ready <= 1'b1;
     forever begin
       @(posedge vif.clk);
+      if (sys.rst_n !== 1'b1 || vif.valid !== 1'b1) draining = 0;
+      else if (vif.ready !== 1'b1) draining = 1;
       if (sys.rst_n === 1'b1 && vif.valid === 1'b1 && vif.ready === 1'b1) begin
         pbr_tb_audit record = new();
-        record.raw   = vif.data;
+        record.raw = vif.data;
         record.cycle = sys.cycle;
+        record.waited = draining;
         scoreboard.audit_seen(record);
       end
       vif.ready <= sink.next_ready();

@@ -61,7 +61,34 @@ class pbr_tb_env;
       ref_driver.run();
       rpt_driver.run();
       audit_monitor.run();
+      watch();
     join_none
+  endfunction
+
+  // Time of day by cycle, and the streams caught by a reset
+  task watch();
+    logic was_running = 1'b0;
+    forever begin
+      @(posedge sys.clk);
+      scoreboard.record_tod();
+      if (was_running === 1'b1 && sys.rst_n === 1'b0) sample_reset();
+      was_running = sys.rst_n;
+    end
+  endtask
+
+  function void sample_reset();
+    foreach (ports[p])
+    if (ports[p].beats_accepted > 0 || ports[p].vif.valid === 1'b1)
+      scoreboard.coverage.sample_reset(STREAM_ORDER);
+    if (ref_driver.vif.valid === 1'b1) scoreboard.coverage.sample_reset(STREAM_REFERENCE);
+    if (rpt_driver.vif.valid === 1'b1) scoreboard.coverage.sample_reset(STREAM_REPORT);
+    foreach (resp_monitors[p])
+    if (resp_monitors[p].beats_seen > 0 || resp_monitors[p].vif.valid === 1'b1)
+      scoreboard.coverage.sample_reset(STREAM_RESPONSE);
+    foreach (sess_monitors[s])
+    if (sess_monitors[s].beats_seen > 0 || sess_monitors[s].vif.valid === 1'b1)
+      scoreboard.coverage.sample_reset(STREAM_SESSION);
+    if (audit_monitor.vif.valid === 1'b1) scoreboard.coverage.sample_reset(STREAM_AUDIT);
   endfunction
 
   function void control_error(string text);
@@ -184,13 +211,14 @@ class pbr_tb_env;
                   value, 31'(account)}, 512'(value));
   endtask
 
-  // The pin acts as a change seen from the cycle it is sampled
-  task set_kill_pin(bit value);
+  // The pin acts as a change seen from the cycle it is sampled. A change made
+  // while an older pin record waits on the audit stream may have no record.
+  task set_kill_pin(bit value, bit recorded = 1);
     pbr_tb_change change = new();
     change.table_id = TBL_KILL_PIN;
     change.index = 0;
     change.data = 512'(value);
-    change.expect_audit = AUDIT_EN && (model.latest(TBL_KILL_PIN, 0) != 512'(value));
+    change.expect_audit = AUDIT_EN && recorded && (model.latest(TBL_KILL_PIN, 0) != 512'(value));
     change.audit_kind = AUD_KILL;
     change.audit_sub = AUDIT_SCOPE_PIN;
     change.audit_value = 64'(value);

@@ -7,14 +7,17 @@
 // -----------------------------------------------------------------------------
 class pbr_tb_frame;
   int unsigned        port;
-  logic        [63:0] beats       [$];
-  logic        [ 7:0] keeps       [$];
-  bit                 lasts       [$];
+  logic        [63:0] beats          [$];
+  logic        [ 7:0] keeps          [$];
+  bit                 lasts          [$];
   int unsigned        idle_before;
 
   longint             first_cycle;
   longint             last_cycle;
   logic        [63:0] last_tod;
+  longint             response_cycle;
+  longint             copy_cycle;
+  longint             waiting_from;
 
   static function pbr_tb_frame order(int unsigned port, logic [7:0] msg_type, int unsigned session,
                                      int unsigned account, int unsigned side, bit locate,
@@ -131,6 +134,8 @@ class pbr_tb_response;
   logic        [31:0] fail;
   bit                 framing_ok;
   longint             first_cycle;
+  longint             valid_cycle;
+  bit                 stalled;
 
   function string describe();
     return $sformatf(
@@ -200,6 +205,7 @@ endclass
 class pbr_tb_audit;
   logic   [511:0] raw;
   longint         cycle;
+  bit             waited;
 
   function logic [63:0] lane(int unsigned n);
     return raw[64*n+:64];
@@ -262,3 +268,25 @@ class pbr_tb_audit;
     return raw[320+:64];
   endfunction
 endclass
+
+// -----------------------------------------------------------------------------
+// Cover point codes
+// -----------------------------------------------------------------------------
+typedef enum int {
+  OUTCOME_NEW_APPROVED,
+  OUTCOME_NEW_REJECTED,
+  OUTCOME_CANCEL_APPROVED,
+  OUTCOME_CANCEL_REJECTED,
+  OUTCOME_REPLACE_APPROVED,
+  OUTCOME_REPLACE_REJECTED,
+  OUTCOME_MALFORMED_REJECTED
+} message_outcome_e;
+
+typedef enum int {
+  STREAM_ORDER,
+  STREAM_REFERENCE,
+  STREAM_REPORT,
+  STREAM_RESPONSE,
+  STREAM_SESSION,
+  STREAM_AUDIT
+} stream_e;

@@ -109,6 +109,7 @@ class pbr_tb_eval;
   logic   [31:0] fail;
   logic   [31:0] free;
   bit            found;
+  bit            impossible;
   wide_t         cost;
   longint        dq;
   wide_t         notional;
@@ -119,6 +120,7 @@ class pbr_tb_eval;
 
   // Bits that the model leaves free take the observed value
   function bit accept(logic [31:0] observed);
+    if (impossible) return 0;
     if (((fail ^ observed) & ~free) != 0) return 0;
     fail = observed;
     return 1;
@@ -135,8 +137,8 @@ endclass
 // -----------------------------------------------------------------------------
 class pbr_tb_model;
 
-  // Cycles by which an op's time of day may exceed the estimate
-  int                      now_slack;
+  // Other times of day at which the op may have been issued
+  logic            [ 63:0] other_issue_times            [$];
 
   // Configuration, raw shadow entries by table and index
   logic            [511:0] cfg_entries[longint];
@@ -231,6 +233,19 @@ class pbr_tb_model;
 
   function void add_change(pbr_tb_change change);
     pending.push_back(change);
+  endfunction
+
+  // An invalidate discards every update of its index accepted before it
+  function void discard_overtaken(pbr_tb_change change);
+    pbr_tb_change keep[$];
+    if (change.table_id != TBL_REFERENCE || change.data[0]) return;
+    foreach (pending[i]) begin
+      if (pending[i].table_id == TBL_REFERENCE && pending[i].data[0] &&
+          pending[i].index == change.index && pending[i].issue_cycle < change.issue_cycle)
+        continue;
+      keep.push_back(pending[i]);
+    end
+    pending = keep;
   endfunction
 
   // Latest value written to an entry, answered or not
@@ -453,6 +468,13 @@ class pbr_tb_model;
     end
   endfunction
 
+  // A decision never reads an update stamped after its own time of day
+  function logic [63:0] latest_issue_time(logic [63:0] now);
+    logic [63:0] latest = now;
+    foreach (other_issue_times[t]) if (other_issue_times[t] > latest) latest = other_issue_times[t];
+    return latest;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Order evaluation, with no change of state
   // ---------------------------------------------------------------------------
@@ -522,15 +544,14 @@ class pbr_tb_model;
       if (!reference[0]) begin
         fail[CHK_NO_REFERENCE] = 1;
       end else begin
-        // The update is written up to 16 cycles after its transfer, and
-        // without audit the op's own time is known only from below. An op
-        // near the update may even find a negative age, so the result is free
-        // wherever the candidate times disagree.
-        for (int d = -16; d <= now_slack; d++) begin
-          logic [63:0] age = now - reference[320+:64] + 64'(longint'(d) * TOD_STEP);
-          if (d == -16) fail[CHK_STALE] = age > stale_limit;
-          else if ((age > stale_limit) != fail[CHK_STALE]) result.free[CHK_STALE] = 1;
-        end
+        // Without audit the issue cycle is known only to a range when the
+        // decision was contended, so STALE is left free where times in that
+        // range disagree.
+        fail[CHK_STALE] = (now - reference[320+:64]) > stale_limit;
+        if (reference[320+:64] > latest_issue_time(now)) result.impossible = 1;
+        foreach (other_issue_times[t])
+        if (((other_issue_times[t] - reference[320+:64]) > stale_limit) != fail[CHK_STALE])
+          result.free[CHK_STALE] = 1;
         if (wide_t'(price) > reference[64+:128]) fail[CHK_ABOVE_BAND] = 1;
         if (wide_t'(price) < reference[192+:128]) fail[CHK_BELOW_BAND] = 1;
       end
@@ -662,6 +683,8 @@ class pbr_tb_model;
   // Applies every write the op must see, and returns those it may or may not see
   function void settle(longint seq, longint first_cycle, ref pbr_tb_change open_changes[$]);
     pbr_tb_change keep[$];
+    pbr_tb_change invalidates[$];
+    pbr_tb_change candidates[$];
     open_changes.delete();
     foreach (pending[i]) begin
       pbr_tb_change change = pending[i];
@@ -673,13 +696,19 @@ class pbr_tb_model;
       end else if (change.resp_cycle >= 0 && first_cycle >= change.resp_cycle + 16) begin
         must_see = 1;
       end
-      if (must_see) apply_change(change);
-      else begin
+      if (must_see) begin
+        apply_change(change);
+        if (change.table_id == TBL_REFERENCE && !change.data[0]) invalidates.push_back(change);
+      end else begin
         keep.push_back(change);
-        if (!must_not) open_changes.push_back(change);
+        if (!must_not) candidates.push_back(change);
       end
     end
     pending = keep;
+    foreach (invalidates[i]) discard_overtaken(invalidates[i]);
+    foreach (candidates[i]) begin
+      foreach (pending[k]) if (pending[k] == candidates[i]) open_changes.push_back(candidates[i]);
+    end
   endfunction
 
   // Evaluates an op, choosing among the writes it may see the set that
@@ -707,6 +736,7 @@ class pbr_tb_model;
           if (!chosen) keep.push_back(pending[i]);
         end
         pending = keep;
+        foreach (open_changes[j]) if (mask[j]) discard_overtaken(open_changes[j]);
         return result;
       end
       for (int i = open_changes.size() - 1; i >= 0; i--) if (mask[i]) undo_change(open_changes[i]);

@@ -13,6 +13,10 @@ package pbr_tb_pkg;
   `include "pbr_tb_items.svh"
   `include "pbr_tb_model.svh"
   `include "pbr_tb_agents.svh"
+
+  // Covergroups are declared after the first use of semaphore, because a
+  // covergroup ahead of it hides the std package from Verilator 5.052
+  `include "pbr_tb_coverage.svh"
   `include "pbr_tb_scoreboard.svh"
   `include "pbr_tb_env.svh"
 

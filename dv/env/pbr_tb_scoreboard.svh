@@ -16,6 +16,7 @@ endclass
 
 class pbr_tb_scoreboard;
   pbr_tb_model                  model;
+  pbr_tb_coverage               coverage;
   int unsigned                  errors;
   int unsigned                  max_errors                                              = 30;
 
@@ -45,6 +46,22 @@ class pbr_tb_scoreboard;
   longint unsigned              reports_checked;
   longint unsigned              copies_checked;
   longint unsigned              ambiguous_decisions;
+  longint unsigned              stale_from_range;
+
+  // Last sequence number of an op on each account and each order
+  longint                       account_seq[int unsigned];
+  longint                       order_seq[longint];
+
+  // Approved messages in sequence order, for the arbiter check
+  bit                           check_fairness;
+  pbr_tb_frame                  approved_frames                            [$];
+  int unsigned                  fairness_worst;
+
+  // Kill records seen, by scope
+  int unsigned                  kill_records[int unsigned];
+
+  // Time of day by cycle, for the issue window of a decision
+  logic                 [ 63:0] tod_history[longint];
   pbr_tb_latency                latency;
   bit                           measure_latency;
   bit                           measure_egress;
@@ -58,6 +75,7 @@ class pbr_tb_scoreboard;
   function new(virtual pbr_tb_sys_if sys);
     this.sys = sys;
     model = new();
+    coverage = new();
     latency = new();
     verbose = $test$plusargs("VERBOSE");
     measure_egress = 1;
@@ -72,6 +90,10 @@ class pbr_tb_scoreboard;
     reports.delete();
     control_cycles.delete();
     audits.delete();
+    account_seq.delete();
+    order_seq.delete();
+    approved_frames.delete();
+    kill_records.delete();
     symbol_records.delete();
     symbol_expected.delete();
     expected_copies.delete();
@@ -84,6 +106,16 @@ class pbr_tb_scoreboard;
   function void fail(string text);
     errors++;
     if (errors <= max_errors) $error("[%0d] %s", sys.cycle, text);
+  endfunction
+
+  function void record_tod();
+    tod_history[sys.cycle] = sys.tod;
+    if (tod_history.exists(sys.cycle - 400_000)) tod_history.delete(sys.cycle - 400_000);
+  endfunction
+
+  function logic [63:0] tod_at(longint cycle);
+    if (tod_history.exists(cycle)) return tod_history[cycle];
+    return sys.tod - 64'((sys.cycle - cycle) * TOD_STEP);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -117,6 +149,7 @@ class pbr_tb_scoreboard;
     end
     decision = new();
     decision.frame = inflight[response.port].pop_front();
+    decision.frame.response_cycle = response.first_cycle;
     decision.response = response;
     if (longint'(response.seq) <= last_seq[response.port])
       fail($sformatf(
@@ -152,6 +185,7 @@ class pbr_tb_scoreboard;
       fail("audit record on a build without audit");
       return;
     end
+    coverage.sample_audit(record.kind(), record.waited);
     case (record.kind())
       AUD_DECISION, AUD_REPORT: begin
         if (audits.exists(record.seq())) fail($sformatf("audit sequence %0d twice", record.seq()));
@@ -170,6 +204,17 @@ class pbr_tb_scoreboard;
 
   // Limit-write and kill records name the first op that sees the change
   function void match_change(pbr_tb_audit record);
+    if (record.kind() == AUD_KILL) kill_records[record.index()]++;
+    if (verbose)
+      $display(
+          "[%0d] audit kind %0d table %0d index %0d value %h seq %0d",
+          sys.cycle,
+          record.kind(),
+          record.sub_kind(),
+          record.index(),
+          record.key_or_value(),
+          record.seq()
+      );
     foreach (model.pending[i]) begin
       pbr_tb_change change = model.pending[i];
       bit same;
@@ -201,6 +246,13 @@ class pbr_tb_scoreboard;
         return;
       end
     end
+    fail($sformatf(
+         "audit record of kind %0d table %0d index %0d value %h matches no write",
+         record.kind(),
+         record.sub_kind(),
+         record.index(),
+         record.key_or_value()
+         ));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -253,6 +305,7 @@ class pbr_tb_scoreboard;
       pbr_tb_frame expected = expected_copies[session][port].pop_front();
       pbr_tb_copy  copy = seen_copies[session][port].pop_front();
       copies_checked++;
+      expected.copy_cycle = copy.first_cycle;
       if (copy.beats != expected.beats)
         fail($sformatf(
              "session %0d port %0d: copy differs from %s", session, port, expected.describe()));
@@ -351,20 +404,40 @@ class pbr_tb_scoreboard;
     pbr_tb_response response = decision.response;
     pbr_tb_eval result;
     logic [63:0] now;
+    longint first_issue, last_issue;
     bit ambiguous;
     logic [7:0] expected_type;
     logic [31:0] expected_coid;
     string where = $sformatf("seq %0d %s", seq, frame.describe());
 
-    // Time of issue: from the audit record when built, else c1 uncontended
-    now = frame.last_tod + TOD_STEP;
-    if (AUDIT_EN) now = audits[seq].time_of_day();
-
-    // Without audit the op was issued before its response left, no later
-    model.now_slack = AUDIT_EN ? 0 : int'(response.first_cycle - frame.last_cycle);
+    // Issue cycle: from c1 up to the response's own fixed latency
+    first_issue = frame.last_cycle + 1;
+    last_issue  = response.valid_cycle - (STAGE_OUTPUT - 1);
+    if (last_issue < first_issue) last_issue = first_issue;
+    model.other_issue_times.delete();
+    if (AUDIT_EN) begin
+      now = audits[seq].time_of_day();
+      if (tod_history.exists(
+              first_issue
+          ) && tod_history.exists(
+              last_issue
+          ) && (now < tod_history[first_issue] || now > tod_history[last_issue]))
+        fail($sformatf(
+             "%s: audit time %0d outside the issue window %0d to %0d",
+             where,
+             now,
+             tod_history[first_issue],
+             tod_history[last_issue]
+             ));
+    end else begin
+      now = tod_at(first_issue);
+      for (longint c = first_issue + 1; c <= last_issue; c++)
+      model.other_issue_times.push_back(tod_at(c));
+    end
 
     result = model.decide(frame, seq, now, response.fail, ambiguous);
     if (ambiguous) ambiguous_decisions++;
+    if (result.free[CHK_STALE]) stale_from_range++;
     if (verbose) begin
       $display("[%0d] %s: first beat %0d last %0d, expected %08h, seen %s", sys.cycle, where,
                frame.first_cycle, frame.last_cycle, result.fail, response.describe());
@@ -390,8 +463,14 @@ class pbr_tb_scoreboard;
     if (AUDIT_EN) check_decision_audit(audits[seq], frame, result, seq);
     if (AUDIT_EN) audits.delete(seq);
 
+    coverage.sample_decision(frame.msg_type(), frame.malformed(), result.fail);
+    if (!frame.malformed() && (result.fail & 32'hE) == 0)
+      sample_distances(frame.account(), pbr_tb_model::order_key(frame.port, frame.coid()), seq);
+
     if (result.approve()) begin
       approvals_checked++;
+      coverage.sample_route(frame.port, frame.session());
+      if (check_fairness) approved_frames.push_back(frame);
       expected_copies[frame.session()][frame.port].push_back(frame);
       match_copies(frame.session(), frame.port);
     end
@@ -451,8 +530,12 @@ class pbr_tb_scoreboard;
 
   function void process_report(pbr_tb_report report, longint seq);
     rpt_outcome_e outcome;
+    longint order_id = pbr_tb_model::order_key(report.port, report.coid);
     model.settle_all_before(seq, report.accept_cycle);
+    if (!report.malformed() && model.orders.exists(order_id))
+      sample_distances(model.orders[order_id].account, order_id, seq);
     outcome = model.apply_report(report);
+    coverage.sample_report(report.kind, outcome);
     reports_checked++;
     if (verbose) begin
       $display("[%0d] seq %0d %s accepted at %0d: outcome %0d", sys.cycle, seq, report.describe(),
@@ -492,6 +575,52 @@ class pbr_tb_scoreboard;
              outcome
              ));
       audits.delete(seq);
+    end
+  endfunction
+
+  function void sample_distances(int unsigned account, longint order_id, longint seq);
+    longint account_gap = account_seq.exists(account) ? seq - account_seq[account] : 0;
+    longint order_gap = order_seq.exists(order_id) ? seq - order_seq[order_id] : 0;
+    coverage.sample_distances(account_gap, order_gap);
+    account_seq[account] = seq;
+    order_seq[order_id]  = seq;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Session arbiters: a message waits from its response, or from the first
+  // beat of its port's previous approved message, and is granted within
+  // N_PORTS messages of its session
+  // ---------------------------------------------------------------------------
+  function void fairness_check();
+    pbr_tb_frame by_session[int unsigned][$];
+    longint previous_copy[int unsigned];
+    foreach (approved_frames[i]) begin
+      pbr_tb_frame frame = approved_frames[i];
+      frame.waiting_from = frame.response_cycle;
+      if (previous_copy.exists(frame.port) && previous_copy[frame.port] > frame.response_cycle)
+        frame.waiting_from = previous_copy[frame.port];
+      previous_copy[frame.port] = frame.copy_cycle;
+      by_session[frame.session()].push_back(frame);
+    end
+    foreach (by_session[s]) begin
+      pbr_tb_frame frames[$] = by_session[s];
+      frames.sort() with (item.copy_cycle);
+      foreach (frames[i]) begin
+        int unsigned others = 0;
+        longint waiting_from = frames[i].waiting_from;
+        for (int j = i - 1; j >= 0 && frames[j].copy_cycle > waiting_from; j--)
+        if (frames[j].port != frames[i].port) others++;
+        if (others > fairness_worst) fairness_worst = others;
+        if (others > N_PORTS)
+          fail($sformatf(
+               "session %0d: port %0d waited %0d messages from cycle %0d to %0d",
+               s,
+               frames[i].port,
+               others,
+               waiting_from,
+               frames[i].copy_cycle
+               ));
+      end
     end
   endfunction
 

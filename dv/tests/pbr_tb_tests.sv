@@ -114,10 +114,10 @@ package pbr_tb_tests_pkg;
       env.check_counters();
       errors = env.total_errors();
       $display(
-          "%s: %0d decisions, %0d approvals, %0d copies, %0d reports checked, %0d decided by either value",
+          "%s: %0d decisions, %0d approvals, %0d copies, %0d reports checked, %0d decided by either value, %0d with STALE left free",
           name, env.scoreboard.decisions_checked, env.scoreboard.approvals_checked,
           env.scoreboard.copies_checked, env.scoreboard.reports_checked,
-          env.scoreboard.ambiguous_decisions);
+          env.scoreboard.ambiguous_decisions, env.scoreboard.stale_from_range);
       if (env.scoreboard.decisions_checked < min_decisions) begin
         $error("%s: only %0d decisions checked, at least %0d needed", name,
                env.scoreboard.decisions_checked, min_decisions);
@@ -240,6 +240,9 @@ package pbr_tb_tests_pkg;
       other = order(0, 0, 1, sym_attr, SIDE_SHORT, 10, REF_PRICE);
       other.beats[0][24] = 1'b1;
       send_wait(other);
+      env.set_symbol_attr(sym_attr, 1, 1, 0);
+      env.cycles(20);
+      send_wait(order(0, 0, 1, sym_attr, SIDE_SHORT, 10, REF_PRICE));
       env.set_symbol_attr(sym_attr, 0, 0, 0);
       env.cycles(20);
       send_wait(order(0, 0, 1, 3, SIDE_BUY, 10, REF_PRICE));
@@ -257,6 +260,7 @@ package pbr_tb_tests_pkg;
       env.sys.tod_jump_valid <= 1'b0;
       env.cycles(20);
       send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, 2 * REF_PRICE));
       env.send_reference(0, REF_BPS, REF_PRICE);
       env.cycles(30);
       send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
@@ -288,6 +292,9 @@ package pbr_tb_tests_pkg;
       send_wait(other);
       other = follow_up(base, MSG_REPLACE, 120, REF_PRICE);
       other.beats[1] = key_of(1);
+      send_wait(other);
+      other = follow_up(base, MSG_REPLACE, 120, 2 * REF_PRICE);
+      other.beats[0][23:16] = SIDE_SELL;
       send_wait(other);
       grow = follow_up(base, MSG_REPLACE, 150, REF_PRICE + 1000);
       send_wait(grow);
@@ -945,6 +952,7 @@ package pbr_tb_tests_pkg;
         env.wait_quiet(40);
         if (round == 0) begin
           send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+          send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, 2 * REF_PRICE));
           foreach (live[key]) begin
             while (env.rpt_driver.reports.size() > 8) env.cycles(1);
             env.send_report(RPT_FILL, live[key].port, live[key].coid(), 10);
@@ -1077,6 +1085,9 @@ package pbr_tb_tests_pkg;
       longint start;
       bit written = 0;
       env.audit_monitor.sink.mode = READY_NEVER;
+      fork
+        env.insert_symbol(key_of(70), 70);
+      join_none
       for (int k = 0; k < 40; k++) send(order(k % N_PORTS, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
       env.cycles(300);
       start = env.sys.cycle;
@@ -1384,7 +1395,7 @@ package pbr_tb_tests_pkg;
       for (int k = 0; k < 4; k++) begin
         pbr_tb_frame frame;
         if (k < refused.size()) begin
-          frame = order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE);
+          frame = order(0, 0, 1, 0, SIDE_BUY, 10, (k == 0) ? 2 * REF_PRICE : REF_PRICE);
           frame.beats[1] = refused[k];
           send_wait(frame);
         end
@@ -1401,6 +1412,360 @@ package pbr_tb_tests_pkg;
         if (ok && PAIR_LIMIT_EN) env.control_error("a refused pair was loaded on a second try");
         env.check_pair(1, refused[k]);
       end
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // fairness: ports competing for sessions under session backpressure
+  // ---------------------------------------------------------------------------
+  class pbr_tb_test_fairness extends pbr_tb_test;
+    function new(pbr_tb_env env);
+      super.new(env, "fairness");
+      min_decisions = 300;
+    endfunction
+
+    task load(int unsigned cycles, int unsigned active_percent, bit split);
+      bit active[N_PORTS];
+      repeat (cycles) begin
+        foreach (env.ports[p]) begin
+          int unsigned session = (split && p % 2 == 1) ? 1 % N_SESSIONS : 0;
+          if ($urandom_range(199) == 0) active[p] = $urandom_range(99) < active_percent;
+          if ((active[p] || active_percent == 100) && env.ports[p].queue.size() < 2)
+            send(order(p, session, 1, 0, SIDE_BUY, 10, REF_PRICE));
+        end
+        env.cycles(1);
+      end
+    endtask
+
+    task body();
+      env.scoreboard.check_fairness = 1;
+      foreach (env.ports[p]) env.ports[p].back_to_back = 1;
+
+      // Every port to session 0, which is throttled by its sink
+      env.sess_monitors[0].sink.mode = READY_RANDOM;
+      load(3000, 100, 0);
+
+      // Odd ports to another session, ports joining and leaving
+      foreach (env.sess_monitors[s]) env.sess_monitors[s].sink.mode = READY_STALLS;
+      load(4000, 60, 1);
+      foreach (env.ports[p]) env.ports[p].back_to_back = 0;
+      foreach (env.sess_monitors[s]) env.sess_monitors[s].sink.mode = READY_ALWAYS;
+      env.wait_quiet(64);
+
+      env.scoreboard.fairness_check();
+      $display("fairness: %0d approved messages, longest wait %0d messages of other ports",
+               env.scoreboard.approved_frames.size(), env.scoreboard.fairness_worst);
+      if (N_PORTS > 1 && env.scoreboard.fairness_worst < N_PORTS - 1)
+        env.control_error($sformatf(
+                          "fairness: longest wait %0d, so the sessions were never contended",
+                          env.scoreboard.fairness_worst
+                          ));
+      live.delete();
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // kill_pulse: kill pin pulses while an older pin record waits
+  // ---------------------------------------------------------------------------
+  class pbr_tb_test_kill_pulse extends pbr_tb_test;
+    function new(pbr_tb_env env);
+      super.new(env, "kill_pulse");
+      min_decisions = 10;
+    endfunction
+
+    task probe();
+      send(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+      env.cycles(40);
+    endtask
+
+    task body();
+      int unsigned expected_records = 0;
+      env.ports[0].gap_percent = 0;
+      env.audit_monitor.sink.mode = READY_NEVER;
+      env.cycles(20);
+
+      // Decision records fill the stalled stream's output first
+      repeat (4) probe();
+
+      // The first rise and fall take the stream's two reserved entries
+      env.set_kill_pin(1);
+      env.cycles(30);
+      probe();
+      env.set_kill_pin(0);
+      env.cycles(30);
+      probe();
+      expected_records += 2;
+
+      // The next rise waits in control and its fall is held behind it
+      env.set_kill_pin(1);
+      env.cycles(30);
+      probe();
+      env.set_kill_pin(0);
+      env.cycles(30);
+      probe();
+      expected_records += 2;
+
+      // A pulse that begins and ends while every place is taken acts at
+      // once and leaves no record of its own
+      env.set_kill_pin(1, 0);
+      env.cycles(25);
+      probe();
+      env.set_kill_pin(0, 0);
+      env.cycles(30);
+      probe();
+      if (env.scoreboard.kill_records.size() != 0)
+        env.control_error("kill record seen while the audit stream was stalled");
+
+      env.audit_monitor.sink.mode = READY_ALWAYS;
+      env.wait_quiet(40);
+
+      // Pulses with the stream flowing are each recorded
+      for (int k = 0; k < 3; k++) begin
+        env.set_kill_pin(1);
+        env.cycles(25);
+        probe();
+        env.set_kill_pin(0);
+        env.cycles(25);
+        probe();
+        expected_records += 2;
+      end
+      env.wait_quiet(40);
+      if (AUDIT_EN && (!env.scoreboard.kill_records.exists(
+              AUDIT_SCOPE_PIN
+          ) || env.scoreboard.kill_records[AUDIT_SCOPE_PIN] != expected_records))
+        env.control_error($sformatf(
+                          "kill pin records: %0d, expected %0d",
+                          env.scoreboard.kill_records.exists(
+                              AUDIT_SCOPE_PIN
+                          ) ? env.scoreboard.kill_records[AUDIT_SCOPE_PIN] : 0,
+                          expected_records
+                          ));
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // failed_insert: inserts refused on their index or key change nothing
+  // ---------------------------------------------------------------------------
+  class pbr_tb_test_failed_insert extends pbr_tb_test;
+    function new(pbr_tb_env env);
+      super.new(env, "failed_insert");
+      min_decisions = 13;
+    endfunction
+
+    task probe(logic [63:0] key, longint price, int unsigned side = SIDE_BUY);
+      pbr_tb_frame frame = order(0, 0, 1, 0, side, 10, price);
+      frame.beats[1] = key;
+      send_wait(frame);
+    endtask
+
+    task body();
+      logic [63:0] held = key_of(60);
+      logic [63:0] restricted = key_of(61);
+      logic [63:0] newcomer = key_of(62);
+
+      // Symbol C at index 5, halted, and another at index 6, restricted
+      env.insert_symbol(held, 5);
+      env.insert_symbol(restricted, 6);
+      env.send_reference(5, REF_BPS, REF_PRICE);
+      env.send_reference(6, REF_BPS, 2 * REF_PRICE);
+      env.set_symbol_attr(5, 0, 0, 1);
+      env.set_symbol_attr(6, 1, 0, 0);
+      env.wait_quiet(40);
+      probe(held, REF_PRICE);
+      probe(held, 2 * REF_PRICE);
+      probe(restricted, 2 * REF_PRICE);
+
+      // Inserts refused on index, key or both
+      env.expect_symbol(SYM_INSERT, newcomer, 5, SYM_DUPLICATE);
+      env.expect_symbol(SYM_INSERT, held, 6, SYM_DUPLICATE);
+      env.expect_symbol(SYM_INSERT, restricted, 7, SYM_DUPLICATE);
+      env.expect_symbol(SYM_INSERT, newcomer, N_SYMBOLS, SYM_BAD_INDEX);
+      env.wait_quiet(40);
+
+      // Both keep their reference and attributes
+      probe(held, REF_PRICE);
+      probe(held, 2 * REF_PRICE);
+      probe(held, REF_PRICE / 2);
+      probe(restricted, 2 * REF_PRICE);
+      probe(restricted, 3 * REF_PRICE);
+      probe(newcomer, REF_PRICE);
+
+      // Released, C trades on its old reference
+      env.set_symbol_attr(5, 0, 0, 0);
+      env.wait_quiet(40);
+      probe(held, REF_PRICE);
+      probe(held, 2 * REF_PRICE);
+
+      // The refused key fits at a free index, with nothing inherited
+      env.insert_symbol(newcomer, 8);
+      probe(newcomer, REF_PRICE);
+      env.send_reference(8, REF_BPS, REF_PRICE);
+      env.wait_quiet(40);
+      probe(newcomer, REF_PRICE);
+      env.check_account(1);
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // report_outcomes: every report type applied, unmatched and malformed
+  // ---------------------------------------------------------------------------
+  class pbr_tb_test_report_outcomes extends pbr_tb_test;
+    function new(pbr_tb_env env);
+      super.new(env, "report_outcomes");
+      min_decisions = 6;
+      min_reports   = 28;
+    endfunction
+
+    task report(int unsigned kind, int unsigned port, logic [31:0] coid, logic [31:0] qty = 0);
+      env.send_report(kind, port, coid, qty);
+      env.wait_quiet(24);
+    endtask
+
+    task body();
+      pbr_tb_frame first = order(0, 0, 1, 0, SIDE_BUY, 100, REF_PRICE);
+      pbr_tb_frame second = order(0, 0, 1, 0, SIDE_SELL, 100, REF_PRICE);
+      pbr_tb_frame third = order(0, 0, 1, 0, SIDE_SHORT, 100, REF_PRICE);
+
+      // Applied, in the life of one order
+      send_wait(first);
+      report(RPT_ACK_NEW, 0, first.coid());
+      report(RPT_FILL, 0, first.coid(), 10);
+      report(RPT_ACK_REPLACE, 0, first.coid());
+      report(RPT_REJECT_CANCEL, 0, first.coid());
+      send_wait(follow_up(first, MSG_REPLACE, 150, REF_PRICE + 100));
+      report(RPT_ACK_REPLACE, 0, first.coid());
+      send_wait(follow_up(first, MSG_REPLACE, 120, REF_PRICE));
+      report(RPT_REJECT_REPLACE, 0, first.coid());
+      report(RPT_REJECT_REPLACE, 0, first.coid());
+      send_wait(follow_up(first, MSG_CANCEL, 0, 0));
+      report(RPT_REJECT_CANCEL, 0, first.coid());
+      report(RPT_CANCEL_CONFIRM, 0, first.coid());
+      send_wait(second);
+      report(RPT_REJECT_NEW, 0, second.coid());
+      send_wait(third);
+      report(RPT_FILL, 0, third.coid(), 101);
+      env.check_account(1);
+      env.check_pair(1, key_of(0));
+
+      // Unmatched and malformed, every type
+      for (int kind = 1; kind <= 7; kind++) begin
+        report(kind, 0, 32'hDEAD_0000 + kind, 5);
+        report(kind, N_PORTS, first.coid(), 5);
+      end
+      report(0, 0, first.coid());
+      report(12, 0, first.coid());
+      report(RPT_FILL, 0, first.coid(), 0);
+      env.check_account(1);
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // stale_race: orders at the stale limit, and racing the update itself
+  // ---------------------------------------------------------------------------
+  class pbr_tb_test_stale_race extends pbr_tb_test;
+    function new(pbr_tb_env env);
+      super.new(env, "stale_race");
+      min_decisions = 120;
+    endfunction
+
+    task body();
+      // 300 ns is 100 cycles, so the age of a reference crosses the limit
+      // while the second order of each round is in flight
+      env.set_stale_limit(300);
+      env.ports[0].gap_percent = 0;
+      env.wait_quiet(40);
+      for (int k = 0; k < 60; k++) begin
+        env.send_reference(0, REF_BPS, REF_PRICE);
+        env.cycles($urandom_range(6));
+        send(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+        env.cycles($urandom_range(100, 80));
+        send(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+        env.wait_quiet(30);
+      end
+      env.set_stale_limit(64'h4000_0000_0000_0000);
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // reset_mid: resets that catch every stream in mid-frame
+  // ---------------------------------------------------------------------------
+  class pbr_tb_test_reset_mid extends pbr_tb_test;
+    function new(pbr_tb_env env);
+      super.new(env, "reset_mid");
+      min_decisions = 50;
+    endfunction
+
+    task configure();
+      env.set_stale_limit(64'h4000_0000_0000_0000);
+      for (int s = 0; s < 2; s++) begin
+        env.insert_symbol(key_of(s), s);
+        env.send_reference(s, REF_BPS, REF_PRICE);
+      end
+      env.set_account_order(1, 100_000, wide_t'(1) << 80);
+      env.set_account_risk(1, wide_t'(1) << 80, 64'd1 << 40, 64'd1 << 40);
+      env.wait_quiet(40);
+    endtask
+
+    // The drivers stop one cycle after reset is asserted, so the DUT sees
+    // every input stream still offering a transfer as reset lands
+    task reset_in_flight(int unsigned hold);
+      env.sys.rst_n <= 1'b0;
+      env.cycles(1);
+      foreach (env.ports[p]) begin
+        env.ports[p].abort = 1;
+        env.ports[p].flush();
+      end
+      env.ref_driver.abort = 1;
+      env.ref_driver.flush();
+      env.rpt_driver.abort = 1;
+      env.rpt_driver.flush();
+      env.cycles(hold);
+      env.scoreboard.reset();
+      env.sys.rst_n <= 1'b1;
+    endtask
+
+    task traffic(int unsigned cycles);
+      repeat (cycles) begin
+        foreach (env.ports[p])
+        if (env.ports[p].queue.size() < 2)
+          send(order(
+               p, $urandom_range(N_SESSIONS - 1), 1, $urandom_range(1), SIDE_BUY, 10, REF_PRICE));
+        if (env.rpt_driver.reports.size() < 2)
+          env.send_report(RPT_FILL, $urandom_range(N_PORTS - 1), $urandom_range(40, 1), 1);
+        if ($urandom_range(39) == 0) env.send_reference(1, REF_BPS, REF_PRICE);
+        env.cycles(1);
+      end
+    endtask
+
+    task body();
+      foreach (env.ports[p]) env.ports[p].back_to_back = 1;
+      env.rpt_driver.gap_percent = 10;
+      env.ref_driver.gap_percent = 0;
+      for (int round = 0; round < 6; round++) begin
+        foreach (env.resp_monitors[p]) env.resp_monitors[p].sink.mode = READY_RANDOM;
+        foreach (env.sess_monitors[s]) env.sess_monitors[s].sink.mode = READY_RANDOM;
+        env.audit_monitor.sink.mode = READY_RANDOM;
+        traffic($urandom_range(600, 200));
+
+        // Outputs held off for a few cycles, then reset lands in mid-frame
+        foreach (env.sess_monitors[s]) env.sess_monitors[s].sink.mode = READY_NEVER;
+        env.audit_monitor.sink.mode = READY_NEVER;
+        traffic($urandom_range(12, 3));
+        repeat (3) env.send_reference(1, REF_BPS, REF_PRICE);
+        do env.cycles(1); while (env.ref_driver.vif.valid !== 1'b1);
+        reset_in_flight($urandom_range(6, 2));
+        live.delete();
+        next_coid.delete();
+        foreach (env.resp_monitors[p]) env.resp_monitors[p].sink.mode = READY_ALWAYS;
+        foreach (env.sess_monitors[s]) env.sess_monitors[s].sink.mode = READY_ALWAYS;
+        env.audit_monitor.sink.mode = READY_ALWAYS;
+        env.wait_init();
+        configure();
+      end
+      foreach (env.ports[p]) env.ports[p].back_to_back = 0;
+      env.rpt_driver.gap_percent = 50;
+      env.ref_driver.gap_percent = 50;
+      for (int k = 0; k < 40; k++) send(order(k % N_PORTS, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
     endtask
   endclass
 
@@ -1428,6 +1793,12 @@ package pbr_tb_tests_pkg;
     pbr_tb_test_throttle test_throttle;
     pbr_tb_test_audit_stall test_audit_stall;
     pbr_tb_test_symbol_churn test_symbol_churn;
+    pbr_tb_test_fairness test_fairness;
+    pbr_tb_test_kill_pulse test_kill_pulse;
+    pbr_tb_test_failed_insert test_failed_insert;
+    pbr_tb_test_report_outcomes test_report_outcomes;
+    pbr_tb_test_stale_race test_stale_race;
+    pbr_tb_test_reset_mid test_reset_mid;
 
     if (name == "smoke") begin
       test_smoke = new(env);
@@ -1486,6 +1857,24 @@ package pbr_tb_tests_pkg;
     end else if (name == "pair_full") begin
       test_pair_full = new(env);
       test = test_pair_full;
+    end else if (name == "fairness") begin
+      test_fairness = new(env);
+      test = test_fairness;
+    end else if (name == "kill_pulse") begin
+      test_kill_pulse = new(env);
+      test = test_kill_pulse;
+    end else if (name == "failed_insert") begin
+      test_failed_insert = new(env);
+      test = test_failed_insert;
+    end else if (name == "report_outcomes") begin
+      test_report_outcomes = new(env);
+      test = test_report_outcomes;
+    end else if (name == "stale_race") begin
+      test_stale_race = new(env);
+      test = test_stale_race;
+    end else if (name == "reset_mid") begin
+      test_reset_mid = new(env);
+      test = test_reset_mid;
     end else $fatal(1, "unknown test '%s'", name);
     test.run();
   endtask

@@ -1,0 +1,551 @@
+====================================================
+Pittsboro-PTRC Pre-Trade Risk Gate: Verification
+====================================================
+
+.. sectnum::
+
+Environment
+===========
+
+The top-level testbench (``pbr_tb_top``) instantiates ``pbr_top`` with flat
+ports and drives its inputs from plain SystemVerilog classes. It runs under
+the simulator of record and under Verilator 5.052, which measures line, branch
+and user coverage. The DUT starts from a random two-state value, and each
+test begins with a reset and the init sweep. The reference model and the tests
+are written from the interface specification (Pittsboro-PTRC Pre-Trade Risk
+Gate: Interface). No expected value is read from the design.
+
+Classes
+-------
+
+The environment is made of the classes below, all in ``pbr_tb_pkg``.
+
+====================== ========================================================
+Class                  Role
+====================== ========================================================
+pbr_tb_port_driver     Sends frames on one strategy port, with random gaps or
+                       back to back, and stamps the first and last beat.
+pbr_tb_record_driver   Sends reference updates or execution reports, one
+                       record per transfer, and stamps the accepting cycle and
+                       time of day.
+pbr_tb_axis_monitor    Collects response records or session messages, drives
+                       the stream's ready (always, random, long stalls or
+                       never) and stamps the cycle in which a record was first
+                       presented.
+pbr_tb_audit_monitor   Collects audit records and notes whether each was
+                       accepted while the backlog of a stall drained.
+pbr_tb_axil_master     AXI4-Lite reads and writes, with a shadow copy of the
+                       shadow words.
+pbr_tb_model           Transaction-level model: configuration tables, symbol
+                       directory, live orders, reserved notional, pairs,
+                       throttle buckets and counters.
+pbr_tb_scoreboard      Puts responses, audit records, reports and control
+                       operations into sequence-number order and checks each
+                       against the model.
+pbr_tb_coverage        Covergroups of the test plan, sampled by the scoreboard
+                       and the monitors.
+pbr_tb_env             Builds the above, gives register access by name and
+                       reads committed state back through control operations.
+====================== ========================================================
+
+Tests are classes derived from ``pbr_tb_test`` in ``pbr_tb_tests_pkg`` and are
+selected with ``+TEST=name``. A cycle watchdog (``+WATCHDOG``, 4,000,000
+cycles by default) ends a hung run with ``$fatal``.
+
+Reference Model
+---------------
+
+The model evaluates the checks of an order message in the order and with the
+skip rules of the specification, from the frame alone and from the committed
+state of the model. Arithmetic is done at 128 bits and compared with the
+field limits, so saturation and the 96-bit notional need no special case.
+Execution reports apply the version rules (one cumulative filled quantity,
+open quantity per version, reservation as the larger version), and pairs are
+freed when position, open buys and open sells are all 0.
+
+Configuration writes, kill changes and reference updates are held as pending
+changes. A change is in force for a decision when the decision's sequence
+number is at or after the first sequence number named by its audit record, or,
+without an audit record, when the decision's first beat arrived 16 or more
+cycles after the write response (the update's transfer, or the pin edge).
+Any other pending change may or may not be seen. The model then tries each
+subset of those open changes and accepts the one that reproduces the observed
+bitmap. A subset is refused when it would let a decision read a reference
+stamped later than its own time of day. A REF_INVALIDATE that is in force
+discards the updates of its index that was accepted before the COMMIT write
+began.
+
+Time of Day and Staleness
+-------------------------
+
+The testbench advances the time of day by 3 ns per clock and keeps it by
+cycle. A reference update is stamped with the time of day of the cycle in
+which its transfer is accepted. A decision's time is the time of day of its
+issue cycle. With AUDIT_EN = 1 it is read from the decision's audit record,
+which must lie between the times of the cycle after the last beat (c1) and the
+cycle nine before the response was first presented. STALE is then computed
+exactly. With AUDIT_EN = 0 the same window is used. For an uncontended
+decision the window is one cycle wide and STALE is exact. When the window is
+wider and the times in it disagree, STALE is left free, and the test's summary
+line counts such decisions.
+
+Checks
+------
+
+The scoreboard checks the items below in all runs.
+
+* Each frame gets one response, in arrival order per port, with
+  strictly increasing sequence numbers and no number used twice.
+* Status, reason code, bitmap, message type and client order ID of each
+  response equal the model's.
+* An approved message appears once on its session with its beats
+  unchanged, ``tkeep`` 0xFF and ``tid`` equal to its port, in port order per
+  session. No other message appears.
+* With AUDIT_EN = 1, each decision and report has its audit record with the
+  model's fields, each limit write and kill record names the first sequence
+  number that sees the change, and any kill or limit-write record that matches
+  no write is an error.
+* Reserved notional, pair state, order state and throttle state read back by
+  control operations equal the model's, and the counter registers equal the
+  model's counts at the end of the test.
+* No stream input is ready during reset or before ``init_done``.
+* With ``check_fairness`` set, an approved message leaves within N_PORTS
+  messages of other ports on its session, counted from its response or from
+  the first beat of its port's previous approved message, whichever is later.
+
+Test Lists
+==========
+
+Each test is one line of a list file in ``dv/lists`` and runs with ``make
+test``, which fails on any failure not named in the known-failures list.
+Builds are minimum (min), default and maximum (max) as in the interface
+specification.
+
+Top-Level Tests
+---------------
+
+The top-level tests use the testbench above. The table lists each registered
+name with its builds and what it covers.
+
+.. list-table:: Top-level tests (dv/lists/top.list)
+   :header-rows: 1
+   :widths: 24 14 62
+
+   * - Registered names
+     - Builds
+     - Covers
+   * - smoke, smoke_min, smoke_max
+     - default, min, max
+     - One approval, one band reject and a cancel, with the account and pair
+       read back.
+   * - checks, checks_min
+     - default, min
+     - Each malformed kind, field check and kill source, with the
+       STATUS register, symbol attributes, staleness after a time jump,
+       REF_INVALIDATE and dropped updates, per-order limits, the book checks,
+       all report types, order read-back, position load, access rules,
+       symbol command statuses, class changes, credit and position limits,
+       both throttle buckets, and bitmaps that pair LOCATE, STALE and MISMATCH
+       with another bit.
+   * - random, random_seed2, random_min, random_max
+     - default, min, max
+     - All ports and sessions with a random mix of new orders, cancels,
+       replaces, duplicates and malformed frames, random reports and limit,
+       kill and reference writes under traffic, and random backpressure on
+       all outputs. Each account and pair is read back at the end.
+   * - latency, latency_min, latency_max
+     - default, min, max
+     - Uncontended latency of each message type, approved and rejected, and
+       of a cancel, replace and duplicate right behind their order.
+   * - throughput, throughput_min, throughput_max
+     - default, min, max
+     - All ports back to back on one account and one symbol, with sparse
+       reports and reference updates, over a measured window.
+   * - limit_update, limit_update_min, limit_update_max
+     - default, min, max
+     - An account limit written at first-beat offsets of -4 to 25 cycles
+       around the write response.
+   * - reset, reset_min, reset_max
+     - default, min, max
+     - Reset under traffic with an access waiting on each input for the
+       first cycle after it, a register read in that cycle and a COMMIT
+       during the sweep.
+   * - reset_mid, reset_mid_min
+     - default, min
+     - Six resets, each landing while all input streams offer a transfer
+       and the session and audit streams are stalled, then traffic again.
+   * - ref_race
+     - default
+     - Reference updates moving the band just before an order of the symbol.
+   * - stale_race, stale_race_min
+     - default, min
+     - A 300 ns stale limit with orders at the edge of it and orders racing a
+       new update of their symbol.
+   * - same_coid
+     - default
+     - One client order ID on two ports to one session, with fills and cancel
+       confirms for each.
+   * - kill_mid, kill_mid_min, kill_mid_max
+     - default, min, max
+     - Kill pin and KILL register changed while a frame is on the wire.
+   * - kill_pulse, kill_pulse_min
+     - default, min
+     - Kill pin edges and a pulse while an older pin record waits on a stalled
+       audit stream, then pulses with the stream flowing.
+   * - saturation, saturation_min, saturation_max
+     - default, min, max
+     - Largest price and quantity of the build with limits at their field
+       maximum and just below the notional.
+   * - book_refill, book_refill_min, book_refill_max
+     - default, min, max
+     - N_ORDERS orders, BOOK_FULL rejects alone and with a band failure, a
+       complete fill of all orders and N_ORDERS new orders again.
+   * - fill_replace, fill_replace_min
+     - default, min
+     - A fill and a growing or shrinking replace of one order at offsets of
+       -4 to 11 cycles, with the account and pair read after each.
+   * - throttle
+     - default
+     - Message and notional buckets per account and per session at the burst
+       edge and after an idle minute.
+   * - audit_stall
+     - default
+     - Kill writes, a COMMIT and a symbol insert while the audit stream is
+       held off, then released.
+   * - symbol_churn, symbol_churn_min
+     - default, min
+     - Symbol inserts and deletes under full lookup load on all ports.
+   * - symbol_stash, symbol_stash_min
+     - default, min
+     - Keys that share both cuckoo slots, inserted, deleted and inserted again
+       under lookup load.
+   * - failed_insert, failed_insert_min
+     - default, min
+     - Inserts refused on index, key or both, with the halted or restricted
+       symbol at that index keeping its reference and attributes.
+   * - hazard, hazard_min, hazard_max
+     - default, min, max
+     - A new order with up to three follow-ups right behind it on one port,
+       reports on recent orders, backpressure.
+   * - pair_full, pair_full_min, pair_full_max
+     - default, min, max
+     - Pair table filled by position loads, PAIR_FULL rejects alone and with a
+       band failure, a refused load and trading on loaded pairs.
+   * - fairness, fairness_min
+     - default, min
+     - All ports to one session under a random sink, then two sessions with
+       ports joining and leaving, checked by the arbiter rule of section 1.4.
+   * - report_outcomes, report_outcomes_min
+     - default, min
+     - Each report type applied, unmatched and malformed, an overfill and
+       malformed fills and types.
+
+Unit Tests
+----------
+
+Unit testbenches check the hardest units at their ports, each against a model
+of its unit. The table lists each registered name.
+
+.. list-table:: Unit tests
+   :header-rows: 1
+   :widths: 26 14 60
+
+   * - Registered names
+     - Builds
+     - Covers
+   * - eb2_random, eb2_random_s2
+     - default, min
+     - Elastic buffer under random backpressure, data held while valid, one
+       beat per cycle at full rate.
+   * - ram_rdw, ram_tiled
+     - default
+     - RAM wrapper fill, random access and read-during-write returning the
+       old word, in flops and tiled onto macros.
+   * - ingress_framing, ingress_framing_min, ingress_framing_max
+     - default, min, max
+     - Strategy port adapter framing, field bits and hashes against a model,
+       with payload backpressure and reset in mid-frame.
+   * - egress_random, egress_random_s2, egress_random_min, egress_random_max
+     - default, min, max
+     - Egress switch with random verdicts, per-port order, session
+       arbitration, a long stall of one session and reset in mid-traffic.
+   * - seq_fairness, seq_fairness_min
+     - default, min
+     - Round-robin spread of at most one between ports under equal load.
+   * - seq_control, seq_control_min
+     - default, min
+     - Control operations issued first and each exactly once.
+   * - seq_report_age, seq_report_age_min
+     - default, min
+     - Head report issued within its age limit under full order load.
+   * - seq_report_half, seq_report_half_min
+     - default, min
+     - Report issue every other cycle while the queue is more than half full.
+   * - seq_hazard, seq_hazard_min
+     - default, min
+     - Ops on one order held one to three slots apart and forwarded at four.
+   * - seq_credits, seq_credits_min
+     - default, min
+     - Response and audit credits running out and returning.
+   * - seq_reset, seq_reset_min
+     - default, min
+     - Reset in mid-traffic and issue afterwards.
+   * - seq_random, seq_random_min, seq_random_max
+     - default, min, max
+     - Random ports, reports and control ops against the issue rules.
+   * - resp_random, resp_random_min, resp_random_max
+     - default, min, max
+     - Response and audit records against reference encodings under random
+       ready.
+   * - resp_idle, resp_idle_min
+     - default, min
+     - Sparse verdicts with all streams ready.
+   * - resp_stall, resp_stall_min
+     - default, min
+     - Audit stall with control events refused and later accepted.
+   * - resp_reset, resp_reset_min
+     - default, min
+     - Records lost to a reset in mid-traffic, none after it.
+   * - resp_full
+     - default
+     - One audit record per cycle drained at full verdict rate.
+   * - divisibility_min, divisibility_default
+     - min, default
+     - Tick and lot class tables against modulo at edge and random sizes.
+   * - band_min, band_default
+     - min, default
+     - Reference ingest, band bounds and drops against wide arithmetic, and
+       updates racing invalidates of their index.
+   * - static_check_min, static_check_default, static_check_max
+     - min, default, max
+     - Check bits 0 to 20 against a model with configuration changing under
+       traffic.
+   * - symres_random_min, symres_random_min_s2, symres_random_default,
+       symres_random_max
+     - min, default, max
+     - Symbol resolver commands against a key model, with one lookup per
+       cycle, biased to the key being moved.
+   * - symres_overflow_min, symres_overflow_default
+     - min, default
+     - Stash filled and past it, then stash entries pulled back into the ways.
+   * - symres_reset_min, symres_reset_default
+     - min, default
+     - Reset during commands and the first command after the sweep.
+   * - book_random_min, book_random_min_s2, book_random_default,
+       book_random_default_s2, book_random_max
+     - min, default, max
+     - Order book random ops, keys sharing both buckets, races of ops on one
+       order and occupancy after reset.
+   * - book_full_default
+     - default
+     - Book filled to N_ORDERS with the overflow store in use.
+   * - cg_random, cg_random_s2, cg_random_min, cg_random_min_s2,
+       cg_random_max, cg_random_long, cg_random_short
+     - default, min, max
+     - Commit group phases: credit and position, replace against fill, bucket
+       reuse in the forwarding window, pair table full, throttles,
+       saturation, interleaved ops, limits in flight, one hot pair and reset.
+   * - control_min, control_min_s2, control_default, control_default_s3
+     - min, default
+     - Control unit registers, commits, kill and pin records, symbol commands,
+       control ops, counters, first cycle after reset and reset in
+       mid-operation.
+   * - regs_min, regs_default
+     - min, default
+     - Register header values against the running control unit.
+
+Corner Cases
+============
+
+The requirements name six corner cases. The table gives the tests that
+exercise each.
+
+.. list-table:: Corner cases of the requirements
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Corner case
+     - Tests
+   * - A fill and a growing replace for the same order in the same cycle
+     - fill_replace, fill_replace_min, hazard, cg_random
+   * - A reference update racing an order for that symbol
+     - ref_race, stale_race, stale_race_min, throughput
+   * - One client order ID arriving on two ports at once
+     - same_coid (default only, because the minimum build has one port)
+   * - Notional near saturation at the widest sizes
+     - saturation_max, saturation, saturation_min, cg_random
+   * - Kill asserted mid-message
+     - kill_mid, kill_mid_min, kill_mid_max, kill_pulse
+   * - A cuckoo displacement under full lookup load
+     - symbol_churn, symbol_stash, symbol_churn_min, symbol_stash_min,
+       symres_random_min
+
+Each reset alone, in mid-traffic and with an access in the first cycle after
+it is covered by reset, reset_min, reset_max and reset_mid at the top level,
+and by the reset modes of the unit testbenches.
+
+Design Review Findings
+======================
+
+The design review (Pittsboro-PTRC Design Review Findings) lists sixteen
+findings. The table gives the tests that cover each fix.
+
+.. list-table:: Design review findings and their tests
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - ID
+     - Fix
+     - Tests
+   * - DR-01
+     - Filled orders are removed
+     - book_refill, book_refill_min, book_refill_max
+   * - DR-02
+     - One filled quantity, open quantity per version
+     - fill_replace, fill_replace_min, cg_random
+   * - DR-03
+     - Ops on one order forwarded from four slots
+     - latency, latency_min, latency_max, seq_hazard
+   * - DR-04
+     - Pair table of its own depth
+     - pair_full, pair_full_min, pair_full_max
+   * - DR-05
+     - Pair and bucket ways not freed under a younger op
+     - cg_random (bucket phase), book_random_default, hazard
+   * - DR-06
+     - Source port on TID, echoed in reports
+     - same_coid
+   * - DR-07
+     - Head report issued after 16 cycles
+     - throughput (report wait at most 40 cycles), seq_report_age
+   * - DR-08
+     - 512-bit audit stream and reserved control entries
+     - audit_stall, kill_pulse, throughput, resp_stall, resp_full
+   * - DR-09
+     - Displacement path carried out backward
+     - symbol_churn, symbol_stash, symres_random_min, symres_overflow_min
+   * - DR-10
+     - GCRA from max(TAT, now)
+     - throttle, cg_random (throttle phase)
+   * - DR-11
+     - Reference stream by symbol index
+     - throughput, ref_race, stale_race
+   * - DR-12
+     - Only the 16-cycle rule, exact boundary by audit
+     - limit_update, limit_update_max, random
+   * - R2-1
+     - Orders keep their key, insert clears its index
+     - checks, symbol_churn, failed_insert
+   * - R2-2
+     - REJECT_CANCEL as its own type
+     - checks, report_outcomes
+   * - R2-3
+     - Account state read from the order record
+     - fill_replace, random, hazard, report_outcomes
+   * - R2-4
+     - Two banks of N_ORDERS/2 buckets and an overflow store
+     - book_refill, book_full_default, book_random_default
+
+Cover Points
+============
+
+The covergroups are in ``pbr_tb_coverage`` and are built under Verilator with
+``--coverage-user``. They use plain coverpoints with named bins and plain
+crosses only. The table lists them.
+
+.. list-table:: Test plan cover points
+   :header-rows: 1
+   :widths: 34 14 52
+
+   * - Covergroup and coverpoint
+     - Bins
+     - Sampled
+   * - reject_reason_cg.reject_reason
+     - 32
+     - Reason code of each reject, one bin per check name.
+   * - check_with_other_cg.check_with_other
+     - 31
+     - Each set bit of a bitmap that holds two or more bits (bit 0 is always
+       alone).
+   * - message_outcome_cg.message_outcome
+     - 7
+     - New, cancel and replace approved and rejected, and malformed rejected.
+   * - report_outcome_cg.report_outcome
+     - 23
+     - Each report type applied, unmatched and malformed, a fill overfill,
+       and an unknown type.
+   * - account_distance_cg.account_distance
+     - 8
+     - Sequence distance from the previous op on the same account, 1 to 8.
+   * - order_distance_cg.order_distance
+     - 5
+     - Sequence distance from the previous op on the same order, 4 to 8.
+   * - route_cg.port_to_session
+     - N_PORTS x N_SESSIONS
+     - Source port and session of each approved message.
+   * - output_stall_cg.stream_by_ready
+     - 4
+     - Response and session records first presented with ready high or low.
+   * - audit_stall_cg.kind_by_wait
+     - 10
+     - Each audit record kind accepted with the stream flowing, or while the
+       backlog of a stall drains.
+   * - reset_mid_frame_cg.reset_stream
+     - 6
+     - Order, reference, report, response, session and audit streams caught
+       in mid-frame (or with valid high) when reset is asserted.
+
+The coverage run recorded with this plan (``make coverage``, every top-level
+test at the three builds under Verilator) reached all 289 bins of these
+covergroups, with the builds merged. The same run reached 96.1% of the RTL's
+lines and 94.9% of its branches.
+
+Measured Targets
+================
+
+The three targets of the requirements are measured by the top-level tests
+below, which run in ``make test``. The table gives the results of the runs
+recorded with this plan.
+
+.. list-table:: Measured targets
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - Target
+     - Tests
+     - Result
+   * - Latency, at most 10 cycles and equal per length
+     - latency, latency_min, latency_max
+     - 10 cycles for responses and session copies of 4-beat and 8-beat
+       messages, approved and rejected, at all three builds, also for a
+       follow-up right behind its order.
+   * - Throughput, 0.95 decisions per cycle over 100,000 cycles on eight
+       ports
+     - throughput, throughput_max
+     - 0.990 at the default build (8 ports) and 0.999 at the maximum build
+       (16 ports). The minimum build has one port, and throughput_min
+       measures 0.125 over 20,000 cycles, one 8-beat frame every eight
+       cycles, with no target.
+   * - Limit update within 16 cycles of the write response, no stall
+     - limit_update, limit_update_min, limit_update_max
+     - All orders at offsets of 16 to 25 cycles saw the new limit, and with
+       audit the boundary named by the record held for all orders.
+
+Known Failures
+==============
+
+The test below fails against the current RTL and stays in the list.
+
+.. list-table:: Failing tests
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - Failure
+   * - kill_pulse
+     - The audit stream is held off behind four decision records. The kill
+       pin rises, so one pin record waits, and falls, so one change is held.
+       It then rises and falls again 65 cycles apart while the first record
+       still waits. After release the stream carries four pin records (1, 0,
+       1, 0), where the specification allows two (1, 0). The pulse leaves
+       records of its own, which name sequence numbers 6 and 7.

@@ -1,0 +1,283 @@
+// =============================================================================
+// pbr_tb_coverage.svh : test plan cover points
+// =============================================================================
+
+class pbr_tb_coverage;
+
+  // Sampled values
+  int unsigned      reason;
+  int unsigned      check_bit;
+  message_outcome_e message_outcome;
+  int unsigned      report_outcome;
+  int unsigned      account_distance;
+  int unsigned      order_distance;
+  int unsigned      port;
+  int unsigned      session;
+  stream_e          stream;
+  bit               stalled;
+  int unsigned      record_kind;
+
+  // ---------------------------------------------------------------------------
+  // Decisions
+  // ---------------------------------------------------------------------------
+  covergroup reject_reason_cg;
+    reject_reason: coverpoint reason {
+      bins malformed = {CHK_MALFORMED};
+      bins bad_session = {CHK_BAD_SESSION};
+      bins bad_account = {CHK_BAD_ACCOUNT};
+      bins bad_side = {CHK_BAD_SIDE};
+      bins bad_quantity = {CHK_BAD_QUANTITY};
+      bins bad_price = {CHK_BAD_PRICE};
+      bins kill_global = {CHK_KILL_GLOBAL};
+      bins kill_session = {CHK_KILL_SESSION};
+      bins kill_account = {CHK_KILL_ACCOUNT};
+      bins unknown_symbol = {CHK_UNKNOWN_SYMBOL};
+      bins halted = {CHK_HALTED};
+      bins restricted = {CHK_RESTRICTED};
+      bins locate = {CHK_LOCATE};
+      bins no_reference = {CHK_NO_REFERENCE};
+      bins stale = {CHK_STALE};
+      bins above_band = {CHK_ABOVE_BAND};
+      bins below_band = {CHK_BELOW_BAND};
+      bins tick = {CHK_TICK};
+      bins lot = {CHK_LOT};
+      bins max_quantity = {CHK_MAX_QUANTITY};
+      bins max_notional = {CHK_MAX_NOTIONAL};
+      bins duplicate_id = {CHK_DUPLICATE_ID};
+      bins unknown_id = {CHK_UNKNOWN_ID};
+      bins mismatch = {CHK_MISMATCH};
+      bins pending = {CHK_PENDING};
+      bins book_full = {CHK_BOOK_FULL};
+      bins pair_full = {CHK_PAIR_FULL};
+      bins credit = {CHK_CREDIT};
+      bins long_limit = {CHK_LONG_LIMIT};
+      bins short_limit = {CHK_SHORT_LIMIT};
+      bins message_rate = {CHK_MESSAGE_RATE};
+      bins notional_rate = {CHK_NOTIONAL_RATE};
+    }
+  endgroup
+
+  // One sample per failed bit of a bitmap that holds two or more bits
+  covergroup check_with_other_cg;
+    check_with_other: coverpoint check_bit {
+      bins bad_session = {CHK_BAD_SESSION};
+      bins bad_account = {CHK_BAD_ACCOUNT};
+      bins bad_side = {CHK_BAD_SIDE};
+      bins bad_quantity = {CHK_BAD_QUANTITY};
+      bins bad_price = {CHK_BAD_PRICE};
+      bins kill_global = {CHK_KILL_GLOBAL};
+      bins kill_session = {CHK_KILL_SESSION};
+      bins kill_account = {CHK_KILL_ACCOUNT};
+      bins unknown_symbol = {CHK_UNKNOWN_SYMBOL};
+      bins halted = {CHK_HALTED};
+      bins restricted = {CHK_RESTRICTED};
+      bins locate = {CHK_LOCATE};
+      bins no_reference = {CHK_NO_REFERENCE};
+      bins stale = {CHK_STALE};
+      bins above_band = {CHK_ABOVE_BAND};
+      bins below_band = {CHK_BELOW_BAND};
+      bins tick = {CHK_TICK};
+      bins lot = {CHK_LOT};
+      bins max_quantity = {CHK_MAX_QUANTITY};
+      bins max_notional = {CHK_MAX_NOTIONAL};
+      bins duplicate_id = {CHK_DUPLICATE_ID};
+      bins unknown_id = {CHK_UNKNOWN_ID};
+      bins mismatch = {CHK_MISMATCH};
+      bins pending = {CHK_PENDING};
+      bins book_full = {CHK_BOOK_FULL};
+      bins pair_full = {CHK_PAIR_FULL};
+      bins credit = {CHK_CREDIT};
+      bins long_limit = {CHK_LONG_LIMIT};
+      bins short_limit = {CHK_SHORT_LIMIT};
+      bins message_rate = {CHK_MESSAGE_RATE};
+      bins notional_rate = {CHK_NOTIONAL_RATE};
+    }
+  endgroup
+
+  covergroup message_outcome_cg;
+    message_outcome: coverpoint message_outcome {
+      bins new_approved = {OUTCOME_NEW_APPROVED};
+      bins new_rejected = {OUTCOME_NEW_REJECTED};
+      bins cancel_approved = {OUTCOME_CANCEL_APPROVED};
+      bins cancel_rejected = {OUTCOME_CANCEL_REJECTED};
+      bins replace_approved = {OUTCOME_REPLACE_APPROVED};
+      bins replace_rejected = {OUTCOME_REPLACE_REJECTED};
+      bins malformed_rejected = {OUTCOME_MALFORMED_REJECTED};
+    }
+  endgroup
+
+  // ---------------------------------------------------------------------------
+  // Execution reports, coded as type times four plus outcome
+  // ---------------------------------------------------------------------------
+  covergroup report_outcome_cg;
+    report_outcome: coverpoint report_outcome {
+      bins ack_new_applied = {4 * RPT_ACK_NEW + RPT_OUT_APPLIED};
+      bins ack_new_unmatched = {4 * RPT_ACK_NEW + RPT_OUT_UNMATCHED};
+      bins ack_new_malformed = {4 * RPT_ACK_NEW + RPT_OUT_MALFORMED};
+      bins ack_replace_applied = {4 * RPT_ACK_REPLACE + RPT_OUT_APPLIED};
+      bins ack_replace_unmatched = {4 * RPT_ACK_REPLACE + RPT_OUT_UNMATCHED};
+      bins ack_replace_malformed = {4 * RPT_ACK_REPLACE + RPT_OUT_MALFORMED};
+      bins fill_applied = {4 * RPT_FILL + RPT_OUT_APPLIED};
+      bins fill_unmatched = {4 * RPT_FILL + RPT_OUT_UNMATCHED};
+      bins fill_overfill = {4 * RPT_FILL + RPT_OUT_OVERFILL};
+      bins fill_malformed = {4 * RPT_FILL + RPT_OUT_MALFORMED};
+      bins reject_new_applied = {4 * RPT_REJECT_NEW + RPT_OUT_APPLIED};
+      bins reject_new_unmatched = {4 * RPT_REJECT_NEW + RPT_OUT_UNMATCHED};
+      bins reject_new_malformed = {4 * RPT_REJECT_NEW + RPT_OUT_MALFORMED};
+      bins reject_replace_applied = {4 * RPT_REJECT_REPLACE + RPT_OUT_APPLIED};
+      bins reject_replace_unmatched = {4 * RPT_REJECT_REPLACE + RPT_OUT_UNMATCHED};
+      bins reject_replace_malformed = {4 * RPT_REJECT_REPLACE + RPT_OUT_MALFORMED};
+      bins reject_cancel_applied = {4 * RPT_REJECT_CANCEL + RPT_OUT_APPLIED};
+      bins reject_cancel_unmatched = {4 * RPT_REJECT_CANCEL + RPT_OUT_UNMATCHED};
+      bins reject_cancel_malformed = {4 * RPT_REJECT_CANCEL + RPT_OUT_MALFORMED};
+      bins cancel_confirm_applied = {4 * RPT_CANCEL_CONFIRM + RPT_OUT_APPLIED};
+      bins cancel_confirm_unmatched = {4 * RPT_CANCEL_CONFIRM + RPT_OUT_UNMATCHED};
+      bins cancel_confirm_malformed = {4 * RPT_CANCEL_CONFIRM + RPT_OUT_MALFORMED};
+      bins unknown_type_malformed = {RPT_OUT_MALFORMED};
+    }
+  endgroup
+
+  // ---------------------------------------------------------------------------
+  // Ops close together in sequence order
+  // ---------------------------------------------------------------------------
+  covergroup account_distance_cg;
+    account_distance: coverpoint account_distance {
+      bins one = {1};
+      bins two = {2};
+      bins three = {3};
+      bins four = {4};
+      bins five = {5};
+      bins six = {6};
+      bins seven = {7};
+      bins eight = {8};
+    }
+  endgroup
+
+  covergroup order_distance_cg;
+    order_distance: coverpoint order_distance {
+      bins four = {4}; bins five = {5}; bins six = {6}; bins seven = {7}; bins eight = {8};
+    }
+  endgroup
+
+  // ---------------------------------------------------------------------------
+  // Routing and flow control
+  // ---------------------------------------------------------------------------
+  covergroup route_cg;
+    source_port: coverpoint port {bins port[] = {[0 : N_PORTS - 1]};}
+    target_session: coverpoint session {bins session[] = {[0 : N_SESSIONS - 1]};}
+    port_to_session: cross source_port, target_session;
+  endgroup
+
+  // A record presented to a sink that holds ready low
+  covergroup output_stall_cg;
+    output_stream: coverpoint stream {
+      bins response = {STREAM_RESPONSE}; bins session = {STREAM_SESSION};
+    }
+    output_ready: coverpoint stalled {bins ready = {0}; bins stalled = {1};}
+    stream_by_ready: cross output_stream, output_ready;
+  endgroup
+
+  covergroup audit_stall_cg;
+    audit_kind: coverpoint record_kind {
+      bins decision = {AUD_DECISION};
+      bins report = {AUD_REPORT};
+      bins limit_write = {AUD_LIMIT_WRITE};
+      bins kill = {AUD_KILL};
+      bins symbol = {AUD_SYMBOL};
+    }
+    audit_waited: coverpoint stalled {bins at_once = {0}; bins after_stall = {1};}
+    kind_by_wait: cross audit_kind, audit_waited;
+  endgroup
+
+  // One sample per stream caught in mid-frame when reset is asserted
+  covergroup reset_mid_frame_cg;
+    reset_stream: coverpoint stream {
+      bins order = {STREAM_ORDER};
+      bins reference = {STREAM_REFERENCE};
+      bins report = {STREAM_REPORT};
+      bins response = {STREAM_RESPONSE};
+      bins session = {STREAM_SESSION};
+      bins audit = {STREAM_AUDIT};
+    }
+  endgroup
+
+  function new();
+    reject_reason_cg = new();
+    check_with_other_cg = new();
+    message_outcome_cg = new();
+    report_outcome_cg = new();
+    account_distance_cg = new();
+    order_distance_cg = new();
+    route_cg = new();
+    output_stall_cg = new();
+    audit_stall_cg = new();
+    reset_mid_frame_cg = new();
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Sampling
+  // ---------------------------------------------------------------------------
+  function void sample_decision(logic [7:0] msg_type, bit malformed, logic [31:0] bitmap);
+    bit approved = (bitmap == 0);
+    if (malformed) message_outcome = OUTCOME_MALFORMED_REJECTED;
+    else
+      case (msg_type)
+        MSG_NEW: message_outcome = approved ? OUTCOME_NEW_APPROVED : OUTCOME_NEW_REJECTED;
+        MSG_CANCEL: message_outcome = approved ? OUTCOME_CANCEL_APPROVED : OUTCOME_CANCEL_REJECTED;
+        default: message_outcome = approved ? OUTCOME_REPLACE_APPROVED : OUTCOME_REPLACE_REJECTED;
+      endcase
+    message_outcome_cg.sample();
+    if (approved) return;
+    for (int b = 0; b < 32; b++)
+    if (bitmap[b]) begin
+      reason = b;
+      reject_reason_cg.sample();
+      break;
+    end
+    if ($countones(bitmap) < 2) return;
+    for (int b = 1; b < 32; b++)
+    if (bitmap[b]) begin
+      check_bit = b;
+      check_with_other_cg.sample();
+    end
+  endfunction
+
+  function void sample_report(int unsigned kind, rpt_outcome_e outcome);
+    report_outcome = (kind >= 1 && kind <= 7) ? 4 * kind + int'(outcome) : int'(outcome);
+    report_outcome_cg.sample();
+  endfunction
+
+  function void sample_distances(longint account_gap, longint order_gap);
+    if (account_gap > 0 && account_gap <= 8) begin
+      account_distance = account_gap;
+      account_distance_cg.sample();
+    end
+    if (order_gap >= 4 && order_gap <= 8) begin
+      order_distance = order_gap;
+      order_distance_cg.sample();
+    end
+  endfunction
+
+  function void sample_route(int unsigned source, int unsigned target);
+    port = source;
+    session = target;
+    route_cg.sample();
+  endfunction
+
+  function void sample_output(stream_e kind, bit held);
+    stream  = kind;
+    stalled = held;
+    output_stall_cg.sample();
+  endfunction
+
+  function void sample_audit(logic [7:0] kind, bit held);
+    record_kind = kind;
+    stalled = held;
+    audit_stall_cg.sample();
+  endfunction
+
+  function void sample_reset(stream_e kind);
+    stream = kind;
+    reset_mid_frame_cg.sample();
+  endfunction
+endclass

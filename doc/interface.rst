@@ -617,9 +617,10 @@ ACCOUNT_KILL (changed or not) and each edge of the synchronized pin produces a
 kill audit record. A kill record has table ID 0, its scope in lane 2 and the
 new value in lane 3: the bit for global and pin, the mask for session, and the
 written word ([31] value, [30:0] account) for account. While the audit stream
-is stalled, one pin record waits and one further pin change is held behind
-it, so a pin pulse that begins and ends while an older pin record still waits
-leaves no record of its own.
+is stalled, its two reserved entries take the first kill, limit-write and
+symbol records, then one pin record waits in control and one further pin
+change is held behind it. A pin pulse that begins and ends while all of these
+places are taken acts at once but leaves no record of its own.
 
 Symbol Table
 ------------

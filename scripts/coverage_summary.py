@@ -45,9 +45,8 @@ def main():
                     continue
                 key = fields(match.group(1))
                 source = key.get("f", "")
-                if key.get("page", "").startswith("v_user") and source.startswith("dv/"):
-                    name = f"{key.get('h', '')}.{key.get('o', '')}"
-                    cover[name] += int(match.group(2))
+                if key.get("t", "") == "covergroup":
+                    cover[key.get("h", "")] += int(match.group(2))
                     continue
                 if not source.startswith("rtl/") or source.startswith("rtl/checkers/"):
                     continue
@@ -93,9 +92,10 @@ def main():
     stale = sorted(set(excluded) - used_exclusions)
     for location in stale:
         lines.append(f"exclusion matches no point: {location}")
+    reached = sum(1 for count in cover.values() if count > 0)
+    ok = ok and bool(cover) and reached == len(cover)
+    lines.append(f"test plan cover points: {reached}/{len(cover)} bins reached (goal all)")
     if cover:
-        reached = sum(1 for count in cover.values() if count > 0)
-        lines.append(f"test plan cover points: {reached}/{len(cover)} reached")
         lines.extend(f"  cover point never reached: {name}" for name, count in sorted(cover.items())
                      if count == 0)
     lines.append("")

@@ -4,8 +4,9 @@
 # =============================================================================
 # Usage: scripts/coverage.sh OUTDIR
 # Builds the top-level testbench under Verilator with line and branch
-# coverage for each build named in dv/lists/top.list, runs every top-level
-# test of that build and summarizes the RTL's coverage against 90 percent.
+# coverage for the minimum and default builds, runs every top-level test of
+# those builds and summarizes the RTL's coverage against 90 percent. The
+# maximum build adds no RTL lines and its long tests run only in make test.
 set -u
 out=$1
 jobs=${JOBS:-$(nproc)}
@@ -13,7 +14,7 @@ mkdir -p "$out"
 command -v verilator >/dev/null || { echo "missing tool: verilator"; exit 1; }
 
 status=0
-for build in $(awk '!/^#/ && NF {print $2}' dv/lists/top.list | sort -u); do
+for build in ${COVERAGE_BUILDS:-min default}; do
   obj="$out/$build/obj"
   mkdir -p "$out/$build"
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \

@@ -239,50 +239,26 @@ module pbr_exposure
   wide_t                  long_delta;
   wide_t                  short_delta;
 
-  // Compare split in 16-bit parts, so the late cost meets a short carry
-  // network
-  localparam int unsigned PART_W = 16;
-  localparam int unsigned PARTS = (NOTIONAL_W + PART_W - 1) / PART_W;
+  logic  [NOTIONAL_W-1:0] credit_bound;
+  logic                   credit_under;
+  // The low bit only carries in
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic  [NOTIONAL_W+1:0] credit_difference;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic logic notional_above(input logic [NOTIONAL_W-1:0] a,
-                                          input logic [NOTIONAL_W-1:0] b);
-    logic [PARTS*PART_W-1:0] a_wide;
-    logic [PARTS*PART_W-1:0] b_wide;
-    logic                    result;
-    a_wide = '0;
-    b_wide = '0;
-    a_wide[NOTIONAL_W-1:0] = a;
-    b_wide[NOTIONAL_W-1:0] = b;
-    result = 1'b0;
-    for (int p = 0; p < PARTS; p++) begin
-      result = (a_wide[p*PART_W+:PART_W] > b_wide[p*PART_W+:PART_W]) |
-          ((a_wide[p*PART_W+:PART_W] == b_wide[p*PART_W+:PART_W]) & result);
-    end
-    return result;
-  endfunction
+  // Limit minus cost on a prefix adder, as limit + ~cost + 1. The carry in
+  // enters through a low bit set in both operands, and the sign bit on top
+  // flags a cost above the limit.
+  pbr_prefix_adder #(
+      .WIDTH(NOTIONAL_W + 2)
+  ) u_credit_bound (
+      .a  ({1'b0, limits[LAST-1].credit_limit, 1'b1}),
+      .b  ({1'b1, ~cost.cost, 1'b1}),
+      .sum(credit_difference)
+  );
 
-  // Limit minus cost in two halves, the high half made for both borrows
-  localparam int unsigned HALF_W = NOTIONAL_W / 2;
-  localparam int unsigned UPPER_W = NOTIONAL_W - HALF_W;
-
-  logic [      HALF_W:0] credit_low;
-  logic [   UPPER_W-1:0] credit_high;
-  logic [   UPPER_W-1:0] credit_high_less;
-  logic [NOTIONAL_W-1:0] credit_bound;
-  logic                  credit_under;
-
-  always_comb begin
-    credit_low = {1'b0, limits[LAST-1].credit_limit[HALF_W-1:0]} - {1'b0, cost.cost[HALF_W-1:0]};
-    credit_high = limits[LAST-1].credit_limit[NOTIONAL_W-1:HALF_W] - cost.cost[NOTIONAL_W-1:HALF_W];
-    credit_high_less = limits[LAST-1].credit_limit[NOTIONAL_W-1:HALF_W] -
-        cost.cost[NOTIONAL_W-1:HALF_W] - 1'b1;
-    if (credit_low[HALF_W]) begin
-      credit_bound = {credit_high_less, credit_low[HALF_W-1:0]};
-    end else begin
-      credit_bound = {credit_high, credit_low[HALF_W-1:0]};
-    end
-    credit_under = notional_above(cost.cost, limits[LAST-1].credit_limit);
-  end
+  assign credit_bound = credit_difference[NOTIONAL_W:1];
+  assign credit_under = credit_difference[NOTIONAL_W+1];
 
   // A report moves the pair by its release and fill, an order by its growth
   always_comb begin
@@ -322,34 +298,53 @@ module pbr_exposure
   // Reserved notional with forwarding from the last write
   // ---------------------------------------------------------------------------
   logic                  account_we;
-  logic [ ACCOUNT_W-1:0] account_waddr;
-  logic [NOTIONAL_W-1:0] account_wdata;
-
   logic                  last_account_we;
+  logic [ ACCOUNT_W-1:0] last_account;
   logic [NOTIONAL_W-1:0] last_reserved;
 
   logic [NOTIONAL_W-1:0] reserved_rdata;
-  logic [NOTIONAL_W-1:0] reserved_seen   [FIRST+1:LAST-1];
-  logic [NOTIONAL_W-1:0] reserved_q      [  FIRST+2:LAST];
+  logic                  bypass_reserved_hit;
+  logic [NOTIONAL_W-1:0] bypass_reserved;
+  logic [NOTIONAL_W-1:0] reserved_seen       [FIRST+1:LAST-1];
+  logic [NOTIONAL_W-1:0] reserved_q          [  FIRST+2:LAST];
   logic [NOTIONAL_W-1:0] reserved_next;
 
+  // The RAM is written one cycle after the commit from the last-write
+  // registers, because each data bit fans out to every macro row.
   pbr_ram_1r1w #(
       .DEPTH(N_ACCOUNTS),
       .WIDTH(NOTIONAL_W)
   ) u_reserved (
       .clk  (clk),
-      .we   (sweep_account | account_we),
-      .waddr(sweep_account ? sweep_account_addr : account_waddr),
-      .wdata(sweep_account ? NOTIONAL_W'(0) : account_wdata),
+      .we   (sweep_account | last_account_we),
+      .waddr(sweep_account ? sweep_account_addr : last_account),
+      .wdata(sweep_account ? NOTIONAL_W'(0) : last_reserved),
       .re   (ctx[FIRST].active),
       .raddr(ctx[FIRST].account),
       .rdata(reserved_rdata)
   );
 
+  // A read in the cycle of the late write returns the old word
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bypass_reserved_hit <= 1'b0;
+    end else begin
+      bypass_reserved_hit <= last_account_we & (ctx[FIRST].account == last_account);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    bypass_reserved <= last_reserved;
+  end
+
+  // The late write is older than the last commit, so it is merged first
   always_comb begin
     for (int s = FIRST + 1; s <= LAST - 1; s++) begin
-      if (s == FIRST + 1) reserved_seen[s] = reserved_rdata;
-      else reserved_seen[s] = reserved_q[s];
+      if (s == FIRST + 1) begin
+        reserved_seen[s] = bypass_reserved_hit ? bypass_reserved : reserved_rdata;
+      end else begin
+        reserved_seen[s] = reserved_q[s];
+      end
       if (last_account_we && account_match[s]) reserved_seen[s] = last_reserved;
     end
   end
@@ -359,19 +354,34 @@ module pbr_exposure
   end
 
   // Both candidates are compared and advanced before the forwarding select
-  logic use_last_reserved;
-  logic credit_over_stage;
-  logic credit_over_last;
+  logic                  use_last_reserved;
+  (* keep *)logic                  credit_over_stage;
+  (* keep *)logic                  credit_over_last;
+  logic [NOTIONAL_W-1:0] stage_sum;
+  logic [NOTIONAL_W-1:0] last_sum;
+
+  pbr_prefix_adder #(
+      .WIDTH(NOTIONAL_W)
+  ) u_stage_sum (
+      .a  (reserved_q[LAST]),
+      .b  (reserved_delta_q),
+      .sum(stage_sum)
+  );
+
+  pbr_prefix_adder #(
+      .WIDTH(NOTIONAL_W)
+  ) u_last_sum (
+      .a  (last_reserved),
+      .b  (reserved_delta_q),
+      .sum(last_sum)
+  );
 
   assign use_last_reserved = last_account_we & account_match[LAST];
   assign credit_over_stage = reserved_q[LAST] > credit_bound_q;
   assign credit_over_last = last_reserved > credit_bound_q;
   assign reserved = use_last_reserved ? last_reserved : reserved_q[LAST];
-  assign reserved_next     = use_last_reserved ? last_reserved + reserved_delta_q :
-      reserved_q[LAST] + reserved_delta_q;
+  assign reserved_next = use_last_reserved ? last_sum : stage_sum;
   assign account_we = active[LAST] & ctx[LAST].in_range & commit & reserved_change_q;
-  assign account_waddr = ctx[LAST].account;
-  assign account_wdata = reserved_next;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -382,7 +392,8 @@ module pbr_exposure
   end
 
   always_ff @(posedge clk) begin
-    last_reserved <= account_wdata;
+    last_account  <= ctx[LAST].account;
+    last_reserved <= reserved_next;
   end
 
   // ---------------------------------------------------------------------------
@@ -509,26 +520,73 @@ module pbr_exposure
     end
 
     // Tag compare at c5
-    view_t from_ram;
+    view_t                            from_ram;
+    wide_t                            ram_worst_long;
+    // The low bit only carries in
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic  [ WIDE_W:0]                ram_worst_short;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    logic                             hit_found;
+    logic                             hit_bank;
+    logic  [      1:0]                hit_way;
+    wide_t                            hit_position;
+    wide_t                            hit_open_buys;
+    wide_t                            hit_open_sells;
+    logic  [BANKS-1:0][PAIR_WAYS-1:0] ram_free;
 
     always_comb begin
-      from_ram = '0;
+      hit_found      = 1'b0;
+      hit_bank       = 1'b0;
+      hit_way        = '0;
+      hit_position   = '0;
+      hit_open_buys  = '0;
+      hit_open_sells = '0;
       for (int b = 0; b < BANKS; b++) begin
         for (int w = 0; w < PAIR_WAYS; w++) begin
-          from_ram.free[b][w] = ~rdata[b][w].valid;
+          ram_free[b][w] = ~rdata[b][w].valid;
           if (rdata[b][w].valid && rdata[b][w].account == ctx[FIRST+1].account &&
               rdata[b][w].sym_key == ctx[FIRST+1].sym_key) begin
-            from_ram.hit        = 1'b1;
-            from_ram.bank       = 1'(b);
-            from_ram.way        = 2'(w);
-            from_ram.position   = rdata[b][w].position;
-            from_ram.open_buys  = rdata[b][w].open_buys;
-            from_ram.open_sells = rdata[b][w].open_sells;
+            hit_found      = 1'b1;
+            hit_bank       = 1'(b);
+            hit_way        = 2'(w);
+            hit_position   = wide_t'(rdata[b][w].position);
+            hit_open_buys  = wide_t'({1'b0, rdata[b][w].open_buys});
+            hit_open_sells = wide_t'({1'b0, rdata[b][w].open_sells});
           end
         end
       end
-      from_ram.worst_long  = wide_t'(from_ram.position) + wide_t'({1'b0, from_ram.open_buys});
-      from_ram.worst_short = wide_t'({1'b0, from_ram.open_sells}) - wide_t'(from_ram.position);
+    end
+
+    // Worst cases on prefix adders, because they follow the tag compare. The
+    // short side adds the inverted position, with the carry in entering
+    // through a low bit set in both operands.
+    pbr_prefix_adder #(
+        .WIDTH(WIDE_W)
+    ) u_ram_worst_long (
+        .a  (hit_position),
+        .b  (hit_open_buys),
+        .sum(ram_worst_long)
+    );
+
+    pbr_prefix_adder #(
+        .WIDTH(WIDE_W + 1)
+    ) u_ram_worst_short (
+        .a  ({hit_open_sells, 1'b1}),
+        .b  ({~hit_position, 1'b1}),
+        .sum(ram_worst_short)
+    );
+
+    always_comb begin
+      from_ram.hit         = hit_found;
+      from_ram.bank        = hit_bank;
+      from_ram.way         = hit_way;
+      from_ram.position    = POS_W'(hit_position);
+      from_ram.open_buys   = POS_W'(hit_open_buys);
+      from_ram.open_sells  = POS_W'(hit_open_sells);
+      from_ram.worst_long  = ram_worst_long;
+      from_ram.worst_short = ram_worst_short[WIDE_W:1];
+      from_ram.free        = ram_free;
     end
 
     // The write that the RAM missed at c4 comes first
@@ -579,20 +637,28 @@ module pbr_exposure
       end
     end
 
-    // Position compares run on both candidates, the forwarding select comes last
+    // Position compares run on both candidates and are kept apart, because
+    // synthesis otherwise moves the forwarding select ahead of one shared
+    // compare and puts the high-fanout match at the head of the commit path.
     logic use_last_pair;
+    (* keep *)logic long_over_stage;
+    (* keep *)logic long_over_last;
+    (* keep *)logic short_over_stage;
+    (* keep *)logic short_over_last;
     logic long_over;
     logic short_over;
 
-    assign use_last_pair = last_write.we & pair_match[LAST];
-    assign long_over = use_last_pair ? (last_write.worst_long > long_bound_q) :
-        (view_q[LAST].worst_long > long_bound_q);
-    assign short_over = use_last_pair ? (last_write.worst_short > short_bound_q) :
-        (view_q[LAST].worst_short > short_bound_q);
-    assign long_fail = check_q & dq_any_q & ctx[LAST].buy & long_over;
-    assign short_fail = check_q & dq_any_q & ~ctx[LAST].buy & short_over;
-    assign pair_full = active[LAST] & need_pair_q & ~view.hit & ~any_free;
-    assign allocate = (need_pair_q | load) & ~view.hit & any_free;
+    assign use_last_pair    = last_write.we & pair_match[LAST];
+    assign long_over_stage  = view_q[LAST].worst_long > long_bound_q;
+    assign long_over_last   = last_write.worst_long > long_bound_q;
+    assign short_over_stage = view_q[LAST].worst_short > short_bound_q;
+    assign short_over_last  = last_write.worst_short > short_bound_q;
+    assign long_over        = use_last_pair ? long_over_last : long_over_stage;
+    assign short_over       = use_last_pair ? short_over_last : short_over_stage;
+    assign long_fail        = check_q & dq_any_q & ctx[LAST].buy & long_over;
+    assign short_fail       = check_q & dq_any_q & ~ctx[LAST].buy & short_over;
+    assign pair_full        = active[LAST] & need_pair_q & ~view.hit & ~any_free;
+    assign allocate         = (need_pair_q | load) & ~view.hit & any_free;
 
     // Entry after the op, with and without its commit
     entry_t changed;

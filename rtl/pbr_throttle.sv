@@ -530,7 +530,7 @@ module pbr_throttle
     low       = prefix_add(time_value[COST_W-1:0], step, 1'b0);
     high_more = prefix_add(time_value[TIME_W-1:COST_W], '0, 1'b1);
     high      = low[COST_W] ? high_more[COST_W-1:0] : time_value[TIME_W-1:COST_W];
-    return (time_value > now) ? {high, low[COST_W-1:0]} : now_plus_step;
+    return at_most(time_value, now) ? now_plus_step : {high, low[COST_W-1:0]};
   endfunction
 
   always_comb begin

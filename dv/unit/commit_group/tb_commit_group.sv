@@ -42,7 +42,10 @@ module tb_commit_group;
   // ---------------------------------------------------------------------------
   // Backdoor reads of committed state
   // ---------------------------------------------------------------------------
+  // The RAM is written a cycle after the commit, so the pending write counts
   function automatic logic [NOTIONAL_W-1:0] rtl_reserved(int account);
+    if (dut.u_exposure.last_account_we && int'(dut.u_exposure.last_account) == account)
+      return dut.u_exposure.last_reserved;
     return dut.u_exposure.u_reserved.g_flops.mem[account];
   endfunction
 

@@ -46,6 +46,10 @@ set rtl_args {}
 foreach define $defines {
   lappend rtl_args -define $define
 }
+# Units keep their borders, so registers that carry the same op in two units
+# are not merged into one net of high fanout
+set_keep_hierarchy pbr_ingress pbr_report_ingest pbr_sequencer pbr_symbol_resolver \
+    pbr_static_check pbr_commit_group pbr_response pbr_audit pbr_egress pbr_control
 read_rtl -top $top {*}$rtl_args {*}$files
 set_design_rules -same_polarity
 read_sdc syn/constraints.sdc

@@ -228,13 +228,13 @@ module pbr_reference
       .p  (scaled)
   );
 
-  // x / 10000, stages 5 to 11. The constant operand keeps wide blocks short.
+  // x / 10000, stages 5 to 11
   pbr_mult_pipe #(
       .A_W       (QUOTIENT_IN_W),
       .B_W       (RECIP_W),
       .P_W       (PRODUCT_W),
       .SUM_STAGES(5),
-      .BLOCK_W   (16)
+      .BLOCK_W   (8)
   ) u_divide (
       .clk(clk),
       .en (advance),

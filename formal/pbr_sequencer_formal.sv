@@ -352,6 +352,7 @@ module pbr_sequencer_formal
       h_control_flight :
       assert (control_flight == FLIGHT_W'(main_control) + FLIGHT_W'(skid_control));
       h_seq_count : assert (dut.seq_count == issued + SEQ_W'(buffer_flight));
+      h_seq_following : assert (dut.seq_following == dut.seq_count + 1'b1);
       h_main_seq : assert (!main_valid || main_op.seq == issued);
       h_skid_seq : assert (!skid_valid || skid_op.seq == issued + 1'b1);
       h_audit :

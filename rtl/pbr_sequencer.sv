@@ -323,11 +323,21 @@ module pbr_sequencer
   end
 
   // Sequence number
+  // The incremented value is held in its own register and its adder output
+  // is kept, because synthesis otherwise folds the late pick into the
+  // increment's carry chain.
+  logic [SEQ_W-1:0] seq_following;
+  (* keep *)logic [SEQ_W-1:0] seq_after_following;
+
+  assign seq_after_following = seq_following + 1'b1;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      seq_count <= '0;
+      seq_count     <= '0;
+      seq_following <= SEQ_W'(1);
     end else if (pick_any) begin
-      seq_count <= seq_count + 1'b1;
+      seq_count     <= seq_following;
+      seq_following <= seq_after_following;
     end
   end
 

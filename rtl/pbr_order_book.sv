@@ -620,12 +620,20 @@ module pbr_order_book
   end
 
   // Live count
+  // Both neighbours are formed from the register alone and kept, so the late
+  // commit only selects between them.
+  (* keep *)logic [LIVE_W-1:0] live_plus;
+  (* keep *)logic [LIVE_W-1:0] live_minus;
+
+  assign live_plus  = live_count + 1'b1;
+  assign live_minus = live_count - 1'b1;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       live_count <= '0;
     end else begin
-      if (do_insert) live_count <= live_count + 1'b1;
-      else if (do_remove) live_count <= live_count - 1'b1;
+      if (do_insert) live_count <= live_plus;
+      else if (do_remove) live_count <= live_minus;
     end
   end
 

@@ -43,7 +43,9 @@ PAIR_LIMIT_EN  0 or 1           1         Pair table and position limits
 AUDIT_EN       0 or 1           1         Audit stream
 ============== ================ ========= ======================================
 
-Derived widths: NOTIONAL_W = PRICE_W + QTY_W bits (reserved notional and
+N_SYMBOLS, N_ACCOUNTS, N_ORDERS and N_PAIRS must be powers of two, because
+the table hashes keep low bits, and a build with another value is refused at
+elaboration. Derived widths: NOTIONAL_W = PRICE_W + QTY_W bits (reserved notional and
 notional limits) and POS_W = QTY_W + 16 bits (positions, open quantities and
 position limits).
 
@@ -559,7 +561,8 @@ register reads as 0. The writes below are answered SLVERR and change nothing.
 * COMMIT with an undefined table ID or an index past the table's depth
 * ACCOUNT_KILL with an account of N_ACCOUNTS or more
 * SYM_CMD with command code 3
-* CTL_OP with code 0, 6 or 7
+* CTL_OP with code 0, 6 or 7, with a port of N_PORTS or more (read order), or
+  with an account of N_ACCOUNTS or more (every other operation)
 
 Write responses follow the rules below.
 

@@ -358,6 +358,13 @@ module pbr_control
   assign kill_global = kill_reg | kill_pin;
   assign kill_session = session_kill_reg;
 
+  // A control op on an account or port past the build's range would alias
+  // another one, so it is refused
+  logic ctl_target_ok;
+
+  assign ctl_target_ok = (wr_data[2:0] == CTL_READ_ORDER) ?
+      ({1'b0, shadow[0][27:24]} < 5'(N_PORTS)) : (shadow[0][15:0] < 16'(N_ACCOUNTS));
+
   // ---------------------------------------------------------------------------
   // Write sequencing
   // ---------------------------------------------------------------------------
@@ -544,7 +551,7 @@ module pbr_control
                 b_resp <= RESP_SLVERR;
               end
             end else if (wr_addr == ADDR_CTL_OP) begin
-              if (ctl_op_ok) begin
+              if (ctl_op_ok && ctl_target_ok) begin
                 wr_state <= WR_CTL_WAIT;
                 b_valid  <= 1'b0;
               end else begin

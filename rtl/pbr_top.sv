@@ -5,98 +5,111 @@
 module pbr_top
   import pbr_pkg::*;
 (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // Strategy ports
-    input  logic [N_PORTS-1:0]                     s_order_tvalid,
-    output logic [N_PORTS-1:0]                     s_order_tready,
-    input  logic [N_PORTS-1:0][AXIS_W-1:0]         s_order_tdata,
-    input  logic [N_PORTS-1:0][AXIS_KEEP_W-1:0]    s_order_tkeep,
-    input  logic [N_PORTS-1:0]                     s_order_tlast,
+    input  logic [N_PORTS-1:0]                  s_order_tvalid,
+    output logic [N_PORTS-1:0]                  s_order_tready,
+    input  logic [N_PORTS-1:0][     AXIS_W-1:0] s_order_tdata,
+    input  logic [N_PORTS-1:0][AXIS_KEEP_W-1:0] s_order_tkeep,
+    input  logic [N_PORTS-1:0]                  s_order_tlast,
 
     // Responses per strategy port
-    output logic [N_PORTS-1:0]                     m_resp_tvalid,
-    input  logic [N_PORTS-1:0]                     m_resp_tready,
-    output logic [N_PORTS-1:0][AXIS_W-1:0]         m_resp_tdata,
-    output logic [N_PORTS-1:0][AXIS_KEEP_W-1:0]    m_resp_tkeep,
-    output logic [N_PORTS-1:0]                     m_resp_tlast,
+    output logic [N_PORTS-1:0]                  m_resp_tvalid,
+    input  logic [N_PORTS-1:0]                  m_resp_tready,
+    output logic [N_PORTS-1:0][     AXIS_W-1:0] m_resp_tdata,
+    output logic [N_PORTS-1:0][AXIS_KEEP_W-1:0] m_resp_tkeep,
+    output logic [N_PORTS-1:0]                  m_resp_tlast,
 
     // Session streams
     output logic [N_SESSIONS-1:0]                  m_sess_tvalid,
     input  logic [N_SESSIONS-1:0]                  m_sess_tready,
-    output logic [N_SESSIONS-1:0][AXIS_W-1:0]      m_sess_tdata,
+    output logic [N_SESSIONS-1:0][     AXIS_W-1:0] m_sess_tdata,
     output logic [N_SESSIONS-1:0][AXIS_KEEP_W-1:0] m_sess_tkeep,
     output logic [N_SESSIONS-1:0]                  m_sess_tlast,
-    output logic [N_SESSIONS-1:0][TID_W-1:0]       m_sess_tid,
+    output logic [N_SESSIONS-1:0][      TID_W-1:0] m_sess_tid,
 
     // Reference prices
-    input  logic                                   s_ref_tvalid,
-    output logic                                   s_ref_tready,
-    input  logic [REF_W-1:0]                       s_ref_tdata,
+    input  logic             s_ref_tvalid,
+    output logic             s_ref_tready,
+    input  logic [REF_W-1:0] s_ref_tdata,
 
     // Execution reports
-    input  logic                                   s_rpt_tvalid,
-    output logic                                   s_rpt_tready,
-    input  logic [RPT_W-1:0]                       s_rpt_tdata,
+    input  logic             s_rpt_tvalid,
+    output logic             s_rpt_tready,
+    input  logic [RPT_W-1:0] s_rpt_tdata,
 
     // Audit stream
-    output logic                                   m_audit_tvalid,
-    input  logic                                   m_audit_tready,
-    output logic [AUDIT_W-1:0]                     m_audit_tdata,
+    output logic               m_audit_tvalid,
+    input  logic               m_audit_tready,
+    output logic [AUDIT_W-1:0] m_audit_tdata,
 
     // Time of day and kill pin
-    input  logic [TIME_W-1:0]                      tod,
-    input  logic                                   kill_in,
+    input logic [TIME_W-1:0] tod,
+    input logic              kill_in,
 
     // AXI4-Lite slave
-    input  logic                                   s_axil_awvalid,
-    output logic                                   s_axil_awready,
-    input  logic [AXIL_ADDR_W-1:0]                 s_axil_awaddr,
-    input  logic                                   s_axil_wvalid,
-    output logic                                   s_axil_wready,
-    input  logic [AXIL_DATA_W-1:0]                 s_axil_wdata,
-    input  logic [AXIL_DATA_W/8-1:0]               s_axil_wstrb,
-    output logic                                   s_axil_bvalid,
-    input  logic                                   s_axil_bready,
-    output logic [1:0]                             s_axil_bresp,
-    input  logic                                   s_axil_arvalid,
-    output logic                                   s_axil_arready,
-    input  logic [AXIL_ADDR_W-1:0]                 s_axil_araddr,
-    output logic                                   s_axil_rvalid,
-    input  logic                                   s_axil_rready,
-    output logic [AXIL_DATA_W-1:0]                 s_axil_rdata,
-    output logic [1:0]                             s_axil_rresp,
+    input  logic                     s_axil_awvalid,
+    output logic                     s_axil_awready,
+    input  logic [  AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  logic                     s_axil_wvalid,
+    output logic                     s_axil_wready,
+    input  logic [  AXIL_DATA_W-1:0] s_axil_wdata,
+    input  logic [AXIL_DATA_W/8-1:0] s_axil_wstrb,
+    output logic                     s_axil_bvalid,
+    input  logic                     s_axil_bready,
+    output logic [              1:0] s_axil_bresp,
+    input  logic                     s_axil_arvalid,
+    output logic                     s_axil_arready,
+    input  logic [  AXIL_ADDR_W-1:0] s_axil_araddr,
+    output logic                     s_axil_rvalid,
+    input  logic                     s_axil_rready,
+    output logic [  AXIL_DATA_W-1:0] s_axil_rdata,
+    output logic [              1:0] s_axil_rresp,
 
-    output logic                                   init_done
+    output logic init_done
 );
+
+  // ---------------------------------------------------------------------------
+  // Build checks
+  // ---------------------------------------------------------------------------
+  // Table hashes keep low bits, so hashed and account tables need a power of
+  // two for their depth
+  localparam bit SIZES_POW2 = ((N_SYMBOLS & (N_SYMBOLS - 1)) == 0) &&
+      ((N_ACCOUNTS & (N_ACCOUNTS - 1)) == 0) && ((N_ORDERS & (N_ORDERS - 1)) == 0) &&
+      ((N_PAIRS & (N_PAIRS - 1)) == 0);
+
+  if (!SIZES_POW2) begin : g_size_error
+    $error("N_SYMBOLS, N_ACCOUNTS, N_ORDERS and N_PAIRS must be powers of two");
+  end
 
   // ---------------------------------------------------------------------------
   // Channels
   // ---------------------------------------------------------------------------
-  pbr_chan_if #(.T(req_t))        req_c[N_PORTS] ();
-  pbr_chan_if #(.T(beat_t))       payload_c[N_PORTS] ();
-  pbr_chan_if #(.T(rpt_req_t))    rpt_c ();
-  pbr_chan_if #(.T(ctl_req_t))    ctl_c ();
-  pbr_chan_if #(.T(op_t))         issue_c ();
-  pbr_chan_if #(.T(sym_res_t))    sym_c ();
+  pbr_chan_if #(.T(req_t)) req_c[N_PORTS] ();
+  pbr_chan_if #(.T(beat_t)) payload_c[N_PORTS] ();
+  pbr_chan_if #(.T(rpt_req_t)) rpt_c ();
+  pbr_chan_if #(.T(ctl_req_t)) ctl_c ();
+  pbr_chan_if #(.T(op_t)) issue_c ();
+  pbr_chan_if #(.T(sym_res_t)) sym_c ();
   pbr_chan_if #(.T(static_res_t)) static_c ();
-  pbr_chan_if #(.T(verdict_t))    verdict_c ();
-  pbr_chan_if #(.T(sym_cmd_t))    sym_cmd_c ();
-  pbr_chan_if #(.T(audit_evt_t))  evt_c ();
-  pbr_cfg_if                      cfg_c ();
+  pbr_chan_if #(.T(verdict_t)) verdict_c ();
+  pbr_chan_if #(.T(sym_cmd_t)) sym_cmd_c ();
+  pbr_chan_if #(.T(audit_evt_t)) evt_c ();
+  pbr_cfg_if cfg_c ();
 
-  logic                  cfg_busy;
-  logic                  kill_global;
-  logic [N_SESSIONS-1:0] kill_session;
-  sym_status_e           sym_status;
-  logic                  sym_clear_valid;
-  logic [SYM_IDX_W-1:0]  sym_clear_index;
-  logic                  sym_clear_done;
-  logic [SEQ_W-1:0]      next_seq;
-  logic [N_PORTS-1:0]    resp_credit;
-  logic                  audit_credit;
-  logic                  ref_dropped;
+  logic                         cfg_busy;
+  logic                         kill_global;
+  logic        [N_SESSIONS-1:0] kill_session;
+  sym_status_e                  sym_status;
+  logic                         sym_clear_valid;
+  logic        [ SYM_IDX_W-1:0] sym_clear_index;
+  logic                         sym_clear_done;
+  logic        [     SEQ_W-1:0] next_seq;
+  logic        [   N_PORTS-1:0] resp_credit;
+  logic                         audit_credit;
+  logic                         ref_dropped;
 
   // ---------------------------------------------------------------------------
   // Ingress adapters

@@ -1184,7 +1184,13 @@ module tb_pbr_control;
     logic [31:0] status;
     logic [1:0] resp;
 
-    write_shadow(0, $urandom);
+    // Account and port inside the build's range
+    write_shadow(0, {
+                 4'($urandom),
+                 4'($urandom_range(N_PORTS - 1)),
+                 8'($urandom),
+                 16'($urandom_range(N_ACCOUNTS - 1))
+                 });
     write_shadow(1, $urandom);
     write_shadow(2, $urandom);
     write_shadow(3, $urandom);
@@ -1240,8 +1246,17 @@ module tb_pbr_control;
     check_write(R_CTL_OP, 32'h0, SLVERR);
     check_write(R_CTL_OP, 32'h6, SLVERR);
     check_write(R_CTL_OP, 32'h7, SLVERR);
+
+    // An account or port past the build's range is refused
+    write_shadow(0, {4'd0, 4'd0, 8'd0, 16'(N_ACCOUNTS)});
+    check_write(R_CTL_OP, 32'(CTL_READ_ACCOUNT), SLVERR);
+    check_write(R_CTL_OP, 32'(CTL_LOAD_POSITION), SLVERR);
+    if (N_PORTS < 16) begin
+      write_shadow(0, {4'd0, 4'(N_PORTS), 8'd0, 16'd0});
+      check_write(R_CTL_OP, 32'(CTL_READ_ORDER), SLVERR);
+    end
     settle();
-    if (ctl_taken.size() != 0) fail("undefined control op was sent");
+    if (ctl_taken.size() != 0) fail("refused control op was sent");
   endtask
 
   // ---------------------------------------------------------------------------

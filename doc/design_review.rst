@@ -10,7 +10,7 @@ Findings
 The architecture plan was reviewed against the requirements by reviewers who
 had no part in it, working concrete cases through it. A second reading of the
 plan added four cases (R2 rows), and the review and verification of the
-implementation four more (R3 rows). Each finding below is a case that failed on
+implementation six more (R3 rows). Each finding below is a case that failed on
 the plan, with its severity, the change made to the design and the test or
 run that covers it. The tests named are registered in the lists under dv/lists and
 run by ``make test``, and the proofs by ``make formal``.
@@ -176,3 +176,18 @@ run by ``make test``, and the proofs by ``make formal``.
      - Bounds are computed before the commit cycle. The path is reported by
        synthesis.
      - ``make synth`` (see the README for the figure).
+   * - R3-5
+     - A table size that is not a power of two (N_ORDERS of 3,000) let the
+       bucket hashes address past the book index and pair tables, so live
+       orders were lost.
+     - High
+     - Table sizes must be powers of two, and other values are refused at
+       elaboration.
+     - ``make lint`` refuses such a build (elaboration error in ``pbr_top``).
+   * - R3-6
+     - A control operation on account 1,030 at N_ACCOUNTS of 1,024 was cut to
+       account 6 and loaded that account's position.
+     - Medium
+     - CTL_OP with an account or port past the build's range is answered
+       SLVERR and sends nothing.
+     - Unit ``control_*``.

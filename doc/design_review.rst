@@ -183,7 +183,8 @@ run by ``make test``, and the proofs by ``make formal``.
      - High
      - Table sizes must be powers of two, and other values are refused at
        elaboration.
-     - ``make lint`` refuses such a build (elaboration error in ``pbr_top``).
+     - The elaboration check in ``pbr_top``, run by hand on a build with
+       N_ORDERS of 3,000, which lint refuses.
    * - R3-6
      - A control operation on account 1,030 at N_ACCOUNTS of 1,024 was cut to
        account 6 and loaded that account's position.

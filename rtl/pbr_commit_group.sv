@@ -24,10 +24,14 @@ module pbr_commit_group
   // ---------------------------------------------------------------------------
   // Check groups
   // ---------------------------------------------------------------------------
-  localparam check_map_t BOOK_MASK = 32'h03E0_0000;
+  localparam check_map_t BOOK_MASK = (32'd1 << CHK_DUPLICATE_ID) | (32'd1 << CHK_UNKNOWN_ID) |
+      (32'd1 << CHK_MISMATCH) | (32'd1 << CHK_PENDING) | (32'd1 << CHK_BOOK_FULL);
   localparam check_map_t STATIC_MASK = ~COMMIT_MASK;
-  localparam check_map_t CANCEL_MASK = 32'h00C0_000F;
-  localparam check_map_t REPLACE_MASK = ~32'h0620_0000;
+  localparam check_map_t CANCEL_MASK = (32'd1 << CHK_MALFORMED) | (32'd1 << CHK_BAD_SESSION) |
+      (32'd1 << CHK_BAD_ACCOUNT) | (32'd1 << CHK_BAD_SIDE) | (32'd1 << CHK_UNKNOWN_ID) |
+      (32'd1 << CHK_MISMATCH);
+  localparam check_map_t REPLACE_MASK = ~((32'd1 << CHK_DUPLICATE_ID) | (32'd1 << CHK_BOOK_FULL) |
+      (32'd1 << CHK_PAIR_FULL));
   localparam int unsigned FIRST = 3;
   localparam int unsigned LAST = 8;
 

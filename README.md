@@ -95,7 +95,7 @@ Each line is a known issue with its reason. None of them fails CI.
 
 - Place and route (`make pnr`), the equivalence check of routed netlists and
   the gate-level test from an unknown state have not been built or run. The
-  default build synthesizes to about 543,000 cells and 5,088 register-file
+  default build synthesizes to 544,089 cells and 5,088 register-file
   macros, far past the 40,000 cells that a whole-block run may take, so a
   release must route reduced sizes or unit by unit, and that flow does not
   exist yet.

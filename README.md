@@ -123,8 +123,8 @@ Each line is a known issue with its reason. None of them fails CI.
 - The egress payload buffers are flop arrays with two read ports, outside the
   RAM wrapper (4,096 bits each, within the wrapper's flop limit), because the
   wrapper's single registered read port cannot feed the c10 egress beat.
-- The exposure engine, the throttles, the book free list and the session
-  arbiters have no bound checker of their own yet; they are checked by their
-  unit tests and the top-level scoreboard.
+- The exposure checker reads the pair table by upward names, because the
+  pair table sits in a block that the minimum build leaves out, and its
+  single-way property checks the stored rows, not the forwarded view.
 - Verilator prints width warnings on testbench files. They stop nothing and
   have not been cleaned up.

@@ -69,5 +69,11 @@ for result in "$out"/*.result; do
     *) other=$((other + 1)); echo "NOT RUN $id: $status" ;;
   esac
 done
+expected=$(grep -vc '^#' "$table")
+missing=$((expected - killed - survived - waived - other))
+if [ "$missing" -ne 0 ]; then
+  echo "NOT RUN: $missing rows of $table gave no result"
+  other=$((other + missing))
+fi
 echo "mutants: $killed killed, $survived survived, $waived waived, $other not run"
 [ "$survived" -eq 0 ] && [ "$other" -eq 0 ] && [ "$waived" -le 2 ]

@@ -4,7 +4,7 @@
 
 include tools/tools.mk
 
-BUILDS    := min default max
+BUILDS    := min default max layout
 OUT       := build
 LISTS     := $(wildcard dv/lists/*.list)
 VERILATOR ?= verilator

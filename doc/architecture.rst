@@ -393,7 +393,7 @@ Table                       Instance below ``pbr_top``                          
 =========================== ========================================================= ====== ===== ========= =======
 Cuckoo ways (2)             ``u_symbol_resolver.u_way0``, ``u_way1``                  16,384 87    1,425,408 2 x 256
 Slot owners (2)             ``u_symbol_resolver.u_inserter.g_owner[w].u_owner``       16,384 15    245,760   2 x 128
-Key directory               ``u_symbol_resolver.u_inserter.u_dir``                    16,384 73    1,196,032 256
+Key directory               ``u_symbol_resolver.u_inserter.u_directory``              16,384 73    1,196,032 256
 Account order limits        ``u_static_check.u_order_limits``                         1,024  128   131,072   16
 Symbol attributes           ``u_static_check.u_attributes``                           16,384 3     49,152    128
 Reference                   ``u_static_check.u_reference.u_table``                    16,384 192   3,145,728 384

@@ -43,19 +43,19 @@ module pbr_cuckoo_inserter
 
   typedef enum logic [4:0] {
     ST_IDLE,
-    ST_FIND_OWN,
-    ST_FIND_DIR0,
-    ST_FIND_DIR1,
+    ST_FIND_OWNER,
+    ST_FIND_DIRECTORY0,
+    ST_FIND_DIRECTORY1,
     ST_MATCH,
     ST_ACT,
     ST_CLEAR,
     ST_WALK_START,
-    ST_WALK_OWN,
-    ST_WALK_DIR,
+    ST_WALK_OWNER,
+    ST_WALK_DIRECTORY,
     ST_WALK_CHECK,
     ST_WALK_FAIL,
-    ST_EXEC_READ,
-    ST_EXEC_WRITE,
+    ST_MOVE_READ,
+    ST_MOVE_WRITE,
     ST_HEAD,
     ST_STASH_PUT,
     ST_STASH_CLEAR,
@@ -71,66 +71,66 @@ module pbr_cuckoo_inserter
 
   localparam int unsigned REHOME_W = STASH_POS_W + 1;
 
-  state_e                        state;
-  logic                          swept;
-  job_e                          job;
-  sym_status_e                   status_q;
+  state_e                           state;
+  logic                             swept;
+  job_e                             job;
+  sym_status_e                      status_q;
 
   // Key being placed, deleted or reclassed
-  logic        [      KEY_W-1:0] cur_key;
-  logic        [  SYM_IDX_W-1:0] cur_idx;
-  logic        [    CLASS_W-1:0] cur_tick;
-  logic        [    CLASS_W-1:0] cur_lot;
-  logic        [  SYM_WAY_W-1:0] cur_slot         [       2];
-  logic                          cur_bad_index;
+  logic           [      KEY_W-1:0] job_key;
+  logic           [  SYM_IDX_W-1:0] job_idx;
+  logic           [    CLASS_W-1:0] job_tick;
+  logic           [    CLASS_W-1:0] job_lot;
+  logic           [  SYM_WAY_W-1:0] job_slot         [       2];
+  logic                             job_bad_index;
 
   // Find results
-  logic        [            1:0] occ_valid;
-  logic        [  SYM_IDX_W-1:0] occ_idx          [       2];
-  logic                          idx_used;
-  logic        [            1:0] match;
-  logic                          stash_hit;
-  logic        [STASH_POS_W-1:0] stash_pos;
+  logic           [            1:0] occupant_valid;
+  logic           [  SYM_IDX_W-1:0] occupant_idx     [       2];
+  logic                             idx_used;
+  logic           [            1:0] match;
+  logic                             stash_hit;
+  logic           [STASH_POS_W-1:0] stash_pos;
 
   // Displacement path: victim[i] sits in path slot i and moves to slot i + 1
-  logic        [   PATH_LEN-1:0] path_way;
-  logic        [  SYM_WAY_W-1:0] path_slot        [PATH_LEN];
-  logic        [  SYM_IDX_W-1:0] victim           [PATH_LEN];
-  logic        [     KICK_W-1:0] depth;
-  logic                          walk_way;
-  logic                          next_way;
-  logic        [  SYM_WAY_W-1:0] next_slot;
-  logic        [   REHOME_W-1:0] rehome_pos;
+  logic           [   PATH_LEN-1:0] path_way;
+  logic           [  SYM_WAY_W-1:0] path_slot        [PATH_LEN];
+  logic           [  SYM_IDX_W-1:0] victim           [PATH_LEN];
+  logic           [     KICK_W-1:0] depth;
+  logic                             walk_way;
+  logic                             next_way;
+  logic           [  SYM_WAY_W-1:0] next_slot;
+  logic           [   REHOME_W-1:0] rehome_pos;
 
   // Directory RAM ports
-  logic        [            1:0] own_re;
-  logic        [  SYM_WAY_W-1:0] own_raddr        [       2];
-  sym_owner_t                    own_rdata        [       2];
-  logic        [            1:0] own_we;
-  logic        [  SYM_WAY_W-1:0] own_waddr;
-  sym_owner_t                    own_wdata;
+  logic           [            1:0] owner_re;
+  logic           [  SYM_WAY_W-1:0] owner_raddr      [       2];
+  sym_owner_t                       owner_rdata      [       2];
+  logic           [            1:0] owner_we;
+  logic           [  SYM_WAY_W-1:0] owner_waddr;
+  sym_owner_t                       owner_wdata;
 
-  logic                          dir_re;
-  logic        [  SYM_IDX_W-1:0] dir_raddr;
-  sym_dir_t                      dir_rdata;
-  logic                          dir_we;
-  logic        [  SYM_IDX_W-1:0] dir_waddr;
-  sym_dir_t                      dir_wdata;
+  logic                             directory_re;
+  logic           [  SYM_IDX_W-1:0] directory_raddr;
+  sym_directory_t                   directory_rdata;
+  logic                             directory_we;
+  logic           [  SYM_IDX_W-1:0] directory_waddr;
+  sym_directory_t                   directory_wdata;
 
   // Decode helpers
-  logic                          sweep_hit;
-  logic                          cmd_fire;
-  logic                          key_present;
-  logic        [STASH_POS_W-1:0] stash_free_pos;
-  logic                          stash_full;
-  logic                          revisit;
-  sym_owner_t                    walk_owner;
-  logic        [STASH_POS_W-1:0] rehome_found_pos;
-  logic                          rehome_found;
-  logic        [  SYM_WAY_W-1:0] exec_slot;
-  logic                          exec_way;
-  logic        [     KICK_W-1:0] exec_step;
-  logic        [     KICK_W-1:0] prev_step;
+  logic                             sweep_hit;
+  logic                             cmd_fire;
+  logic                             key_present;
+  logic           [STASH_POS_W-1:0] stash_free_pos;
+  logic                             stash_full;
+  logic                             revisit;
+  sym_owner_t                       walk_owner;
+  logic           [STASH_POS_W-1:0] rehome_found_pos;
+  logic                             rehome_found;
+  logic           [  SYM_WAY_W-1:0] move_slot;
+  logic                             move_way;
+  logic           [     KICK_W-1:0] move_step;
+  logic           [     KICK_W-1:0] previous_step;
 
   if (N_SYMBOLS >= SWEEP_DEPTH) begin : g_sweep_full
     assign sweep_hit = sweep;
@@ -142,15 +142,15 @@ module pbr_cuckoo_inserter
   assign status    = status_q;
 
   assign clear_valid = (state == ST_CLEAR);
-  assign clear_index = cur_idx;
+  assign clear_index = job_idx;
 
   assign key_present = idx_used | (|match) | stash_hit;
   assign stash_full  = &stash_occupied;
-  assign walk_owner  = own_rdata[path_way[depth]];
-  assign exec_step   = depth + 1'b1;
-  assign exec_way    = path_way[exec_step];
-  assign exec_slot   = path_slot[exec_step];
-  assign prev_step   = depth - 1'b1;
+  assign walk_owner  = owner_rdata[path_way[depth]];
+  assign move_step   = depth + 1'b1;
+  assign move_way    = path_way[move_step];
+  assign move_slot   = path_slot[move_step];
+  assign previous_step   = depth - 1'b1;
 
   // ---------------------------------------------------------------------------
   // Directory tables
@@ -161,26 +161,26 @@ module pbr_cuckoo_inserter
         .WIDTH($bits(sym_owner_t))
     ) u_owner (
         .clk  (clk),
-        .we   (own_we[w]),
-        .waddr(own_waddr),
-        .wdata(own_wdata),
-        .re   (own_re[w]),
-        .raddr(own_raddr[w]),
-        .rdata(own_rdata[w])
+        .we   (owner_we[w]),
+        .waddr(owner_waddr),
+        .wdata(owner_wdata),
+        .re   (owner_re[w]),
+        .raddr(owner_raddr[w]),
+        .rdata(owner_rdata[w])
     );
   end
 
   pbr_ram_1r1w #(
       .DEPTH(N_SYMBOLS),
-      .WIDTH($bits(sym_dir_t))
-  ) u_dir (
+      .WIDTH($bits(sym_directory_t))
+  ) u_directory (
       .clk  (clk),
-      .we   (dir_we),
-      .waddr(dir_waddr),
-      .wdata(dir_wdata),
-      .re   (dir_re),
-      .raddr(dir_raddr),
-      .rdata(dir_rdata)
+      .we   (directory_we),
+      .waddr(directory_waddr),
+      .wdata(directory_wdata),
+      .re   (directory_re),
+      .raddr(directory_raddr),
+      .rdata(directory_rdata)
   );
 
   // ---------------------------------------------------------------------------
@@ -204,7 +204,7 @@ module pbr_cuckoo_inserter
     end
   end
 
-  assign stash_find_key = cur_key;
+  assign stash_find_key = job_key;
   assign stash_read_pos = (state == ST_REHOME_NEXT) ? rehome_found_pos : stash_pos;
 
   // ---------------------------------------------------------------------------
@@ -226,151 +226,151 @@ module pbr_cuckoo_inserter
   // Table reads and writes
   // ---------------------------------------------------------------------------
   always_comb begin
-    own_re       = '0;
-    own_raddr[0] = cur_slot[0];
-    own_raddr[1] = cur_slot[1];
-    dir_re       = 1'b0;
-    dir_raddr    = cur_idx;
+    owner_re        = '0;
+    owner_raddr[0]  = job_slot[0];
+    owner_raddr[1]  = job_slot[1];
+    directory_re    = 1'b0;
+    directory_raddr = job_idx;
 
-    own_we       = '0;
-    own_waddr    = path_slot[0];
-    own_wdata    = '0;
-    way_we       = '0;
-    way_waddr    = path_slot[0];
-    way_wdata    = '0;
-    dir_we       = 1'b0;
-    dir_waddr    = cur_idx;
-    dir_wdata    = '0;
-    stash_we     = 1'b0;
-    stash_wpos   = stash_pos;
-    stash_wdata  = '0;
+    owner_we        = '0;
+    owner_waddr     = path_slot[0];
+    owner_wdata     = '0;
+    way_we          = '0;
+    way_waddr       = path_slot[0];
+    way_wdata       = '0;
+    directory_we    = 1'b0;
+    directory_waddr = job_idx;
+    directory_wdata = '0;
+    stash_we        = 1'b0;
+    stash_wpos      = stash_pos;
+    stash_wdata     = '0;
 
     case (state)
-      ST_FIND_OWN: begin
-        own_re = 2'b11;
-        dir_re = 1'b1;
+      ST_FIND_OWNER: begin
+        owner_re = 2'b11;
+        directory_re = 1'b1;
       end
 
-      ST_FIND_DIR0: begin
-        dir_re    = 1'b1;
-        dir_raddr = own_rdata[0].sym_idx;
+      ST_FIND_DIRECTORY0: begin
+        directory_re    = 1'b1;
+        directory_raddr = owner_rdata[0].sym_idx;
       end
 
-      ST_FIND_DIR1: begin
-        dir_re    = 1'b1;
-        dir_raddr = occ_idx[1];
+      ST_FIND_DIRECTORY1: begin
+        directory_re    = 1'b1;
+        directory_raddr = occupant_idx[1];
       end
 
       ST_ACT: begin
         if (job == JOB_DELETE) begin
-          way_waddr = match[0] ? cur_slot[0] : cur_slot[1];
-          own_waddr = way_waddr;
-          dir_waddr = match[0] ? occ_idx[0] : occ_idx[1];
+          way_waddr = match[0] ? job_slot[0] : job_slot[1];
+          owner_waddr = way_waddr;
+          directory_waddr = match[0] ? occupant_idx[0] : occupant_idx[1];
           if (match[0] || match[1]) begin
             way_we[0] = match[0];
             way_we[1] = !match[0];
-            own_we    = way_we;
-            dir_we    = 1'b1;
+            owner_we    = way_we;
+            directory_we    = 1'b1;
           end else if (stash_hit) begin
             stash_we  = 1'b1;
-            dir_we    = 1'b1;
-            dir_waddr = stash_read_entry.sym_idx;
+            directory_we    = 1'b1;
+            directory_waddr = stash_read_entry.sym_idx;
           end
         end else if (job == JOB_SET_CLASS) begin
-          way_waddr            = match[0] ? cur_slot[0] : cur_slot[1];
-          way_wdata.valid      = 1'b1;
-          way_wdata.key        = cur_key;
-          way_wdata.sym_idx    = match[0] ? occ_idx[0] : occ_idx[1];
-          way_wdata.tick_class = cur_tick;
-          way_wdata.lot_class  = cur_lot;
-          dir_waddr            = way_wdata.sym_idx;
-          dir_wdata.valid      = 1'b1;
-          dir_wdata.key        = cur_key;
-          dir_wdata.tick_class = cur_tick;
-          dir_wdata.lot_class  = cur_lot;
+          way_waddr                  = match[0] ? job_slot[0] : job_slot[1];
+          way_wdata.valid            = 1'b1;
+          way_wdata.key              = job_key;
+          way_wdata.sym_idx          = match[0] ? occupant_idx[0] : occupant_idx[1];
+          way_wdata.tick_class       = job_tick;
+          way_wdata.lot_class        = job_lot;
+          directory_waddr            = way_wdata.sym_idx;
+          directory_wdata.valid      = 1'b1;
+          directory_wdata.key        = job_key;
+          directory_wdata.tick_class = job_tick;
+          directory_wdata.lot_class  = job_lot;
           if (match[0] || match[1]) begin
             way_we[0] = match[0];
             way_we[1] = !match[0];
-            dir_we    = 1'b1;
+            directory_we    = 1'b1;
           end else if (stash_hit) begin
             stash_we               = 1'b1;
             stash_wdata            = stash_read_entry;
-            stash_wdata.tick_class = cur_tick;
-            stash_wdata.lot_class  = cur_lot;
-            dir_waddr              = stash_read_entry.sym_idx;
-            dir_we                 = 1'b1;
+            stash_wdata.tick_class = job_tick;
+            stash_wdata.lot_class  = job_lot;
+            directory_waddr        = stash_read_entry.sym_idx;
+            directory_we           = 1'b1;
           end
         end
       end
 
       ST_WALK_START: begin
-        own_re[walk_way] = 1'b1;
+        owner_re[walk_way] = 1'b1;
       end
 
-      ST_WALK_OWN: begin
-        dir_re    = 1'b1;
-        dir_raddr = walk_owner.sym_idx;
+      ST_WALK_OWNER: begin
+        directory_re    = 1'b1;
+        directory_raddr = walk_owner.sym_idx;
       end
 
       ST_WALK_CHECK: begin
-        own_re[next_way]    = !revisit;
-        own_raddr[next_way] = next_slot;
+        owner_re[next_way]    = !revisit;
+        owner_raddr[next_way] = next_slot;
       end
 
       // Victims are written from the free end back toward the new key, one
       // slot per cycle, so every key is in its new slot before its old slot is
       // overwritten and a lookup always finds it in one of them.
-      ST_EXEC_READ: begin
-        dir_re    = 1'b1;
-        dir_raddr = victim[depth];
+      ST_MOVE_READ: begin
+        directory_re    = 1'b1;
+        directory_raddr = victim[depth];
       end
 
-      ST_EXEC_WRITE: begin
-        way_we[exec_way]     = 1'b1;
-        way_waddr            = exec_slot;
+      ST_MOVE_WRITE: begin
+        way_we[move_way]     = 1'b1;
+        way_waddr            = move_slot;
         way_wdata.valid      = 1'b1;
-        way_wdata.key        = dir_rdata.key;
+        way_wdata.key        = directory_rdata.key;
         way_wdata.sym_idx    = victim[depth];
-        way_wdata.tick_class = dir_rdata.tick_class;
-        way_wdata.lot_class  = dir_rdata.lot_class;
-        own_we[exec_way]     = 1'b1;
-        own_waddr            = exec_slot;
-        own_wdata.valid      = 1'b1;
-        own_wdata.sym_idx    = victim[depth];
-        dir_re               = (depth != '0);
-        dir_raddr            = victim[prev_step];
+        way_wdata.tick_class = directory_rdata.tick_class;
+        way_wdata.lot_class  = directory_rdata.lot_class;
+        owner_we[move_way]   = 1'b1;
+        owner_waddr          = move_slot;
+        owner_wdata.valid    = 1'b1;
+        owner_wdata.sym_idx  = victim[depth];
+        directory_re         = (depth != '0);
+        directory_raddr      = victim[previous_step];
       end
 
       ST_HEAD: begin
-        way_we[path_way[0]]  = 1'b1;
-        way_wdata.valid      = 1'b1;
-        way_wdata.key        = cur_key;
-        way_wdata.sym_idx    = cur_idx;
-        way_wdata.tick_class = cur_tick;
-        way_wdata.lot_class  = cur_lot;
-        own_we[path_way[0]]  = 1'b1;
-        own_wdata.valid      = 1'b1;
-        own_wdata.sym_idx    = cur_idx;
-        dir_we               = (job == JOB_INSERT);
-        dir_wdata.valid      = 1'b1;
-        dir_wdata.key        = cur_key;
-        dir_wdata.tick_class = cur_tick;
-        dir_wdata.lot_class  = cur_lot;
+        way_we[path_way[0]]        = 1'b1;
+        way_wdata.valid            = 1'b1;
+        way_wdata.key              = job_key;
+        way_wdata.sym_idx          = job_idx;
+        way_wdata.tick_class       = job_tick;
+        way_wdata.lot_class        = job_lot;
+        owner_we[path_way[0]]      = 1'b1;
+        owner_wdata.valid          = 1'b1;
+        owner_wdata.sym_idx        = job_idx;
+        directory_we               = (job == JOB_INSERT);
+        directory_wdata.valid      = 1'b1;
+        directory_wdata.key        = job_key;
+        directory_wdata.tick_class = job_tick;
+        directory_wdata.lot_class  = job_lot;
       end
 
       ST_STASH_PUT: begin
-        stash_we               = 1'b1;
-        stash_wpos             = stash_free_pos;
-        stash_wdata.valid      = 1'b1;
-        stash_wdata.key        = cur_key;
-        stash_wdata.sym_idx    = cur_idx;
-        stash_wdata.tick_class = cur_tick;
-        stash_wdata.lot_class  = cur_lot;
-        dir_we                 = 1'b1;
-        dir_wdata.valid        = 1'b1;
-        dir_wdata.key          = cur_key;
-        dir_wdata.tick_class   = cur_tick;
-        dir_wdata.lot_class    = cur_lot;
+        stash_we                   = 1'b1;
+        stash_wpos                 = stash_free_pos;
+        stash_wdata.valid          = 1'b1;
+        stash_wdata.key            = job_key;
+        stash_wdata.sym_idx        = job_idx;
+        stash_wdata.tick_class     = job_tick;
+        stash_wdata.lot_class      = job_lot;
+        directory_we               = 1'b1;
+        directory_wdata.valid      = 1'b1;
+        directory_wdata.key        = job_key;
+        directory_wdata.tick_class = job_tick;
+        directory_wdata.lot_class  = job_lot;
       end
 
       // A lookup that read the ways in the cycle of the head write compares the
@@ -388,12 +388,12 @@ module pbr_cuckoo_inserter
       way_we    = {2{sweep_hit}};
       way_waddr = sweep_addr[SYM_WAY_W-1:0];
       way_wdata = '0;
-      own_we    = {2{sweep_hit}};
-      own_waddr = sweep_addr[SYM_WAY_W-1:0];
-      own_wdata = '0;
-      dir_we    = sweep_hit;
-      dir_waddr = sweep_addr[SYM_IDX_W-1:0];
-      dir_wdata = '0;
+      owner_we    = {2{sweep_hit}};
+      owner_waddr = sweep_addr[SYM_WAY_W-1:0];
+      owner_wdata = '0;
+      directory_we    = sweep_hit;
+      directory_waddr = sweep_addr[SYM_IDX_W-1:0];
+      directory_wdata = '0;
       stash_we  = 1'b0;
     end
   end
@@ -419,7 +419,7 @@ module pbr_cuckoo_inserter
         ST_IDLE: begin
           if (cmd_fire) begin
             status_q <= SYM_ST_BUSY;
-            state    <= ST_FIND_OWN;
+            state    <= ST_FIND_OWNER;
             case (cmd_data.cmd)
               SYM_CMD_INSERT:    job <= JOB_INSERT;
               SYM_CMD_DELETE:    job <= JOB_DELETE;
@@ -432,16 +432,16 @@ module pbr_cuckoo_inserter
           end
         end
 
-        ST_FIND_OWN:  state <= ST_FIND_DIR0;
-        ST_FIND_DIR0: state <= ST_FIND_DIR1;
-        ST_FIND_DIR1: state <= ST_MATCH;
-        ST_MATCH:     state <= ST_ACT;
+        ST_FIND_OWNER:      state <= ST_FIND_DIRECTORY0;
+        ST_FIND_DIRECTORY0: state <= ST_FIND_DIRECTORY1;
+        ST_FIND_DIRECTORY1: state <= ST_MATCH;
+        ST_MATCH:           state <= ST_ACT;
 
         ST_ACT: begin
           walk_way <= 1'b0;
           case (job)
             JOB_INSERT, JOB_REHOME: begin
-              if (job == JOB_INSERT && cur_bad_index) begin
+              if (job == JOB_INSERT && job_bad_index) begin
                 status_q <= SYM_ST_BAD_INDEX;
                 state    <= ST_IDLE;
               end else if (job == JOB_INSERT && key_present) begin
@@ -449,7 +449,7 @@ module pbr_cuckoo_inserter
                 state    <= ST_IDLE;
               end else if (job == JOB_INSERT) begin
                 state <= ST_CLEAR;
-              end else if (!occ_valid[0] || !occ_valid[1]) begin
+              end else if (!occupant_valid[0] || !occupant_valid[1]) begin
                 state <= ST_HEAD;
               end else begin
                 state <= ST_WALK_START;
@@ -480,34 +480,34 @@ module pbr_cuckoo_inserter
         // leaves the state of the symbol that owns the index alone.
         ST_CLEAR: begin
           if (clear_done) begin
-            state <= (!occ_valid[0] || !occ_valid[1]) ? ST_HEAD : ST_WALK_START;
+            state <= (!occupant_valid[0] || !occupant_valid[1]) ? ST_HEAD : ST_WALK_START;
           end
         end
 
         ST_WALK_START: begin
           depth <= '0;
-          state <= ST_WALK_OWN;
+          state <= ST_WALK_OWNER;
         end
 
-        ST_WALK_OWN: begin
+        ST_WALK_OWNER: begin
           if (!walk_owner.valid) begin
             depth <= depth - 1'b1;
-            state <= (depth == '0) ? ST_HEAD : ST_EXEC_READ;
+            state <= (depth == '0) ? ST_HEAD : ST_MOVE_READ;
           end else if (depth == KICK_W'(MAX_KICKS)) begin
             state <= ST_WALK_FAIL;
           end else begin
-            state <= ST_WALK_DIR;
+            state <= ST_WALK_DIRECTORY;
           end
         end
 
-        ST_WALK_DIR: state <= ST_WALK_CHECK;
+        ST_WALK_DIRECTORY: state <= ST_WALK_CHECK;
 
         ST_WALK_CHECK: begin
           if (revisit) begin
             state <= ST_WALK_FAIL;
           end else begin
             depth <= depth + 1'b1;
-            state <= ST_WALK_OWN;
+            state <= ST_WALK_OWNER;
           end
         end
 
@@ -526,9 +526,9 @@ module pbr_cuckoo_inserter
           end
         end
 
-        ST_EXEC_READ: state <= ST_EXEC_WRITE;
+        ST_MOVE_READ: state <= ST_MOVE_WRITE;
 
-        ST_EXEC_WRITE: begin
+        ST_MOVE_WRITE: begin
           depth <= depth - 1'b1;
           if (depth == '0) state <= ST_HEAD;
         end
@@ -556,7 +556,7 @@ module pbr_cuckoo_inserter
           if (rehome_found) begin
             job        <= JOB_REHOME;
             rehome_pos <= REHOME_W'(rehome_found_pos);
-            state      <= ST_FIND_OWN;
+            state      <= ST_FIND_OWNER;
           end else begin
             status_q <= SYM_ST_DONE;
             state    <= ST_IDLE;
@@ -574,63 +574,63 @@ module pbr_cuckoo_inserter
   always_ff @(posedge clk) begin
     case (state)
       ST_IDLE: begin
-        cur_key       <= cmd_data.key;
-        cur_idx       <= cmd_data.sym_idx;
-        cur_tick      <= cmd_data.tick_class;
-        cur_lot       <= cmd_data.lot_class;
-        cur_slot[0]   <= hash_symbol(1'b0, cmd_data.key);
-        cur_slot[1]   <= hash_symbol(1'b1, cmd_data.key);
-        cur_bad_index <= (32'(cmd_data.sym_idx) >= N_SYMBOLS);
+        job_key       <= cmd_data.key;
+        job_idx       <= cmd_data.sym_idx;
+        job_tick      <= cmd_data.tick_class;
+        job_lot       <= cmd_data.lot_class;
+        job_slot[0]   <= hash_symbol(1'b0, cmd_data.key);
+        job_slot[1]   <= hash_symbol(1'b1, cmd_data.key);
+        job_bad_index <= (32'(cmd_data.sym_idx) >= N_SYMBOLS);
       end
 
       ST_REHOME_NEXT: begin
-        cur_key       <= stash_read_entry.key;
-        cur_idx       <= stash_read_entry.sym_idx;
-        cur_tick      <= stash_read_entry.tick_class;
-        cur_lot       <= stash_read_entry.lot_class;
-        cur_slot[0]   <= hash_symbol(1'b0, stash_read_entry.key);
-        cur_slot[1]   <= hash_symbol(1'b1, stash_read_entry.key);
-        cur_bad_index <= 1'b0;
+        job_key       <= stash_read_entry.key;
+        job_idx       <= stash_read_entry.sym_idx;
+        job_tick      <= stash_read_entry.tick_class;
+        job_lot       <= stash_read_entry.lot_class;
+        job_slot[0]   <= hash_symbol(1'b0, stash_read_entry.key);
+        job_slot[1]   <= hash_symbol(1'b1, stash_read_entry.key);
+        job_bad_index <= 1'b0;
       end
 
-      ST_FIND_OWN: begin
+      ST_FIND_OWNER: begin
         stash_hit <= stash_find_hit;
         stash_pos <= stash_find_pos;
       end
 
-      ST_FIND_DIR0: begin
-        occ_valid[0] <= own_rdata[0].valid;
-        occ_valid[1] <= own_rdata[1].valid;
-        occ_idx[0]   <= own_rdata[0].sym_idx;
-        occ_idx[1]   <= own_rdata[1].sym_idx;
-        idx_used     <= dir_rdata.valid;
+      ST_FIND_DIRECTORY0: begin
+        occupant_valid[0] <= owner_rdata[0].valid;
+        occupant_valid[1] <= owner_rdata[1].valid;
+        occupant_idx[0]   <= owner_rdata[0].sym_idx;
+        occupant_idx[1]   <= owner_rdata[1].sym_idx;
+        idx_used          <= directory_rdata.valid;
       end
 
-      ST_FIND_DIR1: begin
-        match[0] <= occ_valid[0] && dir_rdata.valid && (dir_rdata.key == cur_key);
+      ST_FIND_DIRECTORY1: begin
+        match[0] <= occupant_valid[0] && directory_rdata.valid && (directory_rdata.key == job_key);
       end
 
       ST_MATCH: begin
-        match[1] <= occ_valid[1] && dir_rdata.valid && (dir_rdata.key == cur_key);
+        match[1] <= occupant_valid[1] && directory_rdata.valid && (directory_rdata.key == job_key);
       end
 
       ST_ACT: begin
-        path_way[0]  <= occ_valid[0];
-        path_slot[0] <= occ_valid[0] ? cur_slot[1] : cur_slot[0];
+        path_way[0]  <= occupant_valid[0];
+        path_slot[0] <= occupant_valid[0] ? job_slot[1] : job_slot[0];
       end
 
       ST_WALK_START: begin
         path_way[0]  <= walk_way;
-        path_slot[0] <= cur_slot[walk_way];
+        path_slot[0] <= job_slot[walk_way];
       end
 
-      ST_WALK_OWN: begin
+      ST_WALK_OWNER: begin
         victim[depth] <= walk_owner.sym_idx;
       end
 
-      ST_WALK_DIR: begin
+      ST_WALK_DIRECTORY: begin
         next_way  <= !path_way[depth];
-        next_slot <= hash_symbol(!path_way[depth], dir_rdata.key);
+        next_slot <= hash_symbol(!path_way[depth], directory_rdata.key);
       end
 
       ST_WALK_CHECK: begin

@@ -38,6 +38,6 @@ package pbr_symbol_pkg;
     logic [KEY_W-1:0]   key;
     logic [CLASS_W-1:0] tick_class;
     logic [CLASS_W-1:0] lot_class;
-  } sym_dir_t;
+  } sym_directory_t;
 
 endpackage

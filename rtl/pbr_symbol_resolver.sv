@@ -46,11 +46,11 @@ module pbr_symbol_resolver
   logic       [  SYM_IDX_W-1:0] stash_idx;
   logic       [    CLASS_W-1:0] stash_tick;
   logic       [    CLASS_W-1:0] stash_lot;
-  sym_res_t                     c3_res;
+  sym_res_t                     c3_result;
 
   // c4 stage
   logic                         c4_valid;
-  sym_res_t                     c4_res;
+  sym_res_t                     c4_result;
 
   // Inserter to ways and stash
   logic       [            1:0] way_we;
@@ -146,22 +146,22 @@ module pbr_symbol_resolver
       way_match[w] = way_rdata[w].valid && (way_rdata[w].key == c3_key);
     end
 
-    c3_res     = '0;
-    c3_res.seq = c3_seq;
+    c3_result     = '0;
+    c3_result.seq = c3_seq;
     if (c3_lookup) begin
-      c3_res.hit = (|way_match) || stash_hit;
+      c3_result.hit = (|way_match) || stash_hit;
       if (way_match[0]) begin
-        c3_res.sym_idx    = way_rdata[0].sym_idx;
-        c3_res.tick_class = way_rdata[0].tick_class;
-        c3_res.lot_class  = way_rdata[0].lot_class;
+        c3_result.sym_idx    = way_rdata[0].sym_idx;
+        c3_result.tick_class = way_rdata[0].tick_class;
+        c3_result.lot_class  = way_rdata[0].lot_class;
       end else if (way_match[1]) begin
-        c3_res.sym_idx    = way_rdata[1].sym_idx;
-        c3_res.tick_class = way_rdata[1].tick_class;
-        c3_res.lot_class  = way_rdata[1].lot_class;
+        c3_result.sym_idx    = way_rdata[1].sym_idx;
+        c3_result.tick_class = way_rdata[1].tick_class;
+        c3_result.lot_class  = way_rdata[1].lot_class;
       end else if (stash_hit) begin
-        c3_res.sym_idx    = stash_idx;
-        c3_res.tick_class = stash_tick;
-        c3_res.lot_class  = stash_lot;
+        c3_result.sym_idx    = stash_idx;
+        c3_result.tick_class = stash_tick;
+        c3_result.lot_class  = stash_lot;
       end
     end
   end
@@ -179,12 +179,12 @@ module pbr_symbol_resolver
 
   always_ff @(posedge clk) begin
     if (c3_valid) begin
-      c4_res <= c3_res;
+      c4_result <= c3_result;
     end
   end
 
   assign result.valid = c4_valid;
-  assign result.data  = c4_res;
+  assign result.data  = c4_result;
 
   // ---------------------------------------------------------------------------
   // Background inserter

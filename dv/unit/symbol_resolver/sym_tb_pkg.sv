@@ -12,11 +12,11 @@ package sym_tb_pkg;
     bit [SYM_IDX_W-1:0] sym_idx;
     bit [CLASS_W-1:0]   tick_class;
     bit [CLASS_W-1:0]   lot_class;
-  } sym_val_t;
+  } sym_value_t;
 
   class sym_model;
 
-    sym_val_t    entries              [key_t];
+    sym_value_t  entries              [key_t];
     key_t        keys                 [    $];
     key_t        key_of[int unsigned];
     int unsigned free_idx             [    $];
@@ -46,7 +46,7 @@ package sym_tb_pkg;
       return key_of.exists(idx);
     endfunction
 
-    function void insert(key_t key, sym_val_t value);
+    function void insert(key_t key, sym_value_t value);
       int found[$];
       entries[key]                = value;
       key_of[int'(value.sym_idx)] = key;
@@ -57,7 +57,7 @@ package sym_tb_pkg;
 
     function void remove(key_t key);
       int found[$];
-      sym_val_t value;
+      sym_value_t value;
       value = entries[key];
       entries.delete(key);
       key_of.delete(int'(value.sym_idx));
@@ -91,9 +91,9 @@ package sym_tb_pkg;
     key_t           key;
     bit             either;
     bit             hit_before;
-    sym_val_t       val_before;
+    sym_value_t     value_before;
     bit             hit_after;
-    sym_val_t       val_after;
+    sym_value_t     value_after;
   } lookup_expect_t;
 
   class sym_scoreboard;
@@ -107,7 +107,7 @@ package sym_tb_pkg;
       pending.push_back(item);
     endfunction
 
-    function bit same(bit hit, sym_val_t value, sym_res_t res);
+    function bit same(bit hit, sym_value_t value, sym_res_t res);
       if (!hit) return !res.hit;
       return res.hit && (res.sym_idx == value.sym_idx) && (res.tick_class == value.tick_class) &&
         (res.lot_class == value.lot_class);
@@ -132,13 +132,13 @@ package sym_tb_pkg;
       if (!item.lookup) begin
         good = !res.hit;
       end else begin
-        good = same(item.hit_before, item.val_before, res);
-        if (item.either) good = good || same(item.hit_after, item.val_after, res);
+        good = same(item.hit_before, item.value_before, res);
+        if (item.either) good = good || same(item.hit_after, item.value_after, res);
       end
       if (!good) begin
         $error("seq %0d key %h: got hit %0d idx %0d tick %0d lot %0d, expected hit %0d idx %0d%s",
                res.seq, item.key, res.hit, res.sym_idx, res.tick_class, res.lot_class,
-               item.hit_before, item.val_before.sym_idx, item.either ? " or the command's" : "");
+               item.hit_before, item.value_before.sym_idx, item.either ? " or the command's" : "");
         errors++;
       end
     endfunction

@@ -105,7 +105,7 @@ module tb_symbol_resolver;
   typedef bit [PAIR_W-1:0] pair_t;
 
   key_t  basis_key[PAIR_W];
-  pair_t basis_val[PAIR_W];
+  pair_t basis_value[PAIR_W];
   bit    basis_set[PAIR_W];
 
   function automatic pair_t slot_pair(key_t key);
@@ -121,15 +121,15 @@ module tb_symbol_resolver;
       value = slot_pair(key);
       for (int b = PAIR_W - 1; b >= 0; b--) begin
         if (value[b] && basis_set[b]) begin
-          value = value ^ basis_val[b];
+          value = value ^ basis_value[b];
           key   = key ^ basis_key[b];
         end
       end
       for (int b = PAIR_W - 1; b >= 0; b--) begin
         if (value[b]) begin
-          basis_set[b] = 1'b1;
-          basis_val[b] = value;
-          basis_key[b] = key;
+          basis_set[b]   = 1'b1;
+          basis_value[b] = value;
+          basis_key[b]   = key;
           break;
         end
       end
@@ -145,7 +145,7 @@ module tb_symbol_resolver;
       for (int b = PAIR_W - 1; b >= 0; b--) begin
         if (error[b]) begin
           if (!basis_set[b]) $fatal(1, "symbol hash has no key for slot bit %0d", b);
-          error = error ^ basis_val[b];
+          error = error ^ basis_value[b];
           key   = key ^ basis_key[b];
         end
       end
@@ -180,7 +180,7 @@ module tb_symbol_resolver;
   // Outcome of a command from the model state before it
   function automatic void complete(sym_cmd_t c, sym_status_e got);
     sym_status_e want;
-    sym_val_t    value;
+    sym_value_t  value;
     bit          full_allowed;
     int unsigned clears_wanted;
     full_allowed = 1'b0;
@@ -280,15 +280,15 @@ module tb_symbol_resolver;
     item.lookup = lookup;
     item.key = key;
     item.hit_before = model.present(key);
-    item.val_before = item.hit_before ? model.entries[key] : '0;
+    item.value_before = item.hit_before ? model.entries[key] : '0;
     item.either = inflight && (key == inflight_cmd.key);
     item.hit_after = 1'b0;
-    item.val_after = '0;
+    item.value_after = '0;
     if (item.either && inflight_cmd.cmd != SYM_CMD_DELETE) begin
-      item.hit_after            = 1'b1;
-      item.val_after.sym_idx    = item.hit_before ? item.val_before.sym_idx : inflight_cmd.sym_idx;
-      item.val_after.tick_class = inflight_cmd.tick_class;
-      item.val_after.lot_class  = inflight_cmd.lot_class;
+      item.hit_after = 1'b1;
+      item.value_after.sym_idx = item.hit_before ? item.value_before.sym_idx : inflight_cmd.sym_idx;
+      item.value_after.tick_class = inflight_cmd.tick_class;
+      item.value_after.lot_class = inflight_cmd.lot_class;
     end
     board.expect_result(item);
 
@@ -383,8 +383,8 @@ module tb_symbol_resolver;
     fire_next = cmd_c.valid && cmd_c.ready;
 
     // Keys the inserter is touching
-    if (dut.u_inserter.dir_re && model.index_used(32'(dut.u_inserter.dir_raddr))) begin
-      hot.push_back(model.key_of[32'(dut.u_inserter.dir_raddr)]);
+    if (dut.u_inserter.directory_re && model.index_used(32'(dut.u_inserter.directory_raddr))) begin
+      hot.push_back(model.key_of[32'(dut.u_inserter.directory_raddr)]);
       if (hot.size() > HOT_DEPTH) void'(hot.pop_front());
     end
     if (!cfg_c.sweep && dut.way_we != 2'b00 && dut.way_wdata.valid && model.present(

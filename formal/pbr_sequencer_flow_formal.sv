@@ -11,10 +11,10 @@ module pbr_sequencer_flow_formal
     input logic     [ TIME_W-1:0] tod,
     input logic     [N_PORTS-1:0] req_valid,
     input req_t     [N_PORTS-1:0] req_data,
-    input logic                   rpt_valid,
-    input rpt_req_t               rpt_data,
-    input logic                   ctl_valid,
-    input ctl_req_t               ctl_data,
+    input logic                   report_valid,
+    input rpt_req_t               report_data,
+    input logic                   control_valid,
+    input ctl_req_t               control_data,
     input logic     [N_PORTS-1:0] resp_credit,
     input logic                   audit_credit
 );
@@ -31,8 +31,8 @@ module pbr_sequencer_flow_formal
   // Unit under proof
   // ---------------------------------------------------------------------------
   pbr_chan_if #(.T(req_t)) req_c[N_PORTS] ();
-  pbr_chan_if #(.T(rpt_req_t)) rpt_c ();
-  pbr_chan_if #(.T(ctl_req_t)) ctl_c ();
+  pbr_chan_if #(.T(rpt_req_t)) report_c ();
+  pbr_chan_if #(.T(ctl_req_t)) control_c ();
   pbr_chan_if #(.T(op_t)) issue_c ();
 
   logic [N_PORTS-1:0] req_ready;
@@ -44,13 +44,13 @@ module pbr_sequencer_flow_formal
     assign req_ready[p]   = req_c[p].ready;
   end
 
-  assign rpt_c.valid = rpt_valid;
-  assign rpt_c.data = rpt_data;
-  assign ctl_c.valid = ctl_valid;
-  assign ctl_c.data = ctl_data;
+  assign report_c.valid  = report_valid;
+  assign report_c.data   = report_data;
+  assign control_c.valid = control_valid;
+  assign control_c.data  = control_data;
 
   // The commit group takes every op, as the pipeline contract requires
-  assign issue_c.ready = 1'b1;
+  assign issue_c.ready   = 1'b1;
 
   pbr_sequencer dut (
       .clk         (clk),
@@ -58,8 +58,8 @@ module pbr_sequencer_flow_formal
       .enable      (enable),
       .tod         (tod),
       .req         (req_c),
-      .rpt         (rpt_c),
-      .ctl         (ctl_c),
+      .report      (report_c),
+      .control     (control_c),
       .issue       (issue_c),
       .resp_credit (resp_credit),
       .audit_credit(audit_credit),
@@ -109,7 +109,7 @@ module pbr_sequencer_flow_formal
   logic              open_slot;
   logic [WAIT_W-1:0] head_wait;
 
-  assign open_slot = enable && !ctl_valid && (!AUDIT_EN || audit_out != AUDIT_W'(AUDIT_DEPTH));
+  assign open_slot = enable && !control_valid && (!AUDIT_EN || audit_out != AUDIT_W'(AUDIT_DEPTH));
 
   always_ff @(posedge clk) begin
     if (!rst_n || !dut.report_valid || dut.report_take) head_wait <= '0;

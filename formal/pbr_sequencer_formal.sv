@@ -11,10 +11,10 @@ module pbr_sequencer_formal
     input logic     [ TIME_W-1:0] tod,
     input logic     [N_PORTS-1:0] req_valid,
     input req_t     [N_PORTS-1:0] req_data,
-    input logic                   rpt_valid,
-    input rpt_req_t               rpt_data,
-    input logic                   ctl_valid,
-    input ctl_req_t               ctl_data,
+    input logic                   report_valid,
+    input rpt_req_t               report_data,
+    input logic                   control_valid,
+    input ctl_req_t               control_data,
     input logic                   issue_ready,
     input logic     [N_PORTS-1:0] resp_credit,
     input logic                   audit_credit,
@@ -30,8 +30,8 @@ module pbr_sequencer_formal
   // Unit under proof
   // ---------------------------------------------------------------------------
   pbr_chan_if #(.T(req_t)) req_c[N_PORTS] ();
-  pbr_chan_if #(.T(rpt_req_t)) rpt_c ();
-  pbr_chan_if #(.T(ctl_req_t)) ctl_c ();
+  pbr_chan_if #(.T(rpt_req_t)) report_c ();
+  pbr_chan_if #(.T(ctl_req_t)) control_c ();
   pbr_chan_if #(.T(op_t)) issue_c ();
 
   logic [N_PORTS-1:0] req_ready;
@@ -43,11 +43,11 @@ module pbr_sequencer_formal
     assign req_ready[p]   = req_c[p].ready;
   end
 
-  assign rpt_c.valid   = rpt_valid;
-  assign rpt_c.data    = rpt_data;
-  assign ctl_c.valid   = ctl_valid;
-  assign ctl_c.data    = ctl_data;
-  assign issue_c.ready = issue_ready;
+  assign report_c.valid  = report_valid;
+  assign report_c.data   = report_data;
+  assign control_c.valid = control_valid;
+  assign control_c.data  = control_data;
+  assign issue_c.ready   = issue_ready;
 
   pbr_sequencer dut (
       .clk         (clk),
@@ -55,8 +55,8 @@ module pbr_sequencer_formal
       .enable      (enable),
       .tod         (tod),
       .req         (req_c),
-      .rpt         (rpt_c),
-      .ctl         (ctl_c),
+      .report      (report_c),
+      .control     (control_c),
       .issue       (issue_c),
       .resp_credit (resp_credit),
       .audit_credit(audit_credit),
@@ -93,8 +93,8 @@ module pbr_sequencer_formal
   logic               issue_report;
   logic               issue_control;
   logic [N_PORTS-1:0] req_fire;
-  logic               rpt_fire;
-  logic               ctl_fire;
+  logic               report_fire;
+  logic               control_fire;
   logic               takes_audit;
 
   assign issue_fire = issue_c.valid && issue_ready;
@@ -103,8 +103,8 @@ module pbr_sequencer_formal
   assign issue_report = issue_fire && issue_c.data.kind == OP_REPORT;
   assign issue_control = issue_fire && issue_c.data.kind == OP_CONTROL;
   assign req_fire = req_valid & req_ready;
-  assign rpt_fire = rpt_valid && rpt_c.ready;
-  assign ctl_fire = ctl_valid && ctl_c.ready;
+  assign report_fire = report_valid && report_c.ready;
+  assign control_fire = control_valid && control_c.ready;
   assign takes_audit = AUDIT_EN && (dut.pick_order || dut.pick_report);
 
   // ---------------------------------------------------------------------------
@@ -131,8 +131,8 @@ module pbr_sequencer_formal
       control_flight <= '0;
       buffer_flight  <= '0;
     end else begin
-      report_flight  <= report_flight + FLIGHT_W'(rpt_fire) - FLIGHT_W'(issue_report);
-      control_flight <= control_flight + FLIGHT_W'(ctl_fire) - FLIGHT_W'(issue_control);
+      report_flight  <= report_flight + FLIGHT_W'(report_fire) - FLIGHT_W'(issue_report);
+      control_flight <= control_flight + FLIGHT_W'(control_fire) - FLIGHT_W'(issue_control);
       buffer_flight  <= buffer_flight + FLIGHT_W'(dut.pick_any) - FLIGHT_W'(issue_fire);
     end
   end
@@ -161,7 +161,7 @@ module pbr_sequencer_formal
   logic      [   PORT_W-1:0] watched_port;
   logic      [ FLIGHT_W-1:0] ahead;
   op_kind_e                  watched_kind;
-  rpt_kind_e                 watched_rpt;
+  rpt_kind_e                 watched_report_kind;
   logic      [   COID_W-1:0] watched_coid;
   logic      [    QTY_W-1:0] watched_qty;
   logic      [ACCOUNT_W-1:0] watched_account;
@@ -187,16 +187,16 @@ module pbr_sequencer_formal
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      watching          <= 1'b0;
-      watched_report    <= 1'b0;
-      watched_port      <= '0;
-      ahead             <= '0;
-      watched_kind      <= OP_NONE;
-      watched_rpt       <= RPT_NONE;
-      watched_coid      <= '0;
-      watched_qty       <= '0;
-      watched_account   <= '0;
-      watched_malformed <= 1'b0;
+      watching            <= 1'b0;
+      watched_report      <= 1'b0;
+      watched_port        <= '0;
+      ahead               <= '0;
+      watched_kind        <= OP_NONE;
+      watched_report_kind <= RPT_NONE;
+      watched_coid        <= '0;
+      watched_qty         <= '0;
+      watched_account     <= '0;
+      watched_malformed   <= 1'b0;
     end else if (!watching && pick && pick_request) begin
       watching        <= 1'b1;
       watched_report  <= 1'b0;
@@ -206,16 +206,16 @@ module pbr_sequencer_formal
       watched_coid    <= req_data[pick_port].coid;
       watched_qty     <= req_data[pick_port].qty;
       watched_account <= req_data[pick_port].account;
-    end else if (!watching && pick && rpt_fire) begin
-      watching          <= 1'b1;
-      watched_report    <= 1'b1;
-      ahead             <= report_flight - FLIGHT_W'(issue_report);
-      watched_kind      <= OP_REPORT;
-      watched_rpt       <= rpt_data.rpt;
-      watched_port      <= rpt_data.port;
-      watched_coid      <= rpt_data.coid;
-      watched_qty       <= rpt_data.qty;
-      watched_malformed <= rpt_data.malformed;
+    end else if (!watching && pick && report_fire) begin
+      watching            <= 1'b1;
+      watched_report      <= 1'b1;
+      ahead               <= report_flight - FLIGHT_W'(issue_report);
+      watched_kind        <= OP_REPORT;
+      watched_report_kind <= report_data.rpt;
+      watched_port        <= report_data.port;
+      watched_coid        <= report_data.coid;
+      watched_qty         <= report_data.qty;
+      watched_malformed   <= report_data.malformed;
     end else if (watching && source_leaves) begin
       if (ahead == '0) watching <= 1'b0;
       else ahead <= ahead - 1'b1;
@@ -252,8 +252,8 @@ module pbr_sequencer_formal
       a_watched_qty : assert (!watched_leaves || issue_c.data.qty == watched_qty);
       a_watched_account :
       assert (!watched_leaves || watched_report || issue_c.data.account == watched_account);
-      a_watched_rpt :
-      assert (!watched_leaves || !watched_report || issue_c.data.rpt == watched_rpt);
+      a_watched_report_kind :
+      assert (!watched_leaves || !watched_report || issue_c.data.rpt == watched_report_kind);
       a_watched_malformed :
       assert (!watched_leaves || !watched_report
               || issue_c.data.fail[CHK_MALFORMED] == watched_malformed);
@@ -366,12 +366,12 @@ module pbr_sequencer_formal
               || (watched_slot.coid == watched_coid && watched_slot.qty == watched_qty
                   && watched_slot.kind == watched_kind && watched_slot.port == watched_port
                   && (watched_report || watched_slot.account == watched_account)
-                  && (!watched_report || (watched_slot.rpt == watched_rpt
+                  && (!watched_report || (watched_slot.rpt == watched_report_kind
                       && watched_slot.fail[CHK_MALFORMED] == watched_malformed))));
       h_watched_queued :
       assert (!watching || !watched_queued
               || (queued.coid == watched_coid && queued.qty == watched_qty
-                  && queued.port == watched_port && queued.rpt == watched_rpt
+                  && queued.port == watched_port && queued.rpt == watched_report_kind
                   && queued.malformed == watched_malformed));
     end
   end

@@ -15,7 +15,7 @@ module pbr_report_ingest
     input  logic [RPT_W-1:0] s_tdata,
 
     // Report ops to the sequencer
-    pbr_chan_if.src rpt
+    pbr_chan_if.src report
 );
 
   // ---------------------------------------------------------------------------
@@ -88,9 +88,9 @@ module pbr_report_ingest
       .in_valid (s_tvalid && s_tready),
       .in_ready (buffer_ready),
       .in_data  (parsed),
-      .out_valid(rpt.valid),
-      .out_ready(rpt.ready),
-      .out_data (rpt.data)
+      .out_valid(report.valid),
+      .out_ready(report.ready),
+      .out_data (report.data)
   );
 
 endmodule

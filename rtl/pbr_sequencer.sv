@@ -12,8 +12,8 @@ module pbr_sequencer
 
     // Sources
     pbr_chan_if.dst req[N_PORTS],
-    pbr_chan_if.dst rpt,
-    pbr_chan_if.dst ctl,
+    pbr_chan_if.dst report,
+    pbr_chan_if.dst control,
 
     // Issue channel, op valid at c2
     pbr_chan_if.src issue,
@@ -89,16 +89,16 @@ module pbr_sequencer
   ) u_report_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (rpt.valid && rpt.ready),
+      .in_valid (report.valid && report.ready),
       .in_ready (report_room),
-      .in_data  (rpt.data),
+      .in_data  (report.data),
       .out_valid(report_valid),
       .out_ready(report_take),
       .out_data (report_head),
       .count    (report_count)
   );
 
-  assign rpt.ready = rst_n && report_room;
+  assign report.ready = rst_n && report_room;
 
   // Head age
   logic [AGE_W-1:0] report_age;
@@ -167,8 +167,8 @@ module pbr_sequencer
   assign report_held = !report_head.malformed && key_held(
       history, report_head.port, report_head.coid
   );
-  assign control_held = (ctl.data.ctl == CTL_READ_ORDER) && key_held(
-      history, ctl.data.port, ctl.data.coid
+  assign control_held = (control.data.ctl == CTL_READ_ORDER) && key_held(
+      history, control.data.port, control.data.coid
   );
 
   // ---------------------------------------------------------------------------
@@ -191,7 +191,7 @@ module pbr_sequencer
 
   assign can_issue = rst_n && enable && issue_room;
   assign any_order = |order_ok;
-  assign control_ok = ctl.valid && !control_held;
+  assign control_ok = control.valid && !control_held;
   assign report_ok = report_valid && !report_held && audit_ok;
 
   // Report priority
@@ -203,7 +203,7 @@ module pbr_sequencer
   assign pick_order = can_issue && !control_ok && !(report_ok && report_first) && any_order;
   assign pick_any = pick_control || pick_report || pick_order;
 
-  assign ctl.ready = pick_control;
+  assign control.ready = pick_control;
   assign report_take = pick_report;
 
   always_ff @(posedge clk) begin
@@ -290,13 +290,13 @@ module pbr_sequencer
     op.now = tod;
     if (pick_control) begin
       op.kind     = OP_CONTROL;
-      op.ctl      = ctl.data.ctl;
-      op.port     = ctl.data.port;
-      op.account  = ctl.data.account;
-      op.sym_key  = ctl.data.sym_key;
-      op.coid     = ctl.data.coid;
-      op.position = ctl.data.position;
-      op.hash     = ctl.data.hash;
+      op.ctl      = control.data.ctl;
+      op.port     = control.data.port;
+      op.account  = control.data.account;
+      op.sym_key  = control.data.sym_key;
+      op.coid     = control.data.coid;
+      op.position = control.data.position;
+      op.hash     = control.data.hash;
     end else if (pick_report) begin
       op.kind                = OP_REPORT;
       op.rpt                 = report_head.rpt;

@@ -141,7 +141,7 @@ module pbr_top
       .s_tvalid(s_rpt_tvalid),
       .s_tready(s_rpt_tready),
       .s_tdata (s_rpt_tdata),
-      .rpt     (rpt_c)
+      .report  (rpt_c)
   );
 
   // ---------------------------------------------------------------------------
@@ -153,8 +153,8 @@ module pbr_top
       .enable      (init_done),
       .tod         (tod),
       .req         (req_c),
-      .rpt         (rpt_c),
-      .ctl         (ctl_c),
+      .report      (rpt_c),
+      .control     (ctl_c),
       .issue       (issue_c),
       .resp_credit (resp_credit),
       .audit_credit(audit_credit),

@@ -13,16 +13,16 @@ module pbr_sequencer_formal_props
     input logic                   rst_n,
     input logic                   can_issue,
     input logic     [N_PORTS-1:0] request_valid,
-    input req_t                   request      [N_PORTS],
+    input req_t                   request        [N_PORTS],
     input logic     [N_PORTS-1:0] order_grant,
     input logic                   pick_order,
     input logic                   pick_report,
     input logic                   pick_any,
-    input logic                   rpt_valid,
-    input logic                   rpt_ready,
-    input rpt_req_t               rpt_data,
-    input logic                   ctl_valid,
-    input logic                   ctl_ready,
+    input logic                   report_in_valid,
+    input logic                   report_in_ready,
+    input rpt_req_t               report_in_data,
+    input logic                   control_valid,
+    input logic                   control_ready,
     input logic                   audit_ok,
     input logic                   report_valid,
     input logic                   report_take,
@@ -49,15 +49,15 @@ module pbr_sequencer_formal_props
   logic               issue_control;
   logic [N_PORTS-1:0] req_fire;
   logic [N_PORTS-1:0] port_leaves;
-  logic               rpt_fire;
-  logic               ctl_fire;
+  logic               report_in_fire;
+  logic               control_fire;
 
-  assign issue_fire    = issue_valid && issue_ready;
-  assign issue_report  = issue_fire && issue_data.kind == OP_REPORT;
-  assign issue_control = issue_fire && issue_data.kind == OP_CONTROL;
-  assign req_fire      = request_valid & order_grant & {N_PORTS{pick_order}};
-  assign rpt_fire      = rpt_valid && rpt_ready;
-  assign ctl_fire      = ctl_valid && ctl_ready;
+  assign issue_fire     = issue_valid && issue_ready;
+  assign issue_report   = issue_fire && issue_data.kind == OP_REPORT;
+  assign issue_control  = issue_fire && issue_data.kind == OP_CONTROL;
+  assign req_fire       = request_valid & order_grant & {N_PORTS{pick_order}};
+  assign report_in_fire = report_in_valid && report_in_ready;
+  assign control_fire   = control_valid && control_ready;
 
   for (genvar p = 0; p < N_PORTS; p++) begin : g_leaves
     assign port_leaves[p] = issue_fire && issue_data.port == PORT_W'(p)
@@ -129,13 +129,13 @@ module pbr_sequencer_formal_props
       control_count <= '0;
       buffer_count  <= '0;
     end else begin
-      if (rpt_fire) begin
-        report_slots[report_tail] <= rpt_data;
+      if (report_in_fire) begin
+        report_slots[report_tail] <= report_in_data;
         report_tail               <= report_tail + 1'b1;
       end
       if (issue_report) report_head <= report_head + 1'b1;
-      report_count  <= report_count + COUNT_W'(rpt_fire) - COUNT_W'(issue_report);
-      control_count <= control_count + COUNT_W'(ctl_fire) - COUNT_W'(issue_control);
+      report_count  <= report_count + COUNT_W'(report_in_fire) - COUNT_W'(issue_report);
+      control_count <= control_count + COUNT_W'(control_fire) - COUNT_W'(issue_control);
       buffer_count  <= buffer_count + COUNT_W'(pick_any) - COUNT_W'(issue_fire);
     end
   end
@@ -205,12 +205,12 @@ module pbr_sequencer_formal_props
 
   always_ff @(posedge clk) begin
     if (!rst_n || !report_valid || report_take) head_wait <= '0;
-    else if (can_issue && !ctl_valid && audit_ok) head_wait <= head_wait + 1'b1;
+    else if (can_issue && !control_valid && audit_ok) head_wait <= head_wait + 1'b1;
   end
 
   a_report_progress :
   assert property (@(posedge clk) disable iff (!rst_n)
-      report_valid && head_wait == COUNT_W'(WAIT_BOUND) && can_issue && !ctl_valid && audit_ok
+      report_valid && head_wait == COUNT_W'(WAIT_BOUND) && can_issue && !control_valid && audit_ok
       |-> report_take);
 
   // ---------------------------------------------------------------------------
@@ -249,26 +249,26 @@ module pbr_sequencer_formal_props
 endmodule
 
 bind pbr_sequencer pbr_sequencer_formal_props u_pbr_sequencer_formal_props (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .can_issue    (can_issue),
-    .request_valid(request_valid),
-    .request      (request),
-    .order_grant  (order_grant),
-    .pick_order   (pick_order),
-    .pick_report  (pick_report),
-    .pick_any     (pick_any),
-    .rpt_valid    (rpt.valid),
-    .rpt_ready    (rpt.ready),
-    .rpt_data     (rpt.data),
-    .ctl_valid    (ctl.valid),
-    .ctl_ready    (ctl.ready),
-    .audit_ok     (audit_ok),
-    .report_valid (report_valid),
-    .report_take  (report_take),
-    .issue_valid  (issue.valid),
-    .issue_ready  (issue.ready),
-    .issue_data   (issue.data),
-    .resp_credit  (resp_credit),
-    .audit_credit (audit_credit)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .can_issue      (can_issue),
+    .request_valid  (request_valid),
+    .request        (request),
+    .order_grant    (order_grant),
+    .pick_order     (pick_order),
+    .pick_report    (pick_report),
+    .pick_any       (pick_any),
+    .report_in_valid(report.valid),
+    .report_in_ready(report.ready),
+    .report_in_data (report.data),
+    .control_valid  (control.valid),
+    .control_ready  (control.ready),
+    .audit_ok       (audit_ok),
+    .report_valid   (report_valid),
+    .report_take    (report_take),
+    .issue_valid    (issue.valid),
+    .issue_ready    (issue.ready),
+    .issue_data     (issue.data),
+    .resp_credit    (resp_credit),
+    .audit_credit   (audit_credit)
 );

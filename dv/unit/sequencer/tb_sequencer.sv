@@ -223,14 +223,14 @@ module tb_sequencer;
   logic     [  SEQ_W-1:0] next_seq;
 
   logic     [N_PORTS-1:0] req_valid;
-  req_t                   req_data     [N_PORTS];
+  req_t                   req_data      [N_PORTS];
   logic     [N_PORTS-1:0] req_ready;
-  logic                   ctl_valid;
-  ctl_req_t               ctl_data;
+  logic                   control_valid;
+  ctl_req_t               control_data;
 
   pbr_chan_if #(.T(req_t)) req_c[N_PORTS] ();
-  pbr_chan_if #(.T(rpt_req_t)) rpt_c ();
-  pbr_chan_if #(.T(ctl_req_t)) ctl_c ();
+  pbr_chan_if #(.T(rpt_req_t)) report_c ();
+  pbr_chan_if #(.T(ctl_req_t)) control_c ();
   pbr_chan_if #(.T(op_t)) issue_c ();
 
   for (genvar p = 0; p < N_PORTS; p++) begin : g_port
@@ -239,9 +239,9 @@ module tb_sequencer;
     assign req_ready[p]   = req_c[p].ready;
   end
 
-  assign ctl_c.valid   = ctl_valid;
-  assign ctl_c.data    = ctl_data;
-  assign issue_c.ready = 1'b1;
+  assign control_c.valid = control_valid;
+  assign control_c.data  = control_data;
+  assign issue_c.ready   = 1'b1;
 
   initial begin
     clk = 1'b0;
@@ -255,7 +255,7 @@ module tb_sequencer;
       .s_tvalid(s_tvalid),
       .s_tready(s_tready),
       .s_tdata (s_tdata),
-      .rpt     (rpt_c)
+      .report  (report_c)
   );
 
   pbr_sequencer u_sequencer (
@@ -264,8 +264,8 @@ module tb_sequencer;
       .enable      (enable),
       .tod         (tod),
       .req         (req_c),
-      .rpt         (rpt_c),
-      .ctl         (ctl_c),
+      .report      (report_c),
+      .control     (control_c),
       .issue       (issue_c),
       .resp_credit (resp_credit),
       .audit_credit(audit_credit),
@@ -277,12 +277,12 @@ module tb_sequencer;
   // ---------------------------------------------------------------------------
   string test_name;
   int    orders_per_port;
-  int    order_gap_pct;
+  int    order_gap_percent;
   int    reports_total;
   int    report_gap_min;
   int    report_gap_max;
   int    controls_total;
-  int    control_gap_pct;
+  int    control_gap_percent;
   int    credit_delay_min;
   int    credit_delay_max;
   int    coid_pool;
@@ -472,7 +472,7 @@ module tb_sequencer;
   int                           audit_stalls;
   longint                       last_issue_of         [string];
   bit                           next_req_valid        [N_PORTS];
-  bit                           next_ctl_valid;
+  bit                           next_control_valid;
   bit                           next_s_tvalid;
   logic           [N_PORTS-1:0] next_resp_credit;
   bit                           next_audit_credit;
@@ -550,10 +550,10 @@ module tb_sequencer;
     foreach (resp_due[p]) resp_due[p].delete();
     audit_due.delete();
     for (int p = 0; p < N_PORTS; p++) next_req_valid[p] = port_queue[p].size() > 0;
-    next_ctl_valid    = control_queue.size() > 0;
-    next_s_tvalid     = report_records.size() > 0;
-    next_resp_credit  = '0;
-    next_audit_credit = 0;
+    next_control_valid = control_queue.size() > 0;
+    next_s_tvalid      = report_records.size() > 0;
+    next_resp_credit   = '0;
+    next_audit_credit  = 0;
   endfunction
 
   always @(negedge clk) begin
@@ -563,7 +563,7 @@ module tb_sequencer;
       reset_seen = 1;
     end else begin
       logic [N_PORTS-1:0] ready_expected;
-      bit                 rpt_push;
+      bit                 report_push;
       reset_seen = 0;
       cycle++;
       if (cycle > longint'(WATCHDOG)) $fatal(1, "watchdog: no end after %0d cycles", WATCHDOG);
@@ -572,9 +572,9 @@ module tb_sequencer;
       check_issue();
 
       // Report ingest output
-      rpt_push = rpt_c.valid && rpt_c.ready;
-      if (rpt_push) check_report_parse(rpt_c.data);
-      reports_in_ingest += int'(s_tvalid && s_tready) - int'(rpt_push);
+      report_push = report_c.valid && report_c.ready;
+      if (report_push) check_report_parse(report_c.data);
+      reports_in_ingest += int'(s_tvalid && s_tready) - int'(report_push);
       if (enable && s_tvalid && !s_tready) report_refusals++;
       if (enable == 1'b0 && s_tready) begin
         $error("cycle %0d: report stream ready before init", cycle);
@@ -582,15 +582,15 @@ module tb_sequencer;
       end
 
       // Pick of this cycle
-      model.pick(enable, req_valid, req_data, ctl_valid, ctl_data, tod);
+      model.pick(enable, req_valid, req_data, control_valid, control_data, tod);
       ready_expected = '0;
       if (model.source == SRC_ORDER) ready_expected[model.port] = 1'b1;
       if (req_ready !== ready_expected) begin
         $error("cycle %0d: port ready %b, model %b", cycle, req_ready, ready_expected);
         errors++;
       end
-      if (ctl_c.ready !== (model.source == SRC_CONTROL)) begin
-        $error("cycle %0d: control ready %b, model source %s", cycle, ctl_c.ready,
+      if (control_c.ready !== (model.source == SRC_CONTROL)) begin
+        $error("cycle %0d: control ready %b, model source %s", cycle, control_c.ready,
                model.source.name());
         errors++;
       end
@@ -639,7 +639,7 @@ module tb_sequencer;
         audit_due.push_back(cycle + longint'(random_range(credit_delay_min, credit_delay_max)));
       end
 
-      model.update(resp_credit, audit_credit, rpt_push, rpt_c.data);
+      model.update(resp_credit, audit_credit, report_push, report_c.data);
 
       plan_next_cycle();
     end
@@ -655,16 +655,16 @@ module tb_sequencer;
     for (int p = 0; p < N_PORTS; p++) begin
       if (req_valid[p] && req_ready[p]) void'(port_queue[p].pop_front());
       if (req_valid[p] && !req_ready[p]) next_req_valid[p] = 1;
-      else next_req_valid[p] = port_queue[p].size() > 0 && ($urandom % 100 >= order_gap_pct);
+      else next_req_valid[p] = port_queue[p].size() > 0 && ($urandom % 100 >= order_gap_percent);
       next_resp_credit[p] = !resp_held && resp_due[p].size() > 0 && resp_due[p][0] <= cycle;
       if (next_resp_credit[p]) void'(resp_due[p].pop_front());
     end
     next_audit_credit = !audit_held && audit_due.size() > 0 && audit_due[0] <= cycle;
     if (next_audit_credit) void'(audit_due.pop_front());
 
-    if (ctl_valid && ctl_c.ready) void'(control_queue.pop_front());
-    if (ctl_valid && !ctl_c.ready) next_ctl_valid = 1;
-    else next_ctl_valid = control_queue.size() > 0 && ($urandom % 100 < control_gap_pct);
+    if (control_valid && control_c.ready) void'(control_queue.pop_front());
+    if (control_valid && !control_c.ready) next_control_valid = 1;
+    else next_control_valid = control_queue.size() > 0 && ($urandom % 100 < control_gap_percent);
 
     if (s_tvalid && s_tready) begin
       void'(report_records.pop_front());
@@ -686,33 +686,33 @@ module tb_sequencer;
   endfunction
 
   always @(posedge clk) begin
-    bit rst_next;
-    rst_next = !(time_cycle < 6 || reset_window());
-    rst_n <= rst_next;
-    if (!rst_next) begin
-      req_valid    <= '0;
-      ctl_valid    <= 1'b0;
-      ctl_data     <= '0;
-      s_tvalid     <= 1'b0;
-      s_tdata      <= '0;
-      resp_credit  <= '0;
-      audit_credit <= 1'b0;
-      tod          <= 64'h0000_0100_0000_0000;
+    bit reset_next;
+    reset_next = !(time_cycle < 6 || reset_window());
+    rst_n <= reset_next;
+    if (!reset_next) begin
+      req_valid     <= '0;
+      control_valid <= 1'b0;
+      control_data  <= '0;
+      s_tvalid      <= 1'b0;
+      s_tdata       <= '0;
+      resp_credit   <= '0;
+      audit_credit  <= 1'b0;
+      tod           <= 64'h0000_0100_0000_0000;
       for (int p = 0; p < N_PORTS; p++) req_data[p] <= '0;
     end else begin
       for (int p = 0; p < N_PORTS; p++) begin
         req_valid[p] <= next_req_valid[p];
         if (port_queue[p].size() > 0) req_data[p] <= port_queue[p][0];
       end
-      ctl_valid    <= next_ctl_valid;
-      ctl_data     <= (control_queue.size() > 0) ? control_queue[0] : '0;
-      s_tvalid     <= next_s_tvalid;
-      s_tdata      <= (report_records.size() > 0) ? report_records[0] : '0;
-      resp_credit  <= next_resp_credit;
-      audit_credit <= next_audit_credit;
-      tod          <= tod + 64'(random_range(1, 9));
+      control_valid <= next_control_valid;
+      control_data  <= (control_queue.size() > 0) ? control_queue[0] : '0;
+      s_tvalid      <= next_s_tvalid;
+      s_tdata       <= (report_records.size() > 0) ? report_records[0] : '0;
+      resp_credit   <= next_resp_credit;
+      audit_credit  <= next_audit_credit;
+      tod           <= tod + 64'(random_range(1, 9));
     end
-    enable <= rst_next && (cycle >= longint'(enable_cycle));
+    enable <= reset_next && (cycle >= longint'(enable_cycle));
   end
 
   // ---------------------------------------------------------------------------
@@ -720,36 +720,36 @@ module tb_sequencer;
   // ---------------------------------------------------------------------------
   function automatic void configure();
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
-    orders_per_port  = 200;
-    order_gap_pct    = 30;
-    reports_total    = 200;
-    report_gap_min   = 0;
-    report_gap_max   = 12;
-    controls_total   = 0;
-    control_gap_pct  = 20;
-    credit_delay_min = 11;
-    credit_delay_max = 30;
-    coid_pool        = 0;
-    hold_resp_from   = 0;
-    hold_resp_until  = 0;
-    hold_audit_from  = 0;
-    hold_audit_until = 0;
-    enable_cycle     = 30;
-    reset_at         = 0;
+    orders_per_port     = 200;
+    order_gap_percent   = 30;
+    reports_total       = 200;
+    report_gap_min      = 0;
+    report_gap_max      = 12;
+    controls_total      = 0;
+    control_gap_percent = 20;
+    credit_delay_min    = 11;
+    credit_delay_max    = 30;
+    coid_pool           = 0;
+    hold_resp_from      = 0;
+    hold_resp_until     = 0;
+    hold_audit_from     = 0;
+    hold_audit_until    = 0;
+    enable_cycle        = 30;
+    reset_at            = 0;
     case (test_name)
       "fairness": begin
-        order_gap_pct    = 0;
+        order_gap_percent    = 0;
         reports_total    = 0;
         credit_delay_min = 11;
         credit_delay_max = 11;
       end
       "control": begin
-        order_gap_pct  = 0;
-        controls_total = 200;
-        coid_pool      = 8;
+        order_gap_percent = 0;
+        controls_total    = 200;
+        coid_pool         = 8;
       end
       "report_age": begin
-        order_gap_pct    = 0;
+        order_gap_percent    = 0;
         orders_per_port  = 1200 / N_PORTS;
         reports_total    = 40;
         report_gap_min   = 25;
@@ -758,7 +758,7 @@ module tb_sequencer;
         credit_delay_max = 2;
       end
       "report_half": begin
-        order_gap_pct    = 0;
+        order_gap_percent    = 0;
         orders_per_port  = 800 / N_PORTS;
         reports_total    = 300;
         report_gap_min   = 0;
@@ -767,13 +767,13 @@ module tb_sequencer;
         credit_delay_max = 2;
       end
       "hazard": begin
-        order_gap_pct  = 0;
-        reports_total  = 150;
-        report_gap_max = 6;
-        coid_pool      = 6;
+        order_gap_percent = 0;
+        reports_total     = 150;
+        report_gap_max    = 6;
+        coid_pool         = 6;
       end
       "credits": begin
-        order_gap_pct    = 0;
+        order_gap_percent    = 0;
         orders_per_port  = 400;
         hold_resp_from   = 200;
         hold_resp_until  = 700;
@@ -783,17 +783,17 @@ module tb_sequencer;
         credit_delay_max = 20;
       end
       "reset": begin
-        controls_total = 60;
-        coid_pool      = 16;
-        order_gap_pct  = 10;
-        report_gap_max = 2;
-        reset_at       = 400;
-        enable_cycle   = 0;
+        controls_total    = 60;
+        coid_pool         = 16;
+        order_gap_percent = 10;
+        report_gap_max    = 2;
+        reset_at          = 400;
+        enable_cycle      = 0;
       end
       "random": begin
-        controls_total = 60;
-        coid_pool      = 16;
-        order_gap_pct  = 40;
+        controls_total    = 60;
+        coid_pool         = 16;
+        order_gap_percent = 40;
       end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
@@ -874,7 +874,7 @@ module tb_sequencer;
       if (port_queue[p].size() > 0) return 0;
     end
     return report_records.size() == 0 && control_queue.size() == 0
-        && model.queue.size() == 0 && !rpt_c.valid;
+        && model.queue.size() == 0 && !report_c.valid;
   endfunction
 
   initial begin
@@ -891,12 +891,12 @@ module tb_sequencer;
     hold_distance_min  = 1000;
     foreach (grants[p]) grants[p] = 0;
     foreach (next_req_valid[p]) next_req_valid[p] = 0;
-    next_ctl_valid    = 0;
-    next_s_tvalid     = 0;
-    next_resp_credit  = '0;
-    next_audit_credit = 0;
-    report_wait       = 0;
-    rst_n             = 1'b0;
+    next_control_valid = 0;
+    next_s_tvalid      = 0;
+    next_resp_credit   = '0;
+    next_audit_credit  = 0;
+    report_wait        = 0;
+    rst_n              = 1'b0;
     fill_traffic();
 
     do @(posedge clk); while (!(cycle > longint'(enable_cycle) && traffic_done()));

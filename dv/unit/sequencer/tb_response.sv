@@ -106,16 +106,16 @@ module tb_response;
 
   logic                                      verdict_valid;
   verdict_t                                  verdict_data;
-  logic                                      evt_valid;
-  audit_evt_t                                evt_data;
+  logic                                      event_valid;
+  audit_evt_t                                event_data;
 
   pbr_chan_if #(.T(verdict_t)) verdict_c ();
-  pbr_chan_if #(.T(audit_evt_t)) evt_c ();
+  pbr_chan_if #(.T(audit_evt_t)) event_c ();
 
   assign verdict_c.valid = verdict_valid;
   assign verdict_c.data  = verdict_data;
-  assign evt_c.valid     = evt_valid;
-  assign evt_c.data      = evt_data;
+  assign event_c.valid   = event_valid;
+  assign event_c.data    = event_data;
 
   initial begin
     clk = 1'b0;
@@ -139,17 +139,17 @@ module tb_response;
         .clk         (clk),
         .rst_n       (rst_n),
         .verdict     (verdict_c),
-        .evt         (evt_c),
+        .evt         (event_c),
         .m_tvalid    (audit_tvalid),
         .m_tready    (audit_tready),
         .m_tdata     (audit_tdata),
         .audit_credit(audit_credit)
     );
   end else begin : g_no_audit
-    assign evt_c.ready  = 1'b1;
-    assign audit_tvalid = 1'b0;
-    assign audit_tdata  = '0;
-    assign audit_credit = 1'b0;
+    assign event_c.ready = 1'b1;
+    assign audit_tvalid  = 1'b0;
+    assign audit_tdata   = '0;
+    assign audit_credit  = 1'b0;
   end
 
   // ---------------------------------------------------------------------------
@@ -157,45 +157,45 @@ module tb_response;
   // ---------------------------------------------------------------------------
   string test_name;
   int    verdicts_total;
-  int    verdict_pct;
-  int    ready_pct;
-  int    audit_ready_pct;
-  int    event_pct;
+  int    verdict_percent;
+  int    ready_percent;
+  int    audit_ready_percent;
+  int    event_percent;
   int    stall_from;
   int    stall_until;
   int    reset_at;
 
   function automatic void configure();
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
-    verdicts_total  = 3000;
-    verdict_pct     = 90;
-    ready_pct       = 70;
-    audit_ready_pct = 80;
-    event_pct       = 2;
-    stall_from      = 0;
-    stall_until     = 0;
-    reset_at        = 0;
+    verdicts_total      = 3000;
+    verdict_percent     = 90;
+    ready_percent       = 70;
+    audit_ready_percent = 80;
+    event_percent       = 2;
+    stall_from          = 0;
+    stall_until         = 0;
+    reset_at            = 0;
     case (test_name)
       "random": ;
       "idle": begin
-        verdicts_total  = 400;
-        verdict_pct     = 4;
-        ready_pct       = 100;
-        audit_ready_pct = 100;
+        verdicts_total      = 400;
+        verdict_percent     = 4;
+        ready_percent       = 100;
+        audit_ready_percent = 100;
       end
       "stall": begin
-        event_pct   = 10;
-        stall_from  = 300;
+        event_percent = 10;
+        stall_from = 300;
         stall_until = 900;
       end
       "reset": begin
         reset_at = 600;
       end
       "full": begin
-        verdict_pct     = 100;
-        ready_pct       = 100;
-        audit_ready_pct = 100;
-        event_pct       = 0;
+        verdict_percent     = 100;
+        ready_percent       = 100;
+        audit_ready_percent = 100;
+        event_percent       = 0;
       end
       default:  $fatal(1, "unknown test %s", test_name);
     endcase
@@ -273,9 +273,9 @@ module tb_response;
 
   bit                       next_verdict_valid;
   verdict_t                 next_verdict;
-  bit                       next_evt_valid;
-  audit_evt_t               next_evt;
-  bit                       next_evt_load;
+  bit                       next_event_valid;
+  audit_evt_t               next_event;
+  bit                       next_event_load;
   logic       [N_PORTS-1:0] next_ready;
   bit                       next_audit_ready;
 
@@ -365,8 +365,8 @@ module tb_response;
     audit_credits      = AUDIT_DEPTH;
     events_held        = 0;
     next_verdict_valid = 0;
-    next_evt_valid     = 0;
-    next_evt_load      = 0;
+    next_event_valid   = 0;
+    next_event_load    = 0;
   endfunction
 
   // Mid-traffic reset of three cycles
@@ -382,7 +382,7 @@ module tb_response;
       if (cycle > longint'(WATCHDOG)) $fatal(1, "watchdog: no end after %0d cycles", WATCHDOG);
 
       // A free reserved entry must show as ready
-      if (AUDIT_EN && events_held < EVENT_SLOTS && evt_c.ready !== 1'b1) begin
+      if (AUDIT_EN && events_held < EVENT_SLOTS && event_c.ready !== 1'b1) begin
         $error("cycle %0d: event ready low with %0d events held", cycle, events_held);
         errors++;
       end
@@ -410,11 +410,11 @@ module tb_response;
 
       // Event handshake
       if (AUDIT_EN) begin
-        if (evt_valid && evt_c.ready) begin
-          expect_event.push_back(audit_of_event(evt_data));
+        if (event_valid && event_c.ready) begin
+          expect_event.push_back(audit_of_event(event_data));
           events_held++;
         end
-        if (evt_valid && !evt_c.ready) event_refusals++;
+        if (event_valid && !event_c.ready) event_refusals++;
       end
 
       plan_next_cycle();
@@ -427,7 +427,7 @@ module tb_response;
 
     // Verdict, only with the credits the sequencer would hold
     next_verdict_valid = 0;
-    if (sent < verdicts_total && ($urandom % 100 < verdict_pct)) begin
+    if (sent < verdicts_total && ($urandom % 100 < verdict_percent)) begin
       op_kind_e kind;
       int       p;
       bit       resp_ok;
@@ -448,48 +448,48 @@ module tb_response;
     end
 
     // Event, held until taken
-    next_evt_load = 0;
-    if (evt_valid && !evt_c.ready) begin
-      next_evt_valid = 1;
+    next_event_load = 0;
+    if (event_valid && !event_c.ready) begin
+      next_event_valid = 1;
     end else begin
-      next_evt_valid = sent < verdicts_total && ($urandom % 100 < event_pct);
-      if (next_evt_valid) begin
-        next_evt = '0;
-        next_evt.kind = audit_kind_e'(8'(random_range(3, 5)));
-        next_evt.table_id = cfg_table_e'(4'(random_range(1, 10)));
-        next_evt.index = $urandom;
-        next_evt.seq_first = seq + 32'(random_range(0, 3));
-        next_evt.now = {$urandom, $urandom};
-        next_evt.data = {
+      next_event_valid = sent < verdicts_total && ($urandom % 100 < event_percent);
+      if (next_event_valid) begin
+        next_event = '0;
+        next_event.kind = audit_kind_e'(8'(random_range(3, 5)));
+        next_event.table_id = cfg_table_e'(4'(random_range(1, 10)));
+        next_event.index = $urandom;
+        next_event.seq_first = seq + 32'(random_range(0, 3));
+        next_event.now = {$urandom, $urandom};
+        next_event.data = {
           $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
         };
-        next_evt_load = 1;
+        next_event_load = 1;
         sent_events++;
       end
     end
 
     for (int p = 0; p < N_PORTS; p++) begin
-      next_ready[p] = !stalled && ($urandom % 100 < ready_pct);
+      next_ready[p] = !stalled && ($urandom % 100 < ready_percent);
     end
-    next_audit_ready = !stalled && ($urandom % 100 < audit_ready_pct);
+    next_audit_ready = !stalled && ($urandom % 100 < audit_ready_percent);
   endfunction
 
   always @(posedge clk) begin
-    bit rst_next;
-    rst_next = !(time_cycle < 6 || reset_window());
-    rst_n <= rst_next;
-    if (!rst_next) begin
+    bit reset_next;
+    reset_next = !(time_cycle < 6 || reset_window());
+    rst_n <= reset_next;
+    if (!reset_next) begin
       verdict_valid <= 1'b0;
       verdict_data  <= '0;
-      evt_valid     <= 1'b0;
-      evt_data      <= '0;
+      event_valid   <= 1'b0;
+      event_data    <= '0;
       m_tready      <= '0;
       audit_tready  <= 1'b0;
     end else begin
       verdict_valid <= next_verdict_valid;
       if (next_verdict_valid) verdict_data <= next_verdict;
-      evt_valid <= next_evt_valid;
-      if (next_evt_load) evt_data <= next_evt;
+      event_valid <= next_event_valid;
+      if (next_event_load) event_data <= next_event;
       m_tready     <= next_ready;
       audit_tready <= next_audit_ready;
     end
@@ -502,7 +502,7 @@ module tb_response;
     for (int p = 0; p < N_PORTS; p++) begin
       if (expect_resp[p].size() > 0) return 0;
     end
-    return expect_decision.size() == 0 && expect_event.size() == 0 && !evt_valid;
+    return expect_decision.size() == 0 && expect_event.size() == 0 && !event_valid;
   endfunction
 
   initial begin
@@ -522,8 +522,8 @@ module tb_response;
     foreach (second_beat[p]) second_beat[p] = 0;
     foreach (expect_first[p]) expect_first[p] = 0;
     next_verdict_valid = 0;
-    next_evt_valid     = 0;
-    next_evt_load      = 0;
+    next_event_valid   = 0;
+    next_event_load    = 0;
     next_ready         = '0;
     next_audit_ready   = 0;
 

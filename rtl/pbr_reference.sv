@@ -43,27 +43,27 @@ module pbr_reference
   localparam int unsigned QUOTIENT_IN_W = SCALED_W - 4;
 
   // d = floor(floor(ref * bps / 16) / 625) = floor(ref * bps / 10000), and the
-  // division by 625 is a multiply by RECIP = ceil(2^BAND_SHIFT / 625). With
-  // excess e = 625 * RECIP - 2^BAND_SHIFT, x * RECIP / 2^BAND_SHIFT exceeds
+  // division by 625 is a multiply by RECIPROCAL = ceil(2^BAND_SHIFT / 625). With
+  // excess e = 625 * RECIPROCAL - 2^BAND_SHIFT, x * RECIPROCAL / 2^BAND_SHIFT exceeds
   // x / 625 by x * e / (625 * 2^BAND_SHIFT), which stays below 1/625 while
   // x * e < 2^BAND_SHIFT, so the floor is exact. The check below refuses to
   // elaborate unless that holds for the largest x of the build.
   localparam int unsigned BAND_SHIFT = (PRICE_W == 64) ? 79 : 50;
-  localparam int unsigned RECIP_W = (PRICE_W == 64) ? 70 : 41;
-  localparam logic [127:0] RECIP_WIDE = (PRICE_W == 64) ? 128'h346d_c5d6_3886_594a_f5 :
+  localparam int unsigned RECIPROCAL_W = (PRICE_W == 64) ? 70 : 41;
+  localparam logic [127:0] RECIPROCAL_WIDE = (PRICE_W == 64) ? 128'h346d_c5d6_3886_594a_f5 :
       128'h1a3_6e2e_b1c5;
-  localparam logic [RECIP_W-1:0] RECIP = RECIP_WIDE[RECIP_W-1:0];
+  localparam logic [RECIPROCAL_W-1:0] RECIPROCAL = RECIPROCAL_WIDE[RECIPROCAL_W-1:0];
   localparam int unsigned PRODUCT_W = BAND_SHIFT + REF_PRICE_W;
 
   localparam logic [255:0] X_MAX = ((((256'(1)) << REF_PRICE_W) - 1) * 10000) >> 4;
   localparam logic [255:0] SCALE = 256'(1) << BAND_SHIFT;
-  localparam logic [255:0] RECIP_TIMES = 256'(RECIP_WIDE) * 625;
-  localparam logic [255:0] EXCESS = RECIP_TIMES - SCALE;
+  localparam logic [255:0] RECIPROCAL_TIMES = 256'(RECIPROCAL_WIDE) * 625;
+  localparam logic [255:0] EXCESS = RECIPROCAL_TIMES - SCALE;
 
   if (PRICE_W != 32 && PRICE_W != 64) begin : g_bad_width
     $error("reference band constants exist for PRICE_W of 32 and 64 only");
   end
-  if (RECIP_TIMES < SCALE || RECIP_TIMES - 625 >= SCALE || X_MAX * EXCESS >= SCALE)
+  if (RECIPROCAL_TIMES < SCALE || RECIPROCAL_TIMES - 625 >= SCALE || X_MAX * EXCESS >= SCALE)
   begin : g_inexact
     $error("band reciprocal is not exact over the price range");
   end
@@ -231,7 +231,7 @@ module pbr_reference
   // x / 10000, stages 5 to 11
   pbr_mult_pipe #(
       .A_W       (QUOTIENT_IN_W),
-      .B_W       (RECIP_W),
+      .B_W       (RECIPROCAL_W),
       .P_W       (PRODUCT_W),
       .SUM_STAGES(5),
       .BLOCK_W   (8)
@@ -239,7 +239,7 @@ module pbr_reference
       .clk(clk),
       .en (advance),
       .a  (scaled[SCALED_W-1:4]),
-      .b  (RECIP),
+      .b  (RECIPROCAL),
       .p  (product)
   );
 

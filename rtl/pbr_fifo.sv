@@ -3,34 +3,34 @@
 // =============================================================================
 
 module pbr_fifo #(
-    parameter type         T     = logic,
-    parameter int unsigned DEPTH = 4,
-    parameter int unsigned CNT_W = $clog2(DEPTH + 1)
+    parameter type         T       = logic,
+    parameter int unsigned DEPTH   = 4,
+    parameter int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
-    input  logic             clk,
-    input  logic             rst_n,
+    input logic clk,
+    input logic rst_n,
 
-    input  logic             in_valid,
-    output logic             in_ready,
-    input  T                 in_data,
+    input  logic in_valid,
+    output logic in_ready,
+    input  T     in_data,
 
-    output logic             out_valid,
-    input  logic             out_ready,
-    output T                 out_data,
+    output logic out_valid,
+    input  logic out_ready,
+    output T     out_data,
 
-    output logic [CNT_W-1:0] count
+    output logic [COUNT_W-1:0] count
 );
 
   localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  T               mem[DEPTH];
+  T                 mem      [DEPTH];
   logic [PTR_W-1:0] head;
   logic [PTR_W-1:0] tail;
 
-  logic in_fire;
-  logic out_fire;
+  logic             in_fire;
+  logic             out_fire;
 
-  assign in_ready  = (count != CNT_W'(DEPTH));
+  assign in_ready  = (count != COUNT_W'(DEPTH));
   assign out_valid = (count != '0);
   assign out_data  = mem[head];
 
@@ -49,7 +49,7 @@ module pbr_fifo #(
     end else begin
       if (in_fire) tail <= next_ptr(tail);
       if (out_fire) head <= next_ptr(head);
-      count <= count + CNT_W'(in_fire) - CNT_W'(out_fire);
+      count <= count + COUNT_W'(in_fire) - COUNT_W'(out_fire);
     end
   end
 

@@ -3,21 +3,21 @@
 // =============================================================================
 
 module pbr_fifo_checker #(
-    parameter int unsigned DEPTH = 4,
-    parameter int unsigned CNT_W = 3
+    parameter int unsigned DEPTH   = 4,
+    parameter int unsigned COUNT_W = 3
 ) (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             in_valid,
-    input logic             in_ready,
-    input logic             out_valid,
-    input logic             out_ready,
-    input logic [CNT_W-1:0] count
+    input logic               clk,
+    input logic               rst_n,
+    input logic               in_valid,
+    input logic               in_ready,
+    input logic               out_valid,
+    input logic               out_ready,
+    input logic [COUNT_W-1:0] count
 );
 
   // Occupancy bound
   property p_count_bound;
-    @(posedge clk) disable iff (!rst_n) count <= CNT_W'(DEPTH);
+    @(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH);
   endproperty
   a_count_bound :
   assert property (p_count_bound);
@@ -26,9 +26,9 @@ module pbr_fifo_checker #(
   property p_count_step;
     @(posedge clk) disable iff (!rst_n) 1'b1 |=> count == $past(
         count
-    ) + CNT_W'($past(
+    ) + COUNT_W'($past(
         in_valid && in_ready
-    )) - CNT_W'($past(
+    )) - COUNT_W'($past(
         out_valid && out_ready
     ));
   endproperty
@@ -45,8 +45,8 @@ module pbr_fifo_checker #(
 endmodule
 
 bind pbr_fifo pbr_fifo_checker #(
-    .DEPTH(DEPTH),
-    .CNT_W(CNT_W)
+    .DEPTH  (DEPTH),
+    .COUNT_W(COUNT_W)
 ) u_pbr_fifo_checker (
     .clk      (clk),
     .rst_n    (rst_n),

@@ -105,10 +105,10 @@ module tb_eb2;
     end
   end
 
-  task automatic run_phase(input int unsigned in_pct, input int unsigned out_pct,
+  task automatic run_phase(input int unsigned in_rate, input int unsigned out_rate,
                            input int unsigned length);
-    in_percent  = in_pct;
-    out_percent = out_pct;
+    in_percent  = in_rate;
+    out_percent = out_rate;
     repeat (length) @(posedge clk);
   endtask
 

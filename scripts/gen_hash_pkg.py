@@ -1,10 +1,12 @@
 #!/usr/bin/env python3
-"""Writes rtl/pbr_hash_pkg.sv, the H3 hash masks of the table hashes."""
+# =============================================================================
+# gen_hash_pkg.py : writes the H3 hash mask package
+# =============================================================================
 import sys
 
 WIDTH = 96
 BITS = 20
-FUNCS = ["SYM0", "SYM1", "BOOK0", "BOOK1", "PAIR0", "PAIR1"]
+FUNCTIONS = ["SYM0", "SYM1", "BOOK0", "BOOK1", "PAIR0", "PAIR1"]
 
 
 def splitmix64(state):
@@ -17,7 +19,7 @@ def splitmix64(state):
 
 
 def main(path):
-    gen = splitmix64(0x5042523150545243)
+    source = splitmix64(0x5042523150545243)
     lines = [
         "// " + "=" * 77,
         "// pbr_hash_pkg.sv : H3 table hash masks",
@@ -32,16 +34,16 @@ def main(path):
         "  typedef logic [HASH_IN_W-1:0] hash_mask_t;",
         "",
     ]
-    for name in FUNCS:
+    for name in FUNCTIONS:
         lines.append(f"  localparam hash_mask_t MASK_{name} [HASH_OUT_W] = '{{")
         rows = []
         for _ in range(BITS):
-            value = (next(gen) << 64 | next(gen)) & (2**WIDTH - 1)
+            value = (next(source) << 64 | next(source)) & (2**WIDTH - 1)
             rows.append(f"    {WIDTH}'h{value:024x}")
         lines.append(",\n".join(rows))
         lines.append("  };")
         lines.append("")
-    for name in FUNCS:
+    for name in FUNCTIONS:
         lines += [
             f"  function automatic logic [HASH_OUT_W-1:0] h3_{name.lower()}(",
             "      input logic [HASH_IN_W-1:0] data);",

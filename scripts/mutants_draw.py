@@ -1,15 +1,13 @@
 #!/usr/bin/env python3
-"""Draws one-line RTL faults into dv/mutants/mutants.tsv.
-
-Lines are drawn once with shuf from a fixed random source, half of them in
-control logic, and each line's fault is the first operator of OPERATORS that
-applies to it. Existing rows are kept; a later draw only adds rows.
-"""
+# =============================================================================
+# mutants_draw.py : draws and relocates one-line RTL faults
+# =============================================================================
 import argparse
 import os
 import re
 import random
 import subprocess
+import sys
 import tempfile
 
 # Fixed operator list, in order of preference
@@ -105,14 +103,65 @@ def shuffled(rows, seed):
     return [index[k] for k in out]
 
 
+def read_table(path):
+    with open(path) as table:
+        return [line.rstrip("\n") for line in table]
+
+
+def places(path, old):
+    with open(path) as source:
+        return [number for number, text in enumerate(source.read().split("\n"), 1) if text == old]
+
+
+# A row whose old text still stands at its own line is kept. Otherwise the text
+# is looked up in the row's own file first and then in the other RTL files, and
+# only a single exact match moves the row. A row with no match or several is
+# left for a person to settle, because any of the copies could be the drawn one.
+def relocate(rtl, table_path):
+    sources = sorted(os.path.join(rtl, name) for name in os.listdir(rtl) if name.endswith(".sv"))
+    lines = read_table(table_path)
+    unsettled = 0
+    for position, line in enumerate(lines):
+        if not line.strip() or line.startswith("#"):
+            continue
+        row = line.split("\t")
+        row_id, path, number, old = row[0], row[1], row[2], row[5]
+        found = [(path, n) for n in places(path, old)] if os.path.exists(path) else []
+        if (path, int(number)) in found:
+            continue
+        if not found:
+            found = [(other, n) for other in sources if other != path for n in places(other, old)]
+        if len(found) != 1:
+            unsettled += 1
+            where = ", ".join(f"{f}:{n}" for f, n in found) or "nowhere"
+            print(f"UNSETTLED {row_id} {path}:{number} old text found {where}")
+            continue
+        new_path, new_number = found[0]
+        print(f"moved {row_id} {path}:{number} -> {new_path}:{new_number}")
+        if unit_list(new_path) != row[7]:
+            print(f"  note {row_id} now lies in a file of {unit_list(new_path)}, test kept as {row[7]}")
+        row[1], row[2] = new_path, str(new_number)
+        lines[position] = "\t".join(row)
+    with open(table_path, "w") as table:
+        table.write("\n".join(lines) + "\n")
+    print(f"{unsettled} rows unsettled")
+    return 1 if unsettled else 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--rtl", default="rtl")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--seed", type=int, default=20261220)
     parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--relocate", action="store_true",
+                        help="update the file and line of rows whose line moved")
     args = parser.parse_args()
+    if args.relocate:
+        return relocate(args.rtl, args.table)
 
+    # Lines are drawn once with shuf from a fixed source, half in control logic,
+    # and each takes the first operator that applies. Existing rows are kept.
     # Rows that left the table (marked #-) still hold their line and number
     existing = []
     if os.path.exists(args.table):
@@ -142,4 +191,4 @@ def main():
 
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())

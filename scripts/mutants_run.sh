@@ -4,7 +4,8 @@
 # =============================================================================
 # Usage: scripts/mutants_run.sh SIM_RUN OUTDIR
 # A mutant is killed when its test fails in simulation, the testbench's cycle
-# watchdog included. A build error or a wall-clock time-out is no kill.
+# watchdog included. A build error, a wall-clock time-out or a row whose old
+# text is not at its line is no kill and fails the run.
 set -u
 sim_run=$1 out=$2
 table=dv/mutants/mutants.tsv
@@ -19,16 +20,18 @@ run_one() {
   rm -rf "$dir"
   mkdir -p "$dir"
   cp -r rtl dv tools "$dir"/
-  # A line that has moved is found by its text, the nearest copy first
-  python3 - "$dir/$file" "$line" "$old" "$new" <<'PY' || { echo "$id gone line-not-found" >"$out/$id.result"; return; }
+  # A row whose old text is not at its own line is not run and fails the run.
+  # The relocate mode of scripts/mutants_draw.py updates such a row.
+  python3 - "$dir/$file" "$line" "$old" "$new" <<'PY' || { echo "$id moved old-text-not-at-$file:$line" >"$out/$id.result"; return; }
 import sys
 path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-lines = open(path).read().split("\n")
-places = [k for k, text in enumerate(lines) if text == old]
-if not places:
+try:
+    lines = open(path).read().split("\n")
+except OSError:
     sys.exit(1)
-place = min(places, key=lambda k: abs(k - (number - 1)))
-lines[place] = new
+if number < 1 or number > len(lines) or lines[number - 1] != old or old == new:
+    sys.exit(1)
+lines[number - 1] = new
 open(path, "w").write("\n".join(lines))
 PY
   # The named test list runs in order until one of its tests fails
@@ -66,7 +69,7 @@ for result in "$out"/*.result; do
       else
         survived=$((survived + 1)); echo "SURVIVED $id ($test)"
       fi ;;
-    *) other=$((other + 1)); echo "NOT RUN $id: $status" ;;
+    *) other=$((other + 1)); echo "NOT RUN $id: $status $test" ;;
   esac
 done
 expected=$(grep -vc '^#' "$table")

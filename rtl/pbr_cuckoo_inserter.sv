@@ -30,15 +30,15 @@ module pbr_cuckoo_inserter
     output sym_entry_t                 way_wdata,
 
     // Stash
-    output logic       [      KEY_W-1:0] stash_find_key,
-    input  logic                         stash_find_hit,
-    input  logic       [STASH_POS_W-1:0] stash_find_pos,
-    output logic       [STASH_POS_W-1:0] stash_read_pos,
-    input  sym_entry_t                   stash_read_entry,
-    input  logic       [STASH_DEPTH-1:0] stash_occupied,
-    output logic                         stash_we,
-    output logic       [STASH_POS_W-1:0] stash_wpos,
-    output sym_entry_t                   stash_wdata
+    output logic       [           KEY_W-1:0] stash_find_key,
+    input  logic                              stash_find_hit,
+    input  logic       [STASH_POSITION_W-1:0] stash_find_position,
+    output logic       [STASH_POSITION_W-1:0] stash_read_position,
+    input  sym_entry_t                        stash_read_entry,
+    input  logic       [     STASH_DEPTH-1:0] stash_occupied,
+    output logic                              stash_we,
+    output logic       [STASH_POSITION_W-1:0] stash_write_position,
+    output sym_entry_t                        stash_wdata
 );
 
   typedef enum logic [4:0] {
@@ -69,68 +69,68 @@ module pbr_cuckoo_inserter
     JOB_REHOME
   } job_e;
 
-  localparam int unsigned REHOME_W = STASH_POS_W + 1;
+  localparam int unsigned REHOME_W = STASH_POSITION_W + 1;
 
-  state_e                           state;
-  logic                             swept;
-  job_e                             job;
-  sym_status_e                      status_q;
+  state_e                                state;
+  logic                                  swept;
+  job_e                                  job;
+  sym_status_e                           status_q;
 
   // Key being placed, deleted or reclassed
-  logic           [      KEY_W-1:0] job_key;
-  logic           [  SYM_IDX_W-1:0] job_idx;
-  logic           [    CLASS_W-1:0] job_tick;
-  logic           [    CLASS_W-1:0] job_lot;
-  logic           [  SYM_WAY_W-1:0] job_slot         [       2];
-  logic                             job_bad_index;
+  logic           [           KEY_W-1:0] job_key;
+  logic           [       SYM_IDX_W-1:0] job_idx;
+  logic           [         CLASS_W-1:0] job_tick;
+  logic           [         CLASS_W-1:0] job_lot;
+  logic           [       SYM_WAY_W-1:0] job_slot              [       2];
+  logic                                  job_bad_index;
 
   // Find results
-  logic           [            1:0] occupant_valid;
-  logic           [  SYM_IDX_W-1:0] occupant_idx     [       2];
-  logic                             idx_used;
-  logic           [            1:0] match;
-  logic                             stash_hit;
-  logic           [STASH_POS_W-1:0] stash_pos;
+  logic           [                 1:0] occupant_valid;
+  logic           [       SYM_IDX_W-1:0] occupant_idx          [       2];
+  logic                                  idx_used;
+  logic           [                 1:0] match;
+  logic                                  stash_hit;
+  logic           [STASH_POSITION_W-1:0] stash_position;
 
   // Displacement path: victim[i] sits in path slot i and moves to slot i + 1
-  logic           [   PATH_LEN-1:0] path_way;
-  logic           [  SYM_WAY_W-1:0] path_slot        [PATH_LEN];
-  logic           [  SYM_IDX_W-1:0] victim           [PATH_LEN];
-  logic           [     KICK_W-1:0] depth;
-  logic                             walk_way;
-  logic                             next_way;
-  logic           [  SYM_WAY_W-1:0] next_slot;
-  logic           [   REHOME_W-1:0] rehome_pos;
+  logic           [        PATH_LEN-1:0] path_way;
+  logic           [       SYM_WAY_W-1:0] path_slot             [PATH_LEN];
+  logic           [       SYM_IDX_W-1:0] victim                [PATH_LEN];
+  logic           [          KICK_W-1:0] depth;
+  logic                                  walk_way;
+  logic                                  next_way;
+  logic           [       SYM_WAY_W-1:0] next_slot;
+  logic           [        REHOME_W-1:0] rehome_position;
 
   // Directory RAM ports
-  logic           [            1:0] owner_re;
-  logic           [  SYM_WAY_W-1:0] owner_raddr      [       2];
-  sym_owner_t                       owner_rdata      [       2];
-  logic           [            1:0] owner_we;
-  logic           [  SYM_WAY_W-1:0] owner_waddr;
-  sym_owner_t                       owner_wdata;
+  logic           [                 1:0] owner_re;
+  logic           [       SYM_WAY_W-1:0] owner_raddr           [       2];
+  sym_owner_t                            owner_rdata           [       2];
+  logic           [                 1:0] owner_we;
+  logic           [       SYM_WAY_W-1:0] owner_waddr;
+  sym_owner_t                            owner_wdata;
 
-  logic                             directory_re;
-  logic           [  SYM_IDX_W-1:0] directory_raddr;
-  sym_directory_t                   directory_rdata;
-  logic                             directory_we;
-  logic           [  SYM_IDX_W-1:0] directory_waddr;
-  sym_directory_t                   directory_wdata;
+  logic                                  directory_re;
+  logic           [       SYM_IDX_W-1:0] directory_raddr;
+  sym_directory_t                        directory_rdata;
+  logic                                  directory_we;
+  logic           [       SYM_IDX_W-1:0] directory_waddr;
+  sym_directory_t                        directory_wdata;
 
   // Decode helpers
-  logic                             sweep_hit;
-  logic                             cmd_fire;
-  logic                             key_present;
-  logic           [STASH_POS_W-1:0] stash_free_pos;
-  logic                             stash_full;
-  logic                             revisit;
-  sym_owner_t                       walk_owner;
-  logic           [STASH_POS_W-1:0] rehome_found_pos;
-  logic                             rehome_found;
-  logic           [  SYM_WAY_W-1:0] move_slot;
-  logic                             move_way;
-  logic           [     KICK_W-1:0] move_step;
-  logic           [     KICK_W-1:0] previous_step;
+  logic                                  sweep_hit;
+  logic                                  cmd_fire;
+  logic                                  key_present;
+  logic           [STASH_POSITION_W-1:0] stash_free_position;
+  logic                                  stash_full;
+  logic                                  revisit;
+  sym_owner_t                            walk_owner;
+  logic           [STASH_POSITION_W-1:0] rehome_found_position;
+  logic                                  rehome_found;
+  logic           [       SYM_WAY_W-1:0] move_slot;
+  logic                                  move_way;
+  logic           [          KICK_W-1:0] move_step;
+  logic           [          KICK_W-1:0] previous_step;
 
   if (N_SYMBOLS >= SWEEP_DEPTH) begin : g_sweep_full
     assign sweep_hit = sweep;
@@ -187,25 +187,25 @@ module pbr_cuckoo_inserter
   // Stash helpers
   // ---------------------------------------------------------------------------
   always_comb begin
-    stash_free_pos = '0;
+    stash_free_position = '0;
     for (int e = STASH_DEPTH - 1; e >= 0; e--) begin
-      if (!stash_occupied[e]) stash_free_pos = STASH_POS_W'(e);
+      if (!stash_occupied[e]) stash_free_position = STASH_POSITION_W'(e);
     end
   end
 
   always_comb begin
-    rehome_found     = 1'b0;
-    rehome_found_pos = '0;
+    rehome_found          = 1'b0;
+    rehome_found_position = '0;
     for (int e = STASH_DEPTH - 1; e >= 0; e--) begin
-      if (stash_occupied[e] && (REHOME_W'(e) >= rehome_pos)) begin
-        rehome_found     = 1'b1;
-        rehome_found_pos = STASH_POS_W'(e);
+      if (stash_occupied[e] && (REHOME_W'(e) >= rehome_position)) begin
+        rehome_found          = 1'b1;
+        rehome_found_position = STASH_POSITION_W'(e);
       end
     end
   end
 
   assign stash_find_key = job_key;
-  assign stash_read_pos = (state == ST_REHOME_NEXT) ? rehome_found_pos : stash_pos;
+  assign stash_read_position = (state == ST_REHOME_NEXT) ? rehome_found_position : stash_position;
 
   // ---------------------------------------------------------------------------
   // Path revisit check
@@ -226,24 +226,24 @@ module pbr_cuckoo_inserter
   // Table reads and writes
   // ---------------------------------------------------------------------------
   always_comb begin
-    owner_re        = '0;
-    owner_raddr[0]  = job_slot[0];
-    owner_raddr[1]  = job_slot[1];
-    directory_re    = 1'b0;
-    directory_raddr = job_idx;
+    owner_re             = '0;
+    owner_raddr[0]       = job_slot[0];
+    owner_raddr[1]       = job_slot[1];
+    directory_re         = 1'b0;
+    directory_raddr      = job_idx;
 
-    owner_we        = '0;
-    owner_waddr     = path_slot[0];
-    owner_wdata     = '0;
-    way_we          = '0;
-    way_waddr       = path_slot[0];
-    way_wdata       = '0;
-    directory_we    = 1'b0;
-    directory_waddr = job_idx;
-    directory_wdata = '0;
-    stash_we        = 1'b0;
-    stash_wpos      = stash_pos;
-    stash_wdata     = '0;
+    owner_we             = '0;
+    owner_waddr          = path_slot[0];
+    owner_wdata          = '0;
+    way_we               = '0;
+    way_waddr            = path_slot[0];
+    way_wdata            = '0;
+    directory_we         = 1'b0;
+    directory_waddr      = job_idx;
+    directory_wdata      = '0;
+    stash_we             = 1'b0;
+    stash_write_position = stash_position;
+    stash_wdata          = '0;
 
     case (state)
       ST_FIND_OWNER: begin
@@ -360,7 +360,7 @@ module pbr_cuckoo_inserter
 
       ST_STASH_PUT: begin
         stash_we                   = 1'b1;
-        stash_wpos                 = stash_free_pos;
+        stash_write_position       = stash_free_position;
         stash_wdata.valid          = 1'b1;
         stash_wdata.key            = job_key;
         stash_wdata.sym_idx        = job_idx;
@@ -376,8 +376,8 @@ module pbr_cuckoo_inserter
       // A lookup that read the ways in the cycle of the head write compares the
       // stash a cycle later, so the entry is cleared one cycle after that write.
       ST_STASH_CLEAR: begin
-        stash_we   = 1'b1;
-        stash_wpos = rehome_pos[STASH_POS_W-1:0];
+        stash_we = 1'b1;
+        stash_write_position = rehome_position[STASH_POSITION_W-1:0];
       end
 
       default: ;
@@ -403,13 +403,13 @@ module pbr_cuckoo_inserter
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state      <= ST_IDLE;
-      job        <= JOB_INSERT;
-      status_q   <= SYM_ST_IDLE;
-      depth      <= '0;
-      walk_way   <= 1'b0;
-      rehome_pos <= '0;
-      swept      <= 1'b0;
+      state           <= ST_IDLE;
+      job             <= JOB_INSERT;
+      status_q        <= SYM_ST_IDLE;
+      depth           <= '0;
+      walk_way        <= 1'b0;
+      rehome_position <= '0;
+      swept           <= 1'b0;
     end else if (sweep) begin
       state    <= ST_IDLE;
       status_q <= SYM_ST_IDLE;
@@ -460,8 +460,8 @@ module pbr_cuckoo_inserter
             // before it reports done.
             JOB_DELETE: begin
               if (match[0] || match[1]) begin
-                rehome_pos <= '0;
-                state      <= ST_REHOME_NEXT;
+                rehome_position <= '0;
+                state           <= ST_REHOME_NEXT;
               end else begin
                 status_q <= stash_hit ? SYM_ST_DONE : SYM_ST_NOT_FOUND;
                 state    <= ST_IDLE;
@@ -516,8 +516,8 @@ module pbr_cuckoo_inserter
             walk_way <= 1'b1;
             state    <= ST_WALK_START;
           end else if (job == JOB_REHOME) begin
-            rehome_pos <= rehome_pos + 1'b1;
-            state      <= ST_REHOME_NEXT;
+            rehome_position <= rehome_position + 1'b1;
+            state           <= ST_REHOME_NEXT;
           end else if (stash_full) begin
             status_q <= SYM_ST_FULL;
             state    <= ST_IDLE;
@@ -548,15 +548,15 @@ module pbr_cuckoo_inserter
         end
 
         ST_STASH_CLEAR: begin
-          rehome_pos <= rehome_pos + 1'b1;
-          state      <= ST_REHOME_NEXT;
+          rehome_position <= rehome_position + 1'b1;
+          state           <= ST_REHOME_NEXT;
         end
 
         ST_REHOME_NEXT: begin
           if (rehome_found) begin
-            job        <= JOB_REHOME;
-            rehome_pos <= REHOME_W'(rehome_found_pos);
-            state      <= ST_FIND_OWNER;
+            job             <= JOB_REHOME;
+            rehome_position <= REHOME_W'(rehome_found_position);
+            state           <= ST_FIND_OWNER;
           end else begin
             status_q <= SYM_ST_DONE;
             state    <= ST_IDLE;
@@ -595,7 +595,7 @@ module pbr_cuckoo_inserter
 
       ST_FIND_OWNER: begin
         stash_hit <= stash_find_hit;
-        stash_pos <= stash_find_pos;
+        stash_position <= stash_find_position;
       end
 
       ST_FIND_DIRECTORY0: begin

@@ -12,7 +12,7 @@ package pbr_symbol_pkg;
   localparam int unsigned MAX_KICKS = 15;
   localparam int unsigned PATH_LEN = MAX_KICKS + 1;
   localparam int unsigned KICK_W = $clog2(PATH_LEN);
-  localparam int unsigned STASH_POS_W = $clog2(STASH_DEPTH);
+  localparam int unsigned STASH_POSITION_W = $clog2(STASH_DEPTH);
 
   // ---------------------------------------------------------------------------
   // Way slot and stash entry

@@ -32,39 +32,39 @@ module pbr_symbol_resolver
 
   import pbr_symbol_pkg::*;
 
-  logic                         issue_fire;
-  logic                         issue_lookup;
+  logic                              issue_fire;
+  logic                              issue_lookup;
 
   // c3 stage
-  logic                         c3_valid;
-  logic                         c3_lookup;
-  logic       [      SEQ_W-1:0] c3_seq;
-  logic       [      KEY_W-1:0] c3_key;
-  sym_entry_t                   way_rdata        [2];
-  logic       [            1:0] way_match;
-  logic                         stash_hit;
-  logic       [  SYM_IDX_W-1:0] stash_idx;
-  logic       [    CLASS_W-1:0] stash_tick;
-  logic       [    CLASS_W-1:0] stash_lot;
-  sym_res_t                     c3_result;
+  logic                              c3_valid;
+  logic                              c3_lookup;
+  logic       [           SEQ_W-1:0] c3_seq;
+  logic       [           KEY_W-1:0] c3_key;
+  sym_entry_t                        way_rdata            [2];
+  logic       [                 1:0] way_match;
+  logic                              stash_hit;
+  logic       [       SYM_IDX_W-1:0] stash_idx;
+  logic       [         CLASS_W-1:0] stash_tick;
+  logic       [         CLASS_W-1:0] stash_lot;
+  sym_res_t                          c3_result;
 
   // c4 stage
-  logic                         c4_valid;
-  sym_res_t                     c4_result;
+  logic                              c4_valid;
+  sym_res_t                          c4_result;
 
   // Inserter to ways and stash
-  logic       [            1:0] way_we;
-  logic       [  SYM_WAY_W-1:0] way_waddr;
-  sym_entry_t                   way_wdata;
-  logic       [      KEY_W-1:0] stash_find_key;
-  logic                         stash_find_hit;
-  logic       [STASH_POS_W-1:0] stash_find_pos;
-  logic       [STASH_POS_W-1:0] stash_read_pos;
-  sym_entry_t                   stash_read_entry;
-  logic       [STASH_DEPTH-1:0] stash_occupied;
-  logic                         stash_we;
-  logic       [STASH_POS_W-1:0] stash_wpos;
-  sym_entry_t                   stash_wdata;
+  logic       [                 1:0] way_we;
+  logic       [       SYM_WAY_W-1:0] way_waddr;
+  sym_entry_t                        way_wdata;
+  logic       [           KEY_W-1:0] stash_find_key;
+  logic                              stash_find_hit;
+  logic       [STASH_POSITION_W-1:0] stash_find_position;
+  logic       [STASH_POSITION_W-1:0] stash_read_position;
+  sym_entry_t                        stash_read_entry;
+  logic       [     STASH_DEPTH-1:0] stash_occupied;
+  logic                              stash_we;
+  logic       [STASH_POSITION_W-1:0] stash_write_position;
+  sym_entry_t                        stash_wdata;
 
   // ---------------------------------------------------------------------------
   // c2: way reads
@@ -122,23 +122,23 @@ module pbr_symbol_resolver
   // read. The inserter clears a stash entry only in the cycle after its way
   // write, so a key leaving the stash is seen in one place or the other.
   pbr_symbol_stash u_stash (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .sweep      (cfg.sweep),
-      .lookup_key (c3_key),
-      .lookup_hit (stash_hit),
-      .lookup_idx (stash_idx),
-      .lookup_tick(stash_tick),
-      .lookup_lot (stash_lot),
-      .find_key   (stash_find_key),
-      .find_hit   (stash_find_hit),
-      .find_pos   (stash_find_pos),
-      .read_pos   (stash_read_pos),
-      .read_entry (stash_read_entry),
-      .we         (stash_we),
-      .wpos       (stash_wpos),
-      .wdata      (stash_wdata),
-      .occupied   (stash_occupied)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .sweep         (cfg.sweep),
+      .lookup_key    (c3_key),
+      .lookup_hit    (stash_hit),
+      .lookup_idx    (stash_idx),
+      .lookup_tick   (stash_tick),
+      .lookup_lot    (stash_lot),
+      .find_key      (stash_find_key),
+      .find_hit      (stash_find_hit),
+      .find_position (stash_find_position),
+      .read_position (stash_read_position),
+      .read_entry    (stash_read_entry),
+      .we            (stash_we),
+      .write_position(stash_write_position),
+      .wdata         (stash_wdata),
+      .occupied      (stash_occupied)
   );
 
   always_comb begin
@@ -190,29 +190,29 @@ module pbr_symbol_resolver
   // Background inserter
   // ---------------------------------------------------------------------------
   pbr_cuckoo_inserter u_inserter (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .cmd_valid       (cmd.valid),
-      .cmd_ready       (cmd.ready),
-      .cmd_data        (cmd.data),
-      .status          (status),
-      .clear_valid     (clear_valid),
-      .clear_index     (clear_index),
-      .clear_done      (clear_done),
-      .sweep           (cfg.sweep),
-      .sweep_addr      (cfg.sweep_addr),
-      .way_we          (way_we),
-      .way_waddr       (way_waddr),
-      .way_wdata       (way_wdata),
-      .stash_find_key  (stash_find_key),
-      .stash_find_hit  (stash_find_hit),
-      .stash_find_pos  (stash_find_pos),
-      .stash_read_pos  (stash_read_pos),
-      .stash_read_entry(stash_read_entry),
-      .stash_occupied  (stash_occupied),
-      .stash_we        (stash_we),
-      .stash_wpos      (stash_wpos),
-      .stash_wdata     (stash_wdata)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cmd_valid           (cmd.valid),
+      .cmd_ready           (cmd.ready),
+      .cmd_data            (cmd.data),
+      .status              (status),
+      .clear_valid         (clear_valid),
+      .clear_index         (clear_index),
+      .clear_done          (clear_done),
+      .sweep               (cfg.sweep),
+      .sweep_addr          (cfg.sweep_addr),
+      .way_we              (way_we),
+      .way_waddr           (way_waddr),
+      .way_wdata           (way_wdata),
+      .stash_find_key      (stash_find_key),
+      .stash_find_hit      (stash_find_hit),
+      .stash_find_position (stash_find_position),
+      .stash_read_position (stash_read_position),
+      .stash_read_entry    (stash_read_entry),
+      .stash_occupied      (stash_occupied),
+      .stash_we            (stash_we),
+      .stash_write_position(stash_write_position),
+      .stash_wdata         (stash_wdata)
   );
 
 endmodule

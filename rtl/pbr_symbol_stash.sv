@@ -18,16 +18,16 @@ module pbr_symbol_stash
     output logic [  CLASS_W-1:0] lookup_lot,
 
     // Inserter compare and read
-    input  logic       [      KEY_W-1:0] find_key,
-    output logic                         find_hit,
-    output logic       [STASH_POS_W-1:0] find_pos,
-    input  logic       [STASH_POS_W-1:0] read_pos,
-    output sym_entry_t                   read_entry,
+    input  logic       [           KEY_W-1:0] find_key,
+    output logic                              find_hit,
+    output logic       [STASH_POSITION_W-1:0] find_position,
+    input  logic       [STASH_POSITION_W-1:0] read_position,
+    output sym_entry_t                        read_entry,
 
     // Inserter write, one entry per cycle
-    input logic                         we,
-    input logic       [STASH_POS_W-1:0] wpos,
-    input sym_entry_t                   wdata,
+    input logic                              we,
+    input logic       [STASH_POSITION_W-1:0] write_position,
+    input sym_entry_t                        wdata,
 
     output logic [STASH_DEPTH-1:0] occupied
 );
@@ -48,13 +48,13 @@ module pbr_symbol_stash
     end else if (sweep) begin
       valid_q <= '0;
     end else if (we) begin
-      valid_q[wpos] <= wdata.valid;
+      valid_q[write_position] <= wdata.valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (we) begin
-      data_q[wpos] <= wdata;
+      data_q[write_position] <= wdata;
     end
   end
 
@@ -90,14 +90,14 @@ module pbr_symbol_stash
   // Inserter compare
   // ---------------------------------------------------------------------------
   always_comb begin
-    find_pos = '0;
+    find_position = '0;
     for (int e = STASH_DEPTH - 1; e >= 0; e--) begin
       find_match[e] = entry[e].valid && (entry[e].key == find_key);
-      if (find_match[e]) find_pos = STASH_POS_W'(e);
+      if (find_match[e]) find_position = STASH_POSITION_W'(e);
     end
     find_hit = |find_match;
   end
 
-  assign read_entry = entry[read_pos];
+  assign read_entry = entry[read_position];
 
 endmodule

@@ -107,38 +107,39 @@ package sym_tb_pkg;
       pending.push_back(item);
     endfunction
 
-    function bit same(bit hit, sym_value_t value, sym_res_t res);
-      if (!hit) return !res.hit;
-      return res.hit && (res.sym_idx == value.sym_idx) && (res.tick_class == value.tick_class) &&
-        (res.lot_class == value.lot_class);
+    function bit same(bit hit, sym_value_t value, sym_res_t result);
+      if (!hit) return !result.hit;
+      return result.hit && (result.sym_idx == value.sym_idx) && (result.tick_class == value.tick_class) &&
+        (result.lot_class == value.lot_class);
     endfunction
 
-    function void check(sym_res_t res);
+    function void check(sym_res_t result);
       lookup_expect_t item;
       bit good;
       if (pending.size() == 0) begin
-        $error("result seq %0d with no op outstanding", res.seq);
+        $error("result seq %0d with no op outstanding", result.seq);
         errors++;
         return;
       end
       item = pending.pop_front();
       checked++;
-      if (res.hit) hits++;
-      if (res.seq != item.seq) begin
-        $error("result seq %0d, expected %0d", res.seq, item.seq);
+      if (result.hit) hits++;
+      if (result.seq != item.seq) begin
+        $error("result seq %0d, expected %0d", result.seq, item.seq);
         errors++;
         return;
       end
       if (!item.lookup) begin
-        good = !res.hit;
+        good = !result.hit;
       end else begin
-        good = same(item.hit_before, item.value_before, res);
-        if (item.either) good = good || same(item.hit_after, item.value_after, res);
+        good = same(item.hit_before, item.value_before, result);
+        if (item.either) good = good || same(item.hit_after, item.value_after, result);
       end
       if (!good) begin
         $error("seq %0d key %h: got hit %0d idx %0d tick %0d lot %0d, expected hit %0d idx %0d%s",
-               res.seq, item.key, res.hit, res.sym_idx, res.tick_class, res.lot_class,
-               item.hit_before, item.value_before.sym_idx, item.either ? " or the command's" : "");
+               result.seq, item.key, result.hit, result.sym_idx, result.tick_class,
+               result.lot_class, item.hit_before, item.value_before.sym_idx,
+               item.either ? " or the command's" : "");
         errors++;
       end
     endfunction

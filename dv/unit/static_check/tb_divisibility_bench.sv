@@ -91,7 +91,7 @@ module tb_divisibility_bench #(
     return {$urandom, $urandom, $urandom, $urandom};
   endfunction
 
-  function automatic wide_t limit_w(wide_t n);
+  function automatic wide_t to_width(wide_t n);
     return n & ((wide_t'(1) << W) - 1);
   endfunction
 
@@ -109,10 +109,10 @@ module tb_divisibility_bench #(
       0: return 0;
       1: return top;
       2: return (top / d) * d;
-      3: return limit_w(d * k + 1);
-      4: return limit_w(d * k - 1);
-      5: return limit_w(d);
-      6: return limit_w(random_wide());
+      3: return to_width(d * k + 1);
+      4: return to_width(d * k - 1);
+      5: return to_width(d);
+      6: return to_width(random_wide());
       default: return d * k;
     endcase
   endfunction

@@ -109,8 +109,8 @@ package sym_tb_pkg;
 
     function bit same(bit hit, sym_value_t value, sym_res_t result);
       if (!hit) return !result.hit;
-      return result.hit && (result.sym_idx == value.sym_idx) && (result.tick_class == value.tick_class) &&
-        (result.lot_class == value.lot_class);
+      return result.hit && (result.sym_idx == value.sym_idx) &&
+        (result.tick_class == value.tick_class) && (result.lot_class == value.lot_class);
     endfunction
 
     function void check(sym_res_t result);

@@ -2,6 +2,9 @@ rtl/pbr_hash_pkg.sv
 rtl/pbr_pkg.sv
 rtl/pbr_chan_if.sv
 rtl/pbr_cfg_if.sv
+rtl/pbr_control_write_if.sv
+rtl/pbr_control_event_if.sv
+rtl/pbr_control_command_if.sv
 rtl/pbr_eb2.sv
 rtl/pbr_fifo.sv
 rtl/pbr_ram_1r1w.sv
@@ -33,5 +36,8 @@ rtl/pbr_egress_arbiter.sv
 rtl/pbr_egress_port.sv
 rtl/pbr_egress.sv
 rtl/pbr_counter_bank.sv
+rtl/pbr_control_regs.sv
+rtl/pbr_control_events.sv
+rtl/pbr_control_commands.sv
 rtl/pbr_control.sv
 rtl/pbr_top.sv

@@ -1,0 +1,385 @@
+// =============================================================================
+// pbr_control_events.sv : kill state, audit record slots and grant
+// =============================================================================
+
+// The formatter does not converge on interface ports, so the list is kept by hand
+// verilog_format: off
+module pbr_control_events
+  import pbr_pkg::*;
+(
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic [TIME_W-1:0]     tod,
+    input  logic [SEQ_W-1:0]      next_seq,
+    input  logic                  cfg_busy,
+
+    // Kill pin, asynchronous
+    input  logic                  kill_in,
+
+    // Kill state to the static checks
+    output logic                  kill_global,
+    output logic [N_SESSIONS-1:0] kill_session,
+
+    // Register writes, sequencer status and symbol records
+    pbr_control_write_if.unit     write,
+    pbr_control_event_if.events   events,
+    pbr_chan_if.dst               symbol_record,
+
+    // Audit events
+    pbr_chan_if.src               evt
+);
+// verilog_format: on
+
+  // Kill scopes in the audit record
+  localparam logic [31:0] SCOPE_GLOBAL = 32'd0;
+  localparam logic [31:0] SCOPE_SESSION = 32'd1;
+  localparam logic [31:0] SCOPE_ACCOUNT = 32'd2;
+  localparam logic [31:0] SCOPE_PIN = 32'd3;
+
+  // next_seq of this cycle and of the three before. Class commits take
+  // effect in the last cycle of cfg_busy and are stamped one cycle later.
+  localparam int unsigned SEQ_HISTORY = 4;
+
+  typedef logic [$clog2(SEQ_HISTORY)-1:0] history_index_t;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  function automatic history_index_t sample_index(input cfg_table_e table_id);
+    int unsigned sample;
+    case (table_id)
+      CFG_ACCOUNT_ORDER:                          sample = SAMPLE_ACCOUNT_ORDER;
+      CFG_ACCOUNT_RISK:                           sample = SAMPLE_ACCOUNT_RISK;
+      CFG_ACCOUNT_THROTTLE, CFG_SESSION_THROTTLE: sample = SAMPLE_THROTTLE;
+      CFG_SYMBOL_ATTR:                            sample = SAMPLE_SYMBOL_ATTR;
+      CFG_TICK_CLASS, CFG_LOT_CLASS:              sample = SAMPLE_CLASS;
+      CFG_STALE_LIMIT:                            sample = SAMPLE_STALE;
+      CFG_REF_INVALIDATE:                         sample = SAMPLE_REFERENCE;
+      default:                                    sample = SAMPLE_KILL;
+    endcase
+    return history_index_t'(sample - 2);
+  endfunction
+
+  function automatic audit_evt_t audit_record(
+      input audit_kind_e kind, input cfg_table_e table_id, input logic [31:0] index,
+      input logic [SEQ_W-1:0] seq_first, input logic [TIME_W-1:0] now, input logic [255:0] data);
+    audit_evt_t record;
+    record.kind      = kind;
+    record.table_id  = table_id;
+    record.index     = index;
+    record.seq_first = seq_first;
+    record.now       = now;
+    record.data      = data;
+    return record;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Sequence number history
+  // ---------------------------------------------------------------------------
+  logic [SEQ_W-1:0] seq_past   [SEQ_HISTORY-1];
+  logic [SEQ_W-1:0] seq_history[SEQ_HISTORY];
+
+  always_comb begin
+    seq_history[0] = next_seq;
+    for (int k = 1; k < SEQ_HISTORY; k++) begin
+      seq_history[k] = seq_past[k-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < SEQ_HISTORY - 1; k++) begin
+      if (!rst_n) seq_past[k] <= '0;
+      else seq_past[k] <= seq_history[k];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Kill pin
+  // ---------------------------------------------------------------------------
+  logic kill_pin;
+  logic kill_pin_prev;
+  logic pin_change;
+
+  pbr_sync #(
+      .WIDTH(1)
+  ) u_kill_sync (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .async_in(kill_in),
+      .sync_out(kill_pin)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kill_pin_prev <= 1'b0;
+    end else begin
+      kill_pin_prev <= kill_pin;
+    end
+  end
+
+  assign pin_change = kill_pin ^ kill_pin_prev;
+
+  // ---------------------------------------------------------------------------
+  // Kill registers
+  // ---------------------------------------------------------------------------
+  logic                  kill_reg;
+  logic [N_SESSIONS-1:0] session_kill_reg;
+  logic                  kill_next;
+  logic [N_SESSIONS-1:0] session_kill_next;
+
+  assign kill_next = write.bit_enable[0] ? write.data[0] : kill_reg;
+  assign session_kill_next = (session_kill_reg & ~N_SESSIONS'(write.bit_enable)) |
+      (N_SESSIONS'(write.data) & N_SESSIONS'(write.bit_enable));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kill_reg         <= 1'b0;
+      session_kill_reg <= '0;
+    end else if (write.start) begin
+      if (write.select_kill) kill_reg <= kill_next;
+      if (write.select_session_kill) session_kill_reg <= session_kill_next;
+    end
+  end
+
+  assign kill_global  = kill_reg | kill_pin;
+  assign kill_session = session_kill_reg;
+
+  // ---------------------------------------------------------------------------
+  // Record slots
+  // ---------------------------------------------------------------------------
+  logic                    write_rec_valid;
+  audit_evt_t              write_rec;
+  logic                    global_rec_valid;
+  audit_evt_t              global_rec;
+  logic                    session_rec_valid;
+  audit_evt_t              session_rec;
+  logic                    symbol_rec_valid;
+  audit_evt_t              symbol_rec;
+  logic                    pin_rec_valid;
+  audit_evt_t              pin_rec;
+  logic                    pin_next_valid;
+  logic       [ SEQ_W-1:0] pin_next_seq;
+  logic       [TIME_W-1:0] pin_next_now;
+
+  logic                    global_fire;
+  logic                    session_fire;
+  logic                    write_fire;
+  logic                    symbol_fire;
+  logic                    pin_fire;
+  logic                    global_hold;
+  logic                    session_hold;
+  logic                    global_write;
+  logic                    session_write;
+  logic                    class_record;
+  logic                    commit_record;
+
+  assign global_hold = global_rec_valid && !global_fire;
+  assign session_hold = session_rec_valid && !session_fire;
+  assign global_write = write.start && write.select_kill && kill_next != kill_reg;
+  assign session_write = write.start && write.select_session_kill &&
+      session_kill_next != session_kill_reg;
+  assign class_record = write.settle && write.class_wait && !cfg_busy;
+  assign commit_record = write.commit_cycle && !write.class_commit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_rec_valid   <= 1'b0;
+      global_rec_valid  <= 1'b0;
+      session_rec_valid <= 1'b0;
+      symbol_rec_valid  <= 1'b0;
+    end else begin
+      if (write_fire) write_rec_valid <= 1'b0;
+      if (global_fire) global_rec_valid <= 1'b0;
+      if (session_fire) session_rec_valid <= 1'b0;
+      if (symbol_fire) symbol_rec_valid <= 1'b0;
+
+      // A kill change whose own slot is still taken goes to the write slot
+      if (global_write) begin
+        if (global_hold) write_rec_valid <= 1'b1;
+        else global_rec_valid <= 1'b1;
+      end
+      if (session_write) begin
+        if (session_hold) write_rec_valid <= 1'b1;
+        else session_rec_valid <= 1'b1;
+      end
+      if (write.commit_cycle) write_rec_valid <= !write.class_commit;
+      if (class_record) write_rec_valid <= 1'b1;
+
+      if (symbol_record.valid && symbol_record.ready) symbol_rec_valid <= 1'b1;
+    end
+  end
+
+  assign symbol_record.ready      = !symbol_rec_valid;
+
+  assign events.kill_bit          = kill_reg;
+  assign events.session_kill      = session_kill_reg;
+  assign events.kill_pin          = kill_pin;
+  assign events.global_change     = kill_next != kill_reg;
+  assign events.global_hold       = global_hold;
+  assign events.session_change    = session_kill_next != session_kill_reg;
+  assign events.session_hold      = session_hold;
+  assign events.write_record_busy = write_rec_valid;
+
+  // ---------------------------------------------------------------------------
+  // Record contents
+  // ---------------------------------------------------------------------------
+  logic [SEQ_W-1:0] kill_seq;
+  logic [SEQ_W-1:0] commit_seq;
+  logic [SEQ_W-1:0] class_seq;
+  logic [SEQ_W-1:0] pin_seq;
+
+  assign kill_seq = seq_history[history_index_t'(SAMPLE_KILL-2)];
+
+  always_comb begin
+    commit_seq = seq_history[0];
+    for (int k = 1; k < SEQ_HISTORY; k++) begin
+      if (sample_index(write.table_id) == history_index_t'(k)) commit_seq = seq_history[k];
+    end
+  end
+
+  assign class_seq = seq_history[history_index_t'(SAMPLE_CLASS-1)];
+
+  // The pin change is seen one cycle after it reached kill_global
+  assign pin_seq   = seq_history[history_index_t'(SAMPLE_KILL-1)];
+
+  always_ff @(posedge clk) begin
+    if (global_write) begin
+      if (global_hold) begin
+        write_rec <= audit_record(AUD_KILL, CFG_NONE, SCOPE_GLOBAL, kill_seq, tod, 256'(kill_next));
+      end else begin
+        global_rec <=
+            audit_record(AUD_KILL, CFG_NONE, SCOPE_GLOBAL, kill_seq, tod, 256'(kill_next));
+      end
+    end
+    if (session_write) begin
+      if (session_hold) begin
+        write_rec <=
+            audit_record(AUD_KILL, CFG_NONE, SCOPE_SESSION, kill_seq, tod, 256'(session_kill_next));
+      end else begin
+        session_rec <=
+            audit_record(AUD_KILL, CFG_NONE, SCOPE_SESSION, kill_seq, tod, 256'(session_kill_next));
+      end
+    end
+
+    // A class entry changes in the last cycle of cfg_busy, so its record is
+    // stamped in the cycle after that
+    if (class_record) begin
+      write_rec <= audit_record(AUD_LIMIT_WRITE, write.table_id, write.index, class_seq, tod,
+                                write.shadow[255:0]);
+    end
+
+    // An account kill is logged with the word as written, value and account
+    if (commit_record) begin
+      if (write.table_id == CFG_ACCOUNT_KILL) begin
+        write_rec <= audit_record(
+            AUD_KILL,
+            CFG_NONE,
+            SCOPE_ACCOUNT,
+            commit_seq,
+            tod,
+            256'({
+              write.value, write.index[30:0]
+            })
+        );
+      end else begin
+        write_rec <= audit_record(AUD_LIMIT_WRITE, write.table_id, write.index, commit_seq, tod,
+                                  write.shadow[255:0]);
+      end
+    end
+
+    if (symbol_record.valid && symbol_record.ready) symbol_rec <= symbol_record.data;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Kill pin records
+  // ---------------------------------------------------------------------------
+  // One record waits on the channel and one more change is held behind it.
+  // A pin that returns to the waiting value drops the held change, so a pulse
+  // shorter than an audit stall leaves no record of its own.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pin_rec_valid  <= 1'b0;
+      pin_next_valid <= 1'b0;
+    end else begin
+      if (pin_fire && pin_next_valid) begin
+        pin_rec.data      <= {255'd0, ~pin_rec.data[0]};
+        pin_rec.seq_first <= pin_next_seq;
+        pin_rec.now       <= pin_next_now;
+        pin_next_valid    <= 1'b0;
+      end else if (pin_fire) begin
+        pin_rec_valid <= 1'b0;
+      end
+
+      if (pin_change) begin
+        if (!pin_rec_valid || (pin_fire && !pin_next_valid)) begin
+          pin_rec_valid <= 1'b1;
+          pin_rec <= audit_record(AUD_KILL, CFG_NONE, SCOPE_PIN, pin_seq, tod, 256'(kill_pin));
+        end else if (kill_pin != (pin_fire ? ~pin_rec.data[0] : pin_rec.data[0])) begin
+          pin_next_valid <= 1'b1;
+          pin_next_seq   <= pin_seq;
+          pin_next_now   <= tod;
+        end else begin
+          pin_next_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Audit channel
+  // ---------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    SRC_NONE,
+    SRC_PIN,
+    SRC_GLOBAL,
+    SRC_SESSION,
+    SRC_WRITE,
+    SRC_SYMBOL
+  } evt_source_e;
+
+  evt_source_e grant_q;
+  evt_source_e grant;
+  logic        evt_fire;
+
+  // Hold the grant while a record waits so that its data stays stable
+  always_comb begin
+    if (grant_q != SRC_NONE) grant = grant_q;
+    else if (pin_rec_valid) grant = SRC_PIN;
+    else if (global_rec_valid) grant = SRC_GLOBAL;
+    else if (session_rec_valid) grant = SRC_SESSION;
+    else if (write_rec_valid) grant = SRC_WRITE;
+    else if (symbol_rec_valid) grant = SRC_SYMBOL;
+    else grant = SRC_NONE;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      grant_q <= SRC_NONE;
+    end else if (evt_fire) begin
+      grant_q <= SRC_NONE;
+    end else begin
+      grant_q <= grant;
+    end
+  end
+
+  assign evt.valid = grant != SRC_NONE;
+  assign evt_fire  = evt.valid & evt.ready;
+
+  always_comb begin
+    case (grant)
+      SRC_PIN:     evt.data = pin_rec;
+      SRC_GLOBAL:  evt.data = global_rec;
+      SRC_SESSION: evt.data = session_rec;
+      SRC_WRITE:   evt.data = write_rec;
+      SRC_SYMBOL:  evt.data = symbol_rec;
+      default:     evt.data = '0;
+    endcase
+  end
+
+  assign pin_fire     = evt_fire && grant == SRC_PIN;
+  assign global_fire  = evt_fire && grant == SRC_GLOBAL;
+  assign session_fire = evt_fire && grant == SRC_SESSION;
+  assign write_fire   = evt_fire && grant == SRC_WRITE;
+  assign symbol_fire  = evt_fire && grant == SRC_SYMBOL;
+
+endmodule

@@ -21,3 +21,4 @@ rtl/checkers/pbr_exposure_checker.sv
 rtl/checkers/pbr_throttle_checker.sv
 rtl/checkers/pbr_book_free_list_checker.sv
 rtl/checkers/pbr_egress_arbiter_checker.sv
+rtl/checkers/pbr_control_events_checker.sv

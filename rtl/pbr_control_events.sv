@@ -40,7 +40,11 @@ module pbr_control_events
   // effect in the last cycle of cfg_busy and are stamped one cycle later.
   localparam int unsigned SEQ_HISTORY = 4;
 
+  // Edges counted in one pin record, saturating
+  localparam int unsigned PIN_COUNT_W = 32;
+
   typedef logic [$clog2(SEQ_HISTORY)-1:0] history_index_t;
+  typedef logic [PIN_COUNT_W-1:0] pin_count_t;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -155,11 +159,12 @@ module pbr_control_events
   audit_evt_t              session_rec;
   logic                    symbol_rec_valid;
   audit_evt_t              symbol_rec;
-  logic                    pin_rec_valid;
-  audit_evt_t              pin_rec;
-  logic                    pin_next_valid;
-  logic       [ SEQ_W-1:0] pin_next_seq;
-  logic       [TIME_W-1:0] pin_next_now;
+  logic                    pin_waiting_valid;
+  audit_evt_t              pin_waiting;
+  pin_count_t              held_count;
+  logic                    held_value;
+  logic       [ SEQ_W-1:0] held_seq;
+  logic       [TIME_W-1:0] held_now;
 
   logic                    global_fire;
   logic                    session_fire;
@@ -293,35 +298,61 @@ module pbr_control_events
   // ---------------------------------------------------------------------------
   // Kill pin records
   // ---------------------------------------------------------------------------
-  // One record waits on the channel and one more change is held behind it.
-  // A pin that returns to the waiting value drops the held change, so a pulse
-  // shorter than an audit stall leaves no record of its own.
+  // One record waits on the channel while further edges are counted into one
+  // held record. The held record takes the waiting place at the end of the
+  // cycle in which the waiting record is taken, and an edge in that cycle is
+  // counted into it, so no edge is lost or counted twice.
+  pin_count_t              counted_count;
+  logic                    counted_value;
+  logic       [ SEQ_W-1:0] counted_seq;
+  logic       [TIME_W-1:0] counted_now;
+  logic                    pin_place_free;
+
+  always_comb begin
+    counted_count = held_count;
+    counted_value = held_value;
+    counted_seq   = held_seq;
+    counted_now   = held_now;
+    if (pin_change) begin
+      if (held_count == '0) begin
+        counted_seq = pin_seq;
+        counted_now = tod;
+      end
+      if (held_count != '1) counted_count = held_count + 1'b1;
+      counted_value = kill_pin;
+    end
+  end
+
+  assign pin_place_free = !pin_waiting_valid || pin_fire;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pin_rec_valid  <= 1'b0;
-      pin_next_valid <= 1'b0;
+      pin_waiting_valid <= 1'b0;
+      held_count        <= '0;
+    end else if (pin_place_free) begin
+      pin_waiting_valid <= counted_count != '0;
+      held_count        <= '0;
     end else begin
-      if (pin_fire && pin_next_valid) begin
-        pin_rec.data      <= {255'd0, ~pin_rec.data[0]};
-        pin_rec.seq_first <= pin_next_seq;
-        pin_rec.now       <= pin_next_now;
-        pin_next_valid    <= 1'b0;
-      end else if (pin_fire) begin
-        pin_rec_valid <= 1'b0;
-      end
+      held_count <= counted_count;
+    end
+  end
 
-      if (pin_change) begin
-        if (!pin_rec_valid || (pin_fire && !pin_next_valid)) begin
-          pin_rec_valid <= 1'b1;
-          pin_rec <= audit_record(AUD_KILL, CFG_NONE, SCOPE_PIN, pin_seq, tod, 256'(kill_pin));
-        end else if (kill_pin != (pin_fire ? ~pin_rec.data[0] : pin_rec.data[0])) begin
-          pin_next_valid <= 1'b1;
-          pin_next_seq   <= pin_seq;
-          pin_next_now   <= tod;
-        end else begin
-          pin_next_valid <= 1'b0;
-        end
-      end
+  always_ff @(posedge clk) begin
+    if (pin_place_free) begin
+      pin_waiting <= audit_record(
+          AUD_KILL,
+          CFG_NONE,
+          SCOPE_PIN,
+          counted_seq,
+          counted_now,
+          256'({
+            counted_count, 31'd0, counted_value
+          })
+      );
+    end else begin
+      held_value <= counted_value;
+      held_seq   <= counted_seq;
+      held_now   <= counted_now;
     end
   end
 
@@ -344,7 +375,7 @@ module pbr_control_events
   // Hold the grant while a record waits so that its data stays stable
   always_comb begin
     if (grant_q != SRC_NONE) grant = grant_q;
-    else if (pin_rec_valid) grant = SRC_PIN;
+    else if (pin_waiting_valid) grant = SRC_PIN;
     else if (global_rec_valid) grant = SRC_GLOBAL;
     else if (session_rec_valid) grant = SRC_SESSION;
     else if (write_rec_valid) grant = SRC_WRITE;
@@ -367,7 +398,7 @@ module pbr_control_events
 
   always_comb begin
     case (grant)
-      SRC_PIN:     evt.data = pin_rec;
+      SRC_PIN:     evt.data = pin_waiting;
       SRC_GLOBAL:  evt.data = global_rec;
       SRC_SESSION: evt.data = session_rec;
       SRC_WRITE:   evt.data = write_rec;

@@ -236,6 +236,120 @@ module tb_pbr_control;
   end
 
   // ---------------------------------------------------------------------------
+  // Kill pin model
+  // ---------------------------------------------------------------------------
+  // Two-flop synchronizer, edge detect and the record rule of the Kill
+  // section. Each pin record that leaves is compared here as it is taken.
+  typedef struct {
+    logic valid;
+    logic [31:0] count;
+    logic value;
+    logic [SEQ_W-1:0] seq;
+    logic [TIME_W-1:0] now;
+  } pin_model_t;
+
+  logic pin_stage;
+  logic pin_synced;
+  logic pin_before;
+  pin_model_t pin_waiting;
+  pin_model_t pin_held;
+  longint pin_edges;
+  longint pin_counted;
+  longint pin_records;
+  longint pin_edge_cycles[$];
+  logic ready_on_pin_edge;
+
+  always @(posedge clk) begin
+    longint c;
+    logic pin_edge;
+    logic pin_taken;
+    pin_model_t counted;
+    c = bus.cycle;
+    if (!rst_n) begin
+      pin_stage   <= 1'b0;
+      pin_synced  <= 1'b0;
+      pin_before  <= 1'b0;
+      pin_waiting = '{1'b0, 32'd0, 1'b0, '0, '0};
+      pin_held    = '{1'b0, 32'd0, 1'b0, '0, '0};
+      pin_edges   = 0;
+      pin_counted = 0;
+      pin_records = 0;
+      pin_edge_cycles.delete();
+    end else begin
+      pin_edge  = pin_synced != pin_before;
+      pin_taken = evt.valid && evt.ready && evt.data.kind == AUD_KILL && evt.data.index == 3;
+
+      if (pin_taken) begin
+        if (!pin_waiting.valid) begin
+          fail($sformatf("pin record taken in cycle %0d with none expected", c));
+        end else if (evt.data.data[63:32] != pin_waiting.count ||
+                     evt.data.data[0] != pin_waiting.value || evt.data.data[31:1] != '0 ||
+                     evt.data.data[255:64] != '0 || evt.data.seq_first != pin_waiting.seq ||
+                     evt.data.now != pin_waiting.now) begin
+          fail($sformatf(
+               "pin record in cycle %0d: count %0d value %0b seq %0d time %0d, expected %0d %0b %0d %0d",
+               c,
+               evt.data.data[63:32],
+               evt.data.data[0],
+               evt.data.seq_first,
+               evt.data.now,
+               pin_waiting.count,
+               pin_waiting.value,
+               pin_waiting.seq,
+               pin_waiting.now
+               ));
+        end
+        pin_counted += longint'(evt.data.data[63:32]);
+        pin_records++;
+      end
+
+      // This cycle's edge joins the held record, which moves up when the
+      // waiting place is free at the clock edge
+      counted = pin_held;
+      if (pin_edge) begin
+        pin_edges++;
+        pin_edge_cycles.push_back(c);
+        if (!counted.valid) begin
+          counted.valid = 1'b1;
+          counted.count = 32'd0;
+          counted.seq   = seq_log[c+1-KILL_SAMPLE];
+          counted.now   = tod;
+        end
+        if (counted.count != 32'hFFFF_FFFF) counted.count++;
+        counted.value = pin_synced;
+      end
+      if (!pin_waiting.valid || pin_taken) begin
+        pin_waiting = counted;
+        pin_held    = '{1'b0, 32'd0, 1'b0, '0, '0};
+      end else begin
+        pin_held = counted;
+      end
+
+      pin_before <= pin_synced;
+      pin_synced <= pin_stage;
+      pin_stage  <= kill_in;
+    end
+  end
+
+  function automatic logic [255:0] pin_data(input logic [31:0] count, input logic value);
+    return 256'({count, 31'd0, value});
+  endfunction
+
+  task automatic check_pin_totals(input string what);
+    if (pin_waiting.valid || pin_held.valid || pin_edges != pin_counted) begin
+      fail($sformatf(
+           "%s: %0d pin edges, %0d counted in %0d records, waiting %0b held %0b",
+           what,
+           pin_edges,
+           pin_counted,
+           pin_records,
+           pin_waiting.valid,
+           pin_held.valid
+           ));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Stand-ins for the units around control
   // ---------------------------------------------------------------------------
   int unsigned seq_percent;
@@ -275,7 +389,8 @@ module tb_pbr_control;
     end else begin
       cfg_busy <= 1'b0;
     end
-    evt.ready <= ($urandom_range(99) < evt_percent);
+    if (ready_on_pin_edge) evt.ready <= pin_stage != pin_synced;
+    else evt.ready <= ($urandom_range(99) < evt_percent);
   end
 
   // Symbol resolver: busy from the cycle after it takes a command. An insert
@@ -928,12 +1043,12 @@ module tb_pbr_control;
       if (status[2:1] != 2'b11) fail("status does not show the pin");
       next_record(item, "pin set");
       expected.seq_first = seq_log[v+1-KILL_SAMPLE];
-      expected.data = 256'(1);
+      expected.data = pin_data(1, 1'b1);
       check_record(item, expected, "pin set");
       pin_edge(1'b0, v);
       next_record(item, "pin release");
       expected.seq_first = seq_log[v+1-KILL_SAMPLE];
-      expected.data = 256'(0);
+      expected.data = pin_data(1, 1'b0);
       check_record(item, expected, "pin release");
     end
 
@@ -947,12 +1062,240 @@ module tb_pbr_control;
     evt_percent = 100;
     next_record(item, "stalled pin set");
     expected.seq_first = seq_log[edges[0]+1-KILL_SAMPLE];
-    expected.data = 256'(1);
+    expected.data = pin_data(1, 1'b1);
     check_record(item, expected, "stalled pin set");
     next_record(item, "stalled pin release");
     expected.seq_first = seq_log[edges[1]+1-KILL_SAMPLE];
-    expected.data = 256'(0);
+    expected.data = pin_data(1, 1'b0);
     check_record(item, expected, "stalled pin release");
+    settle(4);
+    check_pin_totals("pin set and release");
+  endtask
+
+  // Pulses of one to six cycles on the pin, each followed by one to six low
+  task automatic pin_pulses(input int unsigned pulses);
+    repeat (pulses) begin
+      @(posedge clk);
+      #3 kill_in = 1'b1;
+      repeat ($urandom_range(1, 6)) @(posedge clk);
+      #3 kill_in = 1'b0;
+      repeat ($urandom_range(0, 5)) @(posedge clk);
+    end
+  endtask
+
+  // Pops the pin records that have left and returns their edge count
+  task automatic drain_pin_records(input string what, output longint counted,
+                                   output int unsigned records);
+    record_t item;
+    counted = 0;
+    records = 0;
+    while (record_queue.size() != 0) begin
+      item = record_queue.pop_front();
+      if (item.record.kind != AUD_KILL || item.record.index != 3) begin
+        fail($sformatf("%s: record of kind %0d scope %0d", what, item.record.kind,
+                       item.record.index));
+      end else begin
+        counted += longint'(item.record.data[63:32]);
+        records++;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Kill pin under a long audit stall
+  // ---------------------------------------------------------------------------
+  task automatic test_pin_stall();
+    longint first_edge;
+    longint stall_start;
+    longint counted;
+    int unsigned records;
+    int unsigned pulses;
+    record_t item;
+    audit_evt_t expected;
+
+    // Every edge after the first is counted into the one held record
+    for (int round = 0; round < 3; round++) begin
+      pulses = 40 + 20 * round;
+      evt_percent = 0;
+      settle(2);
+      stall_start = bus.cycle;
+      pin_edge_cycles.delete();
+      pin_pulses(pulses);
+      settle(150);
+      if (bus.cycle - stall_start < 300) fail("pin stall shorter than 300 cycles");
+      if (pin_edge_cycles.size() != 2 * pulses) begin
+        fail($sformatf("%0d pin edges for %0d pulses", pin_edge_cycles.size(), pulses));
+      end
+      first_edge = pin_edge_cycles[0];
+      if (record_queue.size() != 0) fail("pin record left during the stall");
+      evt_percent = 100;
+      next_record(item, "first pin record after the stall");
+      expected = '0;
+      expected.kind = AUD_KILL;
+      expected.index = 3;
+      expected.seq_first = seq_log[first_edge+1-KILL_SAMPLE];
+      expected.data = pin_data(1, 1'b1);
+      check_record(item, expected, "first pin record after the stall");
+      if (item.record.now != tod_log[first_edge]) fail("first pin record time");
+      next_record(item, "held pin record after the stall");
+      expected.seq_first = seq_log[pin_edge_cycles[1]+1-KILL_SAMPLE];
+      expected.data = pin_data(2 * pulses - 1, 1'b0);
+      check_record(item, expected, "held pin record after the stall");
+      if (item.record.now != tod_log[pin_edge_cycles[1]]) fail("held pin record time");
+      settle(4);
+      check_pin_totals("pin stall");
+    end
+
+    // A slow audit stream takes records while pulses arrive
+    for (int round = 0; round < 4; round++) begin
+      evt_percent = 3 + 10 * round;
+      pin_pulses(60);
+      settle(60);
+      evt_percent = 100;
+      settle(10);
+      drain_pin_records("slow audit", counted, records);
+      check_pin_totals("pin under a slow audit stream");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Kill pin edge in the cycle the waiting record leaves
+  // ---------------------------------------------------------------------------
+  task automatic pin_edge_as_taken(input logic value);
+    longint taken_cycle;
+    longint records_before;
+    records_before = pin_records;
+    ready_on_pin_edge = 1'b1;
+    @(posedge clk);
+    #3 kill_in = value;
+    repeat (6) @(posedge clk);
+    ready_on_pin_edge = 1'b0;
+    taken_cycle = record_queue.size() == 0 ? -1 : record_queue[record_queue.size()-1].cycle;
+    if (pin_records != records_before + 1 || pin_edge_cycles.size() == 0 ||
+        taken_cycle != pin_edge_cycles[pin_edge_cycles.size()-1]) begin
+      fail($sformatf("pin record not taken in the cycle of the edge (taken %0d)", taken_cycle));
+    end
+  endtask
+
+  task automatic test_pin_edge_at_take();
+    longint counted;
+    int unsigned records;
+    record_t item;
+    audit_evt_t expected;
+    longint held_first;
+
+    expected = '0;
+    expected.kind = AUD_KILL;
+    expected.index = 3;
+
+    // No held record: the edge becomes the next waiting record alone
+    evt_percent = 0;
+    settle(2);
+    pin_edge_cycles.delete();
+    @(posedge clk);
+    #3 kill_in = 1'b1;
+    settle(10);
+    pin_edge_as_taken(1'b0);
+    settle(10);
+    if (pin_edge_cycles.size() != 2) fail("edges around an edge at the take");
+    evt_percent = 100;
+    settle(10);
+    next_record(item, "pin record taken at an edge");
+    expected.seq_first = seq_log[pin_edge_cycles[0]+1-KILL_SAMPLE];
+    expected.data = pin_data(1, 1'b1);
+    check_record(item, expected, "pin record taken at an edge");
+    next_record(item, "pin edge at the take");
+    expected.seq_first = seq_log[pin_edge_cycles[1]+1-KILL_SAMPLE];
+    expected.data = pin_data(1, 1'b0);
+    check_record(item, expected, "pin edge at the take");
+    check_pin_totals("edge at the take");
+
+    // A held record of two edges takes the place with the third
+    evt_percent = 0;
+    settle(2);
+    pin_edge_cycles.delete();
+    @(posedge clk);
+    #3 kill_in = 1'b1;
+    settle(6);
+    #3 kill_in = 1'b0;
+    settle(6);
+    #3 kill_in = 1'b1;
+    settle(6);
+    pin_edge_as_taken(1'b0);
+    settle(10);
+    if (pin_edge_cycles.size() != 4) fail("edges around a held record at the take");
+    held_first = pin_edge_cycles[1];
+    evt_percent = 100;
+    settle(10);
+    next_record(item, "pin record before a held record");
+    expected.seq_first = seq_log[pin_edge_cycles[0]+1-KILL_SAMPLE];
+    expected.data = pin_data(1, 1'b1);
+    check_record(item, expected, "pin record before a held record");
+    next_record(item, "held pin record with the edge at the take");
+    expected.seq_first = seq_log[held_first+1-KILL_SAMPLE];
+    expected.data = pin_data(3, 1'b0);
+    check_record(item, expected, "held pin record with the edge at the take");
+    if (item.record.now != tod_log[held_first]) fail("held pin record time");
+    check_pin_totals("held record at the take");
+    drain_pin_records("edge at the take", counted, records);
+    if (records != 0) fail("extra pin records after an edge at the take");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Kill pin across reset
+  // ---------------------------------------------------------------------------
+  task automatic test_pin_reset();
+    record_t item;
+    audit_evt_t expected;
+    longint rise;
+
+    expected = '0;
+    expected.kind = AUD_KILL;
+    expected.index = 3;
+
+    // A pulse in the first cycle after reset
+    apply_reset(3);
+    #3 kill_in = 1'b1;
+    @(posedge clk);
+    #3 kill_in = 1'b0;
+    settle(12);
+    if (pin_edge_cycles.size() != 2 || pin_edge_cycles[0] != reset_end_cycle + 2) begin
+      fail("pulse in the first cycle after reset: edges");
+    end else begin
+      next_record(item, "pulse after reset, set");
+      expected.seq_first = seq_log[pin_edge_cycles[0]+1-KILL_SAMPLE];
+      expected.data = pin_data(1, 1'b1);
+      check_record(item, expected, "pulse after reset, set");
+      next_record(item, "pulse after reset, release");
+      expected.seq_first = seq_log[pin_edge_cycles[1]+1-KILL_SAMPLE];
+      expected.data = pin_data(1, 1'b0);
+      check_record(item, expected, "pulse after reset, release");
+    end
+    check_pin_totals("pulse after reset");
+
+    // A pin held high through reset rises in the third cycle after it
+    kill_in = 1'b1;
+    apply_reset(4);
+    settle(12);
+    rise = reset_end_cycle + 2;
+    if (kill_global_log[rise-1] || !kill_global_log[rise]) begin
+      fail($sformatf("pin held through reset: kill_global %0b then %0b in cycles %0d and %0d",
+                     kill_global_log[rise-1], kill_global_log[rise], rise - 1, rise));
+    end
+    next_record(item, "pin held through reset");
+    expected.seq_first = seq_log[rise+1-KILL_SAMPLE];
+    expected.data = pin_data(1, 1'b1);
+    check_record(item, expected, "pin held through reset");
+    if (item.record.now != tod_log[rise]) fail("pin held through reset: record time");
+    @(posedge clk);
+    #3 kill_in = 1'b0;
+    settle(12);
+    next_record(item, "release after reset");
+    expected.seq_first = seq_log[pin_edge_cycles[1]+1-KILL_SAMPLE];
+    expected.data = pin_data(1, 1'b0);
+    check_record(item, expected, "release after reset");
+    check_pin_totals("pin held through reset");
+    wait_init();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1349,6 +1692,7 @@ module tb_pbr_control;
     clear_valid = 1'b0;
     clear_index = '0;
     clear_valid_before = 1'b0;
+    ready_on_pin_edge = 1'b0;
     ctl_pending = 1'b0;
     ctl_left = 0;
     ctl_delay = 4;
@@ -1375,6 +1719,12 @@ module tb_pbr_control;
     test_commits();
     test_kills();
     test_pin();
+    test_pin_stall();
+    test_pin_edge_at_take();
+    test_pin_reset();
+    bus.order_mode = 3;
+    bus.max_gap = 3;
+    bus.ready_percent = 60;
     test_symbols();
     test_attr_behind_insert();
     test_reset_in_clear();
@@ -1384,6 +1734,7 @@ module tb_pbr_control;
     settle(20);
 
     if (record_queue.size() != 0) fail($sformatf("%0d audit records left", record_queue.size()));
+    check_pin_totals("end of test");
     if (errors == 0) $display("TEST PASSED tb_pbr_control: %0d cycles", bus.cycle);
     else $display("TEST FAILED tb_pbr_control: %0d errors", errors);
     $finish;

@@ -419,7 +419,8 @@ Lane   Bits     Field
 0      23:16    Port
 0      31:24    Session
 0      63:32    Sequence number (decision, report), or sequence number of the
-                first decision that sees the new value (limit write, kill)
+                first decision that sees the new value (limit write, kill).
+                A pin record takes that of its first edge.
 1      63:0     Time of day
 2      31:0     Failed-check bitmap (decision), table index (limit write,
                 symbol) or kill scope (0 global, 1 session, 2 account, 3 pin)
@@ -427,7 +428,8 @@ Lane   Bits     Field
 2      55:48    Side
 2      60:56    Reason code
 2      63       Approved
-3      63:0     Symbol key (decision, symbol command) or kill value
+3      63:0     Symbol key (decision, symbol command) or kill value (section
+                12.2)
 4      31:0     Client order ID
 4      63:32    Quantity
 5      63:0     Price
@@ -614,16 +616,52 @@ Kill
 ----
 
 Kill takes effect at once. Global kill is the KILL register or the kill pin.
-SESSION_KILL holds one bit per session. A write of ACCOUNT_KILL sets or clears
-the kill bit of one account. Each change of KILL or SESSION_KILL, each write of
-ACCOUNT_KILL (changed or not) and each edge of the synchronized pin produces a
-kill audit record. A kill record has table ID 0, its scope in lane 2 and the
-new value in lane 3: the bit for global and pin, the mask for session, and the
-written word ([31] value, [30:0] account) for account. While the audit stream
-is stalled, its two reserved entries take the first kill, limit-write and
-symbol records, then one pin record waits in control and one further pin
-change is held behind it. A pin pulse that begins and ends while all of these
-places are taken acts at once but leaves no record of its own.
+SESSION_KILL holds one bit per session, and a write of ACCOUNT_KILL sets or
+clears the kill bit of one account.
+
+The kill pin passes through a two-flop synchronizer, and each change of the
+synchronized pin is an edge. Global kill follows the synchronized pin from the
+cycle of the edge, which is also the value of STATUS bit 1. The synchronized
+pin reads 0 while reset is asserted, so a pin held high through reset gives
+one rising edge in the third cycle after reset ends (the first cycle with
+``rst_n`` high counts as the first).
+
+Each change of KILL or SESSION_KILL and each write of ACCOUNT_KILL (changed or
+not) produces one kill record. Edges of the synchronized pin produce pin
+records, each of which stands for one or more consecutive edges. A kill record
+has table ID 0 and its scope in lane 2. The table below gives lane 3 of each
+scope, and the bits of lane 3 that it does not list are 0.
+
+===== ============== =========================================================
+Scope Lane 3 bits    Content
+===== ============== =========================================================
+0     0              KILL bit after the write
+1     N_SESSIONS-1:0 SESSION_KILL mask after the write
+2     31:0           Word as written ([31] kill value, [30:0] account)
+3     0              Synchronized pin after the last edge of the record
+3     63:32          Number of edges of the record, from 1 to 0xFFFFFFFF
+===== ============== =========================================================
+
+The time of day and the sequence number of a pin record are those of the
+first edge it stands for. They are the time of day of the cycle in which
+global kill changed and the sequence number of the first decision that sees
+the change, as for a record of a single edge.
+
+One pin record waits for the audit stream in control. While it waits, further
+edges are counted into one held pin record behind it, which takes the time of
+day and sequence number of the first edge it counts. The held record takes
+the waiting place at the end of the cycle in which the waiting record is
+taken, and an edge in that cycle is counted into the held record (which may
+then hold that edge alone). Later edges start a new held record. No edge is
+lost or counted twice, so the edge counts of all pin records add up to the
+number of edges until a count saturates. Which edges share a record depends
+on when the audit stream takes the records, but the records always cover the
+edges in order.
+
+While the audit stream is stalled, its two reserved entries take the first
+kill, limit-write and symbol records. The pin records wait in control as
+above, and the records of register writes wait as the write response rules
+describe.
 
 Symbol Table
 ------------

@@ -30,7 +30,7 @@ module pbr_audit
   localparam int unsigned LANES = AUDIT_W / LANE_W;
   localparam int unsigned EVENT_SLOTS = 2;
   localparam int unsigned PREFETCH_DEPTH = 2;
-  localparam int unsigned PREFETCH_CNT_W = $clog2(PREFETCH_DEPTH + 1);
+  localparam int unsigned PREFETCH_COUNT_W = $clog2(PREFETCH_DEPTH + 1);
   localparam int unsigned ADDR_W = $clog2(AUDIT_DEPTH);
   localparam int unsigned STORED_W = $clog2(AUDIT_DEPTH + 1);
 
@@ -109,16 +109,16 @@ module pbr_audit
   // ---------------------------------------------------------------------------
   // Credited records in RAM
   // ---------------------------------------------------------------------------
-  logic                         store;
-  record_t                      store_record;
-  logic    [        ADDR_W-1:0] write_addr;
-  logic    [        ADDR_W-1:0] read_addr;
-  logic    [      STORED_W-1:0] stored;
-  logic                         fetch;
-  logic                         fetch_pending;
-  record_t                      fetch_data;
-  logic    [PREFETCH_CNT_W-1:0] prefetch_count;
-  logic                         prefetch_take;
+  logic                           store;
+  record_t                        store_record;
+  logic    [          ADDR_W-1:0] write_addr;
+  logic    [          ADDR_W-1:0] read_addr;
+  logic    [        STORED_W-1:0] stored;
+  logic                           fetch;
+  logic                           fetch_pending;
+  record_t                        fetch_data;
+  logic    [PREFETCH_COUNT_W-1:0] prefetch_count;
+  logic                           prefetch_take;
 
   assign store = verdict.valid && (verdict.data.kind inside {OP_NEW, OP_CANCEL, OP_REPLACE,
                                                              OP_MALFORMED, OP_REPORT});
@@ -127,12 +127,12 @@ module pbr_audit
 
   // Read ahead only while the prefetch buffer, less the record leaving now, has
   // room for the word in flight and the new one.
-  logic [PREFETCH_CNT_W:0] prefetch_claimed;
+  logic [PREFETCH_COUNT_W:0] prefetch_claimed;
 
-  assign prefetch_claimed = (PREFETCH_CNT_W + 1)'(prefetch_count)
-                          + (PREFETCH_CNT_W + 1)'(fetch_pending)
-                          - (PREFETCH_CNT_W + 1)'(prefetch_take);
-  assign fetch = (stored != '0) && (prefetch_claimed < (PREFETCH_CNT_W + 1)'(PREFETCH_DEPTH));
+  assign prefetch_claimed = (PREFETCH_COUNT_W + 1)'(prefetch_count)
+                          + (PREFETCH_COUNT_W + 1)'(fetch_pending)
+                          - (PREFETCH_COUNT_W + 1)'(prefetch_take);
+  assign fetch = (stored != '0) && (prefetch_claimed < (PREFETCH_COUNT_W + 1)'(PREFETCH_DEPTH));
 
   function automatic logic [ADDR_W-1:0] next_addr(input logic [ADDR_W-1:0] addr);
     return (addr == ADDR_W'(AUDIT_DEPTH - 1)) ? '0 : addr + 1'b1;

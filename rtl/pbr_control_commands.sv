@@ -36,10 +36,10 @@ module pbr_control_commands
   typedef logic [AXIL_DATA_W-1:0] word_t;
 
   typedef enum logic [1:0] {
-    CLR_IDLE,
-    CLR_INVALIDATE,
-    CLR_ATTR,
-    CLR_DONE
+    CLEAR_IDLE,
+    CLEAR_INVALIDATE,
+    CLEAR_ATTRIBUTE,
+    CLEAR_DONE
   } clear_state_e;
 
   // ---------------------------------------------------------------------------
@@ -71,52 +71,52 @@ module pbr_control_commands
   // ---------------------------------------------------------------------------
   // Symbol commands
   // ---------------------------------------------------------------------------
-  sym_cmd_t        sym_active;
-  logic     [31:0] sym_active_index;
-  logic            sym_start;
-  logic            sym_reject;
-  logic            sym_wait;
-  logic            sym_idle;
-  logic            sym_fire;
-  logic            sym_done;
+  sym_cmd_t        symbol_active;
+  logic     [31:0] symbol_index;
+  logic            symbol_start;
+  logic            symbol_reject;
+  logic            symbol_busy;
+  logic            symbol_idle;
+  logic            symbol_fire;
+  logic            symbol_done;
 
-  assign sym_idle   = ~sym_wait & symbol_record.ready;
-  assign sym_fire   = sym_cmd.valid & sym_cmd.ready;
-  assign sym_start  = write.symbol_wait && init_done && sym_idle;
+  assign symbol_idle = ~symbol_busy & symbol_record.ready;
+  assign symbol_fire = sym_cmd.valid & sym_cmd.ready;
+  assign symbol_start = write.symbol_wait && init_done && symbol_idle;
   // Only an insert names an index; delete and set class take the key alone
-  assign sym_reject = sym_start && write.data[1:0] == SYM_CMD_INSERT && shadow[2] >= N_SYMBOLS;
-  assign sym_done   = sym_wait && sym_status != SYM_ST_BUSY;
+  assign symbol_reject = symbol_start && write.data[1:0] == SYM_CMD_INSERT && shadow[2] >= N_SYMBOLS;
+  assign symbol_done = symbol_busy && sym_status != SYM_ST_BUSY;
 
   // Command fields are held for the whole command because software may load
   // the shadow for the next one as soon as this one has been handed over.
   always_ff @(posedge clk) begin
-    if (sym_start) begin
-      sym_active.cmd        <= sym_cmd_e'(write.data[1:0]);
-      sym_active.key        <= {shadow[1], shadow[0]};
-      sym_active.sym_idx    <= shadow[2][SYM_IDX_W-1:0];
-      sym_active.tick_class <= shadow[3][3:0];
-      sym_active.lot_class  <= shadow[3][7:4];
-      sym_active_index      <= shadow[2];
+    if (symbol_start) begin
+      symbol_active.cmd        <= sym_cmd_e'(write.data[1:0]);
+      symbol_active.key        <= {shadow[1], shadow[0]};
+      symbol_active.sym_idx    <= shadow[2][SYM_IDX_W-1:0];
+      symbol_active.tick_class <= shadow[3][3:0];
+      symbol_active.lot_class  <= shadow[3][7:4];
+      symbol_index             <= shadow[2];
     end
   end
 
   assign sym_cmd.valid = write.symbol_send;
-  assign sym_cmd.data  = sym_active;
+  assign sym_cmd.data  = symbol_active;
 
   // The resolver shows busy from the cycle after it takes a command
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sym_wait <= 1'b0;
+      symbol_busy <= 1'b0;
     end else begin
-      if (sym_fire) sym_wait <= 1'b1;
-      if (sym_done) sym_wait <= 1'b0;
+      if (symbol_fire) symbol_busy <= 1'b1;
+      if (symbol_done) symbol_busy <= 1'b0;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Symbol records
   // ---------------------------------------------------------------------------
-  assign symbol_record.valid = sym_done || sym_reject;
+  assign symbol_record.valid = symbol_done || symbol_reject;
 
   always_comb begin
     symbol_record.data           = '0;
@@ -124,22 +124,22 @@ module pbr_control_commands
     symbol_record.data.table_id  = CFG_NONE;
     symbol_record.data.seq_first = next_seq;
     symbol_record.data.now       = tod;
-    if (sym_reject) begin
+    if (symbol_reject) begin
       symbol_record.data.index = shadow[2];
       symbol_record.data.data = {
         168'd0, shadow[3][7:0], 5'd0, SYM_ST_BAD_INDEX, 6'd0, write.data[1:0], shadow[1], shadow[0]
       };
     end else begin
-      symbol_record.data.index = sym_active_index;
+      symbol_record.data.index = symbol_index;
       symbol_record.data.data = {
         168'd0,
-        sym_active.lot_class,
-        sym_active.tick_class,
+        symbol_active.lot_class,
+        symbol_active.tick_class,
         5'd0,
         sym_status,
         6'd0,
-        sym_active.cmd,
-        sym_active.key
+        symbol_active.cmd,
+        symbol_active.key
       };
     end
   end
@@ -161,13 +161,13 @@ module pbr_control_commands
   // until the clear is done or the insert has failed. Otherwise attributes
   // set for the new symbol right after the response could be wiped.
   assign commands.commit_held = clear_owed && write.table_id == CFG_SYMBOL_ATTR;
-  assign clear_launch = (clear_state inside {CLR_INVALIDATE, CLR_ATTR}) && write.launch_ok &&
+  assign clear_launch = (clear_state inside {CLEAR_INVALIDATE, CLEAR_ATTRIBUTE}) && write.launch_ok &&
                         !write.commit_launch;
-  assign clear_done = clear_state == CLR_DONE;
+  assign clear_done = clear_state == CLEAR_DONE;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      clear_state  <= CLR_IDLE;
+      clear_state  <= CLEAR_IDLE;
       clear_commit <= 1'b0;
       clear_table  <= CFG_REF_INVALIDATE;
       clear_owed   <= 1'b0;
@@ -175,108 +175,112 @@ module pbr_control_commands
       clear_commit <= clear_launch;
 
       case (clear_state)
-        CLR_IDLE: begin
-          if (clear_valid) clear_state <= CLR_INVALIDATE;
+        CLEAR_IDLE: begin
+          if (clear_valid) clear_state <= CLEAR_INVALIDATE;
         end
 
-        CLR_INVALIDATE: begin
+        CLEAR_INVALIDATE: begin
           if (clear_launch) begin
             clear_table <= CFG_REF_INVALIDATE;
-            clear_state <= CLR_ATTR;
+            clear_state <= CLEAR_ATTRIBUTE;
           end
         end
 
-        CLR_ATTR: begin
+        CLEAR_ATTRIBUTE: begin
           if (clear_launch) begin
             clear_table <= CFG_SYMBOL_ATTR;
-            clear_state <= CLR_DONE;
+            clear_state <= CLEAR_DONE;
           end
         end
 
-        default: clear_state <= CLR_IDLE;
+        default: clear_state <= CLEAR_IDLE;
       endcase
 
-      if (sym_fire) clear_owed <= sym_active.cmd == SYM_CMD_INSERT;
-      else if (clear_done || sym_done) clear_owed <= 1'b0;
+      if (symbol_fire) clear_owed <= symbol_active.cmd == SYM_CMD_INSERT;
+      else if (clear_done || symbol_done) clear_owed <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (clear_state == CLR_IDLE && clear_valid) clear_index_q <= clear_index;
+    if (clear_state == CLEAR_IDLE && clear_valid) clear_index_q <= clear_index;
   end
 
   // ---------------------------------------------------------------------------
   // Control ops
   // ---------------------------------------------------------------------------
-  logic                 ctl_valid_q;
-  ctl_req_t             ctl_req_q;
-  ctl_req_t             ctl_req_next;
-  logic                 ctl_busy;
-  logic                 ctl_ok;
-  logic     [3:0][63:0] ctl_result;
-  logic                 ctl_launch;
+  logic                 control_valid_q;
+  ctl_req_t             control_request_q;
+  ctl_req_t             control_request_next;
+  logic                 control_busy;
+  logic                 control_ok;
+  logic     [3:0][63:0] control_result;
+  logic                 control_launch;
   logic                 control_verdict;
 
   always_comb begin
-    ctl_req_next            = '0;
-    ctl_req_next.ctl        = ctl_kind_e'(write.data[2:0]);
-    ctl_req_next.port       = shadow[0][24+:PORT_W];
-    ctl_req_next.account    = shadow[0][ACCOUNT_W-1:0];
-    ctl_req_next.coid       = shadow[1];
-    ctl_req_next.sym_key    = {shadow[3], shadow[2]};
-    ctl_req_next.position   = saturate_position({shadow[5], shadow[4]});
-    ctl_req_next.hash.sym0  = hash_symbol(1'b0, ctl_req_next.sym_key);
-    ctl_req_next.hash.sym1  = hash_symbol(1'b1, ctl_req_next.sym_key);
-    ctl_req_next.hash.book0 = hash_book(1'b0, ctl_req_next.port, ctl_req_next.coid);
-    ctl_req_next.hash.book1 = hash_book(1'b1, ctl_req_next.port, ctl_req_next.coid);
-    ctl_req_next.hash.pair0 = hash_pair(1'b0, ctl_req_next.account, ctl_req_next.sym_key);
-    ctl_req_next.hash.pair1 = hash_pair(1'b1, ctl_req_next.account, ctl_req_next.sym_key);
+    control_request_next = '0;
+    control_request_next.ctl = ctl_kind_e'(write.data[2:0]);
+    control_request_next.port = shadow[0][24+:PORT_W];
+    control_request_next.account = shadow[0][ACCOUNT_W-1:0];
+    control_request_next.coid = shadow[1];
+    control_request_next.sym_key = {shadow[3], shadow[2]};
+    control_request_next.position = saturate_position({shadow[5], shadow[4]});
+    control_request_next.hash.sym0 = hash_symbol(1'b0, control_request_next.sym_key);
+    control_request_next.hash.sym1 = hash_symbol(1'b1, control_request_next.sym_key);
+    control_request_next.hash.book0 =
+        hash_book(1'b0, control_request_next.port, control_request_next.coid);
+    control_request_next.hash.book1 =
+        hash_book(1'b1, control_request_next.port, control_request_next.coid);
+    control_request_next.hash.pair0 =
+        hash_pair(1'b0, control_request_next.account, control_request_next.sym_key);
+    control_request_next.hash.pair1 =
+        hash_pair(1'b1, control_request_next.account, control_request_next.sym_key);
   end
 
-  assign ctl_launch      = write.control_wait && !ctl_busy;
+  assign control_launch  = write.control_wait && !control_busy;
   assign control_verdict = verdict.valid && verdict.ready && verdict.data.kind == OP_CONTROL;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ctl_valid_q <= 1'b0;
-      ctl_busy    <= 1'b0;
-      ctl_ok      <= 1'b0;
-      ctl_result  <= '0;
+      control_valid_q <= 1'b0;
+      control_busy    <= 1'b0;
+      control_ok      <= 1'b0;
+      control_result  <= '0;
     end else begin
-      if (ctl.valid && ctl.ready) ctl_valid_q <= 1'b0;
+      if (ctl.valid && ctl.ready) control_valid_q <= 1'b0;
       if (control_verdict) begin
-        ctl_busy   <= 1'b0;
-        ctl_ok     <= verdict.data.ctl_ok;
-        ctl_result <= verdict.data.ctl_data;
+        control_busy   <= 1'b0;
+        control_ok     <= verdict.data.ctl_ok;
+        control_result <= verdict.data.ctl_data;
       end
-      if (ctl_launch) begin
-        ctl_valid_q <= 1'b1;
-        ctl_busy    <= 1'b1;
-        ctl_ok      <= 1'b0;
+      if (control_launch) begin
+        control_valid_q <= 1'b1;
+        control_busy    <= 1'b1;
+        control_ok      <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (ctl_launch) ctl_req_q <= ctl_req_next;
+    if (control_launch) control_request_q <= control_request_next;
   end
 
-  assign ctl.valid               = ctl_valid_q;
-  assign ctl.data                = ctl_req_q;
+  assign ctl.valid               = control_valid_q;
+  assign ctl.data                = control_request_q;
 
   // ---------------------------------------------------------------------------
   // Status to the write sequencer
   // ---------------------------------------------------------------------------
-  assign commands.symbol_start   = sym_start;
-  assign commands.symbol_reject  = sym_reject;
-  assign commands.symbol_taken   = sym_fire;
-  assign commands.symbol_busy    = sym_wait;
+  assign commands.symbol_start   = symbol_start;
+  assign commands.symbol_reject  = symbol_reject;
+  assign commands.symbol_taken   = symbol_fire;
+  assign commands.symbol_busy    = symbol_busy;
   assign commands.clear_commit   = clear_commit;
   assign commands.clear_table    = clear_table;
   assign commands.clear_index    = clear_index_q;
-  assign commands.control_busy   = ctl_busy;
+  assign commands.control_busy   = control_busy;
   assign commands.control_taken  = ctl.valid && ctl.ready;
-  assign commands.control_ok     = ctl_ok;
-  assign commands.control_result = ctl_result;
+  assign commands.control_ok     = control_ok;
+  assign commands.control_result = control_result;
 
 endmodule

@@ -101,7 +101,7 @@ module pbr_control_events
   // Kill pin
   // ---------------------------------------------------------------------------
   logic kill_pin;
-  logic kill_pin_prev;
+  logic kill_pin_previous;
   logic pin_change;
 
   pbr_sync #(
@@ -115,13 +115,13 @@ module pbr_control_events
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      kill_pin_prev <= 1'b0;
+      kill_pin_previous <= 1'b0;
     end else begin
-      kill_pin_prev <= kill_pin;
+      kill_pin_previous <= kill_pin;
     end
   end
 
-  assign pin_change = kill_pin ^ kill_pin_prev;
+  assign pin_change = kill_pin ^ kill_pin_previous;
 
   // ---------------------------------------------------------------------------
   // Kill registers
@@ -151,14 +151,14 @@ module pbr_control_events
   // ---------------------------------------------------------------------------
   // Record slots
   // ---------------------------------------------------------------------------
-  logic                    write_rec_valid;
-  audit_evt_t              write_rec;
-  logic                    global_rec_valid;
-  audit_evt_t              global_rec;
-  logic                    session_rec_valid;
-  audit_evt_t              session_rec;
-  logic                    symbol_rec_valid;
-  audit_evt_t              symbol_rec;
+  logic                    write_slot_valid;
+  audit_evt_t              write_slot;
+  logic                    global_slot_valid;
+  audit_evt_t              global_slot;
+  logic                    session_slot_valid;
+  audit_evt_t              session_slot;
+  logic                    symbol_slot_valid;
+  audit_evt_t              symbol_slot;
   logic                    pin_waiting_valid;
   audit_evt_t              pin_waiting;
   pin_count_t              held_count;
@@ -178,8 +178,8 @@ module pbr_control_events
   logic                    class_record;
   logic                    commit_record;
 
-  assign global_hold = global_rec_valid && !global_fire;
-  assign session_hold = session_rec_valid && !session_fire;
+  assign global_hold = global_slot_valid && !global_fire;
+  assign session_hold = session_slot_valid && !session_fire;
   assign global_write = write.start && write.select_kill && kill_next != kill_reg;
   assign session_write = write.start && write.select_session_kill &&
       session_kill_next != session_kill_reg;
@@ -188,33 +188,33 @@ module pbr_control_events
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      write_rec_valid   <= 1'b0;
-      global_rec_valid  <= 1'b0;
-      session_rec_valid <= 1'b0;
-      symbol_rec_valid  <= 1'b0;
+      write_slot_valid   <= 1'b0;
+      global_slot_valid  <= 1'b0;
+      session_slot_valid <= 1'b0;
+      symbol_slot_valid  <= 1'b0;
     end else begin
-      if (write_fire) write_rec_valid <= 1'b0;
-      if (global_fire) global_rec_valid <= 1'b0;
-      if (session_fire) session_rec_valid <= 1'b0;
-      if (symbol_fire) symbol_rec_valid <= 1'b0;
+      if (write_fire) write_slot_valid <= 1'b0;
+      if (global_fire) global_slot_valid <= 1'b0;
+      if (session_fire) session_slot_valid <= 1'b0;
+      if (symbol_fire) symbol_slot_valid <= 1'b0;
 
       // A kill change whose own slot is still taken goes to the write slot
       if (global_write) begin
-        if (global_hold) write_rec_valid <= 1'b1;
-        else global_rec_valid <= 1'b1;
+        if (global_hold) write_slot_valid <= 1'b1;
+        else global_slot_valid <= 1'b1;
       end
       if (session_write) begin
-        if (session_hold) write_rec_valid <= 1'b1;
-        else session_rec_valid <= 1'b1;
+        if (session_hold) write_slot_valid <= 1'b1;
+        else session_slot_valid <= 1'b1;
       end
-      if (write.commit_cycle) write_rec_valid <= !write.class_commit;
-      if (class_record) write_rec_valid <= 1'b1;
+      if (write.commit_cycle) write_slot_valid <= !write.class_commit;
+      if (class_record) write_slot_valid <= 1'b1;
 
-      if (symbol_record.valid && symbol_record.ready) symbol_rec_valid <= 1'b1;
+      if (symbol_record.valid && symbol_record.ready) symbol_slot_valid <= 1'b1;
     end
   end
 
-  assign symbol_record.ready      = !symbol_rec_valid;
+  assign symbol_record.ready      = !symbol_slot_valid;
 
   assign events.kill_bit          = kill_reg;
   assign events.session_kill      = session_kill_reg;
@@ -223,7 +223,7 @@ module pbr_control_events
   assign events.global_hold       = global_hold;
   assign events.session_change    = session_kill_next != session_kill_reg;
   assign events.session_hold      = session_hold;
-  assign events.write_record_busy = write_rec_valid;
+  assign events.write_record_busy = write_slot_valid;
 
   // ---------------------------------------------------------------------------
   // Record contents
@@ -250,18 +250,19 @@ module pbr_control_events
   always_ff @(posedge clk) begin
     if (global_write) begin
       if (global_hold) begin
-        write_rec <= audit_record(AUD_KILL, CFG_NONE, SCOPE_GLOBAL, kill_seq, tod, 256'(kill_next));
+        write_slot <=
+            audit_record(AUD_KILL, CFG_NONE, SCOPE_GLOBAL, kill_seq, tod, 256'(kill_next));
       end else begin
-        global_rec <=
+        global_slot <=
             audit_record(AUD_KILL, CFG_NONE, SCOPE_GLOBAL, kill_seq, tod, 256'(kill_next));
       end
     end
     if (session_write) begin
       if (session_hold) begin
-        write_rec <=
+        write_slot <=
             audit_record(AUD_KILL, CFG_NONE, SCOPE_SESSION, kill_seq, tod, 256'(session_kill_next));
       end else begin
-        session_rec <=
+        session_slot <=
             audit_record(AUD_KILL, CFG_NONE, SCOPE_SESSION, kill_seq, tod, 256'(session_kill_next));
       end
     end
@@ -269,14 +270,14 @@ module pbr_control_events
     // A class entry changes in the last cycle of cfg_busy, so its record is
     // stamped in the cycle after that
     if (class_record) begin
-      write_rec <= audit_record(AUD_LIMIT_WRITE, write.table_id, write.index, class_seq, tod,
-                                write.shadow[255:0]);
+      write_slot <= audit_record(AUD_LIMIT_WRITE, write.table_id, write.index, class_seq, tod,
+                                 write.shadow[255:0]);
     end
 
     // An account kill is logged with the word as written, value and account
     if (commit_record) begin
       if (write.table_id == CFG_ACCOUNT_KILL) begin
-        write_rec <= audit_record(
+        write_slot <= audit_record(
             AUD_KILL,
             CFG_NONE,
             SCOPE_ACCOUNT,
@@ -287,12 +288,12 @@ module pbr_control_events
             })
         );
       end else begin
-        write_rec <= audit_record(AUD_LIMIT_WRITE, write.table_id, write.index, commit_seq, tod,
-                                  write.shadow[255:0]);
+        write_slot <= audit_record(AUD_LIMIT_WRITE, write.table_id, write.index, commit_seq, tod,
+                                   write.shadow[255:0]);
       end
     end
 
-    if (symbol_record.valid && symbol_record.ready) symbol_rec <= symbol_record.data;
+    if (symbol_record.valid && symbol_record.ready) symbol_slot <= symbol_record.data;
   end
 
   // ---------------------------------------------------------------------------
@@ -360,57 +361,57 @@ module pbr_control_events
   // Audit channel
   // ---------------------------------------------------------------------------
   typedef enum logic [2:0] {
-    SRC_NONE,
-    SRC_PIN,
-    SRC_GLOBAL,
-    SRC_SESSION,
-    SRC_WRITE,
-    SRC_SYMBOL
-  } evt_source_e;
+    SOURCE_NONE,
+    SOURCE_PIN,
+    SOURCE_GLOBAL,
+    SOURCE_SESSION,
+    SOURCE_WRITE,
+    SOURCE_SYMBOL
+  } event_source_e;
 
-  evt_source_e grant_q;
-  evt_source_e grant;
-  logic        evt_fire;
+  event_source_e grant_q;
+  event_source_e grant;
+  logic          event_fire;
 
   // Hold the grant while a record waits so that its data stays stable
   always_comb begin
-    if (grant_q != SRC_NONE) grant = grant_q;
-    else if (pin_waiting_valid) grant = SRC_PIN;
-    else if (global_rec_valid) grant = SRC_GLOBAL;
-    else if (session_rec_valid) grant = SRC_SESSION;
-    else if (write_rec_valid) grant = SRC_WRITE;
-    else if (symbol_rec_valid) grant = SRC_SYMBOL;
-    else grant = SRC_NONE;
+    if (grant_q != SOURCE_NONE) grant = grant_q;
+    else if (pin_waiting_valid) grant = SOURCE_PIN;
+    else if (global_slot_valid) grant = SOURCE_GLOBAL;
+    else if (session_slot_valid) grant = SOURCE_SESSION;
+    else if (write_slot_valid) grant = SOURCE_WRITE;
+    else if (symbol_slot_valid) grant = SOURCE_SYMBOL;
+    else grant = SOURCE_NONE;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      grant_q <= SRC_NONE;
-    end else if (evt_fire) begin
-      grant_q <= SRC_NONE;
+      grant_q <= SOURCE_NONE;
+    end else if (event_fire) begin
+      grant_q <= SOURCE_NONE;
     end else begin
       grant_q <= grant;
     end
   end
 
-  assign evt.valid = grant != SRC_NONE;
-  assign evt_fire  = evt.valid & evt.ready;
+  assign evt.valid  = grant != SOURCE_NONE;
+  assign event_fire = evt.valid & evt.ready;
 
   always_comb begin
     case (grant)
-      SRC_PIN:     evt.data = pin_waiting;
-      SRC_GLOBAL:  evt.data = global_rec;
-      SRC_SESSION: evt.data = session_rec;
-      SRC_WRITE:   evt.data = write_rec;
-      SRC_SYMBOL:  evt.data = symbol_rec;
-      default:     evt.data = '0;
+      SOURCE_PIN:     evt.data = pin_waiting;
+      SOURCE_GLOBAL:  evt.data = global_slot;
+      SOURCE_SESSION: evt.data = session_slot;
+      SOURCE_WRITE:   evt.data = write_slot;
+      SOURCE_SYMBOL:  evt.data = symbol_slot;
+      default:        evt.data = '0;
     endcase
   end
 
-  assign pin_fire     = evt_fire && grant == SRC_PIN;
-  assign global_fire  = evt_fire && grant == SRC_GLOBAL;
-  assign session_fire = evt_fire && grant == SRC_SESSION;
-  assign write_fire   = evt_fire && grant == SRC_WRITE;
-  assign symbol_fire  = evt_fire && grant == SRC_SYMBOL;
+  assign pin_fire     = event_fire && grant == SOURCE_PIN;
+  assign global_fire  = event_fire && grant == SOURCE_GLOBAL;
+  assign session_fire = event_fire && grant == SOURCE_SESSION;
+  assign write_fire   = event_fire && grant == SOURCE_WRITE;
+  assign symbol_fire  = event_fire && grant == SOURCE_SYMBOL;
 
 endmodule

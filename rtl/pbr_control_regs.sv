@@ -92,10 +92,10 @@ module pbr_control_regs
     WR_COMMIT,
     WR_COMMIT_CYCLE,
     WR_SETTLE,
-    WR_SYM_WAIT,
-    WR_SYM_SEND,
-    WR_CTL_WAIT,
-    WR_CTL_SEND,
+    WR_SYMBOL_WAIT,
+    WR_SYMBOL_SEND,
+    WR_CONTROL_WAIT,
+    WR_CONTROL_SEND,
     WR_RESP
   } write_state_e;
 
@@ -163,14 +163,14 @@ module pbr_control_regs
   // ---------------------------------------------------------------------------
   // Write decode
   // ---------------------------------------------------------------------------
-  word_t                                 shadow          [SHADOW_WORDS];
+  word_t                                 shadow            [SHADOW_WORDS];
   logic                                  wr_shadow;
   logic                                  wr_read_only;
   logic                                  commit_ok;
   logic                                  account_kill_ok;
-  logic                                  sym_cmd_ok;
-  logic                                  ctl_op_ok;
-  logic                                  ctl_target_ok;
+  logic                                  symbol_command_ok;
+  logic                                  control_op_ok;
+  logic                                  control_target_ok;
   cfg_table_e                            commit_table;
   word_t                                 bit_enable;
   logic       [$clog2(SHADOW_WORDS)-1:0] shadow_select;
@@ -192,14 +192,14 @@ module pbr_control_regs
         counter_address(wr_addr);
     commit_ok = commit_index_ok(commit_table, wr_data[31:8]);
     account_kill_ok = wr_data[30:0] < 31'(N_ACCOUNTS);
-    sym_cmd_ok = wr_data[1:0] != 2'd3;
-    ctl_op_ok       = wr_data[2:0] inside {CTL_READ_ACCOUNT, CTL_READ_PAIR, CTL_LOAD_POSITION,
+    symbol_command_ok = wr_data[1:0] != 2'd3;
+    control_op_ok       = wr_data[2:0] inside {CTL_READ_ACCOUNT, CTL_READ_PAIR, CTL_LOAD_POSITION,
                                            CTL_READ_ORDER, CTL_READ_THROTTLE};
   end
 
   // A control op on an account or port past the build's range would alias
   // another one, so it is refused
-  assign ctl_target_ok = (wr_data[2:0] == CTL_READ_ORDER) ?
+  assign control_target_ok = (wr_data[2:0] == CTL_READ_ORDER) ?
       ({1'b0, shadow[0][27:24]} < 5'(N_PORTS)) : (shadow[0][15:0] < 16'(N_ACCOUNTS));
 
   // ---------------------------------------------------------------------------
@@ -210,12 +210,12 @@ module pbr_control_regs
   cfg_table_e          cfg_table_q;
   logic         [31:0] cfg_index_q;
   logic                cfg_from_shadow;
-  logic                cfg_bit0;
+  logic                cfg_value;
   logic                cfg_launch_ok;
   logic                commit_launch;
   logic                class_commit;
   logic                class_wait;
-  logic                sym_bad_index;
+  logic                symbol_bad_index;
 
   assign cfg_launch_ok = init_done & ~cfg_busy & ~(cfg_valid_q | commands.clear_commit);
   assign commit_launch = (wr_state == WR_COMMIT) & cfg_launch_ok & ~commands.commit_held;
@@ -223,16 +223,16 @@ module pbr_control_regs
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      wr_state        <= WR_IDLE;
-      b_valid         <= 1'b0;
-      b_resp          <= RESP_OKAY;
-      cfg_valid_q     <= 1'b0;
-      cfg_table_q     <= CFG_NONE;
-      cfg_index_q     <= '0;
-      cfg_from_shadow <= 1'b0;
-      cfg_bit0        <= 1'b0;
-      class_wait      <= 1'b0;
-      sym_bad_index   <= 1'b0;
+      wr_state         <= WR_IDLE;
+      b_valid          <= 1'b0;
+      b_resp           <= RESP_OKAY;
+      cfg_valid_q      <= 1'b0;
+      cfg_table_q      <= CFG_NONE;
+      cfg_index_q      <= '0;
+      cfg_from_shadow  <= 1'b0;
+      cfg_value        <= 1'b0;
+      class_wait       <= 1'b0;
+      symbol_bad_index <= 1'b0;
       for (int k = 0; k < SHADOW_WORDS; k++) begin
         shadow[k] <= '0;
       end
@@ -268,7 +268,7 @@ module pbr_control_regs
                 cfg_table_q     <= CFG_ACCOUNT_KILL;
                 cfg_index_q     <= {1'b0, wr_data[30:0]};
                 cfg_from_shadow <= 1'b0;
-                cfg_bit0        <= wr_data[31];
+                cfg_value       <= wr_data[31];
               end else begin
                 b_resp <= RESP_SLVERR;
               end
@@ -283,15 +283,15 @@ module pbr_control_regs
                 b_resp <= RESP_SLVERR;
               end
             end else if (wr_addr == ADDR_SYM_CMD) begin
-              if (sym_cmd_ok) begin
-                wr_state <= WR_SYM_WAIT;
+              if (symbol_command_ok) begin
+                wr_state <= WR_SYMBOL_WAIT;
                 b_valid  <= 1'b0;
               end else begin
                 b_resp <= RESP_SLVERR;
               end
             end else if (wr_addr == ADDR_CTL_OP) begin
-              if (ctl_op_ok && ctl_target_ok) begin
-                wr_state <= WR_CTL_WAIT;
+              if (control_op_ok && control_target_ok) begin
+                wr_state <= WR_CONTROL_WAIT;
                 b_valid  <= 1'b0;
               end else begin
                 b_resp <= RESP_SLVERR;
@@ -324,32 +324,32 @@ module pbr_control_regs
           end
         end
 
-        WR_SYM_WAIT: begin
+        WR_SYMBOL_WAIT: begin
           if (commands.symbol_start) begin
-            sym_bad_index <= commands.symbol_reject;
+            symbol_bad_index <= commands.symbol_reject;
             if (commands.symbol_reject) begin
               wr_state <= WR_RESP;
               b_valid  <= 1'b1;
             end else begin
-              wr_state <= WR_SYM_SEND;
+              wr_state <= WR_SYMBOL_SEND;
             end
           end
         end
 
-        WR_SYM_SEND: begin
+        WR_SYMBOL_SEND: begin
           if (commands.symbol_taken) begin
             wr_state <= WR_RESP;
             b_valid  <= 1'b1;
           end
         end
 
-        WR_CTL_WAIT: begin
-          if (!commands.control_busy) wr_state <= WR_CTL_SEND;
+        WR_CONTROL_WAIT: begin
+          if (!commands.control_busy) wr_state <= WR_CONTROL_SEND;
         end
 
         // Answered once the sequencer has taken the op, so that traffic sent
         // after the response is decided after it
-        WR_CTL_SEND: begin
+        WR_CONTROL_SEND: begin
           if (commands.control_taken) begin
             wr_state <= WR_RESP;
             b_valid  <= 1'b1;
@@ -384,14 +384,14 @@ module pbr_control_regs
   assign write.select_session_kill = wr_addr == ADDR_SESSION_KILL;
   assign write.commit_cycle        = wr_state == WR_COMMIT_CYCLE;
   assign write.settle              = wr_state == WR_SETTLE;
-  assign write.symbol_wait         = wr_state == WR_SYM_WAIT;
-  assign write.symbol_send         = wr_state == WR_SYM_SEND;
-  assign write.control_wait        = wr_state == WR_CTL_WAIT;
+  assign write.symbol_wait         = wr_state == WR_SYMBOL_WAIT;
+  assign write.symbol_send         = wr_state == WR_SYMBOL_SEND;
+  assign write.control_wait        = wr_state == WR_CONTROL_WAIT;
   assign write.commit_valid        = cfg_valid_q;
   assign write.table_id            = cfg_table_q;
   assign write.index               = cfg_index_q;
   assign write.from_shadow         = cfg_from_shadow;
-  assign write.value               = cfg_bit0;
+  assign write.value               = cfg_value;
   assign write.class_commit        = class_commit;
   assign write.class_wait          = class_wait;
   assign write.launch_ok           = cfg_launch_ok;
@@ -426,18 +426,18 @@ module pbr_control_regs
   logic        r_valid;
   word_t       rd_value;
   logic        rd_mapped;
-  sym_status_e sym_status_shown;
+  sym_status_e symbol_status_shown;
 
   assign s_axil_arready = rst_n & ~rd_addr_valid & ~r_valid;
   assign s_axil_rvalid  = r_valid;
 
   always_comb begin
-    if (commands.symbol_busy || wr_state == WR_SYM_SEND) begin
-      sym_status_shown = SYM_ST_BUSY;
-    end else if (sym_bad_index) begin
-      sym_status_shown = SYM_ST_BAD_INDEX;
+    if (commands.symbol_busy || wr_state == WR_SYMBOL_SEND) begin
+      symbol_status_shown = SYM_ST_BUSY;
+    end else if (symbol_bad_index) begin
+      symbol_status_shown = SYM_ST_BAD_INDEX;
     end else begin
-      sym_status_shown = sym_status;
+      symbol_status_shown = sym_status;
     end
   end
 
@@ -464,7 +464,7 @@ module pbr_control_regs
         rd_value = {29'd0, events.kill_bit | events.kill_pin, events.kill_pin, init_done};
         ADDR_KILL: rd_value = {31'd0, events.kill_bit};
         ADDR_SESSION_KILL: rd_value = 32'(events.session_kill);
-        ADDR_SYM_STATUS: rd_value = 32'(sym_status_shown);
+        ADDR_SYM_STATUS: rd_value = 32'(symbol_status_shown);
         ADDR_CTL_STATUS: rd_value = {30'd0, commands.control_ok, commands.control_busy};
         ADDR_ACCOUNT_KILL, ADDR_COMMIT, ADDR_SYM_CMD, ADDR_CTL_OP: rd_value = '0;
         default: rd_mapped = 1'b0;

@@ -15,7 +15,7 @@ module pbr_audit_checker
     input logic [STORED_W-1:0] stored,
     input logic                fetch_pending,
     input logic                prefetch_room,
-    input logic                evt_ready,
+    input logic                event_ready,
     input logic                m_tvalid,
     input logic                m_tready,
     input logic [ AUDIT_W-1:0] m_tdata
@@ -33,8 +33,8 @@ module pbr_audit_checker
   assert property (@(posedge clk) disable iff (!rst_n) fetch_pending |-> prefetch_room);
 
   // Closed in reset
-  a_evt_closed :
-  assert property (@(posedge clk) !rst_n |-> !evt_ready);
+  a_event_closed :
+  assert property (@(posedge clk) !rst_n |-> !event_ready);
 
   // Stream rules
   a_stable :
@@ -62,7 +62,7 @@ bind pbr_audit pbr_audit_checker #(
     .stored       (stored),
     .fetch_pending(fetch_pending),
     .prefetch_room(prefetch_room),
-    .evt_ready    (evt.ready),
+    .event_ready  (evt.ready),
     .m_tvalid     (m_tvalid),
     .m_tready     (m_tready),
     .m_tdata      (m_tdata)

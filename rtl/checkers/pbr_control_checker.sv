@@ -48,9 +48,9 @@ module pbr_control_checker
     input logic        ctl_valid,
     input logic        ctl_ready,
     input ctl_req_t    ctl_data,
-    input logic        evt_valid,
-    input logic        evt_ready,
-    input audit_evt_t  evt_data
+    input logic        event_valid,
+    input logic        event_ready,
+    input audit_evt_t  event_data
 );
 
   localparam logic [AXIL_ADDR_W-1:0] ADDR_ACCOUNT_KILL = 16'h002C;
@@ -201,10 +201,10 @@ module pbr_control_checker
       ctl_data
   ));
 
-  a_evt_held :
+  a_event_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      evt_valid && !evt_ready |=> evt_valid && $stable(
-      evt_data
+      event_valid && !event_ready |=> event_valid && $stable(
+      event_data
   ));
 
   // Completion is taken from the first cycle with a status other than busy
@@ -250,7 +250,7 @@ bind pbr_control pbr_control_checker u_pbr_control_checker (
     .ctl_valid     (ctl.valid),
     .ctl_ready     (ctl.ready),
     .ctl_data      (ctl.data),
-    .evt_valid     (evt.valid),
-    .evt_ready     (evt.ready),
-    .evt_data      (evt.data)
+    .event_valid   (evt.valid),
+    .event_ready   (evt.ready),
+    .event_data    (evt.data)
 );

@@ -25,9 +25,9 @@ module pbr_control_events_checker
     input logic symbol_ready,
 
     // Audit channel
-    input logic       evt_valid,
-    input logic       evt_ready,
-    input audit_evt_t evt_data
+    input logic       event_valid,
+    input logic       event_ready,
+    input audit_evt_t event_data
 );
 
   localparam int unsigned TOTAL_W = 64;
@@ -108,7 +108,7 @@ module pbr_control_events_checker
 
   a_fire_takes_waiting :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pin_fire |-> waiting_valid && evt_valid && evt_ready && evt_data == waiting);
+      pin_fire |-> waiting_valid && event_valid && event_ready && event_data == waiting);
 
   a_held_moves_up :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -125,7 +125,7 @@ bind pbr_control_events pbr_control_events_checker u_pbr_control_events_checker 
     .clk              (clk),
     .rst_n            (rst_n),
     .kill_pin         (kill_pin),
-    .kill_pin_previous(kill_pin_prev),
+    .kill_pin_previous(kill_pin_previous),
     .pin_change       (pin_change),
     .pin_fire         (pin_fire),
     .waiting_valid    (pin_waiting_valid),
@@ -134,7 +134,7 @@ bind pbr_control_events pbr_control_events_checker u_pbr_control_events_checker 
     .held_value       (held_value),
     .symbol_valid     (symbol_record.valid),
     .symbol_ready     (symbol_record.ready),
-    .evt_valid        (evt.valid),
-    .evt_ready        (evt.ready),
-    .evt_data         (evt.data)
+    .event_valid      (evt.valid),
+    .event_ready      (evt.ready),
+    .event_data       (evt.data)
 );

@@ -356,25 +356,25 @@ module tb_pbr_control;
   int unsigned busy_max;
   logic busy_all_tables;
   int unsigned busy_left;
-  int unsigned evt_percent;
-  int unsigned sym_ready_percent;
-  int unsigned ctl_ready_percent;
+  int unsigned event_percent;
+  int unsigned symbol_ready_percent;
+  int unsigned control_ready_percent;
   int unsigned traffic_percent;
   int unsigned dropped_percent;
-  sym_status_e sym_result;
-  int unsigned sym_busy_cycles;
-  int unsigned sym_left;
-  longint sym_done_cycle;
+  sym_status_e symbol_result;
+  int unsigned symbol_busy_cycles;
+  int unsigned symbol_left;
+  longint symbol_done_cycle;
   int unsigned clear_wait;
   int unsigned clear_left;
   logic clear_owed;
-  sym_cmd_t sym_taken[$];
-  ctl_req_t ctl_taken[$];
-  int unsigned ctl_delay;
-  int unsigned ctl_left;
-  logic ctl_pending;
-  logic ctl_ok_next;
-  logic [3:0][63:0] ctl_data_next;
+  sym_cmd_t symbol_taken[$];
+  ctl_req_t control_taken[$];
+  int unsigned control_delay;
+  int unsigned control_left;
+  logic control_pending;
+  logic control_ok_next;
+  logic [3:0][63:0] control_data_next;
 
   // Sequence numbers, time of day and derived-constant busy
   always @(posedge clk) begin
@@ -390,24 +390,24 @@ module tb_pbr_control;
       cfg_busy <= 1'b0;
     end
     if (ready_on_pin_edge) evt.ready <= pin_stage != pin_synced;
-    else evt.ready <= ($urandom_range(99) < evt_percent);
+    else evt.ready <= ($urandom_range(99) < event_percent);
   end
 
   // Symbol resolver: busy from the cycle after it takes a command. An insert
   // that passes its checks (done or full) asks for the index clear after
   // clear_wait cycles and holds the request until the acknowledge.
   always @(posedge clk) begin
-    sym_cmd.ready <= ($urandom_range(99) < sym_ready_percent);
+    sym_cmd.ready <= ($urandom_range(99) < symbol_ready_percent);
     if (!rst_n) begin
       sym_status  <= SYM_ST_IDLE;
       clear_valid <= 1'b0;
       clear_owed  <= 1'b0;
     end else if (sym_cmd.valid && sym_cmd.ready) begin
-      sym_taken.push_back(sym_cmd.data);
+      symbol_taken.push_back(sym_cmd.data);
       sym_status <= SYM_ST_BUSY;
-      sym_left <= sym_busy_cycles;
+      symbol_left <= symbol_busy_cycles;
       clear_owed  <= sym_cmd.data.cmd == SYM_CMD_INSERT &&
-          sym_result inside {SYM_ST_DONE, SYM_ST_FULL};
+          symbol_result inside {SYM_ST_DONE, SYM_ST_FULL};
       clear_left <= clear_wait;
       clear_index <= sym_cmd.data.sym_idx;
     end else if (sym_status == SYM_ST_BUSY) begin
@@ -420,11 +420,11 @@ module tb_pbr_control;
         end else begin
           clear_valid <= 1'b1;
         end
-      end else if (sym_left > 0) begin
-        sym_left <= sym_left - 1;
+      end else if (symbol_left > 0) begin
+        symbol_left <= symbol_left - 1;
       end else begin
-        sym_status     <= sym_result;
-        sym_done_cycle <= bus.cycle + 1;
+        sym_status     <= symbol_result;
+        symbol_done_cycle <= bus.cycle + 1;
       end
     end
   end
@@ -432,23 +432,23 @@ module tb_pbr_control;
   // Sequencer and commit group for control ops, plus decision traffic
   always @(posedge clk) begin
     verdict_t v;
-    ctl.ready <= ($urandom_range(99) < ctl_ready_percent);
+    ctl.ready <= ($urandom_range(99) < control_ready_percent);
     if (ctl.valid && ctl.ready) begin
-      ctl_taken.push_back(ctl.data);
-      ctl_pending <= 1'b1;
-      ctl_left    <= ctl_delay;
-    end else if (ctl_pending && ctl_left > 0) begin
-      ctl_left <= ctl_left - 1;
+      control_taken.push_back(ctl.data);
+      control_pending <= 1'b1;
+      control_left    <= control_delay;
+    end else if (control_pending && control_left > 0) begin
+      control_left <= control_left - 1;
     end
 
     v = '0;
     verdict.valid <= 1'b0;
-    if (ctl_pending && ctl_left == 0 && !(ctl.valid && ctl.ready)) begin
+    if (control_pending && control_left == 0 && !(ctl.valid && ctl.ready)) begin
       v.kind     = OP_CONTROL;
-      v.ctl_ok   = ctl_ok_next;
-      v.ctl_data = ctl_data_next;
+      v.ctl_ok   = control_ok_next;
+      v.ctl_data = control_data_next;
       verdict.valid <= 1'b1;
-      ctl_pending   <= 1'b0;
+      control_pending   <= 1'b0;
     end else if ($urandom_range(99) < traffic_percent) begin
       v.kind = op_kind_e'($urandom_range(1, 5));
       v.port = PORT_W'($urandom_range(N_PORTS - 1));
@@ -853,14 +853,14 @@ module tb_pbr_control;
     for (int round = 0; round < 12; round++) begin
       busy_all_tables = (round % 3 == 2);
       busy_max        = (round % 4 == 0) ? 0 : 1 + 3 * round;
-      evt_percent     = (round % 2 == 0) ? 100 : 20;
+      event_percent     = (round % 2 == 0) ? 100 : 20;
       foreach (tables[t]) begin
         one_commit(tables[t], 24'($urandom_range(table_depth(tables[t]) - 1)));
         one_commit(tables[t], 24'(table_depth(tables[t]) - 1));
       end
     end
     busy_all_tables = 1'b0;
-    evt_percent     = 100;
+    event_percent     = 100;
 
     // Undefined tables and indexes past the end commit nothing
     check_write(R_COMMIT, 32'h0000_0000, SLVERR);
@@ -951,7 +951,7 @@ module tb_pbr_control;
 
     // Audit stalled: the first kill acts and is answered at once, the second
     // acts at once and is answered once the first record has left
-    evt_percent = 0;
+    event_percent = 0;
     settle(2);
     check_write(R_KILL, 32'h1);
     settle(2);
@@ -967,7 +967,7 @@ module tb_pbr_control;
         repeat (40) @(posedge clk);
         if (kill_global) fail("second kill under a stalled audit did not act at once");
         if (bus.bvalid) fail("second kill answered while its record had no place");
-        evt_percent = 100;
+        event_percent = 100;
       end
     join
     v_second   = kill_global_change(v_first, 1'b0);
@@ -1053,13 +1053,13 @@ module tb_pbr_control;
     end
 
     // Stalled audit: a set and a release are both kept
-    evt_percent = 0;
+    event_percent = 0;
     pin_edge(1'b1, v);
     edges.push_back(v);
     pin_edge(1'b0, v);
     edges.push_back(v);
     settle(20);
-    evt_percent = 100;
+    event_percent = 100;
     next_record(item, "stalled pin set");
     expected.seq_first = seq_log[edges[0]+1-KILL_SAMPLE];
     expected.data = pin_data(1, 1'b1);
@@ -1116,7 +1116,7 @@ module tb_pbr_control;
     // Every edge after the first is counted into the one held record
     for (int round = 0; round < 3; round++) begin
       pulses = 40 + 20 * round;
-      evt_percent = 0;
+      event_percent = 0;
       settle(2);
       stall_start = bus.cycle;
       pin_edge_cycles.delete();
@@ -1128,7 +1128,7 @@ module tb_pbr_control;
       end
       first_edge = pin_edge_cycles[0];
       if (record_queue.size() != 0) fail("pin record left during the stall");
-      evt_percent = 100;
+      event_percent = 100;
       next_record(item, "first pin record after the stall");
       expected = '0;
       expected.kind = AUD_KILL;
@@ -1148,10 +1148,10 @@ module tb_pbr_control;
 
     // A slow audit stream takes records while pulses arrive
     for (int round = 0; round < 4; round++) begin
-      evt_percent = 3 + 10 * round;
+      event_percent = 3 + 10 * round;
       pin_pulses(60);
       settle(60);
-      evt_percent = 100;
+      event_percent = 100;
       settle(10);
       drain_pin_records("slow audit", counted, records);
       check_pin_totals("pin under a slow audit stream");
@@ -1189,7 +1189,7 @@ module tb_pbr_control;
     expected.index = 3;
 
     // No held record: the edge becomes the next waiting record alone
-    evt_percent = 0;
+    event_percent = 0;
     settle(2);
     pin_edge_cycles.delete();
     @(posedge clk);
@@ -1198,7 +1198,7 @@ module tb_pbr_control;
     pin_edge_as_taken(1'b0);
     settle(10);
     if (pin_edge_cycles.size() != 2) fail("edges around an edge at the take");
-    evt_percent = 100;
+    event_percent = 100;
     settle(10);
     next_record(item, "pin record taken at an edge");
     expected.seq_first = seq_log[pin_edge_cycles[0]+1-KILL_SAMPLE];
@@ -1211,7 +1211,7 @@ module tb_pbr_control;
     check_pin_totals("edge at the take");
 
     // A held record of two edges takes the place with the third
-    evt_percent = 0;
+    event_percent = 0;
     settle(2);
     pin_edge_cycles.delete();
     @(posedge clk);
@@ -1225,7 +1225,7 @@ module tb_pbr_control;
     settle(10);
     if (pin_edge_cycles.size() != 4) fail("edges around a held record at the take");
     held_first = pin_edge_cycles[1];
-    evt_percent = 100;
+    event_percent = 100;
     settle(10);
     next_record(item, "pin record before a held record");
     expected.seq_first = seq_log[pin_edge_cycles[0]+1-KILL_SAMPLE];
@@ -1327,24 +1327,24 @@ module tb_pbr_control;
     write_shadow(1, key[63:32]);
     write_shadow(2, index);
     write_shadow(3, {24'($urandom), classes});
-    sym_result = result;
-    sym_busy_cycles = $urandom_range(1, 12);
+    symbol_result = result;
+    symbol_busy_cycles = $urandom_range(1, 12);
     clear_wait = $urandom_range(0, 6);
     check_write(R_SYM_CMD, 32'(cmd));
 
     if (bad_index) begin
-      if (sym_taken.size() != 0) fail("symbol command with a bad index was sent");
+      if (symbol_taken.size() != 0) fail("symbol command with a bad index was sent");
     end else begin
       // Reads while busy must show busy
       bus.read(R_SYM_STATUS, status, resp);
       if (sym_status == SYM_ST_BUSY && status != 32'(SYM_ST_BUSY)) fail("SYM_STATUS not busy");
       while (sym_status == SYM_ST_BUSY) @(posedge clk);
-      if (sym_taken.size() != 1) begin
+      if (symbol_taken.size() != 1) begin
         fail("symbol command not sent once");
-        sym_taken.delete();
+        symbol_taken.delete();
         return;
       end
-      taken = sym_taken.pop_front();
+      taken = symbol_taken.pop_front();
       if (taken.cmd != cmd || taken.key != key || taken.sym_idx != SYM_IDX_W'(index) ||
           taken.tick_class != classes[3:0] || taken.lot_class != classes[7:4]) begin
         fail("symbol command contents");
@@ -1390,7 +1390,7 @@ module tb_pbr_control;
     expected = '0;
     expected.kind = AUD_SYMBOL;
     expected.index = index;
-    expected.seq_first = bad_index ? item.record.seq_first : seq_log[sym_done_cycle];
+    expected.seq_first = bad_index ? item.record.seq_first : seq_log[symbol_done_cycle];
     expected.data[63:0] = key;
     expected.data[65:64] = cmd;
     expected.data[74:72] = bad_index ? SYM_ST_BAD_INDEX : result;
@@ -1412,7 +1412,7 @@ module tb_pbr_control;
     busy_all_tables = 1'b0;
     check_write(R_SYM_CMD, 32'h3, SLVERR);
     settle();
-    if (sym_taken.size() != 0) fail("undefined symbol command was sent");
+    if (symbol_taken.size() != 0) fail("undefined symbol command was sent");
   endtask
 
   // An attribute COMMIT written straight after the SYM_CMD response of an
@@ -1435,8 +1435,8 @@ module tb_pbr_control;
       write_shadow(1, $urandom);
       write_shadow(2, index);
       write_shadow(3, 32'($urandom_range(255)));
-      sym_result = passes ? SYM_ST_DONE : SYM_ST_DUPLICATE;
-      sym_busy_cycles = 40;
+      symbol_result = passes ? SYM_ST_DONE : SYM_ST_DUPLICATE;
+      symbol_busy_cycles = 40;
       clear_wait = 40;
       check_write(R_SYM_CMD, 32'(SYM_CMD_INSERT));
       write_shadow(0, 32'(1 + round % 7));
@@ -1462,7 +1462,7 @@ module tb_pbr_control;
             commit.data != flat) begin
           fail("held write: software attributes not last");
         end
-        if (!passes && commit.cycle < sym_done_cycle)
+        if (!passes && commit.cycle < symbol_done_cycle)
           fail("attribute write before the insert ended");
       end
       commit_queue.delete();
@@ -1478,7 +1478,7 @@ module tb_pbr_control;
             item.record.index == index && item.record.data == flat[255:0]) begin
           seen_limit = 1'b1;
         end else if (item.record.kind == AUD_SYMBOL && item.record.index == index &&
-                     item.record.data[74:72] == sym_result) begin
+                     item.record.data[74:72] == symbol_result) begin
           seen_symbol = 1'b1;
         end
       end
@@ -1491,8 +1491,8 @@ module tb_pbr_control;
   task automatic test_reset_in_clear();
     for (int round = 0; round < 4; round++) begin
       write_shadow(2, $urandom_range(N_SYMBOLS - 1));
-      sym_result = SYM_ST_DONE;
-      sym_busy_cycles = 4;
+      symbol_result = SYM_ST_DONE;
+      symbol_busy_cycles = 4;
       clear_wait = 0;
       check_write(R_SYM_CMD, 32'(SYM_CMD_INSERT));
       while (!clear_valid) @(posedge clk);
@@ -1504,7 +1504,7 @@ module tb_pbr_control;
         fail("commit or clear acknowledge after a reset in the middle of a clear");
       end
       check_read(R_SYM_STATUS, 32'(SYM_ST_IDLE), OKAY, "sym status after reset");
-      sym_taken.delete();
+      symbol_taken.delete();
     end
   endtask
 
@@ -1539,22 +1539,22 @@ module tb_pbr_control;
     write_shadow(3, $urandom);
     write_shadow(4, position[31:0]);
     write_shadow(5, position[63:32]);
-    ctl_delay = $urandom_range(2, 30);
-    ctl_ok_next = 1'($urandom);
-    ctl_data_next = {
+    control_delay = $urandom_range(2, 30);
+    control_ok_next = 1'($urandom);
+    control_data_next = {
       $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
     };
     check_write(R_CTL_OP, 32'(kind));
 
     bus.read(R_CTL_STATUS, status, resp);
-    if (ctl_pending || ctl_taken.size() == 0) begin
+    if (control_pending || control_taken.size() == 0) begin
       if (status[0] != 1'b1) fail("CTL_STATUS not busy while the op is out");
     end
-    while (ctl_taken.size() == 0 || ctl_pending) @(posedge clk);
+    while (control_taken.size() == 0 || control_pending) @(posedge clk);
     settle(3);
-    check_read(R_CTL_STATUS, {30'd0, ctl_ok_next, 1'b0}, OKAY, "ctl status");
+    check_read(R_CTL_STATUS, {30'd0, control_ok_next, 1'b0}, OKAY, "ctl status");
     for (int k = 0; k < 8; k++) begin
-      check_read(R_CTL_RESULT0 + 16'(4 * k), ctl_data_next[k/2][32*(k%2)+:32], OKAY, "ctl result");
+      check_read(R_CTL_RESULT0 + 16'(4 * k), control_data_next[k/2][32*(k%2)+:32], OKAY, "ctl result");
     end
 
     expected = '0;
@@ -1570,7 +1570,7 @@ module tb_pbr_control;
     expected.hash.book1 = hash_book(1'b1, expected.port, expected.coid);
     expected.hash.pair0 = hash_pair(1'b0, expected.account, expected.sym_key);
     expected.hash.pair1 = hash_pair(1'b1, expected.account, expected.sym_key);
-    taken = ctl_taken.pop_front();
+    taken = control_taken.pop_front();
     if (taken != expected) fail($sformatf("control op request %p, expected %p", taken, expected));
   endtask
 
@@ -1599,7 +1599,7 @@ module tb_pbr_control;
       check_write(R_CTL_OP, 32'(CTL_READ_ORDER), SLVERR);
     end
     settle();
-    if (ctl_taken.size() != 0) fail("refused control op was sent");
+    if (control_taken.size() != 0) fail("refused control op was sent");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1632,7 +1632,7 @@ module tb_pbr_control;
   // ---------------------------------------------------------------------------
   task automatic test_mid_reset();
     logic [1:0] resp;
-    evt_percent = 0;
+    event_percent = 0;
     traffic_percent = 80;
     check_write(R_KILL, 32'h1);
 
@@ -1651,7 +1651,7 @@ module tb_pbr_control;
     end
     traffic_percent = 0;
     apply_reset(5);
-    evt_percent = 100;
+    event_percent = 100;
     if (kill_global) fail("kill survived reset");
     test_first_cycle_and_sweep_commit();
     wait_init();
@@ -1677,15 +1677,15 @@ module tb_pbr_control;
     busy_max = 4;
     busy_all_tables = 1'b0;
     seq_percent = 60;
-    evt_percent = 100;
-    sym_ready_percent = 60;
-    ctl_ready_percent = 60;
+    event_percent = 100;
+    symbol_ready_percent = 60;
+    control_ready_percent = 60;
     traffic_percent = 0;
     dropped_percent = 0;
     sym_status = SYM_ST_IDLE;
-    sym_result = SYM_ST_DONE;
-    sym_busy_cycles = 3;
-    sym_left = 0;
+    symbol_result = SYM_ST_DONE;
+    symbol_busy_cycles = 3;
+    symbol_left = 0;
     clear_wait = 0;
     clear_left = 0;
     clear_owed = 1'b0;
@@ -1693,11 +1693,11 @@ module tb_pbr_control;
     clear_index = '0;
     clear_valid_before = 1'b0;
     ready_on_pin_edge = 1'b0;
-    ctl_pending = 1'b0;
-    ctl_left = 0;
-    ctl_delay = 4;
-    ctl_ok_next = 1'b0;
-    ctl_data_next = '0;
+    control_pending = 1'b0;
+    control_left = 0;
+    control_delay = 4;
+    control_ok_next = 1'b0;
+    control_data_next = '0;
     ref_dropped = 1'b0;
     evt.ready = 1'b1;
     sym_cmd.ready = 1'b0;

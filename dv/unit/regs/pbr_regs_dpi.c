@@ -20,13 +20,13 @@ struct reg_entry {
   int access;
 };
 
-struct const_entry {
+struct constant_entry {
   const char *name;
   uint32_t value;
 };
 
 #define REG(name, access) {#name, PBR_REG_##name, access}
-#define CONST(name) {#name, PBR_##name}
+#define CONSTANT(name) {#name, PBR_##name}
 
 static const struct reg_entry registers[] = {
     REG(ID, ACCESS_RO),
@@ -73,65 +73,65 @@ static const struct reg_entry registers[] = {
     REG(REF_DROPPED, ACCESS_RO),
 };
 
-static const struct const_entry constants[] = {
-    CONST(ID_VALUE),
-    CONST(VERSION_VALUE),
-    CONST(BUILD0_N_PORTS_SHIFT),
-    CONST(BUILD0_N_PORTS_MASK),
-    CONST(BUILD0_N_SESSIONS_SHIFT),
-    CONST(BUILD0_N_SESSIONS_MASK),
-    CONST(BUILD0_PRICE_W_SHIFT),
-    CONST(BUILD0_PRICE_W_MASK),
-    CONST(BUILD0_QTY_W_SHIFT),
-    CONST(BUILD0_QTY_W_MASK),
-    CONST(BUILD1_THROTTLE_EN),
-    CONST(BUILD1_PAIR_LIMIT_EN),
-    CONST(BUILD1_AUDIT_EN),
-    CONST(STATUS_INIT_DONE),
-    CONST(STATUS_KILL_PIN),
-    CONST(STATUS_KILL_GLOBAL),
-    CONST(KILL_GLOBAL),
-    CONST(ACCOUNT_KILL_ACCOUNT_MASK),
-    CONST(ACCOUNT_KILL_VALUE),
-    CONST(SHADOW_WORDS),
-    CONST(COMMIT_TABLE_SHIFT),
-    CONST(COMMIT_TABLE_MASK),
-    CONST(COMMIT_INDEX_SHIFT),
-    CONST(COMMIT_INDEX_MASK),
-    CONST(TABLE_ACCOUNT_ORDER),
-    CONST(TABLE_ACCOUNT_RISK),
-    CONST(TABLE_ACCOUNT_THROTTLE),
-    CONST(TABLE_SESSION_THROTTLE),
-    CONST(TABLE_SYMBOL_ATTR),
-    CONST(TABLE_TICK_CLASS),
-    CONST(TABLE_LOT_CLASS),
-    CONST(TABLE_STALE_LIMIT),
-    CONST(TABLE_REF_INVALIDATE),
-    CONST(TABLE_ACCOUNT_KILL),
-    CONST(SYM_CMD_MASK),
-    CONST(SYM_CMD_INSERT),
-    CONST(SYM_CMD_DELETE),
-    CONST(SYM_CMD_SET_CLASS),
-    CONST(SYM_STATUS_MASK),
-    CONST(SYM_STATUS_IDLE),
-    CONST(SYM_STATUS_BUSY),
-    CONST(SYM_STATUS_DONE),
-    CONST(SYM_STATUS_DUPLICATE),
-    CONST(SYM_STATUS_NOT_FOUND),
-    CONST(SYM_STATUS_FULL),
-    CONST(SYM_STATUS_BAD_INDEX),
-    CONST(CTL_OP_MASK),
-    CONST(CTL_READ_ACCOUNT),
-    CONST(CTL_READ_PAIR),
-    CONST(CTL_LOAD_POSITION),
-    CONST(CTL_READ_ORDER),
-    CONST(CTL_READ_THROTTLE),
-    CONST(CTL_STATUS_BUSY),
-    CONST(CTL_STATUS_OK),
-    CONST(CTL_RESULT_WORDS),
-    CONST(REASON_CODES),
-    CONST(RESP_OKAY),
-    CONST(RESP_SLVERR),
+static const struct constant_entry constants[] = {
+    CONSTANT(ID_VALUE),
+    CONSTANT(VERSION_VALUE),
+    CONSTANT(BUILD0_N_PORTS_SHIFT),
+    CONSTANT(BUILD0_N_PORTS_MASK),
+    CONSTANT(BUILD0_N_SESSIONS_SHIFT),
+    CONSTANT(BUILD0_N_SESSIONS_MASK),
+    CONSTANT(BUILD0_PRICE_W_SHIFT),
+    CONSTANT(BUILD0_PRICE_W_MASK),
+    CONSTANT(BUILD0_QTY_W_SHIFT),
+    CONSTANT(BUILD0_QTY_W_MASK),
+    CONSTANT(BUILD1_THROTTLE_EN),
+    CONSTANT(BUILD1_PAIR_LIMIT_EN),
+    CONSTANT(BUILD1_AUDIT_EN),
+    CONSTANT(STATUS_INIT_DONE),
+    CONSTANT(STATUS_KILL_PIN),
+    CONSTANT(STATUS_KILL_GLOBAL),
+    CONSTANT(KILL_GLOBAL),
+    CONSTANT(ACCOUNT_KILL_ACCOUNT_MASK),
+    CONSTANT(ACCOUNT_KILL_VALUE),
+    CONSTANT(SHADOW_WORDS),
+    CONSTANT(COMMIT_TABLE_SHIFT),
+    CONSTANT(COMMIT_TABLE_MASK),
+    CONSTANT(COMMIT_INDEX_SHIFT),
+    CONSTANT(COMMIT_INDEX_MASK),
+    CONSTANT(TABLE_ACCOUNT_ORDER),
+    CONSTANT(TABLE_ACCOUNT_RISK),
+    CONSTANT(TABLE_ACCOUNT_THROTTLE),
+    CONSTANT(TABLE_SESSION_THROTTLE),
+    CONSTANT(TABLE_SYMBOL_ATTR),
+    CONSTANT(TABLE_TICK_CLASS),
+    CONSTANT(TABLE_LOT_CLASS),
+    CONSTANT(TABLE_STALE_LIMIT),
+    CONSTANT(TABLE_REF_INVALIDATE),
+    CONSTANT(TABLE_ACCOUNT_KILL),
+    CONSTANT(SYM_CMD_MASK),
+    CONSTANT(SYM_CMD_INSERT),
+    CONSTANT(SYM_CMD_DELETE),
+    CONSTANT(SYM_CMD_SET_CLASS),
+    CONSTANT(SYM_STATUS_MASK),
+    CONSTANT(SYM_STATUS_IDLE),
+    CONSTANT(SYM_STATUS_BUSY),
+    CONSTANT(SYM_STATUS_DONE),
+    CONSTANT(SYM_STATUS_DUPLICATE),
+    CONSTANT(SYM_STATUS_NOT_FOUND),
+    CONSTANT(SYM_STATUS_FULL),
+    CONSTANT(SYM_STATUS_BAD_INDEX),
+    CONSTANT(CTL_OP_MASK),
+    CONSTANT(CTL_READ_ACCOUNT),
+    CONSTANT(CTL_READ_PAIR),
+    CONSTANT(CTL_LOAD_POSITION),
+    CONSTANT(CTL_READ_ORDER),
+    CONSTANT(CTL_READ_THROTTLE),
+    CONSTANT(CTL_STATUS_BUSY),
+    CONSTANT(CTL_STATUS_OK),
+    CONSTANT(CTL_RESULT_WORDS),
+    CONSTANT(REASON_CODES),
+    CONSTANT(RESP_OKAY),
+    CONSTANT(RESP_SLVERR),
 };
 
 int pbr_regs_count(void) { return (int)(sizeof registers / sizeof registers[0]); }
@@ -139,9 +139,9 @@ const char *pbr_regs_name(int i) { return registers[i].name; }
 int pbr_regs_offset(int i) { return (int)registers[i].offset; }
 int pbr_regs_access(int i) { return registers[i].access; }
 
-int pbr_consts_count(void) { return (int)(sizeof constants / sizeof constants[0]); }
-const char *pbr_consts_name(int i) { return constants[i].name; }
-int pbr_consts_value(int i) { return (int)constants[i].value; }
+int pbr_constants_count(void) { return (int)(sizeof constants / sizeof constants[0]); }
+const char *pbr_constants_name(int i) { return constants[i].name; }
+int pbr_constants_value(int i) { return (int)constants[i].value; }
 
 int pbr_regs_port_approved(int port) { return (int)PBR_REG_PORT_APPROVED(port); }
 int pbr_regs_port_rejected(int port) { return (int)PBR_REG_PORT_REJECTED(port); }

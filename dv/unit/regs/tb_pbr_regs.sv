@@ -10,9 +10,9 @@ module tb_pbr_regs;
   import "DPI-C" function string pbr_regs_name(input int i);
   import "DPI-C" function int pbr_regs_offset(input int i);
   import "DPI-C" function int pbr_regs_access(input int i);
-  import "DPI-C" function int pbr_consts_count();
-  import "DPI-C" function string pbr_consts_name(input int i);
-  import "DPI-C" function int pbr_consts_value(input int i);
+  import "DPI-C" function int pbr_constants_count();
+  import "DPI-C" function string pbr_constants_name(input int i);
+  import "DPI-C" function int pbr_constants_value(input int i);
   import "DPI-C" function int pbr_regs_port_approved(input int port);
   import "DPI-C" function int pbr_regs_port_rejected(input int port);
   import "DPI-C" function int pbr_regs_reason_rejected(input int reason);
@@ -94,8 +94,8 @@ module tb_pbr_regs;
   logic        [31:0] last_index;
   logic        [ 0:0] last_bit0;
   int unsigned        commits;
-  sym_cmd_e           last_sym;
-  ctl_kind_e          last_ctl;
+  sym_cmd_e           last_symbol;
+  ctl_kind_e          last_control;
 
   always @(posedge clk) begin
     tod <= tod + 1;
@@ -105,8 +105,8 @@ module tb_pbr_regs;
       last_bit0  <= cfg.data[0];
       commits    <= commits + 1;
     end
-    if (sym_cmd.valid) last_sym <= sym_cmd.data.cmd;
-    if (ctl.valid) last_ctl <= ctl.data.ctl;
+    if (sym_cmd.valid) last_symbol <= sym_cmd.data.cmd;
+    if (ctl.valid) last_control <= ctl.data.ctl;
     if (rst_n && clear_done) fail("index clear acknowledged without a request");
   end
 
@@ -351,7 +351,7 @@ module tb_pbr_regs;
         end
       join
       repeat (4) @(posedge clk);
-      if (last_sym != codes[k]) fail($sformatf("SYM_CMD %s sent %0d", commands[k], last_sym));
+      if (last_symbol != codes[k]) fail($sformatf("SYM_CMD %s sent %0d", commands[k], last_symbol));
     end
     if (commits != commits_before) fail("symbol command committed without a clear request");
 
@@ -386,7 +386,7 @@ module tb_pbr_regs;
       expect_equal(names[k], value_of(names[k]), 32'(codes[k]));
       write_reg(offset_of("CTL_OP"), value_of(names[k]) & value_of("CTL_OP_MASK"));
       @(posedge clk);
-      if (last_ctl != codes[k]) fail($sformatf("CTL_OP %s sent %0d", names[k], last_ctl));
+      if (last_control != codes[k]) fail($sformatf("CTL_OP %s sent %0d", names[k], last_control));
       read_reg(offset_of("CTL_STATUS"), data);
       expect_equal("CTL_STATUS_BUSY", data & value_of("CTL_STATUS_BUSY"), value_of("CTL_STATUS_BUSY"
                    ));
@@ -465,7 +465,7 @@ module tb_pbr_regs;
       reg_offset[pbr_regs_name(i)] = pbr_regs_offset(i);
       reg_access[pbr_regs_name(i)] = pbr_regs_access(i);
     end
-    for (int i = 0; i < pbr_consts_count(); i++) header[pbr_consts_name(i)] = pbr_consts_value(i);
+    for (int i = 0; i < pbr_constants_count(); i++) header[pbr_constants_name(i)] = pbr_constants_value(i);
 
     rst_n = 1'b0;
     bus.idle();

@@ -18,7 +18,7 @@ interface pbr_control_event_if;
   logic                  session_hold;
 
   // Limit-write record not yet taken by the audit stream
-  logic                  write_record_busy;
+  logic                  write_slot_busy;
 
   modport events(
       output kill_bit,
@@ -28,7 +28,7 @@ interface pbr_control_event_if;
       output global_hold,
       output session_change,
       output session_hold,
-      output write_record_busy
+      output write_slot_busy
   );
 
   modport sequencer(
@@ -39,7 +39,7 @@ interface pbr_control_event_if;
       input global_hold,
       input session_change,
       input session_hold,
-      input write_record_busy
+      input write_slot_busy
   );
 
 endinterface

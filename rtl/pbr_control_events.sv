@@ -214,16 +214,16 @@ module pbr_control_events
     end
   end
 
-  assign symbol_record.ready      = !symbol_slot_valid;
+  assign symbol_record.ready    = !symbol_slot_valid;
 
-  assign events.kill_bit          = kill_reg;
-  assign events.session_kill      = session_kill_reg;
-  assign events.kill_pin          = kill_pin;
-  assign events.global_change     = kill_next != kill_reg;
-  assign events.global_hold       = global_hold;
-  assign events.session_change    = session_kill_next != session_kill_reg;
-  assign events.session_hold      = session_hold;
-  assign events.write_record_busy = write_slot_valid;
+  assign events.kill_bit        = kill_reg;
+  assign events.session_kill    = session_kill_reg;
+  assign events.kill_pin        = kill_pin;
+  assign events.global_change   = kill_next != kill_reg;
+  assign events.global_hold     = global_hold;
+  assign events.session_change  = session_kill_next != session_kill_reg;
+  assign events.session_hold    = session_hold;
+  assign events.write_slot_busy = write_slot_valid;
 
   // ---------------------------------------------------------------------------
   // Record contents
@@ -244,7 +244,8 @@ module pbr_control_events
 
   assign class_seq = seq_history[history_index_t'(SAMPLE_CLASS-1)];
 
-  // The pin change is seen one cycle after it reached kill_global
+  // The pin reaches kill_global in the cycle of its edge, a cycle ahead of a
+  // KILL write, so its stamp is taken one cycle further back
   assign pin_seq   = seq_history[history_index_t'(SAMPLE_KILL-1)];
 
   always_ff @(posedge clk) begin
@@ -331,7 +332,7 @@ module pbr_control_events
       pin_waiting_valid <= 1'b0;
       held_count        <= '0;
     end else if (pin_place_free) begin
-      pin_waiting_valid <= counted_count != '0;
+      pin_waiting_valid <= held_count != '0 || pin_change;
       held_count        <= '0;
     end else begin
       held_count <= counted_count;

@@ -318,7 +318,7 @@ module pbr_control_regs
         WR_SETTLE: begin
           if (!cfg_busy && class_wait) begin
             class_wait <= 1'b0;
-          end else if (!cfg_busy && !events.write_record_busy) begin
+          end else if (!cfg_busy && !events.write_slot_busy) begin
             wr_state <= WR_RESP;
             b_valid  <= 1'b1;
           end

@@ -266,9 +266,9 @@ module tb_pbr_control;
     pin_model_t counted;
     c = bus.cycle;
     if (!rst_n) begin
-      pin_stage   <= 1'b0;
-      pin_synced  <= 1'b0;
-      pin_before  <= 1'b0;
+      pin_stage  <= 1'b0;
+      pin_synced <= 1'b0;
+      pin_before <= 1'b0;
       pin_waiting = '{1'b0, 32'd0, 1'b0, '0, '0};
       pin_held    = '{1'b0, 32'd0, 1'b0, '0, '0};
       pin_edges   = 0;
@@ -423,7 +423,7 @@ module tb_pbr_control;
       end else if (symbol_left > 0) begin
         symbol_left <= symbol_left - 1;
       end else begin
-        sym_status     <= symbol_result;
+        sym_status        <= symbol_result;
         symbol_done_cycle <= bus.cycle + 1;
       end
     end
@@ -447,8 +447,8 @@ module tb_pbr_control;
       v.kind     = OP_CONTROL;
       v.ctl_ok   = control_ok_next;
       v.ctl_data = control_data_next;
-      verdict.valid <= 1'b1;
-      control_pending   <= 1'b0;
+      verdict.valid   <= 1'b1;
+      control_pending <= 1'b0;
     end else if ($urandom_range(99) < traffic_percent) begin
       v.kind = op_kind_e'($urandom_range(1, 5));
       v.port = PORT_W'($urandom_range(N_PORTS - 1));
@@ -853,14 +853,14 @@ module tb_pbr_control;
     for (int round = 0; round < 12; round++) begin
       busy_all_tables = (round % 3 == 2);
       busy_max        = (round % 4 == 0) ? 0 : 1 + 3 * round;
-      event_percent     = (round % 2 == 0) ? 100 : 20;
+      event_percent   = (round % 2 == 0) ? 100 : 20;
       foreach (tables[t]) begin
         one_commit(tables[t], 24'($urandom_range(table_depth(tables[t]) - 1)));
         one_commit(tables[t], 24'(table_depth(tables[t]) - 1));
       end
     end
     busy_all_tables = 1'b0;
-    event_percent     = 100;
+    event_percent   = 100;
 
     // Undefined tables and indexes past the end commit nothing
     check_write(R_COMMIT, 32'h0000_0000, SLVERR);
@@ -1092,8 +1092,8 @@ module tb_pbr_control;
     while (record_queue.size() != 0) begin
       item = record_queue.pop_front();
       if (item.record.kind != AUD_KILL || item.record.index != 3) begin
-        fail($sformatf("%s: record of kind %0d scope %0d", what, item.record.kind,
-                       item.record.index));
+        fail($sformatf("%s: record of kind %0d scope %0d", what, item.record.kind, item.record.index
+             ));
       end else begin
         counted += longint'(item.record.data[63:32]);
         records++;
@@ -1279,8 +1279,13 @@ module tb_pbr_control;
     settle(12);
     rise = reset_end_cycle + 2;
     if (kill_global_log[rise-1] || !kill_global_log[rise]) begin
-      fail($sformatf("pin held through reset: kill_global %0b then %0b in cycles %0d and %0d",
-                     kill_global_log[rise-1], kill_global_log[rise], rise - 1, rise));
+      fail($sformatf(
+           "pin held through reset: kill_global %0b then %0b in cycles %0d and %0d",
+           kill_global_log[rise-1],
+           kill_global_log[rise],
+           rise - 1,
+           rise
+           ));
     end
     next_record(item, "pin held through reset");
     expected.seq_first = seq_log[rise+1-KILL_SAMPLE];
@@ -1554,7 +1559,8 @@ module tb_pbr_control;
     settle(3);
     check_read(R_CTL_STATUS, {30'd0, control_ok_next, 1'b0}, OKAY, "ctl status");
     for (int k = 0; k < 8; k++) begin
-      check_read(R_CTL_RESULT0 + 16'(4 * k), control_data_next[k/2][32*(k%2)+:32], OKAY, "ctl result");
+      check_read(R_CTL_RESULT0 + 16'(4 * k), control_data_next[k/2][32*(k%2)+:32], OKAY,
+                 "ctl result");
     end
 
     expected = '0;
@@ -1632,7 +1638,7 @@ module tb_pbr_control;
   // ---------------------------------------------------------------------------
   task automatic test_mid_reset();
     logic [1:0] resp;
-    event_percent = 0;
+    event_percent   = 0;
     traffic_percent = 80;
     check_write(R_KILL, 32'h1);
 

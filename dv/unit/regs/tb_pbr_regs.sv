@@ -465,7 +465,8 @@ module tb_pbr_regs;
       reg_offset[pbr_regs_name(i)] = pbr_regs_offset(i);
       reg_access[pbr_regs_name(i)] = pbr_regs_access(i);
     end
-    for (int i = 0; i < pbr_constants_count(); i++) header[pbr_constants_name(i)] = pbr_constants_value(i);
+    for (int i = 0; i < pbr_constants_count(); i++)
+    header[pbr_constants_name(i)] = pbr_constants_value(i);
 
     rst_n = 1'b0;
     bus.idle();

@@ -84,14 +84,14 @@ module pbr_control_commands
   assign symbol_fire = sym_cmd.valid & sym_cmd.ready;
   assign symbol_start = write.symbol_wait && init_done && symbol_idle;
   // Only an insert names an index; delete and set class take the key alone
-  assign symbol_reject = symbol_start && write.data[1:0] == SYM_CMD_INSERT && shadow[2] >= N_SYMBOLS;
+  assign symbol_reject = symbol_start && write.command[1:0] == SYM_CMD_INSERT && shadow[2] >= N_SYMBOLS;
   assign symbol_done = symbol_busy && sym_status != SYM_ST_BUSY;
 
   // Command fields are held for the whole command because software may load
   // the shadow for the next one as soon as this one has been handed over.
   always_ff @(posedge clk) begin
     if (symbol_start) begin
-      symbol_active.cmd        <= sym_cmd_e'(write.data[1:0]);
+      symbol_active.cmd        <= sym_cmd_e'(write.command[1:0]);
       symbol_active.key        <= {shadow[1], shadow[0]};
       symbol_active.sym_idx    <= shadow[2][SYM_IDX_W-1:0];
       symbol_active.tick_class <= shadow[3][3:0];
@@ -127,7 +127,14 @@ module pbr_control_commands
     if (symbol_reject) begin
       symbol_record.data.index = shadow[2];
       symbol_record.data.data = {
-        168'd0, shadow[3][7:0], 5'd0, SYM_ST_BAD_INDEX, 6'd0, write.data[1:0], shadow[1], shadow[0]
+        168'd0,
+        shadow[3][7:0],
+        5'd0,
+        SYM_ST_BAD_INDEX,
+        6'd0,
+        write.command[1:0],
+        shadow[1],
+        shadow[0]
       };
     end else begin
       symbol_record.data.index = symbol_index;
@@ -219,7 +226,7 @@ module pbr_control_commands
 
   always_comb begin
     control_request_next = '0;
-    control_request_next.ctl = ctl_kind_e'(write.data[2:0]);
+    control_request_next.ctl = ctl_kind_e'(write.command);
     control_request_next.port = shadow[0][24+:PORT_W];
     control_request_next.account = shadow[0][ACCOUNT_W-1:0];
     control_request_next.coid = shadow[1];

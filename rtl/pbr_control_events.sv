@@ -131,9 +131,9 @@ module pbr_control_events
   logic                  kill_next;
   logic [N_SESSIONS-1:0] session_kill_next;
 
-  assign kill_next = write.bit_enable[0] ? write.data[0] : kill_reg;
-  assign session_kill_next = (session_kill_reg & ~N_SESSIONS'(write.bit_enable)) |
-      (N_SESSIONS'(write.data) & N_SESSIONS'(write.bit_enable));
+  assign kill_next = write.kill_enable ? write.kill_value : kill_reg;
+  assign session_kill_next = (session_kill_reg & ~write.session_enable) |
+      (write.session_mask & write.session_enable);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -378,8 +378,11 @@ module pbr_control_regs
   end
 
   assign write.start               = wr_state == WR_IDLE && aw_held && w_held;
-  assign write.data                = wr_data;
-  assign write.bit_enable          = bit_enable;
+  assign write.command             = wr_data[2:0];
+  assign write.kill_value          = wr_data[0];
+  assign write.kill_enable         = wr_strb[0];
+  assign write.session_mask        = wr_data[N_SESSIONS-1:0];
+  assign write.session_enable      = bit_enable[N_SESSIONS-1:0];
   assign write.select_kill         = wr_addr == ADDR_KILL;
   assign write.select_session_kill = wr_addr == ADDR_SESSION_KILL;
   assign write.commit_cycle        = wr_state == WR_COMMIT_CYCLE;

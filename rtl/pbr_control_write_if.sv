@@ -7,37 +7,43 @@ interface pbr_control_write_if;
   import pbr_pkg::*;
 
   // Held write, decoded in the cycle it starts
-  logic                         start;
-  logic       [AXIL_DATA_W-1:0] data;
-  logic       [AXIL_DATA_W-1:0] bit_enable;
-  logic                         select_kill;
-  logic                         select_session_kill;
+  logic                        start;
+  logic       [           2:0] command;
+  logic                        select_kill;
+  logic                        kill_value;
+  logic                        kill_enable;
+  logic                        select_session_kill;
+  logic       [N_SESSIONS-1:0] session_mask;
+  logic       [N_SESSIONS-1:0] session_enable;
 
   // Shadow entry, word k in bits 32k+31 to 32k
-  logic       [ CFG_DATA_W-1:0] shadow;
+  logic       [CFG_DATA_W-1:0] shadow;
 
   // Write sequencer phases
-  logic                         commit_cycle;
-  logic                         settle;
-  logic                         symbol_wait;
-  logic                         symbol_send;
-  logic                         control_wait;
+  logic                        commit_cycle;
+  logic                        settle;
+  logic                        symbol_wait;
+  logic                        symbol_send;
+  logic                        control_wait;
 
   // Table commit of a COMMIT or ACCOUNT_KILL write
-  logic                         commit_valid;
-  cfg_table_e                   table_id;
-  logic       [           31:0] index;
-  logic                         from_shadow;
-  logic                         value;
-  logic                         class_commit;
-  logic                         class_wait;
-  logic                         launch_ok;
-  logic                         commit_launch;
+  logic                        commit_valid;
+  cfg_table_e                  table_id;
+  logic       [          31:0] index;
+  logic                        from_shadow;
+  logic                        value;
+  logic                        class_commit;
+  logic                        class_wait;
+  logic                        launch_ok;
+  logic                        commit_launch;
 
   modport regs(
       output start,
-      output data,
-      output bit_enable,
+      output command,
+      output kill_value,
+      output kill_enable,
+      output session_mask,
+      output session_enable,
       output select_kill,
       output select_session_kill,
       output shadow,
@@ -59,8 +65,11 @@ interface pbr_control_write_if;
 
   modport unit(
       input start,
-      input data,
-      input bit_enable,
+      input command,
+      input kill_value,
+      input kill_enable,
+      input session_mask,
+      input session_enable,
       input select_kill,
       input select_session_kill,
       input shadow,

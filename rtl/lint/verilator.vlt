@@ -14,8 +14,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pbr_cfg_if.sv" -match "*'data'*"
 
 // Without the audit stream its ready input has no load
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pbr_top.sv" -match "*'m_audit_tready'*"
-
-// A held register write carries the whole word, of which the kill and
-// command units read only the low bits
-lint_off -rule UNUSEDSIGNAL -file "*rtl/pbr_control_write_if.sv" -match "*'data'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/pbr_control_write_if.sv" -match "*'bit_enable'*"

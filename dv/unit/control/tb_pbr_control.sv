@@ -236,31 +236,145 @@ module tb_pbr_control;
   end
 
   // ---------------------------------------------------------------------------
+  // Kill pin model
+  // ---------------------------------------------------------------------------
+  // Two-flop synchronizer, edge detect and the record rule of the Kill
+  // section. Each pin record that leaves is compared here as it is taken.
+  typedef struct {
+    logic valid;
+    logic [31:0] count;
+    logic value;
+    logic [SEQ_W-1:0] seq;
+    logic [TIME_W-1:0] now;
+  } pin_model_t;
+
+  logic pin_stage;
+  logic pin_synced;
+  logic pin_before;
+  pin_model_t pin_waiting;
+  pin_model_t pin_held;
+  longint pin_edges;
+  longint pin_counted;
+  longint pin_records;
+  longint pin_edge_cycles[$];
+  logic ready_on_pin_edge;
+
+  always @(posedge clk) begin
+    longint c;
+    logic pin_edge;
+    logic pin_taken;
+    pin_model_t counted;
+    c = bus.cycle;
+    if (!rst_n) begin
+      pin_stage  <= 1'b0;
+      pin_synced <= 1'b0;
+      pin_before <= 1'b0;
+      pin_waiting = '{1'b0, 32'd0, 1'b0, '0, '0};
+      pin_held    = '{1'b0, 32'd0, 1'b0, '0, '0};
+      pin_edges   = 0;
+      pin_counted = 0;
+      pin_records = 0;
+      pin_edge_cycles.delete();
+    end else begin
+      pin_edge  = pin_synced != pin_before;
+      pin_taken = evt.valid && evt.ready && evt.data.kind == AUD_KILL && evt.data.index == 3;
+
+      if (pin_taken) begin
+        if (!pin_waiting.valid) begin
+          fail($sformatf("pin record taken in cycle %0d with none expected", c));
+        end else if (evt.data.data[63:32] != pin_waiting.count ||
+                     evt.data.data[0] != pin_waiting.value || evt.data.data[31:1] != '0 ||
+                     evt.data.data[255:64] != '0 || evt.data.seq_first != pin_waiting.seq ||
+                     evt.data.now != pin_waiting.now) begin
+          fail($sformatf(
+               "pin record in cycle %0d: count %0d value %0b seq %0d time %0d, expected %0d %0b %0d %0d",
+               c,
+               evt.data.data[63:32],
+               evt.data.data[0],
+               evt.data.seq_first,
+               evt.data.now,
+               pin_waiting.count,
+               pin_waiting.value,
+               pin_waiting.seq,
+               pin_waiting.now
+               ));
+        end
+        pin_counted += longint'(evt.data.data[63:32]);
+        pin_records++;
+      end
+
+      // This cycle's edge joins the held record, which moves up when the
+      // waiting place is free at the clock edge
+      counted = pin_held;
+      if (pin_edge) begin
+        pin_edges++;
+        pin_edge_cycles.push_back(c);
+        if (!counted.valid) begin
+          counted.valid = 1'b1;
+          counted.count = 32'd0;
+          counted.seq   = seq_log[c+1-KILL_SAMPLE];
+          counted.now   = tod;
+        end
+        if (counted.count != 32'hFFFF_FFFF) counted.count++;
+        counted.value = pin_synced;
+      end
+      if (!pin_waiting.valid || pin_taken) begin
+        pin_waiting = counted;
+        pin_held    = '{1'b0, 32'd0, 1'b0, '0, '0};
+      end else begin
+        pin_held = counted;
+      end
+
+      pin_before <= pin_synced;
+      pin_synced <= pin_stage;
+      pin_stage  <= kill_in;
+    end
+  end
+
+  function automatic logic [255:0] pin_data(input logic [31:0] count, input logic value);
+    return 256'({count, 31'd0, value});
+  endfunction
+
+  task automatic check_pin_totals(input string what);
+    if (pin_waiting.valid || pin_held.valid || pin_edges != pin_counted) begin
+      fail($sformatf(
+           "%s: %0d pin edges, %0d counted in %0d records, waiting %0b held %0b",
+           what,
+           pin_edges,
+           pin_counted,
+           pin_records,
+           pin_waiting.valid,
+           pin_held.valid
+           ));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Stand-ins for the units around control
   // ---------------------------------------------------------------------------
   int unsigned seq_percent;
   int unsigned busy_max;
   logic busy_all_tables;
   int unsigned busy_left;
-  int unsigned evt_percent;
-  int unsigned sym_ready_percent;
-  int unsigned ctl_ready_percent;
+  int unsigned event_percent;
+  int unsigned symbol_ready_percent;
+  int unsigned control_ready_percent;
   int unsigned traffic_percent;
   int unsigned dropped_percent;
-  sym_status_e sym_result;
-  int unsigned sym_busy_cycles;
-  int unsigned sym_left;
-  longint sym_done_cycle;
+  sym_status_e symbol_result;
+  int unsigned symbol_busy_cycles;
+  int unsigned symbol_left;
+  longint symbol_done_cycle;
   int unsigned clear_wait;
   int unsigned clear_left;
   logic clear_owed;
-  sym_cmd_t sym_taken[$];
-  ctl_req_t ctl_taken[$];
-  int unsigned ctl_delay;
-  int unsigned ctl_left;
-  logic ctl_pending;
-  logic ctl_ok_next;
-  logic [3:0][63:0] ctl_data_next;
+  sym_cmd_t symbol_taken[$];
+  ctl_req_t control_taken[$];
+  int unsigned control_delay;
+  int unsigned control_left;
+  logic control_pending;
+  logic control_ok_next;
+  logic [3:0][63:0] control_data_next;
 
   // Sequence numbers, time of day and derived-constant busy
   always @(posedge clk) begin
@@ -275,24 +389,25 @@ module tb_pbr_control;
     end else begin
       cfg_busy <= 1'b0;
     end
-    evt.ready <= ($urandom_range(99) < evt_percent);
+    if (ready_on_pin_edge) evt.ready <= pin_stage != pin_synced;
+    else evt.ready <= ($urandom_range(99) < event_percent);
   end
 
   // Symbol resolver: busy from the cycle after it takes a command. An insert
   // that passes its checks (done or full) asks for the index clear after
   // clear_wait cycles and holds the request until the acknowledge.
   always @(posedge clk) begin
-    sym_cmd.ready <= ($urandom_range(99) < sym_ready_percent);
+    sym_cmd.ready <= ($urandom_range(99) < symbol_ready_percent);
     if (!rst_n) begin
       sym_status  <= SYM_ST_IDLE;
       clear_valid <= 1'b0;
       clear_owed  <= 1'b0;
     end else if (sym_cmd.valid && sym_cmd.ready) begin
-      sym_taken.push_back(sym_cmd.data);
+      symbol_taken.push_back(sym_cmd.data);
       sym_status <= SYM_ST_BUSY;
-      sym_left <= sym_busy_cycles;
+      symbol_left <= symbol_busy_cycles;
       clear_owed  <= sym_cmd.data.cmd == SYM_CMD_INSERT &&
-          sym_result inside {SYM_ST_DONE, SYM_ST_FULL};
+          symbol_result inside {SYM_ST_DONE, SYM_ST_FULL};
       clear_left <= clear_wait;
       clear_index <= sym_cmd.data.sym_idx;
     end else if (sym_status == SYM_ST_BUSY) begin
@@ -305,11 +420,11 @@ module tb_pbr_control;
         end else begin
           clear_valid <= 1'b1;
         end
-      end else if (sym_left > 0) begin
-        sym_left <= sym_left - 1;
+      end else if (symbol_left > 0) begin
+        symbol_left <= symbol_left - 1;
       end else begin
-        sym_status     <= sym_result;
-        sym_done_cycle <= bus.cycle + 1;
+        sym_status        <= symbol_result;
+        symbol_done_cycle <= bus.cycle + 1;
       end
     end
   end
@@ -317,23 +432,23 @@ module tb_pbr_control;
   // Sequencer and commit group for control ops, plus decision traffic
   always @(posedge clk) begin
     verdict_t v;
-    ctl.ready <= ($urandom_range(99) < ctl_ready_percent);
+    ctl.ready <= ($urandom_range(99) < control_ready_percent);
     if (ctl.valid && ctl.ready) begin
-      ctl_taken.push_back(ctl.data);
-      ctl_pending <= 1'b1;
-      ctl_left    <= ctl_delay;
-    end else if (ctl_pending && ctl_left > 0) begin
-      ctl_left <= ctl_left - 1;
+      control_taken.push_back(ctl.data);
+      control_pending <= 1'b1;
+      control_left    <= control_delay;
+    end else if (control_pending && control_left > 0) begin
+      control_left <= control_left - 1;
     end
 
     v = '0;
     verdict.valid <= 1'b0;
-    if (ctl_pending && ctl_left == 0 && !(ctl.valid && ctl.ready)) begin
+    if (control_pending && control_left == 0 && !(ctl.valid && ctl.ready)) begin
       v.kind     = OP_CONTROL;
-      v.ctl_ok   = ctl_ok_next;
-      v.ctl_data = ctl_data_next;
-      verdict.valid <= 1'b1;
-      ctl_pending   <= 1'b0;
+      v.ctl_ok   = control_ok_next;
+      v.ctl_data = control_data_next;
+      verdict.valid   <= 1'b1;
+      control_pending <= 1'b0;
     end else if ($urandom_range(99) < traffic_percent) begin
       v.kind = op_kind_e'($urandom_range(1, 5));
       v.port = PORT_W'($urandom_range(N_PORTS - 1));
@@ -738,14 +853,14 @@ module tb_pbr_control;
     for (int round = 0; round < 12; round++) begin
       busy_all_tables = (round % 3 == 2);
       busy_max        = (round % 4 == 0) ? 0 : 1 + 3 * round;
-      evt_percent     = (round % 2 == 0) ? 100 : 20;
+      event_percent   = (round % 2 == 0) ? 100 : 20;
       foreach (tables[t]) begin
         one_commit(tables[t], 24'($urandom_range(table_depth(tables[t]) - 1)));
         one_commit(tables[t], 24'(table_depth(tables[t]) - 1));
       end
     end
     busy_all_tables = 1'b0;
-    evt_percent     = 100;
+    event_percent   = 100;
 
     // Undefined tables and indexes past the end commit nothing
     check_write(R_COMMIT, 32'h0000_0000, SLVERR);
@@ -836,7 +951,7 @@ module tb_pbr_control;
 
     // Audit stalled: the first kill acts and is answered at once, the second
     // acts at once and is answered once the first record has left
-    evt_percent = 0;
+    event_percent = 0;
     settle(2);
     check_write(R_KILL, 32'h1);
     settle(2);
@@ -852,7 +967,7 @@ module tb_pbr_control;
         repeat (40) @(posedge clk);
         if (kill_global) fail("second kill under a stalled audit did not act at once");
         if (bus.bvalid) fail("second kill answered while its record had no place");
-        evt_percent = 100;
+        event_percent = 100;
       end
     join
     v_second   = kill_global_change(v_first, 1'b0);
@@ -928,31 +1043,264 @@ module tb_pbr_control;
       if (status[2:1] != 2'b11) fail("status does not show the pin");
       next_record(item, "pin set");
       expected.seq_first = seq_log[v+1-KILL_SAMPLE];
-      expected.data = 256'(1);
+      expected.data = pin_data(1, 1'b1);
       check_record(item, expected, "pin set");
       pin_edge(1'b0, v);
       next_record(item, "pin release");
       expected.seq_first = seq_log[v+1-KILL_SAMPLE];
-      expected.data = 256'(0);
+      expected.data = pin_data(1, 1'b0);
       check_record(item, expected, "pin release");
     end
 
     // Stalled audit: a set and a release are both kept
-    evt_percent = 0;
+    event_percent = 0;
     pin_edge(1'b1, v);
     edges.push_back(v);
     pin_edge(1'b0, v);
     edges.push_back(v);
     settle(20);
-    evt_percent = 100;
+    event_percent = 100;
     next_record(item, "stalled pin set");
     expected.seq_first = seq_log[edges[0]+1-KILL_SAMPLE];
-    expected.data = 256'(1);
+    expected.data = pin_data(1, 1'b1);
     check_record(item, expected, "stalled pin set");
     next_record(item, "stalled pin release");
     expected.seq_first = seq_log[edges[1]+1-KILL_SAMPLE];
-    expected.data = 256'(0);
+    expected.data = pin_data(1, 1'b0);
     check_record(item, expected, "stalled pin release");
+    settle(4);
+    check_pin_totals("pin set and release");
+  endtask
+
+  // Pulses of one to six cycles on the pin, each followed by one to six low
+  task automatic pin_pulses(input int unsigned pulses);
+    repeat (pulses) begin
+      @(posedge clk);
+      #3 kill_in = 1'b1;
+      repeat ($urandom_range(1, 6)) @(posedge clk);
+      #3 kill_in = 1'b0;
+      repeat ($urandom_range(0, 5)) @(posedge clk);
+    end
+  endtask
+
+  // Pops the pin records that have left and returns their edge count
+  task automatic drain_pin_records(input string what, output longint counted,
+                                   output int unsigned records);
+    record_t item;
+    counted = 0;
+    records = 0;
+    while (record_queue.size() != 0) begin
+      item = record_queue.pop_front();
+      if (item.record.kind != AUD_KILL || item.record.index != 3) begin
+        fail($sformatf("%s: record of kind %0d scope %0d", what, item.record.kind, item.record.index
+             ));
+      end else begin
+        counted += longint'(item.record.data[63:32]);
+        records++;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Kill pin under a long audit stall
+  // ---------------------------------------------------------------------------
+  task automatic test_pin_stall();
+    longint first_edge;
+    longint stall_start;
+    longint counted;
+    int unsigned records;
+    int unsigned pulses;
+    record_t item;
+    audit_evt_t expected;
+
+    // Every edge after the first is counted into the one held record
+    for (int round = 0; round < 3; round++) begin
+      pulses = 40 + 20 * round;
+      event_percent = 0;
+      settle(2);
+      stall_start = bus.cycle;
+      pin_edge_cycles.delete();
+      pin_pulses(pulses);
+      settle(150);
+      if (bus.cycle - stall_start < 300) fail("pin stall shorter than 300 cycles");
+      if (pin_edge_cycles.size() != 2 * pulses) begin
+        fail($sformatf("%0d pin edges for %0d pulses", pin_edge_cycles.size(), pulses));
+      end
+      first_edge = pin_edge_cycles[0];
+      if (record_queue.size() != 0) fail("pin record left during the stall");
+      event_percent = 100;
+      next_record(item, "first pin record after the stall");
+      expected = '0;
+      expected.kind = AUD_KILL;
+      expected.index = 3;
+      expected.seq_first = seq_log[first_edge+1-KILL_SAMPLE];
+      expected.data = pin_data(1, 1'b1);
+      check_record(item, expected, "first pin record after the stall");
+      if (item.record.now != tod_log[first_edge]) fail("first pin record time");
+      next_record(item, "held pin record after the stall");
+      expected.seq_first = seq_log[pin_edge_cycles[1]+1-KILL_SAMPLE];
+      expected.data = pin_data(2 * pulses - 1, 1'b0);
+      check_record(item, expected, "held pin record after the stall");
+      if (item.record.now != tod_log[pin_edge_cycles[1]]) fail("held pin record time");
+      settle(4);
+      check_pin_totals("pin stall");
+    end
+
+    // A slow audit stream takes records while pulses arrive
+    for (int round = 0; round < 4; round++) begin
+      event_percent = 3 + 10 * round;
+      pin_pulses(60);
+      settle(60);
+      event_percent = 100;
+      settle(10);
+      drain_pin_records("slow audit", counted, records);
+      check_pin_totals("pin under a slow audit stream");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Kill pin edge in the cycle the waiting record leaves
+  // ---------------------------------------------------------------------------
+  task automatic pin_edge_as_taken(input logic value);
+    longint taken_cycle;
+    longint records_before;
+    records_before = pin_records;
+    ready_on_pin_edge = 1'b1;
+    @(posedge clk);
+    #3 kill_in = value;
+    repeat (6) @(posedge clk);
+    ready_on_pin_edge = 1'b0;
+    taken_cycle = record_queue.size() == 0 ? -1 : record_queue[record_queue.size()-1].cycle;
+    if (pin_records != records_before + 1 || pin_edge_cycles.size() == 0 ||
+        taken_cycle != pin_edge_cycles[pin_edge_cycles.size()-1]) begin
+      fail($sformatf("pin record not taken in the cycle of the edge (taken %0d)", taken_cycle));
+    end
+  endtask
+
+  task automatic test_pin_edge_at_take();
+    longint counted;
+    int unsigned records;
+    record_t item;
+    audit_evt_t expected;
+    longint held_first;
+
+    expected = '0;
+    expected.kind = AUD_KILL;
+    expected.index = 3;
+
+    // No held record: the edge becomes the next waiting record alone
+    event_percent = 0;
+    settle(2);
+    pin_edge_cycles.delete();
+    @(posedge clk);
+    #3 kill_in = 1'b1;
+    settle(10);
+    pin_edge_as_taken(1'b0);
+    settle(10);
+    if (pin_edge_cycles.size() != 2) fail("edges around an edge at the take");
+    event_percent = 100;
+    settle(10);
+    next_record(item, "pin record taken at an edge");
+    expected.seq_first = seq_log[pin_edge_cycles[0]+1-KILL_SAMPLE];
+    expected.data = pin_data(1, 1'b1);
+    check_record(item, expected, "pin record taken at an edge");
+    next_record(item, "pin edge at the take");
+    expected.seq_first = seq_log[pin_edge_cycles[1]+1-KILL_SAMPLE];
+    expected.data = pin_data(1, 1'b0);
+    check_record(item, expected, "pin edge at the take");
+    check_pin_totals("edge at the take");
+
+    // A held record of two edges takes the place with the third
+    event_percent = 0;
+    settle(2);
+    pin_edge_cycles.delete();
+    @(posedge clk);
+    #3 kill_in = 1'b1;
+    settle(6);
+    #3 kill_in = 1'b0;
+    settle(6);
+    #3 kill_in = 1'b1;
+    settle(6);
+    pin_edge_as_taken(1'b0);
+    settle(10);
+    if (pin_edge_cycles.size() != 4) fail("edges around a held record at the take");
+    held_first = pin_edge_cycles[1];
+    event_percent = 100;
+    settle(10);
+    next_record(item, "pin record before a held record");
+    expected.seq_first = seq_log[pin_edge_cycles[0]+1-KILL_SAMPLE];
+    expected.data = pin_data(1, 1'b1);
+    check_record(item, expected, "pin record before a held record");
+    next_record(item, "held pin record with the edge at the take");
+    expected.seq_first = seq_log[held_first+1-KILL_SAMPLE];
+    expected.data = pin_data(3, 1'b0);
+    check_record(item, expected, "held pin record with the edge at the take");
+    if (item.record.now != tod_log[held_first]) fail("held pin record time");
+    check_pin_totals("held record at the take");
+    drain_pin_records("edge at the take", counted, records);
+    if (records != 0) fail("extra pin records after an edge at the take");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Kill pin across reset
+  // ---------------------------------------------------------------------------
+  task automatic test_pin_reset();
+    record_t item;
+    audit_evt_t expected;
+    longint rise;
+
+    expected = '0;
+    expected.kind = AUD_KILL;
+    expected.index = 3;
+
+    // A pulse in the first cycle after reset
+    apply_reset(3);
+    #3 kill_in = 1'b1;
+    @(posedge clk);
+    #3 kill_in = 1'b0;
+    settle(12);
+    if (pin_edge_cycles.size() != 2 || pin_edge_cycles[0] != reset_end_cycle + 2) begin
+      fail("pulse in the first cycle after reset: edges");
+    end else begin
+      next_record(item, "pulse after reset, set");
+      expected.seq_first = seq_log[pin_edge_cycles[0]+1-KILL_SAMPLE];
+      expected.data = pin_data(1, 1'b1);
+      check_record(item, expected, "pulse after reset, set");
+      next_record(item, "pulse after reset, release");
+      expected.seq_first = seq_log[pin_edge_cycles[1]+1-KILL_SAMPLE];
+      expected.data = pin_data(1, 1'b0);
+      check_record(item, expected, "pulse after reset, release");
+    end
+    check_pin_totals("pulse after reset");
+
+    // A pin held high through reset rises in the third cycle after it
+    kill_in = 1'b1;
+    apply_reset(4);
+    settle(12);
+    rise = reset_end_cycle + 2;
+    if (kill_global_log[rise-1] || !kill_global_log[rise]) begin
+      fail($sformatf(
+           "pin held through reset: kill_global %0b then %0b in cycles %0d and %0d",
+           kill_global_log[rise-1],
+           kill_global_log[rise],
+           rise - 1,
+           rise
+           ));
+    end
+    next_record(item, "pin held through reset");
+    expected.seq_first = seq_log[rise+1-KILL_SAMPLE];
+    expected.data = pin_data(1, 1'b1);
+    check_record(item, expected, "pin held through reset");
+    if (item.record.now != tod_log[rise]) fail("pin held through reset: record time");
+    @(posedge clk);
+    #3 kill_in = 1'b0;
+    settle(12);
+    next_record(item, "release after reset");
+    expected.seq_first = seq_log[pin_edge_cycles[1]+1-KILL_SAMPLE];
+    expected.data = pin_data(1, 1'b0);
+    check_record(item, expected, "release after reset");
+    check_pin_totals("pin held through reset");
+    wait_init();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -984,24 +1332,24 @@ module tb_pbr_control;
     write_shadow(1, key[63:32]);
     write_shadow(2, index);
     write_shadow(3, {24'($urandom), classes});
-    sym_result = result;
-    sym_busy_cycles = $urandom_range(1, 12);
+    symbol_result = result;
+    symbol_busy_cycles = $urandom_range(1, 12);
     clear_wait = $urandom_range(0, 6);
     check_write(R_SYM_CMD, 32'(cmd));
 
     if (bad_index) begin
-      if (sym_taken.size() != 0) fail("symbol command with a bad index was sent");
+      if (symbol_taken.size() != 0) fail("symbol command with a bad index was sent");
     end else begin
       // Reads while busy must show busy
       bus.read(R_SYM_STATUS, status, resp);
       if (sym_status == SYM_ST_BUSY && status != 32'(SYM_ST_BUSY)) fail("SYM_STATUS not busy");
       while (sym_status == SYM_ST_BUSY) @(posedge clk);
-      if (sym_taken.size() != 1) begin
+      if (symbol_taken.size() != 1) begin
         fail("symbol command not sent once");
-        sym_taken.delete();
+        symbol_taken.delete();
         return;
       end
-      taken = sym_taken.pop_front();
+      taken = symbol_taken.pop_front();
       if (taken.cmd != cmd || taken.key != key || taken.sym_idx != SYM_IDX_W'(index) ||
           taken.tick_class != classes[3:0] || taken.lot_class != classes[7:4]) begin
         fail("symbol command contents");
@@ -1047,7 +1395,7 @@ module tb_pbr_control;
     expected = '0;
     expected.kind = AUD_SYMBOL;
     expected.index = index;
-    expected.seq_first = bad_index ? item.record.seq_first : seq_log[sym_done_cycle];
+    expected.seq_first = bad_index ? item.record.seq_first : seq_log[symbol_done_cycle];
     expected.data[63:0] = key;
     expected.data[65:64] = cmd;
     expected.data[74:72] = bad_index ? SYM_ST_BAD_INDEX : result;
@@ -1069,7 +1417,7 @@ module tb_pbr_control;
     busy_all_tables = 1'b0;
     check_write(R_SYM_CMD, 32'h3, SLVERR);
     settle();
-    if (sym_taken.size() != 0) fail("undefined symbol command was sent");
+    if (symbol_taken.size() != 0) fail("undefined symbol command was sent");
   endtask
 
   // An attribute COMMIT written straight after the SYM_CMD response of an
@@ -1092,8 +1440,8 @@ module tb_pbr_control;
       write_shadow(1, $urandom);
       write_shadow(2, index);
       write_shadow(3, 32'($urandom_range(255)));
-      sym_result = passes ? SYM_ST_DONE : SYM_ST_DUPLICATE;
-      sym_busy_cycles = 40;
+      symbol_result = passes ? SYM_ST_DONE : SYM_ST_DUPLICATE;
+      symbol_busy_cycles = 40;
       clear_wait = 40;
       check_write(R_SYM_CMD, 32'(SYM_CMD_INSERT));
       write_shadow(0, 32'(1 + round % 7));
@@ -1119,7 +1467,7 @@ module tb_pbr_control;
             commit.data != flat) begin
           fail("held write: software attributes not last");
         end
-        if (!passes && commit.cycle < sym_done_cycle)
+        if (!passes && commit.cycle < symbol_done_cycle)
           fail("attribute write before the insert ended");
       end
       commit_queue.delete();
@@ -1135,7 +1483,7 @@ module tb_pbr_control;
             item.record.index == index && item.record.data == flat[255:0]) begin
           seen_limit = 1'b1;
         end else if (item.record.kind == AUD_SYMBOL && item.record.index == index &&
-                     item.record.data[74:72] == sym_result) begin
+                     item.record.data[74:72] == symbol_result) begin
           seen_symbol = 1'b1;
         end
       end
@@ -1148,8 +1496,8 @@ module tb_pbr_control;
   task automatic test_reset_in_clear();
     for (int round = 0; round < 4; round++) begin
       write_shadow(2, $urandom_range(N_SYMBOLS - 1));
-      sym_result = SYM_ST_DONE;
-      sym_busy_cycles = 4;
+      symbol_result = SYM_ST_DONE;
+      symbol_busy_cycles = 4;
       clear_wait = 0;
       check_write(R_SYM_CMD, 32'(SYM_CMD_INSERT));
       while (!clear_valid) @(posedge clk);
@@ -1161,7 +1509,7 @@ module tb_pbr_control;
         fail("commit or clear acknowledge after a reset in the middle of a clear");
       end
       check_read(R_SYM_STATUS, 32'(SYM_ST_IDLE), OKAY, "sym status after reset");
-      sym_taken.delete();
+      symbol_taken.delete();
     end
   endtask
 
@@ -1196,22 +1544,23 @@ module tb_pbr_control;
     write_shadow(3, $urandom);
     write_shadow(4, position[31:0]);
     write_shadow(5, position[63:32]);
-    ctl_delay = $urandom_range(2, 30);
-    ctl_ok_next = 1'($urandom);
-    ctl_data_next = {
+    control_delay = $urandom_range(2, 30);
+    control_ok_next = 1'($urandom);
+    control_data_next = {
       $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
     };
     check_write(R_CTL_OP, 32'(kind));
 
     bus.read(R_CTL_STATUS, status, resp);
-    if (ctl_pending || ctl_taken.size() == 0) begin
+    if (control_pending || control_taken.size() == 0) begin
       if (status[0] != 1'b1) fail("CTL_STATUS not busy while the op is out");
     end
-    while (ctl_taken.size() == 0 || ctl_pending) @(posedge clk);
+    while (control_taken.size() == 0 || control_pending) @(posedge clk);
     settle(3);
-    check_read(R_CTL_STATUS, {30'd0, ctl_ok_next, 1'b0}, OKAY, "ctl status");
+    check_read(R_CTL_STATUS, {30'd0, control_ok_next, 1'b0}, OKAY, "ctl status");
     for (int k = 0; k < 8; k++) begin
-      check_read(R_CTL_RESULT0 + 16'(4 * k), ctl_data_next[k/2][32*(k%2)+:32], OKAY, "ctl result");
+      check_read(R_CTL_RESULT0 + 16'(4 * k), control_data_next[k/2][32*(k%2)+:32], OKAY,
+                 "ctl result");
     end
 
     expected = '0;
@@ -1227,7 +1576,7 @@ module tb_pbr_control;
     expected.hash.book1 = hash_book(1'b1, expected.port, expected.coid);
     expected.hash.pair0 = hash_pair(1'b0, expected.account, expected.sym_key);
     expected.hash.pair1 = hash_pair(1'b1, expected.account, expected.sym_key);
-    taken = ctl_taken.pop_front();
+    taken = control_taken.pop_front();
     if (taken != expected) fail($sformatf("control op request %p, expected %p", taken, expected));
   endtask
 
@@ -1256,7 +1605,7 @@ module tb_pbr_control;
       check_write(R_CTL_OP, 32'(CTL_READ_ORDER), SLVERR);
     end
     settle();
-    if (ctl_taken.size() != 0) fail("refused control op was sent");
+    if (control_taken.size() != 0) fail("refused control op was sent");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1289,7 +1638,7 @@ module tb_pbr_control;
   // ---------------------------------------------------------------------------
   task automatic test_mid_reset();
     logic [1:0] resp;
-    evt_percent = 0;
+    event_percent   = 0;
     traffic_percent = 80;
     check_write(R_KILL, 32'h1);
 
@@ -1308,7 +1657,7 @@ module tb_pbr_control;
     end
     traffic_percent = 0;
     apply_reset(5);
-    evt_percent = 100;
+    event_percent = 100;
     if (kill_global) fail("kill survived reset");
     test_first_cycle_and_sweep_commit();
     wait_init();
@@ -1334,26 +1683,27 @@ module tb_pbr_control;
     busy_max = 4;
     busy_all_tables = 1'b0;
     seq_percent = 60;
-    evt_percent = 100;
-    sym_ready_percent = 60;
-    ctl_ready_percent = 60;
+    event_percent = 100;
+    symbol_ready_percent = 60;
+    control_ready_percent = 60;
     traffic_percent = 0;
     dropped_percent = 0;
     sym_status = SYM_ST_IDLE;
-    sym_result = SYM_ST_DONE;
-    sym_busy_cycles = 3;
-    sym_left = 0;
+    symbol_result = SYM_ST_DONE;
+    symbol_busy_cycles = 3;
+    symbol_left = 0;
     clear_wait = 0;
     clear_left = 0;
     clear_owed = 1'b0;
     clear_valid = 1'b0;
     clear_index = '0;
     clear_valid_before = 1'b0;
-    ctl_pending = 1'b0;
-    ctl_left = 0;
-    ctl_delay = 4;
-    ctl_ok_next = 1'b0;
-    ctl_data_next = '0;
+    ready_on_pin_edge = 1'b0;
+    control_pending = 1'b0;
+    control_left = 0;
+    control_delay = 4;
+    control_ok_next = 1'b0;
+    control_data_next = '0;
     ref_dropped = 1'b0;
     evt.ready = 1'b1;
     sym_cmd.ready = 1'b0;
@@ -1375,6 +1725,12 @@ module tb_pbr_control;
     test_commits();
     test_kills();
     test_pin();
+    test_pin_stall();
+    test_pin_edge_at_take();
+    test_pin_reset();
+    bus.order_mode = 3;
+    bus.max_gap = 3;
+    bus.ready_percent = 60;
     test_symbols();
     test_attr_behind_insert();
     test_reset_in_clear();
@@ -1384,6 +1740,7 @@ module tb_pbr_control;
     settle(20);
 
     if (record_queue.size() != 0) fail($sformatf("%0d audit records left", record_queue.size()));
+    check_pin_totals("end of test");
     if (errors == 0) $display("TEST PASSED tb_pbr_control: %0d cycles", bus.cycle);
     else $display("TEST FAILED tb_pbr_control: %0d errors", errors);
     $finish;

@@ -357,17 +357,29 @@ audited. The release arithmetic is in ``pbr_lifecycle``.
 Control and Kill
 ----------------
 
-``pbr_control`` (``u_control``) holds the AXI4-Lite slave, the shadow words,
-the kill registers, the init sweep generator, the symbol command sequence and
-the audit event slots. A COMMIT drives the configuration bus (``pbr_cfg_if``)
-for one cycle, and each unit takes the tables it keeps. The kill pin enters
-through ``u_kill_sync`` (``pbr_sync``), and global kill is the KILL register
-or the synchronized pin. For the index clear of an insert, control commits
-REF_INVALIDATE and a zero SYMBOL_ATTR and then acknowledges. Because SYM_CMD
-is answered before that clear, a SYMBOL_ATTR commit waits while a clear is
-owed, to avoid wiping attributes written for the new symbol. A control op goes
-to the sequencer as a ``ctl_req_t`` with its hashes, and its result is taken
-from the verdict.
+``pbr_control`` (``u_control``) keeps the init sweep generator and the
+configuration bus, and contains three units. ``pbr_control_regs``
+(``u_regs``) holds the AXI4-Lite slave, the shadow words, the write sequencing,
+the read side and the counter bank. ``pbr_control_events`` (``u_events``)
+holds the kill registers, the kill pin synchronizer (``u_kill_sync``, a
+``pbr_sync``), the pin records and the audit event slots with their grant.
+``pbr_control_commands`` (``u_commands``) sequences symbol commands, the index
+clear of an insert and control ops. The units are joined by
+``pbr_control_write_if``, ``pbr_control_event_if`` and
+``pbr_control_command_if``. A COMMIT drives the configuration bus
+(``pbr_cfg_if``) for one cycle, and each unit takes the tables it keeps.
+Global kill is the KILL register or the synchronized pin. For the index clear
+of an insert, control commits REF_INVALIDATE and a zero SYMBOL_ATTR and then
+acknowledges. Because SYM_CMD is answered before that clear, a SYMBOL_ATTR
+commit waits while a clear is owed, to avoid wiping attributes written for the
+new symbol. A control op goes to the sequencer as a ``ctl_req_t`` with its
+hashes, and its result is taken from the verdict.
+
+Pin records count edges. One pin record waits for the audit grant, and edges
+that arrive meanwhile are counted into a held record with the time and
+sequence number of its first edge. The held record moves up at the end of the
+cycle in which the waiting record is taken, so an edge in that cycle is
+counted once, into the record that moves up.
 
 The audit stamp of a write comes from a four-cycle history of the next
 sequence number, indexed by the sample stage of the table. A class commit is

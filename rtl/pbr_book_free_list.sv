@@ -49,8 +49,8 @@ module pbr_book_free_list
   logic [    QUEUE_W-1:0] occupancy;
   logic [    QUEUE_W-1:0] after_pop;
 
-  function automatic logic [ORDER_IDX_W-1:0] next_ptr(input logic [ORDER_IDX_W-1:0] ptr);
-    return (ptr == ORDER_IDX_W'(N_ORDERS - 1)) ? '0 : ptr + 1'b1;
+  function automatic logic [ORDER_IDX_W-1:0] next_pointer(input logic [ORDER_IDX_W-1:0] pointer);
+    return (pointer == ORDER_IDX_W'(N_ORDERS - 1)) ? '0 : pointer + 1'b1;
   endfunction
 
   assign head_valid = (queue_count != '0);
@@ -108,8 +108,8 @@ module pbr_book_free_list
       read_pending <= 1'b0;
       spill_valid  <= 1'b0;
     end else begin
-      if (read_issue) ring_head <= next_ptr(ring_head);
-      if (ring_we) ring_tail <= next_ptr(ring_waddr);
+      if (read_issue) ring_head <= next_pointer(ring_head);
+      if (ring_we) ring_tail <= next_pointer(ring_waddr);
       ring_count   <= ring_count + LIVE_W'(ring_we) - LIVE_W'(read_issue);
       read_pending <= read_issue;
       spill_valid  <= push && !direct;

@@ -34,14 +34,14 @@ package pbr_book_pkg;
     logic                  bank;
     logic [BOOK_WAY_W-1:0] way;
     logic [CAM_W-1:0]      cam_entry;
-  } book_loc_t;
+  } book_location_t;
 
   // ---------------------------------------------------------------------------
   // Order array entry
   // ---------------------------------------------------------------------------
   // The current version keeps its open quantity rather than its total, so
   // that the notional multiplies start straight from the array. The current
-  // total is open plus filled, exact while the order is live. pend_larger
+  // total is open plus filled, exact while the order is live. pending_larger
   // holds whether the pending version reserves at least as much as the
   // current one, so that a report picks its release without a compare of
   // two products.
@@ -56,10 +56,10 @@ package pbr_book_pkg;
     logic [PRICE_W-1:0]    price;
     logic [QTY_W-1:0]      open;
     logic [QTY_W-1:0]      filled;
-    logic [PRICE_W-1:0]    pend_price;
-    logic [QTY_W-1:0]      pend_total;
-    logic [QTY_W-1:0]      pend_open;
-    logic                  pend_larger;
+    logic [PRICE_W-1:0]    pending_price;
+    logic [QTY_W-1:0]      pending_total;
+    logic [QTY_W-1:0]      pending_open;
+    logic                  pending_larger;
     logic                  replace_pending;
     logic                  cancel_pending;
   } book_entry_t;
@@ -73,7 +73,7 @@ package pbr_book_pkg;
 
   typedef struct packed {
     order_flags_t           flags;
-    book_loc_t              loc;
+    book_location_t         location;
     logic [ORDER_IDX_W-1:0] slot;
   } book_status_t;
 

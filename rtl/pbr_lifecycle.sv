@@ -84,15 +84,15 @@ module pbr_lifecycle
   logic                      report4;
   logic                      fill4;
 
-  logic                      s5_valid;
-  op_t                       s5_op;
-  book_entry_t               s5_entry;
-  logic        [  QTY_W-1:0] s5_cur_qty;
-  logic        [  QTY_W-1:0] s5_pend_qty;
-  logic        [PRICE_W-1:0] s5_share_price;
-  logic        [  QTY_W-1:0] s5_share_qty;
-  logic        [PRICE_W-1:0] s5_order_price;
-  logic        [  QTY_W-1:0] s5_order_qty;
+  logic                      stage5_valid;
+  op_t                       stage5_op;
+  book_entry_t               stage5_entry;
+  logic        [  QTY_W-1:0] stage5_current_qty;
+  logic        [  QTY_W-1:0] stage5_pending_qty;
+  logic        [PRICE_W-1:0] stage5_share_price;
+  logic        [  QTY_W-1:0] stage5_share_qty;
+  logic        [PRICE_W-1:0] stage5_order_price;
+  logic        [  QTY_W-1:0] stage5_order_qty;
 
   assign new4     = (in_op.kind == OP_NEW);
   assign replace4 = (in_op.kind == OP_REPLACE);
@@ -101,59 +101,59 @@ module pbr_lifecycle
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s5_valid <= 1'b0;
+      stage5_valid <= 1'b0;
     end else begin
-      s5_valid <= in_valid;
+      stage5_valid <= in_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    s5_op          <= in_op;
-    s5_entry       <= in_entry;
+    stage5_op          <= in_op;
+    stage5_entry       <= in_entry;
 
     // Current version N_cur
-    s5_cur_qty     <= (replace4 || report4) ? in_entry.open : '0;
+    stage5_current_qty <= (replace4 || report4) ? in_entry.open : '0;
 
     // Pending version N_pend
-    s5_pend_qty    <= report4 ? in_entry.pend_open : '0;
+    stage5_pending_qty <= report4 ? in_entry.pending_open : '0;
 
     // Shared: new price times filled, or the fill on the current version
-    s5_share_price <= replace4 ? PRICE_W'(in_op.price) : in_entry.price;
-    s5_share_qty   <= replace4 ? in_entry.filled : (fill4 ? in_op.qty : '0);
+    stage5_share_price <= replace4 ? PRICE_W'(in_op.price) : in_entry.price;
+    stage5_share_qty   <= replace4 ? in_entry.filled : (fill4 ? in_op.qty : '0);
 
     // Order: order notional, or the fill on the pending version
-    s5_order_price <= (new4 || replace4) ? PRICE_W'(in_op.price) : in_entry.pend_price;
-    s5_order_qty   <= (new4 || replace4 || fill4) ? in_op.qty : '0;
+    stage5_order_price <= (new4 || replace4) ? PRICE_W'(in_op.price) : in_entry.pending_price;
+    stage5_order_qty   <= (new4 || replace4 || fill4) ? in_op.qty : '0;
   end
 
   // ---------------------------------------------------------------------------
   // c5: products, quantities and book decisions
   // ---------------------------------------------------------------------------
-  redundant_t cur5;
-  redundant_t pend5;
-  redundant_t share5;
-  redundant_t order5;
+  redundant_t current_product5;
+  redundant_t pending_product5;
+  redundant_t share_product5;
+  redundant_t order_product5;
 
   pbr_csa_mult #(
       .A_W  (PRICE_W),
       .B_W  (QTY_W),
       .OUT_W(SUM_W)
-  ) u_cur_mult (
-      .a    (s5_entry.price),
-      .b    (s5_cur_qty),
-      .sum  (cur5.sum),
-      .carry(cur5.carry)
+  ) u_current_mult (
+      .a    (stage5_entry.price),
+      .b    (stage5_current_qty),
+      .sum  (current_product5.sum),
+      .carry(current_product5.carry)
   );
 
   pbr_csa_mult #(
       .A_W  (PRICE_W),
       .B_W  (QTY_W),
       .OUT_W(SUM_W)
-  ) u_pend_mult (
-      .a    (s5_entry.pend_price),
-      .b    (s5_pend_qty),
-      .sum  (pend5.sum),
-      .carry(pend5.carry)
+  ) u_pending_mult (
+      .a    (stage5_entry.pending_price),
+      .b    (stage5_pending_qty),
+      .sum  (pending_product5.sum),
+      .carry(pending_product5.carry)
   );
 
   pbr_csa_mult #(
@@ -161,10 +161,10 @@ module pbr_lifecycle
       .B_W  (QTY_W),
       .OUT_W(SUM_W)
   ) u_share_mult (
-      .a    (s5_share_price),
-      .b    (s5_share_qty),
-      .sum  (share5.sum),
-      .carry(share5.carry)
+      .a    (stage5_share_price),
+      .b    (stage5_share_qty),
+      .sum  (share_product5.sum),
+      .carry(share_product5.carry)
   );
 
   pbr_csa_mult #(
@@ -172,43 +172,43 @@ module pbr_lifecycle
       .B_W  (QTY_W),
       .OUT_W(SUM_W)
   ) u_order_mult (
-      .a    (s5_order_price),
-      .b    (s5_order_qty),
-      .sum  (order5.sum),
-      .carry(order5.carry)
+      .a    (stage5_order_price),
+      .b    (stage5_order_qty),
+      .sum  (order_product5.sum),
+      .carry(order_product5.carry)
   );
 
   // Quantities
   logic       good5;
   logic       mismatch5;
   logic       pending5;
-  logic       pend_larger5;
+  logic       pending_larger5;
   logic       fill_covers5;
-  logic       fill_below_pend5;
-  logic       pend_over_open5;
+  logic       fill_below_pending5;
+  logic       pending_over_open5;
   diff_t      replace_growth5;
   check_map_t fail5;
 
-  assign good5 = fields_good(s5_op);
+  assign good5 = fields_good(stage5_op);
 
-  assign mismatch5 = (s5_entry.session != s5_op.session) || (s5_entry.account != s5_op.account) ||
-      (s5_entry.sym_key != s5_op.sym_key) || (s5_entry.side != s5_op.side);
+  assign mismatch5 = (stage5_entry.session != stage5_op.session) || (stage5_entry.account != stage5_op.account) ||
+      (stage5_entry.sym_key != stage5_op.sym_key) || (stage5_entry.side != stage5_op.side);
 
   assign pending5 = status.replace_pending || status.cancel_pending;
-  assign pend_larger5 = status.replace_pending && s5_entry.pend_larger;
+  assign pending_larger5 = status.replace_pending && stage5_entry.pending_larger;
 
-  assign fill_covers5 = s5_op.qty >= s5_entry.open;
-  assign fill_below_pend5 = s5_op.qty < s5_entry.pend_open;
-  assign pend_over_open5 = s5_entry.pend_open > s5_entry.open;
+  assign fill_covers5 = stage5_op.qty >= stage5_entry.open;
+  assign fill_below_pending5 = stage5_op.qty < stage5_entry.pending_open;
+  assign pending_over_open5 = stage5_entry.pending_open > stage5_entry.open;
 
   // Growth of the open quantity by a replace, clamped at zero in c6
-  assign replace_growth5 = diff_t'(s5_op.qty) - diff_t'(s5_entry.filled) - diff_t'(s5_entry.open);
+  assign replace_growth5 = diff_t'(stage5_op.qty) - diff_t'(stage5_entry.filled) - diff_t'(stage5_entry.open);
 
   // Book check bits
   always_comb begin
     fail5 = '0;
-    if (s5_valid && good5) begin
-      case (s5_op.kind)
+    if (stage5_valid && good5) begin
+      case (stage5_op.kind)
         OP_NEW: begin
           fail5[CHK_DUPLICATE_ID] = status.live;
         end
@@ -228,43 +228,43 @@ module pbr_lifecycle
 
   // Release terms: R, a replace answer, or the fill release while the
   // current version stays the larger
-  term_e release_cur5;
-  term_e release_pend5;
+  term_e release_current5;
+  term_e release_pending5;
   term_e release_share5;
 
   always_comb begin
-    release_cur5   = TERM_NONE;
-    release_pend5  = TERM_NONE;
-    release_share5 = TERM_NONE;
-    if (s5_op.kind == OP_REPORT) begin
-      case (s5_op.rpt)
+    release_current5 = TERM_NONE;
+    release_pending5 = TERM_NONE;
+    release_share5   = TERM_NONE;
+    if (stage5_op.kind == OP_REPORT) begin
+      case (stage5_op.rpt)
         RPT_FILL: begin
           if (!fill_covers5) begin
             release_share5 = TERM_PLUS;
-            if (pend_larger5) begin
-              release_cur5  = TERM_MINUS;
-              release_pend5 = TERM_PLUS;
+            if (pending_larger5) begin
+              release_current5 = TERM_MINUS;
+              release_pending5 = TERM_PLUS;
             end
-          end else if (pend_larger5) begin
-            release_pend5 = TERM_PLUS;
+          end else if (pending_larger5) begin
+            release_pending5 = TERM_PLUS;
           end else begin
-            release_cur5 = TERM_PLUS;
+            release_current5 = TERM_PLUS;
           end
         end
         RPT_REJECT_NEW, RPT_CANCEL_CONFIRM: begin
-          if (pend_larger5) release_pend5 = TERM_PLUS;
-          else release_cur5 = TERM_PLUS;
+          if (pending_larger5) release_pending5 = TERM_PLUS;
+          else release_current5 = TERM_PLUS;
         end
         RPT_ACK_REPLACE: begin
-          if (!pend_larger5) begin
-            release_cur5  = TERM_PLUS;
-            release_pend5 = TERM_MINUS;
+          if (!pending_larger5) begin
+            release_current5 = TERM_PLUS;
+            release_pending5 = TERM_MINUS;
           end
         end
         RPT_REJECT_REPLACE: begin
-          if (pend_larger5) begin
-            release_cur5  = TERM_MINUS;
-            release_pend5 = TERM_PLUS;
+          if (pending_larger5) begin
+            release_current5 = TERM_MINUS;
+            release_pending5 = TERM_PLUS;
           end
         end
         default: ;
@@ -272,82 +272,82 @@ module pbr_lifecycle
     end
   end
 
-  logic                     s6_valid;
+  logic                     stage6_valid;
   // Only the fields that c6 needs are read
   /* verilator lint_off UNUSEDSIGNAL */
-  op_t                      s6_op;
+  op_t                      stage6_op;
   /* verilator lint_on UNUSEDSIGNAL */
-  book_entry_t              s6_entry;
-  order_flags_t             s6_status;
-  redundant_t               s6_cur;
-  redundant_t               s6_pend;
-  redundant_t               s6_share;
-  redundant_t               s6_order;
-  term_e                    s6_release_cur;
-  term_e                    s6_release_pend;
-  term_e                    s6_release_share;
-  logic                     s6_pend_larger;
-  logic                     s6_fill_covers;
-  logic                     s6_fill_below_pend;
-  logic                     s6_pend_over_open;
-  logic                     s6_qty_above_open;
-  logic                     s6_qty_above_pend;
-  logic                     s6_qty_above_filled;
-  logic         [QTY_W-1:0] s6_open_after;
-  logic         [QTY_W-1:0] s6_pend_after;
-  logic         [QTY_W-1:0] s6_new_pend_open;
-  diff_t                    s6_replace_growth;
-  logic         [QTY_W-1:0] s6_open_minus_pend;
-  logic         [QTY_W-1:0] s6_pend_minus_open;
-  logic         [QTY_W-1:0] s6_filled_after;
-  logic         [POS_W-1:0] s6_position_delta;
-  logic                     s6_good;
-  logic                     s6_mismatch;
-  logic                     s6_pending;
-  check_map_t               s6_fail;
+  book_entry_t              stage6_entry;
+  order_flags_t             stage6_status;
+  redundant_t               stage6_current_product;
+  redundant_t               stage6_pending_product;
+  redundant_t               stage6_share_product;
+  redundant_t               stage6_order_product;
+  term_e                    stage6_release_current;
+  term_e                    stage6_release_pending;
+  term_e                    stage6_release_share;
+  logic                     stage6_pending_larger;
+  logic                     stage6_fill_covers;
+  logic                     stage6_fill_below_pending;
+  logic                     stage6_pending_over_open;
+  logic                     stage6_qty_above_open;
+  logic                     stage6_qty_above_pending;
+  logic                     stage6_qty_above_filled;
+  logic         [QTY_W-1:0] stage6_open_after;
+  logic         [QTY_W-1:0] stage6_pending_after;
+  logic         [QTY_W-1:0] stage6_new_pending_open;
+  diff_t                    stage6_replace_growth;
+  logic         [QTY_W-1:0] stage6_open_minus_pending;
+  logic         [QTY_W-1:0] stage6_pending_minus_open;
+  logic         [QTY_W-1:0] stage6_filled_after;
+  logic         [POS_W-1:0] stage6_position_delta;
+  logic                     stage6_good;
+  logic                     stage6_mismatch;
+  logic                     stage6_pending;
+  check_map_t               stage6_fail;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s6_valid <= 1'b0;
+      stage6_valid <= 1'b0;
     end else begin
-      s6_valid <= s5_valid;
+      stage6_valid <= stage5_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    s6_op               <= s5_op;
-    s6_entry            <= s5_entry;
-    s6_status           <= status;
-    s6_good             <= good5;
-    s6_fail             <= fail5;
-    s6_mismatch         <= mismatch5;
-    s6_pending          <= pending5;
+    stage6_op <= stage5_op;
+    stage6_entry <= stage5_entry;
+    stage6_status <= status;
+    stage6_good <= good5;
+    stage6_fail <= fail5;
+    stage6_mismatch <= mismatch5;
+    stage6_pending <= pending5;
 
     // Products and the terms whose signs vary
-    s6_cur              <= cur5;
-    s6_pend             <= pend5;
-    s6_share            <= share5;
-    s6_order            <= order5;
-    s6_release_cur      <= release_cur5;
-    s6_release_pend     <= release_pend5;
-    s6_release_share    <= release_share5;
-    s6_pend_larger      <= pend_larger5;
+    stage6_current_product <= current_product5;
+    stage6_pending_product <= pending_product5;
+    stage6_share_product <= share_product5;
+    stage6_order_product <= order_product5;
+    stage6_release_current <= release_current5;
+    stage6_release_pending <= release_pending5;
+    stage6_release_share <= release_share5;
+    stage6_pending_larger <= pending_larger5;
 
     // Compares and differences, picked in c6
-    s6_fill_covers      <= fill_covers5;
-    s6_fill_below_pend  <= fill_below_pend5;
-    s6_pend_over_open   <= pend_over_open5;
-    s6_qty_above_open   <= s5_op.qty > s5_entry.open;
-    s6_qty_above_pend   <= s5_op.qty > s5_entry.pend_open;
-    s6_qty_above_filled <= s5_op.qty > s5_entry.filled;
-    s6_open_after       <= s5_entry.open - s5_op.qty;
-    s6_pend_after       <= s5_entry.pend_open - s5_op.qty;
-    s6_new_pend_open    <= s5_op.qty - s5_entry.filled;
-    s6_replace_growth   <= replace_growth5;
-    s6_open_minus_pend  <= s5_entry.open - s5_entry.pend_open;
-    s6_pend_minus_open  <= s5_entry.pend_open - s5_entry.open;
-    s6_filled_after     <= s5_entry.filled + s5_op.qty;
-    s6_position_delta   <= (s5_entry.side == SIDE_E_BUY) ? POS_W'(s5_op.qty) : -POS_W'(s5_op.qty);
+    stage6_fill_covers <= fill_covers5;
+    stage6_fill_below_pending <= fill_below_pending5;
+    stage6_pending_over_open <= pending_over_open5;
+    stage6_qty_above_open <= stage5_op.qty > stage5_entry.open;
+    stage6_qty_above_pending <= stage5_op.qty > stage5_entry.pending_open;
+    stage6_qty_above_filled <= stage5_op.qty > stage5_entry.filled;
+    stage6_open_after <= stage5_entry.open - stage5_op.qty;
+    stage6_pending_after <= stage5_entry.pending_open - stage5_op.qty;
+    stage6_new_pending_open <= stage5_op.qty - stage5_entry.filled;
+    stage6_replace_growth <= replace_growth5;
+    stage6_open_minus_pending <= stage5_entry.open - stage5_entry.pending_open;
+    stage6_pending_minus_open <= stage5_entry.pending_open - stage5_entry.open;
+    stage6_filled_after <= stage5_entry.filled + stage5_op.qty;
+    stage6_position_delta   <= (stage5_entry.side == SIDE_E_BUY) ? POS_W'(stage5_op.qty) : -POS_W'(stage5_op.qty);
   end
 
   // ---------------------------------------------------------------------------
@@ -358,13 +358,13 @@ module pbr_lifecycle
   // release wait for a sign here.
   localparam wide_t TWO_NEGATIONS = wide_t'(4);
 
-  term_e                       swap_cur6;
-  term_e                       swap_pend6;
-  redundant_t                  release_cur6;
-  redundant_t                  release_pend6;
+  term_e                       swap_current6;
+  term_e                       swap_pending6;
+  redundant_t                  release_current6;
+  redundant_t                  release_pending6;
   redundant_t                  release_share6;
-  redundant_t                  swap_cur_vectors6;
-  redundant_t                  swap_pend_vectors6;
+  redundant_t                  swap_current_vectors6;
+  redundant_t                  swap_pending_vectors6;
   logic       [6:0][SUM_W-1:0] cost_vectors6;
   logic       [6:0][SUM_W-1:0] release_vectors6;
   logic       [6:0][SUM_W-1:0] swap_vectors6;
@@ -385,60 +385,60 @@ module pbr_lifecycle
   /* verilator lint_on UNUSEDSIGNAL */
   wide_t                       lead_total6;
   logic                        cost_negative6;
-  logic                        pend_larger_after6;
+  logic                        pending_larger_after6;
   notional_t                   fill_release6;
 
   // Fill release when the pending version becomes the larger
-  assign swap_cur6 = s6_pend_larger ? TERM_NONE : TERM_PLUS;
-  assign swap_pend6 = s6_pend_larger ? TERM_NONE : TERM_MINUS;
+  assign swap_current6 = stage6_pending_larger ? TERM_NONE : TERM_PLUS;
+  assign swap_pending6 = stage6_pending_larger ? TERM_NONE : TERM_MINUS;
 
-  assign release_cur6 = enter(s6_cur, s6_release_cur);
-  assign release_pend6 = enter(s6_pend, s6_release_pend);
-  assign release_share6 = enter(s6_share, s6_release_share);
-  assign swap_cur_vectors6 = enter(s6_cur, swap_cur6);
-  assign swap_pend_vectors6 = enter(s6_pend, swap_pend6);
+  assign release_current6 = enter(stage6_current_product, stage6_release_current);
+  assign release_pending6 = enter(stage6_pending_product, stage6_release_pending);
+  assign release_share6 = enter(stage6_share_product, stage6_release_share);
+  assign swap_current_vectors6 = enter(stage6_current_product, swap_current6);
+  assign swap_pending_vectors6 = enter(stage6_pending_product, swap_pending6);
 
   // Order notional, or N_new - N_old of a replace
   assign cost_vectors6 = {
-    s6_order.sum,
-    s6_order.carry,
-    ~s6_share.sum,
-    ~s6_share.carry,
-    ~s6_cur.sum,
-    ~s6_cur.carry,
+    stage6_order_product.sum,
+    stage6_order_product.carry,
+    ~stage6_share_product.sum,
+    ~stage6_share_product.carry,
+    ~stage6_current_product.sum,
+    ~stage6_current_product.carry,
     TWO_NEGATIONS
   };
 
   assign release_vectors6 = {
-    release_cur6.sum,
-    release_cur6.carry,
-    release_pend6.sum,
-    release_pend6.carry,
+    release_current6.sum,
+    release_current6.carry,
+    release_pending6.sum,
+    release_pending6.carry,
     release_share6.sum,
     release_share6.carry,
-    negations(s6_release_cur, s6_release_pend)
+    negations(stage6_release_current, stage6_release_pending)
   };
 
   assign swap_vectors6 = {
-    s6_order.sum,
-    s6_order.carry,
-    swap_cur_vectors6.sum,
-    swap_cur_vectors6.carry,
-    swap_pend_vectors6.sum,
-    swap_pend_vectors6.carry,
-    negations(swap_cur6, swap_pend6)
+    stage6_order_product.sum,
+    stage6_order_product.carry,
+    swap_current_vectors6.sum,
+    swap_current_vectors6.carry,
+    swap_pending_vectors6.sum,
+    swap_pending_vectors6.carry,
+    negations(swap_current6, swap_pending6)
   };
 
   // A' - B', the lead of the current version after the fill
   assign lead_vectors6 = {
-    s6_cur.sum,
-    s6_cur.carry,
-    ~s6_pend.sum,
-    ~s6_pend.carry,
-    ~s6_share.sum,
-    ~s6_share.carry,
-    s6_order.sum,
-    s6_order.carry,
+    stage6_current_product.sum,
+    stage6_current_product.carry,
+    ~stage6_pending_product.sum,
+    ~stage6_pending_product.carry,
+    ~stage6_share_product.sum,
+    ~stage6_share_product.carry,
+    stage6_order_product.sum,
+    stage6_order_product.carry,
     TWO_NEGATIONS
   };
 
@@ -512,20 +512,20 @@ module pbr_lifecycle
 
   assign cost_negative6 = cost_total6[SUM_W-1];
 
-  assign pend_larger_after6 = s6_status.replace_pending && s6_fill_below_pend &&
+  assign pending_larger_after6 = stage6_status.replace_pending && stage6_fill_below_pending &&
       lead_total6[SUM_W-1];
 
-  assign fill_release6 = pend_larger_after6 ? swap_total6[NOTIONAL_W-1:0] :
+  assign fill_release6 = pending_larger_after6 ? swap_total6[NOTIONAL_W-1:0] :
       release_total6[NOTIONAL_W-1:0];
 
   // Quantities
-  logic             pend_leads6;
-  logic [QTY_W-1:0] q_before6;
+  logic             pending_leads6;
+  logic [QTY_W-1:0] quantity_before6;
   logic             overfill6;
 
-  assign pend_leads6 = s6_status.replace_pending && s6_pend_over_open;
-  assign q_before6   = pend_leads6 ? s6_entry.pend_open : s6_entry.open;
-  assign overfill6   = pend_leads6 ? s6_qty_above_pend : s6_qty_above_open;
+  assign pending_leads6 = stage6_status.replace_pending && stage6_pending_over_open;
+  assign quantity_before6 = pending_leads6 ? stage6_entry.pending_open : stage6_entry.open;
+  assign overfill6 = pending_leads6 ? stage6_qty_above_pending : stage6_qty_above_open;
 
   logic        live6;
   logic        malformed6;
@@ -538,27 +538,27 @@ module pbr_lifecycle
   book_entry_t entry6;
   book_entry_t base6;
 
-  assign live6 = s6_status.live;
-  assign malformed6 = s6_op.fail[CHK_MALFORMED];
+  assign live6 = stage6_status.live;
+  assign malformed6 = stage6_op.fail[CHK_MALFORMED];
 
   // Entry as read, with the forwarded flags and an idle pending version cleared
   always_comb begin
-    base6                 = s6_entry;
-    base6.replace_pending = s6_status.replace_pending;
-    base6.cancel_pending  = s6_status.cancel_pending;
-    if (!s6_status.replace_pending) begin
-      base6.pend_price  = '0;
-      base6.pend_total  = '0;
-      base6.pend_open   = '0;
-      base6.pend_larger = 1'b0;
+    base6                 = stage6_entry;
+    base6.replace_pending = stage6_status.replace_pending;
+    base6.cancel_pending  = stage6_status.cancel_pending;
+    if (!stage6_status.replace_pending) begin
+      base6.pending_price  = '0;
+      base6.pending_total  = '0;
+      base6.pending_open   = '0;
+      base6.pending_larger = 1'b0;
     end
   end
 
-  assign check6 = s6_good && (s6_op.kind == OP_REPLACE) && live6 && !s6_mismatch && !s6_pending;
+  assign check6 = stage6_good && (stage6_op.kind == OP_REPLACE) && live6 && !stage6_mismatch && !stage6_pending;
 
   always_comb begin
     cost6         = '0;
-    cost6.seq     = s6_op.seq;
+    cost6.seq     = stage6_op.seq;
     cost6.outcome = RPT_OUT_APPLIED;
     entry6        = base6;
     applied6      = 1'b0;
@@ -566,106 +566,106 @@ module pbr_lifecycle
     insert6       = 1'b0;
     write6        = 1'b0;
 
-    case (s6_op.kind)
+    case (stage6_op.kind)
 
       // New order
       OP_NEW: begin
-        cost6.check     = s6_good;
-        cost6.need_pair = s6_good;
-        if (s6_good) begin
+        cost6.check     = stage6_good;
+        cost6.need_pair = stage6_good;
+        if (stage6_good) begin
           cost6.cost = cost_total6[NOTIONAL_W-1:0];
-          cost6.dq   = POS_W'(s6_op.qty);
+          cost6.dq   = POS_W'(stage6_op.qty);
         end
-        insert6         = s6_good && !live6;
+        insert6         = stage6_good && !live6;
         write6          = insert6;
         entry6          = '0;
-        entry6.key.port = s6_op.port;
-        entry6.key.coid = s6_op.coid;
-        entry6.session  = s6_op.session;
-        entry6.account  = s6_op.account;
-        entry6.sym_key  = s6_op.sym_key;
-        entry6.side     = s6_op.side;
-        entry6.pair0    = s6_op.hash.pair0;
-        entry6.pair1    = s6_op.hash.pair1;
-        entry6.price    = PRICE_W'(s6_op.price);
-        entry6.open     = s6_op.qty;
+        entry6.key.port = stage6_op.port;
+        entry6.key.coid = stage6_op.coid;
+        entry6.session  = stage6_op.session;
+        entry6.account  = stage6_op.account;
+        entry6.sym_key  = stage6_op.sym_key;
+        entry6.side     = stage6_op.side;
+        entry6.pair0    = stage6_op.hash.pair0;
+        entry6.pair1    = stage6_op.hash.pair1;
+        entry6.price    = PRICE_W'(stage6_op.price);
+        entry6.open     = stage6_op.qty;
       end
 
       // Replace: cost on the growth over the current version
       OP_REPLACE: begin
         cost6.check = check6;
         if (check6) begin
-          cost6.cost = (s6_qty_above_filled && !cost_negative6) ? cost_total6[NOTIONAL_W-1:0] : '0;
-          cost6.dq   = s6_replace_growth[DIFF_W-1] ? '0 : POS_W'(s6_replace_growth[QTY_W-1:0]);
+          cost6.cost = (stage6_qty_above_filled && !cost_negative6) ? cost_total6[NOTIONAL_W-1:0] : '0;
+          cost6.dq   = stage6_replace_growth[DIFF_W-1] ? '0 : POS_W'(stage6_replace_growth[QTY_W-1:0]);
         end
         write6                 = check6;
-        entry6.pend_price      = PRICE_W'(s6_op.price);
-        entry6.pend_total      = s6_op.qty;
-        entry6.pend_open       = s6_qty_above_filled ? s6_new_pend_open : '0;
-        entry6.pend_larger     = s6_qty_above_filled && !cost_negative6;
+        entry6.pending_price   = PRICE_W'(stage6_op.price);
+        entry6.pending_total   = stage6_op.qty;
+        entry6.pending_open    = stage6_qty_above_filled ? stage6_new_pending_open : '0;
+        entry6.pending_larger  = stage6_qty_above_filled && !cost_negative6;
         entry6.replace_pending = 1'b1;
       end
 
       // Cancel
       OP_CANCEL: begin
-        write6                = s6_good && live6 && !s6_mismatch;
+        write6                = stage6_good && live6 && !stage6_mismatch;
         entry6.cancel_pending = 1'b1;
       end
 
       // Execution report
       OP_REPORT: begin
-        case (s6_op.rpt)
+        case (stage6_op.rpt)
           RPT_ACK_NEW: begin
             applied6 = live6;
           end
           RPT_FILL: begin
             applied6 = live6;
-            remove6 = s6_fill_covers;
-            cost6.position_delta = s6_position_delta;
-            if (s6_fill_covers) begin
+            remove6 = stage6_fill_covers;
+            cost6.position_delta = stage6_position_delta;
+            if (stage6_fill_covers) begin
               cost6.release_notional = release_total6[NOTIONAL_W-1:0];
-              cost6.release_buy      = POS_W'(q_before6);
+              cost6.release_buy      = POS_W'(quantity_before6);
             end else begin
               // Both versions drop by the fill and the larger stays open,
               // so Q drops by exactly the fill
               cost6.release_notional = fill_release6;
-              cost6.release_buy      = POS_W'(s6_op.qty);
+              cost6.release_buy      = POS_W'(stage6_op.qty);
             end
-            entry6.open        = s6_open_after;
-            entry6.filled      = s6_filled_after;
-            entry6.pend_open   = s6_fill_below_pend ? s6_pend_after : '0;
-            entry6.pend_larger = pend_larger_after6;
+            entry6.open           = stage6_open_after;
+            entry6.filled         = stage6_filled_after;
+            entry6.pending_open   = stage6_fill_below_pending ? stage6_pending_after : '0;
+            entry6.pending_larger = pending_larger_after6;
           end
           RPT_ACK_REPLACE: begin
-            applied6               = live6 && s6_status.replace_pending;
-            remove6                = (s6_entry.pend_open == '0);
+            applied6 = live6 && stage6_status.replace_pending;
+            remove6 = (stage6_entry.pending_open == '0);
             cost6.release_notional = release_total6[NOTIONAL_W-1:0];
-            cost6.release_buy      = s6_pend_over_open ? '0 : POS_W'(s6_open_minus_pend);
-            entry6.price           = s6_entry.pend_price;
-            entry6.open            = s6_entry.pend_open;
+            cost6.release_buy = stage6_pending_over_open ? '0 : POS_W'(stage6_open_minus_pending);
+            entry6.price = stage6_entry.pending_price;
+            entry6.open = stage6_entry.pending_open;
             entry6.replace_pending = 1'b0;
           end
           RPT_REJECT_REPLACE: begin
-            applied6               = live6 && s6_status.replace_pending;
+            applied6 = live6 && stage6_status.replace_pending;
             cost6.release_notional = release_total6[NOTIONAL_W-1:0];
-            cost6.release_buy      = s6_pend_over_open ? POS_W'(s6_pend_minus_open) : '0;
+            cost6.release_buy = stage6_pending_over_open ? POS_W'(stage6_pending_minus_open) : '0;
             entry6.replace_pending = 1'b0;
           end
           RPT_REJECT_NEW, RPT_CANCEL_CONFIRM: begin
             applied6               = live6;
             remove6                = 1'b1;
             cost6.release_notional = release_total6[NOTIONAL_W-1:0];
-            cost6.release_buy      = POS_W'(q_before6);
+            cost6.release_buy      = POS_W'(quantity_before6);
           end
           RPT_REJECT_CANCEL: begin
-            applied6              = live6 && s6_status.cancel_pending;
+            applied6              = live6 && stage6_status.cancel_pending;
             entry6.cancel_pending = 1'b0;
           end
           default: ;
         endcase
 
         // Quantity release goes to the order's side
-        if (s6_entry.side != SIDE_E_BUY) begin
+        if (stage6_entry.side != SIDE_E_BUY) begin
           cost6.release_sell = cost6.release_buy;
           cost6.release_buy  = '0;
         end
@@ -675,7 +675,7 @@ module pbr_lifecycle
           applied6      = 1'b0;
         end else if (!applied6) begin
           cost6.outcome = RPT_OUT_UNMATCHED;
-        end else if (s6_op.rpt == RPT_FILL && overfill6) begin
+        end else if (stage6_op.rpt == RPT_FILL && overfill6) begin
           cost6.outcome = RPT_OUT_OVERFILL;
         end
 
@@ -687,7 +687,7 @@ module pbr_lifecycle
           remove6                = 1'b0;
         end
         cost6.release_valid = applied6;
-        write6              = applied6 && !remove6 && (s6_op.rpt != RPT_ACK_NEW);
+        write6              = applied6 && !remove6 && (stage6_op.rpt != RPT_ACK_NEW);
       end
 
       default: ;
@@ -697,10 +697,10 @@ module pbr_lifecycle
     if (!write6) begin
       entry6 = base6;
     end else if (!entry6.replace_pending) begin
-      entry6.pend_price  = '0;
-      entry6.pend_total  = '0;
-      entry6.pend_open   = '0;
-      entry6.pend_larger = 1'b0;
+      entry6.pending_price  = '0;
+      entry6.pending_total  = '0;
+      entry6.pending_open   = '0;
+      entry6.pending_larger = 1'b0;
     end
   end
 
@@ -711,18 +711,18 @@ module pbr_lifecycle
     if (!rst_n) begin
       out_valid <= 1'b0;
     end else begin
-      out_valid <= s6_valid;
+      out_valid <= stage6_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     cost       <= cost6;
-    book_fail  <= s6_fail;
+    book_fail  <= stage6_fail;
     next_entry <= entry6;
     next_live  <= remove6 ? 1'b0 : (insert6 ? 1'b1 : live6);
-    insert     <= s6_valid && insert6;
-    remove     <= s6_valid && remove6;
-    write      <= s6_valid && write6;
+    insert     <= stage6_valid && insert6;
+    remove     <= stage6_valid && remove6;
+    write      <= stage6_valid && write6;
   end
 
 endmodule

@@ -43,32 +43,34 @@ module pbr_order_book
 
   // Helpers read only the fields they need
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic fields_good(input op_t o);
-    return (o.kind != OP_MALFORMED) && ((o.fail & (FIELD_MASK | 32'h1)) == '0);
+  function automatic logic fields_good(input op_t request);
+    return (request.kind != OP_MALFORMED) && ((request.fail & (FIELD_MASK | 32'h1)) == '0);
   endfunction
 
   // An op that can change its order, and so forwards its result
-  function automatic logic modifies(input op_t o);
+  function automatic logic modifies(input op_t request);
     logic order_op;
-    order_op = (o.kind == OP_NEW) || (o.kind == OP_CANCEL) || (o.kind == OP_REPLACE);
-    return (order_op && fields_good(o)) || (o.kind == OP_REPORT && !o.fail[CHK_MALFORMED]);
+    order_op = (request.kind == OP_NEW) || (request.kind == OP_CANCEL) || (request.kind == OP_REPLACE);
+    return (order_op && fields_good(
+        request
+    )) || (request.kind == OP_REPORT && !request.fail[CHK_MALFORMED]);
   endfunction
 
-  function automatic order_key_t key_of(input op_t o);
-    order_key_t k;
-    k.port = o.port;
-    k.coid = o.coid;
-    return k;
+  function automatic order_key_t key_of(input op_t request);
+    order_key_t result;
+    result.port = request.port;
+    result.coid = request.coid;
+    return result;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic occupancy_t patch(input occupancy_t occ, input index_write_t wr,
+  function automatic occupancy_t patch(input occupancy_t occupancy, input index_write_t update,
                                        input logic [BOOK_BKT_W-1:0] book0,
                                        input logic [BOOK_BKT_W-1:0] book1);
     occupancy_t result;
-    result = occ;
-    if (wr.valid && (wr.bucket == (wr.bank ? book1 : book0))) begin
-      result[wr.bank][wr.way] = wr.set;
+    result = occupancy;
+    if (update.valid && (update.bucket == (update.bank ? book1 : book0))) begin
+      result[update.bank][update.way] = update.set;
     end
     return result;
   endfunction
@@ -85,58 +87,58 @@ module pbr_order_book
   // ---------------------------------------------------------------------------
   // Stages are numbered by cycle. Ops in c8 to c11 are the forwarding
   // sources for the order record of a younger op in c4.
-  localparam int unsigned SRC_FIRST = 8;
-  localparam int unsigned SRC_LAST = 11;
-  localparam int unsigned SOURCES = SRC_LAST - SRC_FIRST + 1;
+  localparam int unsigned SOURCE_FIRST = 8;
+  localparam int unsigned SOURCE_LAST = 11;
+  localparam int unsigned SOURCES = SOURCE_LAST - SOURCE_FIRST + 1;
 
-  logic                           stage_valid     [        5:SRC_LAST];
-  order_key_t                     stage_key       [        5:SRC_LAST];
-  logic                           stage_mod       [        5:SRC_LAST];
-  logic         [ BOOK_BKT_W-1:0] stage_book0     [               5:8];
-  logic         [ BOOK_BKT_W-1:0] stage_book1     [               5:8];
-  logic                           stage_new       [               5:8];
-  logic                           stage_read      [               5:8];
-  book_status_t                   stage_pre       [        6:SRC_LAST];
+  logic                             stage_valid         [           5:SOURCE_LAST];
+  order_key_t                       stage_key           [           5:SOURCE_LAST];
+  logic                             stage_modifies      [           5:SOURCE_LAST];
+  logic           [ BOOK_BKT_W-1:0] stage_book0         [                     5:8];
+  logic           [ BOOK_BKT_W-1:0] stage_book1         [                     5:8];
+  logic                             stage_new           [                     5:8];
+  logic                             stage_read          [                     5:8];
+  book_status_t                     stage_prior         [           6:SOURCE_LAST];
 
-  book_entry_t                    stage_entry     [SRC_FIRST:SRC_LAST];
-  logic                           stage_live      [SRC_FIRST:SRC_LAST];
-  logic                           stage_insert    [SRC_FIRST:SRC_LAST];
-  logic                           stage_remove    [SRC_FIRST:SRC_LAST];
-  logic                           stage_write;
-  check_map_t                     stage_fail;
-  logic                           stage_commit    [        9:SRC_LAST];
-  book_loc_t                      stage_alloc_loc [        9:SRC_LAST];
-  logic         [ORDER_IDX_W-1:0] stage_alloc_slot[        9:SRC_LAST];
+  book_entry_t                      stage_entry         [SOURCE_FIRST:SOURCE_LAST];
+  logic                             stage_live          [SOURCE_FIRST:SOURCE_LAST];
+  logic                             stage_insert        [SOURCE_FIRST:SOURCE_LAST];
+  logic                             stage_remove        [SOURCE_FIRST:SOURCE_LAST];
+  logic                             stage_write;
+  check_map_t                       stage_fail;
+  logic                             stage_commit        [           9:SOURCE_LAST];
+  book_location_t                   stage_alloc_location[           9:SOURCE_LAST];
+  logic           [ORDER_IDX_W-1:0] stage_alloc_slot    [           9:SOURCE_LAST];
 
   // Write-back in c9
-  index_write_t                   wb;
-  index_write_t                   wb_prev;
-  index_way_t                     wb_way;
-  logic                           array_we;
-  logic         [ORDER_IDX_W-1:0] array_waddr;
-  book_entry_t                    array_wdata;
+  index_write_t                     write_back;
+  index_write_t                     write_back_previous;
+  index_way_t                       write_back_way;
+  logic                             array_we;
+  logic           [ORDER_IDX_W-1:0] array_waddr;
+  book_entry_t                      array_wdata;
 
   // Overflow CAM
-  logic         [  CAM_DEPTH-1:0] cam_valid;
-  order_key_t                     cam_key         [         CAM_DEPTH];
-  logic         [ORDER_IDX_W-1:0] cam_slot        [         CAM_DEPTH];
+  logic           [  CAM_DEPTH-1:0] cam_valid;
+  order_key_t                       cam_key             [               CAM_DEPTH];
+  logic           [ORDER_IDX_W-1:0] cam_slot            [               CAM_DEPTH];
 
   // Live orders and free slots
-  logic         [     LIVE_W-1:0] live_count;
+  logic           [     LIVE_W-1:0] live_count;
   // Head valid and free count are read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                           free_valid;
-  logic         [ORDER_IDX_W-1:0] free_slot;
-  logic                           free_pop;
-  logic                           free_push;
-  logic         [     LIVE_W-1:0] free_count;
+  logic                             free_valid;
+  logic           [ORDER_IDX_W-1:0] free_slot;
+  logic                             free_pop;
+  logic                             free_push;
+  logic           [     LIVE_W-1:0] free_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // c2: index read
   // ---------------------------------------------------------------------------
-  logic                           sweep_index;
-  index_way_t                     index_rdata     [                 2] [BOOK_WAYS];
+  logic                             sweep_index;
+  index_way_t                       index_rdata         [                       2] [BOOK_WAYS];
 
   assign sweep_index = cfg.sweep && (cfg.sweep_addr < SWEEP_W'(BOOK_BUCKETS));
 
@@ -152,9 +154,9 @@ module pbr_order_book
           waddr = BOOK_BKT_W'(cfg.sweep_addr);
           wdata = '0;
         end else begin
-          we    = wb.valid && (wb.bank == 1'(b)) && (wb.way == BOOK_WAY_W'(w));
-          waddr = wb.bucket;
-          wdata = wb_way;
+          we = write_back.valid && (write_back.bank == 1'(b)) && (write_back.way == BOOK_WAY_W'(w));
+          waddr = write_back.bucket;
+          wdata = write_back_way;
         end
       end
 
@@ -186,8 +188,8 @@ module pbr_order_book
   end
 
   always_ff @(posedge clk) begin
-    op3     <= op;
-    wb_prev <= wb;
+    op3                 <= op;
+    write_back_previous <= write_back;
   end
 
   assign key3 = key_of(op3);
@@ -195,33 +197,33 @@ module pbr_order_book
   // ---------------------------------------------------------------------------
   // c3: index compare and order array read
   // ---------------------------------------------------------------------------
-  logic                         hit3;
-  book_loc_t                    loc3;
-  logic       [ORDER_IDX_W-1:0] slot3;
-  occupancy_t                   occ3;
-  logic       [    SOURCES-1:0] source_match3;
+  logic                             hit3;
+  book_location_t                   location3;
+  logic           [ORDER_IDX_W-1:0] slot3;
+  occupancy_t                       occupancy3;
+  logic           [    SOURCES-1:0] source_match3;
 
   always_comb begin
-    hit3  = 1'b0;
-    loc3  = '0;
+    hit3 = 1'b0;
+    location3 = '0;
     slot3 = '0;
     for (int e = CAM_DEPTH - 1; e >= 0; e--) begin
       if (cam_valid[e] && cam_key[e] == key3) begin
-        hit3           = 1'b1;
-        loc3           = '0;
-        loc3.in_cam    = 1'b1;
-        loc3.cam_entry = CAM_W'(e);
-        slot3          = cam_slot[e];
+        hit3                = 1'b1;
+        location3           = '0;
+        location3.in_cam    = 1'b1;
+        location3.cam_entry = CAM_W'(e);
+        slot3               = cam_slot[e];
       end
     end
     for (int b = 1; b >= 0; b--) begin
       for (int w = BOOK_WAYS - 1; w >= 0; w--) begin
         if (index_rdata[b][w].valid && index_rdata[b][w].key == key3) begin
-          hit3      = 1'b1;
-          loc3      = '0;
-          loc3.bank = 1'(b);
-          loc3.way  = BOOK_WAY_W'(w);
-          slot3     = index_rdata[b][w].slot;
+          hit3           = 1'b1;
+          location3      = '0;
+          location3.bank = 1'(b);
+          location3.way  = BOOK_WAY_W'(w);
+          slot3          = index_rdata[b][w].slot;
         end
       end
     end
@@ -235,15 +237,21 @@ module pbr_order_book
         raw[b][w] = index_rdata[b][w].valid;
       end
     end
-    occ3 = patch(patch(raw, wb_prev, op3.hash.book0, op3.hash.book1), wb, op3.hash.book0,
-                 op3.hash.book1);
+    occupancy3 = patch(
+      patch(
+        raw, write_back_previous, op3.hash.book0, op3.hash.book1
+      ),
+      write_back,
+      op3.hash.book0,
+      op3.hash.book1
+    );
   end
 
   // Same order in c7 to c10, which is c8 to c11 when the record is needed
   always_comb begin
     for (int d = 0; d < SOURCES; d++) begin
-      source_match3[d] = stage_valid[SRC_FIRST-1+d] && stage_mod[SRC_FIRST-1+d] &&
-          (stage_key[SRC_FIRST-1+d] == key3);
+      source_match3[d] = stage_valid[SOURCE_FIRST-1+d] && stage_modifies[SOURCE_FIRST-1+d] &&
+          (stage_key[SOURCE_FIRST-1+d] == key3);
     end
   end
 
@@ -262,13 +270,13 @@ module pbr_order_book
       .rdata(array_rdata)
   );
 
-  logic                         valid4;
-  op_t                          op4;
-  logic                         hit4;
-  book_loc_t                    loc4;
-  logic       [ORDER_IDX_W-1:0] slot4;
-  occupancy_t                   occ4;
-  logic       [    SOURCES-1:0] source_match4;
+  logic                             valid4;
+  op_t                              op4;
+  logic                             hit4;
+  book_location_t                   location4;
+  logic           [ORDER_IDX_W-1:0] slot4;
+  occupancy_t                       occupancy4;
+  logic           [    SOURCES-1:0] source_match4;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -281,9 +289,9 @@ module pbr_order_book
   always_ff @(posedge clk) begin
     op4           <= op3;
     hit4          <= hit3;
-    loc4          <= loc3;
+    location4     <= location3;
     slot4         <= slot3;
-    occ4          <= occ3;
+    occupancy4    <= occupancy3;
     source_match4 <= source_match3;
   end
 
@@ -293,16 +301,17 @@ module pbr_order_book
   // Status that an older op leaves behind, by its commit
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic book_status_t resolve(
-      input book_status_t pre, input logic live, input book_entry_t entry, input logic insert,
-      input logic committed, input book_loc_t new_loc, input logic [ORDER_IDX_W-1:0] alloc_slot);
+      input book_status_t prior, input logic live, input book_entry_t entry, input logic insert,
+      input logic committed, input book_location_t new_location,
+      input logic [ORDER_IDX_W-1:0] alloc_slot);
     book_status_t status;
-    status = pre;
+    status = prior;
     if (committed) begin
       status.flags.live            = live;
       status.flags.replace_pending = entry.replace_pending;
       status.flags.cancel_pending  = entry.cancel_pending;
       if (insert) begin
-        status.loc  = new_loc;
+        status.location = new_location;
         status.slot = alloc_slot;
       end
     end
@@ -315,16 +324,23 @@ module pbr_order_book
   // The op in c8 has not committed yet. Its result is taken as if it commits,
   // which gives the right products either way, and c5 corrects the status.
   always_comb begin
-    source_status[0] = resolve(stage_pre[SRC_FIRST], stage_live[SRC_FIRST], stage_entry[SRC_FIRST],
-                               1'b0, 1'b1, '0, '0);
-    for (int s = SRC_FIRST + 1; s <= SRC_LAST; s++) begin
-      source_status[s-SRC_FIRST] = resolve(
-        stage_pre[s],
+    source_status[0] = resolve(
+      stage_prior[SOURCE_FIRST],
+      stage_live[SOURCE_FIRST],
+      stage_entry[SOURCE_FIRST],
+      1'b0,
+      1'b1,
+      '0,
+      '0
+    );
+    for (int s = SOURCE_FIRST + 1; s <= SOURCE_LAST; s++) begin
+      source_status[s-SOURCE_FIRST] = resolve(
+        stage_prior[s],
         stage_live[s],
         stage_entry[s],
         stage_insert[s],
         stage_commit[s],
-        stage_alloc_loc[s],
+        stage_alloc_location[s],
         stage_alloc_slot[s]
       );
     end
@@ -338,11 +354,11 @@ module pbr_order_book
     status4.flags.live            = hit4;
     status4.flags.replace_pending = array_rdata.replace_pending;
     status4.flags.cancel_pending  = array_rdata.cancel_pending;
-    status4.loc                   = loc4;
+    status4.location              = location4;
     status4.slot                  = slot4;
     for (int d = SOURCES - 1; d >= 0; d--) begin
       if (source_match4[d]) begin
-        entry4  = stage_entry[SRC_FIRST+d];
+        entry4  = stage_entry[SOURCE_FIRST+d];
         status4 = source_status[d];
       end
     end
@@ -425,23 +441,23 @@ module pbr_order_book
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int s = 5; s <= SRC_LAST; s++) stage_valid[s] <= 1'b0;
+      for (int s = 5; s <= SOURCE_LAST; s++) stage_valid[s] <= 1'b0;
     end else begin
       stage_valid[5] <= valid4;
-      for (int s = 6; s <= SRC_LAST; s++) stage_valid[s] <= stage_valid[s-1];
+      for (int s = 6; s <= SOURCE_LAST; s++) stage_valid[s] <= stage_valid[s-1];
     end
   end
 
   always_ff @(posedge clk) begin
-    stage_key[5]   <= key_of(op4);
-    stage_mod[5]   <= modifies(op4);
+    stage_key[5] <= key_of(op4);
+    stage_modifies[5] <= modifies(op4);
     stage_book0[5] <= op4.hash.book0;
     stage_book1[5] <= op4.hash.book1;
-    stage_new[5]   <= (op4.kind == OP_NEW) && fields_good(op4);
-    stage_read[5]  <= (op4.kind == OP_CONTROL) && (op4.ctl == CTL_READ_ORDER);
-    for (int s = 6; s <= SRC_LAST; s++) begin
+    stage_new[5] <= (op4.kind == OP_NEW) && fields_good(op4);
+    stage_read[5] <= (op4.kind == OP_CONTROL) && (op4.ctl == CTL_READ_ORDER);
+    for (int s = 6; s <= SOURCE_LAST; s++) begin
       stage_key[s] <= stage_key[s-1];
-      stage_mod[s] <= stage_mod[s-1];
+      stage_modifies[s] <= stage_modifies[s-1];
     end
     for (int s = 6; s <= 8; s++) begin
       stage_book0[s] <= stage_book0[s-1];
@@ -450,16 +466,16 @@ module pbr_order_book
       stage_read[s]  <= stage_read[s-1];
     end
 
-    stage_pre[6] <= status5;
-    for (int s = 7; s <= SRC_LAST; s++) stage_pre[s] <= stage_pre[s-1];
+    stage_prior[6] <= status5;
+    for (int s = 7; s <= SOURCE_LAST; s++) stage_prior[s] <= stage_prior[s-1];
 
-    stage_entry[SRC_FIRST]  <= life_entry;
-    stage_live[SRC_FIRST]   <= life_live;
-    stage_insert[SRC_FIRST] <= life_insert;
-    stage_remove[SRC_FIRST] <= life_remove;
-    stage_write             <= life_write;
-    stage_fail              <= life_fail;
-    for (int s = SRC_FIRST + 1; s <= SRC_LAST; s++) begin
+    stage_entry[SOURCE_FIRST]  <= life_entry;
+    stage_live[SOURCE_FIRST]   <= life_live;
+    stage_insert[SOURCE_FIRST] <= life_insert;
+    stage_remove[SOURCE_FIRST] <= life_remove;
+    stage_write                <= life_write;
+    stage_fail                 <= life_fail;
+    for (int s = SOURCE_FIRST + 1; s <= SOURCE_LAST; s++) begin
       stage_entry[s]  <= stage_entry[s-1];
       stage_live[s]   <= stage_live[s-1];
       stage_insert[s] <= stage_insert[s-1];
@@ -470,54 +486,56 @@ module pbr_order_book
   // ---------------------------------------------------------------------------
   // Bucket occupancy, c4 to c8
   // ---------------------------------------------------------------------------
-  occupancy_t   occ5;
-  occupancy_t   occ6;
-  occupancy_t   occ7;
-  occupancy_t   occ8;
-  occupancy_t   occ7_now;
-  index_write_t pending_wr;
+  occupancy_t   occupancy5;
+  occupancy_t   occupancy6;
+  occupancy_t   occupancy7;
+  occupancy_t   occupancy8;
+  occupancy_t   occupancy7_now;
+  index_write_t pending_write;
   logic         take;
 
-  assign occ7_now = patch(occ7, wb, stage_book0[7], stage_book1[7]);
+  assign occupancy7_now = patch(occupancy7, write_back, stage_book0[7], stage_book1[7]);
 
   always_ff @(posedge clk) begin
-    occ5 <= patch(occ4, wb, op4.hash.book0, op4.hash.book1);
-    occ6 <= patch(occ5, wb, stage_book0[5], stage_book1[5]);
-    occ7 <= patch(occ6, wb, stage_book0[6], stage_book1[6]);
+    occupancy5 <= patch(occupancy4, write_back, op4.hash.book0, op4.hash.book1);
+    occupancy6 <= patch(occupancy5, write_back, stage_book0[5], stage_book1[5]);
+    occupancy7 <= patch(occupancy6, write_back, stage_book0[6], stage_book1[6]);
     // Both outcomes of the op ahead are ready, and its commit picks one
-    occ8 <= take ? patch(occ7_now, pending_wr, stage_book0[7], stage_book1[7]) : occ7_now;
+    occupancy8 <= take ? patch(
+        occupancy7_now, pending_write, stage_book0[7], stage_book1[7]
+    ) : occupancy7_now;
   end
 
   // ---------------------------------------------------------------------------
   // c8: allocation and decision
   // ---------------------------------------------------------------------------
-  book_loc_t       alloc_loc;
-  logic            full8;
-  logic            bucket0_full;
-  logic            bucket1_full;
-  logic            live_full;
-  logic      [2:0] count0;
-  logic      [2:0] count1;
+  book_location_t       alloc_location;
+  logic                 full8;
+  logic                 bucket0_full;
+  logic                 bucket1_full;
+  logic                 live_full;
+  logic           [2:0] count0;
+  logic           [2:0] count1;
 
-  assign bucket0_full = &occ8[0];
-  assign bucket1_full = &occ8[1];
+  assign bucket0_full = &occupancy8[0];
+  assign bucket1_full = &occupancy8[1];
   assign live_full    = (live_count == LIVE_W'(N_ORDERS));
   assign full8        = live_full || (bucket0_full && bucket1_full && (&cam_valid));
-  assign count0       = popcount(occ8[0]);
-  assign count1       = popcount(occ8[1]);
+  assign count0       = popcount(occupancy8[0]);
+  assign count1       = popcount(occupancy8[1]);
 
   // Emptier bucket first, bank 0 on a tie, the CAM only when both are full
   always_comb begin
-    alloc_loc = '0;
+    alloc_location = '0;
     if (!bucket0_full || !bucket1_full) begin
-      alloc_loc.bank = bucket0_full || (!bucket1_full && (count1 < count0));
+      alloc_location.bank = bucket0_full || (!bucket1_full && (count1 < count0));
       for (int w = BOOK_WAYS - 1; w >= 0; w--) begin
-        if (!occ8[alloc_loc.bank][w]) alloc_loc.way = BOOK_WAY_W'(w);
+        if (!occupancy8[alloc_location.bank][w]) alloc_location.way = BOOK_WAY_W'(w);
       end
     end else begin
-      alloc_loc.in_cam = 1'b1;
+      alloc_location.in_cam = 1'b1;
       for (int e = CAM_DEPTH - 1; e >= 0; e--) begin
-        if (!cam_valid[e]) alloc_loc.cam_entry = CAM_W'(e);
+        if (!cam_valid[e]) alloc_location.cam_entry = CAM_W'(e);
       end
     end
   end
@@ -532,14 +550,14 @@ module pbr_order_book
 
   // Read order result
   always_comb begin
-    order_found = stage_valid[8] && stage_read[8] && stage_pre[8].flags.live;
+    order_found = stage_valid[8] && stage_read[8] && stage_prior[8].flags.live;
     order_data  = '0;
     if (order_found) begin
       order_data[0]        = 64'(signed'(stage_entry[8].price));
       order_data[1][31:0]  = 32'(stage_entry[8].open + stage_entry[8].filled);
       order_data[1][63:32] = 32'(stage_entry[8].filled);
-      order_data[2]        = 64'(signed'(stage_entry[8].pend_price));
-      order_data[3][31:0]  = 32'(stage_entry[8].pend_total);
+      order_data[2]        = 64'(signed'(stage_entry[8].pending_price));
+      order_data[3][31:0]  = 32'(stage_entry[8].pending_total);
       order_data[3][32]    = stage_entry[8].replace_pending;
       order_data[3][33]    = stage_entry[8].cancel_pending;
     end
@@ -559,46 +577,46 @@ module pbr_order_book
   assign do_remove  = take && stage_remove[8];
   assign do_write   = take && stage_write && !(stage_insert[8] && full8);
 
-  assign insert_way = stage_insert[8] && !full8 && !alloc_loc.in_cam;
-  assign remove_way = stage_remove[8] && !stage_pre[8].loc.in_cam;
+  assign insert_way = stage_insert[8] && !full8 && !alloc_location.in_cam;
+  assign remove_way = stage_remove[8] && !stage_prior[8].location.in_cam;
 
   always_comb begin
-    pending_wr.valid  = insert_way || remove_way;
-    pending_wr.bank   = insert_way ? alloc_loc.bank : stage_pre[8].loc.bank;
-    pending_wr.way    = insert_way ? alloc_loc.way : stage_pre[8].loc.way;
-    pending_wr.bucket = pending_wr.bank ? stage_book1[8] : stage_book0[8];
-    pending_wr.set    = insert_way;
+    pending_write.valid  = insert_way || remove_way;
+    pending_write.bank   = insert_way ? alloc_location.bank : stage_prior[8].location.bank;
+    pending_write.way    = insert_way ? alloc_location.way : stage_prior[8].location.way;
+    pending_write.bucket = pending_write.bank ? stage_book1[8] : stage_book0[8];
+    pending_write.set    = insert_way;
   end
 
   // Write-back registers for c9
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      wb.valid <= 1'b0;
+      write_back.valid <= 1'b0;
       array_we <= 1'b0;
     end else begin
-      wb.valid <= take && pending_wr.valid;
+      write_back.valid <= take && pending_write.valid;
       array_we <= do_write;
     end
   end
 
   always_ff @(posedge clk) begin
-    wb.bank             <= pending_wr.bank;
-    wb.bucket           <= pending_wr.bucket;
-    wb.way              <= pending_wr.way;
-    wb.set              <= pending_wr.set;
-    wb_way.valid        <= pending_wr.set;
-    wb_way.key          <= stage_key[8];
-    wb_way.slot         <= free_slot;
-    array_waddr         <= stage_insert[8] ? free_slot : stage_pre[8].slot;
-    array_wdata         <= stage_entry[8];
+    write_back.bank         <= pending_write.bank;
+    write_back.bucket       <= pending_write.bucket;
+    write_back.way          <= pending_write.way;
+    write_back.set          <= pending_write.set;
+    write_back_way.valid    <= pending_write.set;
+    write_back_way.key      <= stage_key[8];
+    write_back_way.slot     <= free_slot;
+    array_waddr             <= stage_insert[8] ? free_slot : stage_prior[8].slot;
+    array_wdata             <= stage_entry[8];
 
-    stage_commit[9]     <= take;
-    stage_alloc_loc[9]  <= alloc_loc;
-    stage_alloc_slot[9] <= free_slot;
-    for (int s = 10; s <= SRC_LAST; s++) begin
-      stage_commit[s]     <= stage_commit[s-1];
-      stage_alloc_loc[s]  <= stage_alloc_loc[s-1];
-      stage_alloc_slot[s] <= stage_alloc_slot[s-1];
+    stage_commit[9]         <= take;
+    stage_alloc_location[9] <= alloc_location;
+    stage_alloc_slot[9]     <= free_slot;
+    for (int s = 10; s <= SOURCE_LAST; s++) begin
+      stage_commit[s]         <= stage_commit[s-1];
+      stage_alloc_location[s] <= stage_alloc_location[s-1];
+      stage_alloc_slot[s]     <= stage_alloc_slot[s-1];
     end
   end
 
@@ -607,15 +625,16 @@ module pbr_order_book
     if (!rst_n) begin
       cam_valid <= '0;
     end else begin
-      if (do_insert && alloc_loc.in_cam) cam_valid[alloc_loc.cam_entry] <= 1'b1;
-      if (do_remove && stage_pre[8].loc.in_cam) cam_valid[stage_pre[8].loc.cam_entry] <= 1'b0;
+      if (do_insert && alloc_location.in_cam) cam_valid[alloc_location.cam_entry] <= 1'b1;
+      if (do_remove && stage_prior[8].location.in_cam)
+        cam_valid[stage_prior[8].location.cam_entry] <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (do_insert && alloc_loc.in_cam) begin
-      cam_key[alloc_loc.cam_entry]  <= stage_key[8];
-      cam_slot[alloc_loc.cam_entry] <= free_slot;
+    if (do_insert && alloc_location.in_cam) begin
+      cam_key[alloc_location.cam_entry]  <= stage_key[8];
+      cam_slot[alloc_location.cam_entry] <= free_slot;
     end
   end
 
@@ -652,7 +671,7 @@ module pbr_order_book
       .head_slot (free_slot),
       .pop       (free_pop),
       .push      (free_push),
-      .push_slot (stage_pre[8].slot),
+      .push_slot (stage_prior[8].slot),
       .free_count(free_count)
   );
 

@@ -25,9 +25,9 @@ endmodule
 bind pbr_lifecycle pbr_lifecycle_checker u_pbr_lifecycle_checker (
     .clk  (clk),
     .rst_n(rst_n),
-    .valid(s6_valid),
-    .kind (s6_op.kind),
-    .good (s6_good),
+    .valid(stage6_valid),
+    .kind (stage6_op.kind),
+    .good (stage6_good),
     .write(write6),
-    .fail (s6_fail)
+    .fail (stage6_fail)
 );

@@ -28,7 +28,7 @@ module pbr_order_book_checker
     input check_map_t                    fail4,
     input order_key_t                    key4,
     input logic        [            2:0] near_valid,
-    input logic        [            2:0] near_mod,
+    input logic        [            2:0] near_modifies,
     input order_key_t  [            2:0] near_key,
     input logic                          do_insert,
     input logic                          do_remove,
@@ -38,7 +38,7 @@ module pbr_order_book_checker
     input logic        [     LIVE_W-1:0] free_count,
     input logic        [     LIVE_W-1:0] live_count,
     input logic        [  CAM_DEPTH-1:0] cam_valid,
-    input order_key_t                    cam_key    [CAM_DEPTH],
+    input order_key_t                    cam_key      [CAM_DEPTH],
     input logic                          array_we,
     // Only the version fields of the written entry are read
     /* verilator lint_off UNUSEDSIGNAL */
@@ -84,19 +84,19 @@ module pbr_order_book_checker
   assert property (@(posedge clk) disable iff (!rst_n) op_valid |-> !sweep);
 
   // Modifying ops on one order arrive at least four slots apart
-  logic       mod4;
+  logic       modifies4;
   logic [2:0] near_same;
 
-  assign mod4 = ((kind4 == OP_NEW || kind4 == OP_CANCEL || kind4 == OP_REPLACE) &&
+  assign modifies4 = ((kind4 == OP_NEW || kind4 == OP_CANCEL || kind4 == OP_REPLACE) &&
                  (fail4 & (FIELD_MASK | 32'h1)) == '0) ||
       (kind4 == OP_REPORT && !fail4[CHK_MALFORMED]);
 
   for (genvar d = 0; d < 3; d++) begin : g_near
-    assign near_same[d] = near_valid[d] && near_mod[d] && (near_key[d] == key4);
+    assign near_same[d] = near_valid[d] && near_modifies[d] && (near_key[d] == key4);
   end
 
   a_order_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) valid4 && mod4 |-> near_same == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) valid4 && modifies4 |-> near_same == '0);
 
   // A book check bit always blocks the commit
   a_commit_clean :
@@ -160,18 +160,18 @@ module pbr_order_book_checker
   // ---------------------------------------------------------------------------
   // Stored order of the two versions
   // ---------------------------------------------------------------------------
-  logic [NOTIONAL_W-1:0] written_cur;
-  logic [NOTIONAL_W-1:0] written_pend;
+  logic [NOTIONAL_W-1:0] written_current;
+  logic [NOTIONAL_W-1:0] written_pending;
   logic                  order_kept;
 
-  assign written_cur = NOTIONAL_W'(array_wdata.price) * NOTIONAL_W'(array_wdata.open);
-  assign written_pend = NOTIONAL_W'(array_wdata.pend_price) * NOTIONAL_W'(array_wdata.pend_open);
-  assign order_kept   = array_wdata.pend_larger ? (written_pend >= written_cur) :
-      (written_pend <= written_cur);
+  assign written_current = NOTIONAL_W'(array_wdata.price) * NOTIONAL_W'(array_wdata.open);
+  assign written_pending = NOTIONAL_W'(array_wdata.pending_price) * NOTIONAL_W'(array_wdata.pending_open);
+  assign order_kept   = array_wdata.pending_larger ? (written_pending >= written_current) :
+      (written_pending <= written_current);
 
   a_flag_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      array_we && !array_wdata.replace_pending |-> !array_wdata.pend_larger);
+      array_we && !array_wdata.replace_pending |-> !array_wdata.pending_larger);
 
   a_flag_order :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -198,12 +198,12 @@ bind pbr_order_book pbr_order_book_checker u_pbr_order_book_checker (
     .fail4        (op4.fail),
     .key4         ({op4.port, op4.coid}),
     .near_valid   ({stage_valid[7], stage_valid[6], stage_valid[5]}),
-    .near_mod     ({stage_mod[7], stage_mod[6], stage_mod[5]}),
+    .near_modifies({stage_modifies[7], stage_modifies[6], stage_modifies[5]}),
     .near_key     ({stage_key[7], stage_key[6], stage_key[5]}),
     .do_insert    (do_insert),
     .do_remove    (do_remove),
     .insert_slot  (free_slot),
-    .remove_slot  (stage_pre[8].slot),
+    .remove_slot  (stage_prior[8].slot),
     .free_valid   (free_valid),
     .free_count   (free_count),
     .live_count   (live_count),

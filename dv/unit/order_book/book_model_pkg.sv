@@ -21,8 +21,8 @@ package book_model_pkg;
     wide_t                 price;
     wide_t                 total;
     wide_t                 filled;
-    wide_t                 pend_price;
-    wide_t                 pend_total;
+    wide_t                 pending_price;
+    wide_t                 pending_total;
     bit                    replace_pending;
     bit                    cancel_pending;
     int                    place;            // 0 bank 0, 1 bank 1, 2 overflow store
@@ -69,19 +69,20 @@ package book_model_pkg;
     endfunction
 
     static function wide_t reserved(input order_t o);
-      wide_t n_cur;
-      wide_t n_pend;
-      n_cur  = o.price * open_of(o.total, o.filled);
-      n_pend = o.replace_pending ? o.pend_price * open_of(o.pend_total, o.filled) : 0;
-      return (n_pend > n_cur) ? n_pend : n_cur;
+      wide_t notional_current;
+      wide_t notional_pending;
+      notional_current = o.price * open_of(o.total, o.filled);
+      notional_pending = o.replace_pending ? o.pending_price * open_of(o.pending_total, o.filled) :
+          0;
+      return (notional_pending > notional_current) ? notional_pending : notional_current;
     endfunction
 
     static function wide_t open_qty(input order_t o);
-      wide_t q_cur;
-      wide_t q_pend;
-      q_cur  = open_of(o.total, o.filled);
-      q_pend = o.replace_pending ? open_of(o.pend_total, o.filled) : 0;
-      return (q_pend > q_cur) ? q_pend : q_cur;
+      wide_t quantity_current;
+      wide_t quantity_pending;
+      quantity_current = open_of(o.total, o.filled);
+      quantity_pending = o.replace_pending ? open_of(o.pending_total, o.filled) : 0;
+      return (quantity_pending > quantity_current) ? quantity_pending : quantity_current;
     endfunction
 
     // Orders held by one bucket
@@ -135,8 +136,8 @@ package book_model_pkg;
           if (!prior.replace_pending) begin
             applied = 0;
           end else begin
-            next_order.price           = prior.pend_price;
-            next_order.total           = prior.pend_total;
+            next_order.price           = prior.pending_price;
+            next_order.total           = prior.pending_total;
             next_order.replace_pending = 0;
             if (open_of(next_order.total, next_order.filled) == 0) removed = 1;
           end
@@ -153,8 +154,8 @@ package book_model_pkg;
         default:                            applied = 0;
       endcase
       if (!next_order.replace_pending) begin
-        next_order.pend_price = 0;
-        next_order.pend_total = 0;
+        next_order.pending_price = 0;
+        next_order.pending_total = 0;
       end
     endfunction
 
@@ -171,8 +172,8 @@ package book_model_pkg;
       bit      applied;
       bit      removed;
       bit      overfill;
-      wide_t   rel_n;
-      wide_t   rel_q;
+      wide_t   released_notional;
+      wide_t   released_quantity;
 
       e              = '{default: '0};
       e.key.seq      = op.seq;
@@ -224,17 +225,17 @@ package book_model_pkg;
             e.fail[CHK_PENDING]  = o.replace_pending || o.cancel_pending;
           end
           if (found && !differ && !o.replace_pending && !o.cancel_pending) begin
-            wide_t n_new;
-            wide_t n_old;
-            wide_t q_new;
-            wide_t q_old;
-            q_new        = open_of(wide_t'(op.qty), o.filled);
-            q_old        = open_of(o.total, o.filled);
-            n_new        = wide_t'(op.price) * q_new;
-            n_old        = o.price * q_old;
+            wide_t notional_new;
+            wide_t notional_old;
+            wide_t quantity_new;
+            wide_t quantity_old;
+            quantity_new = open_of(wide_t'(op.qty), o.filled);
+            quantity_old = open_of(o.total, o.filled);
+            notional_new = wide_t'(op.price) * quantity_new;
+            notional_old = o.price * quantity_old;
             e.cost.check = 1;
-            e.cost.cost  = NOTIONAL_W'((n_new > n_old) ? n_new - n_old : 0);
-            e.cost.dq    = POS_W'((q_new > q_old) ? q_new - q_old : 0);
+            e.cost.cost  = NOTIONAL_W'((notional_new > notional_old) ? notional_new - notional_old : 0);
+            e.cost.dq = POS_W'((quantity_new > quantity_old) ? quantity_new - quantity_old : 0);
           end
         end
         OP_CANCEL:
@@ -254,12 +255,12 @@ package book_model_pkg;
             end else begin
               e.applied = 1;
               if (overfill) e.cost.outcome = RPT_OUT_OVERFILL;
-              rel_n = reserved(o) - (removed ? 0 : reserved(next_order));
-              rel_q = open_qty(o) - (removed ? 0 : open_qty(next_order));
+              released_notional = reserved(o) - (removed ? 0 : reserved(next_order));
+              released_quantity = open_qty(o) - (removed ? 0 : open_qty(next_order));
               e.cost.release_valid    = 1;
-              e.cost.release_notional = NOTIONAL_W'(rel_n);
-              if (o.side == SIDE_E_BUY) e.cost.release_buy = POS_W'(rel_q);
-              else e.cost.release_sell = POS_W'(rel_q);
+              e.cost.release_notional = NOTIONAL_W'(released_notional);
+              if (o.side == SIDE_E_BUY) e.cost.release_buy = POS_W'(released_quantity);
+              else e.cost.release_sell = POS_W'(released_quantity);
               if (op.rpt == RPT_FILL) begin
                 e.cost.position_delta = (o.side == SIDE_E_BUY) ? POS_W'(op.qty) : -POS_W'(op.qty);
               end
@@ -272,8 +273,8 @@ package book_model_pkg;
           e.data[0]        = 64'(signed'(PRICE_W'(o.price)));
           e.data[1][31:0]  = 32'(o.total);
           e.data[1][63:32] = 32'(o.filled);
-          e.data[2]        = o.replace_pending ? 64'(signed'(PRICE_W'(o.pend_price))) : 0;
-          e.data[3][31:0]  = o.replace_pending ? 32'(o.pend_total) : 0;
+          e.data[2]        = o.replace_pending ? 64'(signed'(PRICE_W'(o.pending_price))) : 0;
+          e.data[3][31:0]  = o.replace_pending ? 32'(o.pending_total) : 0;
           e.data[3][32]    = o.replace_pending;
           e.data[3][33]    = o.cancel_pending;
         end
@@ -322,8 +323,8 @@ package book_model_pkg;
           live++;
         end
         OP_REPLACE: begin
-          orders[id].pend_price      = wide_t'(op.price);
-          orders[id].pend_total      = wide_t'(op.qty);
+          orders[id].pending_price   = wide_t'(op.price);
+          orders[id].pending_total   = wide_t'(op.qty);
           orders[id].replace_pending = 1;
         end
         OP_CANCEL: orders[id].cancel_pending = 1;

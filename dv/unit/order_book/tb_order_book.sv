@@ -76,14 +76,14 @@ module tb_order_book;
   int unsigned              cycle;
   int unsigned              errors;
   int unsigned              seq;
-  int unsigned              pass_pct;
+  int unsigned              pass_percent;
   int unsigned              checked;
   int unsigned              tentative_skips;
   int unsigned              held;
 
   // Coverage counters
   int unsigned              full_seen;
-  int unsigned              dup_seen;
+  int unsigned              duplicate_seen;
   int unsigned              overfill_seen;
   int unsigned              removed_seen;
   int unsigned              same_order_gap  [   9];
@@ -335,13 +335,13 @@ module tb_order_book;
         errors++;
       end
       if (e.fail[CHK_BOOK_FULL]) full_seen++;
-      if (e.fail[CHK_DUPLICATE_ID]) dup_seen++;
+      if (e.fail[CHK_DUPLICATE_ID]) duplicate_seen++;
       if (e.cost.outcome == RPT_OUT_OVERFILL) overfill_seen++;
 
       // Commit rule: clean order with a random exposure pass, applied report
       case (s8.op.kind)
         OP_NEW, OP_REPLACE:
-        take = fields_good(s8.op) && e.fail == '0 && ($urandom_range(99) < pass_pct);
+        take = fields_good(s8.op) && e.fail == '0 && ($urandom_range(99) < pass_percent);
         OP_CANCEL: take = fields_good(s8.op) && e.fail == '0;
         OP_REPORT: take = e.applied;
         default: take = 1'b0;
@@ -410,10 +410,10 @@ module tb_order_book;
 
   function automatic void find_shared_keys(input logic [SEARCH_W-1:0] base);
     localparam int VEC_W = 2 * BOOK_BKT_W;
-    logic [   VEC_W-1:0] pivot_vec [VEC_W];
-    logic [SEARCH_W-1:0] pivot_key [VEC_W];
-    bit                  pivot_used[VEC_W];
-    logic [SEARCH_W-1:0] kernel    [    $];
+    logic [   VEC_W-1:0] pivot_vector[VEC_W];
+    logic [SEARCH_W-1:0] pivot_key   [VEC_W];
+    bit                  pivot_used  [VEC_W];
+    logic [SEARCH_W-1:0] kernel      [    $];
     logic [   VEC_W-1:0] v;
     logic [SEARCH_W-1:0] c;
     logic [  PORT_W-1:0] port;
@@ -426,12 +426,12 @@ module tb_order_book;
       for (int b = VEC_W - 1; b >= 0; b--) begin
         if (v[b]) begin
           if (pivot_used[b]) begin
-            v = v ^ pivot_vec[b];
+            v = v ^ pivot_vector[b];
             c = c ^ pivot_key[b];
           end else begin
             pivot_used[b] = 1;
-            pivot_vec[b]  = v;
-            pivot_key[b]  = c;
+            pivot_vector[b] = v;
+            pivot_key[b] = c;
             break;
           end
         end
@@ -495,7 +495,7 @@ module tb_order_book;
   endfunction
 
   task automatic phase_random(input int ops);
-    pass_pct = 80;
+    pass_percent = 80;
     for (int i = 0; i < ops; i++) begin
       int k;
       k = $urandom_range(pool_coid.size() - 1);
@@ -507,7 +507,7 @@ module tb_order_book;
 
   // Insert, remove and reuse on one pair of buckets at every distance
   task automatic phase_collide(input int ops);
-    pass_pct = 100;
+    pass_percent = 100;
     find_shared_keys(SEARCH_W'({$urandom, $urandom}));
     if (shared_coid.size() < 17) begin
       $error("only %0d keys share one bucket pair", shared_coid.size());
@@ -538,7 +538,7 @@ module tb_order_book;
 
   // Fill against replace, in both orders, on orders four to eight slots apart
   task automatic phase_race(input int rounds);
-    pass_pct = 100;
+    pass_percent = 100;
     for (int r = 0; r < rounds; r++) begin
       logic [COID_W-1:0] coid[4];
       longint unsigned total;
@@ -581,7 +581,7 @@ module tb_order_book;
   // Fill the book, overflow it, empty it by fills and fill it again
   task automatic phase_full();
     int unsigned full_before;
-    pass_pct = 100;
+    pass_percent = 100;
     drain(0);
     repeat (12) step();
 
@@ -731,10 +731,10 @@ module tb_order_book;
     held            = 0;
     tentative_skips = 0;
     full_seen       = 0;
-    dup_seen        = 0;
+    duplicate_seen  = 0;
     overfill_seen   = 0;
     removed_seen    = 0;
-    pass_pct        = 80;
+    pass_percent    = 80;
     foreach (same_order_gap[i]) same_order_gap[i] = 0;
     foreach (same_bucket_gap[i]) same_bucket_gap[i] = 0;
     foreach (ring[i]) ring[i] = '{default: '0};
@@ -796,15 +796,15 @@ module tb_order_book;
         errors++;
       end
     end
-    if (full_seen == 0 || dup_seen == 0 || overfill_seen == 0 || removed_seen == 0) begin
-      $error("missed a case: full %0d duplicate %0d overfill %0d removed %0d", full_seen, dup_seen,
-             overfill_seen, removed_seen);
+    if (full_seen == 0 || duplicate_seen == 0 || overfill_seen == 0 || removed_seen == 0) begin
+      $error("missed a case: full %0d duplicate %0d overfill %0d removed %0d", full_seen,
+             duplicate_seen, overfill_seen, removed_seen);
       errors++;
     end
 
     $display(
         "ops %0d, held %0d, untested keys %0d, full %0d, duplicate %0d, overfill %0d, removed %0d",
-        checked, held, tentative_skips, full_seen, dup_seen, overfill_seen, removed_seen);
+        checked, held, tentative_skips, full_seen, duplicate_seen, overfill_seen, removed_seen);
     $display("same order by distance 4-8: %0d %0d %0d %0d %0d", same_order_gap[4],
              same_order_gap[5], same_order_gap[6], same_order_gap[7], same_order_gap[8]);
     if (errors == 0) $display("TEST PASSED tb_order_book: %0d ops checked", checked);

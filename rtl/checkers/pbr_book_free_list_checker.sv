@@ -9,13 +9,18 @@ module pbr_book_free_list_checker
     parameter int unsigned QUEUE_DEPTH = 4,
     parameter int unsigned QUEUE_W     = 3
 ) (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               sweep,
-    input logic               pop,
-    input logic [QUEUE_W-1:0] queue_count,
-    input logic [QUEUE_W-1:0] occupancy,
-    input logic [ LIVE_W-1:0] ring_count
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   sweep,
+    input logic                   pop,
+    input logic                   head_valid,
+    input logic [ORDER_IDX_W-1:0] head_slot,
+    input logic                   push,
+    input logic [ORDER_IDX_W-1:0] push_slot,
+    input logic [     LIVE_W-1:0] free_count,
+    input logic [    QUEUE_W-1:0] queue_count,
+    input logic [    QUEUE_W-1:0] occupancy,
+    input logic [     LIVE_W-1:0] ring_count
 );
 
   // Queue bounds, reserved reads included
@@ -33,6 +38,47 @@ module pbr_book_free_list_checker
   a_no_pop_in_sweep :
   assert property (@(posedge clk) disable iff (!rst_n) sweep |-> !pop);
 
+  // ---------------------------------------------------------------------------
+  // Slot ownership
+  // ---------------------------------------------------------------------------
+  // Slots taken by pops and not yet pushed back
+  logic [N_ORDERS-1:0] owned;
+  logic [  LIVE_W-1:0] owned_count;
+  logic                swept;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owned       <= '0;
+      owned_count <= '0;
+    end else begin
+      if (pop) owned[head_slot] <= 1'b1;
+      if (push) owned[push_slot] <= 1'b0;
+      owned_count <= owned_count + LIVE_W'(pop) - LIVE_W'(push);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) swept <= 1'b0;
+    else if (sweep) swept <= 1'b1;
+  end
+
+  a_pop_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid);
+
+  a_pop_free :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> !owned[head_slot]);
+
+  a_push_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> owned[push_slot]);
+
+  a_slots_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      swept && !sweep |-> free_count + owned_count == LIVE_W'(N_ORDERS));
+
+  a_head_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      swept && !sweep && free_count != '0 |-> head_valid);
+
 endmodule
 
 bind pbr_book_free_list pbr_book_free_list_checker #(
@@ -43,6 +89,11 @@ bind pbr_book_free_list pbr_book_free_list_checker #(
     .rst_n      (rst_n),
     .sweep      (sweep),
     .pop        (pop),
+    .head_valid (head_valid),
+    .head_slot  (head_slot),
+    .push       (push),
+    .push_slot  (push_slot),
+    .free_count (free_count),
     .queue_count(queue_count),
     .occupancy  (occupancy),
     .ring_count (ring_count)

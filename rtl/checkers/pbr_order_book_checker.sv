@@ -23,26 +23,35 @@ module pbr_order_book_checker
     input logic                   sweep,
 
     // Internals
-    input logic                          valid4,
-    input op_kind_e                      kind4,
-    input check_map_t                    fail4,
-    input order_key_t                    key4,
-    input logic        [            2:0] near_valid,
-    input logic        [            2:0] near_modifies,
-    input order_key_t  [            2:0] near_key,
-    input logic                          do_insert,
-    input logic                          do_remove,
-    input logic        [ORDER_IDX_W-1:0] insert_slot,
-    input logic        [ORDER_IDX_W-1:0] remove_slot,
-    input logic                          free_valid,
-    input logic        [     LIVE_W-1:0] free_count,
-    input logic        [     LIVE_W-1:0] live_count,
-    input logic        [  CAM_DEPTH-1:0] cam_valid,
-    input order_key_t                    cam_key      [CAM_DEPTH],
-    input logic                          array_we,
+    input logic                                            valid4,
+    input op_kind_e                                        kind4,
+    input check_map_t                                      fail4,
+    input order_key_t                                      key4,
+    input logic           [            2:0]                near_valid,
+    input logic           [            2:0]                near_modifies,
+    input order_key_t     [            2:0]                near_key,
+    input logic                                            do_insert,
+    input logic                                            do_remove,
+    input logic           [ORDER_IDX_W-1:0]                insert_slot,
+    input logic           [ORDER_IDX_W-1:0]                remove_slot,
+    input logic                                            do_write,
+    input logic                                            insert,
+    input order_key_t                                      commit_key,
+    input logic           [ BOOK_BKT_W-1:0]                commit_book0,
+    input logic           [ BOOK_BKT_W-1:0]                commit_book1,
+    input book_location_t                                  insert_location,
+    input book_location_t                                  remove_location,
+    input logic                                            commit_stage_valid,
+    input logic           [            1:0][BOOK_WAYS-1:0] occupancy8,
+    input logic                                            free_valid,
+    input logic           [     LIVE_W-1:0]                free_count,
+    input logic           [     LIVE_W-1:0]                live_count,
+    input logic           [  CAM_DEPTH-1:0]                cam_valid,
+    input order_key_t                                      cam_key           [CAM_DEPTH],
+    input logic                                            array_we,
     // Only the version fields of the written entry are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input book_entry_t                   array_wdata
+    input book_entry_t                                     array_wdata
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -141,6 +150,89 @@ module pbr_order_book_checker
   assert property (@(posedge clk) disable iff (!rst_n) do_remove |-> owned[remove_slot]);
 
   // ---------------------------------------------------------------------------
+  // Owners of slots and index ways
+  // ---------------------------------------------------------------------------
+  // Each way is numbered by bank, bucket and way. A remove and a write must
+  // reach the slot and way that their own order was given.
+  localparam int unsigned WAY_COUNT = 2 * BOOK_BUCKETS * BOOK_WAYS;
+  localparam int unsigned WAY_NUMBER_W = idx_w(WAY_COUNT);
+
+  // Only the bank and way of a location are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [WAY_NUMBER_W-1:0] way_number(input book_location_t location,
+                                                         input logic [BOOK_BKT_W-1:0] book0,
+                                                         input logic [BOOK_BKT_W-1:0] book1);
+    logic [BOOK_BKT_W-1:0] bucket;
+    bucket = location.bank ? book1 : book0;
+    return WAY_NUMBER_W'({location.bank, bucket, location.way});
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  order_key_t                    slot_owner [ N_ORDERS];
+  logic       [   WAY_COUNT-1:0] way_owned;
+  order_key_t                    way_owner  [WAY_COUNT];
+  logic       [      LIVE_W-1:0] ways_held;
+  logic       [WAY_NUMBER_W-1:0] insert_way;
+  logic       [WAY_NUMBER_W-1:0] remove_way;
+
+  assign insert_way = way_number(insert_location, commit_book0, commit_book1);
+  assign remove_way = way_number(remove_location, commit_book0, commit_book1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      way_owned <= '0;
+      ways_held <= '0;
+    end else begin
+      if (do_insert && !insert_location.in_cam) way_owned[insert_way] <= 1'b1;
+      if (do_remove && !remove_location.in_cam) way_owned[remove_way] <= 1'b0;
+      ways_held <= ways_held + LIVE_W'(do_insert && !insert_location.in_cam) -
+          LIVE_W'(do_remove && !remove_location.in_cam);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (do_insert) slot_owner[insert_slot] <= commit_key;
+    if (do_insert && !insert_location.in_cam) way_owner[insert_way] <= commit_key;
+  end
+
+  a_slot_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      do_remove |-> slot_owner[remove_slot] == commit_key);
+
+  a_write_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      do_write && !insert |-> owned[remove_slot] && slot_owner[remove_slot] == commit_key);
+
+  a_way_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      do_insert && !insert_location.in_cam |-> !way_owned[insert_way]);
+
+  a_way_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      do_remove && !remove_location.in_cam |->
+      way_owned[remove_way] && way_owner[remove_way] == commit_key);
+
+  a_ways_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      swept && !sweep |-> live_count == ways_held + LIVE_W'($countones(
+      cam_valid
+  )));
+
+  // The occupancy seen at the commit is the committed state of both buckets
+  logic [1:0][BOOK_WAYS-1:0] held8;
+
+  always_comb begin
+    for (int w = 0; w < BOOK_WAYS; w++) begin
+      held8[0][w] = way_owned[{1'b0, commit_book0, BOOK_WAY_W'(w)}];
+      held8[1][w] = way_owned[{1'b1, commit_book1, BOOK_WAY_W'(w)}];
+    end
+  end
+
+  a_occupancy_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      swept && commit_stage_valid |-> occupancy8 == held8);
+
+  // ---------------------------------------------------------------------------
   // Overflow CAM holds each key once
   // ---------------------------------------------------------------------------
   logic cam_twice;
@@ -180,35 +272,44 @@ module pbr_order_book_checker
 endmodule
 
 bind pbr_order_book pbr_order_book_checker u_pbr_order_book_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .op_valid     (op_valid),
-    .op_seq       (op.seq),
-    .key_valid    (key_valid),
-    .key_seq      (key.seq),
-    .cost_valid   (cost_valid),
-    .cost_seq     (cost.seq),
-    .release_valid(cost.release_valid),
-    .book_fail    (book_fail),
-    .commit_valid (commit_valid),
-    .commit       (commit),
-    .sweep        (cfg.sweep),
-    .valid4       (valid4),
-    .kind4        (op4.kind),
-    .fail4        (op4.fail),
-    .key4         ({op4.port, op4.coid}),
-    .near_valid   ({stage_valid[7], stage_valid[6], stage_valid[5]}),
-    .near_modifies({stage_modifies[7], stage_modifies[6], stage_modifies[5]}),
-    .near_key     ({stage_key[7], stage_key[6], stage_key[5]}),
-    .do_insert    (do_insert),
-    .do_remove    (do_remove),
-    .insert_slot  (free_slot),
-    .remove_slot  (stage_prior[8].slot),
-    .free_valid   (free_valid),
-    .free_count   (free_count),
-    .live_count   (live_count),
-    .cam_valid    (cam_valid),
-    .cam_key      (cam_key),
-    .array_we     (array_we),
-    .array_wdata  (array_wdata)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .op_valid          (op_valid),
+    .op_seq            (op.seq),
+    .key_valid         (key_valid),
+    .key_seq           (key.seq),
+    .cost_valid        (cost_valid),
+    .cost_seq          (cost.seq),
+    .release_valid     (cost.release_valid),
+    .book_fail         (book_fail),
+    .commit_valid      (commit_valid),
+    .commit            (commit),
+    .sweep             (cfg.sweep),
+    .valid4            (valid4),
+    .kind4             (op4.kind),
+    .fail4             (op4.fail),
+    .key4              ({op4.port, op4.coid}),
+    .near_valid        ({stage_valid[7], stage_valid[6], stage_valid[5]}),
+    .near_modifies     ({stage_modifies[7], stage_modifies[6], stage_modifies[5]}),
+    .near_key          ({stage_key[7], stage_key[6], stage_key[5]}),
+    .do_insert         (do_insert),
+    .do_remove         (do_remove),
+    .insert_slot       (free_slot),
+    .remove_slot       (stage_prior[8].slot),
+    .do_write          (do_write),
+    .insert            (stage_insert[8]),
+    .commit_key        (stage_key[8]),
+    .commit_book0      (stage_book0[8]),
+    .commit_book1      (stage_book1[8]),
+    .insert_location   (alloc_location),
+    .remove_location   (stage_prior[8].location),
+    .commit_stage_valid(stage_valid[8]),
+    .occupancy8        (occupancy8),
+    .free_valid        (free_valid),
+    .free_count        (free_count),
+    .live_count        (live_count),
+    .cam_valid         (cam_valid),
+    .cam_key           (cam_key),
+    .array_we          (array_we),
+    .array_wdata       (array_wdata)
 );

@@ -364,6 +364,42 @@ module pbr_book_formal
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Reuse inside the window
+  // ---------------------------------------------------------------------------
+  // A slot freed in the last three cycles goes to a third order while a
+  // younger op on the freed order is still between c5 and c8.
+  logic       [            2:0] recent_remove;
+  order_key_t                   removed_key;
+  logic       [ORDER_IDX_W-1:0] removed_slot;
+  logic                         younger_in_window;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) recent_remove <= '0;
+    else recent_remove <= {recent_remove[1:0], do_remove};
+    if (do_remove) begin
+      removed_key  <= commit_key;
+      removed_slot <= remove_slot;
+    end
+  end
+
+  always_comb begin
+    younger_in_window = 1'b0;
+    for (int s = 5; s <= 8; s++) begin
+      if (dut.stage_valid[s] && dut.stage_modifies[s] && dut.stage_key[s] == removed_key) begin
+        younger_in_window = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      c_reuse_in_window :
+      cover ((|recent_remove) && do_insert && insert_slot == removed_slot &&
+             commit_key != removed_key && younger_in_window);
+    end
+  end
+
 `endif
 
 endmodule

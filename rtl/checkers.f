@@ -13,6 +13,7 @@ rtl/checkers/pbr_commit_group_checker.sv
 rtl/checkers/pbr_static_check_checker.sv
 rtl/checkers/pbr_order_book_checker.sv
 rtl/checkers/pbr_ram_1r1w_checker.sv
+rtl/checkers/pbr_ram_flops_checker.sv
 rtl/checkers/pbr_reference_checker.sv
 rtl/checkers/pbr_sequencer_formal_props.sv
 rtl/checkers/pbr_response_formal_props.sv

@@ -5,6 +5,7 @@ rtl/pbr_cfg_if.sv
 rtl/pbr_eb2.sv
 rtl/pbr_fifo.sv
 rtl/pbr_ram_1r1w.sv
+rtl/pbr_ram_flops.sv
 rtl/pbr_sync.sv
 rtl/pbr_ingress.sv
 rtl/pbr_report_ingest.sv

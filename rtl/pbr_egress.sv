@@ -4,7 +4,9 @@
 
 module pbr_egress
   import pbr_pkg::*;
-(
+#(
+    parameter int unsigned BUFFER_BEATS = PAYLOAD_BEATS
+) (
     input logic clk,
     input logic rst_n,
 
@@ -74,7 +76,8 @@ module pbr_egress
     assign payload[p].ready = payload_ready[p];
 
     pbr_egress_port #(
-        .LANES(LANES)
+        .BUFFER_BEATS(BUFFER_BEATS),
+        .LANES       (LANES)
     ) u_port (
         .clk            (clk),
         .rst_n          (rst_n),

@@ -5,8 +5,8 @@
 module pbr_egress_port
   import pbr_pkg::*;
 #(
-    parameter int unsigned FRAME_SLOTS = PAYLOAD_BEATS / BEATS_SHORT,
-    parameter int unsigned LANES       = 2
+    parameter int unsigned BUFFER_BEATS = PAYLOAD_BEATS,
+    parameter int unsigned LANES        = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -33,83 +33,130 @@ module pbr_egress_port
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
-  localparam int unsigned BEAT_IDX_W = $clog2(PAYLOAD_BEATS);
-  localparam int unsigned BEAT_PTR_W = BEAT_IDX_W + 1;
-  localparam int unsigned SLOT_IDX_W = $clog2(FRAME_SLOTS);
-  localparam int unsigned SLOT_PTR_W = SLOT_IDX_W + 1;
-  localparam int unsigned FRAME_POS_W = $clog2(BEATS_LONG);
+  localparam int unsigned FRAME_SLOTS = BUFFER_BEATS / BEATS_SHORT;
+  localparam int unsigned BEAT_INDEX_W = $clog2(BUFFER_BEATS);
+  localparam int unsigned BEAT_PTR_W = BEAT_INDEX_W + 1;
+  localparam int unsigned SLOT_INDEX_W = $clog2(FRAME_SLOTS);
+  localparam int unsigned SLOT_PTR_W = SLOT_INDEX_W + 1;
+  localparam int unsigned FRAME_POSITION_W = $clog2(BEATS_LONG);
+
+  if (BUFFER_BEATS < BEATS_LONG || (BUFFER_BEATS & (BUFFER_BEATS - 1)) != 0) begin : g_bad_depth
+    $error("the payload buffer must be a power of two of at least one long frame");
+  end
 
   // ---------------------------------------------------------------------------
   // Storage
   // ---------------------------------------------------------------------------
-  // Storage is not reset, the pointers say what is valid
-  logic [     AXIS_W-1:0] beats         [PAYLOAD_BEATS];
-  logic [  SESSION_W-1:0] slot_session  [  FRAME_SLOTS];
-  logic [FRAME_POS_W-1:0] slot_last     [  FRAME_SLOTS];
-  logic                   slot_approve  [  FRAME_SLOTS];
-  logic [FRAME_SLOTS-1:0] slot_retired;
+  // Beats and slot fields sit in flop-array RAMs that are not reset, and the
+  // pointers say what is valid. Slot reads are at the dispatch slot (port 0)
+  // and at the following or head slot (port 1).
+  localparam int unsigned READ_HERE = 0;
+  localparam int unsigned READ_OTHER = 1;
+  localparam int unsigned SLOT_READS = 2;
+
+  logic [     FRAME_SLOTS-1:0] slot_retired;
 
   // Frames are kept in arrival order. Slot pointers run tail (next to close),
   // decide (next verdict), dispatch (next to send or drop) and head (oldest
   // not yet retired). Pointers carry a wrap bit and wrap naturally, so both
   // depths must be powers of two.
-  logic [ BEAT_PTR_W-1:0] write_ptr;
-  logic [ BEAT_PTR_W-1:0] free_ptr;
-  logic [ BEAT_PTR_W-1:0] dispatch_addr;
-  logic [ SLOT_PTR_W-1:0] tail_ptr;
-  logic [ SLOT_PTR_W-1:0] decide_ptr;
-  logic [ SLOT_PTR_W-1:0] dispatch_ptr;
-  logic [ SLOT_PTR_W-1:0] head_ptr;
-  logic                   open;
-  logic [FRAME_POS_W-1:0] open_pos;
+  logic [      BEAT_PTR_W-1:0] write_ptr;
+  logic [      BEAT_PTR_W-1:0] free_ptr;
+  logic [      BEAT_PTR_W-1:0] dispatch_addr;
+  logic [      SLOT_PTR_W-1:0] tail_ptr;
+  logic [      SLOT_PTR_W-1:0] decide_ptr;
+  logic [      SLOT_PTR_W-1:0] dispatch_ptr;
+  logic [      SLOT_PTR_W-1:0] head_ptr;
+  logic                        open;
+  logic [FRAME_POSITION_W-1:0] open_position;
 
   // ---------------------------------------------------------------------------
   // Write side
   // ---------------------------------------------------------------------------
-  logic                   write_fire;
-  logic [FRAME_POS_W-1:0] write_pos;
-  logic [ SLOT_IDX_W-1:0] tail_slot;
-  logic [ BEAT_PTR_W-1:0] beats_used;
-  logic [ SLOT_PTR_W-1:0] frames_held;
-  logic                   frame_start;
-  logic [  SESSION_W-1:0] start_session;
+  logic                        write_fire;
+  logic [FRAME_POSITION_W-1:0] write_position;
+  logic [    SLOT_INDEX_W-1:0] tail_slot;
+  logic [      BEAT_PTR_W-1:0] beats_used;
+  logic [      SLOT_PTR_W-1:0] frames_held;
+  logic                        frame_start;
+  logic [       SESSION_W-1:0] start_session;
 
   assign beats_used = write_ptr - free_ptr;
   assign frames_held = tail_ptr - head_ptr;
-  assign payload_ready = (beats_used != BEAT_PTR_W'(PAYLOAD_BEATS)) &
+  assign payload_ready = (beats_used != BEAT_PTR_W'(BUFFER_BEATS)) &
                          (open | (frames_held != SLOT_PTR_W'(FRAME_SLOTS)));
   assign write_fire = payload_valid & payload_ready;
-  assign write_pos = open ? open_pos : '0;
-  assign tail_slot = tail_ptr[SLOT_IDX_W-1:0];
+  assign write_position = open ? open_position : '0;
+  assign tail_slot = tail_ptr[SLOT_INDEX_W-1:0];
   assign frame_start = write_fire & ~open;
   assign start_session = payload_data.data[B0_SESSION_LSB+:SESSION_W];
 
-  always_ff @(posedge clk) begin
-    if (write_fire) begin
-      beats[write_ptr[BEAT_IDX_W-1:0]] <= payload_data.data;
-      if (!open) begin
-        slot_session[tail_slot] <= start_session;
-      end
-      if (payload_data.last) begin
-        slot_last[tail_slot] <= write_pos;
-      end
-    end
-  end
+  // RAM read ports
+  logic [LANES-1:0][BEAT_INDEX_W-1:0] beat_read_addr;
+  logic [LANES-1:0][AXIS_W-1:0] beat_read_data;
+  logic [SLOT_READS-1:0][SLOT_INDEX_W-1:0] session_read_slot;
+  logic [SLOT_READS-1:0][SESSION_W-1:0] session_read;
+  logic [SLOT_READS-1:0][SLOT_INDEX_W-1:0] last_read_slot;
+  logic [SLOT_READS-1:0][FRAME_POSITION_W-1:0] last_read;
+  logic [SLOT_READS-1:0][SLOT_INDEX_W-1:0] approve_read_slot;
+  logic [SLOT_READS-1:0] approve_read;
+
+  pbr_ram_flops #(
+      .DEPTH     (BUFFER_BEATS),
+      .WIDTH     (AXIS_W),
+      .READ_PORTS(LANES)
+  ) u_beats (
+      .clk  (clk),
+      .we   (write_fire),
+      .waddr(write_ptr[BEAT_INDEX_W-1:0]),
+      .wdata(payload_data.data),
+      .re   ('1),
+      .raddr(beat_read_addr),
+      .rdata(beat_read_data)
+  );
+
+  pbr_ram_flops #(
+      .DEPTH     (FRAME_SLOTS),
+      .WIDTH     (SESSION_W),
+      .READ_PORTS(SLOT_READS)
+  ) u_slot_session (
+      .clk  (clk),
+      .we   (frame_start),
+      .waddr(tail_slot),
+      .wdata(start_session),
+      .re   ('1),
+      .raddr(session_read_slot),
+      .rdata(session_read)
+  );
+
+  pbr_ram_flops #(
+      .DEPTH     (FRAME_SLOTS),
+      .WIDTH     (FRAME_POSITION_W),
+      .READ_PORTS(SLOT_READS)
+  ) u_slot_last (
+      .clk  (clk),
+      .we   (write_fire & payload_data.last),
+      .waddr(tail_slot),
+      .wdata(write_position),
+      .re   ('1),
+      .raddr(last_read_slot),
+      .rdata(last_read)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      write_ptr <= '0;
-      tail_ptr  <= '0;
-      open      <= 1'b0;
-      open_pos  <= '0;
+      write_ptr     <= '0;
+      tail_ptr      <= '0;
+      open          <= 1'b0;
+      open_position <= '0;
     end else if (write_fire) begin
       write_ptr <= write_ptr + 1'b1;
       if (payload_data.last) begin
         tail_ptr <= tail_ptr + 1'b1;
         open     <= 1'b0;
       end else begin
-        open     <= 1'b1;
-        open_pos <= write_pos + 1'b1;
+        open          <= 1'b1;
+        open_position <= write_position + 1'b1;
       end
     end
   end
@@ -117,11 +164,19 @@ module pbr_egress_port
   // ---------------------------------------------------------------------------
   // Verdict slots
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
-    if (verdict_hit) begin
-      slot_approve[decide_ptr[SLOT_IDX_W-1:0]] <= verdict_approve;
-    end
-  end
+  pbr_ram_flops #(
+      .DEPTH     (FRAME_SLOTS),
+      .WIDTH     (1),
+      .READ_PORTS(SLOT_READS)
+  ) u_slot_approve (
+      .clk  (clk),
+      .we   (verdict_hit),
+      .waddr(decide_ptr[SLOT_INDEX_W-1:0]),
+      .wdata(verdict_approve),
+      .re   ('1),
+      .raddr(approve_read_slot),
+      .rdata(approve_read)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -134,27 +189,27 @@ module pbr_egress_port
   // ---------------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------------
-  logic [SLOT_IDX_W-1:0]                  dispatch_slot;
-  logic                                   dispatch_closed;
-  logic                                   dispatch_undecided;
-  logic                                   dispatch_fresh;
-  logic                                   dispatch_approved;
-  logic                                   dispatch_rejected;
-  logic [BEAT_PTR_W-1:0]                  next_addr;
-  logic                                   drop;
-  logic                                   advance;
-  logic [N_SESSIONS-1:0]                  dispatch_session_q;
-  logic                                   dispatch_approve_q;
+  logic [SLOT_INDEX_W-1:0]                       dispatch_slot;
+  logic                                          dispatch_closed;
+  logic                                          dispatch_undecided;
+  logic                                          dispatch_fresh;
+  logic                                          dispatch_approved;
+  logic                                          dispatch_rejected;
+  logic [  BEAT_PTR_W-1:0]                       next_addr;
+  logic                                          drop;
+  logic                                          advance;
+  logic [  N_SESSIONS-1:0]                       dispatch_session_q;
+  logic                                          dispatch_approve_q;
 
-  logic [     LANES-1:0]                  lane_busy;
-  logic [     LANES-1:0]                  lane_free;
-  logic [     LANES-1:0][ SLOT_IDX_W-1:0] lane_slot;
-  logic [     LANES-1:0][ BEAT_PTR_W-1:0] lane_addr;
-  logic [     LANES-1:0][FRAME_POS_W-1:0] lane_pos;
-  logic [     LANES-1:0][FRAME_POS_W-1:0] lane_end;
+  logic [       LANES-1:0]                       lane_busy;
+  logic [       LANES-1:0]                       lane_free;
+  logic [       LANES-1:0][    SLOT_INDEX_W-1:0] lane_slot;
+  logic [       LANES-1:0][      BEAT_PTR_W-1:0] lane_addr;
+  logic [       LANES-1:0][FRAME_POSITION_W-1:0] lane_position;
+  logic [       LANES-1:0][FRAME_POSITION_W-1:0] lane_end;
 
-  assign dispatch_slot = dispatch_ptr[SLOT_IDX_W-1:0];
-  assign next_addr = dispatch_addr + BEAT_PTR_W'(slot_last[dispatch_slot]) + 1'b1;
+  assign dispatch_slot = dispatch_ptr[SLOT_INDEX_W-1:0];
+  assign next_addr = dispatch_addr + BEAT_PTR_W'(last_read[READ_HERE]) + 1'b1;
 
   // A verdict for an undecided frame is used in the cycle it arrives
   assign dispatch_fresh = verdict_hit & dispatch_undecided;
@@ -189,31 +244,36 @@ module pbr_egress_port
   // The session and verdict of the dispatch frame are kept in registers,
   // loaded from this slot or the following one with the writes of this cycle
   // bypassed. That keeps the slot multiplexers off the grant path.
-  logic [SLOT_IDX_W-1:0] following_slot;
-  logic [SLOT_IDX_W-1:0] decide_slot;
-  logic [ SESSION_W-1:0] session_here;
-  logic [ SESSION_W-1:0] session_following;
-  logic [N_SESSIONS-1:0] onehot_here;
-  logic [N_SESSIONS-1:0] onehot_following;
-  logic                  approve_here;
-  logic                  approve_following;
+  logic [SLOT_INDEX_W-1:0] following_slot;
+  logic [SLOT_INDEX_W-1:0] decide_slot;
+  logic [   SESSION_W-1:0] session_here;
+  logic [   SESSION_W-1:0] session_following;
+  logic [  N_SESSIONS-1:0] onehot_here;
+  logic [  N_SESSIONS-1:0] onehot_following;
+  logic                    approve_here;
+  logic                    approve_following;
 
   assign following_slot = dispatch_slot + 1'b1;
-  assign decide_slot = decide_ptr[SLOT_IDX_W-1:0];
+  assign decide_slot = decide_ptr[SLOT_INDEX_W-1:0];
+
+  assign session_read_slot[READ_HERE] = dispatch_slot;
+  assign session_read_slot[READ_OTHER] = following_slot;
+  assign approve_read_slot[READ_HERE] = dispatch_slot;
+  assign approve_read_slot[READ_OTHER] = following_slot;
 
   assign session_here = (frame_start && tail_slot == dispatch_slot) ? start_session :
-                                                                     slot_session[dispatch_slot];
+                                                                     session_read[READ_HERE];
   assign session_following = (frame_start && tail_slot == following_slot) ? start_session :
-                                                                           slot_session[following_slot];
+                                                                           session_read[READ_OTHER];
   for (genvar s = 0; s < N_SESSIONS; s++) begin : g_session
     assign onehot_here[s]      = (session_here == SESSION_W'(s));
     assign onehot_following[s] = (session_following == SESSION_W'(s));
   end
 
   assign approve_here = (verdict_hit && decide_slot == dispatch_slot) ? verdict_approve :
-                                                                        slot_approve[dispatch_slot];
+                                                                        approve_read[READ_HERE];
   assign approve_following = (verdict_hit && decide_slot == following_slot) ? verdict_approve :
-                                                                             slot_approve[following_slot];
+                                                                             approve_read[READ_OTHER];
 
   // Pointer compares for the dispatch frame, taken one cycle ahead
   logic [SLOT_PTR_W-1:0] decide_next;
@@ -250,31 +310,30 @@ module pbr_egress_port
   // ---------------------------------------------------------------------------
   // An idle lane reads the first beat of the frame at the dispatch pointer
   for (genvar l = 0; l < LANES; l++) begin : g_lane
-    logic [BEAT_IDX_W-1:0] read_addr;
-
-    assign read_addr = lane_busy[l] ? lane_addr[l][BEAT_IDX_W-1:0] : dispatch_addr[BEAT_IDX_W-1:0];
-    assign lane_data[l] = beats[read_addr];
-    assign lane_last[l] = lane_busy[l] ? (lane_pos[l] == lane_end[l]) :
-                                         (slot_last[dispatch_slot] == '0);
+    assign beat_read_addr[l] = lane_busy[l] ? lane_addr[l][BEAT_INDEX_W-1:0] :
+                                              dispatch_addr[BEAT_INDEX_W-1:0];
+    assign lane_data[l] = beat_read_data[l];
+    assign lane_last[l] = lane_busy[l] ? (lane_position[l] == lane_end[l]) :
+                                         (last_read[READ_HERE] == '0);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         lane_busy[l] <= 1'b0;
         lane_slot[l] <= '0;
         lane_addr[l] <= '0;
-        lane_pos[l]  <= '0;
-        lane_end[l]  <= '0;
+        lane_position[l] <= '0;
+        lane_end[l] <= '0;
       end else if (take[l]) begin
         if (!lane_busy[l]) begin
           lane_busy[l] <= ~lane_last[l];
           lane_slot[l] <= dispatch_slot;
           lane_addr[l] <= dispatch_addr + 1'b1;
-          lane_pos[l]  <= FRAME_POS_W'(1);
-          lane_end[l]  <= slot_last[dispatch_slot];
+          lane_position[l] <= FRAME_POSITION_W'(1);
+          lane_end[l] <= last_read[READ_HERE];
         end else begin
           lane_busy[l] <= ~lane_last[l];
           lane_addr[l] <= lane_addr[l] + 1'b1;
-          lane_pos[l]  <= lane_pos[l] + 1'b1;
+          lane_position[l] <= lane_position[l] + 1'b1;
         end
       end
     end
@@ -287,7 +346,10 @@ module pbr_egress_port
   // and the head walks over flagged frames one per cycle to free the space
   logic head_retire;
 
-  assign head_retire = (head_ptr != dispatch_ptr) & slot_retired[head_ptr[SLOT_IDX_W-1:0]];
+  assign last_read_slot[READ_HERE] = dispatch_slot;
+  assign last_read_slot[READ_OTHER] = head_ptr[SLOT_INDEX_W-1:0];
+
+  assign head_retire = (head_ptr != dispatch_ptr) & slot_retired[head_ptr[SLOT_INDEX_W-1:0]];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -313,7 +375,7 @@ module pbr_egress_port
       free_ptr <= '0;
     end else if (head_retire) begin
       head_ptr <= head_ptr + 1'b1;
-      free_ptr <= free_ptr + BEAT_PTR_W'(slot_last[head_ptr[SLOT_IDX_W-1:0]]) + 1'b1;
+      free_ptr <= free_ptr + BEAT_PTR_W'(last_read[READ_OTHER]) + 1'b1;
     end
   end
 

@@ -5,33 +5,34 @@
 module pbr_egress_port_checker
   import pbr_pkg::*;
 #(
-    parameter int unsigned FRAME_SLOTS = 16,
-    parameter int unsigned LANES       = 2,
-    parameter int unsigned BEAT_PTR_W  = 7,
-    parameter int unsigned SLOT_PTR_W  = 5,
-    parameter int unsigned FRAME_POS_W = 3
+    parameter int unsigned BUFFER_BEATS     = 64,
+    parameter int unsigned FRAME_SLOTS      = 16,
+    parameter int unsigned LANES            = 2,
+    parameter int unsigned BEAT_PTR_W       = 7,
+    parameter int unsigned SLOT_PTR_W       = 5,
+    parameter int unsigned FRAME_POSITION_W = 3
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    payload_valid,
-    input logic                    payload_ready,
-    input beat_t                   payload_data,
-    input logic                    write_fire,
-    input logic  [FRAME_POS_W-1:0] write_pos,
-    input logic  [ BEAT_PTR_W-1:0] beats_used,
-    input logic  [ SLOT_PTR_W-1:0] tail_ptr,
-    input logic  [ SLOT_PTR_W-1:0] decide_ptr,
-    input logic  [ SLOT_PTR_W-1:0] dispatch_ptr,
-    input logic  [ SLOT_PTR_W-1:0] head_ptr,
-    input logic                    verdict_hit,
-    input logic                    offer,
-    input logic  [      LANES-1:0] offer_lane,
-    input logic                    drop,
-    input logic  [      LANES-1:0] take,
-    input logic  [      LANES-1:0] lane_busy,
-    input logic                    start,
-    input logic                    dispatch_closed,
-    input logic                    dispatch_undecided
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         payload_valid,
+    input logic                         payload_ready,
+    input beat_t                        payload_data,
+    input logic                         write_fire,
+    input logic  [FRAME_POSITION_W-1:0] write_position,
+    input logic  [      BEAT_PTR_W-1:0] beats_used,
+    input logic  [      SLOT_PTR_W-1:0] tail_ptr,
+    input logic  [      SLOT_PTR_W-1:0] decide_ptr,
+    input logic  [      SLOT_PTR_W-1:0] dispatch_ptr,
+    input logic  [      SLOT_PTR_W-1:0] head_ptr,
+    input logic                         verdict_hit,
+    input logic                         offer,
+    input logic  [           LANES-1:0] offer_lane,
+    input logic                         drop,
+    input logic  [           LANES-1:0] take,
+    input logic  [           LANES-1:0] lane_busy,
+    input logic                         start,
+    input logic                         dispatch_closed,
+    input logic                         dispatch_undecided
 );
 
   logic [SLOT_PTR_W-1:0] frames_held;
@@ -58,7 +59,7 @@ module pbr_egress_port_checker
 
   property p_frame_length;
     @(posedge clk) disable iff (!rst_n)
-      write_fire && write_pos == FRAME_POS_W'(BEATS_LONG - 1) |-> payload_data.last;
+      write_fire && write_position == FRAME_POSITION_W'(BEATS_LONG - 1) |-> payload_data.last;
   endproperty
   a_frame_length :
   assert property (p_frame_length);
@@ -67,7 +68,7 @@ module pbr_egress_port_checker
   // Buffer bounds
   // ---------------------------------------------------------------------------
   property p_beats_bound;
-    @(posedge clk) disable iff (!rst_n) beats_used <= BEAT_PTR_W'(PAYLOAD_BEATS);
+    @(posedge clk) disable iff (!rst_n) beats_used <= BEAT_PTR_W'(BUFFER_BEATS);
   endproperty
   a_beats_bound :
   assert property (p_beats_bound);
@@ -143,11 +144,12 @@ module pbr_egress_port_checker
 endmodule
 
 bind pbr_egress_port pbr_egress_port_checker #(
-    .FRAME_SLOTS(FRAME_SLOTS),
-    .LANES      (LANES),
-    .BEAT_PTR_W (BEAT_PTR_W),
-    .SLOT_PTR_W (SLOT_PTR_W),
-    .FRAME_POS_W(FRAME_POS_W)
+    .BUFFER_BEATS    (BUFFER_BEATS),
+    .FRAME_SLOTS     (FRAME_SLOTS),
+    .LANES           (LANES),
+    .BEAT_PTR_W      (BEAT_PTR_W),
+    .SLOT_PTR_W      (SLOT_PTR_W),
+    .FRAME_POSITION_W(FRAME_POSITION_W)
 ) u_pbr_egress_port_checker (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -155,7 +157,7 @@ bind pbr_egress_port pbr_egress_port_checker #(
     .payload_ready     (payload_ready),
     .payload_data      (payload_data),
     .write_fire        (write_fire),
-    .write_pos         (write_pos),
+    .write_position    (write_position),
     .beats_used        (beats_used),
     .tail_ptr          (tail_ptr),
     .decide_ptr        (decide_ptr),

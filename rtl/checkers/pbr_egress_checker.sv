@@ -5,26 +5,33 @@
 module pbr_egress_checker
   import pbr_pkg::*;
 #(
+    parameter int unsigned BUFFER_BEATS   = 64,
     parameter int unsigned LANES          = 2,
     // Session beats are packed as tid, last and data from the top bit down
     parameter int unsigned SESSION_BEAT_W = TID_W + 1 + AXIS_W
 ) (
-    input logic                                         clk,
-    input logic                                         rst_n,
-    input logic                                         verdict_valid,
-    input logic                                         verdict_ready,
-    input logic [       N_PORTS-1:0]                    offer,
-    input logic [       N_PORTS-1:0][   N_SESSIONS-1:0] offer_session,
-    input logic [ N_PORTS*LANES-1:0]                    take,
-    input logic [    N_SESSIONS-1:0][N_PORTS*LANES-1:0] select,
-    input logic [    N_SESSIONS-1:0]                    write,
-    input logic [SESSION_BEAT_W-1:0]                    write_beat   [N_SESSIONS],
-    input logic [    N_SESSIONS-1:0]                    m_tvalid,
-    input logic [    N_SESSIONS-1:0]                    m_tready,
-    input logic [    N_SESSIONS-1:0][       AXIS_W-1:0] m_tdata,
-    input logic [    N_SESSIONS-1:0][  AXIS_KEEP_W-1:0] m_tkeep,
-    input logic [    N_SESSIONS-1:0]                    m_tlast,
-    input logic [    N_SESSIONS-1:0][        TID_W-1:0] m_tid
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input logic     [       N_PORTS-1:0]                    payload_valid,
+    input logic     [       N_PORTS-1:0]                    payload_ready,
+    input beat_t    [       N_PORTS-1:0]                    payload_data,
+    input logic                                             verdict_valid,
+    input logic                                             verdict_ready,
+    input op_kind_e                                         verdict_kind,
+    input logic     [        PORT_W-1:0]                    verdict_port,
+    input logic                                             verdict_approve,
+    input logic     [       N_PORTS-1:0]                    offer,
+    input logic     [       N_PORTS-1:0][   N_SESSIONS-1:0] offer_session,
+    input logic     [ N_PORTS*LANES-1:0]                    take,
+    input logic     [    N_SESSIONS-1:0][N_PORTS*LANES-1:0] select,
+    input logic     [    N_SESSIONS-1:0]                    write,
+    input logic     [SESSION_BEAT_W-1:0]                    write_beat     [N_SESSIONS],
+    input logic     [    N_SESSIONS-1:0]                    m_tvalid,
+    input logic     [    N_SESSIONS-1:0]                    m_tready,
+    input logic     [    N_SESSIONS-1:0][       AXIS_W-1:0] m_tdata,
+    input logic     [    N_SESSIONS-1:0][  AXIS_KEEP_W-1:0] m_tkeep,
+    input logic     [    N_SESSIONS-1:0]                    m_tlast,
+    input logic     [    N_SESSIONS-1:0][        TID_W-1:0] m_tid
 );
 
   // Port of a one-hot port lane select
@@ -133,25 +140,310 @@ module pbr_egress_checker
     assert property (p_keep_all);
   end
 
+  // ---------------------------------------------------------------------------
+  // Message order and loss
+  // ---------------------------------------------------------------------------
+  // These are the properties of the egress proof, here on every frame of
+  // the run. Each port follows one frame at a time, the next to arrive once
+  // the previous one is done, and a frame is found on its session by
+  // counting the approved messages of its port that are ahead of it.
+  localparam int unsigned FRAME_SLOTS = BUFFER_BEATS / BEATS_SHORT;
+  localparam int unsigned OUT_SLOTS = 2;
+  localparam int unsigned COUNT_W = $clog2(FRAME_SLOTS + OUT_SLOTS + 1) + 1;
+  localparam int unsigned BEAT_W = $clog2(BEATS_LONG);
+  localparam int unsigned LENGTH_W = BEAT_W + 1;
+  // Each frame ahead of the followed one and the frame itself start after at
+  // most one message of every port on their session, and then it takes its
+  // own beats
+  localparam int unsigned WAIT_BOUND = FRAME_SLOTS * (N_PORTS * BEATS_LONG + 2) + BEATS_LONG;
+  localparam int unsigned WAIT_W = $clog2(WAIT_BOUND + 2);
+
+  typedef struct packed {
+    logic                 session_ok;
+    logic [SESSION_W-1:0] session;
+  } frame_t;
+
+  typedef enum logic [2:0] {
+    TRACK_IDLE,
+    TRACK_ARRIVING,
+    TRACK_UNDECIDED,
+    TRACK_QUEUED,
+    TRACK_SENDING
+  } track_e;
+
+  logic                                               frame_verdict;
+  logic [   N_PORTS-1:0]                              verdict_for;
+  logic [   N_PORTS-1:0][N_SESSIONS-1:0]              approved_for;
+  logic [   N_PORTS-1:0][N_SESSIONS-1:0][COUNT_W-1:0] outstanding;
+  logic [N_SESSIONS-1:0]                              out_fire;
+  logic [N_SESSIONS-1:0]                              in_message;
+  logic [N_SESSIONS-1:0]                              message_start;
+  logic [   N_PORTS-1:0][N_SESSIONS-1:0]              start_from;
+
+  assign frame_verdict = verdict_valid && verdict_ready
+                      && verdict_kind inside {OP_NEW, OP_CANCEL, OP_REPLACE, OP_MALFORMED};
+  assign out_fire = m_tvalid & m_tready;
+  assign message_start = out_fire & ~in_message;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_message <= '0;
+    end else begin
+      for (int s = 0; s < N_SESSIONS; s++) begin
+        if (out_fire[s]) in_message[s] <= !m_tlast[s];
+      end
+    end
+  end
+
+  for (genvar p = 0; p < N_PORTS; p++) begin : g_order
+    logic                   payload_fire;
+    logic                   first_beat;
+    logic   [   BEAT_W-1:0] beat_count;
+    frame_t                 open_frame;
+    frame_t                 arriving;
+    frame_t [FRAME_SLOTS:0] waiting;
+    logic   [  COUNT_W-1:0] waiting_count;
+    logic                   push;
+    logic                   pop;
+    logic   [          7:0] session_byte;
+
+    // Followed frame
+    track_e                 track_state;
+    logic   [SESSION_W-1:0] track_session;
+    logic   [ LENGTH_W-1:0] track_length;
+    logic   [   AXIS_W-1:0] track_beats    [BEATS_LONG];
+    logic   [  COUNT_W-1:0] track_queued;
+    logic   [  COUNT_W-1:0] track_ahead;
+    logic   [   BEAT_W-1:0] track_sent;
+    logic   [   WAIT_W-1:0] track_wait;
+    logic                   track_ready;
+    logic                   track_starts;
+    logic                   track_beat;
+    logic   [   BEAT_W-1:0] track_position;
+
+    // Frames in
+    assign payload_fire = payload_valid[p] && payload_ready[p];
+    assign first_beat   = payload_fire && beat_count == '0;
+    assign session_byte = payload_data[p].data[B0_SESSION_LSB+:8];
+    always_comb begin
+      arriving = open_frame;
+      if (first_beat) begin
+        arriving.session_ok = session_byte < 8'(N_SESSIONS);
+        arriving.session    = session_byte[SESSION_W-1:0];
+      end
+    end
+
+    assign push = payload_fire && payload_data[p].last;
+    assign verdict_for[p] = frame_verdict && verdict_port == PORT_W'(p);
+    assign pop = verdict_for[p];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        beat_count <= '0;
+        open_frame <= '0;
+      end else if (payload_fire) begin
+        beat_count <= payload_data[p].last ? '0 : beat_count + 1'b1;
+        open_frame <= arriving;
+      end
+    end
+
+    // Closed frames waiting for their verdicts, oldest first
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        waiting       <= '0;
+        waiting_count <= '0;
+      end else begin
+        if (pop) begin
+          for (int slot = 0; slot < FRAME_SLOTS; slot++) waiting[slot] <= waiting[slot+1];
+        end
+        if (push) begin
+          for (int slot = 0; slot <= FRAME_SLOTS; slot++) begin
+            if (32'(waiting_count) - 32'(pop) == slot) waiting[slot] <= arriving;
+          end
+        end
+        waiting_count <= waiting_count + COUNT_W'(push) - COUNT_W'(pop);
+      end
+    end
+
+    // Approved messages per session not yet started
+    for (genvar s = 0; s < N_SESSIONS; s++) begin : g_session
+      assign approved_for[p][s] = pop && verdict_approve && waiting[0].session == SESSION_W'(s);
+      assign start_from[p][s]   = message_start[s] && m_tid[s] == TID_W'(p);
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          outstanding[p][s] <= '0;
+        end else begin
+          outstanding[p][s] <= outstanding[p][s] + COUNT_W'(approved_for[p][s])
+                             - COUNT_W'(start_from[p][s]);
+        end
+      end
+    end
+
+    // Followed frame: arrival, verdict, start behind the messages ahead of
+    // it, then its beats one by one on its session
+    assign track_starts = track_state == TRACK_QUEUED && track_ahead == '0
+                       && start_from[p][track_session];
+    assign track_beat = track_starts || (track_state == TRACK_SENDING && out_fire[track_session]);
+    assign track_position = track_starts ? '0 : track_sent;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        track_state   <= TRACK_IDLE;
+        track_session <= '0;
+        track_length  <= '0;
+        track_queued  <= '0;
+        track_ahead   <= '0;
+        track_sent    <= '0;
+        track_wait    <= '0;
+        track_ready   <= 1'b0;
+      end else begin
+        case (track_state)
+          TRACK_IDLE: begin
+            if (first_beat) begin
+              track_state    <= payload_data[p].last ? TRACK_UNDECIDED : TRACK_ARRIVING;
+              track_session  <= arriving.session;
+              track_length   <= LENGTH_W'(1);
+              track_beats[0] <= payload_data[p].data;
+              track_queued   <= waiting_count - COUNT_W'(pop);
+            end
+          end
+          TRACK_ARRIVING: begin
+            if (payload_fire) begin
+              track_beats[BEAT_W'(track_length)] <= payload_data[p].data;
+              track_length <= track_length + 1'b1;
+              if (payload_data[p].last) track_state <= TRACK_UNDECIDED;
+            end
+            if (pop) track_queued <= track_queued - 1'b1;
+          end
+          TRACK_UNDECIDED: begin
+            if (pop && track_queued != '0) begin
+              track_queued <= track_queued - 1'b1;
+            end else if (pop) begin
+              track_state <= verdict_approve ? TRACK_QUEUED : TRACK_IDLE;
+              track_ahead <= outstanding[p][track_session] - COUNT_W'(start_from[p][track_session]);
+              track_wait <= '0;
+              track_ready <= 1'b1;
+            end
+          end
+          default: begin
+            if (track_state == TRACK_QUEUED && track_ahead != '0
+                && start_from[p][track_session]) begin
+              track_ahead <= track_ahead - 1'b1;
+            end
+            if (track_beat) begin
+              track_sent <= track_position + 1'b1;
+              track_state <= (LENGTH_W'(track_position) == track_length - 1'b1) ? TRACK_IDLE :
+                                                                                TRACK_SENDING;
+            end
+            if (track_wait <= WAIT_W'(WAIT_BOUND)) track_wait <= track_wait + 1'b1;
+            track_ready <= track_ready && m_tready == '1;
+          end
+        endcase
+      end
+    end
+
+    // Upstream contract, assumed by the proof
+    property p_verdict_has_frame;
+      @(posedge clk) disable iff (!rst_n) verdict_for[p] |-> waiting_count != '0;
+    endproperty
+    a_verdict_has_frame :
+    assert property (p_verdict_has_frame);
+
+    property p_approved_session;
+      @(posedge clk) disable iff (!rst_n) verdict_for[p] && verdict_approve |-> waiting[0].session_ok;
+    endproperty
+    a_approved_session :
+    assert property (p_approved_session);
+
+    property p_waiting_bound;
+      @(posedge clk) disable iff (!rst_n) waiting_count <= COUNT_W'(FRAME_SLOTS);
+    endproperty
+    a_waiting_bound :
+    assert property (p_waiting_bound);
+
+    // A message was approved for its session and not yet sent, so none is
+    // rejected, duplicated or moved
+    for (genvar s = 0; s < N_SESSIONS; s++) begin : g_start
+      property p_start_approved;
+        @(posedge clk) disable iff (!rst_n) start_from[p][s] |-> outstanding[p][s] != '0;
+      endproperty
+      a_start_approved :
+      assert property (p_start_approved);
+
+      property p_outstanding_bound;
+        @(posedge clk) disable iff (!rst_n) outstanding[p][s] <= COUNT_W'(FRAME_SLOTS + OUT_SLOTS);
+      endproperty
+      a_outstanding_bound :
+      assert property (p_outstanding_bound);
+    end
+
+    // The followed message is the next of its port on its session, and its
+    // beats follow each other there, whole and ending on its last beat
+    property p_track_tid;
+      @(posedge clk) disable iff (!rst_n) track_beat |-> m_tid[track_session] == TID_W'(p);
+    endproperty
+    a_track_tid :
+    assert property (p_track_tid);
+
+    property p_track_last;
+      @(posedge clk) disable iff (!rst_n)
+        track_beat |-> m_tlast[track_session] == (LENGTH_W'(track_position) == track_length - 1'b1);
+    endproperty
+    a_track_last :
+    assert property (p_track_last);
+
+    property p_track_data;
+      @(posedge clk) disable iff (!rst_n)
+        track_beat |-> m_tdata[track_session] == track_beats[track_position];
+    endproperty
+    a_track_data :
+    assert property (p_track_data);
+
+    // With every session ready since its verdict, it leaves within the bound
+    property p_track_progress;
+      @(posedge clk) disable iff (!rst_n)
+        track_state inside {TRACK_QUEUED, TRACK_SENDING} && track_ready |->
+          track_wait <= WAIT_W'(WAIT_BOUND);
+    endproperty
+    a_track_progress :
+    assert property (p_track_progress);
+  end
+
+  for (genvar s = 0; s < N_SESSIONS; s++) begin : g_start_port
+    property p_start_known_port;
+      @(posedge clk) disable iff (!rst_n) message_start[s] |-> 32'(m_tid[s]) < N_PORTS;
+    endproperty
+    a_start_known_port :
+    assert property (p_start_known_port);
+  end
+
 endmodule
 
 bind pbr_egress pbr_egress_checker #(
+    .BUFFER_BEATS(BUFFER_BEATS),
     .LANES(LANES)
 ) u_pbr_egress_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .verdict_valid(verdict.valid),
-    .verdict_ready(verdict.ready),
-    .offer        (offer),
-    .offer_session(offer_session),
-    .take         (take),
-    .select       (select),
-    .write        (write),
-    .write_beat   (write_beat),
-    .m_tvalid     (m_tvalid),
-    .m_tready     (m_tready),
-    .m_tdata      (m_tdata),
-    .m_tkeep      (m_tkeep),
-    .m_tlast      (m_tlast),
-    .m_tid        (m_tid)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .payload_valid  (payload_valid),
+    .payload_ready  (payload_ready),
+    .payload_data   (payload_data),
+    .verdict_valid  (verdict.valid),
+    .verdict_ready  (verdict.ready),
+    .verdict_kind   (verdict.data.kind),
+    .verdict_port   (verdict.data.port),
+    .verdict_approve(verdict.data.approve),
+    .offer          (offer),
+    .offer_session  (offer_session),
+    .take           (take),
+    .select         (select),
+    .write          (write),
+    .write_beat     (write_beat),
+    .m_tvalid       (m_tvalid),
+    .m_tready       (m_tready),
+    .m_tdata        (m_tdata),
+    .m_tkeep        (m_tkeep),
+    .m_tlast        (m_tlast),
+    .m_tid          (m_tid)
 );

@@ -2,6 +2,11 @@
 // tb_egress.sv : egress switch test with random verdicts and backpressure
 // =============================================================================
 
+// The proof's buffer depth is also run here, from its own file list
+`ifndef TB_EGRESS_BUFFER_BEATS
+`define TB_EGRESS_BUFFER_BEATS PAYLOAD_BEATS
+`endif
+
 module tb_egress;
 
   import pbr_pkg::*;
@@ -45,7 +50,9 @@ module tb_egress;
   assign verdict_c.data  = verdict_data;
   assign verdict_c.ready = 1'b1;
 
-  pbr_egress dut (
+  pbr_egress #(
+      .BUFFER_BEATS(`TB_EGRESS_BUFFER_BEATS)
+  ) dut (
       .clk     (clk),
       .rst_n   (rst_n),
       .payload (payload_c),
@@ -208,14 +215,14 @@ module tb_egress;
     for (int s = 0; s < N_SESSIONS; s++) ready_percent[s] = percent;
   endtask
 
-  task automatic run_phase(input int unsigned payload_pct, input int unsigned verdict_pct,
-                           input int unsigned ready_pct, input int unsigned min_delay,
+  task automatic run_phase(input int unsigned payload_setting, input int unsigned verdict_setting,
+                           input int unsigned ready_setting, input int unsigned min_delay,
                            input int unsigned max_delay, input int unsigned length);
-    payload_percent = payload_pct;
-    verdict_percent = verdict_pct;
+    payload_percent = payload_setting;
+    verdict_percent = verdict_setting;
     delay_min       = min_delay;
     delay_max       = max_delay;
-    set_ready(ready_pct);
+    set_ready(ready_setting);
     repeat (length) @(posedge clk);
   endtask
 

@@ -324,10 +324,13 @@ Egress Switch
 
 ``pbr_egress`` (``u_egress``) holds one ``pbr_egress_port`` per strategy port
 and one ``pbr_egress_arbiter`` and output ``pbr_eb2`` per session. A port
-buffer is a flop array of ``PAYLOAD_BEATS`` (64) beats with 16 frame slots,
-one per four-beat frame, that hold the session, the last beat position, the
-verdict and a retired flag. The frame pointers carry a wrap bit, and both
-depths must be powers of two.
+buffer holds ``BUFFER_BEATS`` beats (a parameter of ``pbr_egress``, which
+defaults to ``PAYLOAD_BEATS``, 64) and one frame slot per four beats. A slot
+holds the session, the last beat position, the verdict and a retired flag.
+The beats, sessions, last positions and verdicts are held in
+``pbr_ram_flops`` arrays (see Memories), and the retired flags are reset
+registers. The frame pointers carry a wrap bit, so the depth must be a power
+of two, and it must hold at least one long frame.
 
 Verdicts reach the egress in issue order, which keeps the arrival order of
 each port. The sync module therefore gives each verdict to the oldest
@@ -414,6 +417,13 @@ because it mapped the order array onto six columns (768 macros) instead of
 seven. The order key at the top of the entry is written but not read back, and
 synthesis removes those bits. The pair ways are the largest group.
 
+The egress port buffers need two combinational read ports, which the
+register-file macros do not have, so they use ``pbr_ram_flops``. This wrapper
+is a flop array with one write port and a set number of read ports, each
+combinational or registered, and it refuses an array of more than 4,096 bits
+at elaboration. A read of the word being written returns the old word. At
+the default build each beat array is 64 by 64 bits.
+
 Some tables are kept in flops outside the wrapper, because they need several
 read ports, a CAM compare or a reset value. The table gives their sizes at the
 default build.
@@ -428,7 +438,6 @@ Lot classes                    ``pbr_divisibility``     16    70
 Account kill bits              ``pbr_static_check``     1,024 1
 Session throttle parameters    ``pbr_throttle``         4     105
 Session throttle times         ``pbr_throttle``         4     128
-Payload beats (per port)       ``pbr_egress_port``      64    64
 ============================== ======================== ===== =====
 
 Parameters and Options

@@ -870,6 +870,19 @@ module pbr_egress_formal
     end
   end
 
+  // Reachability, checked in cover mode
+  if (JOB == JOB_ORDER) begin : g_reach
+    always_ff @(posedge clk) begin
+      if (started && rst_n) begin
+        c_track_left : cover (track_state == TRACK_DONE && track_approved && track_length == 4'd8);
+        c_track_dropped : cover (track_state == TRACK_DONE && !track_approved && second_state);
+        c_second_after :
+        cover (out_second[track_session] && track_state == TRACK_DONE && track_approved);
+        c_both_lanes : cover (dut.g_port[0].u_port.lane_busy == '1 && track_live);
+      end
+    end
+  end
+
   if (JOB == JOB_PROGRESS) begin : g_progress
     always_ff @(posedge clk) begin
       if (started && rst_n) begin

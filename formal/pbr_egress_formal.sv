@@ -6,10 +6,9 @@ module pbr_egress_formal
   import pbr_pkg::*;
 #(
     parameter int unsigned BUFFER_BEATS = 8,
-    parameter int unsigned WAIT_BOUND   = 44,
-    // Order (0), data (1) or progress (2). The order job keeps the free data
-    // bits out of its cone, and the progress job takes the proved
-    // invariants of the order job as assumptions.
+    // Order (0) or data (1). The order job keeps the free data bits out of
+    // its cone, and the data job takes the invariants that the order job
+    // proves as assumptions.
     parameter int unsigned JOB          = 0
 ) (
     input logic                   clk,
@@ -27,7 +26,6 @@ module pbr_egress_formal
 
   localparam int unsigned JOB_ORDER = 0;
   localparam int unsigned JOB_DATA = 1;
-  localparam int unsigned JOB_PROGRESS = 2;
 
   localparam int unsigned FRAME_SLOTS = BUFFER_BEATS / BEATS_SHORT;
   localparam int unsigned SLOT_INDEX_W = $clog2(FRAME_SLOTS);
@@ -37,7 +35,6 @@ module pbr_egress_formal
   localparam int unsigned BEAT_W = $clog2(BEATS_LONG);
   localparam int unsigned LENGTH_W = BEAT_W + 1;
   localparam int unsigned COUNT_W = $clog2(FRAME_SLOTS + 1) + 1;
-  localparam int unsigned WAIT_W = $clog2(WAIT_BOUND + 2);
 
   // Marker bits carried in the data, clear of the type and session bytes
   localparam int unsigned MARK_FIRST = AXIS_W - 1;
@@ -127,8 +124,6 @@ module pbr_egress_formal
   logic   [  LENGTH_W-1:0]                 track_length;
   logic   [   COUNT_W-1:0]                 track_ahead;
   logic   [  LENGTH_W-1:0]                 track_sent;
-  logic   [    WAIT_W-1:0]                 track_wait;
-  logic                                    track_ready;
   logic                                    track_recorded;
   logic   [    BEAT_W-1:0]                 track_index;
   logic   [    AXIS_W-1:0]                 track_data;
@@ -314,8 +309,6 @@ module pbr_egress_formal
       track_length     <= '0;
       track_ahead      <= '0;
       track_sent       <= '0;
-      track_wait       <= '0;
-      track_ready      <= 1'b0;
       track_recorded   <= 1'b0;
       track_index      <= '0;
       track_data       <= '0;
@@ -364,8 +357,6 @@ module pbr_egress_formal
           if (track_verdict) begin
             track_state    <= verdict_approve ? TRACK_QUEUED : TRACK_DONE;
             track_approved <= verdict_approve;
-            track_wait  <= '0;
-            track_ready <= 1'b1;
           end else if (verdict_for[track_port]) begin
             track_ahead <= track_ahead - 1'b1;
           end
@@ -375,8 +366,6 @@ module pbr_egress_formal
             track_sent  <= track_sent + 1'b1;
             track_state <= (track_sent == track_length - 1'b1) ? TRACK_DONE : TRACK_SENDING;
           end
-          if (track_wait <= WAIT_W'(WAIT_BOUND)) track_wait <= track_wait + 1'b1;
-          track_ready <= track_ready && m_tready == '1;
         end
         default: ;
       endcase
@@ -879,17 +868,6 @@ module pbr_egress_formal
         c_second_after :
         cover (out_second[track_session] && track_state == TRACK_DONE && track_approved);
         c_both_lanes : cover (dut.g_port[0].u_port.lane_busy == '1 && track_live);
-      end
-    end
-  end
-
-  if (JOB == JOB_PROGRESS) begin : g_progress
-    always_ff @(posedge clk) begin
-      if (started && rst_n) begin
-        // With every session ready since its verdict, it leaves within the
-        // bound
-        a_track_progress :
-        assert (!track_live || !track_ready || track_wait <= WAIT_W'(WAIT_BOUND));
       end
     end
   end

@@ -265,10 +265,12 @@ of its unit. The table lists each registered name.
      - default, min, max
      - Strategy port adapter framing, field bits and hashes against a model,
        with payload backpressure and reset in mid-frame.
-   * - egress_random, egress_random_s2, egress_random_min, egress_random_max
-     - default, min, max
+   * - egress_random, egress_random_s2, egress_random_min, egress_random_max,
+       egress_small, egress_small_layout
+     - default, min, max, layout
      - Egress switch with random verdicts, per-port order, session
        arbitration, a long stall of one session and reset in mid-traffic.
+       The small runs use eight-beat port buffers, as the proof does.
    * - seq_fairness, seq_fairness_min
      - default, min
      - Round-robin spread of at most one between ports under equal load.
@@ -353,6 +355,95 @@ of its unit. The table lists each registered name.
    * - regs_min, regs_default
      - min, default
      - Register header values against the running control unit.
+
+Egress Proof
+============
+
+The egress switch (``pbr_egress``) is proved at two ports, two sessions and
+eight-beat port buffers (two frame slots), with the other sizes of the
+minimum build. The harness (``formal/pbr_egress_formal.sv``) drives the
+payload channels, the verdicts and the session ready signals freely within
+the contract below, which the specification and the decision pipeline give.
+
+* Reset is asserted in the first cycle and may come again at any time.
+* A frame has at most eight beats, because the ingress marks the eighth beat
+  last.
+* A frame verdict (new, cancel, replace or malformed) names a port with a
+  closed frame that has no verdict yet, at least one cycle after its last
+  beat. The pipeline takes nine cycles, so every later offset is covered.
+  Verdicts of reports and control ops carry any port and verdict.
+* The tracked frame is approved only with a session below N_SESSIONS,
+  because any other session fails BAD_SESSION.
+
+One frame of any port is tracked. The egress reads no payload bit except the
+session field of the first beat, so the harness marks every beat of the
+tracked frame in a spare data bit and its position in three more, and marks a
+later frame of the same port in another bit. One beat of the tracked frame,
+chosen freely, is recorded whole for the data job. The table lists the
+properties, the job that proves each and the concurrent assertion in
+``pbr_egress_checker`` that checks it in every simulation.
+
+.. list-table:: Egress proof properties
+   :header-rows: 1
+   :widths: 22 42 14 22
+
+   * - Property
+     - Meaning
+     - Job
+     - Simulation
+   * - a_track_session
+     - A beat of the tracked frame leaves only on its session.
+     - pbr_egress
+     - a_start_approved
+   * - a_track_approved
+     - A beat of the tracked frame leaves only after its approval and before
+       its last beat has left, so a rejected frame never leaves and an
+       approved one leaves at most once.
+     - pbr_egress
+     - a_start_approved
+   * - a_port_order
+     - The later frame of the port does not leave on the tracked frame's
+       session while the tracked frame is pending.
+     - pbr_egress
+     - a_start_approved
+   * - a_track_tid, a_track_position, a_track_last
+     - Its beats carry its port, leave in order, and tlast is set on its
+       last beat only.
+     - pbr_egress
+     - a_track_tid, a_track_data, a_track_last
+   * - a_track_whole
+     - Once its first beat has left, its session carries nothing else until
+       its last beat.
+     - pbr_egress
+     - a_track_data
+   * - a_track_held
+     - Until its last beat has left, it is held in its port buffer or in the
+       output buffer of its session.
+     - pbr_egress
+     - a_track_progress
+   * - a_track_data
+     - Every beat leaves with the data it came in with.
+     - pbr_egress_data
+     - a_track_data
+   * - a_track_progress
+     - With every session ready since its verdict, it leaves within
+       FRAME_SLOTS x (N_PORTS x 8 + 2) + 8 cycles.
+     - none
+     - a_track_progress
+
+In simulation the checker follows one frame of each port at a time and finds
+it on its session by counting the approved messages of its port that are
+ahead of it. The job ``pbr_egress`` is a k-induction of length 3 over the
+strengthening invariants (``h_*``) of the harness, so it is unbounded.
+``pbr_egress_data`` is a k-induction of length 2 that takes those proved
+invariants as assumptions. ``pbr_egress_cover`` shows that a long tracked
+message leaves, a rejected one is dropped, the later frame follows it and
+both lanes of a port are busy.
+
+The progress bound (44 cycles at the proof's sizes) is checked in simulation
+only. A k-induction needs a length past the bound, and neither that nor abc
+pdr closed within the time allowed for a job, so a lost message is excluded
+by ``a_track_held`` but a stalled one is not excluded by any proof.
 
 Corner Cases
 ============

@@ -143,10 +143,11 @@ module pbr_egress_checker
   // ---------------------------------------------------------------------------
   // Message order and loss
   // ---------------------------------------------------------------------------
-  // These are the properties of the egress proof, here on every frame of
-  // the run. Each port follows one frame at a time, the next to arrive once
-  // the previous one is done, and a frame is found on its session by
-  // counting the approved messages of its port that are ahead of it.
+  // These are the properties of the egress proof, here on the frames of
+  // every run, and the progress bound, which is checked here only. Each port
+  // follows one frame at a time, the next to arrive once the previous one is
+  // done, and a frame is found on its session by counting the approved
+  // messages of its port that are ahead of it.
   localparam int unsigned FRAME_SLOTS = BUFFER_BEATS / BEATS_SHORT;
   localparam int unsigned OUT_SLOTS = 2;
   localparam int unsigned COUNT_W = $clog2(FRAME_SLOTS + OUT_SLOTS + 1) + 1;

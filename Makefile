@@ -70,16 +70,19 @@ coverage:
 # -----------------------------------------------------------------------------
 FORMAL_JOBS := $(wildcard formal/*.sby)
 
+# Jobs run side by side. TMPDIR is kept short because the proof engine's
+# ABC hangs on a long one.
+FORMAL_JOBS_PARALLEL ?= $(shell nproc)
+
 formal:
 	@mkdir -p $(OUT)/formal
-	@fail=0; for job in $(notdir $(FORMAL_JOBS)); do \
-	  if (cd formal && timeout 600 sby -f -d ../$(OUT)/formal/$${job%.sby} $$job \
-	        > ../$(OUT)/formal/$${job%.sby}.log 2>&1); then \
+	@printf '%s\n' $(notdir $(FORMAL_JOBS)) | TMPDIR=/tmp xargs -P $(FORMAL_JOBS_PARALLEL) -I{} sh -c '\
+	  job={}; name=$${job%.sby}; \
+	  if (cd formal && timeout 600 sby -f -d ../$(OUT)/formal/$$name $$job > ../$(OUT)/formal/$$name.log 2>&1); then \
 	    echo "formal $$job: pass"; \
 	  else \
-	    echo "formal $$job: FAIL, see $(OUT)/formal/$${job%.sby}.log"; fail=1; \
-	  fi; \
-	done; exit $$fail
+	    echo "formal $$job: FAIL, see $(OUT)/formal/$$name.log"; exit 1; \
+	  fi' || { echo "formal: at least one job failed"; exit 1; }
 
 # -----------------------------------------------------------------------------
 # Deliberate test bugs, applied to copies of the RTL

@@ -199,7 +199,7 @@ module pbr_response_formal
     record_t             stored;
 
     assign slot   = dut.g_port[p].u_buffer.head + PTR_W'(ahead);
-    assign stored = dut.g_port[p].u_buffer.mem[slot];
+    assign stored = dut.g_port[p].u_buffer.u_storage.mem[slot];
 
     always_ff @(posedge clk) begin
       if (started && rst_n) begin

@@ -8,7 +8,7 @@ depth 24
 smtbmc yices
 
 [script]
-read_slang -DPBR_N_PORTS=2 -DPBR_N_SESSIONS=1 -DPBR_N_SYMBOLS=256 -DPBR_N_ACCOUNTS=16 -DPBR_N_ORDERS=1024 -DPBR_N_PAIRS=2048 -DPBR_PRICE_W=32 -DPBR_QTY_W=24 -DPBR_THROTTLE_EN=0 -DPBR_PAIR_LIMIT_EN=0 -DPBR_AUDIT_EN=1 pbr_hash_pkg.sv pbr_pkg.sv pbr_chan_if.sv pbr_eb2.sv pbr_fifo.sv pbr_sequencer.sv pbr_sequencer_formal.sv --top pbr_sequencer_formal
+read_slang -DPBR_N_PORTS=2 -DPBR_N_SESSIONS=1 -DPBR_N_SYMBOLS=256 -DPBR_N_ACCOUNTS=16 -DPBR_N_ORDERS=1024 -DPBR_N_PAIRS=2048 -DPBR_PRICE_W=32 -DPBR_QTY_W=24 -DPBR_THROTTLE_EN=0 -DPBR_PAIR_LIMIT_EN=0 -DPBR_AUDIT_EN=1 pbr_hash_pkg.sv pbr_pkg.sv pbr_chan_if.sv pbr_eb2.sv pbr_ram_flops.sv pbr_fifo.sv pbr_sequencer.sv pbr_sequencer_formal.sv --top pbr_sequencer_formal
 prep -flatten -top pbr_sequencer_formal
 
 [files]
@@ -16,6 +16,7 @@ prep -flatten -top pbr_sequencer_formal
 ../rtl/pbr_pkg.sv
 ../rtl/pbr_chan_if.sv
 ../rtl/pbr_eb2.sv
+../rtl/pbr_ram_flops.sv
 ../rtl/pbr_fifo.sv
 ../rtl/pbr_sequencer.sv
 pbr_sequencer_formal.sv

@@ -340,7 +340,7 @@ module pbr_sequencer_formal
     end
   end
 
-  assign queued = dut.u_report_queue.mem[queue_slot];
+  assign queued = dut.u_report_queue.u_storage.mem[queue_slot];
 
   always_ff @(posedge clk) begin
     if (started && rst_n) begin

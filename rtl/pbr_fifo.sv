@@ -1,5 +1,5 @@
 // =============================================================================
-// pbr_fifo.sv : synchronous FIFO in flops
+// pbr_fifo.sv : synchronous FIFO on the flop-array wrapper
 // =============================================================================
 
 module pbr_fifo #(
@@ -23,7 +23,6 @@ module pbr_fifo #(
 
   localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  T                 mem      [DEPTH];
   logic [PTR_W-1:0] head;
   logic [PTR_W-1:0] tail;
 
@@ -32,7 +31,6 @@ module pbr_fifo #(
 
   assign in_ready  = (count != COUNT_W'(DEPTH));
   assign out_valid = (count != '0);
-  assign out_data  = mem[head];
 
   assign in_fire   = in_valid & in_ready;
   assign out_fire  = out_valid & out_ready;
@@ -53,8 +51,21 @@ module pbr_fifo #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (in_fire) mem[tail] <= in_data;
-  end
+  // Storage
+  pbr_ram_flops #(
+      .DEPTH          (DEPTH),
+      .WIDTH          ($bits(T)),
+      .READ_PORTS     (1),
+      .READ_REGISTERED(1'b0),
+      .ADDR_W         (PTR_W)
+  ) u_storage (
+      .clk  (clk),
+      .we   (in_fire),
+      .waddr(tail),
+      .wdata(in_data),
+      .re   (out_valid),
+      .raddr(head),
+      .rdata(out_data)
+  );
 
 endmodule

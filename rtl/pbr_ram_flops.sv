@@ -15,7 +15,8 @@ module pbr_ram_flops #(
     input logic [ADDR_W-1:0] waddr,
     input logic [ WIDTH-1:0] wdata,
 
-    // Read enables act on registered ports only
+    // Read enables load registered ports. On combinational ports they only
+    // mark the reads whose address the checker holds in range.
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [READ_PORTS-1:0]             re,
     /* verilator lint_on UNUSEDSIGNAL */

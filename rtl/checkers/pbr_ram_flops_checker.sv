@@ -3,10 +3,9 @@
 // =============================================================================
 
 module pbr_ram_flops_checker #(
-    parameter int unsigned DEPTH           = 64,
-    parameter int unsigned READ_PORTS      = 2,
-    parameter bit          READ_REGISTERED = 1'b0,
-    parameter int unsigned ADDR_W          = 6
+    parameter int unsigned DEPTH      = 64,
+    parameter int unsigned READ_PORTS = 2,
+    parameter int unsigned ADDR_W     = 6
 ) (
     input logic                              clk,
     input logic                              we,
@@ -20,22 +19,16 @@ module pbr_ram_flops_checker #(
   assert property (@(posedge clk) we |-> 32'(waddr) < DEPTH);
 
   for (genvar port = 0; port < READ_PORTS; port++) begin : g_read
-    if (READ_REGISTERED) begin : g_registered
-      a_read_in_range :
-      assert property (@(posedge clk) re[port] |-> 32'(raddr[port]) < DEPTH);
-    end else begin : g_combinational
-      a_read_in_range :
-      assert property (@(posedge clk) 32'(raddr[port]) < DEPTH);
-    end
+    a_read_in_range :
+    assert property (@(posedge clk) re[port] |-> 32'(raddr[port]) < DEPTH);
   end
 
 endmodule
 
 bind pbr_ram_flops pbr_ram_flops_checker #(
-    .DEPTH          (DEPTH),
-    .READ_PORTS     (READ_PORTS),
-    .READ_REGISTERED(READ_REGISTERED),
-    .ADDR_W         (ADDR_W)
+    .DEPTH     (DEPTH),
+    .READ_PORTS(READ_PORTS),
+    .ADDR_W    (ADDR_W)
 ) u_pbr_ram_flops_checker (
     .clk  (clk),
     .we   (we),

@@ -95,7 +95,9 @@ module pbr_cuckoo_inserter
   // Displacement path: victim[i] sits in path slot i and moves to slot i + 1
   logic           [        PATH_LEN-1:0] path_way;
   logic           [       SYM_WAY_W-1:0] path_slot             [PATH_LEN];
-  logic           [       SYM_IDX_W-1:0] victim                [PATH_LEN];
+  logic                                  victim_we;
+  logic           [       SYM_IDX_W-1:0] victim_at_depth;
+  logic           [       SYM_IDX_W-1:0] victim_before_depth;
   logic           [          KICK_W-1:0] depth;
   logic                                  walk_way;
   logic                                  next_way;
@@ -151,6 +153,28 @@ module pbr_cuckoo_inserter
   assign move_way    = path_way[move_step];
   assign move_slot   = path_slot[move_step];
   assign previous_step   = depth - 1'b1;
+
+  // Victims of the path, written as the walk reaches each slot
+  assign victim_we = (state == ST_WALK_OWNER);
+
+  pbr_ram_flops #(
+      .DEPTH          (PATH_LEN),
+      .WIDTH          (SYM_IDX_W),
+      .READ_PORTS     (2),
+      .READ_REGISTERED(1'b0),
+      .ADDR_W         (KICK_W)
+  ) u_victims (
+      .clk(clk),
+      .we(victim_we),
+      .waddr(depth),
+      .wdata(walk_owner.sym_idx),
+      .re({
+        (state == ST_MOVE_WRITE) && (depth != '0),
+        (state == ST_MOVE_READ) || (state == ST_MOVE_WRITE)
+      }),
+      .raddr({previous_step, depth}),
+      .rdata({victim_before_depth, victim_at_depth})
+  );
 
   // ---------------------------------------------------------------------------
   // Directory tables
@@ -322,7 +346,7 @@ module pbr_cuckoo_inserter
       // overwritten and a lookup always finds it in one of them.
       ST_MOVE_READ: begin
         directory_re    = 1'b1;
-        directory_raddr = victim[depth];
+        directory_raddr = victim_at_depth;
       end
 
       ST_MOVE_WRITE: begin
@@ -330,15 +354,15 @@ module pbr_cuckoo_inserter
         way_waddr            = move_slot;
         way_wdata.valid      = 1'b1;
         way_wdata.key        = directory_rdata.key;
-        way_wdata.sym_idx    = victim[depth];
+        way_wdata.sym_idx    = victim_at_depth;
         way_wdata.tick_class = directory_rdata.tick_class;
         way_wdata.lot_class  = directory_rdata.lot_class;
         owner_we[move_way]   = 1'b1;
         owner_waddr          = move_slot;
         owner_wdata.valid    = 1'b1;
-        owner_wdata.sym_idx  = victim[depth];
+        owner_wdata.sym_idx  = victim_at_depth;
         directory_re         = (depth != '0);
-        directory_raddr      = victim[previous_step];
+        directory_raddr      = victim_before_depth;
       end
 
       ST_HEAD: begin
@@ -622,10 +646,6 @@ module pbr_cuckoo_inserter
       ST_WALK_START: begin
         path_way[0]  <= walk_way;
         path_slot[0] <= job_slot[walk_way];
-      end
-
-      ST_WALK_OWNER: begin
-        victim[depth] <= walk_owner.sym_idx;
       end
 
       ST_WALK_DIRECTORY: begin

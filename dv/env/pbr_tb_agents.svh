@@ -100,17 +100,17 @@ endclass
 // Record driver for the reference and report streams
 // -----------------------------------------------------------------------------
 class pbr_tb_record_driver;
-  virtual pbr_tb_rec_if vif;
-  virtual pbr_tb_sys_if sys;
-  pbr_tb_scoreboard     scoreboard;
-  bit                   is_report;
-  pbr_tb_report         reports    [$];
-  pbr_tb_ref_update     updates    [$];
-  int unsigned          gap_percent     = 50;
-  bit                   busy;
-  bit                   abort;
+  virtual pbr_tb_record_if vif;
+  virtual pbr_tb_sys_if    sys;
+  pbr_tb_scoreboard        scoreboard;
+  bit                      is_report;
+  pbr_tb_report            reports    [$];
+  pbr_tb_ref_update        updates    [$];
+  int unsigned             gap_percent     = 50;
+  bit                      busy;
+  bit                      abort;
 
-  function new(bit is_report, virtual pbr_tb_rec_if vif, virtual pbr_tb_sys_if sys);
+  function new(bit is_report, virtual pbr_tb_record_if vif, virtual pbr_tb_sys_if sys);
     this.is_report = is_report;
     this.vif = vif;
     this.sys = sys;
@@ -283,11 +283,11 @@ class pbr_tb_axis_monitor;
     response.stalled = stalled;
     response.status = beats[0][7:0];
     response.reason = beats[0][15:8];
-    response.msg_type = beats[0][23:16];
+    response.message_type = beats[0][23:16];
     response.spare = beats[0][31:24];
     response.seq = beats[0][63:32];
     if (beats.size() > 1) begin
-      response.coid = beats[1][31:0];
+      response.client_order_id = beats[1][31:0];
       response.fail = beats[1][63:32];
     end
     scoreboard.response_seen(response);
@@ -298,12 +298,12 @@ endclass
 // Audit stream monitor
 // -----------------------------------------------------------------------------
 class pbr_tb_audit_monitor;
-  virtual pbr_tb_rec_if vif;
-  virtual pbr_tb_sys_if sys;
-  pbr_tb_scoreboard     scoreboard;
-  pbr_tb_sink           sink;
+  virtual pbr_tb_record_if vif;
+  virtual pbr_tb_sys_if    sys;
+  pbr_tb_scoreboard        scoreboard;
+  pbr_tb_sink              sink;
 
-  function new(virtual pbr_tb_rec_if vif, virtual pbr_tb_sys_if sys);
+  function new(virtual pbr_tb_record_if vif, virtual pbr_tb_sys_if sys);
     this.vif = vif;
     this.sys = sys;
     sink = new();
@@ -358,7 +358,7 @@ class pbr_tb_axil_master;
     vif.rready  <= 1'b0;
   endfunction
 
-  task write(logic [15:0] addr, logic [31:0] data, output logic [1:0] resp,
+  task write(logic [15:0] addr, logic [31:0] data, output logic [1:0] response_code,
              input logic [3:0] strobe = 4'hF);
     bit aw_done = 0;
     bit w_done = 0;
@@ -384,16 +384,16 @@ class pbr_tb_axil_master;
       if (++wait_cycles > timeout) $fatal(1, "AXI4-Lite write %04h got no response", addr);
     end
     if (!aw_done || !w_done) $error("AXI4-Lite write %04h: response before address and data", addr);
-    resp = vif.bresp;
+    response_code   = vif.bresp;
     last_resp_cycle = sys.cycle;
-    if (resp == AXI_OKAY && addr >= REG_SHADOW0 && addr < REG_SHADOW0 + 4 * SHADOW_WORDS)
+    if (response_code == AXI_OKAY && addr >= REG_SHADOW0 && addr < REG_SHADOW0 + 4 * SHADOW_WORDS)
       for (int b = 0; b < 4; b++)
         if (strobe[b]) shadow[(addr-REG_SHADOW0)>>2][8*b+:8] = data[8*b+:8];
     vif.bready <= 1'b0;
     lock.put();
   endtask
 
-  task read(logic [15:0] addr, output logic [31:0] data, output logic [1:0] resp);
+  task read(logic [15:0] addr, output logic [31:0] data, output logic [1:0] response_code);
     int unsigned wait_cycles = 0;
     bit ar_done = 0;
     lock.get();
@@ -410,7 +410,7 @@ class pbr_tb_axil_master;
       if (++wait_cycles > timeout) $fatal(1, "AXI4-Lite read %04h got no response", addr);
     end
     data = vif.rdata;
-    resp = vif.rresp;
+    response_code = vif.rresp;
     vif.rready <= 1'b0;
     lock.put();
   endtask

@@ -217,11 +217,11 @@ class pbr_tb_coverage;
   // ---------------------------------------------------------------------------
   // Sampling
   // ---------------------------------------------------------------------------
-  function void sample_decision(logic [7:0] msg_type, bit malformed, logic [31:0] bitmap);
+  function void sample_decision(logic [7:0] message_type, bit malformed, logic [31:0] bitmap);
     bit approved = (bitmap == 0);
     if (malformed) message_outcome = OUTCOME_MALFORMED_REJECTED;
     else
-      case (msg_type)
+      case (message_type)
         MSG_NEW: message_outcome = approved ? OUTCOME_NEW_APPROVED : OUTCOME_NEW_REJECTED;
         MSG_CANCEL: message_outcome = approved ? OUTCOME_CANCEL_APPROVED : OUTCOME_CANCEL_REJECTED;
         default: message_outcome = approved ? OUTCOME_REPLACE_APPROVED : OUTCOME_REPLACE_REJECTED;

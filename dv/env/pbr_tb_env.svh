@@ -4,11 +4,11 @@
 
 class pbr_tb_env;
   virtual pbr_tb_sys_if sys;
-  pbr_tb_port_driver    ports          [   N_PORTS];
-  pbr_tb_record_driver  ref_driver;
-  pbr_tb_record_driver  rpt_driver;
-  pbr_tb_axis_monitor   resp_monitors  [   N_PORTS];
-  pbr_tb_axis_monitor   sess_monitors  [N_SESSIONS];
+  pbr_tb_port_driver    ports            [   N_PORTS];
+  pbr_tb_record_driver  reference_driver;
+  pbr_tb_record_driver  report_driver;
+  pbr_tb_axis_monitor   response_monitors[   N_PORTS];
+  pbr_tb_axis_monitor   session_monitors [N_SESSIONS];
   pbr_tb_audit_monitor  audit_monitor;
   pbr_tb_axil_master    axil;
   pbr_tb_scoreboard     scoreboard;
@@ -16,27 +16,27 @@ class pbr_tb_env;
   int unsigned          control_errors;
 
   function new(virtual pbr_tb_sys_if sys, virtual pbr_tb_axis_if order_vifs[N_PORTS],
-               virtual pbr_tb_axis_if resp_vifs[N_PORTS],
-               virtual pbr_tb_axis_if sess_vifs[N_SESSIONS], virtual pbr_tb_rec_if ref_vif,
-               virtual pbr_tb_rec_if rpt_vif, virtual pbr_tb_rec_if audit_vif,
-               virtual pbr_tb_axil_if axil_vif);
+               virtual pbr_tb_axis_if response_vifs[N_PORTS],
+               virtual pbr_tb_axis_if session_vifs[N_SESSIONS],
+               virtual pbr_tb_record_if reference_vif, virtual pbr_tb_record_if report_vif,
+               virtual pbr_tb_record_if audit_vif, virtual pbr_tb_axil_if axil_vif);
     this.sys = sys;
     scoreboard = new(sys);
     model = scoreboard.model;
     for (int p = 0; p < N_PORTS; p++) begin
       ports[p] = new(p, order_vifs[p], sys);
       ports[p].scoreboard = scoreboard;
-      resp_monitors[p] = new(0, p, resp_vifs[p], sys);
-      resp_monitors[p].scoreboard = scoreboard;
+      response_monitors[p] = new(0, p, response_vifs[p], sys);
+      response_monitors[p].scoreboard = scoreboard;
     end
     for (int s = 0; s < N_SESSIONS; s++) begin
-      sess_monitors[s] = new(1, s, sess_vifs[s], sys);
-      sess_monitors[s].scoreboard = scoreboard;
+      session_monitors[s] = new(1, s, session_vifs[s], sys);
+      session_monitors[s].scoreboard = scoreboard;
     end
-    ref_driver = new(0, ref_vif, sys);
-    ref_driver.scoreboard = scoreboard;
-    rpt_driver = new(1, rpt_vif, sys);
-    rpt_driver.scoreboard = scoreboard;
+    reference_driver = new(0, reference_vif, sys);
+    reference_driver.scoreboard = scoreboard;
+    report_driver = new(1, report_vif, sys);
+    report_driver.scoreboard = scoreboard;
     audit_monitor = new(audit_vif, sys);
     audit_monitor.scoreboard = scoreboard;
     axil = new(axil_vif, sys);
@@ -48,18 +48,18 @@ class pbr_tb_env;
       automatic int q = p;
       fork
         ports[q].run();
-        resp_monitors[q].run();
+        response_monitors[q].run();
       join_none
     end
     for (int s = 0; s < N_SESSIONS; s++) begin
       automatic int q = s;
       fork
-        sess_monitors[q].run();
+        session_monitors[q].run();
       join_none
     end
     fork
-      ref_driver.run();
-      rpt_driver.run();
+      reference_driver.run();
+      report_driver.run();
       audit_monitor.run();
       watch();
     join_none
@@ -80,13 +80,13 @@ class pbr_tb_env;
     foreach (ports[p])
     if (ports[p].beats_accepted > 0 || ports[p].vif.valid === 1'b1)
       scoreboard.coverage.sample_reset(STREAM_ORDER);
-    if (ref_driver.vif.valid === 1'b1) scoreboard.coverage.sample_reset(STREAM_REFERENCE);
-    if (rpt_driver.vif.valid === 1'b1) scoreboard.coverage.sample_reset(STREAM_REPORT);
-    foreach (resp_monitors[p])
-    if (resp_monitors[p].beats_seen > 0 || resp_monitors[p].vif.valid === 1'b1)
+    if (reference_driver.vif.valid === 1'b1) scoreboard.coverage.sample_reset(STREAM_REFERENCE);
+    if (report_driver.vif.valid === 1'b1) scoreboard.coverage.sample_reset(STREAM_REPORT);
+    foreach (response_monitors[p])
+    if (response_monitors[p].beats_seen > 0 || response_monitors[p].vif.valid === 1'b1)
       scoreboard.coverage.sample_reset(STREAM_RESPONSE);
-    foreach (sess_monitors[s])
-    if (sess_monitors[s].beats_seen > 0 || sess_monitors[s].vif.valid === 1'b1)
+    foreach (session_monitors[s])
+    if (session_monitors[s].beats_seen > 0 || session_monitors[s].vif.valid === 1'b1)
       scoreboard.coverage.sample_reset(STREAM_SESSION);
     if (audit_monitor.vif.valid === 1'b1) scoreboard.coverage.sample_reset(STREAM_AUDIT);
   endfunction
@@ -109,10 +109,10 @@ class pbr_tb_env;
       ports[p].abort = 1;
       ports[p].flush();
     end
-    ref_driver.abort = 1;
-    ref_driver.flush();
-    rpt_driver.abort = 1;
-    rpt_driver.flush();
+    reference_driver.abort = 1;
+    reference_driver.flush();
+    report_driver.abort = 1;
+    report_driver.flush();
     cycles(hold);
     scoreboard.reset();
     sys.rst_n <= 1'b1;
@@ -131,15 +131,17 @@ class pbr_tb_env;
   // Register access
   // ---------------------------------------------------------------------------
   task write(logic [15:0] addr, logic [31:0] data);
-    logic [1:0] resp;
-    axil.write(addr, data, resp);
-    if (resp !== AXI_OKAY) control_error($sformatf("write %04h answered %0d", addr, resp));
+    logic [1:0] response_code;
+    axil.write(addr, data, response_code);
+    if (response_code !== AXI_OKAY)
+      control_error($sformatf("write %04h answered %0d", addr, response_code));
   endtask
 
   task read(logic [15:0] addr, output logic [31:0] data);
-    logic [1:0] resp;
-    axil.read(addr, data, resp);
-    if (resp !== AXI_OKAY) control_error($sformatf("read %04h answered %0d", addr, resp));
+    logic [1:0] response_code;
+    axil.read(addr, data, response_code);
+    if (response_code !== AXI_OKAY)
+      control_error($sformatf("read %04h answered %0d", addr, response_code));
   endtask
 
   task expect_read(logic [15:0] addr, logic [31:0] expected, string name);
@@ -169,12 +171,12 @@ class pbr_tb_env;
     change.data = data;
     change.expect_audit = AUDIT_EN;
     change.audit_kind = AUD_LIMIT_WRITE;
-    change.audit_sub = 8'(table_id);
+    change.audit_sub_kind = 8'(table_id);
     change.issue_cycle = sys.cycle;
     snapshot_shadow(change);
     model.add_change(change);
     write(REG_COMMIT, {index[23:0], 4'h0, table_id});
-    change.resp_cycle = axil.last_resp_cycle;
+    change.response_cycle = axil.last_resp_cycle;
   endtask
 
   task kill_register(logic [15:0] addr, int unsigned table_id, int unsigned index,
@@ -186,28 +188,28 @@ class pbr_tb_env;
 
     // Every account kill write is audited, the other registers only on a change
     change.expect_audit = AUDIT_EN &&
-        (table_id == TBL_ACCOUNT_KILL || model.latest(table_id, index) != data);
+        (table_id == TABLE_ACCOUNT_KILL || model.latest(table_id, index) != data);
     change.audit_kind = AUD_KILL;
-    change.audit_sub = scope;
-    change.audit_value = (table_id == TBL_ACCOUNT_KILL) ? 64'(value) : data[63:0];
+    change.audit_sub_kind = scope;
+    change.audit_value = (table_id == TABLE_ACCOUNT_KILL) ? 64'(value) : data[63:0];
     change.issue_cycle = sys.cycle;
     model.add_change(change);
     write(addr, value);
-    change.resp_cycle = axil.last_resp_cycle;
+    change.response_cycle = axil.last_resp_cycle;
   endtask
 
   task set_global_kill(bit value);
-    kill_register(REG_KILL, TBL_GLOBAL_KILL, 0, AUDIT_SCOPE_GLOBAL, 32'(value), 512'(value));
+    kill_register(REG_KILL, TABLE_GLOBAL_KILL, 0, AUDIT_SCOPE_GLOBAL, 32'(value), 512'(value));
   endtask
 
   task set_session_kill(logic [7:0] mask);
     logic [7:0] kept = mask & 8'((1 << N_SESSIONS) - 1);
-    kill_register(REG_SESSION_KILL, TBL_SESSION_KILL, 0, AUDIT_SCOPE_SESSION, 32'(mask),
+    kill_register(REG_SESSION_KILL, TABLE_SESSION_KILL, 0, AUDIT_SCOPE_SESSION, 32'(mask),
                   512'(kept));
   endtask
 
   task set_account_kill(int unsigned account, bit value);
-    kill_register(REG_ACCOUNT_KILL, TBL_ACCOUNT_KILL, account, AUDIT_SCOPE_ACCOUNT, {
+    kill_register(REG_ACCOUNT_KILL, TABLE_ACCOUNT_KILL, account, AUDIT_SCOPE_ACCOUNT, {
                   value, 31'(account)}, 512'(value));
   endtask
 
@@ -215,15 +217,15 @@ class pbr_tb_env;
   // while an older pin record waits on the audit stream may have no record.
   task set_kill_pin(bit value, bit recorded = 1);
     pbr_tb_change change = new();
-    change.table_id = TBL_KILL_PIN;
+    change.table_id = TABLE_KILL_PIN;
     change.index = 0;
     change.data = 512'(value);
-    change.expect_audit = AUDIT_EN && recorded && (model.latest(TBL_KILL_PIN, 0) != 512'(value));
+    change.expect_audit = AUDIT_EN && recorded && (model.latest(TABLE_KILL_PIN, 0) != 512'(value));
     change.audit_kind = AUD_KILL;
-    change.audit_sub = AUDIT_SCOPE_PIN;
+    change.audit_sub_kind = AUDIT_SCOPE_PIN;
     change.audit_value = 64'(value);
     change.issue_cycle = sys.cycle;
-    change.resp_cycle = sys.cycle + 1;
+    change.response_cycle = sys.cycle + 1;
     model.add_change(change);
     sys.kill <= value;
   endtask
@@ -231,11 +233,11 @@ class pbr_tb_env;
   // ---------------------------------------------------------------------------
   // Tables by name
   // ---------------------------------------------------------------------------
-  task set_account_order(int unsigned account, wide_t max_qty, wide_t max_notional);
+  task set_account_order(int unsigned account, wide_t max_quantity, wide_t max_notional);
     logic [511:0] data = '0;
-    data[0+:32]  = max_qty[31:0];
+    data[0+:32]  = max_quantity[31:0];
     data[32+:96] = max_notional[95:0];
-    commit_entry(TBL_ACCOUNT_ORDER, account, data);
+    commit_entry(TABLE_ACCOUNT_ORDER, account, data);
   endtask
 
   task set_account_risk(int unsigned account, wide_t credit, logic [63:0] long_limit,
@@ -244,7 +246,7 @@ class pbr_tb_env;
     data[0+:96]   = credit[95:0];
     data[128+:64] = long_limit;
     data[192+:64] = short_limit;
-    commit_entry(TBL_ACCOUNT_RISK, account, data);
+    commit_entry(TABLE_ACCOUNT_RISK, account, data);
   endtask
 
   task set_throttle(bit session_table, int unsigned index, logic [31:0] interval,
@@ -257,38 +259,38 @@ class pbr_tb_env;
     data[96+:32] = notional_tolerance;
     data[128]    = message_enable;
     data[129]    = notional_enable;
-    commit_entry(session_table ? TBL_SESSION_THROTTLE : TBL_ACCOUNT_THROTTLE, index, data);
+    commit_entry(session_table ? TABLE_SESSION_THROTTLE : TABLE_ACCOUNT_THROTTLE, index, data);
   endtask
 
   task set_symbol_attr(int unsigned index, bit restricted, bit locate_required, bit halted);
-    commit_entry(TBL_SYMBOL_ATTR, index, 512'({halted, locate_required, restricted}));
+    commit_entry(TABLE_SYMBOL_ATTR, index, 512'({halted, locate_required, restricted}));
   endtask
 
   task set_tick_class(int unsigned tick_class, logic [63:0] size);
-    commit_entry(TBL_TICK_CLASS, tick_class, 512'(size));
+    commit_entry(TABLE_TICK_CLASS, tick_class, 512'(size));
   endtask
 
   task set_lot_class(int unsigned lot_class, logic [31:0] size);
-    commit_entry(TBL_LOT_CLASS, lot_class, 512'(size));
+    commit_entry(TABLE_LOT_CLASS, lot_class, 512'(size));
   endtask
 
   task set_stale_limit(logic [63:0] limit);
-    commit_entry(TBL_STALE_LIMIT, 0, 512'(limit));
+    commit_entry(TABLE_STALE_LIMIT, 0, 512'(limit));
   endtask
 
   task invalidate_reference(int unsigned index);
     pbr_tb_change change = new();
     write_shadow('0, 1);
-    change.table_id = TBL_REFERENCE;
+    change.table_id = TABLE_REFERENCE;
     change.index = index;
     change.data = '0;
     change.expect_audit = AUDIT_EN;
     change.audit_kind = AUD_LIMIT_WRITE;
-    change.audit_sub = 8'(TBL_REF_INVALIDATE);
+    change.audit_sub_kind = 8'(TABLE_REF_INVALIDATE);
     change.issue_cycle = sys.cycle;
     model.add_change(change);
-    write(REG_COMMIT, {index[23:0], 4'h0, TBL_REF_INVALIDATE});
-    change.resp_cycle = axil.last_resp_cycle;
+    write(REG_COMMIT, {index[23:0], 4'h0, TABLE_REF_INVALIDATE});
+    change.response_cycle = axil.last_resp_cycle;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -328,17 +330,17 @@ class pbr_tb_env;
     update.index = index;
     update.bps   = bps;
     update.price = price;
-    ref_driver.updates.push_back(update);
+    reference_driver.updates.push_back(update);
   endfunction
 
-  function void send_report(int unsigned kind, int unsigned port, logic [31:0] coid,
-                            logic [31:0] qty = 0);
+  function void send_report(int unsigned kind, int unsigned port, logic [31:0] client_order_id,
+                            logic [31:0] quantity = 0);
     pbr_tb_report report = new();
     report.kind = kind;
     report.port = port;
-    report.coid = coid;
-    report.qty  = qty;
-    rpt_driver.reports.push_back(report);
+    report.client_order_id = client_order_id;
+    report.quantity = quantity;
+    report_driver.reports.push_back(report);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -346,8 +348,8 @@ class pbr_tb_env;
   // ---------------------------------------------------------------------------
   function bit drivers_idle();
     foreach (ports[p]) if (ports[p].busy || ports[p].queue.size() > 0) return 0;
-    return !ref_driver.busy && ref_driver.pending_count() == 0 && !rpt_driver.busy &&
-        rpt_driver.pending_count() == 0;
+    return !reference_driver.busy && reference_driver.pending_count() == 0 && !report_driver.busy &&
+        report_driver.pending_count() == 0;
   endfunction
 
   task wait_quiet(int unsigned settle = 64, int unsigned limit = 2000000);
@@ -373,14 +375,14 @@ class pbr_tb_env;
   // ---------------------------------------------------------------------------
   // Control ops on committed state
   // ---------------------------------------------------------------------------
-  task control_op(logic [2:0] kind, int unsigned account, int unsigned port, logic [31:0] coid,
-                  logic [63:0] key, logic [63:0] position, output bit ok,
-                  output logic [63:0] results[4]);
+  task control_op(logic [2:0] kind, int unsigned account, int unsigned port,
+                  logic [31:0] client_order_id, logic [63:0] key, logic [63:0] position,
+                  output bit ok, output logic [63:0] results[4]);
     logic [31:0] data;
     int unsigned polls = 0;
     wait_quiet(16);
     write(REG_SHADOW0, {4'h0, 4'(port), 8'h0, 16'(account)});
-    write(REG_SHADOW0 + 4, coid);
+    write(REG_SHADOW0 + 4, client_order_id);
     write(REG_SHADOW0 + 8, key[31:0]);
     write(REG_SHADOW0 + 12, key[63:32]);
     write(REG_SHADOW0 + 16, position[31:0]);
@@ -453,15 +455,15 @@ class pbr_tb_env;
                     ));
   endtask
 
-  task check_order(int unsigned port, logic [31:0] coid);
+  task check_order(int unsigned port, logic [31:0] client_order_id);
     bit ok;
     logic [63:0] results[4];
     logic [63:0] expected[4];
     pbr_tb_order order;
-    longint key = pbr_tb_model::order_key(port, coid);
-    control_op(CTL_OP_READ_ORDER, 0, port, coid, 0, 0, ok, results);
+    longint key = pbr_tb_model::order_key(port, client_order_id);
+    control_op(CTL_OP_READ_ORDER, 0, port, client_order_id, 0, 0, ok, results);
     if (!model.orders.exists(key)) begin
-      if (ok) control_error($sformatf("order %0d/%0d found, expected none", port, coid));
+      if (ok) control_error($sformatf("order %0d/%0d found, expected none", port, client_order_id));
       return;
     end
     order = model.orders[key];
@@ -474,7 +476,7 @@ class pbr_tb_env;
       order.replace_pending,
       order.replace_pending ? 32'(order.new_total) : 32'h0
     };
-    if (!ok) control_error($sformatf("order %0d/%0d not found", port, coid));
+    if (!ok) control_error($sformatf("order %0d/%0d not found", port, client_order_id));
     // The pending price and total are compared only while a replace is pending
     else if (results[0] !== expected[0] || results[1] !== expected[1] ||
              results[3][33:32] !== expected[3][33:32] ||
@@ -483,7 +485,7 @@ class pbr_tb_env;
       control_error($sformatf(
                     "order %0d/%0d read %h %h %h %h, expected %h %h %h %h",
                     port,
-                    coid,
+                    client_order_id,
                     results[0],
                     results[1],
                     results[2],
@@ -512,7 +514,7 @@ class pbr_tb_env;
     end while (data[0]);
     ok = data[1];
     if (ok) begin
-      pbr_tb_pair pair = model.pair_alloc(account, key);
+      pbr_tb_pair pair = model.pair_allocate(account, key);
       pair.position = position;
     end else model.pair_refused[pbr_tb_model::pair_key(account, key)] = 1;
   endtask
@@ -526,7 +528,7 @@ class pbr_tb_env;
     if (ok !== expect_ok)
       control_error($sformatf("position load %0d/%016h answered ok %0d", account, key, ok));
     if (ok) begin
-      pair = model.pair_alloc(account, key);
+      pair = model.pair_allocate(account, key);
       pair.position = position;
       model.pair_free_check(account, key);
     end
@@ -569,22 +571,23 @@ class pbr_tb_env;
 
   task check_unmapped();
     logic [31:0] data;
-    logic [ 1:0] resp;
-    axil.read(16'h0300, data, resp);
-    if (resp !== AXI_SLVERR || data !== 0)
-      control_error($sformatf("unmapped read answered %0d with %08h", resp, data));
-    axil.write(16'h0300, 32'h1234, resp);
-    if (resp !== AXI_SLVERR) control_error($sformatf("unmapped write answered %0d", resp));
+    logic [ 1:0] response_code;
+    axil.read(16'h0300, data, response_code);
+    if (response_code !== AXI_SLVERR || data !== 0)
+      control_error($sformatf("unmapped read answered %0d with %08h", response_code, data));
+    axil.write(16'h0300, 32'h1234, response_code);
+    if (response_code !== AXI_SLVERR)
+      control_error($sformatf("unmapped write answered %0d", response_code));
   endtask
 
   // Writes that are refused, and writes and reads of the wrong direction
   task expect_write_response(logic [15:0] addr, logic [31:0] data, logic [1:0] expected);
-    logic [1:0] resp;
-    axil.write(addr, data, resp);
-    if (resp !== expected)
-      control_error($sformatf(
-                    "write of %08h to %04h answered %0d, expected %0d", data, addr, resp, expected
-                    ));
+    logic [1:0] response_code;
+    axil.write(addr, data, response_code);
+    if (response_code !== expected)
+      control_error(
+          $sformatf(
+          "write of %08h to %04h answered %0d, expected %0d", data, addr, response_code, expected));
   endtask
 
   task set_symbol_classes(logic [63:0] key, int unsigned tick_class, int unsigned lot_class);
@@ -596,10 +599,10 @@ class pbr_tb_env;
   endtask
 
   task check_access_rules();
-    logic [1:0] resp;
+    logic [1:0] response_code;
     expect_write_response(REG_COMMIT, 32'h0000_000B, AXI_SLVERR);
-    expect_write_response(REG_COMMIT, {24'(N_ACCOUNTS), 4'h0, TBL_ACCOUNT_ORDER}, AXI_SLVERR);
-    expect_write_response(REG_COMMIT, {24'(16), 4'h0, TBL_TICK_CLASS}, AXI_SLVERR);
+    expect_write_response(REG_COMMIT, {24'(N_ACCOUNTS), 4'h0, TABLE_ACCOUNT_ORDER}, AXI_SLVERR);
+    expect_write_response(REG_COMMIT, {24'(16), 4'h0, TABLE_TICK_CLASS}, AXI_SLVERR);
     expect_write_response(REG_ACCOUNT_KILL, 32'h8000_0000 | N_ACCOUNTS, AXI_SLVERR);
     expect_write_response(REG_SYM_CMD, 32'h3, AXI_SLVERR);
     expect_write_response(REG_CTL_OP, 32'h0, AXI_SLVERR);
@@ -614,7 +617,7 @@ class pbr_tb_env;
     write(REG_SHADOW0 + 8, 32'h1234_5678);
     expect_read(REG_SHADOW0 + 8, 32'h1234_5678, "SHADOW2");
     expect_read(REG_SHADOW0 + 8 + 2, 32'h1234_5678, "SHADOW2 with address bits 1:0 set");
-    axil.write(REG_SHADOW0 + 8, 32'hAABB_CCDD, resp, 4'b0101);
+    axil.write(REG_SHADOW0 + 8, 32'hAABB_CCDD, response_code, 4'b0101);
     expect_read(REG_SHADOW0 + 8, 32'h12BB_56DD, "SHADOW2 after a write of bytes 0 and 2");
   endtask
 
@@ -630,11 +633,11 @@ class pbr_tb_env;
     end
     for (int r = 0; r < 32; r++)
       expect_read(REG_REASON_REJECTS + 16'(4 * r), 32'(model.reason_rejects[r]), "REASON");
-    expect_read(REG_RPT_APPLIED, 32'(model.rpt_applied), "RPT_APPLIED");
-    expect_read(REG_RPT_UNMATCHED, 32'(model.rpt_unmatched), "RPT_UNMATCHED");
-    expect_read(REG_RPT_OVERFILL, 32'(model.rpt_overfill), "RPT_OVERFILL");
-    expect_read(REG_RPT_MALFORMED, 32'(model.rpt_malformed), "RPT_MALFORMED");
-    expect_read(REG_REF_DROPPED, 32'(model.ref_dropped), "REF_DROPPED");
+    expect_read(REG_RPT_APPLIED, 32'(model.reports_applied), "RPT_APPLIED");
+    expect_read(REG_RPT_UNMATCHED, 32'(model.reports_unmatched), "RPT_UNMATCHED");
+    expect_read(REG_RPT_OVERFILL, 32'(model.reports_overfill), "RPT_OVERFILL");
+    expect_read(REG_RPT_MALFORMED, 32'(model.reports_malformed), "RPT_MALFORMED");
+    expect_read(REG_REF_DROPPED, 32'(model.references_dropped), "REF_DROPPED");
   endtask
 
   task check_identity();

@@ -15,7 +15,7 @@ interface pbr_tb_axis_if (
 endinterface
 
 // One record per beat, up to 512 bits
-interface pbr_tb_rec_if (
+interface pbr_tb_record_if (
     input logic clk
 );
   logic         valid;

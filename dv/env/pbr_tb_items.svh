@@ -19,17 +19,17 @@ class pbr_tb_frame;
   longint             copy_cycle;
   longint             waiting_from;
 
-  static function pbr_tb_frame order(int unsigned port, logic [7:0] msg_type, int unsigned session,
-                                     int unsigned account, int unsigned side, bit locate,
-                                     logic [63:0] key, logic [31:0] coid, logic [31:0] qty,
-                                     logic [63:0] price);
+  static function pbr_tb_frame order(int unsigned port, logic [7:0] message_type,
+                                     int unsigned session, int unsigned account, int unsigned side,
+                                     bit locate, logic [63:0] key, logic [31:0] client_order_id,
+                                     logic [31:0] quantity, logic [63:0] price);
     pbr_tb_frame frame = new();
     int unsigned count;
     frame.port = port;
-    count = (msg_type == MSG_CANCEL) ? BEATS_SHORT : BEATS_LONG;
-    frame.beats.push_back({16'h0, 16'(account), 7'h0, locate, 8'(side), 8'(session), msg_type});
+    count = (message_type == MSG_CANCEL) ? BEATS_SHORT : BEATS_LONG;
+    frame.beats.push_back({16'h0, 16'(account), 7'h0, locate, 8'(side), 8'(session), message_type});
     frame.beats.push_back(key);
-    frame.beats.push_back({qty, coid});
+    frame.beats.push_back({quantity, client_order_id});
     frame.beats.push_back(price);
     for (int b = 4; b < count; b++) frame.beats.push_back({$urandom(), $urandom()});
     for (int b = 0; b < count; b++) begin
@@ -49,7 +49,7 @@ class pbr_tb_frame;
   endfunction
 
   // Fields
-  function logic [7:0] msg_type();
+  function logic [7:0] message_type();
     return beats[0][7:0];
   endfunction
   function int unsigned session();
@@ -67,10 +67,10 @@ class pbr_tb_frame;
   function logic [63:0] key();
     return (beats.size() > 1) ? beats[1] : '0;
   endfunction
-  function logic [31:0] coid();
+  function logic [31:0] client_order_id();
     return (beats.size() > 2) ? beats[2][31:0] : '0;
   endfunction
-  function logic [31:0] qty();
+  function logic [31:0] quantity();
     return (beats.size() > 2) ? beats[2][63:32] : '0;
   endfunction
   function logic [63:0] price();
@@ -78,11 +78,11 @@ class pbr_tb_frame;
   endfunction
 
   function bit known_type();
-    return msg_type() inside {MSG_NEW, MSG_CANCEL, MSG_REPLACE};
+    return message_type() inside {MSG_NEW, MSG_CANCEL, MSG_REPLACE};
   endfunction
 
   function string type_name();
-    case (msg_type())
+    case (message_type())
       MSG_NEW:     return "NEW";
       MSG_CANCEL:  return "CANCEL";
       MSG_REPLACE: return "REPLACE";
@@ -91,7 +91,7 @@ class pbr_tb_frame;
   endfunction
 
   function int unsigned length();
-    return (msg_type() == MSG_CANCEL) ? BEATS_SHORT : BEATS_LONG;
+    return (message_type() == MSG_CANCEL) ? BEATS_SHORT : BEATS_LONG;
   endfunction
 
   // Framing: tkeep, tlast position and type
@@ -105,14 +105,14 @@ class pbr_tb_frame;
 
   function string describe();
     return $sformatf(
-        "port %0d type %0h session %0d account %0d side %0d coid %0d qty %0d price %0d",
+        "port %0d type %0h session %0d account %0d side %0d client_order_id %0d quantity %0d price %0d",
         port,
-        msg_type(),
+        message_type(),
         session(),
         account(),
         side(),
-        coid(),
-        qty(),
+        client_order_id(),
+        quantity(),
         $signed(
             price()
         )
@@ -127,10 +127,10 @@ class pbr_tb_response;
   int unsigned        port;
   logic        [ 7:0] status;
   logic        [ 7:0] reason;
-  logic        [ 7:0] msg_type;
+  logic        [ 7:0] message_type;
   logic        [ 7:0] spare;
   logic        [31:0] seq;
-  logic        [31:0] coid;
+  logic        [31:0] client_order_id;
   logic        [31:0] fail;
   bit                 framing_ok;
   longint             first_cycle;
@@ -139,12 +139,12 @@ class pbr_tb_response;
 
   function string describe();
     return $sformatf(
-        "status %0h reason %0d type %0h seq %0d coid %0d bitmap %08h",
+        "status %0h reason %0d type %0h seq %0d client_order_id %0d bitmap %08h",
         status,
         reason,
-        msg_type,
+        message_type,
         seq,
-        coid,
+        client_order_id,
         fail
     );
   endfunction
@@ -167,23 +167,30 @@ endclass
 class pbr_tb_report;
   int unsigned        kind;
   int unsigned        port;
-  logic        [31:0] coid;
-  logic        [31:0] qty;
+  logic        [31:0] client_order_id;
+  logic        [31:0] quantity;
   longint             accept_cycle;
 
   function logic [127:0] pack();
-    return {32'h0, qty, coid, 16'h0, 8'(port), 8'(kind)};
+    return {32'h0, quantity, client_order_id, 16'h0, 8'(port), 8'(kind)};
   endfunction
 
   function bit malformed();
     if (kind < 1 || kind > 7) return 1;
     if (port >= N_PORTS) return 1;
-    if (kind == RPT_FILL && (qty == 0 || (QTY_W < 32 && qty >= (33'd1 << QTY_W)))) return 1;
+    if (kind == RPT_FILL && (quantity == 0 || (QTY_W < 32 && quantity >= (33'd1 << QTY_W))))
+      return 1;
     return 0;
   endfunction
 
   function string describe();
-    return $sformatf("report kind %0d port %0d coid %0d qty %0d", kind, port, coid, qty);
+    return $sformatf(
+        "report kind %0d port %0d client_order_id %0d quantity %0d",
+        kind,
+        port,
+        client_order_id,
+        quantity
+    );
   endfunction
 endclass
 
@@ -258,7 +265,7 @@ class pbr_tb_audit;
   function logic [63:0] key_or_value();
     return raw[192+:64];
   endfunction
-  function logic [31:0] coid();
+  function logic [31:0] client_order_id();
     return raw[256+:32];
   endfunction
   function logic [31:0] quantity();

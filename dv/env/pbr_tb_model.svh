@@ -3,12 +3,12 @@
 // =============================================================================
 
 typedef logic [127:0] wide_t;
-typedef logic signed [127:0] swide_t;
+typedef logic signed [127:0] signed_wide_t;
 
-localparam int unsigned TBL_GLOBAL_KILL = 'h10;
-localparam int unsigned TBL_SESSION_KILL = 'h11;
-localparam int unsigned TBL_KILL_PIN = 'h12;
-localparam int unsigned TBL_REFERENCE = 'h13;
+localparam int unsigned TABLE_GLOBAL_KILL = 'h10;
+localparam int unsigned TABLE_SESSION_KILL = 'h11;
+localparam int unsigned TABLE_KILL_PIN = 'h12;
+localparam int unsigned TABLE_REFERENCE = 'h13;
 
 localparam logic [7:0] AUDIT_SCOPE_GLOBAL = 8'd0;
 localparam logic [7:0] AUDIT_SCOPE_SESSION = 8'd1;
@@ -34,22 +34,27 @@ class pbr_tb_change;
   // Audit record that names the first op to see it
   bit                  expect_audit;
   logic        [  7:0] audit_kind;
-  logic        [  7:0] audit_sub;
-  longint              seq_first     = -1;
+  logic        [  7:0] audit_sub_kind;
+  longint              seq_first       = -1;
   logic        [ 63:0] audit_value;
   bit                  check_words;
   logic        [255:0] audit_words;
 
   longint              issue_cycle;
-  longint              resp_cycle    = -1;
+  longint              response_cycle  = -1;
 
   // Value replaced while trying it out
   bit                  had_old;
   logic        [511:0] old_data;
 
   function string describe();
-    return $sformatf("table %0h index %0d resp cycle %0d seq_first %0d", table_id, index,
-                     resp_cycle, seq_first);
+    return $sformatf(
+        "table %0h index %0d response cycle %0d seq_first %0d",
+        table_id,
+        index,
+        response_cycle,
+        seq_first
+    );
   endfunction
 endclass
 
@@ -62,7 +67,7 @@ class pbr_tb_order;
   int unsigned        account;
   int unsigned        side;
   logic        [63:0] key;
-  logic        [31:0] coid;
+  logic        [31:0] client_order_id;
   longint             price;
   longint             total;
   longint             filled;
@@ -105,7 +110,7 @@ endclass
 // -----------------------------------------------------------------------------
 // Result of evaluating one order op
 // -----------------------------------------------------------------------------
-class pbr_tb_eval;
+class pbr_tb_evaluation;
   logic   [31:0] fail;
   logic   [31:0] free;
   bit            found;
@@ -141,14 +146,14 @@ class pbr_tb_model;
   logic            [ 63:0] other_issue_times            [$];
 
   // Configuration, raw shadow entries by table and index
-  logic            [511:0] cfg_entries[longint];
+  logic            [511:0] config_entries[longint];
   pbr_tb_change            pending                      [$];
 
   // Symbol directory
-  int unsigned             sym_index[logic                   [63:0]];
-  int unsigned             sym_tick[logic                    [63:0]];
-  int unsigned             sym_lot[logic                     [63:0]];
-  logic            [ 63:0] sym_key_of[int unsigned];
+  int unsigned             symbol_index[logic                [63:0]];
+  int unsigned             symbol_tick_class[logic           [63:0]];
+  int unsigned             symbol_lot_class[logic            [63:0]];
+  logic            [ 63:0] symbol_key_of[int unsigned];
 
   // Committed state
   pbr_tb_order             orders[longint];
@@ -163,23 +168,23 @@ class pbr_tb_model;
   longint unsigned         port_approvals[int unsigned];
   longint unsigned         port_rejects[int unsigned];
   longint unsigned         reason_rejects[int unsigned];
-  longint unsigned         rpt_applied;
-  longint unsigned         rpt_unmatched;
-  longint unsigned         rpt_overfill;
-  longint unsigned         rpt_malformed;
-  longint unsigned         ref_dropped;
+  longint unsigned         reports_applied;
+  longint unsigned         reports_unmatched;
+  longint unsigned         reports_overfill;
+  longint unsigned         reports_malformed;
+  longint unsigned         references_dropped;
 
   function new();
     reset();
   endfunction
 
   function void reset();
-    cfg_entries.delete();
+    config_entries.delete();
     pending.delete();
-    sym_index.delete();
-    sym_tick.delete();
-    sym_lot.delete();
-    sym_key_of.delete();
+    symbol_index.delete();
+    symbol_tick_class.delete();
+    symbol_lot_class.delete();
+    symbol_key_of.delete();
     orders.delete();
     reserved.delete();
     pairs.delete();
@@ -190,11 +195,11 @@ class pbr_tb_model;
       port_rejects[p]   = 0;
     end
     for (int r = 0; r < 32; r++) reason_rejects[r] = 0;
-    rpt_applied   = 0;
-    rpt_unmatched = 0;
-    rpt_overfill  = 0;
-    rpt_malformed = 0;
-    ref_dropped   = 0;
+    reports_applied = 0;
+    reports_unmatched = 0;
+    reports_overfill = 0;
+    reports_malformed = 0;
+    references_dropped = 0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -206,7 +211,7 @@ class pbr_tb_model;
 
   function logic [511:0] entry(int unsigned table_id, int unsigned index);
     longint key = entry_key(table_id, index);
-    return cfg_entries.exists(key) ? cfg_entries[key] : '0;
+    return config_entries.exists(key) ? config_entries[key] : '0;
   endfunction
 
   function logic [31:0] word(int unsigned table_id, int unsigned index, int unsigned w);
@@ -215,20 +220,20 @@ class pbr_tb_model;
   endfunction
 
   function void write_entry(int unsigned table_id, int unsigned index, logic [511:0] data);
-    cfg_entries[entry_key(table_id, index)] = data;
+    config_entries[entry_key(table_id, index)] = data;
   endfunction
 
   function void apply_change(pbr_tb_change change);
     longint key = entry_key(change.table_id, change.index);
-    change.had_old = cfg_entries.exists(key);
-    if (change.had_old) change.old_data = cfg_entries[key];
-    cfg_entries[key] = change.data;
+    change.had_old = config_entries.exists(key);
+    if (change.had_old) change.old_data = config_entries[key];
+    config_entries[key] = change.data;
   endfunction
 
   function void undo_change(pbr_tb_change change);
     longint key = entry_key(change.table_id, change.index);
-    if (change.had_old) cfg_entries[key] = change.old_data;
-    else cfg_entries.delete(key);
+    if (change.had_old) config_entries[key] = change.old_data;
+    else config_entries.delete(key);
   endfunction
 
   function void add_change(pbr_tb_change change);
@@ -238,9 +243,9 @@ class pbr_tb_model;
   // An invalidate discards every update of its index accepted before it
   function void discard_overtaken(pbr_tb_change change);
     pbr_tb_change keep[$];
-    if (change.table_id != TBL_REFERENCE || change.data[0]) return;
+    if (change.table_id != TABLE_REFERENCE || change.data[0]) return;
     foreach (pending[i]) begin
-      if (pending[i].table_id == TBL_REFERENCE && pending[i].data[0] &&
+      if (pending[i].table_id == TABLE_REFERENCE && pending[i].data[0] &&
           pending[i].index == change.index && pending[i].issue_cycle < change.issue_cycle)
         continue;
       keep.push_back(pending[i]);
@@ -263,50 +268,50 @@ class pbr_tb_model;
   // ---------------------------------------------------------------------------
   // Decoded limits
   // ---------------------------------------------------------------------------
-  function wide_t max_qty(int unsigned account);
-    return saturate(wide_t'(word(TBL_ACCOUNT_ORDER, account, 0)), QTY_W);
+  function wide_t max_quantity(int unsigned account);
+    return saturate(wide_t'(word(TABLE_ACCOUNT_ORDER, account, 0)), QTY_W);
   endfunction
 
   function wide_t max_notional(int unsigned account);
-    logic [511:0] data = entry(TBL_ACCOUNT_ORDER, account);
+    logic [511:0] data = entry(TABLE_ACCOUNT_ORDER, account);
     return saturate(wide_t'(data[32+:96]), NOTIONAL_W);
   endfunction
 
   function wide_t credit_limit(int unsigned account);
-    logic [511:0] data = entry(TBL_ACCOUNT_RISK, account);
+    logic [511:0] data = entry(TABLE_ACCOUNT_RISK, account);
     return saturate(wide_t'(data[0+:96]), NOTIONAL_W);
   endfunction
 
   function wide_t long_limit(int unsigned account);
-    logic [511:0] data = entry(TBL_ACCOUNT_RISK, account);
+    logic [511:0] data = entry(TABLE_ACCOUNT_RISK, account);
     return saturate(wide_t'(data[128+:64]), POS_W);
   endfunction
 
   function wide_t short_limit(int unsigned account);
-    logic [511:0] data = entry(TBL_ACCOUNT_RISK, account);
+    logic [511:0] data = entry(TABLE_ACCOUNT_RISK, account);
     return saturate(wide_t'(data[192+:64]), POS_W);
   endfunction
 
   function wide_t tick_size(int unsigned tick_class);
-    logic [511:0] data = entry(TBL_TICK_CLASS, tick_class);
+    logic [511:0] data = entry(TABLE_TICK_CLASS, tick_class);
     return (data[63:0] == 0) ? 1 : wide_t'(data[63:0]);
   endfunction
 
   function wide_t lot_size(int unsigned lot_class);
-    logic [511:0] data = entry(TBL_LOT_CLASS, lot_class);
+    logic [511:0] data = entry(TABLE_LOT_CLASS, lot_class);
     return (data[31:0] == 0) ? 1 : wide_t'(data[31:0]);
   endfunction
 
   function bit global_kill();
-    return word(TBL_GLOBAL_KILL, 0, 0) [0] | word(TBL_KILL_PIN, 0, 0) [0];
+    return word(TABLE_GLOBAL_KILL, 0, 0) [0] | word(TABLE_KILL_PIN, 0, 0) [0];
   endfunction
 
   function bit session_kill(int unsigned session);
-    return word(TBL_SESSION_KILL, 0, 0) [session];
+    return word(TABLE_SESSION_KILL, 0, 0) [session];
   endfunction
 
   function bit account_kill(int unsigned account);
-    return word(TBL_ACCOUNT_KILL, account, 0) [0];
+    return word(TABLE_ACCOUNT_KILL, account, 0) [0];
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -316,7 +321,7 @@ class pbr_tb_model;
   function void commit_answered();
     pbr_tb_change keep[$];
     foreach (pending[i]) begin
-      if (pending[i].resp_cycle >= 0) apply_change(pending[i]);
+      if (pending[i].response_cycle >= 0) apply_change(pending[i]);
       else keep.push_back(pending[i]);
     end
     pending = keep;
@@ -325,26 +330,26 @@ class pbr_tb_model;
   function void insert_symbol(logic [63:0] key, int unsigned index, int unsigned tick_class,
                               int unsigned lot_class);
     commit_answered();
-    sym_index[key] = index;
-    sym_tick[key] = tick_class;
-    sym_lot[key] = lot_class;
-    sym_key_of[index] = key;
-    write_entry(TBL_REFERENCE, index, '0);
-    write_entry(TBL_SYMBOL_ATTR, index, '0);
+    symbol_index[key] = index;
+    symbol_tick_class[key] = tick_class;
+    symbol_lot_class[key] = lot_class;
+    symbol_key_of[index] = key;
+    write_entry(TABLE_REFERENCE, index, '0);
+    write_entry(TABLE_SYMBOL_ATTR, index, '0);
   endfunction
 
   function void set_classes(logic [63:0] key, int unsigned tick_class, int unsigned lot_class);
-    if (!sym_index.exists(key)) return;
-    sym_tick[key] = tick_class;
-    sym_lot[key]  = lot_class;
+    if (!symbol_index.exists(key)) return;
+    symbol_tick_class[key] = tick_class;
+    symbol_lot_class[key]  = lot_class;
   endfunction
 
   function void delete_symbol(logic [63:0] key);
-    if (!sym_index.exists(key)) return;
-    sym_key_of.delete(sym_index[key]);
-    sym_index.delete(key);
-    sym_tick.delete(key);
-    sym_lot.delete(key);
+    if (!symbol_index.exists(key)) return;
+    symbol_key_of.delete(symbol_index[key]);
+    symbol_index.delete(key);
+    symbol_tick_class.delete(key);
+    symbol_lot_class.delete(key);
   endfunction
 
   // Reference update as a change, or null when it is dropped
@@ -354,14 +359,14 @@ class pbr_tb_model;
     logic signed [63:0] signed_price = update.price;
     if (update.index >= N_SYMBOLS || signed_price <= 0 ||
         (PRICE_W < 64 && signed_price > (64'sd1 <<< (PRICE_W - 1)) - 1)) begin
-      ref_dropped++;
+      references_dropped++;
       return null;
     end
     price = wide_t'(update.price);
     bps = (update.bps > 10000) ? 10000 : update.bps;
     delta = (price * bps) / 10000;
     change = new();
-    change.table_id = TBL_REFERENCE;
+    change.table_id = TABLE_REFERENCE;
     change.index = update.index;
     change.data = '0;
     change.data[0] = 1'b1;
@@ -369,15 +374,15 @@ class pbr_tb_model;
     change.data[192+:128] = price - delta;
     change.data[320+:64] = update.accept_tod;
     change.issue_cycle = update.accept_cycle;
-    change.resp_cycle = update.accept_cycle;
+    change.response_cycle = update.accept_cycle;
     return change;
   endfunction
 
   // ---------------------------------------------------------------------------
   // Keys
   // ---------------------------------------------------------------------------
-  static function longint order_key(int unsigned port, logic [31:0] coid);
-    return (longint'(port) << 32) | longint'(coid);
+  static function longint order_key(int unsigned port, logic [31:0] client_order_id);
+    return (longint'(port) << 32) | longint'(client_order_id);
   endfunction
 
   static function string pair_key(int unsigned account, logic [63:0] key);
@@ -390,7 +395,7 @@ class pbr_tb_model;
     return null;
   endfunction
 
-  function pbr_tb_pair pair_alloc(int unsigned account, logic [63:0] key);
+  function pbr_tb_pair pair_allocate(int unsigned account, logic [63:0] key);
     string name = pair_key(account, key);
     if (!pairs.exists(name)) begin
       pairs[name] = new();
@@ -445,8 +450,8 @@ class pbr_tb_model;
     notional_fail = 0;
     names[0] = $sformatf("s%0d", session);
     names[1] = $sformatf("a%0d", account);
-    tables[0] = TBL_SESSION_THROTTLE;
-    tables[1] = TBL_ACCOUNT_THROTTLE;
+    tables[0] = TABLE_SESSION_THROTTLE;
+    tables[1] = TABLE_ACCOUNT_THROTTLE;
     indexes[0] = session;
     indexes[1] = account;
     for (int b = 0; b < 2; b++) begin
@@ -455,14 +460,14 @@ class pbr_tb_model;
       logic [31:0] shift = word(tables[b], indexes[b], 2);
       logic [31:0] notional_tolerance = word(tables[b], indexes[b], 3);
       logic [31:0] enables = word(tables[b], indexes[b], 4);
-      wide_t n_cost = notional_cost(cost, shift);
+      wide_t bucket_cost = notional_cost(cost, shift);
       if (take) begin
         if (enables[0]) bucket_take({names[b], "m"}, now, wide_t'(interval));
-        if (enables[1]) bucket_take({names[b], "n"}, now, n_cost);
+        if (enables[1]) bucket_take({names[b], "n"}, now, bucket_cost);
       end else begin
         if (enables[0] && !bucket_pass({names[b], "m"}, now, wide_t'(interval), message_tolerance))
           message_fail = 1;
-        if (enables[1] && !bucket_pass({names[b], "n"}, now, n_cost, notional_tolerance))
+        if (enables[1] && !bucket_pass({names[b], "n"}, now, bucket_cost, notional_tolerance))
           notional_fail = 1;
       end
     end
@@ -478,17 +483,17 @@ class pbr_tb_model;
   // ---------------------------------------------------------------------------
   // Order evaluation, with no change of state
   // ---------------------------------------------------------------------------
-  function pbr_tb_eval evaluate(pbr_tb_frame frame, logic [63:0] now);
-    pbr_tb_eval result = new();
+  function pbr_tb_evaluation evaluate(pbr_tb_frame frame, logic [63:0] now);
+    pbr_tb_evaluation result = new();
     logic [31:0] fail = 0;
-    logic [7:0] msg_type = frame.msg_type();
+    logic [7:0] message_type = frame.message_type();
     int unsigned session = frame.session();
     int unsigned account = frame.account();
     int unsigned side = frame.side();
     logic [63:0] key = frame.key();
     logic signed [63:0] price = frame.price();
-    wide_t qty = wide_t'(frame.qty());
-    longint order_id = order_key(frame.port, frame.coid());
+    wide_t quantity = wide_t'(frame.quantity());
+    longint order_id = order_key(frame.port, frame.client_order_id());
     pbr_tb_order order;
     bit skip_commit_checks = 0;
     result.free = 0;
@@ -505,8 +510,9 @@ class pbr_tb_model;
     if (session >= N_SESSIONS) fail[CHK_BAD_SESSION] = 1;
     if (account >= N_ACCOUNTS) fail[CHK_BAD_ACCOUNT] = 1;
     if (side > 2) fail[CHK_BAD_SIDE] = 1;
-    if (msg_type != MSG_CANCEL) begin
-      if (qty == 0 || (QTY_W < 32 && qty >= (wide_t'(1) << QTY_W))) fail[CHK_BAD_QUANTITY] = 1;
+    if (message_type != MSG_CANCEL) begin
+      if (quantity == 0 || (QTY_W < 32 && quantity >= (wide_t'(1) << QTY_W)))
+        fail[CHK_BAD_QUANTITY] = 1;
       if (price <= 0 || (PRICE_W < 64 && price > (64'sd1 <<< (PRICE_W - 1)) - 1))
         fail[CHK_BAD_PRICE] = 1;
     end
@@ -516,7 +522,7 @@ class pbr_tb_model;
     end
 
     // Cancels check the book only
-    if (msg_type == MSG_CANCEL) begin
+    if (message_type == MSG_CANCEL) begin
       if (!result.found) fail[CHK_UNKNOWN_ID] = 1;
       else if (order.session != session || order.account != account || order.key != key ||
                order.side != side)
@@ -531,16 +537,16 @@ class pbr_tb_model;
     if (account_kill(account)) fail[CHK_KILL_ACCOUNT] = 1;
 
     // Symbol, attributes, reference, tick and lot
-    if (!sym_index.exists(key)) begin
+    if (!symbol_index.exists(key)) begin
       fail[CHK_UNKNOWN_SYMBOL] = 1;
     end else begin
-      int unsigned index = sym_index[key];
-      logic [31:0] attr = word(TBL_SYMBOL_ATTR, index, 0);
-      logic [511:0] reference = entry(TBL_REFERENCE, index);
-      logic [63:0] stale_limit = {word(TBL_STALE_LIMIT, 0, 1), word(TBL_STALE_LIMIT, 0, 0)};
-      if (attr[2]) fail[CHK_HALTED] = 1;
-      if (attr[0]) fail[CHK_RESTRICTED] = 1;
-      if (side == SIDE_SHORT && attr[1] && !frame.locate()) fail[CHK_LOCATE] = 1;
+      int unsigned index = symbol_index[key];
+      logic [31:0] attributes = word(TABLE_SYMBOL_ATTR, index, 0);
+      logic [511:0] reference = entry(TABLE_REFERENCE, index);
+      logic [63:0] stale_limit = {word(TABLE_STALE_LIMIT, 0, 1), word(TABLE_STALE_LIMIT, 0, 0)};
+      if (attributes[2]) fail[CHK_HALTED] = 1;
+      if (attributes[0]) fail[CHK_RESTRICTED] = 1;
+      if (side == SIDE_SHORT && attributes[1] && !frame.locate()) fail[CHK_LOCATE] = 1;
       if (!reference[0]) begin
         fail[CHK_NO_REFERENCE] = 1;
       end else begin
@@ -555,17 +561,17 @@ class pbr_tb_model;
         if (wide_t'(price) > reference[64+:128]) fail[CHK_ABOVE_BAND] = 1;
         if (wide_t'(price) < reference[192+:128]) fail[CHK_BELOW_BAND] = 1;
       end
-      if ((wide_t'(price) % tick_size(sym_tick[key])) != 0) fail[CHK_TICK] = 1;
-      if ((qty % lot_size(sym_lot[key])) != 0) fail[CHK_LOT] = 1;
+      if ((wide_t'(price) % tick_size(symbol_tick_class[key])) != 0) fail[CHK_TICK] = 1;
+      if ((quantity % lot_size(symbol_lot_class[key])) != 0) fail[CHK_LOT] = 1;
     end
 
     // Per-order limits
-    result.notional = wide_t'(price) * qty;
-    if (qty > max_qty(account)) fail[CHK_MAX_QUANTITY] = 1;
+    result.notional = wide_t'(price) * quantity;
+    if (quantity > max_quantity(account)) fail[CHK_MAX_QUANTITY] = 1;
     if (result.notional > max_notional(account)) fail[CHK_MAX_NOTIONAL] = 1;
 
     // Book
-    if (msg_type == MSG_NEW) begin
+    if (message_type == MSG_NEW) begin
       if (result.found) fail[CHK_DUPLICATE_ID] = 1;
       if (orders.size() >= N_ORDERS) fail[CHK_BOOK_FULL] = 1;
       if (PAIR_LIMIT_EN && pair_of(
@@ -575,7 +581,7 @@ class pbr_tb_model;
           ))
         fail[CHK_PAIR_FULL] = 1;
       result.cost = result.notional;
-      result.dq   = longint'(qty);
+      result.dq   = longint'(quantity);
     end else begin
       if (!result.found) begin
         fail[CHK_UNKNOWN_ID] = 1;
@@ -587,7 +593,7 @@ class pbr_tb_model;
         if (order.replace_pending || order.cancel_pending) fail[CHK_PENDING] = 1;
         if (fail[CHK_MISMATCH] || fail[CHK_PENDING]) skip_commit_checks = 1;
         else begin
-          longint open_new = pbr_tb_order::open_of(longint'(qty), order.filled);
+          longint open_new = pbr_tb_order::open_of(longint'(quantity), order.filled);
           wide_t  n_new = wide_t'(price) * wide_t'(open_new);
           wide_t  n_old = order.reserve();
           longint open_old = order.open_quantity();
@@ -603,15 +609,15 @@ class pbr_tb_model;
       if (result.cost > 0 && reserved_of(account) + result.cost > credit_limit(account))
         fail[CHK_CREDIT] = 1;
       if (PAIR_LIMIT_EN && result.dq > 0) begin
-        pbr_tb_pair pair = pair_of(account, key);
-        swide_t position = (pair != null) ? swide_t'(pair.position) : 0;
-        swide_t buys = (pair != null) ? swide_t'(pair.open_buys) : 0;
-        swide_t sells = (pair != null) ? swide_t'(pair.open_sells) : 0;
+        pbr_tb_pair   pair = pair_of(account, key);
+        signed_wide_t position = (pair != null) ? signed_wide_t'(pair.position) : 0;
+        signed_wide_t buys = (pair != null) ? signed_wide_t'(pair.open_buys) : 0;
+        signed_wide_t sells = (pair != null) ? signed_wide_t'(pair.open_sells) : 0;
         if (side == SIDE_BUY) begin
-          if (position + buys + swide_t'(result.dq) > swide_t'(long_limit(account)))
+          if (position + buys + signed_wide_t'(result.dq) > signed_wide_t'(long_limit(account)))
             fail[CHK_LONG_LIMIT] = 1;
         end else begin
-          if (sells - position + swide_t'(result.dq) > swide_t'(short_limit(account)))
+          if (sells - position + signed_wide_t'(result.dq) > signed_wide_t'(short_limit(account)))
             fail[CHK_SHORT_LIMIT] = 1;
         end
       end
@@ -628,9 +634,9 @@ class pbr_tb_model;
   // ---------------------------------------------------------------------------
   // Order commit
   // ---------------------------------------------------------------------------
-  function void commit(pbr_tb_frame frame, pbr_tb_eval result, logic [63:0] now);
-    logic [7:0] msg_type = frame.msg_type();
-    longint order_id = order_key(frame.port, frame.coid());
+  function void commit(pbr_tb_frame frame, pbr_tb_evaluation result, logic [63:0] now);
+    logic [7:0] message_type = frame.message_type();
+    longint order_id = order_key(frame.port, frame.client_order_id());
     int unsigned account = frame.account();
     pbr_tb_order order;
     pbr_tb_pair pair;
@@ -643,7 +649,7 @@ class pbr_tb_model;
     end
     port_approvals[frame.port]++;
 
-    case (msg_type)
+    case (message_type)
       MSG_NEW: begin
         order = new();
         order.port = frame.port;
@@ -651,9 +657,9 @@ class pbr_tb_model;
         order.account = account;
         order.side = frame.side();
         order.key = frame.key();
-        order.coid = frame.coid();
+        order.client_order_id = frame.client_order_id();
         order.price = longint'(frame.price());
-        order.total = longint'(frame.qty());
+        order.total = longint'(frame.quantity());
         order.filled = 0;
         orders[order_id] = order;
       end
@@ -661,7 +667,7 @@ class pbr_tb_model;
         order = orders[order_id];
         order.replace_pending = 1;
         order.new_price = longint'(frame.price());
-        order.new_total = longint'(frame.qty());
+        order.new_total = longint'(frame.quantity());
       end
       default: begin
         orders[order_id].cancel_pending = 1;
@@ -670,7 +676,7 @@ class pbr_tb_model;
     endcase
 
     reserved[account] = reserved_of(account) + result.cost;
-    pair = pair_alloc(account, frame.key());
+    pair = pair_allocate(account, frame.key());
     if (frame.side() == SIDE_BUY) pair.open_buys += result.dq;
     else pair.open_sells += result.dq;
     if (THROTTLE_EN)
@@ -693,12 +699,12 @@ class pbr_tb_model;
       if (change.seq_first >= 0) begin
         must_see = (seq >= change.seq_first);
         must_not = !must_see;
-      end else if (change.resp_cycle >= 0 && first_cycle >= change.resp_cycle + 16) begin
+      end else if (change.response_cycle >= 0 && first_cycle >= change.response_cycle + 16) begin
         must_see = 1;
       end
       if (must_see) begin
         apply_change(change);
-        if (change.table_id == TBL_REFERENCE && !change.data[0]) invalidates.push_back(change);
+        if (change.table_id == TABLE_REFERENCE && !change.data[0]) invalidates.push_back(change);
       end else begin
         keep.push_back(change);
         if (!must_not) candidates.push_back(change);
@@ -713,10 +719,10 @@ class pbr_tb_model;
 
   // Evaluates an op, choosing among the writes it may see the set that
   // matches the observed bitmap
-  function pbr_tb_eval decide(pbr_tb_frame frame, longint seq, logic [63:0] now,
-                              logic [31:0] observed_fail, output bit ambiguous);
+  function pbr_tb_evaluation decide(pbr_tb_frame frame, longint seq, logic [63:0] now,
+                                    logic [31:0] observed_fail, output bit ambiguous);
     pbr_tb_change open_changes[$];
-    pbr_tb_eval result, first;
+    pbr_tb_evaluation result, first;
     settle(seq, frame.first_cycle, open_changes);
     ambiguous = open_changes.size() > 0;
     if (!ambiguous) begin
@@ -757,12 +763,12 @@ class pbr_tb_model;
                               bit remove);
     wide_t reserve_after = remove ? 0 : order.reserve();
     longint open_after = remove ? 0 : order.open_quantity();
-    pbr_tb_pair pair = pair_alloc(order.account, order.key);
+    pbr_tb_pair pair = pair_allocate(order.account, order.key);
     reserved[order.account] = reserved_of(order.account) - (reserve_before - reserve_after);
     released += reserve_before - reserve_after;
     if (order.side == SIDE_BUY) pair.open_buys -= (open_before - open_after);
     else pair.open_sells -= (open_before - open_after);
-    if (remove) orders.delete(order_key(order.port, order.coid));
+    if (remove) orders.delete(order_key(order.port, order.client_order_id));
     pair_free_check(order.account, order.key);
   endfunction
 
@@ -778,12 +784,12 @@ class pbr_tb_model;
 
     released = 0;
     if (report.malformed()) begin
-      rpt_malformed++;
+      reports_malformed++;
       return RPT_OUT_MALFORMED;
     end
-    order_id = order_key(report.port, report.coid);
+    order_id = order_key(report.port, report.client_order_id);
     if (!orders.exists(order_id)) begin
-      rpt_unmatched++;
+      reports_unmatched++;
       return RPT_OUT_UNMATCHED;
     end
     order = orders[order_id];
@@ -793,8 +799,8 @@ class pbr_tb_model;
     case (report.kind)
       RPT_ACK_NEW: ;
       RPT_FILL: begin
-        longint quantity = longint'(report.qty);
-        pbr_tb_pair pair = pair_alloc(order.account, order.key);
+        longint quantity = longint'(report.quantity);
+        pbr_tb_pair pair = pair_allocate(order.account, order.key);
         if (order.side == SIDE_BUY) pair.position += quantity;
         else pair.position -= quantity;
         order.filled += quantity;
@@ -829,10 +835,10 @@ class pbr_tb_model;
     endcase
 
     case (outcome)
-      RPT_OUT_APPLIED:   rpt_applied++;
-      RPT_OUT_UNMATCHED: rpt_unmatched++;
-      RPT_OUT_OVERFILL:  rpt_overfill++;
-      default:           rpt_malformed++;
+      RPT_OUT_APPLIED:   reports_applied++;
+      RPT_OUT_UNMATCHED: reports_unmatched++;
+      RPT_OUT_OVERFILL:  reports_overfill++;
+      default:           reports_malformed++;
     endcase
     return outcome;
   endfunction

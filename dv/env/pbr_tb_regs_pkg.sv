@@ -36,16 +36,16 @@ package pbr_tb_regs_pkg;
   localparam int unsigned SHADOW_WORDS = 16;
   localparam reg_addr_t REG_COMMIT = 16'h0080;
 
-  localparam logic [3:0] TBL_ACCOUNT_ORDER = 4'h1;
-  localparam logic [3:0] TBL_ACCOUNT_RISK = 4'h2;
-  localparam logic [3:0] TBL_ACCOUNT_THROTTLE = 4'h3;
-  localparam logic [3:0] TBL_SESSION_THROTTLE = 4'h4;
-  localparam logic [3:0] TBL_SYMBOL_ATTR = 4'h5;
-  localparam logic [3:0] TBL_TICK_CLASS = 4'h6;
-  localparam logic [3:0] TBL_LOT_CLASS = 4'h7;
-  localparam logic [3:0] TBL_STALE_LIMIT = 4'h8;
-  localparam logic [3:0] TBL_REF_INVALIDATE = 4'h9;
-  localparam logic [3:0] TBL_ACCOUNT_KILL = 4'hA;
+  localparam logic [3:0] TABLE_ACCOUNT_ORDER = 4'h1;
+  localparam logic [3:0] TABLE_ACCOUNT_RISK = 4'h2;
+  localparam logic [3:0] TABLE_ACCOUNT_THROTTLE = 4'h3;
+  localparam logic [3:0] TABLE_SESSION_THROTTLE = 4'h4;
+  localparam logic [3:0] TABLE_SYMBOL_ATTR = 4'h5;
+  localparam logic [3:0] TABLE_TICK_CLASS = 4'h6;
+  localparam logic [3:0] TABLE_LOT_CLASS = 4'h7;
+  localparam logic [3:0] TABLE_STALE_LIMIT = 4'h8;
+  localparam logic [3:0] TABLE_REF_INVALIDATE = 4'h9;
+  localparam logic [3:0] TABLE_ACCOUNT_KILL = 4'hA;
 
   // ---------------------------------------------------------------------------
   // Symbol commands

@@ -220,10 +220,10 @@ class pbr_tb_scoreboard;
       bit same;
       if (!change.expect_audit || change.seq_first >= 0) continue;
       if (record.kind() == AUD_LIMIT_WRITE)
-        same = ((change.audit_kind == AUD_LIMIT_WRITE && change.audit_sub == record.sub_kind()) ||
-                (change.table_id == TBL_ACCOUNT_KILL && record.sub_kind() == CFG_ACCOUNT_KILL)) &&
+        same = ((change.audit_kind == AUD_LIMIT_WRITE && change.audit_sub_kind == record.sub_kind()) ||
+                (change.table_id == TABLE_ACCOUNT_KILL && record.sub_kind() == CFG_ACCOUNT_KILL)) &&
             change.index == record.index();
-      else same = change.audit_kind == AUD_KILL && change.audit_sub == record.index();
+      else same = change.audit_kind == AUD_KILL && change.audit_sub_kind == record.index();
       if (same) begin
         change.seq_first = record.seq();
         if (record.kind() == AUD_LIMIT_WRITE && change.check_words &&
@@ -334,7 +334,7 @@ class pbr_tb_scoreboard;
     foreach (model.pending[i]) begin
       pbr_tb_change change = model.pending[i];
       if (change.expect_audit && change.seq_first < 0) begin
-        if (change.resp_cycle >= 0 && sys.cycle > change.resp_cycle + 20000) begin
+        if (change.response_cycle >= 0 && sys.cycle > change.response_cycle + 20000) begin
           fail($sformatf("no audit record for write %s", change.describe()));
           change.expect_audit = 0;
           continue;
@@ -402,12 +402,12 @@ class pbr_tb_scoreboard;
   function void process_decision(pbr_tb_decision decision, longint seq);
     pbr_tb_frame frame = decision.frame;
     pbr_tb_response response = decision.response;
-    pbr_tb_eval result;
+    pbr_tb_evaluation result;
     logic [63:0] now;
     longint first_issue, last_issue;
     bit ambiguous;
     logic [7:0] expected_type;
-    logic [31:0] expected_coid;
+    logic [31:0] expected_client_order_id;
     string where = $sformatf("seq %0d %s", seq, frame.describe());
 
     // Issue cycle: from c1 up to the response's own fixed latency
@@ -442,8 +442,8 @@ class pbr_tb_scoreboard;
       $display("[%0d] %s: first beat %0d last %0d, expected %08h, seen %s", sys.cycle, where,
                frame.first_cycle, frame.last_cycle, result.fail, response.describe());
     end
-    expected_type = frame.malformed() ? 8'h00 : frame.msg_type();
-    expected_coid = frame.malformed() ? 32'h0 : frame.coid();
+    expected_type = frame.malformed() ? 8'h00 : frame.message_type();
+    expected_client_order_id = frame.malformed() ? 32'h0 : frame.client_order_id();
     decisions_checked++;
 
     if (response.status !== (result.approve() ? 8'h01 : 8'h02) ||
@@ -456,16 +456,17 @@ class pbr_tb_scoreboard;
            result.reason(),
            response.describe()
            ));
-    if (response.coid !== expected_coid || response.msg_type !== expected_type ||
+    if (response.client_order_id !== expected_client_order_id || response.message_type !== expected_type ||
         response.spare !== 8'h00)
       fail($sformatf("%s: response fields, seen %s", where, response.describe()));
 
     if (AUDIT_EN) check_decision_audit(audits[seq], frame, result, seq);
     if (AUDIT_EN) audits.delete(seq);
 
-    coverage.sample_decision(frame.msg_type(), frame.malformed(), result.fail);
+    coverage.sample_decision(frame.message_type(), frame.malformed(), result.fail);
     if (!frame.malformed() && (result.fail & 32'hE) == 0)
-      sample_distances(frame.account(), pbr_tb_model::order_key(frame.port, frame.coid()), seq);
+      sample_distances(frame.account(), pbr_tb_model::order_key(frame.port, frame.client_order_id()
+                       ), seq);
 
     if (result.approve()) begin
       approvals_checked++;
@@ -477,9 +478,9 @@ class pbr_tb_scoreboard;
     model.commit(frame, result, now);
   endfunction
 
-  function void check_decision_audit(pbr_tb_audit record, pbr_tb_frame frame, pbr_tb_eval result,
-                                     longint seq);
-    logic [7:0] op_kind = frame.malformed() ? 8'd4 : frame.msg_type();
+  function void check_decision_audit(pbr_tb_audit record, pbr_tb_frame frame,
+                                     pbr_tb_evaluation result, longint seq);
+    logic [7:0] op_kind = frame.malformed() ? 8'd4 : frame.message_type();
     if (record.kind() !== AUD_DECISION || record.sub_kind() !== op_kind ||
         record.port() !== 8'(frame.port) ||
         record.fail() !== result.fail || record.approve() !== result.approve() ||
@@ -497,17 +498,17 @@ class pbr_tb_scoreboard;
     // the record holds them at the build's widths
     if (!frame.malformed() && (result.fail & 32'hE) == 0 &&
         (record.session() !== 8'(frame.session()) || record.account() !== 16'(frame.account()) ||
-         record.side() !== 8'(frame.side()) || record.key_or_value() !== frame.key() || record.coid() !== frame.coid()))
+         record.side() !== 8'(frame.side()) || record.key_or_value() !== frame.key() || record.client_order_id() !== frame.client_order_id()))
       fail($sformatf(
-           "seq %0d: audit decision fields session %0d account %0d side %0d key %h coid %0d",
+           "seq %0d: audit decision fields session %0d account %0d side %0d key %h client_order_id %0d",
            seq,
            record.session(),
            record.account(),
            record.side(),
            record.key_or_value(),
-           record.coid()
+           record.client_order_id()
            ));
-    if (!frame.malformed() && frame.msg_type() != MSG_CANCEL && (record.quantity() !== frame.qty() || record.price() !== frame.price()))
+    if (!frame.malformed() && frame.message_type() != MSG_CANCEL && (record.quantity() !== frame.quantity() || record.price() !== frame.price()))
       fail($sformatf(
            "seq %0d: audit decision quantity %0d price %0d",
            seq,
@@ -516,7 +517,7 @@ class pbr_tb_scoreboard;
                record.price()
            )
            ));
-    if ((frame.malformed() || frame.msg_type() == MSG_CANCEL) && record.notional() !== 0)
+    if ((frame.malformed() || frame.message_type() == MSG_CANCEL) && record.notional() !== 0)
       fail($sformatf(
            "seq %0d: audit notional %0d of a cancel or malformed frame", seq, record.notional()));
     if (record.time_of_day() < frame.last_tod || record.time_of_day() > frame.last_tod + 4096)
@@ -530,7 +531,7 @@ class pbr_tb_scoreboard;
 
   function void process_report(pbr_tb_report report, longint seq);
     rpt_outcome_e outcome;
-    longint order_id = pbr_tb_model::order_key(report.port, report.coid);
+    longint order_id = pbr_tb_model::order_key(report.port, report.client_order_id);
     model.settle_all_before(seq, report.accept_cycle);
     if (!report.malformed() && model.orders.exists(order_id))
       sample_distances(model.orders[order_id].account, order_id, seq);
@@ -556,13 +557,13 @@ class pbr_tb_scoreboard;
              record.notional(),
              model.released
              ));
-      if (!report.malformed() && (record.port() !== 8'(report.port) || record.coid() !== report.coid))
+      if (!report.malformed() && (record.port() !== 8'(report.port) || record.client_order_id() !== report.client_order_id))
         fail($sformatf(
-             "seq %0d %s: audit port %0d coid %0d",
+             "seq %0d %s: audit port %0d client_order_id %0d",
              seq,
              report.describe(),
              record.port(),
-             record.coid()
+             record.client_order_id()
              ));
       if (record.kind() !== AUD_REPORT || record.report_outcome() !== outcome ||
           record.report_type() !== expected_type)

@@ -21,10 +21,10 @@ module pbr_tb_top;
 
   // Every input is driven from time 0
   initial begin
-    ref_if.valid       = 1'b0;
-    ref_if.data        = '0;
-    rpt_if.valid       = 1'b0;
-    rpt_if.data        = '0;
+    reference_if.valid = 1'b0;
+    reference_if.data  = '0;
+    report_if.valid    = 1'b0;
+    report_if.data     = '0;
     audit_if.ready     = 1'b1;
     axil_if.awvalid    = 1'b0;
     axil_if.awaddr     = '0;
@@ -52,16 +52,16 @@ module pbr_tb_top;
   // Stream and register interfaces
   // ---------------------------------------------------------------------------
   pbr_tb_axis_if order_if[N_PORTS] (.clk(clk));
-  pbr_tb_axis_if resp_if[N_PORTS] (.clk(clk));
-  pbr_tb_axis_if sess_if[N_SESSIONS] (.clk(clk));
-  pbr_tb_rec_if ref_if (.clk(clk));
-  pbr_tb_rec_if rpt_if (.clk(clk));
-  pbr_tb_rec_if audit_if (.clk(clk));
+  pbr_tb_axis_if response_if[N_PORTS] (.clk(clk));
+  pbr_tb_axis_if session_if[N_SESSIONS] (.clk(clk));
+  pbr_tb_record_if reference_if (.clk(clk));
+  pbr_tb_record_if report_if (.clk(clk));
+  pbr_tb_record_if audit_if (.clk(clk));
   pbr_tb_axil_if axil_if (.clk(clk));
 
   virtual pbr_tb_axis_if                                   order_vifs     [   N_PORTS];
-  virtual pbr_tb_axis_if                                   resp_vifs      [   N_PORTS];
-  virtual pbr_tb_axis_if                                   sess_vifs      [N_SESSIONS];
+  virtual pbr_tb_axis_if                                   response_vifs  [   N_PORTS];
+  virtual pbr_tb_axis_if                                   session_vifs   [N_SESSIONS];
 
   logic                  [   N_PORTS-1:0]                  s_order_tvalid;
   logic                  [   N_PORTS-1:0]                  s_order_tready;
@@ -83,42 +83,42 @@ module pbr_tb_top;
   logic                  [   AUDIT_W-1:0]                  m_audit_tdata;
 
   for (genvar p = 0; p < N_PORTS; p++) begin : g_port
-    assign s_order_tvalid[p] = order_if[p].valid;
-    assign s_order_tdata[p]  = order_if[p].data;
-    assign s_order_tkeep[p]  = order_if[p].keep;
-    assign s_order_tlast[p]  = order_if[p].last;
-    assign order_if[p].ready = s_order_tready[p];
+    assign s_order_tvalid[p]    = order_if[p].valid;
+    assign s_order_tdata[p]     = order_if[p].data;
+    assign s_order_tkeep[p]     = order_if[p].keep;
+    assign s_order_tlast[p]     = order_if[p].last;
+    assign order_if[p].ready    = s_order_tready[p];
 
-    assign resp_if[p].valid  = m_resp_tvalid[p];
-    assign resp_if[p].data   = m_resp_tdata[p];
-    assign resp_if[p].keep   = m_resp_tkeep[p];
-    assign resp_if[p].last   = m_resp_tlast[p];
-    assign resp_if[p].id     = '0;
-    assign m_resp_tready[p]  = resp_if[p].ready;
+    assign response_if[p].valid = m_resp_tvalid[p];
+    assign response_if[p].data  = m_resp_tdata[p];
+    assign response_if[p].keep  = m_resp_tkeep[p];
+    assign response_if[p].last  = m_resp_tlast[p];
+    assign response_if[p].id    = '0;
+    assign m_resp_tready[p]     = response_if[p].ready;
 
     initial begin
-      order_if[p].valid = 1'b0;
-      order_if[p].data  = '0;
-      order_if[p].keep  = '0;
-      order_if[p].last  = 1'b0;
-      order_if[p].id    = '0;
-      resp_if[p].ready  = 1'b1;
-      order_vifs[p]     = order_if[p];
-      resp_vifs[p]      = resp_if[p];
+      order_if[p].valid    = 1'b0;
+      order_if[p].data     = '0;
+      order_if[p].keep     = '0;
+      order_if[p].last     = 1'b0;
+      order_if[p].id       = '0;
+      response_if[p].ready = 1'b1;
+      order_vifs[p]        = order_if[p];
+      response_vifs[p]     = response_if[p];
     end
   end
 
   for (genvar s = 0; s < N_SESSIONS; s++) begin : g_session
-    assign sess_if[s].valid = m_sess_tvalid[s];
-    assign sess_if[s].data  = m_sess_tdata[s];
-    assign sess_if[s].keep  = m_sess_tkeep[s];
-    assign sess_if[s].last  = m_sess_tlast[s];
-    assign sess_if[s].id    = m_sess_tid[s];
-    assign m_sess_tready[s] = sess_if[s].ready;
+    assign session_if[s].valid = m_sess_tvalid[s];
+    assign session_if[s].data  = m_sess_tdata[s];
+    assign session_if[s].keep  = m_sess_tkeep[s];
+    assign session_if[s].last  = m_sess_tlast[s];
+    assign session_if[s].id    = m_sess_tid[s];
+    assign m_sess_tready[s] = session_if[s].ready;
 
     initial begin
-      sess_if[s].ready = 1'b1;
-      sess_vifs[s]     = sess_if[s];
+      session_if[s].ready = 1'b1;
+      session_vifs[s]     = session_if[s];
     end
   end
 
@@ -147,12 +147,12 @@ module pbr_tb_top;
       .m_sess_tkeep  (m_sess_tkeep),
       .m_sess_tlast  (m_sess_tlast),
       .m_sess_tid    (m_sess_tid),
-      .s_ref_tvalid  (ref_if.valid),
-      .s_ref_tready  (ref_if.ready),
-      .s_ref_tdata   (ref_if.data[REF_W-1:0]),
-      .s_rpt_tvalid  (rpt_if.valid),
-      .s_rpt_tready  (rpt_if.ready),
-      .s_rpt_tdata   (rpt_if.data[RPT_W-1:0]),
+      .s_ref_tvalid  (reference_if.valid),
+      .s_ref_tready  (reference_if.ready),
+      .s_ref_tdata   (reference_if.data[REF_W-1:0]),
+      .s_rpt_tvalid  (report_if.valid),
+      .s_rpt_tready  (report_if.ready),
+      .s_rpt_tdata   (report_if.data[RPT_W-1:0]),
       .m_audit_tvalid(m_audit_tvalid),
       .m_audit_tready(audit_if.ready),
       .m_audit_tdata (m_audit_tdata),
@@ -189,7 +189,7 @@ module pbr_tb_top;
   always @(posedge clk) begin
     reset_seen <= (sys.rst_n === 1'b0);
     if (sys.cycle >= 2 && (reset_seen || sys.init_done !== 1'b1)) begin
-      if ((|s_order_tready) !== 1'b0 || ref_if.ready !== 1'b0 || rpt_if.ready !== 1'b0) begin
+      if ((|s_order_tready) !== 1'b0 || reference_if.ready !== 1'b0 || report_if.ready !== 1'b0) begin
         if (env != null) env.control_error("stream input ready during reset or before init_done");
       end
     end
@@ -212,7 +212,8 @@ module pbr_tb_top;
     void'($value$plusargs("WATCHDOG=%d", watchdog_limit));
     if (!$value$plusargs("TEST=%s", name)) name = "smoke";
     #1;
-    env = new(sys, order_vifs, resp_vifs, sess_vifs, ref_if, rpt_if, audit_if, axil_if);
+    env = new(sys, order_vifs, response_vifs, session_vifs, reference_if, report_if, audit_if,
+              axil_if);
     env.start();
     pbr_tb_tests_pkg::run(name, env);
     $finish;

@@ -14,15 +14,15 @@ package pbr_tb_tests_pkg;
   class pbr_tb_test;
     pbr_tb_env   env;
     string       name;
-    int unsigned min_decisions            = 1;
+    int unsigned min_decisions                       = 1;
     int unsigned min_reports;
-    int unsigned next_coid[int unsigned];
+    int unsigned next_client_order_id[int unsigned];
     pbr_tb_frame live[longint];
     int unsigned accounts_used;
-    int unsigned symbols_used             = 4;
+    int unsigned symbols_used                        = 4;
 
-    localparam longint REF_PRICE = 1_000_000;
-    localparam int unsigned REF_BPS = 500;
+    localparam longint REFERENCE_PRICE = 1_000_000;
+    localparam int unsigned REFERENCE_BPS = 500;
 
     function new(pbr_tb_env env, string name);
       this.env = env;
@@ -44,41 +44,54 @@ package pbr_tb_tests_pkg;
       return key;
     endfunction
 
-    function logic [31:0] fresh_coid(int unsigned port);
-      if (!next_coid.exists(port)) next_coid[port] = 1;
-      return next_coid[port]++;
+    function logic [31:0] fresh_client_order_id(int unsigned port);
+      if (!next_client_order_id.exists(port)) next_client_order_id[port] = 1;
+      return next_client_order_id[port]++;
     endfunction
 
     // Builders
     function pbr_tb_frame order(int unsigned port, int unsigned session, int unsigned account,
-                                int unsigned symbol, int unsigned side, longint qty, longint price,
-                                logic [31:0] coid = 0, logic [7:0] msg_type = MSG_NEW);
+                                int unsigned symbol, int unsigned side, longint quantity,
+                                longint price, logic [31:0] client_order_id = 0,
+                                logic [7:0] message_type = MSG_NEW);
       pbr_tb_frame frame;
-      if (coid == 0) coid = fresh_coid(port);
-      frame = pbr_tb_frame::order(port, msg_type, session, account, side, 1'b0, key_of(symbol),
-                                  coid, 32'(qty), 64'(price));
+      if (client_order_id == 0) client_order_id = fresh_client_order_id(port);
+      frame = pbr_tb_frame::order(
+          port,
+          message_type,
+          session,
+          account,
+          side,
+          1'b0,
+          key_of(
+              symbol
+          ),
+          client_order_id,
+          32'(quantity),
+          64'(price)
+      );
       return frame;
     endfunction
 
-    function pbr_tb_frame follow_up(pbr_tb_frame original, logic [7:0] msg_type, longint qty,
-                                    longint price);
+    function pbr_tb_frame follow_up(pbr_tb_frame original, logic [7:0] message_type,
+                                    longint quantity, longint price);
       return pbr_tb_frame::order(
           original.port,
-          msg_type,
+          message_type,
           original.session(),
           original.account(),
           original.side(),
           original.locate(),
           original.key(),
-          original.coid(),
-          32'(qty),
+          original.client_order_id(),
+          32'(quantity),
           64'(price)
       );
     endfunction
 
     function void send(pbr_tb_frame frame);
-      if (frame.msg_type() == MSG_NEW)
-        live[pbr_tb_model::order_key(frame.port, frame.coid())] = frame;
+      if (frame.message_type() == MSG_NEW)
+        live[pbr_tb_model::order_key(frame.port, frame.client_order_id())] = frame;
       env.ports[frame.port].send(frame);
     endfunction
 
@@ -99,7 +112,8 @@ package pbr_tb_tests_pkg;
       env.set_tick_class(1, 100);
       env.set_lot_class(1, 10);
       for (int s = 0; s < symbols_used; s++) env.insert_symbol(key_of(s), s, s == 2, s == 2);
-      for (int s = 0; s < symbols_used; s++) if (s != 3) env.send_reference(s, REF_BPS, REF_PRICE);
+      for (int s = 0; s < symbols_used; s++)
+        if (s != 3) env.send_reference(s, REFERENCE_BPS, REFERENCE_PRICE);
       for (int a = 0; a < accounts_used; a++) begin
         env.set_account_order(a, 100_000, wide_t'(1) << 80);
         env.set_account_risk(a, wide_t'(1) << 80, 64'd1 << 40, 64'd1 << 40);
@@ -145,9 +159,9 @@ package pbr_tb_tests_pkg;
     endfunction
 
     task body();
-      pbr_tb_frame first = order(0, 0, 1, 0, SIDE_BUY, 100, REF_PRICE);
+      pbr_tb_frame first = order(0, 0, 1, 0, SIDE_BUY, 100, REFERENCE_PRICE);
       send_wait(first);
-      send_wait(order(0, 0, 1, 0, SIDE_BUY, 100, 2 * REF_PRICE));
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 100, 2 * REFERENCE_PRICE));
       send_wait(follow_up(first, MSG_CANCEL, 0, 0));
       env.check_account(1);
       env.check_pair(1, key_of(0));
@@ -165,7 +179,7 @@ package pbr_tb_tests_pkg;
     endfunction
 
     function pbr_tb_frame malformed(int unsigned variant);
-      pbr_tb_frame frame = order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE);
+      pbr_tb_frame frame = order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE);
       case (variant)
         0: frame.keeps[2] = 8'h0F;
         1: begin
@@ -193,11 +207,11 @@ package pbr_tb_tests_pkg;
       for (int v = 0; v < 4; v++) send_wait(malformed(v));
 
       // Field checks
-      send_wait(order(0, N_SESSIONS, 1, 0, SIDE_BUY, 10, REF_PRICE));
-      send_wait(order(0, 0, 16'hFFFF, 0, SIDE_BUY, 10, REF_PRICE));
-      send_wait(order(0, 0, 1, 0, 3, 10, REF_PRICE));
-      send_wait(order(0, 0, 1, 0, SIDE_BUY, 0, REF_PRICE));
-      if (QTY_W < 32) send_wait(order(0, 0, 1, 0, SIDE_BUY, longint'(1) << QTY_W, REF_PRICE));
+      send_wait(order(0, N_SESSIONS, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
+      send_wait(order(0, 0, 16'hFFFF, 0, SIDE_BUY, 10, REFERENCE_PRICE));
+      send_wait(order(0, 0, 1, 0, 3, 10, REFERENCE_PRICE));
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 0, REFERENCE_PRICE));
+      if (QTY_W < 32) send_wait(order(0, 0, 1, 0, SIDE_BUY, longint'(1) << QTY_W, REFERENCE_PRICE));
       send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, 0));
       send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, -5));
       if (PRICE_W < 64) send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, longint'(1) << (PRICE_W - 1)));
@@ -208,49 +222,49 @@ package pbr_tb_tests_pkg;
       env.cycles(20);
       env.expect_read(REG_KILL, 32'h1, "KILL");
       env.expect_read(REG_STATUS, 32'h5, "STATUS with global kill");
-      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
       env.set_global_kill(0);
       env.set_kill_pin(1);
       env.cycles(20);
       env.expect_read(REG_STATUS, 32'h7, "STATUS with the kill pin");
-      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
       env.set_kill_pin(0);
       env.set_session_kill(8'h01);
       env.cycles(20);
       env.expect_read(REG_SESSION_KILL, 32'h1, "SESSION_KILL");
-      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
       env.set_session_kill(8'h00);
       env.set_account_kill(1, 1);
       env.cycles(20);
-      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
       env.set_account_kill(1, 0);
       env.cycles(20);
 
       // Symbol, attributes and reference
-      send_wait(order(0, 0, 1, 50, SIDE_BUY, 10, REF_PRICE));
+      send_wait(order(0, 0, 1, 50, SIDE_BUY, 10, REFERENCE_PRICE));
       env.set_symbol_attr(sym_attr, 0, 0, 1);
       env.cycles(20);
-      send_wait(order(0, 0, 1, sym_attr, SIDE_BUY, 10, REF_PRICE));
+      send_wait(order(0, 0, 1, sym_attr, SIDE_BUY, 10, REFERENCE_PRICE));
       env.set_symbol_attr(sym_attr, 1, 0, 0);
       env.cycles(20);
-      send_wait(order(0, 0, 1, sym_attr, SIDE_BUY, 10, REF_PRICE));
+      send_wait(order(0, 0, 1, sym_attr, SIDE_BUY, 10, REFERENCE_PRICE));
       env.set_symbol_attr(sym_attr, 0, 1, 0);
       env.cycles(20);
-      send_wait(order(0, 0, 1, sym_attr, SIDE_SHORT, 10, REF_PRICE));
-      other = order(0, 0, 1, sym_attr, SIDE_SHORT, 10, REF_PRICE);
+      send_wait(order(0, 0, 1, sym_attr, SIDE_SHORT, 10, REFERENCE_PRICE));
+      other = order(0, 0, 1, sym_attr, SIDE_SHORT, 10, REFERENCE_PRICE);
       other.beats[0][24] = 1'b1;
       send_wait(other);
       env.set_symbol_attr(sym_attr, 1, 1, 0);
       env.cycles(20);
-      send_wait(order(0, 0, 1, sym_attr, SIDE_SHORT, 10, REF_PRICE));
+      send_wait(order(0, 0, 1, sym_attr, SIDE_SHORT, 10, REFERENCE_PRICE));
       env.set_symbol_attr(sym_attr, 0, 0, 0);
       env.cycles(20);
-      send_wait(order(0, 0, 1, 3, SIDE_BUY, 10, REF_PRICE));
-      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE + REF_PRICE / 10));
-      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE - REF_PRICE / 10));
-      send_wait(order(0, 0, 1, 2, SIDE_BUY, 10, REF_PRICE + 50));
-      send_wait(order(0, 0, 1, 2, SIDE_BUY, 15, REF_PRICE));
-      send_wait(order(0, 0, 1, 2, SIDE_BUY, 20, REF_PRICE + 100));
+      send_wait(order(0, 0, 1, 3, SIDE_BUY, 10, REFERENCE_PRICE));
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE + REFERENCE_PRICE / 10));
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE - REFERENCE_PRICE / 10));
+      send_wait(order(0, 0, 1, 2, SIDE_BUY, 10, REFERENCE_PRICE + 50));
+      send_wait(order(0, 0, 1, 2, SIDE_BUY, 15, REFERENCE_PRICE));
+      send_wait(order(0, 0, 1, 2, SIDE_BUY, 20, REFERENCE_PRICE + 100));
 
       // Staleness: age the reference past a short limit, then refresh it
       env.set_stale_limit(1_000_000);
@@ -259,79 +273,79 @@ package pbr_tb_tests_pkg;
       env.cycles(1);
       env.sys.tod_jump_valid <= 1'b0;
       env.cycles(20);
-      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
-      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, 2 * REF_PRICE));
-      env.send_reference(0, REF_BPS, REF_PRICE);
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, 2 * REFERENCE_PRICE));
+      env.send_reference(0, REFERENCE_BPS, REFERENCE_PRICE);
       env.cycles(30);
-      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
       env.set_stale_limit(64'h4000_0000_0000_0000);
       env.invalidate_reference(1);
       env.cycles(20);
-      send_wait(order(0, 0, 1, 1, SIDE_BUY, 10, REF_PRICE));
-      env.send_reference(1, 20000, REF_PRICE);
-      env.send_reference(N_SYMBOLS, REF_BPS, REF_PRICE);
-      env.send_reference(1, REF_BPS, -7);
+      send_wait(order(0, 0, 1, 1, SIDE_BUY, 10, REFERENCE_PRICE));
+      env.send_reference(1, 20000, REFERENCE_PRICE);
+      env.send_reference(N_SYMBOLS, REFERENCE_BPS, REFERENCE_PRICE);
+      env.send_reference(1, REFERENCE_BPS, -7);
       env.cycles(30);
-      send_wait(order(0, 0, 1, 1, SIDE_BUY, 10, REF_PRICE * 19 / 10));
+      send_wait(order(0, 0, 1, 1, SIDE_BUY, 10, REFERENCE_PRICE * 19 / 10));
 
       // Per-order limits
-      env.set_account_order(2, 50, 40 * REF_PRICE);
+      env.set_account_order(2, 50, 40 * REFERENCE_PRICE);
       env.cycles(20);
-      send_wait(order(0, 0, 2, 0, SIDE_BUY, 51, REF_PRICE));
-      send_wait(order(0, 0, 2, 0, SIDE_BUY, 41, REF_PRICE));
-      send_wait(order(0, 0, 2, 0, SIDE_BUY, 40, REF_PRICE));
+      send_wait(order(0, 0, 2, 0, SIDE_BUY, 51, REFERENCE_PRICE));
+      send_wait(order(0, 0, 2, 0, SIDE_BUY, 41, REFERENCE_PRICE));
+      send_wait(order(0, 0, 2, 0, SIDE_BUY, 40, REFERENCE_PRICE));
 
       // Book: duplicate, unknown, mismatch, pending, replace both ways
-      base = order(0, 0, 1, 0, SIDE_BUY, 100, REF_PRICE);
+      base = order(0, 0, 1, 0, SIDE_BUY, 100, REFERENCE_PRICE);
       send_wait(base);
-      send_wait(order(0, 0, 1, 0, SIDE_BUY, 100, REF_PRICE, base.coid()));
-      send_wait(order(0, 0, 1, 0, SIDE_BUY, 100, REF_PRICE, 32'hFFFF_0000, MSG_CANCEL));
-      send_wait(order(0, 0, 1, 0, SIDE_BUY, 100, REF_PRICE, 32'hFFFF_0000, MSG_REPLACE));
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 100, REFERENCE_PRICE, base.client_order_id()));
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 100, REFERENCE_PRICE, 32'hFFFF_0000, MSG_CANCEL));
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 100, REFERENCE_PRICE, 32'hFFFF_0000, MSG_REPLACE));
       other = follow_up(base, MSG_CANCEL, 0, 0);
       other.beats[0][23:16] = SIDE_SELL;
       send_wait(other);
-      other = follow_up(base, MSG_REPLACE, 120, REF_PRICE);
+      other = follow_up(base, MSG_REPLACE, 120, REFERENCE_PRICE);
       other.beats[1] = key_of(1);
       send_wait(other);
-      other = follow_up(base, MSG_REPLACE, 120, 2 * REF_PRICE);
+      other = follow_up(base, MSG_REPLACE, 120, 2 * REFERENCE_PRICE);
       other.beats[0][23:16] = SIDE_SELL;
       send_wait(other);
-      grow = follow_up(base, MSG_REPLACE, 150, REF_PRICE + 1000);
+      grow = follow_up(base, MSG_REPLACE, 150, REFERENCE_PRICE + 1000);
       send_wait(grow);
-      send_wait(follow_up(base, MSG_REPLACE, 160, REF_PRICE));
-      env.send_report(RPT_ACK_REPLACE, 0, base.coid());
+      send_wait(follow_up(base, MSG_REPLACE, 160, REFERENCE_PRICE));
+      env.send_report(RPT_ACK_REPLACE, 0, base.client_order_id());
       env.wait_quiet(24);
-      send_wait(follow_up(base, MSG_REPLACE, 60, REF_PRICE));
-      env.send_report(RPT_FILL, 0, base.coid(), 30);
+      send_wait(follow_up(base, MSG_REPLACE, 60, REFERENCE_PRICE));
+      env.send_report(RPT_FILL, 0, base.client_order_id(), 30);
       env.wait_quiet(24);
       env.check_account(1);
       env.check_pair(1, key_of(0));
-      env.send_report(RPT_REJECT_REPLACE, 0, base.coid());
-      env.send_report(RPT_ACK_NEW, 0, base.coid());
-      env.send_report(RPT_REJECT_CANCEL, 0, base.coid());
+      env.send_report(RPT_REJECT_REPLACE, 0, base.client_order_id());
+      env.send_report(RPT_ACK_NEW, 0, base.client_order_id());
+      env.send_report(RPT_REJECT_CANCEL, 0, base.client_order_id());
       send_wait(follow_up(base, MSG_CANCEL, 0, 0));
       send_wait(follow_up(base, MSG_CANCEL, 0, 0));
-      env.send_report(RPT_REJECT_CANCEL, 0, base.coid());
-      env.send_report(RPT_FILL, 0, base.coid(), 10);
+      env.send_report(RPT_REJECT_CANCEL, 0, base.client_order_id());
+      env.send_report(RPT_FILL, 0, base.client_order_id(), 10);
       env.check_account(1);
       env.check_pair(1, key_of(0));
-      env.send_report(RPT_CANCEL_CONFIRM, 0, base.coid());
-      env.send_report(RPT_CANCEL_CONFIRM, 0, base.coid());
+      env.send_report(RPT_CANCEL_CONFIRM, 0, base.client_order_id());
+      env.send_report(RPT_CANCEL_CONFIRM, 0, base.client_order_id());
       env.check_account(1);
       env.check_pair(1, key_of(0));
 
       // Orders read back, position load, registers and symbol commands
-      grow = order(0, 0, 1, 0, SIDE_BUY, 100, REF_PRICE);
+      grow = order(0, 0, 1, 0, SIDE_BUY, 100, REFERENCE_PRICE);
       send_wait(grow);
-      send_wait(follow_up(grow, MSG_REPLACE, 90, REF_PRICE + 100));
-      env.send_report(RPT_FILL, 0, grow.coid(), 25);
-      env.check_order(0, grow.coid());
+      send_wait(follow_up(grow, MSG_REPLACE, 90, REFERENCE_PRICE + 100));
+      env.send_report(RPT_FILL, 0, grow.client_order_id(), 25);
+      env.check_order(0, grow.client_order_id());
       send_wait(follow_up(grow, MSG_CANCEL, 0, 0));
-      env.check_order(0, grow.coid());
+      env.check_order(0, grow.client_order_id());
       env.check_order(0, 32'h7777_7777);
       env.load_position(1, key_of(2), -500, 1);
       env.check_pair(1, key_of(2));
-      send_wait(order(0, 0, 1, 2, SIDE_SHORT, 20, REF_PRICE));
+      send_wait(order(0, 0, 1, 2, SIDE_SHORT, 20, REFERENCE_PRICE));
       env.check_pair(1, key_of(2));
       env.check_unmapped();
       env.check_access_rules();
@@ -339,53 +353,53 @@ package pbr_tb_tests_pkg;
       env.expect_read(REG_STATUS, 32'h1, "STATUS");
       env.expect_symbol(SYM_INSERT, key_of(0), 40, SYM_DUPLICATE);
       env.expect_symbol(SYM_INSERT, key_of(40), 0, SYM_DUPLICATE);
-      env.send_reference(0, REF_BPS, REF_PRICE);
+      env.send_reference(0, REFERENCE_BPS, REFERENCE_PRICE);
       env.cycles(30);
       env.expect_symbol(SYM_INSERT, key_of(41), N_SYMBOLS, SYM_BAD_INDEX);
       env.expect_symbol(SYM_DELETE, key_of(42), 0, SYM_NOT_FOUND);
       env.set_symbol_classes(key_of(0), 1, 1);
-      send_wait(order(0, 0, 1, 0, SIDE_BUY, 15, REF_PRICE + 50));
-      send_wait(order(0, 0, 1, 0, SIDE_BUY, 20, REF_PRICE + 100));
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 15, REFERENCE_PRICE + 50));
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 20, REFERENCE_PRICE + 100));
       env.set_symbol_classes(key_of(0), 0, 0);
-      send_wait(order(0, 0, 1, 0, SIDE_BUY, 15, REF_PRICE + 50));
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 15, REFERENCE_PRICE + 50));
       env.expect_symbol(SYM_DELETE, key_of(1), 0, SYM_DONE);
-      send_wait(order(0, 0, 1, 1, SIDE_BUY, 10, REF_PRICE));
+      send_wait(order(0, 0, 1, 1, SIDE_BUY, 10, REFERENCE_PRICE));
       env.insert_symbol(key_of(1), 1);
-      send_wait(order(0, 0, 1, 1, SIDE_BUY, 10, REF_PRICE));
-      env.send_reference(1, REF_BPS, REF_PRICE);
+      send_wait(order(0, 0, 1, 1, SIDE_BUY, 10, REFERENCE_PRICE));
+      env.send_reference(1, REFERENCE_BPS, REFERENCE_PRICE);
       env.cycles(30);
-      send_wait(order(0, 0, 1, 1, SIDE_BUY, 10, REF_PRICE));
+      send_wait(order(0, 0, 1, 1, SIDE_BUY, 10, REFERENCE_PRICE));
 
       // Reports: reject of a new order, overfill, malformed
-      base = order(0, 0, 1, 0, SIDE_SELL, 100, REF_PRICE);
+      base = order(0, 0, 1, 0, SIDE_SELL, 100, REFERENCE_PRICE);
       send_wait(base);
-      env.send_report(RPT_REJECT_NEW, 0, base.coid());
-      base = order(0, 0, 1, 0, SIDE_SHORT, 100, REF_PRICE);
+      env.send_report(RPT_REJECT_NEW, 0, base.client_order_id());
+      base = order(0, 0, 1, 0, SIDE_SHORT, 100, REFERENCE_PRICE);
       send_wait(base);
-      env.send_report(RPT_FILL, 0, base.coid(), 150);
-      env.send_report(9, 0, base.coid());
-      env.send_report(RPT_FILL, N_PORTS, base.coid(), 5);
-      env.send_report(RPT_FILL, 0, base.coid(), 0);
+      env.send_report(RPT_FILL, 0, base.client_order_id(), 150);
+      env.send_report(9, 0, base.client_order_id());
+      env.send_report(RPT_FILL, N_PORTS, base.client_order_id(), 5);
+      env.send_report(RPT_FILL, 0, base.client_order_id(), 0);
       env.wait_quiet(24);
       env.check_account(1);
       env.check_pair(1, key_of(0));
 
       // Credit and position limits
-      env.set_account_risk(3, 250 * REF_PRICE, 300, 200);
+      env.set_account_risk(3, 250 * REFERENCE_PRICE, 300, 200);
       env.cycles(20);
-      send_wait(order(0, 0, 3, 0, SIDE_BUY, 200, REF_PRICE));
-      send_wait(order(0, 0, 3, 0, SIDE_BUY, 100, REF_PRICE));
-      send_wait(order(0, 0, 3, 1, SIDE_SELL, 40, REF_PRICE));
-      send_wait(order(0, 0, 3, 1, SIDE_SELL, 11, REF_PRICE));
-      send_wait(order(0, 0, 3, 1, SIDE_SELL, 10, REF_PRICE));
+      send_wait(order(0, 0, 3, 0, SIDE_BUY, 200, REFERENCE_PRICE));
+      send_wait(order(0, 0, 3, 0, SIDE_BUY, 100, REFERENCE_PRICE));
+      send_wait(order(0, 0, 3, 1, SIDE_SELL, 40, REFERENCE_PRICE));
+      send_wait(order(0, 0, 3, 1, SIDE_SELL, 11, REFERENCE_PRICE));
+      send_wait(order(0, 0, 3, 1, SIDE_SELL, 10, REFERENCE_PRICE));
       env.set_account_risk(3, wide_t'(1) << 60, 250, 30);
       env.cycles(20);
-      send_wait(order(0, 0, 3, 0, SIDE_BUY, 60, REF_PRICE));
-      send_wait(order(0, 0, 3, 0, SIDE_BUY, 50, REF_PRICE));
-      send_wait(order(0, 0, 3, 0, SIDE_SELL, 40, REF_PRICE));
-      send_wait(order(0, 0, 3, 0, SIDE_SHORT, 20, REF_PRICE));
-      send_wait(order(0, 0, 3, 0, SIDE_SELL, 10, REF_PRICE));
-      send_wait(order(0, 0, 3, 0, SIDE_SELL, 1, REF_PRICE));
+      send_wait(order(0, 0, 3, 0, SIDE_BUY, 60, REFERENCE_PRICE));
+      send_wait(order(0, 0, 3, 0, SIDE_BUY, 50, REFERENCE_PRICE));
+      send_wait(order(0, 0, 3, 0, SIDE_SELL, 40, REFERENCE_PRICE));
+      send_wait(order(0, 0, 3, 0, SIDE_SHORT, 20, REFERENCE_PRICE));
+      send_wait(order(0, 0, 3, 0, SIDE_SELL, 10, REFERENCE_PRICE));
+      send_wait(order(0, 0, 3, 0, SIDE_SELL, 1, REFERENCE_PRICE));
       env.check_account(3);
       env.check_pair(3, key_of(0));
 
@@ -393,12 +407,12 @@ package pbr_tb_tests_pkg;
       if (THROTTLE_EN) begin
         env.set_throttle(0, 4, 1000, 1000, 0, 0, 1, 0);
         env.cycles(20);
-        send(order(0, 0, 4, 0, SIDE_BUY, 10, REF_PRICE));
-        send_wait(order(0, 0, 4, 0, SIDE_BUY, 10, REF_PRICE));
-        env.set_throttle(1, 1, 0, 0, 4, 32'(10 * REF_PRICE >> 4), 0, 1);
+        send(order(0, 0, 4, 0, SIDE_BUY, 10, REFERENCE_PRICE));
+        send_wait(order(0, 0, 4, 0, SIDE_BUY, 10, REFERENCE_PRICE));
+        env.set_throttle(1, 1, 0, 0, 4, 32'(10 * REFERENCE_PRICE >> 4), 0, 1);
         env.cycles(20);
-        send(order(0, 1 % N_SESSIONS, 5, 0, SIDE_BUY, 10, REF_PRICE));
-        send_wait(order(0, 1 % N_SESSIONS, 5, 0, SIDE_BUY, 10, REF_PRICE));
+        send(order(0, 1 % N_SESSIONS, 5, 0, SIDE_BUY, 10, REFERENCE_PRICE));
+        send_wait(order(0, 1 % N_SESSIONS, 5, 0, SIDE_BUY, 10, REFERENCE_PRICE));
         env.check_throttle(4);
         env.set_throttle(1, 1, 0, 0, 0, 0, 0, 0);
         env.set_throttle(0, 4, 0, 0, 0, 0, 0, 0);
@@ -422,11 +436,11 @@ package pbr_tb_tests_pkg;
     endfunction
 
     function void set_sinks();
-      foreach (env.resp_monitors[p]) begin
-        env.resp_monitors[p].sink.mode = ready_mode_e'($urandom_range(2));
+      foreach (env.response_monitors[p]) begin
+        env.response_monitors[p].sink.mode = ready_mode_e'($urandom_range(2));
       end
-      foreach (env.sess_monitors[s]) begin
-        env.sess_monitors[s].sink.mode = ready_mode_e'($urandom_range(2));
+      foreach (env.session_monitors[s]) begin
+        env.session_monitors[s].sink.mode = ready_mode_e'($urandom_range(2));
       end
       env.audit_monitor.sink.mode = ready_mode_e'($urandom_range(2));
     endfunction
@@ -441,7 +455,7 @@ package pbr_tb_tests_pkg;
 
     // Malformed frames of every kind
     function pbr_tb_frame malformed(int unsigned port);
-      pbr_tb_frame frame = order(port, 0, 0, 0, SIDE_BUY, 1, REF_PRICE);
+      pbr_tb_frame frame = order(port, 0, 0, 0, SIDE_BUY, 1, REFERENCE_PRICE);
       int unsigned cut = $urandom_range(6);
       case ($urandom_range(
           3
@@ -475,8 +489,8 @@ package pbr_tb_tests_pkg;
       int unsigned account = $urandom_range(accounts_used - 1);
       int unsigned symbol = $urandom_range(random_symbols - 1);
       int unsigned side = $urandom_range(2);
-      longint qty = $urandom_range(200, 1);
-      longint price = REF_PRICE + longint'($urandom_range(120_000)) - 60_000;
+      longint quantity = $urandom_range(200, 1);
+      longint price = REFERENCE_PRICE + longint'($urandom_range(120_000)) - 60_000;
       pbr_tb_frame original = pick_live();
       pbr_tb_frame frame;
 
@@ -491,8 +505,10 @@ package pbr_tb_tests_pkg;
       end
       if (choice >= 97) return malformed(port);
       if (choice == 96 && original != null && original.port == port)
-        return order(port, session, account, symbol, side, qty, price, original.coid());
-      return order(port, session, account, symbol, side, qty, price);
+        return order(
+            port, session, account, symbol, side, quantity, price, original.client_order_id()
+        );
+      return order(port, session, account, symbol, side, quantity, price);
     endfunction
 
     function void random_report();
@@ -502,13 +518,13 @@ package pbr_tb_tests_pkg;
       pbr_tb_frame original = pick_live();
       longint key;
       if (original == null) return;
-      key = pbr_tb_model::order_key(original.port, original.coid());
+      key = pbr_tb_model::order_key(original.port, original.client_order_id());
 
       // Fills that close the order exactly, or overfill it by one
       if (kind == RPT_FILL && env.model.orders.exists(key) && $urandom_range(2) == 0)
         quantity = env.model.orders[key].open_quantity() + $urandom_range(1);
       if ($urandom_range(49) == 0) kind = $urandom_range(15, 8);
-      env.send_report(kind, original.port, original.coid(), 32'(quantity));
+      env.send_report(kind, original.port, original.client_order_id(), 32'(quantity));
       if ($urandom_range(9) == 0) live.delete(key);
     endfunction
 
@@ -519,13 +535,13 @@ package pbr_tb_tests_pkg;
       int unsigned symbol = $urandom_range(random_symbols - 1, 4);
       int unsigned bps = $urandom_range(800, 300);
       logic [7:0] mask = ($urandom_range(1) == 0) ? 8'h00 : 8'(1 << $urandom_range(7));
-      wide_t credit = wide_t'($urandom_range(30_000, 5_000)) * REF_PRICE;
+      wide_t credit = wide_t'($urandom_range(30_000, 5_000)) * REFERENCE_PRICE;
       case (choice)
         0: env.set_account_order(account, $urandom_range(250, 100), wide_t'(1) << 80);
         1: env.set_account_kill(account, $urandom_range(3) == 0);
         2: env.set_account_risk(account, credit, $urandom_range(2000, 500), 1500);
-        3: env.send_reference(symbol % 3, bps, REF_PRICE);
-        4: env.send_reference(symbol, bps, REF_PRICE + 1000);
+        3: env.send_reference(symbol % 3, bps, REFERENCE_PRICE);
+        4: env.send_reference(symbol, bps, REFERENCE_PRICE + 1000);
         default: env.set_session_kill(mask);
       endcase
     endtask
@@ -534,10 +550,10 @@ package pbr_tb_tests_pkg;
       int unsigned sent = 0;
       for (int s = symbols_used; s < random_symbols; s++) begin
         env.insert_symbol(key_of(s), s);
-        env.send_reference(s, REF_BPS, REF_PRICE);
+        env.send_reference(s, REFERENCE_BPS, REFERENCE_PRICE);
       end
       for (int a = 0; a < accounts_used; a++) begin
-        env.set_account_risk(a, 20_000 * REF_PRICE, 1500, 1500);
+        env.set_account_risk(a, 20_000 * REFERENCE_PRICE, 1500, 1500);
         if (a % 3 == 0) env.set_throttle(0, a, 200, 4000, 22, 3000, 1, 1);
       end
       env.set_throttle(1, 0, 100, 2000, 23, 3000, 1, 1);
@@ -567,8 +583,8 @@ package pbr_tb_tests_pkg;
       end
       wait (!writing);
       env.wait_quiet(100);
-      foreach (env.resp_monitors[p]) env.resp_monitors[p].sink.mode = READY_ALWAYS;
-      foreach (env.sess_monitors[s]) env.sess_monitors[s].sink.mode = READY_ALWAYS;
+      foreach (env.response_monitors[p]) env.response_monitors[p].sink.mode = READY_ALWAYS;
+      foreach (env.session_monitors[s]) env.session_monitors[s].sink.mode = READY_ALWAYS;
       env.audit_monitor.sink.mode = READY_ALWAYS;
       env.wait_quiet(64);
       for (int a = 0; a < accounts_used; a++) begin
@@ -594,28 +610,28 @@ package pbr_tb_tests_pkg;
 
       // Lone messages, approved and rejected
       for (int k = 0; k < 2; k++) begin
-        first = order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE);
+        first = order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE);
         send_wait(first, 40);
-        send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, 2 * REF_PRICE), 40);
-        send_wait(follow_up(first, MSG_REPLACE, 20, REF_PRICE), 40);
-        send_wait(follow_up(first, MSG_REPLACE, 20, REF_PRICE), 40);
+        send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, 2 * REFERENCE_PRICE), 40);
+        send_wait(follow_up(first, MSG_REPLACE, 20, REFERENCE_PRICE), 40);
+        send_wait(follow_up(first, MSG_REPLACE, 20, REFERENCE_PRICE), 40);
         send_wait(follow_up(first, MSG_CANCEL, 0, 0), 40);
-        send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE, 32'hFFFF_FF00, MSG_CANCEL), 40);
+        send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE, 32'hFFFF_FF00, MSG_CANCEL), 40);
       end
 
       // Follow-ups right behind their order on one port. Their session copies
       // wait for the order's own copy, so only responses are timed.
       env.scoreboard.measure_egress = 0;
       env.ports[0].back_to_back = 1;
-      first = order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE);
+      first = order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE);
       send(first);
       send_wait(follow_up(first, MSG_CANCEL, 0, 0), 40);
-      first = order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE);
+      first = order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE);
       send(first);
-      send_wait(follow_up(first, MSG_REPLACE, 30, REF_PRICE), 40);
-      first = order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE);
+      send_wait(follow_up(first, MSG_REPLACE, 30, REFERENCE_PRICE), 40);
+      first = order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE);
       send(first);
-      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE, first.coid()), 40);
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE, first.client_order_id()), 40);
       env.ports[0].back_to_back = 0;
 
       env.scoreboard.print_latency();
@@ -651,7 +667,7 @@ package pbr_tb_tests_pkg;
     task body();
       longint start, count;
       real rate;
-      env.set_account_risk(1, admitted * 10 * REF_PRICE, 64'd1 << 40, 64'd1 << 40);
+      env.set_account_risk(1, admitted * 10 * REFERENCE_PRICE, 64'd1 << 40, 64'd1 << 40);
       env.wait_quiet(40);
       foreach (env.ports[p]) env.ports[p].back_to_back = 1;
       start = env.sys.cycle;
@@ -660,13 +676,14 @@ package pbr_tb_tests_pkg;
       while (env.sys.cycle < start + window + 400) begin
         foreach (env.ports[p]) begin
           if (env.ports[p].queue.size() < 3)
-            env.ports[p].send(order(p, p % N_SESSIONS, 1, 0, SIDE_BUY, 10, REF_PRICE));
+            env.ports[p].send(order(p, p % N_SESSIONS, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
         end
 
         // Sparse reports and reference updates under the full order load
         if ((env.sys.cycle - start) % 997 == 0)
           env.send_report(RPT_ACK_NEW, $urandom_range(N_PORTS - 1), $urandom_range(50, 1));
-        if ((env.sys.cycle - start) % 1499 == 0) env.send_reference(0, REF_BPS, REF_PRICE);
+        if ((env.sys.cycle - start) % 1499 == 0)
+          env.send_reference(0, REFERENCE_BPS, REFERENCE_PRICE);
         env.cycles(1);
       end
       foreach (env.ports[p]) env.ports[p].back_to_back = 0;
@@ -703,7 +720,7 @@ package pbr_tb_tests_pkg;
       int unsigned offsets[int];
       for (int k = 0; k < 60; k++) begin
         int delay = k % 30;
-        pbr_tb_frame frame = order(0, 0, 1, 0, SIDE_BUY, 500, REF_PRICE);
+        pbr_tb_frame frame = order(0, 0, 1, 0, SIDE_BUY, 500, REFERENCE_PRICE);
         logic [511:0] data = '0;
         data[0+:32] = (k % 2) ? 1000 : 100;
         data[32+:96] = wide_t'(1) << 80;
@@ -712,17 +729,17 @@ package pbr_tb_tests_pkg;
         fork
           begin
             pbr_tb_change change = new();
-            change.table_id = TBL_ACCOUNT_ORDER;
+            change.table_id = TABLE_ACCOUNT_ORDER;
             change.index = 1;
             change.data = data;
             change.expect_audit = AUDIT_EN;
             change.audit_kind = AUD_LIMIT_WRITE;
-            change.audit_sub = 8'(TBL_ACCOUNT_ORDER);
+            change.audit_sub_kind = 8'(TABLE_ACCOUNT_ORDER);
             change.issue_cycle = env.sys.cycle;
             env.snapshot_shadow(change);
             env.model.add_change(change);
-            env.write(REG_COMMIT, {24'd1, 4'h0, TBL_ACCOUNT_ORDER});
-            change.resp_cycle = env.axil.last_resp_cycle;
+            env.write(REG_COMMIT, {24'd1, 4'h0, TABLE_ACCOUNT_ORDER});
+            change.response_cycle = env.axil.last_resp_cycle;
           end
           begin
             env.cycles(delay);
@@ -751,14 +768,14 @@ package pbr_tb_tests_pkg;
 
     task body();
       logic [31:0] data;
-      logic [1:0] resp;
+      logic [1:0] response_code;
       longint start;
       for (int k = 0; k < 200; k++) begin
         int unsigned p = $urandom_range(N_PORTS - 1);
         if (env.ports[p].queue.size() < 3)
-          send(order(p, $urandom_range(N_SESSIONS - 1), 1, 0, SIDE_BUY, 10, REF_PRICE));
+          send(order(p, $urandom_range(N_SESSIONS - 1), 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
         env.send_report(RPT_FILL, p, $urandom_range(20, 1), 1);
-        env.send_reference(0, REF_BPS, REF_PRICE);
+        env.send_reference(0, REFERENCE_BPS, REFERENCE_PRICE);
         env.cycles(2);
       end
 
@@ -769,21 +786,23 @@ package pbr_tb_tests_pkg;
         env.ports[p].abort = 1;
         env.ports[p].flush();
       end
-      env.ref_driver.abort = 1;
-      env.rpt_driver.abort = 1;
+      env.reference_driver.abort = 1;
+      env.report_driver.abort = 1;
       env.cycles(4);
       env.scoreboard.reset();
       live.delete();
-      next_coid.delete();
+      next_client_order_id.delete();
       env.cycles(4);
-      foreach (env.ports[p]) send(order(p, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
-      env.send_reference(0, REF_BPS, REF_PRICE);
+      foreach (env.ports[p]) send(order(p, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
+      env.send_reference(0, REFERENCE_BPS, REFERENCE_PRICE);
       env.send_report(RPT_ACK_NEW, 0, 1);
       env.sys.rst_n <= 1'b1;
       start = env.sys.cycle;
-      env.axil.read(REG_ID, data, resp);
-      if (data !== ID_VALUE || resp !== AXI_OKAY)
-        env.control_error($sformatf("ID read right after reset gave %08h resp %0d", data, resp));
+      env.axil.read(REG_ID, data, response_code);
+      if (data !== ID_VALUE || response_code !== AXI_OKAY)
+        env.control_error(
+            $sformatf("ID read right after reset gave %08h response_code %0d", data, response_code
+            ));
       if (env.sys.cycle - start > 20) begin
         env.control_error($sformatf("first read after reset took %0d cycles", env.sys.cycle - start
                           ));
@@ -796,13 +815,13 @@ package pbr_tb_tests_pkg;
       env.wait_init();
       env.wait_quiet(40);
       setup_again();
-      for (int k = 0; k < 40; k++) send(order(k % N_PORTS, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+      for (int k = 0; k < 40; k++) send(order(k % N_PORTS, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
     endtask
 
     task setup_again();
       env.set_stale_limit(64'h4000_0000_0000_0000);
       env.insert_symbol(key_of(0), 0);
-      env.send_reference(0, REF_BPS, REF_PRICE);
+      env.send_reference(0, REFERENCE_BPS, REFERENCE_PRICE);
       env.set_account_risk(1, wide_t'(1) << 80, 64'd1 << 40, 64'd1 << 40);
       env.wait_quiet(40);
     endtask
@@ -821,12 +840,12 @@ package pbr_tb_tests_pkg;
       // The band moves between two references, and an order at 1.45 times
       // the first passes only under the second
       for (int k = 0; k < 30; k++) begin
-        longint high = (k % 2) ? REF_PRICE : 3 * REF_PRICE / 2;
+        longint high = (k % 2) ? REFERENCE_PRICE : 3 * REFERENCE_PRICE / 2;
         env.send_reference(0, 1000, high);
         env.cycles($urandom_range(6));
-        send(order(0, 0, 1, 0, SIDE_BUY, 10, 3 * REF_PRICE / 2 - 50_000));
+        send(order(0, 0, 1, 0, SIDE_BUY, 10, 3 * REFERENCE_PRICE / 2 - 50_000));
         env.cycles(20);
-        send(order(0, 0, 1, 0, SIDE_BUY, 10, 3 * REF_PRICE / 2 - 50_000));
+        send(order(0, 0, 1, 0, SIDE_BUY, 10, 3 * REFERENCE_PRICE / 2 - 50_000));
         env.wait_quiet(30);
       end
     endtask
@@ -843,17 +862,17 @@ package pbr_tb_tests_pkg;
       pbr_tb_frame first, second;
       if (N_PORTS < 2) begin
         $display("same_coid: one port in this build, two ports needed; single-port run only");
-        first = order(0, 0, 1, 0, SIDE_BUY, 100, REF_PRICE, 5);
+        first = order(0, 0, 1, 0, SIDE_BUY, 100, REFERENCE_PRICE, 5);
         send_wait(first);
         env.send_report(RPT_FILL, 0, 5, 40);
-        send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+        send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
         env.send_report(RPT_CANCEL_CONFIRM, 0, 5);
-        send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+        send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
         env.check_account(1);
         return;
       end
-      first  = order(0, 0, 1, 0, SIDE_BUY, 100, REF_PRICE, 5);
-      second = order(1, 0, 2, 0, SIDE_SELL, 70, REF_PRICE, 5);
+      first  = order(0, 0, 1, 0, SIDE_BUY, 100, REFERENCE_PRICE, 5);
+      second = order(1, 0, 2, 0, SIDE_SELL, 70, REFERENCE_PRICE, 5);
       send(first);
       send(second);
       env.wait_quiet(30);
@@ -866,8 +885,8 @@ package pbr_tb_tests_pkg;
       env.check_pair(2, key_of(0));
       env.send_report(RPT_FILL, 1, 5, 10);
       env.send_report(RPT_CANCEL_CONFIRM, 0, 5);
-      send_wait(order(0, 0, 1, 0, SIDE_BUY, 100, REF_PRICE, 5));
-      send_wait(order(1, 0, 2, 0, SIDE_SELL, 70, REF_PRICE, 5));
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 100, REFERENCE_PRICE, 5));
+      send_wait(order(1, 0, 2, 0, SIDE_SELL, 70, REFERENCE_PRICE, 5));
       env.check_account(1);
       env.check_account(2);
       env.check_pair(1, key_of(0));
@@ -885,19 +904,19 @@ package pbr_tb_tests_pkg;
       // The kill pin and register change while a frame is on the wire
       env.ports[0].gap_percent = 0;
       for (int k = 0; k < 10; k++) begin
-        send(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+        send(order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
         env.cycles(2 + k % 4);
         env.set_kill_pin(1);
         env.cycles(30);
-        send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
-        send(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+        send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
+        send(order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
         env.cycles(2 + k % 4);
         env.set_kill_pin(0);
         env.cycles(30);
-        send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+        send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
       end
       for (int k = 0; k < 4; k++) begin
-        send(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+        send(order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
         env.set_global_kill(!(k % 2));
         env.cycles(20);
       end
@@ -947,15 +966,15 @@ package pbr_tb_tests_pkg;
         for (int k = 0; k < N_ORDERS; k++) begin
           int unsigned p = k % N_PORTS;
           while (env.ports[p].queue.size() > 4) env.cycles(1);
-          send(order(p, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+          send(order(p, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
         end
         env.wait_quiet(40);
         if (round == 0) begin
-          send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
-          send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, 2 * REF_PRICE));
+          send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
+          send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, 2 * REFERENCE_PRICE));
           foreach (live[key]) begin
-            while (env.rpt_driver.reports.size() > 8) env.cycles(1);
-            env.send_report(RPT_FILL, live[key].port, live[key].coid(), 10);
+            while (env.report_driver.reports.size() > 8) env.cycles(1);
+            env.send_report(RPT_FILL, live[key].port, live[key].client_order_id(), 10);
           end
           live.delete();
           env.wait_quiet(40);
@@ -976,29 +995,36 @@ package pbr_tb_tests_pkg;
     endfunction
 
     task body();
-      env.ports[0].gap_percent   = 0;
-      env.rpt_driver.gap_percent = 0;
+      env.ports[0].gap_percent = 0;
+      env.report_driver.gap_percent = 0;
       for (int k = 0; k < 48; k++) begin
         int offset = k % 16 - 4;
         bit grow = k < 24;
-        pbr_tb_frame base = order(0, 0, 1, 0, (k % 3 == 0) ? SIDE_SELL : SIDE_BUY, 100, REF_PRICE);
+        pbr_tb_frame base = order(
+            0, 0, 1, 0, (k % 3 == 0) ? SIDE_SELL : SIDE_BUY, 100, REFERENCE_PRICE
+        );
         send_wait(base);
         fork
           begin
             if (offset < 0) env.cycles(-offset);
             send(follow_up(
-                 base, MSG_REPLACE, grow ? 150 : 60, grow ? REF_PRICE + 100 : REF_PRICE - 100));
+                 base,
+                 MSG_REPLACE,
+                 grow ? 150 : 60,
+                 grow ? REFERENCE_PRICE + 100 : REFERENCE_PRICE - 100
+                 ));
           end
           begin
             env.cycles(7 + ((offset > 0) ? offset : 0));
-            env.send_report(RPT_FILL, 0, base.coid(), (k % 2) ? 30 : 80);
+            env.send_report(RPT_FILL, 0, base.client_order_id(), (k % 2) ? 30 : 80);
           end
         join
         env.wait_quiet(30);
         env.check_account(1);
         env.check_pair(1, key_of(0));
-        env.send_report((k % 4 == 0) ? RPT_REJECT_REPLACE : RPT_ACK_REPLACE, 0, base.coid());
-        env.send_report(RPT_CANCEL_CONFIRM, 0, base.coid());
+        env.send_report((k % 4 == 0) ? RPT_REJECT_REPLACE : RPT_ACK_REPLACE, 0,
+                        base.client_order_id());
+        env.send_report(RPT_CANCEL_CONFIRM, 0, base.client_order_id());
         env.wait_quiet(30);
       end
       env.check_account(1);
@@ -1017,7 +1043,8 @@ package pbr_tb_tests_pkg;
 
     task burst(int unsigned session, int unsigned account, int unsigned count);
       env.ports[0].back_to_back = 1;
-      for (int k = 0; k < count; k++) send(order(0, session, account, 0, SIDE_BUY, 10, REF_PRICE));
+      for (int k = 0; k < count; k++)
+        send(order(0, session, account, 0, SIDE_BUY, 10, REFERENCE_PRICE));
       env.wait_quiet(30);
       env.ports[0].back_to_back = 0;
     endtask
@@ -1088,7 +1115,7 @@ package pbr_tb_tests_pkg;
       fork
         env.insert_symbol(key_of(70), 70);
       join_none
-      for (int k = 0; k < 40; k++) send(order(k % N_PORTS, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+      for (int k = 0; k < 40; k++) send(order(k % N_PORTS, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
       env.cycles(300);
       start = env.sys.cycle;
       env.set_global_kill(1);
@@ -1110,13 +1137,13 @@ package pbr_tb_tests_pkg;
       env.audit_monitor.sink.mode = READY_ALWAYS;
       wait (written);
       env.wait_quiet(40);
-      for (int k = 0; k < 20; k++) send(order(k % N_PORTS, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+      for (int k = 0; k < 20; k++) send(order(k % N_PORTS, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
       env.wait_quiet(40);
       env.set_kill_pin(0);
       env.set_session_kill(8'h00);
       env.cycles(20);
       for (int k = 0; k < 20; k++)
-        send(order(k % N_PORTS, 0, 1, 0, SIDE_BUY, (k % 2) ? 5 : 6, REF_PRICE));
+        send(order(k % N_PORTS, 0, 1, 0, SIDE_BUY, (k % 2) ? 5 : 6, REFERENCE_PRICE));
     endtask
   endclass
 
@@ -1136,7 +1163,7 @@ package pbr_tb_tests_pkg;
       while (running) begin
         foreach (env.ports[p])
         if (env.ports[p].queue.size() < 2) begin
-          pbr_tb_frame frame = order(p, 0, 9, 0, SIDE_BUY, 10, REF_PRICE);
+          pbr_tb_frame frame = order(p, 0, 9, 0, SIDE_BUY, 10, REFERENCE_PRICE);
           frame.beats[1] = present[$urandom_range(present.size()-1)];
           env.ports[p].send(frame);
         end
@@ -1160,7 +1187,7 @@ package pbr_tb_tests_pkg;
       for (int s = symbols_used; s < symbols_used + target; s++) begin
         logic [63:0] key = {$urandom(), $urandom()};
         env.insert_symbol(key, s, 0, 0, 1);
-        if (!env.model.sym_index.exists(key)) break;
+        if (!env.model.symbol_index.exists(key)) break;
         present.push_back(key);
         inserted++;
       end
@@ -1214,7 +1241,7 @@ package pbr_tb_tests_pkg;
           $urandom_range(
               200, 1
           ),
-          REF_PRICE
+          REFERENCE_PRICE
       );
       send(base);
       sent++;
@@ -1225,9 +1252,9 @@ package pbr_tb_tests_pkg;
             3
         ))
           0: send(follow_up(base, MSG_CANCEL, 0, 0));
-          1: send(follow_up(base, MSG_REPLACE, $urandom_range(300, 1), REF_PRICE + 100));
-          2: send(follow_up(base, MSG_REPLACE, $urandom_range(100, 1), REF_PRICE - 100));
-          default: send(follow_up(base, MSG_NEW, 10, REF_PRICE));
+          1: send(follow_up(base, MSG_REPLACE, $urandom_range(300, 1), REFERENCE_PRICE + 100));
+          2: send(follow_up(base, MSG_REPLACE, $urandom_range(100, 1), REFERENCE_PRICE - 100));
+          default: send(follow_up(base, MSG_NEW, 10, REFERENCE_PRICE));
         endcase
         sent++;
       end
@@ -1239,21 +1266,21 @@ package pbr_tb_tests_pkg;
       pbr_tb_frame original = recent[$urandom_range(recent.size()-1)];
       int unsigned kinds[] = '{2, 3, 3, 5, 6, 7};
       int unsigned kind = kinds[$urandom_range(kinds.size()-1)];
-      longint key = pbr_tb_model::order_key(original.port, original.coid());
+      longint key = pbr_tb_model::order_key(original.port, original.client_order_id());
       longint quantity = $urandom_range(150, 1);
       if (kind == RPT_FILL && env.model.orders.exists(key) && $urandom_range(1) == 0)
         quantity = env.model.orders[key].open_quantity();
-      env.send_report(kind, original.port, original.coid(), 32'(quantity));
+      env.send_report(kind, original.port, original.client_order_id(), 32'(quantity));
     endfunction
 
     task body();
       int unsigned sent = 0;
       for (int a = 0; a < accounts_used; a++)
-        env.set_account_risk(a, 50_000 * REF_PRICE, 3000, 3000);
+        env.set_account_risk(a, 50_000 * REFERENCE_PRICE, 3000, 3000);
       env.wait_quiet(40);
       set_sinks();
       foreach (env.ports[p]) env.ports[p].back_to_back = 1;
-      env.rpt_driver.gap_percent = 0;
+      env.report_driver.gap_percent = 0;
       while (sent < orders) begin
         for (int p = 0; p < N_PORTS; p++) begin
           if (env.ports[p].queue.size() < 2 && sent < orders) burst(p, sent);
@@ -1264,8 +1291,8 @@ package pbr_tb_tests_pkg;
       end
       foreach (env.ports[p]) env.ports[p].back_to_back = 0;
       env.wait_quiet(100);
-      foreach (env.resp_monitors[p]) env.resp_monitors[p].sink.mode = READY_ALWAYS;
-      foreach (env.sess_monitors[s]) env.sess_monitors[s].sink.mode = READY_ALWAYS;
+      foreach (env.response_monitors[p]) env.response_monitors[p].sink.mode = READY_ALWAYS;
+      foreach (env.session_monitors[s]) env.session_monitors[s].sink.mode = READY_ALWAYS;
       env.audit_monitor.sink.mode = READY_ALWAYS;
       env.wait_quiet(64);
       for (int a = 0; a < accounts_used; a++) begin
@@ -1315,7 +1342,7 @@ package pbr_tb_tests_pkg;
           logic [63:0] key = groups[pair_key][k];
           if (index >= N_SYMBOLS) break;
           env.insert_symbol(key, index, 0, 0, 1);
-          if (env.model.sym_index.exists(key)) begin
+          if (env.model.symbol_index.exists(key)) begin
             present.push_back(key);
             index++;
             inserted++;
@@ -1340,7 +1367,7 @@ package pbr_tb_tests_pkg;
       join_none
       foreach (removed[k]) begin
         env.insert_symbol(removed[k], removed_index[k], 0, 0, 1);
-        if (env.model.sym_index.exists(removed[k])) present.push_back(removed[k]);
+        if (env.model.symbol_index.exists(removed[k])) present.push_back(removed[k]);
       end
       env.cycles(500);
       running = 0;
@@ -1383,11 +1410,11 @@ package pbr_tb_tests_pkg;
       // Symbols for the keys traded below
       for (int k = 0; k < 4 && k < refused.size(); k++) begin
         env.insert_symbol(refused[k], 20 + k);
-        env.send_reference(20 + k, REF_BPS, REF_PRICE);
+        env.send_reference(20 + k, REFERENCE_BPS, REFERENCE_PRICE);
       end
       for (int k = 0; k < 4 && k < loaded.size(); k++) begin
         env.insert_symbol(loaded[k], 30 + k);
-        env.send_reference(30 + k, REF_BPS, REF_PRICE);
+        env.send_reference(30 + k, REFERENCE_BPS, REFERENCE_PRICE);
       end
       env.wait_quiet(40);
 
@@ -1395,12 +1422,12 @@ package pbr_tb_tests_pkg;
       for (int k = 0; k < 4; k++) begin
         pbr_tb_frame frame;
         if (k < refused.size()) begin
-          frame = order(0, 0, 1, 0, SIDE_BUY, 10, (k == 0) ? 2 * REF_PRICE : REF_PRICE);
+          frame = order(0, 0, 1, 0, SIDE_BUY, 10, (k == 0) ? 2 * REFERENCE_PRICE : REFERENCE_PRICE);
           frame.beats[1] = refused[k];
           send_wait(frame);
         end
         if (k < loaded.size()) begin
-          frame = order(0, 0, 1, 0, SIDE_SELL, 10, REF_PRICE);
+          frame = order(0, 0, 1, 0, SIDE_SELL, 10, REFERENCE_PRICE);
           frame.beats[1] = loaded[k];
           send_wait(frame);
         end
@@ -1431,7 +1458,7 @@ package pbr_tb_tests_pkg;
           int unsigned session = (split && p % 2 == 1) ? 1 % N_SESSIONS : 0;
           if ($urandom_range(199) == 0) active[p] = $urandom_range(99) < active_percent;
           if ((active[p] || active_percent == 100) && env.ports[p].queue.size() < 2)
-            send(order(p, session, 1, 0, SIDE_BUY, 10, REF_PRICE));
+            send(order(p, session, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
         end
         env.cycles(1);
       end
@@ -1442,14 +1469,14 @@ package pbr_tb_tests_pkg;
       foreach (env.ports[p]) env.ports[p].back_to_back = 1;
 
       // Every port to session 0, which is throttled by its sink
-      env.sess_monitors[0].sink.mode = READY_RANDOM;
+      env.session_monitors[0].sink.mode = READY_RANDOM;
       load(3000, 100, 0);
 
       // Odd ports to another session, ports joining and leaving
-      foreach (env.sess_monitors[s]) env.sess_monitors[s].sink.mode = READY_STALLS;
+      foreach (env.session_monitors[s]) env.session_monitors[s].sink.mode = READY_STALLS;
       load(4000, 60, 1);
       foreach (env.ports[p]) env.ports[p].back_to_back = 0;
-      foreach (env.sess_monitors[s]) env.sess_monitors[s].sink.mode = READY_ALWAYS;
+      foreach (env.session_monitors[s]) env.session_monitors[s].sink.mode = READY_ALWAYS;
       env.wait_quiet(64);
 
       env.scoreboard.fairness_check();
@@ -1474,7 +1501,7 @@ package pbr_tb_tests_pkg;
     endfunction
 
     task probe();
-      send(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+      send(order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
       env.cycles(40);
     endtask
 
@@ -1566,14 +1593,14 @@ package pbr_tb_tests_pkg;
       // Symbol C at index 5, halted, and another at index 6, restricted
       env.insert_symbol(held, 5);
       env.insert_symbol(restricted, 6);
-      env.send_reference(5, REF_BPS, REF_PRICE);
-      env.send_reference(6, REF_BPS, 2 * REF_PRICE);
+      env.send_reference(5, REFERENCE_BPS, REFERENCE_PRICE);
+      env.send_reference(6, REFERENCE_BPS, 2 * REFERENCE_PRICE);
       env.set_symbol_attr(5, 0, 0, 1);
       env.set_symbol_attr(6, 1, 0, 0);
       env.wait_quiet(40);
-      probe(held, REF_PRICE);
-      probe(held, 2 * REF_PRICE);
-      probe(restricted, 2 * REF_PRICE);
+      probe(held, REFERENCE_PRICE);
+      probe(held, 2 * REFERENCE_PRICE);
+      probe(restricted, 2 * REFERENCE_PRICE);
 
       // Inserts refused on index, key or both
       env.expect_symbol(SYM_INSERT, newcomer, 5, SYM_DUPLICATE);
@@ -1583,25 +1610,25 @@ package pbr_tb_tests_pkg;
       env.wait_quiet(40);
 
       // Both keep their reference and attributes
-      probe(held, REF_PRICE);
-      probe(held, 2 * REF_PRICE);
-      probe(held, REF_PRICE / 2);
-      probe(restricted, 2 * REF_PRICE);
-      probe(restricted, 3 * REF_PRICE);
-      probe(newcomer, REF_PRICE);
+      probe(held, REFERENCE_PRICE);
+      probe(held, 2 * REFERENCE_PRICE);
+      probe(held, REFERENCE_PRICE / 2);
+      probe(restricted, 2 * REFERENCE_PRICE);
+      probe(restricted, 3 * REFERENCE_PRICE);
+      probe(newcomer, REFERENCE_PRICE);
 
       // Released, C trades on its old reference
       env.set_symbol_attr(5, 0, 0, 0);
       env.wait_quiet(40);
-      probe(held, REF_PRICE);
-      probe(held, 2 * REF_PRICE);
+      probe(held, REFERENCE_PRICE);
+      probe(held, 2 * REFERENCE_PRICE);
 
       // The refused key fits at a free index, with nothing inherited
       env.insert_symbol(newcomer, 8);
-      probe(newcomer, REF_PRICE);
-      env.send_reference(8, REF_BPS, REF_PRICE);
+      probe(newcomer, REFERENCE_PRICE);
+      env.send_reference(8, REFERENCE_BPS, REFERENCE_PRICE);
       env.wait_quiet(40);
-      probe(newcomer, REF_PRICE);
+      probe(newcomer, REFERENCE_PRICE);
       env.check_account(1);
     endtask
   endclass
@@ -1616,45 +1643,46 @@ package pbr_tb_tests_pkg;
       min_reports   = 28;
     endfunction
 
-    task report(int unsigned kind, int unsigned port, logic [31:0] coid, logic [31:0] qty = 0);
-      env.send_report(kind, port, coid, qty);
+    task report(int unsigned kind, int unsigned port, logic [31:0] client_order_id,
+                logic [31:0] quantity = 0);
+      env.send_report(kind, port, client_order_id, quantity);
       env.wait_quiet(24);
     endtask
 
     task body();
-      pbr_tb_frame first = order(0, 0, 1, 0, SIDE_BUY, 100, REF_PRICE);
-      pbr_tb_frame second = order(0, 0, 1, 0, SIDE_SELL, 100, REF_PRICE);
-      pbr_tb_frame third = order(0, 0, 1, 0, SIDE_SHORT, 100, REF_PRICE);
+      pbr_tb_frame first = order(0, 0, 1, 0, SIDE_BUY, 100, REFERENCE_PRICE);
+      pbr_tb_frame second = order(0, 0, 1, 0, SIDE_SELL, 100, REFERENCE_PRICE);
+      pbr_tb_frame third = order(0, 0, 1, 0, SIDE_SHORT, 100, REFERENCE_PRICE);
 
       // Applied, in the life of one order
       send_wait(first);
-      report(RPT_ACK_NEW, 0, first.coid());
-      report(RPT_FILL, 0, first.coid(), 10);
-      report(RPT_ACK_REPLACE, 0, first.coid());
-      report(RPT_REJECT_CANCEL, 0, first.coid());
-      send_wait(follow_up(first, MSG_REPLACE, 150, REF_PRICE + 100));
-      report(RPT_ACK_REPLACE, 0, first.coid());
-      send_wait(follow_up(first, MSG_REPLACE, 120, REF_PRICE));
-      report(RPT_REJECT_REPLACE, 0, first.coid());
-      report(RPT_REJECT_REPLACE, 0, first.coid());
+      report(RPT_ACK_NEW, 0, first.client_order_id());
+      report(RPT_FILL, 0, first.client_order_id(), 10);
+      report(RPT_ACK_REPLACE, 0, first.client_order_id());
+      report(RPT_REJECT_CANCEL, 0, first.client_order_id());
+      send_wait(follow_up(first, MSG_REPLACE, 150, REFERENCE_PRICE + 100));
+      report(RPT_ACK_REPLACE, 0, first.client_order_id());
+      send_wait(follow_up(first, MSG_REPLACE, 120, REFERENCE_PRICE));
+      report(RPT_REJECT_REPLACE, 0, first.client_order_id());
+      report(RPT_REJECT_REPLACE, 0, first.client_order_id());
       send_wait(follow_up(first, MSG_CANCEL, 0, 0));
-      report(RPT_REJECT_CANCEL, 0, first.coid());
-      report(RPT_CANCEL_CONFIRM, 0, first.coid());
+      report(RPT_REJECT_CANCEL, 0, first.client_order_id());
+      report(RPT_CANCEL_CONFIRM, 0, first.client_order_id());
       send_wait(second);
-      report(RPT_REJECT_NEW, 0, second.coid());
+      report(RPT_REJECT_NEW, 0, second.client_order_id());
       send_wait(third);
-      report(RPT_FILL, 0, third.coid(), 101);
+      report(RPT_FILL, 0, third.client_order_id(), 101);
       env.check_account(1);
       env.check_pair(1, key_of(0));
 
       // Unmatched and malformed, every type
       for (int kind = 1; kind <= 7; kind++) begin
         report(kind, 0, 32'hDEAD_0000 + kind, 5);
-        report(kind, N_PORTS, first.coid(), 5);
+        report(kind, N_PORTS, first.client_order_id(), 5);
       end
-      report(0, 0, first.coid());
-      report(12, 0, first.coid());
-      report(RPT_FILL, 0, first.coid(), 0);
+      report(0, 0, first.client_order_id());
+      report(12, 0, first.client_order_id());
+      report(RPT_FILL, 0, first.client_order_id(), 0);
       env.check_account(1);
     endtask
   endclass
@@ -1675,11 +1703,11 @@ package pbr_tb_tests_pkg;
       env.ports[0].gap_percent = 0;
       env.wait_quiet(40);
       for (int k = 0; k < 60; k++) begin
-        env.send_reference(0, REF_BPS, REF_PRICE);
+        env.send_reference(0, REFERENCE_BPS, REFERENCE_PRICE);
         env.cycles($urandom_range(6));
-        send(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+        send(order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
         env.cycles($urandom_range(100, 80));
-        send(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+        send(order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
         env.wait_quiet(30);
       end
       env.set_stale_limit(64'h4000_0000_0000_0000);
@@ -1699,7 +1727,7 @@ package pbr_tb_tests_pkg;
       env.set_stale_limit(64'h4000_0000_0000_0000);
       for (int s = 0; s < 2; s++) begin
         env.insert_symbol(key_of(s), s);
-        env.send_reference(s, REF_BPS, REF_PRICE);
+        env.send_reference(s, REFERENCE_BPS, REFERENCE_PRICE);
       end
       env.set_account_order(1, 100_000, wide_t'(1) << 80);
       env.set_account_risk(1, wide_t'(1) << 80, 64'd1 << 40, 64'd1 << 40);
@@ -1715,10 +1743,10 @@ package pbr_tb_tests_pkg;
         env.ports[p].abort = 1;
         env.ports[p].flush();
       end
-      env.ref_driver.abort = 1;
-      env.ref_driver.flush();
-      env.rpt_driver.abort = 1;
-      env.rpt_driver.flush();
+      env.reference_driver.abort = 1;
+      env.reference_driver.flush();
+      env.report_driver.abort = 1;
+      env.report_driver.flush();
       env.cycles(hold);
       env.scoreboard.reset();
       env.sys.rst_n <= 1'b1;
@@ -1728,44 +1756,46 @@ package pbr_tb_tests_pkg;
       repeat (cycles) begin
         foreach (env.ports[p])
         if (env.ports[p].queue.size() < 2)
-          send(order(
-               p, $urandom_range(N_SESSIONS - 1), 1, $urandom_range(1), SIDE_BUY, 10, REF_PRICE));
-        if (env.rpt_driver.reports.size() < 2)
+          send(
+              order(
+              p, $urandom_range(N_SESSIONS - 1), 1, $urandom_range(1), SIDE_BUY, 10, REFERENCE_PRICE
+              ));
+        if (env.report_driver.reports.size() < 2)
           env.send_report(RPT_FILL, $urandom_range(N_PORTS - 1), $urandom_range(40, 1), 1);
-        if ($urandom_range(39) == 0) env.send_reference(1, REF_BPS, REF_PRICE);
+        if ($urandom_range(39) == 0) env.send_reference(1, REFERENCE_BPS, REFERENCE_PRICE);
         env.cycles(1);
       end
     endtask
 
     task body();
       foreach (env.ports[p]) env.ports[p].back_to_back = 1;
-      env.rpt_driver.gap_percent = 10;
-      env.ref_driver.gap_percent = 0;
+      env.report_driver.gap_percent = 10;
+      env.reference_driver.gap_percent = 0;
       for (int round = 0; round < 6; round++) begin
-        foreach (env.resp_monitors[p]) env.resp_monitors[p].sink.mode = READY_RANDOM;
-        foreach (env.sess_monitors[s]) env.sess_monitors[s].sink.mode = READY_RANDOM;
+        foreach (env.response_monitors[p]) env.response_monitors[p].sink.mode = READY_RANDOM;
+        foreach (env.session_monitors[s]) env.session_monitors[s].sink.mode = READY_RANDOM;
         env.audit_monitor.sink.mode = READY_RANDOM;
         traffic($urandom_range(600, 200));
 
         // Outputs held off for a few cycles, then reset lands in mid-frame
-        foreach (env.sess_monitors[s]) env.sess_monitors[s].sink.mode = READY_NEVER;
+        foreach (env.session_monitors[s]) env.session_monitors[s].sink.mode = READY_NEVER;
         env.audit_monitor.sink.mode = READY_NEVER;
         traffic($urandom_range(12, 3));
-        repeat (3) env.send_reference(1, REF_BPS, REF_PRICE);
-        do env.cycles(1); while (env.ref_driver.vif.valid !== 1'b1);
+        repeat (3) env.send_reference(1, REFERENCE_BPS, REFERENCE_PRICE);
+        do env.cycles(1); while (env.reference_driver.vif.valid !== 1'b1);
         reset_in_flight($urandom_range(6, 2));
         live.delete();
-        next_coid.delete();
-        foreach (env.resp_monitors[p]) env.resp_monitors[p].sink.mode = READY_ALWAYS;
-        foreach (env.sess_monitors[s]) env.sess_monitors[s].sink.mode = READY_ALWAYS;
+        next_client_order_id.delete();
+        foreach (env.response_monitors[p]) env.response_monitors[p].sink.mode = READY_ALWAYS;
+        foreach (env.session_monitors[s]) env.session_monitors[s].sink.mode = READY_ALWAYS;
         env.audit_monitor.sink.mode = READY_ALWAYS;
         env.wait_init();
         configure();
       end
       foreach (env.ports[p]) env.ports[p].back_to_back = 0;
-      env.rpt_driver.gap_percent = 50;
-      env.ref_driver.gap_percent = 50;
-      for (int k = 0; k < 40; k++) send(order(k % N_PORTS, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+      env.report_driver.gap_percent = 50;
+      env.reference_driver.gap_percent = 50;
+      for (int k = 0; k < 40; k++) send(order(k % N_PORTS, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
     endtask
   endclass
 

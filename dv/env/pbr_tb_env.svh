@@ -14,6 +14,8 @@ class pbr_tb_env;
   pbr_tb_scoreboard     scoreboard;
   pbr_tb_model          model;
   int unsigned          control_errors;
+  bit                   pin_level;
+  bit                   in_reset;
 
   function new(virtual pbr_tb_sys_if sys, virtual pbr_tb_axis_if order_vifs[N_PORTS],
                virtual pbr_tb_axis_if response_vifs[N_PORTS],
@@ -104,6 +106,7 @@ class pbr_tb_env;
   // Reset and init sweep
   // ---------------------------------------------------------------------------
   task reset(int unsigned hold = 8);
+    in_reset = 1;
     sys.rst_n <= 1'b0;
     foreach (ports[p]) begin
       ports[p].abort = 1;
@@ -116,6 +119,8 @@ class pbr_tb_env;
     cycles(hold);
     scoreboard.reset();
     sys.rst_n <= 1'b1;
+    in_reset = 0;
+    if (pin_level) pin_edge(1'b1);
   endtask
 
   task wait_init();
@@ -213,22 +218,30 @@ class pbr_tb_env;
                   value, 31'(account)}, 512'(value));
   endtask
 
-  // The pin acts as a change seen from the cycle it is sampled. A change made
-  // while an older pin record waits on the audit stream may have no record.
-  task set_kill_pin(bit value, bit recorded = 1);
+  // Each edge is a change seen from the cycle after it is driven. An edge
+  // driven in reset is not seen, but a pin high when reset ends gives a
+  // rising edge then.
+  task set_kill_pin(bit value);
+    if (value == pin_level) return;
+    pin_level = value;
+    sys.kill <= value;
+    if (!in_reset) pin_edge(value);
+  endtask
+
+  function void pin_edge(bit value);
     pbr_tb_change change = new();
     change.table_id = TABLE_KILL_PIN;
     change.index = 0;
     change.data = 512'(value);
-    change.expect_audit = AUDIT_EN && recorded && (model.latest(TABLE_KILL_PIN, 0) != 512'(value));
+    change.expect_audit = AUDIT_EN;
     change.audit_kind = AUD_KILL;
     change.audit_sub_kind = AUDIT_SCOPE_PIN;
     change.audit_value = 64'(value);
     change.issue_cycle = sys.cycle;
     change.response_cycle = sys.cycle + 1;
     model.add_change(change);
-    sys.kill <= value;
-  endtask
+    scoreboard.pin_edge(change);
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Tables by name

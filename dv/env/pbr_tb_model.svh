@@ -40,6 +40,9 @@ class pbr_tb_change;
   bit                  check_words;
   logic        [255:0] audit_words;
 
+  // Not seen by ops before this sequence number
+  longint              seq_not_before  = -1;
+
   longint              issue_cycle;
   longint              response_cycle  = -1;
 
@@ -142,6 +145,9 @@ endclass
 // -----------------------------------------------------------------------------
 class pbr_tb_model;
 
+  // Order of writes broken by an op, for the scoreboard to report
+  string                   violations                   [$];
+
   // Other times of day at which the op may have been issued
   logic            [ 63:0] other_issue_times            [$];
 
@@ -181,6 +187,7 @@ class pbr_tb_model;
   function void reset();
     config_entries.delete();
     pending.delete();
+    violations.delete();
     symbol_index.delete();
     symbol_tick_class.delete();
     symbol_lot_class.delete();
@@ -686,8 +693,11 @@ class pbr_tb_model;
   // ---------------------------------------------------------------------------
   // Pending writes: which ones an op sees
   // ---------------------------------------------------------------------------
-  // Applies every write the op must see, and returns those it may or may not see
-  function void settle(longint seq, longint first_cycle, ref pbr_tb_change open_changes[$]);
+  // Applies every write the op must see, and returns those it may or may not
+  // see. Latest_cycle is the last cycle in which the op can have been issued
+  // (-1 when not known).
+  function void settle(longint seq, longint first_cycle, longint latest_cycle,
+                       ref pbr_tb_change open_changes[$]);
     pbr_tb_change keep[$];
     pbr_tb_change invalidates[$];
     pbr_tb_change candidates[$];
@@ -696,15 +706,28 @@ class pbr_tb_model;
       pbr_tb_change change = pending[i];
       bit must_see = 0;
       bit must_not = 0;
+      bit late = change.response_cycle >= 0 && first_cycle >= change.response_cycle + 16;
       if (change.seq_first >= 0) begin
         must_see = (seq >= change.seq_first);
         must_not = !must_see;
-      end else if (change.response_cycle >= 0 && first_cycle >= change.response_cycle + 16) begin
+        if (must_not && late)
+          violations.push_back(
+              $sformatf(
+              "seq %0d arrived 16 cycles after %s but does not see it", seq, change.describe()));
+        if (must_see && latest_cycle >= 0 && change.issue_cycle >= latest_cycle)
+          violations.push_back(
+              $sformatf("seq %0d answered before %s was made but sees it", seq, change.describe()));
+      end else if (seq < change.seq_not_before) begin
+        must_not = 1;
+      end else if (late) begin
         must_see = 1;
+      end else if (latest_cycle >= 0 && change.issue_cycle >= latest_cycle) begin
+        must_not = 1;
       end
       if (must_see) begin
         apply_change(change);
         if (change.table_id == TABLE_REFERENCE && !change.data[0]) invalidates.push_back(change);
+        drop_older(keep, change);
       end else begin
         keep.push_back(change);
         if (!must_not) candidates.push_back(change);
@@ -717,43 +740,96 @@ class pbr_tb_model;
     end
   endfunction
 
+  // A write that is seen replaces every older write of its entry
+  static function void drop_older(ref pbr_tb_change changes[$], input pbr_tb_change newer);
+    pbr_tb_change kept[$];
+    foreach (changes[i])
+    if (changes[i].table_id != newer.table_id || changes[i].index != newer.index)
+      kept.push_back(changes[i]);
+    changes = kept;
+  endfunction
+
   // Evaluates an op, choosing among the writes it may see the set that
-  // matches the observed bitmap
-  function pbr_tb_evaluation decide(pbr_tb_frame frame, longint seq, logic [63:0] now,
-                                    logic [31:0] observed_fail, output bit ambiguous);
+  // matches the observed bitmap. Writes of one entry are seen in order, so
+  // each entry contributes a prefix of its open writes.
+  function pbr_tb_evaluation decide(pbr_tb_frame frame, longint seq, longint latest_cycle,
+                                    logic [63:0] now, logic [31:0] observed_fail,
+                                    output bit ambiguous);
     pbr_tb_change open_changes[$];
+    int unsigned group_of[$];
+    int unsigned rank[$];
+    int unsigned group_size[$];
+    int unsigned choice[$];
+    longint combinations = 1;
     pbr_tb_evaluation result, first;
-    settle(seq, frame.first_cycle, open_changes);
+    settle(seq, frame.first_cycle, latest_cycle, open_changes);
     ambiguous = open_changes.size() > 0;
     if (!ambiguous) begin
       result = evaluate(frame, now);
       void'(result.accept(observed_fail));
       return result;
     end
-    for (int mask = 0; mask < (1 << open_changes.size()); mask++) begin
-      foreach (open_changes[i]) if (mask[i]) apply_change(open_changes[i]);
+
+    // Open writes grouped by entry, oldest first
+    foreach (open_changes[i]) begin
+      int found = -1;
+      for (int g = 0; g < i; g++)
+      if (found < 0 && open_changes[g].table_id == open_changes[i].table_id &&
+          open_changes[g].index == open_changes[i].index)
+        found = group_of[g];
+      if (found < 0) begin
+        found = group_size.size();
+        group_size.push_back(0);
+        choice.push_back(0);
+      end
+      group_of.push_back(found);
+      rank.push_back(group_size[found]);
+      group_size[found]++;
+    end
+    foreach (group_size[g]) combinations *= group_size[g] + 1;
+    if (combinations > 65536) begin
+      violations.push_back($sformatf(
+                           "seq %0d: %0d open writes, too many to try", seq, open_changes.size()));
+      combinations = 65536;
+    end
+
+    for (longint step = 0; step < combinations; step++) begin
+      foreach (open_changes[i]) if (rank[i] < choice[group_of[i]]) apply_change(open_changes[i]);
       result = evaluate(frame, now);
-      if (mask == 0) first = result;
+      if (step == 0) first = result;
       if (result.accept(observed_fail)) begin
-        pbr_tb_change keep[$];
-        foreach (pending[i]) begin
-          bit chosen = 0;
-          foreach (open_changes[j]) if (mask[j] && open_changes[j] == pending[i]) chosen = 1;
-          if (!chosen) keep.push_back(pending[i]);
+        foreach (open_changes[i])
+        if (rank[i] < choice[group_of[i]]) begin
+          drop_change(open_changes[i]);
+          discard_overtaken(open_changes[i]);
         end
-        pending = keep;
-        foreach (open_changes[j]) if (mask[j]) discard_overtaken(open_changes[j]);
         return result;
       end
-      for (int i = open_changes.size() - 1; i >= 0; i--) if (mask[i]) undo_change(open_changes[i]);
+      for (int i = open_changes.size() - 1; i >= 0; i--)
+      if (rank[i] < choice[group_of[i]]) undo_change(open_changes[i]);
+
+      // Next combination of prefix lengths
+      for (int g = 0; g < group_size.size(); g++) begin
+        if (choice[g] < group_size[g]) begin
+          choice[g]++;
+          break;
+        end
+        choice[g] = 0;
+      end
     end
     return first;
+  endfunction
+
+  function void drop_change(pbr_tb_change change);
+    pbr_tb_change kept[$];
+    foreach (pending[i]) if (pending[i] != change) kept.push_back(pending[i]);
+    pending = kept;
   endfunction
 
   // Reports and control ops see every write made before them
   function void settle_all_before(longint seq, longint cycle);
     pbr_tb_change open_changes[$];
-    settle(seq, cycle, open_changes);
+    settle(seq, cycle, -1, open_changes);
   endfunction
 
   // ---------------------------------------------------------------------------

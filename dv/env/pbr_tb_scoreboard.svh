@@ -60,6 +60,16 @@ class pbr_tb_scoreboard;
   // Kill records seen, by scope
   int unsigned                  kill_records[int unsigned];
 
+  // Pin edges as driven, not yet counted by a pin record
+  pbr_tb_change                 pin_edges                                  [$];
+  longint unsigned              pin_edges_driven;
+  longint unsigned              pin_edges_recorded;
+  int unsigned                  pin_records;
+  int unsigned                  pin_records_merged;
+  longint unsigned              pin_count_max;
+  logic                 [ 63:0] pin_record_time;
+  longint                       pin_record_seq;
+
   // Time of day by cycle, for the issue window of a decision
   logic                 [ 63:0] tod_history[longint];
   pbr_tb_latency                latency;
@@ -78,6 +88,7 @@ class pbr_tb_scoreboard;
     coverage = new();
     latency = new();
     verbose = $test$plusargs("VERBOSE");
+    void'($value$plusargs("MAX_ERRORS=%d", max_errors));
     measure_egress = 1;
     reset();
   endfunction
@@ -94,6 +105,9 @@ class pbr_tb_scoreboard;
     order_seq.delete();
     approved_frames.delete();
     kill_records.delete();
+    pin_edges.delete();
+    pin_record_time = 0;
+    pin_record_seq  = -1;
     symbol_records.delete();
     symbol_expected.delete();
     expected_copies.delete();
@@ -202,8 +216,108 @@ class pbr_tb_scoreboard;
     advance();
   endfunction
 
+  function void report_violations();
+    foreach (model.violations[i]) fail(model.violations[i]);
+    model.violations.delete();
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Kill pin records
+  // ---------------------------------------------------------------------------
+  // Each edge of the pin as driven is owed to exactly one pin record. The
+  // synchronizer delays every edge alike, so the records count the driven
+  // edges in order.
+  function void pin_edge(pbr_tb_change change);
+    pin_edges_driven++;
+    if (AUDIT_EN) pin_edges.push_back(change);
+  endfunction
+
+  // A record stands for its count of the oldest uncounted edges. The first
+  // of them is seen exactly from the record's sequence number, the others
+  // from then on by the 16-cycle rule.
+  function void match_pin_record(pbr_tb_audit record);
+    logic [63:0] value = record.key_or_value();
+    longint unsigned count = longint'(value[63:32]);
+    pbr_tb_change first;
+    pbr_tb_change last;
+    logic [63:0] earliest, latest;
+    kill_records[AUDIT_SCOPE_PIN]++;
+    pin_records++;
+    if (record.sub_kind() !== 8'h00 || value[31:1] !== '0 || count == 0) begin
+      fail($sformatf(
+           "pin record: table ID %0d value %h, expected a count of at least 1",
+           record.sub_kind(),
+           value
+           ));
+
+      // Matched as one edge, so that later records line up
+      if (count == 0) count = 1;
+    end
+    if (count > pin_edges.size()) begin
+      fail($sformatf(
+           "pin record counts %0d edges, %0d driven and not yet counted", count, pin_edges.size()));
+      count = pin_edges.size();
+      if (count == 0) return;
+    end
+    if (count > 1) pin_records_merged++;
+    if (count > pin_count_max) pin_count_max = count;
+    pin_edges_recorded += count;
+    first = pin_edges[0];
+    last = pin_edges[count-1];
+    first.seq_first = record.seq();
+    for (longint unsigned e = 1; e < count; e++) begin
+      pin_edges[e].expect_audit   = 0;
+      pin_edges[e].seq_not_before = record.seq();
+    end
+    for (longint unsigned e = 0; e < count; e++) void'(pin_edges.pop_front());
+    if (value[0] !== last.data[0])
+      fail($sformatf(
+           "pin record of %0d edges from cycle %0d: value %0d, expected %0d",
+           count,
+           first.response_cycle,
+           value[0],
+           last.data[0]
+           ));
+
+    // Time and sequence number are those of the first edge
+    earliest = tod_at(first.response_cycle);
+    latest   = tod_at(first.response_cycle + 16);
+    if (record.time_of_day() < earliest || record.time_of_day() > latest)
+      fail($sformatf(
+           "pin record of the edge at cycle %0d: time %0d, expected %0d to %0d",
+           first.response_cycle,
+           record.time_of_day(),
+           earliest,
+           latest
+           ));
+    if (record.time_of_day() <= pin_record_time || longint'(record.seq()) < pin_record_seq)
+      fail($sformatf(
+           "pin record time %0d seq %0d after a record of time %0d seq %0d",
+           record.time_of_day(),
+           record.seq(),
+           pin_record_time,
+           pin_record_seq
+           ));
+    pin_record_time = record.time_of_day();
+    pin_record_seq  = record.seq();
+    if (verbose)
+      $display(
+          "[%0d] pin record value %0d count %0d seq %0d time %0d, first edge at %0d",
+          sys.cycle,
+          value[0],
+          count,
+          record.seq(),
+          record.time_of_day(),
+          first.response_cycle
+      );
+  endfunction
+
   // Limit-write and kill records name the first op that sees the change
   function void match_change(pbr_tb_audit record);
+    if (record.kind() == AUD_KILL && record.index() == 32'(AUDIT_SCOPE_PIN)) begin
+      match_pin_record(record);
+      return;
+    end
     if (record.kind() == AUD_KILL) kill_records[record.index()]++;
     if (verbose)
       $display(
@@ -390,6 +504,12 @@ class pbr_tb_scoreboard;
     end
   endfunction
 
+  function int unsigned unanswered();
+    int unsigned count = 0;
+    foreach (inflight[p]) count += inflight[p].size();
+    return count;
+  endfunction
+
   function bit idle();
     foreach (inflight[p]) if (inflight[p].size() > 0) return 0;
     foreach (expected_copies[s, p]) if (expected_copies[s][p].size() > 0) return 0;
@@ -435,7 +555,8 @@ class pbr_tb_scoreboard;
       model.other_issue_times.push_back(tod_at(c));
     end
 
-    result = model.decide(frame, seq, now, response.fail, ambiguous);
+    result = model.decide(frame, seq, response.valid_cycle, now, response.fail, ambiguous);
+    report_violations();
     if (ambiguous) ambiguous_decisions++;
     if (result.free[CHK_STALE]) stale_from_range++;
     if (verbose) begin
@@ -533,6 +654,7 @@ class pbr_tb_scoreboard;
     rpt_outcome_e outcome;
     longint order_id = pbr_tb_model::order_key(report.port, report.client_order_id);
     model.settle_all_before(seq, report.accept_cycle);
+    report_violations();
     if (!report.malformed() && model.orders.exists(order_id))
       sample_distances(model.orders[order_id].account, order_id, seq);
     outcome = model.apply_report(report);
@@ -639,6 +761,12 @@ class pbr_tb_scoreboard;
     if (reports.size() > 0) fail($sformatf("%0d reports never placed in sequence", reports.size()));
     if (symbol_expected.size() > 0)
       fail($sformatf("%0d symbol commands without an audit record", symbol_expected.size()));
+    if (pin_edges.size() > 0)
+      fail($sformatf(
+           "%0d kill pin edges from cycle %0d counted by no pin record",
+           pin_edges.size(),
+           pin_edges[0].response_cycle
+           ));
     if (symbol_records.size() > 0)
       fail($sformatf("%0d symbol audit records without a command", symbol_records.size()));
     foreach (expected_copies[s, p])

@@ -106,6 +106,10 @@ package pbr_tb_tests_pkg;
     // ---------------------------------------------------------------------------
     task setup();
       env.reset();
+      configure();
+    endtask
+
+    task configure();
       env.wait_init();
       env.check_identity();
       env.set_stale_limit(64'h4000_0000_0000_0000);
@@ -1492,81 +1496,151 @@ package pbr_tb_tests_pkg;
   endclass
 
   // ---------------------------------------------------------------------------
-  // kill_pulse: kill pin pulses while an older pin record waits
+  // kill_pulse: every pin edge counted, with the audit stream stalled and not
   // ---------------------------------------------------------------------------
   class pbr_tb_test_kill_pulse extends pbr_tb_test;
     function new(pbr_tb_env env);
       super.new(env, "kill_pulse");
-      min_decisions = 10;
+      min_decisions = 200;
     endfunction
 
-    task probe();
-      send(order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
-      env.cycles(40);
+    task probe(int unsigned port = 0);
+      send(order(port % N_PORTS, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
+    endtask
+
+    // An order well after the last edge must see the pin's level
+    task settled_probe();
+      env.cycles(20);
+      probe();
+      env.wait_quiet(40);
+    endtask
+
+    task pulse(int unsigned width);
+      env.set_kill_pin(1);
+      env.cycles(width);
+      env.set_kill_pin(0);
+    endtask
+
+    // Orders decided while the stream is held off fill its own entries, so
+    // that later records go to the reserved entries and to control. Orders
+    // still unanswered show that the decisions have stopped.
+    task stall_audit();
+      env.audit_monitor.sink.mode = READY_NEVER;
+      for (int k = 0; k < 48; k++) probe(k);
+      env.cycles(300);
+      if (AUDIT_EN && env.scoreboard.unanswered() == 0)
+        env.control_error("audit stall: every order was decided, so its entries never filled");
+    endtask
+
+    function void expect_pin_records(int unsigned records_before, int unsigned expected,
+                                     string phase);
+      int unsigned seen = env.scoreboard.pin_records - records_before;
+      if (AUDIT_EN && seen != expected)
+        env.control_error($sformatf("%s: %0d pin records, expected %0d", phase, seen, expected));
+    endfunction
+
+    task restart();
+      live.delete();
+      env.reset();
+      configure();
     endtask
 
     task body();
-      int unsigned expected_records = 0;
+      int unsigned records_before;
+      int unsigned edges;
       env.ports[0].gap_percent = 0;
-      env.audit_monitor.sink.mode = READY_NEVER;
-      env.cycles(20);
 
-      // Decision records fill the stalled stream's output first
-      repeat (4) probe();
+      // Pulses with the stream flowing
+      for (int width = 1; width <= 6; width++) begin
+        pulse(width);
+        env.cycles(40);
+        settled_probe();
+      end
 
-      // The first rise and fall take the stream's two reserved entries
+      // A stall of several hundred cycles. Two edges take the reserved
+      // entries, one record waits in control and one counts all the rest.
+      stall_audit();
+      records_before = env.scoreboard.pin_records;
+      edges = 0;
+      for (int k = 0; k < 60; k++) begin
+        pulse($urandom_range(9, 1));
+        edges += 2;
+        env.cycles($urandom_range(12, 1));
+        if (k % 10 == 0) probe();
+      end
       env.set_kill_pin(1);
-      env.cycles(30);
-      probe();
-      env.set_kill_pin(0);
-      env.cycles(30);
-      probe();
-      expected_records += 2;
-
-      // The next rise waits in control and its fall is held behind it
-      env.set_kill_pin(1);
-      env.cycles(30);
-      probe();
-      env.set_kill_pin(0);
-      env.cycles(30);
-      probe();
-      expected_records += 2;
-
-      // A pulse that begins and ends while every place is taken acts at
-      // once and leaves no record of its own
-      env.set_kill_pin(1, 0);
-      env.cycles(25);
-      probe();
-      env.set_kill_pin(0, 0);
-      env.cycles(30);
-      probe();
-      if (env.scoreboard.kill_records.size() != 0)
-        env.control_error("kill record seen while the audit stream was stalled");
-
+      edges++;
+      env.cycles(40);
       env.audit_monitor.sink.mode = READY_ALWAYS;
       env.wait_quiet(40);
+      expect_pin_records(records_before, 4, "long stall");
+      settled_probe();
+      env.set_kill_pin(0);
+      settled_probe();
 
-      // Pulses with the stream flowing are each recorded
-      for (int k = 0; k < 3; k++) begin
+      // Edges around the cycle in which the waiting record is taken: a
+      // single edge at each offset from the release, then an edge every cycle
+      for (int offset = 0; offset < 48; offset += (AUDIT_EN ? 1 : 12)) begin
+        stall_audit();
+        pulse(4);
+        env.cycles(4);
+        pulse(3);
+        env.cycles(4);
         env.set_kill_pin(1);
-        env.cycles(25);
-        probe();
+        env.cycles(30);
+        env.audit_monitor.sink.mode = READY_ALWAYS;
+        env.cycles(offset);
         env.set_kill_pin(0);
-        env.cycles(25);
-        probe();
-        expected_records += 2;
+        env.cycles(30);
+        env.wait_quiet(40);
+        settled_probe();
       end
-      env.wait_quiet(40);
-      if (AUDIT_EN && (!env.scoreboard.kill_records.exists(
-              AUDIT_SCOPE_PIN
-          ) || env.scoreboard.kill_records[AUDIT_SCOPE_PIN] != expected_records))
-        env.control_error($sformatf(
-                          "kill pin records: %0d, expected %0d",
-                          env.scoreboard.kill_records.exists(
-                              AUDIT_SCOPE_PIN
-                          ) ? env.scoreboard.kill_records[AUDIT_SCOPE_PIN] : 0,
-                          expected_records
-                          ));
+      for (int period = 1; period <= 3; period++) begin
+        stall_audit();
+        pulse(2);
+        env.cycles(2);
+        pulse(2);
+        env.cycles(30);
+        env.audit_monitor.sink.mode = READY_ALWAYS;
+        for (int k = 0; k < 40; k++) begin
+          pulse(period);
+          env.cycles(period);
+        end
+        env.wait_quiet(40);
+        settled_probe();
+      end
+
+      // Pin held high through reset gives one rising edge after it
+      env.set_kill_pin(1);
+      env.cycles(40);
+      records_before = env.scoreboard.pin_records;
+      restart();
+      expect_pin_records(records_before, 1, "pin high through reset");
+      settled_probe();
+      env.set_kill_pin(0);
+      settled_probe();
+
+      // A pulse in the first cycle after reset ends
+      live.delete();
+      env.reset();
+      env.set_kill_pin(1);
+      env.cycles(1);
+      env.set_kill_pin(0);
+      configure();
+      settled_probe();
+      pulse(1);
+      settled_probe();
+      if (AUDIT_EN)
+        $display(
+            "kill_pulse: %0d pin edges, %0d in %0d pin records, %0d of them merged, largest count %0d",
+            env.scoreboard.pin_edges_driven,
+            env.scoreboard.pin_edges_recorded,
+            env.scoreboard.pin_records,
+            env.scoreboard.pin_records_merged,
+            env.scoreboard.pin_count_max
+        );
+      if (AUDIT_EN && env.scoreboard.pin_records_merged == 0)
+        env.control_error("no pin record counted more than one edge");
     endtask
   endclass
 

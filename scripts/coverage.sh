@@ -7,6 +7,8 @@
 # coverage for the minimum and default builds, runs every top-level test of
 # those builds and summarizes the RTL's coverage against 90 percent. The
 # maximum build adds no RTL lines and its long tests run only in make test.
+# The build has every warning on. A warning in the testbench fails the run;
+# those of the RTL are counted and listed in the build log.
 set -u
 out=$1
 jobs=${JOBS:-$(nproc)}
@@ -17,12 +19,20 @@ status=0
 for build in ${COVERAGE_BUILDS:-min default}; do
   obj="$out/$build/obj"
   mkdir -p "$out/$build"
-  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  if ! verilator --binary --timing --assert -Wall -Wno-fatal \
       --coverage-line --coverage-user --top-module pbr_tb_top -Mdir "$obj" -j "$jobs" -o tb \
+      rtl/lint/verilator.vlt dv/verilator.vlt \
       -f "rtl/pbr_$build.f" -f rtl/checkers.f -f dv/tb/top.f >"$out/$build/build.log" 2>&1; then
     echo "FAIL: coverage build $build, see $out/$build/build.log"
     status=1
     continue
+  fi
+  warnings=$(grep -c '^%Warning' "$out/$build/build.log")
+  tb_warnings=$(grep -c '^%Warning-[A-Z]*: dv/' "$out/$build/build.log")
+  echo "coverage build $build: $warnings warnings, $tb_warnings in the testbench"
+  if [ "$tb_warnings" -ne 0 ]; then
+    grep '^%Warning-[A-Z]*: dv/' "$out/$build/build.log"
+    status=1
   fi
   awk -v b="$build" '!/^#/ && NF && $2 == b' dv/lists/top.list |
     while read -r name _ _ _ _ seed plusargs; do

@@ -244,7 +244,7 @@ class pbr_tb_axis_monitor;
       end else if (vif.valid === 1'b1 && vif.ready === 1'b1) begin
         if (beats.size() == 0) begin
           first_cycle = sys.cycle;
-          tid = vif.id;
+          tid = 32'(vif.id);
         end
         if (vif.keep !== 8'hFF || (is_session && vif.id !== 4'(tid))) framing_ok = 0;
         beats.push_back(vif.data);
@@ -386,9 +386,10 @@ class pbr_tb_axil_master;
     if (!aw_done || !w_done) $error("AXI4-Lite write %04h: response before address and data", addr);
     response_code   = vif.bresp;
     last_resp_cycle = sys.cycle;
-    if (response_code == AXI_OKAY && addr >= REG_SHADOW0 && addr < REG_SHADOW0 + 4 * SHADOW_WORDS)
+    if (response_code == AXI_OKAY && addr >= REG_SHADOW0 &&
+        32'(addr) < 32'(REG_SHADOW0) + 4 * SHADOW_WORDS)
       for (int b = 0; b < 4; b++)
-        if (strobe[b]) shadow[(addr-REG_SHADOW0)>>2][8*b+:8] = data[8*b+:8];
+        if (strobe[b]) shadow[4'((addr-REG_SHADOW0)>>2)][8*b+:8] = data[8*b+:8];
     vif.bready <= 1'b0;
     lock.put();
   endtask

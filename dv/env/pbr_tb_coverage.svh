@@ -111,29 +111,29 @@ class pbr_tb_coverage;
   // ---------------------------------------------------------------------------
   covergroup report_outcome_cg;
     report_outcome: coverpoint report_outcome {
-      bins ack_new_applied = {4 * RPT_ACK_NEW + RPT_OUT_APPLIED};
-      bins ack_new_unmatched = {4 * RPT_ACK_NEW + RPT_OUT_UNMATCHED};
-      bins ack_new_malformed = {4 * RPT_ACK_NEW + RPT_OUT_MALFORMED};
-      bins ack_replace_applied = {4 * RPT_ACK_REPLACE + RPT_OUT_APPLIED};
-      bins ack_replace_unmatched = {4 * RPT_ACK_REPLACE + RPT_OUT_UNMATCHED};
-      bins ack_replace_malformed = {4 * RPT_ACK_REPLACE + RPT_OUT_MALFORMED};
-      bins fill_applied = {4 * RPT_FILL + RPT_OUT_APPLIED};
-      bins fill_unmatched = {4 * RPT_FILL + RPT_OUT_UNMATCHED};
-      bins fill_overfill = {4 * RPT_FILL + RPT_OUT_OVERFILL};
-      bins fill_malformed = {4 * RPT_FILL + RPT_OUT_MALFORMED};
-      bins reject_new_applied = {4 * RPT_REJECT_NEW + RPT_OUT_APPLIED};
-      bins reject_new_unmatched = {4 * RPT_REJECT_NEW + RPT_OUT_UNMATCHED};
-      bins reject_new_malformed = {4 * RPT_REJECT_NEW + RPT_OUT_MALFORMED};
-      bins reject_replace_applied = {4 * RPT_REJECT_REPLACE + RPT_OUT_APPLIED};
-      bins reject_replace_unmatched = {4 * RPT_REJECT_REPLACE + RPT_OUT_UNMATCHED};
-      bins reject_replace_malformed = {4 * RPT_REJECT_REPLACE + RPT_OUT_MALFORMED};
-      bins reject_cancel_applied = {4 * RPT_REJECT_CANCEL + RPT_OUT_APPLIED};
-      bins reject_cancel_unmatched = {4 * RPT_REJECT_CANCEL + RPT_OUT_UNMATCHED};
-      bins reject_cancel_malformed = {4 * RPT_REJECT_CANCEL + RPT_OUT_MALFORMED};
-      bins cancel_confirm_applied = {4 * RPT_CANCEL_CONFIRM + RPT_OUT_APPLIED};
-      bins cancel_confirm_unmatched = {4 * RPT_CANCEL_CONFIRM + RPT_OUT_UNMATCHED};
-      bins cancel_confirm_malformed = {4 * RPT_CANCEL_CONFIRM + RPT_OUT_MALFORMED};
-      bins unknown_type_malformed = {RPT_OUT_MALFORMED};
+      bins ack_new_applied = {4 * REPORT_ACK_NEW + REPORT_OUTCOME_APPLIED};
+      bins ack_new_unmatched = {4 * REPORT_ACK_NEW + REPORT_OUTCOME_UNMATCHED};
+      bins ack_new_malformed = {4 * REPORT_ACK_NEW + REPORT_OUTCOME_MALFORMED};
+      bins ack_replace_applied = {4 * REPORT_ACK_REPLACE + REPORT_OUTCOME_APPLIED};
+      bins ack_replace_unmatched = {4 * REPORT_ACK_REPLACE + REPORT_OUTCOME_UNMATCHED};
+      bins ack_replace_malformed = {4 * REPORT_ACK_REPLACE + REPORT_OUTCOME_MALFORMED};
+      bins fill_applied = {4 * REPORT_FILL + REPORT_OUTCOME_APPLIED};
+      bins fill_unmatched = {4 * REPORT_FILL + REPORT_OUTCOME_UNMATCHED};
+      bins fill_overfill = {4 * REPORT_FILL + REPORT_OUTCOME_OVERFILL};
+      bins fill_malformed = {4 * REPORT_FILL + REPORT_OUTCOME_MALFORMED};
+      bins reject_new_applied = {4 * REPORT_REJECT_NEW + REPORT_OUTCOME_APPLIED};
+      bins reject_new_unmatched = {4 * REPORT_REJECT_NEW + REPORT_OUTCOME_UNMATCHED};
+      bins reject_new_malformed = {4 * REPORT_REJECT_NEW + REPORT_OUTCOME_MALFORMED};
+      bins reject_replace_applied = {4 * REPORT_REJECT_REPLACE + REPORT_OUTCOME_APPLIED};
+      bins reject_replace_unmatched = {4 * REPORT_REJECT_REPLACE + REPORT_OUTCOME_UNMATCHED};
+      bins reject_replace_malformed = {4 * REPORT_REJECT_REPLACE + REPORT_OUTCOME_MALFORMED};
+      bins reject_cancel_applied = {4 * REPORT_REJECT_CANCEL + REPORT_OUTCOME_APPLIED};
+      bins reject_cancel_unmatched = {4 * REPORT_REJECT_CANCEL + REPORT_OUTCOME_UNMATCHED};
+      bins reject_cancel_malformed = {4 * REPORT_REJECT_CANCEL + REPORT_OUTCOME_MALFORMED};
+      bins cancel_confirm_applied = {4 * REPORT_CANCEL_CONFIRM + REPORT_OUTCOME_APPLIED};
+      bins cancel_confirm_unmatched = {4 * REPORT_CANCEL_CONFIRM + REPORT_OUTCOME_UNMATCHED};
+      bins cancel_confirm_malformed = {4 * REPORT_CANCEL_CONFIRM + REPORT_OUTCOME_MALFORMED};
+      bins unknown_type_malformed = {REPORT_OUTCOME_MALFORMED};
     }
   endgroup
 
@@ -242,18 +242,18 @@ class pbr_tb_coverage;
     end
   endfunction
 
-  function void sample_report(int unsigned kind, rpt_outcome_e outcome);
+  function void sample_report(int unsigned kind, int unsigned outcome);
     report_outcome = (kind >= 1 && kind <= 7) ? 4 * kind + int'(outcome) : int'(outcome);
     report_outcome_cg.sample();
   endfunction
 
   function void sample_distances(longint account_gap, longint order_gap);
     if (account_gap > 0 && account_gap <= 8) begin
-      account_distance = account_gap;
+      account_distance = 32'(account_gap);
       account_distance_cg.sample();
     end
     if (order_gap >= 4 && order_gap <= 8) begin
-      order_distance = order_gap;
+      order_distance = 32'(order_gap);
       order_distance_cg.sample();
     end
   endfunction
@@ -271,7 +271,7 @@ class pbr_tb_coverage;
   endfunction
 
   function void sample_audit(logic [7:0] kind, bit held);
-    record_kind = kind;
+    record_kind = 32'(kind);
     stalled = held;
     audit_stall_cg.sample();
   endfunction

@@ -168,7 +168,7 @@ class pbr_tb_env;
 
   // Commits one table entry. The model orders it against traffic by the
   // 16-cycle rule, or exactly by its audit record.
-  task commit_entry(logic [3:0] table_id, int unsigned index, logic [511:0] data);
+  task commit_entry(int unsigned table_id, int unsigned index, logic [511:0] data);
     pbr_tb_change change = new();
     write_shadow(data);
     change.table_id = table_id;
@@ -180,7 +180,7 @@ class pbr_tb_env;
     change.issue_cycle = sys.cycle;
     snapshot_shadow(change);
     model.add_change(change);
-    write(REG_COMMIT, {index[23:0], 4'h0, table_id});
+    write(REG_COMMIT, {index[23:0], 4'h0, 4'(table_id)});
     change.response_cycle = axil.last_resp_cycle;
   endtask
 
@@ -302,7 +302,7 @@ class pbr_tb_env;
     change.audit_sub_kind = 8'(TABLE_REF_INVALIDATE);
     change.issue_cycle = sys.cycle;
     model.add_change(change);
-    write(REG_COMMIT, {index[23:0], 4'h0, TABLE_REF_INVALIDATE});
+    write(REG_COMMIT, {index[23:0], 4'h0, 4'(TABLE_REF_INVALIDATE)});
     change.response_cycle = axil.last_resp_cycle;
   endtask
 
@@ -614,8 +614,8 @@ class pbr_tb_env;
   task check_access_rules();
     logic [1:0] response_code;
     expect_write_response(REG_COMMIT, 32'h0000_000B, AXI_SLVERR);
-    expect_write_response(REG_COMMIT, {24'(N_ACCOUNTS), 4'h0, TABLE_ACCOUNT_ORDER}, AXI_SLVERR);
-    expect_write_response(REG_COMMIT, {24'(16), 4'h0, TABLE_TICK_CLASS}, AXI_SLVERR);
+    expect_write_response(REG_COMMIT, {24'(N_ACCOUNTS), 4'h0, 4'(TABLE_ACCOUNT_ORDER)}, AXI_SLVERR);
+    expect_write_response(REG_COMMIT, {24'(16), 4'h0, 4'(TABLE_TICK_CLASS)}, AXI_SLVERR);
     expect_write_response(REG_ACCOUNT_KILL, 32'h8000_0000 | N_ACCOUNTS, AXI_SLVERR);
     expect_write_response(REG_SYM_CMD, 32'h3, AXI_SLVERR);
     expect_write_response(REG_CTL_OP, 32'h0, AXI_SLVERR);

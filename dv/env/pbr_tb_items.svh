@@ -20,14 +20,14 @@ class pbr_tb_frame;
   longint             waiting_from;
 
   static function pbr_tb_frame order(int unsigned port, logic [7:0] message_type,
-                                     int unsigned session, int unsigned account, int unsigned side,
+                                     int unsigned session, int unsigned account, logic [7:0] side,
                                      bit locate, logic [63:0] key, logic [31:0] client_order_id,
                                      logic [31:0] quantity, logic [63:0] price);
     pbr_tb_frame frame = new();
     int unsigned count;
     frame.port = port;
     count = (message_type == MSG_CANCEL) ? BEATS_SHORT : BEATS_LONG;
-    frame.beats.push_back({16'h0, 16'(account), 7'h0, locate, 8'(side), 8'(session), message_type});
+    frame.beats.push_back({16'h0, 16'(account), 7'h0, locate, side, 8'(session), message_type});
     frame.beats.push_back(key);
     frame.beats.push_back({quantity, client_order_id});
     frame.beats.push_back(price);
@@ -53,16 +53,16 @@ class pbr_tb_frame;
     return beats[0][7:0];
   endfunction
   function int unsigned session();
-    return beats[0][15:8];
+    return 32'(beats[0][15:8]);
   endfunction
-  function int unsigned side();
+  function logic [7:0] side();
     return beats[0][23:16];
   endfunction
   function bit locate();
     return beats[0][24];
   endfunction
   function int unsigned account();
-    return beats[0][47:32];
+    return 32'(beats[0][47:32]);
   endfunction
   function logic [63:0] key();
     return (beats.size() > 1) ? beats[1] : '0;
@@ -178,7 +178,7 @@ class pbr_tb_report;
   function bit malformed();
     if (kind < 1 || kind > 7) return 1;
     if (port >= N_PORTS) return 1;
-    if (kind == RPT_FILL && (quantity == 0 || (QTY_W < 32 && quantity >= (33'd1 << QTY_W))))
+    if (kind == REPORT_FILL && (quantity == 0 || (QTY_W < 32 && 33'(quantity) >= (33'd1 << QTY_W))))
       return 1;
     return 0;
   endfunction

@@ -68,7 +68,7 @@ class pbr_tb_order;
   int unsigned        port;
   int unsigned        session;
   int unsigned        account;
-  int unsigned        side;
+  logic        [ 7:0] side;
   logic        [63:0] key;
   logic        [31:0] client_order_id;
   longint             price;
@@ -370,7 +370,7 @@ class pbr_tb_model;
       return null;
     end
     price = wide_t'(update.price);
-    bps = (update.bps > 10000) ? 10000 : update.bps;
+    bps = (update.bps > 10000) ? 10000 : wide_t'(update.bps);
     delta = (price * bps) / 10000;
     change = new();
     change.table_id = TABLE_REFERENCE;
@@ -442,9 +442,8 @@ class pbr_tb_model;
   endfunction
 
   function wide_t notional_cost(wide_t cost, logic [31:0] shift_word);
-    int unsigned shift = shift_word[6:0];
-    wide_t value = (shift >= 128) ? 0 : (cost >> shift);
-    return (value > 64'hFFFF_FFFF_FFFF_FFFF) ? 64'hFFFF_FFFF_FFFF_FFFF : value;
+    wide_t value = cost >> shift_word[6:0];
+    return (value > max_value(64)) ? max_value(64) : value;
   endfunction
 
   // Message and notional results of the four buckets, and their update
@@ -496,7 +495,7 @@ class pbr_tb_model;
     logic [7:0] message_type = frame.message_type();
     int unsigned session = frame.session();
     int unsigned account = frame.account();
-    int unsigned side = frame.side();
+    logic [7:0] side = frame.side();
     logic [63:0] key = frame.key();
     logic signed [63:0] price = frame.price();
     wide_t quantity = wide_t'(frame.quantity());
@@ -648,10 +647,11 @@ class pbr_tb_model;
     pbr_tb_order order;
     pbr_tb_pair pair;
     bit message_fail, notional_fail;
+    int unsigned reason = 32'(result.reason());
 
     if (!result.approve()) begin
       port_rejects[frame.port]++;
-      reason_rejects[result.reason()]++;
+      reason_rejects[reason]++;
       return;
     end
     port_approvals[frame.port]++;
@@ -786,7 +786,7 @@ class pbr_tb_model;
       rank.push_back(group_size[found]);
       group_size[found]++;
     end
-    foreach (group_size[g]) combinations *= group_size[g] + 1;
+    foreach (group_size[g]) combinations *= longint'(group_size[g]) + 1;
     if (combinations > 65536) begin
       violations.push_back($sformatf(
                            "seq %0d: %0d open writes, too many to try", seq, open_changes.size()));
@@ -851,44 +851,44 @@ class pbr_tb_model;
   // Notional released by the last report
   wide_t released;
 
-  function rpt_outcome_e apply_report(pbr_tb_report report);
+  function int unsigned apply_report(pbr_tb_report report);
     longint order_id;
     pbr_tb_order order;
     wide_t reserve_before;
     longint open_before;
-    rpt_outcome_e outcome = RPT_OUT_APPLIED;
+    int unsigned outcome = REPORT_OUTCOME_APPLIED;
 
     released = 0;
     if (report.malformed()) begin
       reports_malformed++;
-      return RPT_OUT_MALFORMED;
+      return REPORT_OUTCOME_MALFORMED;
     end
     order_id = order_key(report.port, report.client_order_id);
     if (!orders.exists(order_id)) begin
       reports_unmatched++;
-      return RPT_OUT_UNMATCHED;
+      return REPORT_OUTCOME_UNMATCHED;
     end
     order = orders[order_id];
     reserve_before = order.reserve();
     open_before = order.open_quantity();
 
     case (report.kind)
-      RPT_ACK_NEW: ;
-      RPT_FILL: begin
+      REPORT_ACK_NEW: ;
+      REPORT_FILL: begin
         longint quantity = longint'(report.quantity);
         pbr_tb_pair pair = pair_allocate(order.account, order.key);
         if (order.side == SIDE_BUY) pair.position += quantity;
         else pair.position -= quantity;
         order.filled += quantity;
         if (quantity > open_before) begin
-          outcome = RPT_OUT_OVERFILL;
+          outcome = REPORT_OUTCOME_OVERFILL;
           release_order(order, reserve_before, open_before, 1);
         end else begin
           release_order(order, reserve_before, open_before, order.current_open() == 0);
         end
       end
-      RPT_ACK_REPLACE: begin
-        if (!order.replace_pending) outcome = RPT_OUT_UNMATCHED;
+      REPORT_ACK_REPLACE: begin
+        if (!order.replace_pending) outcome = REPORT_OUTCOME_UNMATCHED;
         else begin
           order.replace_pending = 0;
           order.price = order.new_price;
@@ -896,25 +896,25 @@ class pbr_tb_model;
           release_order(order, reserve_before, open_before, order.current_open() == 0);
         end
       end
-      RPT_REJECT_REPLACE: begin
-        if (!order.replace_pending) outcome = RPT_OUT_UNMATCHED;
+      REPORT_REJECT_REPLACE: begin
+        if (!order.replace_pending) outcome = REPORT_OUTCOME_UNMATCHED;
         else begin
           order.replace_pending = 0;
           release_order(order, reserve_before, open_before, order.current_open() == 0);
         end
       end
-      RPT_REJECT_CANCEL: begin
-        if (!order.cancel_pending) outcome = RPT_OUT_UNMATCHED;
+      REPORT_REJECT_CANCEL: begin
+        if (!order.cancel_pending) outcome = REPORT_OUTCOME_UNMATCHED;
         else order.cancel_pending = 0;
       end
       default: release_order(order, reserve_before, open_before, 1);
     endcase
 
     case (outcome)
-      RPT_OUT_APPLIED:   reports_applied++;
-      RPT_OUT_UNMATCHED: reports_unmatched++;
-      RPT_OUT_OVERFILL:  reports_overfill++;
-      default:           reports_malformed++;
+      REPORT_OUTCOME_APPLIED:   reports_applied++;
+      REPORT_OUTCOME_UNMATCHED: reports_unmatched++;
+      REPORT_OUTCOME_OVERFILL:  reports_overfill++;
+      default:                  reports_malformed++;
     endcase
     return outcome;
   endfunction

@@ -36,16 +36,16 @@ package pbr_tb_regs_pkg;
   localparam int unsigned SHADOW_WORDS = 16;
   localparam reg_addr_t REG_COMMIT = 16'h0080;
 
-  localparam logic [3:0] TABLE_ACCOUNT_ORDER = 4'h1;
-  localparam logic [3:0] TABLE_ACCOUNT_RISK = 4'h2;
-  localparam logic [3:0] TABLE_ACCOUNT_THROTTLE = 4'h3;
-  localparam logic [3:0] TABLE_SESSION_THROTTLE = 4'h4;
-  localparam logic [3:0] TABLE_SYMBOL_ATTR = 4'h5;
-  localparam logic [3:0] TABLE_TICK_CLASS = 4'h6;
-  localparam logic [3:0] TABLE_LOT_CLASS = 4'h7;
-  localparam logic [3:0] TABLE_STALE_LIMIT = 4'h8;
-  localparam logic [3:0] TABLE_REF_INVALIDATE = 4'h9;
-  localparam logic [3:0] TABLE_ACCOUNT_KILL = 4'hA;
+  localparam int unsigned TABLE_ACCOUNT_ORDER = 'h1;
+  localparam int unsigned TABLE_ACCOUNT_RISK = 'h2;
+  localparam int unsigned TABLE_ACCOUNT_THROTTLE = 'h3;
+  localparam int unsigned TABLE_SESSION_THROTTLE = 'h4;
+  localparam int unsigned TABLE_SYMBOL_ATTR = 'h5;
+  localparam int unsigned TABLE_TICK_CLASS = 'h6;
+  localparam int unsigned TABLE_LOT_CLASS = 'h7;
+  localparam int unsigned TABLE_STALE_LIMIT = 'h8;
+  localparam int unsigned TABLE_REF_INVALIDATE = 'h9;
+  localparam int unsigned TABLE_ACCOUNT_KILL = 'hA;
 
   // ---------------------------------------------------------------------------
   // Symbol commands
@@ -90,6 +90,22 @@ package pbr_tb_regs_pkg;
   localparam reg_addr_t REG_RPT_OVERFILL = 16'h0288;
   localparam reg_addr_t REG_RPT_MALFORMED = 16'h028C;
   localparam reg_addr_t REG_REF_DROPPED = 16'h0290;
+
+  // ---------------------------------------------------------------------------
+  // Execution report types and outcomes
+  // ---------------------------------------------------------------------------
+  localparam int unsigned REPORT_ACK_NEW = 1;
+  localparam int unsigned REPORT_ACK_REPLACE = 2;
+  localparam int unsigned REPORT_FILL = 3;
+  localparam int unsigned REPORT_REJECT_NEW = 4;
+  localparam int unsigned REPORT_REJECT_REPLACE = 5;
+  localparam int unsigned REPORT_REJECT_CANCEL = 6;
+  localparam int unsigned REPORT_CANCEL_CONFIRM = 7;
+
+  localparam int unsigned REPORT_OUTCOME_APPLIED = 0;
+  localparam int unsigned REPORT_OUTCOME_UNMATCHED = 1;
+  localparam int unsigned REPORT_OUTCOME_OVERFILL = 2;
+  localparam int unsigned REPORT_OUTCOME_MALFORMED = 3;
 
   // ---------------------------------------------------------------------------
   // Responses

@@ -169,10 +169,11 @@ class pbr_tb_scoreboard;
       fail($sformatf(
            "port %0d: sequence %0d after %0d", response.port, response.seq, last_seq[response.port]
            ));
-    if (decided.exists(response.seq)) fail($sformatf("sequence %0d used twice", response.seq));
-    last_seq[response.port] = response.seq;
-    if (longint'(response.seq) > max_seen_seq) max_seen_seq = response.seq;
-    decided[response.seq] = decision;
+    if (decided.exists(longint'(response.seq)))
+      fail($sformatf("sequence %0d used twice", response.seq));
+    last_seq[response.port] = longint'(response.seq);
+    if (longint'(response.seq) > max_seen_seq) max_seen_seq = longint'(response.seq);
+    decided[longint'(response.seq)] = decision;
     if (response.first_cycle >= window_start && response.first_cycle < window_end) window_count++;
     if (measure_latency) begin
       string name = $sformatf(
@@ -202,9 +203,10 @@ class pbr_tb_scoreboard;
     coverage.sample_audit(record.kind(), record.waited);
     case (record.kind())
       AUD_DECISION, AUD_REPORT: begin
-        if (audits.exists(record.seq())) fail($sformatf("audit sequence %0d twice", record.seq()));
-        audits[record.seq()] = record;
-        if (longint'(record.seq()) > max_seen_seq) max_seen_seq = record.seq();
+        if (audits.exists(longint'(record.seq())))
+          fail($sformatf("audit sequence %0d twice", record.seq()));
+        audits[longint'(record.seq())] = record;
+        if (longint'(record.seq()) > max_seen_seq) max_seen_seq = longint'(record.seq());
       end
       AUD_LIMIT_WRITE, AUD_KILL: match_change(record);
       AUD_SYMBOL: begin
@@ -241,7 +243,7 @@ class pbr_tb_scoreboard;
     pbr_tb_change first;
     pbr_tb_change last;
     logic [63:0] earliest, latest;
-    kill_records[AUDIT_SCOPE_PIN]++;
+    kill_records[32'(AUDIT_SCOPE_PIN)]++;
     pin_records++;
     if (record.sub_kind() !== 8'h00 || value[31:1] !== '0 || count == 0) begin
       fail($sformatf(
@@ -253,10 +255,10 @@ class pbr_tb_scoreboard;
       // Matched as one edge, so that later records line up
       if (count == 0) count = 1;
     end
-    if (count > pin_edges.size()) begin
+    if (count > longint'(pin_edges.size())) begin
       fail($sformatf(
            "pin record counts %0d edges, %0d driven and not yet counted", count, pin_edges.size()));
-      count = pin_edges.size();
+      count = longint'(pin_edges.size());
       if (count == 0) return;
     end
     if (count > 1) pin_records_merged++;
@@ -264,10 +266,10 @@ class pbr_tb_scoreboard;
     pin_edges_recorded += count;
     first = pin_edges[0];
     last = pin_edges[count-1];
-    first.seq_first = record.seq();
+    first.seq_first = longint'(record.seq());
     for (longint unsigned e = 1; e < count; e++) begin
       pin_edges[e].expect_audit   = 0;
-      pin_edges[e].seq_not_before = record.seq();
+      pin_edges[e].seq_not_before = longint'(record.seq());
     end
     for (longint unsigned e = 0; e < count; e++) void'(pin_edges.pop_front());
     if (value[0] !== last.data[0])
@@ -299,7 +301,7 @@ class pbr_tb_scoreboard;
            pin_record_seq
            ));
     pin_record_time = record.time_of_day();
-    pin_record_seq  = record.seq();
+    pin_record_seq  = longint'(record.seq());
     if (verbose)
       $display(
           "[%0d] pin record value %0d count %0d seq %0d time %0d, first edge at %0d",
@@ -335,11 +337,11 @@ class pbr_tb_scoreboard;
       if (!change.expect_audit || change.seq_first >= 0) continue;
       if (record.kind() == AUD_LIMIT_WRITE)
         same = ((change.audit_kind == AUD_LIMIT_WRITE && change.audit_sub_kind == record.sub_kind()) ||
-                (change.table_id == TABLE_ACCOUNT_KILL && record.sub_kind() == CFG_ACCOUNT_KILL)) &&
+                (change.table_id == TABLE_ACCOUNT_KILL && record.sub_kind() == 8'(CFG_ACCOUNT_KILL))) &&
             change.index == record.index();
-      else same = change.audit_kind == AUD_KILL && change.audit_sub_kind == record.index();
+      else same = change.audit_kind == AUD_KILL && 32'(change.audit_sub_kind) == record.index();
       if (same) begin
-        change.seq_first = record.seq();
+        change.seq_first = longint'(record.seq());
         if (record.kind() == AUD_LIMIT_WRITE && change.check_words &&
             record.raw[192+:256] !== change.audit_words)
           fail($sformatf(
@@ -423,10 +425,11 @@ class pbr_tb_scoreboard;
       if (copy.beats != expected.beats)
         fail($sformatf(
              "session %0d port %0d: copy differs from %s", session, port, expected.describe()));
-      if (measure_latency && measure_egress)
-        latency.samples[$sformatf(
-            "egress %0d beats", expected.beats.size()
-        )][int'(copy.first_cycle-expected.last_cycle)]++;
+      if (measure_latency && measure_egress) begin
+        string name = $sformatf("egress %0d beats", expected.beats.size());
+        int cycles = int'(copy.first_cycle - expected.last_cycle);
+        latency.samples[name][cycles]++;
+      end
     end
   endfunction
 
@@ -532,7 +535,7 @@ class pbr_tb_scoreboard;
 
     // Issue cycle: from c1 up to the response's own fixed latency
     first_issue = frame.last_cycle + 1;
-    last_issue  = response.valid_cycle - (STAGE_OUTPUT - 1);
+    last_issue  = response.valid_cycle - longint'(STAGE_OUTPUT) + 1;
     if (last_issue < first_issue) last_issue = first_issue;
     model.other_issue_times.delete();
     if (AUDIT_EN) begin
@@ -651,7 +654,7 @@ class pbr_tb_scoreboard;
   endfunction
 
   function void process_report(pbr_tb_report report, longint seq);
-    rpt_outcome_e outcome;
+    int unsigned outcome;
     longint order_id = pbr_tb_model::order_key(report.port, report.client_order_id);
     model.settle_all_before(seq, report.accept_cycle);
     report_violations();
@@ -687,7 +690,7 @@ class pbr_tb_scoreboard;
              record.port(),
              record.client_order_id()
              ));
-      if (record.kind() !== AUD_REPORT || record.report_outcome() !== outcome ||
+      if (record.kind() !== AUD_REPORT || 32'(record.report_outcome()) !== outcome ||
           record.report_type() !== expected_type)
         fail($sformatf(
              "seq %0d %s: audit outcome %0d type %0d, expected %0d",

@@ -51,7 +51,7 @@ package pbr_tb_tests_pkg;
 
     // Builders
     function pbr_tb_frame order(int unsigned port, int unsigned session, int unsigned account,
-                                int unsigned symbol, int unsigned side, longint quantity,
+                                int unsigned symbol, logic [7:0] side, longint quantity,
                                 longint price, logic [31:0] client_order_id = 0,
                                 logic [7:0] message_type = MSG_NEW);
       pbr_tb_frame frame;
@@ -115,7 +115,8 @@ package pbr_tb_tests_pkg;
       env.set_stale_limit(64'h4000_0000_0000_0000);
       env.set_tick_class(1, 100);
       env.set_lot_class(1, 10);
-      for (int s = 0; s < symbols_used; s++) env.insert_symbol(key_of(s), s, s == 2, s == 2);
+      for (int s = 0; s < symbols_used; s++)
+        env.insert_symbol(key_of(s), s, (s == 2) ? 1 : 0, (s == 2) ? 1 : 0);
       for (int s = 0; s < symbols_used; s++)
         if (s != 3) env.send_reference(s, REFERENCE_BPS, REFERENCE_PRICE);
       for (int a = 0; a < accounts_used; a++) begin
@@ -136,10 +137,10 @@ package pbr_tb_tests_pkg;
           name, env.scoreboard.decisions_checked, env.scoreboard.approvals_checked,
           env.scoreboard.copies_checked, env.scoreboard.reports_checked,
           env.scoreboard.ambiguous_decisions, env.scoreboard.stale_from_range);
-      if (env.scoreboard.decisions_checked < min_decisions) begin
+      if (env.scoreboard.decisions_checked < longint'(min_decisions)) begin
         $error("%s: only %0d decisions checked, at least %0d needed", name,
                env.scoreboard.decisions_checked, min_decisions);
-      end else if (env.scoreboard.reports_checked < min_reports) begin
+      end else if (env.scoreboard.reports_checked < longint'(min_reports)) begin
         $error("%s: only %0d reports checked, at least %0d needed", name,
                env.scoreboard.reports_checked, min_reports);
       end else if (errors == 0) $display("TEST PASSED %s", name);
@@ -212,14 +213,14 @@ package pbr_tb_tests_pkg;
 
       // Field checks
       send_wait(order(0, N_SESSIONS, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
-      send_wait(order(0, 0, 16'hFFFF, 0, SIDE_BUY, 10, REFERENCE_PRICE));
+      send_wait(order(0, 0, 'hFFFF, 0, SIDE_BUY, 10, REFERENCE_PRICE));
       send_wait(order(0, 0, 1, 0, 3, 10, REFERENCE_PRICE));
       send_wait(order(0, 0, 1, 0, SIDE_BUY, 0, REFERENCE_PRICE));
       if (QTY_W < 32) send_wait(order(0, 0, 1, 0, SIDE_BUY, longint'(1) << QTY_W, REFERENCE_PRICE));
       send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, 0));
       send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, -5));
       if (PRICE_W < 64) send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, longint'(1) << (PRICE_W - 1)));
-      send_wait(order(0, N_SESSIONS, 16'hFFFF, 0, 4, 0, 0));
+      send_wait(order(0, N_SESSIONS, 'hFFFF, 0, 8'd4, 0, 0));
 
       // Kill, with the registers read back
       env.set_global_kill(1);
@@ -317,24 +318,24 @@ package pbr_tb_tests_pkg;
       grow = follow_up(base, MSG_REPLACE, 150, REFERENCE_PRICE + 1000);
       send_wait(grow);
       send_wait(follow_up(base, MSG_REPLACE, 160, REFERENCE_PRICE));
-      env.send_report(RPT_ACK_REPLACE, 0, base.client_order_id());
+      env.send_report(REPORT_ACK_REPLACE, 0, base.client_order_id());
       env.wait_quiet(24);
       send_wait(follow_up(base, MSG_REPLACE, 60, REFERENCE_PRICE));
-      env.send_report(RPT_FILL, 0, base.client_order_id(), 30);
+      env.send_report(REPORT_FILL, 0, base.client_order_id(), 30);
       env.wait_quiet(24);
       env.check_account(1);
       env.check_pair(1, key_of(0));
-      env.send_report(RPT_REJECT_REPLACE, 0, base.client_order_id());
-      env.send_report(RPT_ACK_NEW, 0, base.client_order_id());
-      env.send_report(RPT_REJECT_CANCEL, 0, base.client_order_id());
+      env.send_report(REPORT_REJECT_REPLACE, 0, base.client_order_id());
+      env.send_report(REPORT_ACK_NEW, 0, base.client_order_id());
+      env.send_report(REPORT_REJECT_CANCEL, 0, base.client_order_id());
       send_wait(follow_up(base, MSG_CANCEL, 0, 0));
       send_wait(follow_up(base, MSG_CANCEL, 0, 0));
-      env.send_report(RPT_REJECT_CANCEL, 0, base.client_order_id());
-      env.send_report(RPT_FILL, 0, base.client_order_id(), 10);
+      env.send_report(REPORT_REJECT_CANCEL, 0, base.client_order_id());
+      env.send_report(REPORT_FILL, 0, base.client_order_id(), 10);
       env.check_account(1);
       env.check_pair(1, key_of(0));
-      env.send_report(RPT_CANCEL_CONFIRM, 0, base.client_order_id());
-      env.send_report(RPT_CANCEL_CONFIRM, 0, base.client_order_id());
+      env.send_report(REPORT_CANCEL_CONFIRM, 0, base.client_order_id());
+      env.send_report(REPORT_CANCEL_CONFIRM, 0, base.client_order_id());
       env.check_account(1);
       env.check_pair(1, key_of(0));
 
@@ -342,7 +343,7 @@ package pbr_tb_tests_pkg;
       grow = order(0, 0, 1, 0, SIDE_BUY, 100, REFERENCE_PRICE);
       send_wait(grow);
       send_wait(follow_up(grow, MSG_REPLACE, 90, REFERENCE_PRICE + 100));
-      env.send_report(RPT_FILL, 0, grow.client_order_id(), 25);
+      env.send_report(REPORT_FILL, 0, grow.client_order_id(), 25);
       env.check_order(0, grow.client_order_id());
       send_wait(follow_up(grow, MSG_CANCEL, 0, 0));
       env.check_order(0, grow.client_order_id());
@@ -377,13 +378,13 @@ package pbr_tb_tests_pkg;
       // Reports: reject of a new order, overfill, malformed
       base = order(0, 0, 1, 0, SIDE_SELL, 100, REFERENCE_PRICE);
       send_wait(base);
-      env.send_report(RPT_REJECT_NEW, 0, base.client_order_id());
+      env.send_report(REPORT_REJECT_NEW, 0, base.client_order_id());
       base = order(0, 0, 1, 0, SIDE_SHORT, 100, REFERENCE_PRICE);
       send_wait(base);
-      env.send_report(RPT_FILL, 0, base.client_order_id(), 150);
+      env.send_report(REPORT_FILL, 0, base.client_order_id(), 150);
       env.send_report(9, 0, base.client_order_id());
-      env.send_report(RPT_FILL, N_PORTS, base.client_order_id(), 5);
-      env.send_report(RPT_FILL, 0, base.client_order_id(), 0);
+      env.send_report(REPORT_FILL, N_PORTS, base.client_order_id(), 5);
+      env.send_report(REPORT_FILL, 0, base.client_order_id(), 0);
       env.wait_quiet(24);
       env.check_account(1);
       env.check_pair(1, key_of(0));
@@ -492,8 +493,8 @@ package pbr_tb_tests_pkg;
       int unsigned session = $urandom_range(N_SESSIONS - 1);
       int unsigned account = $urandom_range(accounts_used - 1);
       int unsigned symbol = $urandom_range(random_symbols - 1);
-      int unsigned side = $urandom_range(2);
-      longint quantity = $urandom_range(200, 1);
+      logic [7:0] side = 8'($urandom_range(2));
+      longint quantity = longint'($urandom_range(200, 1));
       longint price = REFERENCE_PRICE + longint'($urandom_range(120_000)) - 60_000;
       pbr_tb_frame original = pick_live();
       pbr_tb_frame frame;
@@ -505,7 +506,7 @@ package pbr_tb_tests_pkg;
           if ($urandom_range(19) == 0) frame.beats[0][15:8] = 8'((original.session() + 1) % 8);
           return frame;
         end
-        return follow_up(original, MSG_REPLACE, $urandom_range(300, 1), price);
+        return follow_up(original, MSG_REPLACE, longint'($urandom_range(300, 1)), price);
       end
       if (choice >= 97) return malformed(port);
       if (choice == 96 && original != null && original.port == port)
@@ -518,15 +519,15 @@ package pbr_tb_tests_pkg;
     function void random_report();
       int unsigned kinds[] = '{1, 2, 3, 3, 3, 3, 4, 5, 6, 7, 7};
       int unsigned kind = kinds[$urandom_range(kinds.size()-1)];
-      longint quantity = $urandom_range(120, 1);
+      longint quantity = longint'($urandom_range(120, 1));
       pbr_tb_frame original = pick_live();
       longint key;
       if (original == null) return;
       key = pbr_tb_model::order_key(original.port, original.client_order_id());
 
       // Fills that close the order exactly, or overfill it by one
-      if (kind == RPT_FILL && env.model.orders.exists(key) && $urandom_range(2) == 0)
-        quantity = env.model.orders[key].open_quantity() + $urandom_range(1);
+      if (kind == REPORT_FILL && env.model.orders.exists(key) && $urandom_range(2) == 0)
+        quantity = env.model.orders[key].open_quantity() + longint'($urandom_range(1));
       if ($urandom_range(49) == 0) kind = $urandom_range(15, 8);
       env.send_report(kind, original.port, original.client_order_id(), 32'(quantity));
       if ($urandom_range(9) == 0) live.delete(key);
@@ -541,9 +542,9 @@ package pbr_tb_tests_pkg;
       logic [7:0] mask = ($urandom_range(1) == 0) ? 8'h00 : 8'(1 << $urandom_range(7));
       wide_t credit = wide_t'($urandom_range(30_000, 5_000)) * REFERENCE_PRICE;
       case (choice)
-        0: env.set_account_order(account, $urandom_range(250, 100), wide_t'(1) << 80);
+        0: env.set_account_order(account, wide_t'($urandom_range(250, 100)), wide_t'(1) << 80);
         1: env.set_account_kill(account, $urandom_range(3) == 0);
-        2: env.set_account_risk(account, credit, $urandom_range(2000, 500), 1500);
+        2: env.set_account_risk(account, credit, 64'($urandom_range(2000, 500)), 1500);
         3: env.send_reference(symbol % 3, bps, REFERENCE_PRICE);
         4: env.send_reference(symbol, bps, REFERENCE_PRICE + 1000);
         default: env.set_session_kill(mask);
@@ -676,8 +677,8 @@ package pbr_tb_tests_pkg;
       foreach (env.ports[p]) env.ports[p].back_to_back = 1;
       start = env.sys.cycle;
       env.scoreboard.window_start = start + 200;
-      env.scoreboard.window_end = start + 200 + window;
-      while (env.sys.cycle < start + window + 400) begin
+      env.scoreboard.window_end = start + 200 + longint'(window);
+      while (env.sys.cycle < start + longint'(window) + 400) begin
         foreach (env.ports[p]) begin
           if (env.ports[p].queue.size() < 3)
             env.ports[p].send(order(p, p % N_SESSIONS, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
@@ -685,7 +686,7 @@ package pbr_tb_tests_pkg;
 
         // Sparse reports and reference updates under the full order load
         if ((env.sys.cycle - start) % 997 == 0)
-          env.send_report(RPT_ACK_NEW, $urandom_range(N_PORTS - 1), $urandom_range(50, 1));
+          env.send_report(REPORT_ACK_NEW, $urandom_range(N_PORTS - 1), $urandom_range(50, 1));
         if ((env.sys.cycle - start) % 1499 == 0)
           env.send_reference(0, REFERENCE_BPS, REFERENCE_PRICE);
         env.cycles(1);
@@ -726,8 +727,8 @@ package pbr_tb_tests_pkg;
         int delay = k % 30;
         pbr_tb_frame frame = order(0, 0, 1, 0, SIDE_BUY, 500, REFERENCE_PRICE);
         logic [511:0] data = '0;
-        data[0+:32] = (k % 2) ? 1000 : 100;
-        data[32+:96] = wide_t'(1) << 80;
+        data[0+:32] = (k % 2 != 0) ? 1000 : 100;
+        data[32+:96] = 96'(wide_t'(1) << 80);
         frame.idle_before = 1;
         env.write_shadow(data, 4);
         fork
@@ -742,7 +743,7 @@ package pbr_tb_tests_pkg;
             change.issue_cycle = env.sys.cycle;
             env.snapshot_shadow(change);
             env.model.add_change(change);
-            env.write(REG_COMMIT, {24'd1, 4'h0, TABLE_ACCOUNT_ORDER});
+            env.write(REG_COMMIT, {24'd1, 4'h0, 4'(TABLE_ACCOUNT_ORDER)});
             change.response_cycle = env.axil.last_resp_cycle;
           end
           begin
@@ -778,7 +779,7 @@ package pbr_tb_tests_pkg;
         int unsigned p = $urandom_range(N_PORTS - 1);
         if (env.ports[p].queue.size() < 3)
           send(order(p, $urandom_range(N_SESSIONS - 1), 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
-        env.send_report(RPT_FILL, p, $urandom_range(20, 1), 1);
+        env.send_report(REPORT_FILL, p, $urandom_range(20, 1), 1);
         env.send_reference(0, REFERENCE_BPS, REFERENCE_PRICE);
         env.cycles(2);
       end
@@ -799,7 +800,7 @@ package pbr_tb_tests_pkg;
       env.cycles(4);
       foreach (env.ports[p]) send(order(p, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
       env.send_reference(0, REFERENCE_BPS, REFERENCE_PRICE);
-      env.send_report(RPT_ACK_NEW, 0, 1);
+      env.send_report(REPORT_ACK_NEW, 0, 1);
       env.sys.rst_n <= 1'b1;
       start = env.sys.cycle;
       env.axil.read(REG_ID, data, response_code);
@@ -844,7 +845,7 @@ package pbr_tb_tests_pkg;
       // The band moves between two references, and an order at 1.45 times
       // the first passes only under the second
       for (int k = 0; k < 30; k++) begin
-        longint high = (k % 2) ? REFERENCE_PRICE : 3 * REFERENCE_PRICE / 2;
+        longint high = (k % 2 != 0) ? REFERENCE_PRICE : 3 * REFERENCE_PRICE / 2;
         env.send_reference(0, 1000, high);
         env.cycles($urandom_range(6));
         send(order(0, 0, 1, 0, SIDE_BUY, 10, 3 * REFERENCE_PRICE / 2 - 50_000));
@@ -868,9 +869,9 @@ package pbr_tb_tests_pkg;
         $display("same_coid: one port in this build, two ports needed; single-port run only");
         first = order(0, 0, 1, 0, SIDE_BUY, 100, REFERENCE_PRICE, 5);
         send_wait(first);
-        env.send_report(RPT_FILL, 0, 5, 40);
+        env.send_report(REPORT_FILL, 0, 5, 40);
         send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
-        env.send_report(RPT_CANCEL_CONFIRM, 0, 5);
+        env.send_report(REPORT_CANCEL_CONFIRM, 0, 5);
         send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
         env.check_account(1);
         return;
@@ -880,15 +881,15 @@ package pbr_tb_tests_pkg;
       send(first);
       send(second);
       env.wait_quiet(30);
-      env.send_report(RPT_FILL, 0, 5, 40);
-      env.send_report(RPT_CANCEL_CONFIRM, 1, 5);
+      env.send_report(REPORT_FILL, 0, 5, 40);
+      env.send_report(REPORT_CANCEL_CONFIRM, 1, 5);
       env.wait_quiet(30);
       env.check_account(1);
       env.check_account(2);
       env.check_pair(1, key_of(0));
       env.check_pair(2, key_of(0));
-      env.send_report(RPT_FILL, 1, 5, 10);
-      env.send_report(RPT_CANCEL_CONFIRM, 0, 5);
+      env.send_report(REPORT_FILL, 1, 5, 10);
+      env.send_report(REPORT_CANCEL_CONFIRM, 0, 5);
       send_wait(order(0, 0, 1, 0, SIDE_BUY, 100, REFERENCE_PRICE, 5));
       send_wait(order(1, 0, 2, 0, SIDE_SELL, 70, REFERENCE_PRICE, 5));
       env.check_account(1);
@@ -921,7 +922,7 @@ package pbr_tb_tests_pkg;
       end
       for (int k = 0; k < 4; k++) begin
         send(order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
-        env.set_global_kill(!(k % 2));
+        env.set_global_kill(k % 2 == 0);
         env.cycles(20);
       end
     endtask
@@ -937,7 +938,7 @@ package pbr_tb_tests_pkg;
       longint top_price = (PRICE_W >= 64) ? 64'h7FFF_FFFF_FFFF_FFFF : (longint'(1) << (PRICE_W - 1)) - 1;
       longint top_qty = (longint'(1) << QTY_W) - 1;
       wide_t all_ones = '1;
-      env.set_account_order(6 % N_ACCOUNTS, top_qty, all_ones);
+      env.set_account_order(6 % N_ACCOUNTS, wide_t'(top_qty), all_ones);
       env.set_account_risk(6 % N_ACCOUNTS, all_ones, '1, '1);
       env.send_reference(3, 10000, top_price);
       env.set_tick_class(0, 1);
@@ -947,7 +948,8 @@ package pbr_tb_tests_pkg;
       send_wait(order(0, 0, 6 % N_ACCOUNTS, 3, SIDE_BUY, 1, top_price));
       send_wait(order(0, 0, 6 % N_ACCOUNTS, 3, SIDE_SELL, top_qty, top_price));
       send_wait(order(0, 0, 6 % N_ACCOUNTS, 3, SIDE_BUY, top_qty, top_price));
-      env.set_account_order(7 % N_ACCOUNTS, top_qty, wide_t'(top_price) * wide_t'(top_qty) - 1);
+      env.set_account_order(7 % N_ACCOUNTS, wide_t'(top_qty),
+                            wide_t'(top_price) * wide_t'(top_qty) - 1);
       env.cycles(20);
       send_wait(order(0, 0, 7 % N_ACCOUNTS, 3, SIDE_BUY, top_qty, top_price));
       send_wait(order(0, 0, 7 % N_ACCOUNTS, 3, SIDE_BUY, top_qty - 1, top_price));
@@ -978,7 +980,7 @@ package pbr_tb_tests_pkg;
           send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, 2 * REFERENCE_PRICE));
           foreach (live[key]) begin
             while (env.report_driver.reports.size() > 8) env.cycles(1);
-            env.send_report(RPT_FILL, live[key].port, live[key].client_order_id(), 10);
+            env.send_report(REPORT_FILL, live[key].port, live[key].client_order_id(), 10);
           end
           live.delete();
           env.wait_quiet(40);
@@ -1020,15 +1022,15 @@ package pbr_tb_tests_pkg;
           end
           begin
             env.cycles(7 + ((offset > 0) ? offset : 0));
-            env.send_report(RPT_FILL, 0, base.client_order_id(), (k % 2) ? 30 : 80);
+            env.send_report(REPORT_FILL, 0, base.client_order_id(), (k % 2 != 0) ? 30 : 80);
           end
         join
         env.wait_quiet(30);
         env.check_account(1);
         env.check_pair(1, key_of(0));
-        env.send_report((k % 4 == 0) ? RPT_REJECT_REPLACE : RPT_ACK_REPLACE, 0,
+        env.send_report((k % 4 == 0) ? REPORT_REJECT_REPLACE : REPORT_ACK_REPLACE, 0,
                         base.client_order_id());
-        env.send_report(RPT_CANCEL_CONFIRM, 0, base.client_order_id());
+        env.send_report(REPORT_CANCEL_CONFIRM, 0, base.client_order_id());
         env.wait_quiet(30);
       end
       env.check_account(1);
@@ -1147,7 +1149,7 @@ package pbr_tb_tests_pkg;
       env.set_session_kill(8'h00);
       env.cycles(20);
       for (int k = 0; k < 20; k++)
-        send(order(k % N_PORTS, 0, 1, 0, SIDE_BUY, (k % 2) ? 5 : 6, REFERENCE_PRICE));
+        send(order(k % N_PORTS, 0, 1, 0, SIDE_BUY, (k % 2 != 0) ? 5 : 6, REFERENCE_PRICE));
     endtask
   endclass
 
@@ -1239,12 +1241,12 @@ package pbr_tb_tests_pkg;
           $urandom_range(
               2
           ),
-          $urandom_range(
+          8'($urandom_range(
               2
-          ),
-          $urandom_range(
+          )),
+          longint'($urandom_range(
               200, 1
-          ),
+          )),
           REFERENCE_PRICE
       );
       send(base);
@@ -1256,8 +1258,12 @@ package pbr_tb_tests_pkg;
             3
         ))
           0: send(follow_up(base, MSG_CANCEL, 0, 0));
-          1: send(follow_up(base, MSG_REPLACE, $urandom_range(300, 1), REFERENCE_PRICE + 100));
-          2: send(follow_up(base, MSG_REPLACE, $urandom_range(100, 1), REFERENCE_PRICE - 100));
+          1:
+          send(follow_up(base, MSG_REPLACE, longint'($urandom_range(300, 1)), REFERENCE_PRICE + 100
+               ));
+          2:
+          send(follow_up(base, MSG_REPLACE, longint'($urandom_range(100, 1)), REFERENCE_PRICE - 100
+               ));
           default: send(follow_up(base, MSG_NEW, 10, REFERENCE_PRICE));
         endcase
         sent++;
@@ -1271,8 +1277,8 @@ package pbr_tb_tests_pkg;
       int unsigned kinds[] = '{2, 3, 3, 5, 6, 7};
       int unsigned kind = kinds[$urandom_range(kinds.size()-1)];
       longint key = pbr_tb_model::order_key(original.port, original.client_order_id());
-      longint quantity = $urandom_range(150, 1);
-      if (kind == RPT_FILL && env.model.orders.exists(key) && $urandom_range(1) == 0)
+      longint quantity = longint'($urandom_range(150, 1));
+      if (kind == REPORT_FILL && env.model.orders.exists(key) && $urandom_range(1) == 0)
         quantity = env.model.orders[key].open_quantity();
       env.send_report(kind, original.port, original.client_order_id(), 32'(quantity));
     endfunction
@@ -1399,7 +1405,7 @@ package pbr_tb_tests_pkg;
       while (refused.size() < 8 && attempts < 2 * N_PAIRS) begin
         logic [63:0] key = {"P", 24'($urandom()), 32'($urandom())};
         bit ok;
-        env.load_position_fast(1, key, 1 + (attempts % 5), ok);
+        env.load_position_fast(1, key, longint'(attempts) % 5 + 1, ok);
         attempts++;
         if (ok) loaded.push_back(key);
         else refused.push_back(key);
@@ -1653,7 +1659,7 @@ package pbr_tb_tests_pkg;
       min_decisions = 13;
     endfunction
 
-    task probe(logic [63:0] key, longint price, int unsigned side = SIDE_BUY);
+    task probe(logic [63:0] key, longint price, logic [7:0] side = SIDE_BUY);
       pbr_tb_frame frame = order(0, 0, 1, 0, side, 10, price);
       frame.beats[1] = key;
       send_wait(frame);
@@ -1730,22 +1736,22 @@ package pbr_tb_tests_pkg;
 
       // Applied, in the life of one order
       send_wait(first);
-      report(RPT_ACK_NEW, 0, first.client_order_id());
-      report(RPT_FILL, 0, first.client_order_id(), 10);
-      report(RPT_ACK_REPLACE, 0, first.client_order_id());
-      report(RPT_REJECT_CANCEL, 0, first.client_order_id());
+      report(REPORT_ACK_NEW, 0, first.client_order_id());
+      report(REPORT_FILL, 0, first.client_order_id(), 10);
+      report(REPORT_ACK_REPLACE, 0, first.client_order_id());
+      report(REPORT_REJECT_CANCEL, 0, first.client_order_id());
       send_wait(follow_up(first, MSG_REPLACE, 150, REFERENCE_PRICE + 100));
-      report(RPT_ACK_REPLACE, 0, first.client_order_id());
+      report(REPORT_ACK_REPLACE, 0, first.client_order_id());
       send_wait(follow_up(first, MSG_REPLACE, 120, REFERENCE_PRICE));
-      report(RPT_REJECT_REPLACE, 0, first.client_order_id());
-      report(RPT_REJECT_REPLACE, 0, first.client_order_id());
+      report(REPORT_REJECT_REPLACE, 0, first.client_order_id());
+      report(REPORT_REJECT_REPLACE, 0, first.client_order_id());
       send_wait(follow_up(first, MSG_CANCEL, 0, 0));
-      report(RPT_REJECT_CANCEL, 0, first.client_order_id());
-      report(RPT_CANCEL_CONFIRM, 0, first.client_order_id());
+      report(REPORT_REJECT_CANCEL, 0, first.client_order_id());
+      report(REPORT_CANCEL_CONFIRM, 0, first.client_order_id());
       send_wait(second);
-      report(RPT_REJECT_NEW, 0, second.client_order_id());
+      report(REPORT_REJECT_NEW, 0, second.client_order_id());
       send_wait(third);
-      report(RPT_FILL, 0, third.client_order_id(), 101);
+      report(REPORT_FILL, 0, third.client_order_id(), 101);
       env.check_account(1);
       env.check_pair(1, key_of(0));
 
@@ -1756,7 +1762,7 @@ package pbr_tb_tests_pkg;
       end
       report(0, 0, first.client_order_id());
       report(12, 0, first.client_order_id());
-      report(RPT_FILL, 0, first.client_order_id(), 0);
+      report(REPORT_FILL, 0, first.client_order_id(), 0);
       env.check_account(1);
     endtask
   endclass
@@ -1835,7 +1841,7 @@ package pbr_tb_tests_pkg;
               p, $urandom_range(N_SESSIONS - 1), 1, $urandom_range(1), SIDE_BUY, 10, REFERENCE_PRICE
               ));
         if (env.report_driver.reports.size() < 2)
-          env.send_report(RPT_FILL, $urandom_range(N_PORTS - 1), $urandom_range(40, 1), 1);
+          env.send_report(REPORT_FILL, $urandom_range(N_PORTS - 1), $urandom_range(40, 1), 1);
         if ($urandom_range(39) == 0) env.send_reference(1, REFERENCE_BPS, REFERENCE_PRICE);
         env.cycles(1);
       end

@@ -242,7 +242,7 @@ class pbr_tb_scoreboard;
     longint unsigned count = longint'(value[63:32]);
     pbr_tb_change first;
     pbr_tb_change last;
-    logic [63:0] earliest, latest;
+    logic [63:0] expected_time;
     kill_records[32'(AUDIT_SCOPE_PIN)]++;
     pin_records++;
     if (record.sub_kind() !== 8'h00 || value[31:1] !== '0 || count == 0) begin
@@ -281,16 +281,16 @@ class pbr_tb_scoreboard;
            last.data[0]
            ));
 
-    // Time and sequence number are those of the first edge
-    earliest = tod_at(first.response_cycle);
-    latest   = tod_at(first.response_cycle + 16);
-    if (record.time_of_day() < earliest || record.time_of_day() > latest)
+    // Time and sequence number are those of the first edge. The pin passes
+    // two flops, so global kill changes in the second cycle after the pin is
+    // first sampled, and the record carries the time of day of that cycle.
+    expected_time = tod_at(first.response_cycle + 2);
+    if (record.time_of_day() !== expected_time)
       fail($sformatf(
-           "pin record of the edge at cycle %0d: time %0d, expected %0d to %0d",
+           "pin record of the edge sampled at cycle %0d: time %0d, expected %0d",
            first.response_cycle,
            record.time_of_day(),
-           earliest,
-           latest
+           expected_time
            ));
     if (record.time_of_day() <= pin_record_time || longint'(record.seq()) < pin_record_seq)
       fail($sformatf(

@@ -48,6 +48,11 @@ class pbr_tb_scoreboard;
   longint unsigned              ambiguous_decisions;
   longint unsigned              stale_from_range;
 
+  // Approvals by port and by session, and failed bits by check
+  longint unsigned              port_approvals[int unsigned];
+  longint unsigned              session_approvals[int unsigned];
+  longint unsigned              check_failures[int unsigned];
+
   // Last sequence number of an op on each account and each order
   longint                       account_seq[int unsigned];
   longint                       order_seq[longint];
@@ -592,8 +597,11 @@ class pbr_tb_scoreboard;
       sample_distances(frame.account(), pbr_tb_model::order_key(frame.port, frame.client_order_id()
                        ), seq);
 
+    for (int b = 0; b < 32; b++) if (result.fail[b]) check_failures[b]++;
     if (result.approve()) begin
       approvals_checked++;
+      port_approvals[frame.port]++;
+      session_approvals[frame.session()]++;
       coverage.sample_route(frame.port, frame.session());
       if (check_fairness) approved_frames.push_back(frame);
       expected_copies[frame.session()][frame.port].push_back(frame);

@@ -155,12 +155,12 @@ package pbr_tb_tests_pkg;
   endclass
 
   // ---------------------------------------------------------------------------
-  // smoke: one approval, one band reject, one cancel
+  // smoke: one approval, one band reject, one cancel, then every route
   // ---------------------------------------------------------------------------
   class pbr_tb_test_smoke extends pbr_tb_test;
     function new(pbr_tb_env env);
       super.new(env, "smoke");
-      min_decisions = 3;
+      min_decisions = 3 + N_PORTS * N_SESSIONS;
     endfunction
 
     task body();
@@ -170,6 +170,19 @@ package pbr_tb_tests_pkg;
       send_wait(follow_up(first, MSG_CANCEL, 0, 0));
       env.check_account(1);
       env.check_pair(1, key_of(0));
+
+      // One order from every port to every session
+      for (int p = 0; p < N_PORTS; p++)
+        for (int s = 0; s < N_SESSIONS; s++)
+          send(order(p, s, 2, 1, SIDE_SELL, 10, REFERENCE_PRICE));
+      env.wait_quiet(40);
+      if (env.scoreboard.approvals_checked != longint'(2 + N_PORTS * N_SESSIONS))
+        env.control_error($sformatf(
+                          "smoke: %0d approvals, expected one per route, the first and its cancel",
+                          env.scoreboard.approvals_checked
+                          ));
+      env.check_account(2);
+      env.check_pair(2, key_of(1));
     endtask
   endclass
 
@@ -429,8 +442,11 @@ package pbr_tb_tests_pkg;
   // random: ports, sessions, a random mix, reports and backpressure
   // ---------------------------------------------------------------------------
   class pbr_tb_test_random extends pbr_tb_test;
-    int unsigned orders         = 3000;
-    int unsigned random_symbols = 16;
+    int unsigned orders            = 3000;
+    int unsigned random_symbols    = 16;
+    int unsigned session_throttles = 1;
+    int unsigned notional_shift    = 22;
+    bit          require_options;
     bit          writing;
 
     function new(pbr_tb_env env);
@@ -438,6 +454,36 @@ package pbr_tb_tests_pkg;
       min_decisions = 1000;
       min_reports   = 100;
       void'($value$plusargs("ORDERS=%d", orders));
+      void'($value$plusargs("SESSION_THROTTLES=%d", session_throttles));
+      void'($value$plusargs("NOTIONAL_SHIFT=%d", notional_shift));
+      require_options = $test$plusargs("REQUIRE_OPTIONS");
+    endfunction
+
+    // Every port and session carried approved orders. With REQUIRE_OPTIONS
+    // the checks of each option in the build must also have failed.
+    function void check_reach();
+      string line = "random: failed checks by bit";
+      int unsigned needed[$];
+      foreach (env.scoreboard.check_failures[b])
+      line = {line, $sformatf(" %0d:%0d", b, env.scoreboard.check_failures[b])};
+      $display("%s", line);
+      for (int p = 0; p < N_PORTS; p++)
+      if (!env.scoreboard.port_approvals.exists(p))
+        env.control_error($sformatf("random: no approved order from port %0d", p));
+      for (int s = 0; s < N_SESSIONS; s++)
+      if (!env.scoreboard.session_approvals.exists(s))
+        env.control_error($sformatf("random: no approved order to session %0d", s));
+      if (THROTTLE_EN && require_options) begin
+        needed.push_back(32'(CHK_MESSAGE_RATE));
+        needed.push_back(32'(CHK_NOTIONAL_RATE));
+      end
+      if (PAIR_LIMIT_EN && require_options) begin
+        needed.push_back(32'(CHK_LONG_LIMIT));
+        needed.push_back(32'(CHK_SHORT_LIMIT));
+      end
+      foreach (needed[i])
+      if (!env.scoreboard.check_failures.exists(needed[i]))
+        env.control_error($sformatf("random: check bit %0d never failed", needed[i]));
     endfunction
 
     function void set_sinks();
@@ -559,9 +605,10 @@ package pbr_tb_tests_pkg;
       end
       for (int a = 0; a < accounts_used; a++) begin
         env.set_account_risk(a, 20_000 * REFERENCE_PRICE, 1500, 1500);
-        if (a % 3 == 0) env.set_throttle(0, a, 200, 4000, 22, 3000, 1, 1);
+        if (a % 3 == 0) env.set_throttle(0, a, 200, 4000, 7'(notional_shift), 3000, 1, 1);
       end
-      env.set_throttle(1, 0, 100, 2000, 23, 3000, 1, 1);
+      for (int s = 0; s < session_throttles && s < N_SESSIONS; s++)
+        env.set_throttle(1, s, 100, 2000, 23, 3000, 1, 1);
       env.wait_quiet(40);
       set_sinks();
       fork
@@ -596,6 +643,7 @@ package pbr_tb_tests_pkg;
         env.check_account(a);
         for (int s = 0; s < random_symbols; s++) env.check_pair(a, key_of(s));
       end
+      check_reach();
     endtask
   endclass
 

@@ -924,11 +924,19 @@ package pbr_tb_tests_pkg;
         env.check_account(1);
         return;
       end
-      first  = order(0, 0, 1, 0, SIDE_BUY, 100, REFERENCE_PRICE, 5);
+      first = order(0, 0, 1, 0, SIDE_BUY, 100, REFERENCE_PRICE, 5);
       second = order(1, 0, 2, 0, SIDE_SELL, 70, REFERENCE_PRICE, 5);
+      env.ports[0].gap_percent = 0;
+      env.ports[1].gap_percent = 0;
       send(first);
       send(second);
       env.wait_quiet(30);
+      if (first.first_cycle != second.first_cycle || first.last_cycle != second.last_cycle)
+        env.control_error($sformatf(
+                          "same_coid: the two orders arrived in cycles %0d and %0d",
+                          first.first_cycle,
+                          second.first_cycle
+                          ));
       env.send_report(REPORT_FILL, 0, 5, 40);
       env.send_report(REPORT_CANCEL_CONFIRM, 1, 5);
       env.wait_quiet(30);

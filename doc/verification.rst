@@ -10,8 +10,11 @@ Environment
 The top-level testbench (``pbr_tb_top``) instantiates ``pbr_top`` with flat
 ports and drives its inputs from plain SystemVerilog classes. It runs under
 the simulator of record and under Verilator 5.052, which measures line, branch
-and user coverage. The DUT starts from a random two-state value, and each
-test begins with a reset and the init sweep. The reference model and the tests
+and user coverage. The coverage build has every Verilator warning on and
+fails on a warning in the testbench. The lint rules that classes and
+covergroups trip are waived in ``dv/verilator.vlt``, each with its reason.
+The DUT starts from a random two-state value, and each test begins with a
+reset and the init sweep. The reference model and the tests
 are written from the interface specification (Pittsboro-PTRC Pre-Trade Risk
 Gate: Interface). No expected value is read from the design.
 
@@ -68,12 +71,29 @@ changes. A change is in force for a decision when the decision's sequence
 number is at or after the first sequence number named by its audit record, or,
 without an audit record, when the decision's first beat arrived 16 or more
 cycles after the write response (the update's transfer, or the pin edge).
-Any other pending change may or may not be seen. The model then tries each
-subset of those open changes and accepts the one that reproduces the observed
-bitmap. A subset is refused when it would let a decision read a reference
+Any other pending change may or may not be seen. Changes of one entry are
+seen in the order they were made, so the model tries, for each entry, every
+prefix of its open changes and accepts the combination that reproduces the
+observed bitmap. A change that is seen replaces every older change of its
+entry, and a change made after the response was presented is never seen. A subset is refused when it would let a decision read a reference
 stamped later than its own time of day. A REF_INVALIDATE that is in force
 discards the updates of its index that was accepted before the COMMIT write
 began.
+
+Kill Pin
+--------
+
+The testbench drives the kill pin on clock edges, so every level lasts at
+least one cycle and the synchronizer passes every edge. Each edge of the pin
+as driven is a pending change, owed to exactly one pin record. An edge driven
+in reset is not seen, and a pin that is high when reset ends is one rising
+edge, sampled in the first cycle with ``rst_n`` high. Pin records are matched
+in order: each takes as many of the oldest uncounted edges as its count
+says. The first of them is seen exactly from the record's sequence number,
+and the others from then on, by the 16-cycle rule at the latest. The record's
+value must equal the pin after its last edge, and its time of day must be
+that of the second cycle after its first edge was sampled, which is the
+cycle in which global kill changed behind the two-flop synchronizer.
 
 Time of Day and Staleness
 -------------------------
@@ -104,7 +124,12 @@ The scoreboard checks the items below in all runs.
 * With AUDIT_EN = 1, each decision and report has its audit record with the
   model's fields, each limit write and kill record names the first sequence
   number that sees the change, and any kill or limit-write record that matches
-  no write is an error.
+  no write is an error. No decision whose first beat arrived 16 or more cycles
+  after a write may precede the sequence number its record names, and no
+  decision answered before the write began may follow it.
+* With AUDIT_EN = 1, every pin record has a count of at least 1 and lane 3
+  bits 31:1 clear, its value and time of day are those of its edges, and the
+  counts of all pin records add up to the number of pin edges driven.
 * Reserved notional, pair state, order state and throttle state read back by
   control operations equal the model's, and the counter registers equal the
   model's counts at the end of the test.
@@ -119,7 +144,9 @@ Test Lists
 Each test is one line of a list file in ``dv/lists`` and runs with ``make
 test``, which fails on any failure not named in the known-failures list.
 Builds are minimum (min), default and maximum (max) as in the interface
-specification.
+specification, and the layout build (2 ports, 2 sessions, every option,
+64-bit price, 32-bit quantity, the smallest tables), whose tests are in
+``dv/lists/layout.list``.
 
 Top-Level Tests
 ---------------
@@ -134,10 +161,10 @@ name with its builds and what it covers.
    * - Registered names
      - Builds
      - Covers
-   * - smoke, smoke_min, smoke_max
-     - default, min, max
+   * - smoke, smoke_min, smoke_max, smoke_layout
+     - default, min, max, layout
      - One approval, one band reject and a cancel, with the account and pair
-       read back.
+       read back, then one order from every port to every session.
    * - checks, checks_min
      - default, min
      - Each malformed kind, field check and kill source, with the
@@ -147,12 +174,15 @@ name with its builds and what it covers.
        symbol command statuses, class changes, credit and position limits,
        both throttle buckets, and bitmaps that pair LOCATE, STALE and MISMATCH
        with another bit.
-   * - random, random_seed2, random_min, random_max
-     - default, min, max
+   * - random, random_seed2, random_min, random_max, random_layout
+     - default, min, max, layout
      - All ports and sessions with a random mix of new orders, cancels,
        replaces, duplicates and malformed frames, random reports and limit,
        kill and reference writes under traffic, and random backpressure on
-       all outputs. Each account and pair is read back at the end.
+       all outputs. Each account and pair is read back at the end, and every
+       port and session must carry approved orders. random_layout runs 6,000
+       orders with a throttle on both sessions and must see MESSAGE_RATE,
+       NOTIONAL_RATE, LONG_LIMIT and SHORT_LIMIT fail.
    * - latency, latency_min, latency_max
      - default, min, max
      - Uncontended latency of each message type, approved and rejected, and
@@ -181,17 +211,21 @@ name with its builds and what it covers.
      - default, min
      - A 300 ns stale limit with orders at the edge of it and orders racing a
        new update of their symbol.
-   * - same_coid
-     - default
-     - One client order ID on two ports to one session, with fills and cancel
-       confirms for each.
+   * - same_coid, same_coid_layout
+     - default, layout
+     - One client order ID on two ports to one session, both frames in the
+       same cycles, with fills and cancel confirms for each.
    * - kill_mid, kill_mid_min, kill_mid_max
      - default, min, max
      - Kill pin and KILL register changed while a frame is on the wire.
    * - kill_pulse, kill_pulse_min
      - default, min
-     - Kill pin edges and a pulse while an older pin record waits on a stalled
-       audit stream, then pulses with the stream flowing.
+     - Pulses of 1 to 6 cycles, then a 700-cycle audit stall with 121 pin
+       edges of random widths (exactly four pin records), edges at each of
+       48 offsets from the end of a stall and an edge every one to three
+       cycles while it drains, a pin held high through reset and a pulse in
+       the first cycle after reset. Orders well after each burst see the
+       pin's level.
    * - saturation, saturation_min, saturation_max
      - default, min, max
      - Largest price and quantity of the build with limits at their field
@@ -371,7 +405,8 @@ exercise each.
    * - A reference update racing an order for that symbol
      - ref_race, stale_race, stale_race_min, throughput
    * - One client order ID arriving on two ports at once
-     - same_coid (default only, because the minimum build has one port)
+     - same_coid, same_coid_layout (not at the minimum build, which has one
+       port)
    * - Notional near saturation at the widest sizes
      - saturation_max, saturation, saturation_min, cg_random
    * - Kill asserted mid-message
@@ -534,18 +569,23 @@ recorded with this plan.
 Known Failures
 ==============
 
-The test below fails against the current RTL and stays in the list.
+The tests below fail against RTL whose pin records carry no edge count and
+drop pin edges while the audit stream is stalled. Each fails on the pin
+record checks alone, and every other check of these runs passes. Against RTL
+that counts edges into a held pin record as the Kill section of the
+interface specification describes, the five tests pass with the seeds of
+the list.
 
 .. list-table:: Failing tests
    :header-rows: 1
-   :widths: 18 82
+   :widths: 24 76
 
    * - Test
      - Failure
    * - kill_pulse
-     - The audit stream is held off behind four decision records. The kill
-       pin rises, so one pin record waits, and falls, so one change is held.
-       It then rises and falls again 65 cycles apart while the first record
-       still waits. After release the stream carries four pin records (1, 0,
-       1, 0), where the specification allows two (1, 0). The pulse leaves
-       records of its own, which name sequence numbers 6 and 7.
+     - Every pin record has a count of 0. While the audit stream is stalled,
+       edges beyond the waiting record and one held change leave no record,
+       so the long stall gives three pin records where four are expected,
+       and the unrecorded edges time out after 20,000 cycles.
+   * - checks, kill_mid, kill_mid_max, audit_stall
+     - Every pin record has a count of 0.

@@ -174,15 +174,17 @@ name with its builds and what it covers.
        symbol command statuses, class changes, credit and position limits,
        both throttle buckets, and bitmaps that pair LOCATE, STALE and MISMATCH
        with another bit.
-   * - random, random_seed2, random_min, random_max, random_layout
+   * - random, random_seed2, random_options, random_min, random_max,
+       random_layout
      - default, min, max, layout
      - All ports and sessions with a random mix of new orders, cancels,
        replaces, duplicates and malformed frames, random reports and limit,
        kill and reference writes under traffic, and random backpressure on
        all outputs. Each account and pair is read back at the end, and every
-       port and session must carry approved orders. random_layout runs 6,000
-       orders with a throttle on both sessions and must see MESSAGE_RATE,
-       NOTIONAL_RATE, LONG_LIMIT and SHORT_LIMIT fail.
+       port and session must carry approved orders. random_options and
+       random_layout run 6,000 orders with a finer notional cost (and
+       random_layout with a throttle on both sessions) and must see
+       MESSAGE_RATE, NOTIONAL_RATE, LONG_LIMIT and SHORT_LIMIT fail.
    * - latency, latency_min, latency_max
      - default, min, max
      - Uncontended latency of each message type, approved and rejected, and

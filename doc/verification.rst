@@ -12,7 +12,7 @@ ports and drives its inputs from plain SystemVerilog classes. It runs under
 the simulator of record and under Verilator 5.052, which measures line, branch
 and user coverage. The coverage build has every Verilator warning on and
 fails on a warning in the testbench. The lint rules that classes and
-covergroups trip are waived in ``dv/verilator.vlt``, each with its reason.
+covergroups trip are waived in ``dv/lint.vlt``, each with its reason.
 The DUT starts from a random two-state value, and each test begins with a
 reset and the init sweep. The reference model and the tests
 are written from the interface specification (Pittsboro-PTRC Pre-Trade Risk

@@ -21,7 +21,7 @@ for build in ${COVERAGE_BUILDS:-min default}; do
   mkdir -p "$out/$build"
   if ! verilator --binary --timing --assert -Wall -Wno-fatal \
       --coverage-line --coverage-user --top-module pbr_tb_top -Mdir "$obj" -j "$jobs" -o tb \
-      rtl/lint/verilator.vlt dv/verilator.vlt \
+      rtl/lint/verilator.vlt dv/lint.vlt \
       -f "rtl/pbr_$build.f" -f rtl/checkers.f -f dv/tb/top.f >"$out/$build/build.log" 2>&1; then
     echo "FAIL: coverage build $build, see $out/$build/build.log"
     status=1

@@ -924,10 +924,9 @@ package pbr_tb_tests_pkg;
         env.check_account(1);
         return;
       end
-      first = order(0, 0, 1, 0, SIDE_BUY, 100, REFERENCE_PRICE, 5);
+      first  = order(0, 0, 1, 0, SIDE_BUY, 100, REFERENCE_PRICE, 5);
       second = order(1, 0, 2, 0, SIDE_SELL, 70, REFERENCE_PRICE, 5);
-      env.ports[0].gap_percent = 0;
-      env.ports[1].gap_percent = 0;
+      foreach (env.ports[p]) env.ports[p].gap_percent = 0;
       send(first);
       send(second);
       env.wait_quiet(30);

@@ -1,3 +1,7 @@
+// =============================================================================
+// lint.vlt : Verilator lint waivers of the testbench
+// =============================================================================
+
 `verilator_config
 
 // Several classes share a file, and all of them are compiled into one package

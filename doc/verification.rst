@@ -533,9 +533,10 @@ crosses only. The table lists them.
        in mid-frame (or with valid high) when reset is asserted.
 
 The coverage run recorded with this plan (``make coverage``, every top-level
-test at the three builds under Verilator) reached all 289 bins of these
-covergroups, with the builds merged. The same run reached 96.1% of the RTL's
-lines and 94.9% of its branches.
+test of the minimum and default builds under Verilator) reached all 181 bins
+of these covergroups, with the builds merged, and 96.5% of the RTL's lines
+and 94.7% of its branches. Tests that fail still run to their end in this
+run, so their coverage counts.
 
 Measured Targets
 ================

@@ -48,6 +48,11 @@ class pbr_tb_scoreboard;
   longint unsigned              ambiguous_decisions;
   longint unsigned              stale_from_range;
 
+  // Approvals by port and by session, and failed bits by check
+  longint unsigned              port_approvals[int unsigned];
+  longint unsigned              session_approvals[int unsigned];
+  longint unsigned              check_failures[int unsigned];
+
   // Last sequence number of an op on each account and each order
   longint                       account_seq[int unsigned];
   longint                       order_seq[longint];
@@ -59,6 +64,16 @@ class pbr_tb_scoreboard;
 
   // Kill records seen, by scope
   int unsigned                  kill_records[int unsigned];
+
+  // Pin edges as driven, not yet counted by a pin record
+  pbr_tb_change                 pin_edges                                  [$];
+  longint unsigned              pin_edges_driven;
+  longint unsigned              pin_edges_recorded;
+  int unsigned                  pin_records;
+  int unsigned                  pin_records_merged;
+  longint unsigned              pin_count_max;
+  logic                 [ 63:0] pin_record_time;
+  longint                       pin_record_seq;
 
   // Time of day by cycle, for the issue window of a decision
   logic                 [ 63:0] tod_history[longint];
@@ -78,6 +93,7 @@ class pbr_tb_scoreboard;
     coverage = new();
     latency = new();
     verbose = $test$plusargs("VERBOSE");
+    void'($value$plusargs("MAX_ERRORS=%d", max_errors));
     measure_egress = 1;
     reset();
   endfunction
@@ -94,6 +110,9 @@ class pbr_tb_scoreboard;
     order_seq.delete();
     approved_frames.delete();
     kill_records.delete();
+    pin_edges.delete();
+    pin_record_time = 0;
+    pin_record_seq  = -1;
     symbol_records.delete();
     symbol_expected.delete();
     expected_copies.delete();
@@ -155,10 +174,11 @@ class pbr_tb_scoreboard;
       fail($sformatf(
            "port %0d: sequence %0d after %0d", response.port, response.seq, last_seq[response.port]
            ));
-    if (decided.exists(response.seq)) fail($sformatf("sequence %0d used twice", response.seq));
-    last_seq[response.port] = response.seq;
-    if (longint'(response.seq) > max_seen_seq) max_seen_seq = response.seq;
-    decided[response.seq] = decision;
+    if (decided.exists(longint'(response.seq)))
+      fail($sformatf("sequence %0d used twice", response.seq));
+    last_seq[response.port] = longint'(response.seq);
+    if (longint'(response.seq) > max_seen_seq) max_seen_seq = longint'(response.seq);
+    decided[longint'(response.seq)] = decision;
     if (response.first_cycle >= window_start && response.first_cycle < window_end) window_count++;
     if (measure_latency) begin
       string name = $sformatf(
@@ -188,9 +208,10 @@ class pbr_tb_scoreboard;
     coverage.sample_audit(record.kind(), record.waited);
     case (record.kind())
       AUD_DECISION, AUD_REPORT: begin
-        if (audits.exists(record.seq())) fail($sformatf("audit sequence %0d twice", record.seq()));
-        audits[record.seq()] = record;
-        if (longint'(record.seq()) > max_seen_seq) max_seen_seq = record.seq();
+        if (audits.exists(longint'(record.seq())))
+          fail($sformatf("audit sequence %0d twice", record.seq()));
+        audits[longint'(record.seq())] = record;
+        if (longint'(record.seq()) > max_seen_seq) max_seen_seq = longint'(record.seq());
       end
       AUD_LIMIT_WRITE, AUD_KILL: match_change(record);
       AUD_SYMBOL: begin
@@ -202,8 +223,108 @@ class pbr_tb_scoreboard;
     advance();
   endfunction
 
+  function void report_violations();
+    foreach (model.violations[i]) fail(model.violations[i]);
+    model.violations.delete();
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Kill pin records
+  // ---------------------------------------------------------------------------
+  // Each edge of the pin as driven is owed to exactly one pin record. The
+  // synchronizer delays every edge alike, so the records count the driven
+  // edges in order.
+  function void pin_edge(pbr_tb_change change);
+    pin_edges_driven++;
+    if (AUDIT_EN) pin_edges.push_back(change);
+  endfunction
+
+  // A record stands for its count of the oldest uncounted edges. The first
+  // of them is seen exactly from the record's sequence number, the others
+  // from then on by the 16-cycle rule.
+  function void match_pin_record(pbr_tb_audit record);
+    logic [63:0] value = record.key_or_value();
+    longint unsigned count = longint'(value[63:32]);
+    pbr_tb_change first;
+    pbr_tb_change last;
+    logic [63:0] expected_time;
+    kill_records[32'(AUDIT_SCOPE_PIN)]++;
+    pin_records++;
+    if (record.sub_kind() !== 8'h00 || value[31:1] !== '0 || count == 0) begin
+      fail($sformatf(
+           "pin record: table ID %0d value %h, expected a count of at least 1",
+           record.sub_kind(),
+           value
+           ));
+
+      // Matched as one edge, so that later records line up
+      if (count == 0) count = 1;
+    end
+    if (count > longint'(pin_edges.size())) begin
+      fail($sformatf(
+           "pin record counts %0d edges, %0d driven and not yet counted", count, pin_edges.size()));
+      count = longint'(pin_edges.size());
+      if (count == 0) return;
+    end
+    if (count > 1) pin_records_merged++;
+    if (count > pin_count_max) pin_count_max = count;
+    pin_edges_recorded += count;
+    first = pin_edges[0];
+    last = pin_edges[count-1];
+    first.seq_first = longint'(record.seq());
+    for (longint unsigned e = 1; e < count; e++) begin
+      pin_edges[e].expect_audit   = 0;
+      pin_edges[e].seq_not_before = longint'(record.seq());
+    end
+    for (longint unsigned e = 0; e < count; e++) void'(pin_edges.pop_front());
+    if (value[0] !== last.data[0])
+      fail($sformatf(
+           "pin record of %0d edges from cycle %0d: value %0d, expected %0d",
+           count,
+           first.response_cycle,
+           value[0],
+           last.data[0]
+           ));
+
+    // Time and sequence number are those of the first edge. The pin passes
+    // two flops, so global kill changes in the second cycle after the pin is
+    // first sampled, and the record carries the time of day of that cycle.
+    expected_time = tod_at(first.response_cycle + 2);
+    if (record.time_of_day() !== expected_time)
+      fail($sformatf(
+           "pin record of the edge sampled at cycle %0d: time %0d, expected %0d",
+           first.response_cycle,
+           record.time_of_day(),
+           expected_time
+           ));
+    if (record.time_of_day() <= pin_record_time || longint'(record.seq()) < pin_record_seq)
+      fail($sformatf(
+           "pin record time %0d seq %0d after a record of time %0d seq %0d",
+           record.time_of_day(),
+           record.seq(),
+           pin_record_time,
+           pin_record_seq
+           ));
+    pin_record_time = record.time_of_day();
+    pin_record_seq  = longint'(record.seq());
+    if (verbose)
+      $display(
+          "[%0d] pin record value %0d count %0d seq %0d time %0d, first edge at %0d",
+          sys.cycle,
+          value[0],
+          count,
+          record.seq(),
+          record.time_of_day(),
+          first.response_cycle
+      );
+  endfunction
+
   // Limit-write and kill records name the first op that sees the change
   function void match_change(pbr_tb_audit record);
+    if (record.kind() == AUD_KILL && record.index() == 32'(AUDIT_SCOPE_PIN)) begin
+      match_pin_record(record);
+      return;
+    end
     if (record.kind() == AUD_KILL) kill_records[record.index()]++;
     if (verbose)
       $display(
@@ -220,12 +341,12 @@ class pbr_tb_scoreboard;
       bit same;
       if (!change.expect_audit || change.seq_first >= 0) continue;
       if (record.kind() == AUD_LIMIT_WRITE)
-        same = ((change.audit_kind == AUD_LIMIT_WRITE && change.audit_sub == record.sub_kind()) ||
-                (change.table_id == TBL_ACCOUNT_KILL && record.sub_kind() == CFG_ACCOUNT_KILL)) &&
+        same = ((change.audit_kind == AUD_LIMIT_WRITE && change.audit_sub_kind == record.sub_kind()) ||
+                (change.table_id == TABLE_ACCOUNT_KILL && record.sub_kind() == 8'(CFG_ACCOUNT_KILL))) &&
             change.index == record.index();
-      else same = change.audit_kind == AUD_KILL && change.audit_sub == record.index();
+      else same = change.audit_kind == AUD_KILL && 32'(change.audit_sub_kind) == record.index();
       if (same) begin
-        change.seq_first = record.seq();
+        change.seq_first = longint'(record.seq());
         if (record.kind() == AUD_LIMIT_WRITE && change.check_words &&
             record.raw[192+:256] !== change.audit_words)
           fail($sformatf(
@@ -309,10 +430,11 @@ class pbr_tb_scoreboard;
       if (copy.beats != expected.beats)
         fail($sformatf(
              "session %0d port %0d: copy differs from %s", session, port, expected.describe()));
-      if (measure_latency && measure_egress)
-        latency.samples[$sformatf(
-            "egress %0d beats", expected.beats.size()
-        )][int'(copy.first_cycle-expected.last_cycle)]++;
+      if (measure_latency && measure_egress) begin
+        string name = $sformatf("egress %0d beats", expected.beats.size());
+        int cycles = int'(copy.first_cycle - expected.last_cycle);
+        latency.samples[name][cycles]++;
+      end
     end
   endfunction
 
@@ -334,7 +456,7 @@ class pbr_tb_scoreboard;
     foreach (model.pending[i]) begin
       pbr_tb_change change = model.pending[i];
       if (change.expect_audit && change.seq_first < 0) begin
-        if (change.resp_cycle >= 0 && sys.cycle > change.resp_cycle + 20000) begin
+        if (change.response_cycle >= 0 && sys.cycle > change.response_cycle + 20000) begin
           fail($sformatf("no audit record for write %s", change.describe()));
           change.expect_audit = 0;
           continue;
@@ -390,6 +512,12 @@ class pbr_tb_scoreboard;
     end
   endfunction
 
+  function int unsigned unanswered();
+    int unsigned count = 0;
+    foreach (inflight[p]) count += inflight[p].size();
+    return count;
+  endfunction
+
   function bit idle();
     foreach (inflight[p]) if (inflight[p].size() > 0) return 0;
     foreach (expected_copies[s, p]) if (expected_copies[s][p].size() > 0) return 0;
@@ -402,17 +530,17 @@ class pbr_tb_scoreboard;
   function void process_decision(pbr_tb_decision decision, longint seq);
     pbr_tb_frame frame = decision.frame;
     pbr_tb_response response = decision.response;
-    pbr_tb_eval result;
+    pbr_tb_evaluation result;
     logic [63:0] now;
     longint first_issue, last_issue;
     bit ambiguous;
     logic [7:0] expected_type;
-    logic [31:0] expected_coid;
+    logic [31:0] expected_client_order_id;
     string where = $sformatf("seq %0d %s", seq, frame.describe());
 
     // Issue cycle: from c1 up to the response's own fixed latency
     first_issue = frame.last_cycle + 1;
-    last_issue  = response.valid_cycle - (STAGE_OUTPUT - 1);
+    last_issue  = response.valid_cycle - longint'(STAGE_OUTPUT) + 1;
     if (last_issue < first_issue) last_issue = first_issue;
     model.other_issue_times.delete();
     if (AUDIT_EN) begin
@@ -435,15 +563,16 @@ class pbr_tb_scoreboard;
       model.other_issue_times.push_back(tod_at(c));
     end
 
-    result = model.decide(frame, seq, now, response.fail, ambiguous);
+    result = model.decide(frame, seq, response.valid_cycle, now, response.fail, ambiguous);
+    report_violations();
     if (ambiguous) ambiguous_decisions++;
     if (result.free[CHK_STALE]) stale_from_range++;
     if (verbose) begin
       $display("[%0d] %s: first beat %0d last %0d, expected %08h, seen %s", sys.cycle, where,
                frame.first_cycle, frame.last_cycle, result.fail, response.describe());
     end
-    expected_type = frame.malformed() ? 8'h00 : frame.msg_type();
-    expected_coid = frame.malformed() ? 32'h0 : frame.coid();
+    expected_type = frame.malformed() ? 8'h00 : frame.message_type();
+    expected_client_order_id = frame.malformed() ? 32'h0 : frame.client_order_id();
     decisions_checked++;
 
     if (response.status !== (result.approve() ? 8'h01 : 8'h02) ||
@@ -456,19 +585,23 @@ class pbr_tb_scoreboard;
            result.reason(),
            response.describe()
            ));
-    if (response.coid !== expected_coid || response.msg_type !== expected_type ||
+    if (response.client_order_id !== expected_client_order_id || response.message_type !== expected_type ||
         response.spare !== 8'h00)
       fail($sformatf("%s: response fields, seen %s", where, response.describe()));
 
     if (AUDIT_EN) check_decision_audit(audits[seq], frame, result, seq);
     if (AUDIT_EN) audits.delete(seq);
 
-    coverage.sample_decision(frame.msg_type(), frame.malformed(), result.fail);
+    coverage.sample_decision(frame.message_type(), frame.malformed(), result.fail);
     if (!frame.malformed() && (result.fail & 32'hE) == 0)
-      sample_distances(frame.account(), pbr_tb_model::order_key(frame.port, frame.coid()), seq);
+      sample_distances(frame.account(), pbr_tb_model::order_key(frame.port, frame.client_order_id()
+                       ), seq);
 
+    for (int b = 0; b < 32; b++) if (result.fail[b]) check_failures[b]++;
     if (result.approve()) begin
       approvals_checked++;
+      port_approvals[frame.port]++;
+      session_approvals[frame.session()]++;
       coverage.sample_route(frame.port, frame.session());
       if (check_fairness) approved_frames.push_back(frame);
       expected_copies[frame.session()][frame.port].push_back(frame);
@@ -477,9 +610,9 @@ class pbr_tb_scoreboard;
     model.commit(frame, result, now);
   endfunction
 
-  function void check_decision_audit(pbr_tb_audit record, pbr_tb_frame frame, pbr_tb_eval result,
-                                     longint seq);
-    logic [7:0] op_kind = frame.malformed() ? 8'd4 : frame.msg_type();
+  function void check_decision_audit(pbr_tb_audit record, pbr_tb_frame frame,
+                                     pbr_tb_evaluation result, longint seq);
+    logic [7:0] op_kind = frame.malformed() ? 8'd4 : frame.message_type();
     if (record.kind() !== AUD_DECISION || record.sub_kind() !== op_kind ||
         record.port() !== 8'(frame.port) ||
         record.fail() !== result.fail || record.approve() !== result.approve() ||
@@ -497,17 +630,17 @@ class pbr_tb_scoreboard;
     // the record holds them at the build's widths
     if (!frame.malformed() && (result.fail & 32'hE) == 0 &&
         (record.session() !== 8'(frame.session()) || record.account() !== 16'(frame.account()) ||
-         record.side() !== 8'(frame.side()) || record.key_or_value() !== frame.key() || record.coid() !== frame.coid()))
+         record.side() !== 8'(frame.side()) || record.key_or_value() !== frame.key() || record.client_order_id() !== frame.client_order_id()))
       fail($sformatf(
-           "seq %0d: audit decision fields session %0d account %0d side %0d key %h coid %0d",
+           "seq %0d: audit decision fields session %0d account %0d side %0d key %h client_order_id %0d",
            seq,
            record.session(),
            record.account(),
            record.side(),
            record.key_or_value(),
-           record.coid()
+           record.client_order_id()
            ));
-    if (!frame.malformed() && frame.msg_type() != MSG_CANCEL && (record.quantity() !== frame.qty() || record.price() !== frame.price()))
+    if (!frame.malformed() && frame.message_type() != MSG_CANCEL && (record.quantity() !== frame.quantity() || record.price() !== frame.price()))
       fail($sformatf(
            "seq %0d: audit decision quantity %0d price %0d",
            seq,
@@ -516,7 +649,7 @@ class pbr_tb_scoreboard;
                record.price()
            )
            ));
-    if ((frame.malformed() || frame.msg_type() == MSG_CANCEL) && record.notional() !== 0)
+    if ((frame.malformed() || frame.message_type() == MSG_CANCEL) && record.notional() !== 0)
       fail($sformatf(
            "seq %0d: audit notional %0d of a cancel or malformed frame", seq, record.notional()));
     if (record.time_of_day() < frame.last_tod || record.time_of_day() > frame.last_tod + 4096)
@@ -529,9 +662,10 @@ class pbr_tb_scoreboard;
   endfunction
 
   function void process_report(pbr_tb_report report, longint seq);
-    rpt_outcome_e outcome;
-    longint order_id = pbr_tb_model::order_key(report.port, report.coid);
+    int unsigned outcome;
+    longint order_id = pbr_tb_model::order_key(report.port, report.client_order_id);
     model.settle_all_before(seq, report.accept_cycle);
+    report_violations();
     if (!report.malformed() && model.orders.exists(order_id))
       sample_distances(model.orders[order_id].account, order_id, seq);
     outcome = model.apply_report(report);
@@ -556,15 +690,15 @@ class pbr_tb_scoreboard;
              record.notional(),
              model.released
              ));
-      if (!report.malformed() && (record.port() !== 8'(report.port) || record.coid() !== report.coid))
+      if (!report.malformed() && (record.port() !== 8'(report.port) || record.client_order_id() !== report.client_order_id))
         fail($sformatf(
-             "seq %0d %s: audit port %0d coid %0d",
+             "seq %0d %s: audit port %0d client_order_id %0d",
              seq,
              report.describe(),
              record.port(),
-             record.coid()
+             record.client_order_id()
              ));
-      if (record.kind() !== AUD_REPORT || record.report_outcome() !== outcome ||
+      if (record.kind() !== AUD_REPORT || 32'(record.report_outcome()) !== outcome ||
           record.report_type() !== expected_type)
         fail($sformatf(
              "seq %0d %s: audit outcome %0d type %0d, expected %0d",
@@ -638,6 +772,12 @@ class pbr_tb_scoreboard;
     if (reports.size() > 0) fail($sformatf("%0d reports never placed in sequence", reports.size()));
     if (symbol_expected.size() > 0)
       fail($sformatf("%0d symbol commands without an audit record", symbol_expected.size()));
+    if (pin_edges.size() > 0)
+      fail($sformatf(
+           "%0d kill pin edges from cycle %0d counted by no pin record",
+           pin_edges.size(),
+           pin_edges[0].response_cycle
+           ));
     if (symbol_records.size() > 0)
       fail($sformatf("%0d symbol audit records without a command", symbol_records.size()));
     foreach (expected_copies[s, p])

@@ -14,15 +14,15 @@ package pbr_tb_tests_pkg;
   class pbr_tb_test;
     pbr_tb_env   env;
     string       name;
-    int unsigned min_decisions            = 1;
+    int unsigned min_decisions                       = 1;
     int unsigned min_reports;
-    int unsigned next_coid[int unsigned];
+    int unsigned next_client_order_id[int unsigned];
     pbr_tb_frame live[longint];
     int unsigned accounts_used;
-    int unsigned symbols_used             = 4;
+    int unsigned symbols_used                        = 4;
 
-    localparam longint REF_PRICE = 1_000_000;
-    localparam int unsigned REF_BPS = 500;
+    localparam longint REFERENCE_PRICE = 1_000_000;
+    localparam int unsigned REFERENCE_BPS = 500;
 
     function new(pbr_tb_env env, string name);
       this.env = env;
@@ -44,41 +44,54 @@ package pbr_tb_tests_pkg;
       return key;
     endfunction
 
-    function logic [31:0] fresh_coid(int unsigned port);
-      if (!next_coid.exists(port)) next_coid[port] = 1;
-      return next_coid[port]++;
+    function logic [31:0] fresh_client_order_id(int unsigned port);
+      if (!next_client_order_id.exists(port)) next_client_order_id[port] = 1;
+      return next_client_order_id[port]++;
     endfunction
 
     // Builders
     function pbr_tb_frame order(int unsigned port, int unsigned session, int unsigned account,
-                                int unsigned symbol, int unsigned side, longint qty, longint price,
-                                logic [31:0] coid = 0, logic [7:0] msg_type = MSG_NEW);
+                                int unsigned symbol, logic [7:0] side, longint quantity,
+                                longint price, logic [31:0] client_order_id = 0,
+                                logic [7:0] message_type = MSG_NEW);
       pbr_tb_frame frame;
-      if (coid == 0) coid = fresh_coid(port);
-      frame = pbr_tb_frame::order(port, msg_type, session, account, side, 1'b0, key_of(symbol),
-                                  coid, 32'(qty), 64'(price));
+      if (client_order_id == 0) client_order_id = fresh_client_order_id(port);
+      frame = pbr_tb_frame::order(
+          port,
+          message_type,
+          session,
+          account,
+          side,
+          1'b0,
+          key_of(
+              symbol
+          ),
+          client_order_id,
+          32'(quantity),
+          64'(price)
+      );
       return frame;
     endfunction
 
-    function pbr_tb_frame follow_up(pbr_tb_frame original, logic [7:0] msg_type, longint qty,
-                                    longint price);
+    function pbr_tb_frame follow_up(pbr_tb_frame original, logic [7:0] message_type,
+                                    longint quantity, longint price);
       return pbr_tb_frame::order(
           original.port,
-          msg_type,
+          message_type,
           original.session(),
           original.account(),
           original.side(),
           original.locate(),
           original.key(),
-          original.coid(),
-          32'(qty),
+          original.client_order_id(),
+          32'(quantity),
           64'(price)
       );
     endfunction
 
     function void send(pbr_tb_frame frame);
-      if (frame.msg_type() == MSG_NEW)
-        live[pbr_tb_model::order_key(frame.port, frame.coid())] = frame;
+      if (frame.message_type() == MSG_NEW)
+        live[pbr_tb_model::order_key(frame.port, frame.client_order_id())] = frame;
       env.ports[frame.port].send(frame);
     endfunction
 
@@ -93,13 +106,19 @@ package pbr_tb_tests_pkg;
     // ---------------------------------------------------------------------------
     task setup();
       env.reset();
+      configure();
+    endtask
+
+    task configure();
       env.wait_init();
       env.check_identity();
       env.set_stale_limit(64'h4000_0000_0000_0000);
       env.set_tick_class(1, 100);
       env.set_lot_class(1, 10);
-      for (int s = 0; s < symbols_used; s++) env.insert_symbol(key_of(s), s, s == 2, s == 2);
-      for (int s = 0; s < symbols_used; s++) if (s != 3) env.send_reference(s, REF_BPS, REF_PRICE);
+      for (int s = 0; s < symbols_used; s++)
+        env.insert_symbol(key_of(s), s, (s == 2) ? 1 : 0, (s == 2) ? 1 : 0);
+      for (int s = 0; s < symbols_used; s++)
+        if (s != 3) env.send_reference(s, REFERENCE_BPS, REFERENCE_PRICE);
       for (int a = 0; a < accounts_used; a++) begin
         env.set_account_order(a, 100_000, wide_t'(1) << 80);
         env.set_account_risk(a, wide_t'(1) << 80, 64'd1 << 40, 64'd1 << 40);
@@ -118,10 +137,10 @@ package pbr_tb_tests_pkg;
           name, env.scoreboard.decisions_checked, env.scoreboard.approvals_checked,
           env.scoreboard.copies_checked, env.scoreboard.reports_checked,
           env.scoreboard.ambiguous_decisions, env.scoreboard.stale_from_range);
-      if (env.scoreboard.decisions_checked < min_decisions) begin
+      if (env.scoreboard.decisions_checked < longint'(min_decisions)) begin
         $error("%s: only %0d decisions checked, at least %0d needed", name,
                env.scoreboard.decisions_checked, min_decisions);
-      end else if (env.scoreboard.reports_checked < min_reports) begin
+      end else if (env.scoreboard.reports_checked < longint'(min_reports)) begin
         $error("%s: only %0d reports checked, at least %0d needed", name,
                env.scoreboard.reports_checked, min_reports);
       end else if (errors == 0) $display("TEST PASSED %s", name);
@@ -136,21 +155,34 @@ package pbr_tb_tests_pkg;
   endclass
 
   // ---------------------------------------------------------------------------
-  // smoke: one approval, one band reject, one cancel
+  // smoke: one approval, one band reject, one cancel, then every route
   // ---------------------------------------------------------------------------
   class pbr_tb_test_smoke extends pbr_tb_test;
     function new(pbr_tb_env env);
       super.new(env, "smoke");
-      min_decisions = 3;
+      min_decisions = 3 + N_PORTS * N_SESSIONS;
     endfunction
 
     task body();
-      pbr_tb_frame first = order(0, 0, 1, 0, SIDE_BUY, 100, REF_PRICE);
+      pbr_tb_frame first = order(0, 0, 1, 0, SIDE_BUY, 100, REFERENCE_PRICE);
       send_wait(first);
-      send_wait(order(0, 0, 1, 0, SIDE_BUY, 100, 2 * REF_PRICE));
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 100, 2 * REFERENCE_PRICE));
       send_wait(follow_up(first, MSG_CANCEL, 0, 0));
       env.check_account(1);
       env.check_pair(1, key_of(0));
+
+      // One order from every port to every session
+      for (int p = 0; p < N_PORTS; p++)
+        for (int s = 0; s < N_SESSIONS; s++)
+          send(order(p, s, 2, 1, SIDE_SELL, 10, REFERENCE_PRICE));
+      env.wait_quiet(40);
+      if (env.scoreboard.approvals_checked != longint'(2 + N_PORTS * N_SESSIONS))
+        env.control_error($sformatf(
+                          "smoke: %0d approvals, expected one per route, the first and its cancel",
+                          env.scoreboard.approvals_checked
+                          ));
+      env.check_account(2);
+      env.check_pair(2, key_of(1));
     endtask
   endclass
 
@@ -165,7 +197,7 @@ package pbr_tb_tests_pkg;
     endfunction
 
     function pbr_tb_frame malformed(int unsigned variant);
-      pbr_tb_frame frame = order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE);
+      pbr_tb_frame frame = order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE);
       case (variant)
         0: frame.keeps[2] = 8'h0F;
         1: begin
@@ -193,64 +225,64 @@ package pbr_tb_tests_pkg;
       for (int v = 0; v < 4; v++) send_wait(malformed(v));
 
       // Field checks
-      send_wait(order(0, N_SESSIONS, 1, 0, SIDE_BUY, 10, REF_PRICE));
-      send_wait(order(0, 0, 16'hFFFF, 0, SIDE_BUY, 10, REF_PRICE));
-      send_wait(order(0, 0, 1, 0, 3, 10, REF_PRICE));
-      send_wait(order(0, 0, 1, 0, SIDE_BUY, 0, REF_PRICE));
-      if (QTY_W < 32) send_wait(order(0, 0, 1, 0, SIDE_BUY, longint'(1) << QTY_W, REF_PRICE));
+      send_wait(order(0, N_SESSIONS, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
+      send_wait(order(0, 0, 'hFFFF, 0, SIDE_BUY, 10, REFERENCE_PRICE));
+      send_wait(order(0, 0, 1, 0, 3, 10, REFERENCE_PRICE));
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 0, REFERENCE_PRICE));
+      if (QTY_W < 32) send_wait(order(0, 0, 1, 0, SIDE_BUY, longint'(1) << QTY_W, REFERENCE_PRICE));
       send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, 0));
       send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, -5));
       if (PRICE_W < 64) send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, longint'(1) << (PRICE_W - 1)));
-      send_wait(order(0, N_SESSIONS, 16'hFFFF, 0, 4, 0, 0));
+      send_wait(order(0, N_SESSIONS, 'hFFFF, 0, 8'd4, 0, 0));
 
       // Kill, with the registers read back
       env.set_global_kill(1);
       env.cycles(20);
       env.expect_read(REG_KILL, 32'h1, "KILL");
       env.expect_read(REG_STATUS, 32'h5, "STATUS with global kill");
-      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
       env.set_global_kill(0);
       env.set_kill_pin(1);
       env.cycles(20);
       env.expect_read(REG_STATUS, 32'h7, "STATUS with the kill pin");
-      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
       env.set_kill_pin(0);
       env.set_session_kill(8'h01);
       env.cycles(20);
       env.expect_read(REG_SESSION_KILL, 32'h1, "SESSION_KILL");
-      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
       env.set_session_kill(8'h00);
       env.set_account_kill(1, 1);
       env.cycles(20);
-      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
       env.set_account_kill(1, 0);
       env.cycles(20);
 
       // Symbol, attributes and reference
-      send_wait(order(0, 0, 1, 50, SIDE_BUY, 10, REF_PRICE));
+      send_wait(order(0, 0, 1, 50, SIDE_BUY, 10, REFERENCE_PRICE));
       env.set_symbol_attr(sym_attr, 0, 0, 1);
       env.cycles(20);
-      send_wait(order(0, 0, 1, sym_attr, SIDE_BUY, 10, REF_PRICE));
+      send_wait(order(0, 0, 1, sym_attr, SIDE_BUY, 10, REFERENCE_PRICE));
       env.set_symbol_attr(sym_attr, 1, 0, 0);
       env.cycles(20);
-      send_wait(order(0, 0, 1, sym_attr, SIDE_BUY, 10, REF_PRICE));
+      send_wait(order(0, 0, 1, sym_attr, SIDE_BUY, 10, REFERENCE_PRICE));
       env.set_symbol_attr(sym_attr, 0, 1, 0);
       env.cycles(20);
-      send_wait(order(0, 0, 1, sym_attr, SIDE_SHORT, 10, REF_PRICE));
-      other = order(0, 0, 1, sym_attr, SIDE_SHORT, 10, REF_PRICE);
+      send_wait(order(0, 0, 1, sym_attr, SIDE_SHORT, 10, REFERENCE_PRICE));
+      other = order(0, 0, 1, sym_attr, SIDE_SHORT, 10, REFERENCE_PRICE);
       other.beats[0][24] = 1'b1;
       send_wait(other);
       env.set_symbol_attr(sym_attr, 1, 1, 0);
       env.cycles(20);
-      send_wait(order(0, 0, 1, sym_attr, SIDE_SHORT, 10, REF_PRICE));
+      send_wait(order(0, 0, 1, sym_attr, SIDE_SHORT, 10, REFERENCE_PRICE));
       env.set_symbol_attr(sym_attr, 0, 0, 0);
       env.cycles(20);
-      send_wait(order(0, 0, 1, 3, SIDE_BUY, 10, REF_PRICE));
-      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE + REF_PRICE / 10));
-      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE - REF_PRICE / 10));
-      send_wait(order(0, 0, 1, 2, SIDE_BUY, 10, REF_PRICE + 50));
-      send_wait(order(0, 0, 1, 2, SIDE_BUY, 15, REF_PRICE));
-      send_wait(order(0, 0, 1, 2, SIDE_BUY, 20, REF_PRICE + 100));
+      send_wait(order(0, 0, 1, 3, SIDE_BUY, 10, REFERENCE_PRICE));
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE + REFERENCE_PRICE / 10));
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE - REFERENCE_PRICE / 10));
+      send_wait(order(0, 0, 1, 2, SIDE_BUY, 10, REFERENCE_PRICE + 50));
+      send_wait(order(0, 0, 1, 2, SIDE_BUY, 15, REFERENCE_PRICE));
+      send_wait(order(0, 0, 1, 2, SIDE_BUY, 20, REFERENCE_PRICE + 100));
 
       // Staleness: age the reference past a short limit, then refresh it
       env.set_stale_limit(1_000_000);
@@ -259,79 +291,79 @@ package pbr_tb_tests_pkg;
       env.cycles(1);
       env.sys.tod_jump_valid <= 1'b0;
       env.cycles(20);
-      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
-      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, 2 * REF_PRICE));
-      env.send_reference(0, REF_BPS, REF_PRICE);
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, 2 * REFERENCE_PRICE));
+      env.send_reference(0, REFERENCE_BPS, REFERENCE_PRICE);
       env.cycles(30);
-      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
       env.set_stale_limit(64'h4000_0000_0000_0000);
       env.invalidate_reference(1);
       env.cycles(20);
-      send_wait(order(0, 0, 1, 1, SIDE_BUY, 10, REF_PRICE));
-      env.send_reference(1, 20000, REF_PRICE);
-      env.send_reference(N_SYMBOLS, REF_BPS, REF_PRICE);
-      env.send_reference(1, REF_BPS, -7);
+      send_wait(order(0, 0, 1, 1, SIDE_BUY, 10, REFERENCE_PRICE));
+      env.send_reference(1, 20000, REFERENCE_PRICE);
+      env.send_reference(N_SYMBOLS, REFERENCE_BPS, REFERENCE_PRICE);
+      env.send_reference(1, REFERENCE_BPS, -7);
       env.cycles(30);
-      send_wait(order(0, 0, 1, 1, SIDE_BUY, 10, REF_PRICE * 19 / 10));
+      send_wait(order(0, 0, 1, 1, SIDE_BUY, 10, REFERENCE_PRICE * 19 / 10));
 
       // Per-order limits
-      env.set_account_order(2, 50, 40 * REF_PRICE);
+      env.set_account_order(2, 50, 40 * REFERENCE_PRICE);
       env.cycles(20);
-      send_wait(order(0, 0, 2, 0, SIDE_BUY, 51, REF_PRICE));
-      send_wait(order(0, 0, 2, 0, SIDE_BUY, 41, REF_PRICE));
-      send_wait(order(0, 0, 2, 0, SIDE_BUY, 40, REF_PRICE));
+      send_wait(order(0, 0, 2, 0, SIDE_BUY, 51, REFERENCE_PRICE));
+      send_wait(order(0, 0, 2, 0, SIDE_BUY, 41, REFERENCE_PRICE));
+      send_wait(order(0, 0, 2, 0, SIDE_BUY, 40, REFERENCE_PRICE));
 
       // Book: duplicate, unknown, mismatch, pending, replace both ways
-      base = order(0, 0, 1, 0, SIDE_BUY, 100, REF_PRICE);
+      base = order(0, 0, 1, 0, SIDE_BUY, 100, REFERENCE_PRICE);
       send_wait(base);
-      send_wait(order(0, 0, 1, 0, SIDE_BUY, 100, REF_PRICE, base.coid()));
-      send_wait(order(0, 0, 1, 0, SIDE_BUY, 100, REF_PRICE, 32'hFFFF_0000, MSG_CANCEL));
-      send_wait(order(0, 0, 1, 0, SIDE_BUY, 100, REF_PRICE, 32'hFFFF_0000, MSG_REPLACE));
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 100, REFERENCE_PRICE, base.client_order_id()));
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 100, REFERENCE_PRICE, 32'hFFFF_0000, MSG_CANCEL));
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 100, REFERENCE_PRICE, 32'hFFFF_0000, MSG_REPLACE));
       other = follow_up(base, MSG_CANCEL, 0, 0);
       other.beats[0][23:16] = SIDE_SELL;
       send_wait(other);
-      other = follow_up(base, MSG_REPLACE, 120, REF_PRICE);
+      other = follow_up(base, MSG_REPLACE, 120, REFERENCE_PRICE);
       other.beats[1] = key_of(1);
       send_wait(other);
-      other = follow_up(base, MSG_REPLACE, 120, 2 * REF_PRICE);
+      other = follow_up(base, MSG_REPLACE, 120, 2 * REFERENCE_PRICE);
       other.beats[0][23:16] = SIDE_SELL;
       send_wait(other);
-      grow = follow_up(base, MSG_REPLACE, 150, REF_PRICE + 1000);
+      grow = follow_up(base, MSG_REPLACE, 150, REFERENCE_PRICE + 1000);
       send_wait(grow);
-      send_wait(follow_up(base, MSG_REPLACE, 160, REF_PRICE));
-      env.send_report(RPT_ACK_REPLACE, 0, base.coid());
+      send_wait(follow_up(base, MSG_REPLACE, 160, REFERENCE_PRICE));
+      env.send_report(REPORT_ACK_REPLACE, 0, base.client_order_id());
       env.wait_quiet(24);
-      send_wait(follow_up(base, MSG_REPLACE, 60, REF_PRICE));
-      env.send_report(RPT_FILL, 0, base.coid(), 30);
+      send_wait(follow_up(base, MSG_REPLACE, 60, REFERENCE_PRICE));
+      env.send_report(REPORT_FILL, 0, base.client_order_id(), 30);
       env.wait_quiet(24);
       env.check_account(1);
       env.check_pair(1, key_of(0));
-      env.send_report(RPT_REJECT_REPLACE, 0, base.coid());
-      env.send_report(RPT_ACK_NEW, 0, base.coid());
-      env.send_report(RPT_REJECT_CANCEL, 0, base.coid());
+      env.send_report(REPORT_REJECT_REPLACE, 0, base.client_order_id());
+      env.send_report(REPORT_ACK_NEW, 0, base.client_order_id());
+      env.send_report(REPORT_REJECT_CANCEL, 0, base.client_order_id());
       send_wait(follow_up(base, MSG_CANCEL, 0, 0));
       send_wait(follow_up(base, MSG_CANCEL, 0, 0));
-      env.send_report(RPT_REJECT_CANCEL, 0, base.coid());
-      env.send_report(RPT_FILL, 0, base.coid(), 10);
+      env.send_report(REPORT_REJECT_CANCEL, 0, base.client_order_id());
+      env.send_report(REPORT_FILL, 0, base.client_order_id(), 10);
       env.check_account(1);
       env.check_pair(1, key_of(0));
-      env.send_report(RPT_CANCEL_CONFIRM, 0, base.coid());
-      env.send_report(RPT_CANCEL_CONFIRM, 0, base.coid());
+      env.send_report(REPORT_CANCEL_CONFIRM, 0, base.client_order_id());
+      env.send_report(REPORT_CANCEL_CONFIRM, 0, base.client_order_id());
       env.check_account(1);
       env.check_pair(1, key_of(0));
 
       // Orders read back, position load, registers and symbol commands
-      grow = order(0, 0, 1, 0, SIDE_BUY, 100, REF_PRICE);
+      grow = order(0, 0, 1, 0, SIDE_BUY, 100, REFERENCE_PRICE);
       send_wait(grow);
-      send_wait(follow_up(grow, MSG_REPLACE, 90, REF_PRICE + 100));
-      env.send_report(RPT_FILL, 0, grow.coid(), 25);
-      env.check_order(0, grow.coid());
+      send_wait(follow_up(grow, MSG_REPLACE, 90, REFERENCE_PRICE + 100));
+      env.send_report(REPORT_FILL, 0, grow.client_order_id(), 25);
+      env.check_order(0, grow.client_order_id());
       send_wait(follow_up(grow, MSG_CANCEL, 0, 0));
-      env.check_order(0, grow.coid());
+      env.check_order(0, grow.client_order_id());
       env.check_order(0, 32'h7777_7777);
       env.load_position(1, key_of(2), -500, 1);
       env.check_pair(1, key_of(2));
-      send_wait(order(0, 0, 1, 2, SIDE_SHORT, 20, REF_PRICE));
+      send_wait(order(0, 0, 1, 2, SIDE_SHORT, 20, REFERENCE_PRICE));
       env.check_pair(1, key_of(2));
       env.check_unmapped();
       env.check_access_rules();
@@ -339,53 +371,53 @@ package pbr_tb_tests_pkg;
       env.expect_read(REG_STATUS, 32'h1, "STATUS");
       env.expect_symbol(SYM_INSERT, key_of(0), 40, SYM_DUPLICATE);
       env.expect_symbol(SYM_INSERT, key_of(40), 0, SYM_DUPLICATE);
-      env.send_reference(0, REF_BPS, REF_PRICE);
+      env.send_reference(0, REFERENCE_BPS, REFERENCE_PRICE);
       env.cycles(30);
       env.expect_symbol(SYM_INSERT, key_of(41), N_SYMBOLS, SYM_BAD_INDEX);
       env.expect_symbol(SYM_DELETE, key_of(42), 0, SYM_NOT_FOUND);
       env.set_symbol_classes(key_of(0), 1, 1);
-      send_wait(order(0, 0, 1, 0, SIDE_BUY, 15, REF_PRICE + 50));
-      send_wait(order(0, 0, 1, 0, SIDE_BUY, 20, REF_PRICE + 100));
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 15, REFERENCE_PRICE + 50));
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 20, REFERENCE_PRICE + 100));
       env.set_symbol_classes(key_of(0), 0, 0);
-      send_wait(order(0, 0, 1, 0, SIDE_BUY, 15, REF_PRICE + 50));
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 15, REFERENCE_PRICE + 50));
       env.expect_symbol(SYM_DELETE, key_of(1), 0, SYM_DONE);
-      send_wait(order(0, 0, 1, 1, SIDE_BUY, 10, REF_PRICE));
+      send_wait(order(0, 0, 1, 1, SIDE_BUY, 10, REFERENCE_PRICE));
       env.insert_symbol(key_of(1), 1);
-      send_wait(order(0, 0, 1, 1, SIDE_BUY, 10, REF_PRICE));
-      env.send_reference(1, REF_BPS, REF_PRICE);
+      send_wait(order(0, 0, 1, 1, SIDE_BUY, 10, REFERENCE_PRICE));
+      env.send_reference(1, REFERENCE_BPS, REFERENCE_PRICE);
       env.cycles(30);
-      send_wait(order(0, 0, 1, 1, SIDE_BUY, 10, REF_PRICE));
+      send_wait(order(0, 0, 1, 1, SIDE_BUY, 10, REFERENCE_PRICE));
 
       // Reports: reject of a new order, overfill, malformed
-      base = order(0, 0, 1, 0, SIDE_SELL, 100, REF_PRICE);
+      base = order(0, 0, 1, 0, SIDE_SELL, 100, REFERENCE_PRICE);
       send_wait(base);
-      env.send_report(RPT_REJECT_NEW, 0, base.coid());
-      base = order(0, 0, 1, 0, SIDE_SHORT, 100, REF_PRICE);
+      env.send_report(REPORT_REJECT_NEW, 0, base.client_order_id());
+      base = order(0, 0, 1, 0, SIDE_SHORT, 100, REFERENCE_PRICE);
       send_wait(base);
-      env.send_report(RPT_FILL, 0, base.coid(), 150);
-      env.send_report(9, 0, base.coid());
-      env.send_report(RPT_FILL, N_PORTS, base.coid(), 5);
-      env.send_report(RPT_FILL, 0, base.coid(), 0);
+      env.send_report(REPORT_FILL, 0, base.client_order_id(), 150);
+      env.send_report(9, 0, base.client_order_id());
+      env.send_report(REPORT_FILL, N_PORTS, base.client_order_id(), 5);
+      env.send_report(REPORT_FILL, 0, base.client_order_id(), 0);
       env.wait_quiet(24);
       env.check_account(1);
       env.check_pair(1, key_of(0));
 
       // Credit and position limits
-      env.set_account_risk(3, 250 * REF_PRICE, 300, 200);
+      env.set_account_risk(3, 250 * REFERENCE_PRICE, 300, 200);
       env.cycles(20);
-      send_wait(order(0, 0, 3, 0, SIDE_BUY, 200, REF_PRICE));
-      send_wait(order(0, 0, 3, 0, SIDE_BUY, 100, REF_PRICE));
-      send_wait(order(0, 0, 3, 1, SIDE_SELL, 40, REF_PRICE));
-      send_wait(order(0, 0, 3, 1, SIDE_SELL, 11, REF_PRICE));
-      send_wait(order(0, 0, 3, 1, SIDE_SELL, 10, REF_PRICE));
+      send_wait(order(0, 0, 3, 0, SIDE_BUY, 200, REFERENCE_PRICE));
+      send_wait(order(0, 0, 3, 0, SIDE_BUY, 100, REFERENCE_PRICE));
+      send_wait(order(0, 0, 3, 1, SIDE_SELL, 40, REFERENCE_PRICE));
+      send_wait(order(0, 0, 3, 1, SIDE_SELL, 11, REFERENCE_PRICE));
+      send_wait(order(0, 0, 3, 1, SIDE_SELL, 10, REFERENCE_PRICE));
       env.set_account_risk(3, wide_t'(1) << 60, 250, 30);
       env.cycles(20);
-      send_wait(order(0, 0, 3, 0, SIDE_BUY, 60, REF_PRICE));
-      send_wait(order(0, 0, 3, 0, SIDE_BUY, 50, REF_PRICE));
-      send_wait(order(0, 0, 3, 0, SIDE_SELL, 40, REF_PRICE));
-      send_wait(order(0, 0, 3, 0, SIDE_SHORT, 20, REF_PRICE));
-      send_wait(order(0, 0, 3, 0, SIDE_SELL, 10, REF_PRICE));
-      send_wait(order(0, 0, 3, 0, SIDE_SELL, 1, REF_PRICE));
+      send_wait(order(0, 0, 3, 0, SIDE_BUY, 60, REFERENCE_PRICE));
+      send_wait(order(0, 0, 3, 0, SIDE_BUY, 50, REFERENCE_PRICE));
+      send_wait(order(0, 0, 3, 0, SIDE_SELL, 40, REFERENCE_PRICE));
+      send_wait(order(0, 0, 3, 0, SIDE_SHORT, 20, REFERENCE_PRICE));
+      send_wait(order(0, 0, 3, 0, SIDE_SELL, 10, REFERENCE_PRICE));
+      send_wait(order(0, 0, 3, 0, SIDE_SELL, 1, REFERENCE_PRICE));
       env.check_account(3);
       env.check_pair(3, key_of(0));
 
@@ -393,12 +425,12 @@ package pbr_tb_tests_pkg;
       if (THROTTLE_EN) begin
         env.set_throttle(0, 4, 1000, 1000, 0, 0, 1, 0);
         env.cycles(20);
-        send(order(0, 0, 4, 0, SIDE_BUY, 10, REF_PRICE));
-        send_wait(order(0, 0, 4, 0, SIDE_BUY, 10, REF_PRICE));
-        env.set_throttle(1, 1, 0, 0, 4, 32'(10 * REF_PRICE >> 4), 0, 1);
+        send(order(0, 0, 4, 0, SIDE_BUY, 10, REFERENCE_PRICE));
+        send_wait(order(0, 0, 4, 0, SIDE_BUY, 10, REFERENCE_PRICE));
+        env.set_throttle(1, 1, 0, 0, 4, 32'(10 * REFERENCE_PRICE >> 4), 0, 1);
         env.cycles(20);
-        send(order(0, 1 % N_SESSIONS, 5, 0, SIDE_BUY, 10, REF_PRICE));
-        send_wait(order(0, 1 % N_SESSIONS, 5, 0, SIDE_BUY, 10, REF_PRICE));
+        send(order(0, 1 % N_SESSIONS, 5, 0, SIDE_BUY, 10, REFERENCE_PRICE));
+        send_wait(order(0, 1 % N_SESSIONS, 5, 0, SIDE_BUY, 10, REFERENCE_PRICE));
         env.check_throttle(4);
         env.set_throttle(1, 1, 0, 0, 0, 0, 0, 0);
         env.set_throttle(0, 4, 0, 0, 0, 0, 0, 0);
@@ -410,8 +442,11 @@ package pbr_tb_tests_pkg;
   // random: ports, sessions, a random mix, reports and backpressure
   // ---------------------------------------------------------------------------
   class pbr_tb_test_random extends pbr_tb_test;
-    int unsigned orders         = 3000;
-    int unsigned random_symbols = 16;
+    int unsigned orders            = 3000;
+    int unsigned random_symbols    = 16;
+    int unsigned session_throttles = 1;
+    int unsigned notional_shift    = 22;
+    bit          require_options;
     bit          writing;
 
     function new(pbr_tb_env env);
@@ -419,14 +454,44 @@ package pbr_tb_tests_pkg;
       min_decisions = 1000;
       min_reports   = 100;
       void'($value$plusargs("ORDERS=%d", orders));
+      void'($value$plusargs("SESSION_THROTTLES=%d", session_throttles));
+      void'($value$plusargs("NOTIONAL_SHIFT=%d", notional_shift));
+      require_options = $test$plusargs("REQUIRE_OPTIONS");
+    endfunction
+
+    // Every port and session carried approved orders. With REQUIRE_OPTIONS
+    // the checks of each option in the build must also have failed.
+    function void check_reach();
+      string line = "random: failed checks by bit";
+      int unsigned needed[$];
+      foreach (env.scoreboard.check_failures[b])
+      line = {line, $sformatf(" %0d:%0d", b, env.scoreboard.check_failures[b])};
+      $display("%s", line);
+      for (int p = 0; p < N_PORTS; p++)
+      if (!env.scoreboard.port_approvals.exists(p))
+        env.control_error($sformatf("random: no approved order from port %0d", p));
+      for (int s = 0; s < N_SESSIONS; s++)
+      if (!env.scoreboard.session_approvals.exists(s))
+        env.control_error($sformatf("random: no approved order to session %0d", s));
+      if (THROTTLE_EN && require_options) begin
+        needed.push_back(32'(CHK_MESSAGE_RATE));
+        needed.push_back(32'(CHK_NOTIONAL_RATE));
+      end
+      if (PAIR_LIMIT_EN && require_options) begin
+        needed.push_back(32'(CHK_LONG_LIMIT));
+        needed.push_back(32'(CHK_SHORT_LIMIT));
+      end
+      foreach (needed[i])
+      if (!env.scoreboard.check_failures.exists(needed[i]))
+        env.control_error($sformatf("random: check bit %0d never failed", needed[i]));
     endfunction
 
     function void set_sinks();
-      foreach (env.resp_monitors[p]) begin
-        env.resp_monitors[p].sink.mode = ready_mode_e'($urandom_range(2));
+      foreach (env.response_monitors[p]) begin
+        env.response_monitors[p].sink.mode = ready_mode_e'($urandom_range(2));
       end
-      foreach (env.sess_monitors[s]) begin
-        env.sess_monitors[s].sink.mode = ready_mode_e'($urandom_range(2));
+      foreach (env.session_monitors[s]) begin
+        env.session_monitors[s].sink.mode = ready_mode_e'($urandom_range(2));
       end
       env.audit_monitor.sink.mode = ready_mode_e'($urandom_range(2));
     endfunction
@@ -441,7 +506,7 @@ package pbr_tb_tests_pkg;
 
     // Malformed frames of every kind
     function pbr_tb_frame malformed(int unsigned port);
-      pbr_tb_frame frame = order(port, 0, 0, 0, SIDE_BUY, 1, REF_PRICE);
+      pbr_tb_frame frame = order(port, 0, 0, 0, SIDE_BUY, 1, REFERENCE_PRICE);
       int unsigned cut = $urandom_range(6);
       case ($urandom_range(
           3
@@ -474,9 +539,9 @@ package pbr_tb_tests_pkg;
       int unsigned session = $urandom_range(N_SESSIONS - 1);
       int unsigned account = $urandom_range(accounts_used - 1);
       int unsigned symbol = $urandom_range(random_symbols - 1);
-      int unsigned side = $urandom_range(2);
-      longint qty = $urandom_range(200, 1);
-      longint price = REF_PRICE + longint'($urandom_range(120_000)) - 60_000;
+      logic [7:0] side = 8'($urandom_range(2));
+      longint quantity = longint'($urandom_range(200, 1));
+      longint price = REFERENCE_PRICE + longint'($urandom_range(120_000)) - 60_000;
       pbr_tb_frame original = pick_live();
       pbr_tb_frame frame;
 
@@ -487,28 +552,30 @@ package pbr_tb_tests_pkg;
           if ($urandom_range(19) == 0) frame.beats[0][15:8] = 8'((original.session() + 1) % 8);
           return frame;
         end
-        return follow_up(original, MSG_REPLACE, $urandom_range(300, 1), price);
+        return follow_up(original, MSG_REPLACE, longint'($urandom_range(300, 1)), price);
       end
       if (choice >= 97) return malformed(port);
       if (choice == 96 && original != null && original.port == port)
-        return order(port, session, account, symbol, side, qty, price, original.coid());
-      return order(port, session, account, symbol, side, qty, price);
+        return order(
+            port, session, account, symbol, side, quantity, price, original.client_order_id()
+        );
+      return order(port, session, account, symbol, side, quantity, price);
     endfunction
 
     function void random_report();
       int unsigned kinds[] = '{1, 2, 3, 3, 3, 3, 4, 5, 6, 7, 7};
       int unsigned kind = kinds[$urandom_range(kinds.size()-1)];
-      longint quantity = $urandom_range(120, 1);
+      longint quantity = longint'($urandom_range(120, 1));
       pbr_tb_frame original = pick_live();
       longint key;
       if (original == null) return;
-      key = pbr_tb_model::order_key(original.port, original.coid());
+      key = pbr_tb_model::order_key(original.port, original.client_order_id());
 
       // Fills that close the order exactly, or overfill it by one
-      if (kind == RPT_FILL && env.model.orders.exists(key) && $urandom_range(2) == 0)
-        quantity = env.model.orders[key].open_quantity() + $urandom_range(1);
+      if (kind == REPORT_FILL && env.model.orders.exists(key) && $urandom_range(2) == 0)
+        quantity = env.model.orders[key].open_quantity() + longint'($urandom_range(1));
       if ($urandom_range(49) == 0) kind = $urandom_range(15, 8);
-      env.send_report(kind, original.port, original.coid(), 32'(quantity));
+      env.send_report(kind, original.port, original.client_order_id(), 32'(quantity));
       if ($urandom_range(9) == 0) live.delete(key);
     endfunction
 
@@ -519,13 +586,13 @@ package pbr_tb_tests_pkg;
       int unsigned symbol = $urandom_range(random_symbols - 1, 4);
       int unsigned bps = $urandom_range(800, 300);
       logic [7:0] mask = ($urandom_range(1) == 0) ? 8'h00 : 8'(1 << $urandom_range(7));
-      wide_t credit = wide_t'($urandom_range(30_000, 5_000)) * REF_PRICE;
+      wide_t credit = wide_t'($urandom_range(30_000, 5_000)) * REFERENCE_PRICE;
       case (choice)
-        0: env.set_account_order(account, $urandom_range(250, 100), wide_t'(1) << 80);
+        0: env.set_account_order(account, wide_t'($urandom_range(250, 100)), wide_t'(1) << 80);
         1: env.set_account_kill(account, $urandom_range(3) == 0);
-        2: env.set_account_risk(account, credit, $urandom_range(2000, 500), 1500);
-        3: env.send_reference(symbol % 3, bps, REF_PRICE);
-        4: env.send_reference(symbol, bps, REF_PRICE + 1000);
+        2: env.set_account_risk(account, credit, 64'($urandom_range(2000, 500)), 1500);
+        3: env.send_reference(symbol % 3, bps, REFERENCE_PRICE);
+        4: env.send_reference(symbol, bps, REFERENCE_PRICE + 1000);
         default: env.set_session_kill(mask);
       endcase
     endtask
@@ -534,13 +601,14 @@ package pbr_tb_tests_pkg;
       int unsigned sent = 0;
       for (int s = symbols_used; s < random_symbols; s++) begin
         env.insert_symbol(key_of(s), s);
-        env.send_reference(s, REF_BPS, REF_PRICE);
+        env.send_reference(s, REFERENCE_BPS, REFERENCE_PRICE);
       end
       for (int a = 0; a < accounts_used; a++) begin
-        env.set_account_risk(a, 20_000 * REF_PRICE, 1500, 1500);
-        if (a % 3 == 0) env.set_throttle(0, a, 200, 4000, 22, 3000, 1, 1);
+        env.set_account_risk(a, 20_000 * REFERENCE_PRICE, 1500, 1500);
+        if (a % 3 == 0) env.set_throttle(0, a, 200, 4000, 7'(notional_shift), 3000, 1, 1);
       end
-      env.set_throttle(1, 0, 100, 2000, 23, 3000, 1, 1);
+      for (int s = 0; s < session_throttles && s < N_SESSIONS; s++)
+        env.set_throttle(1, s, 100, 2000, 23, 3000, 1, 1);
       env.wait_quiet(40);
       set_sinks();
       fork
@@ -567,14 +635,15 @@ package pbr_tb_tests_pkg;
       end
       wait (!writing);
       env.wait_quiet(100);
-      foreach (env.resp_monitors[p]) env.resp_monitors[p].sink.mode = READY_ALWAYS;
-      foreach (env.sess_monitors[s]) env.sess_monitors[s].sink.mode = READY_ALWAYS;
+      foreach (env.response_monitors[p]) env.response_monitors[p].sink.mode = READY_ALWAYS;
+      foreach (env.session_monitors[s]) env.session_monitors[s].sink.mode = READY_ALWAYS;
       env.audit_monitor.sink.mode = READY_ALWAYS;
       env.wait_quiet(64);
       for (int a = 0; a < accounts_used; a++) begin
         env.check_account(a);
         for (int s = 0; s < random_symbols; s++) env.check_pair(a, key_of(s));
       end
+      check_reach();
     endtask
   endclass
 
@@ -594,28 +663,28 @@ package pbr_tb_tests_pkg;
 
       // Lone messages, approved and rejected
       for (int k = 0; k < 2; k++) begin
-        first = order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE);
+        first = order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE);
         send_wait(first, 40);
-        send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, 2 * REF_PRICE), 40);
-        send_wait(follow_up(first, MSG_REPLACE, 20, REF_PRICE), 40);
-        send_wait(follow_up(first, MSG_REPLACE, 20, REF_PRICE), 40);
+        send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, 2 * REFERENCE_PRICE), 40);
+        send_wait(follow_up(first, MSG_REPLACE, 20, REFERENCE_PRICE), 40);
+        send_wait(follow_up(first, MSG_REPLACE, 20, REFERENCE_PRICE), 40);
         send_wait(follow_up(first, MSG_CANCEL, 0, 0), 40);
-        send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE, 32'hFFFF_FF00, MSG_CANCEL), 40);
+        send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE, 32'hFFFF_FF00, MSG_CANCEL), 40);
       end
 
       // Follow-ups right behind their order on one port. Their session copies
       // wait for the order's own copy, so only responses are timed.
       env.scoreboard.measure_egress = 0;
       env.ports[0].back_to_back = 1;
-      first = order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE);
+      first = order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE);
       send(first);
       send_wait(follow_up(first, MSG_CANCEL, 0, 0), 40);
-      first = order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE);
+      first = order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE);
       send(first);
-      send_wait(follow_up(first, MSG_REPLACE, 30, REF_PRICE), 40);
-      first = order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE);
+      send_wait(follow_up(first, MSG_REPLACE, 30, REFERENCE_PRICE), 40);
+      first = order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE);
       send(first);
-      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE, first.coid()), 40);
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE, first.client_order_id()), 40);
       env.ports[0].back_to_back = 0;
 
       env.scoreboard.print_latency();
@@ -651,22 +720,23 @@ package pbr_tb_tests_pkg;
     task body();
       longint start, count;
       real rate;
-      env.set_account_risk(1, admitted * 10 * REF_PRICE, 64'd1 << 40, 64'd1 << 40);
+      env.set_account_risk(1, admitted * 10 * REFERENCE_PRICE, 64'd1 << 40, 64'd1 << 40);
       env.wait_quiet(40);
       foreach (env.ports[p]) env.ports[p].back_to_back = 1;
       start = env.sys.cycle;
       env.scoreboard.window_start = start + 200;
-      env.scoreboard.window_end = start + 200 + window;
-      while (env.sys.cycle < start + window + 400) begin
+      env.scoreboard.window_end = start + 200 + longint'(window);
+      while (env.sys.cycle < start + longint'(window) + 400) begin
         foreach (env.ports[p]) begin
           if (env.ports[p].queue.size() < 3)
-            env.ports[p].send(order(p, p % N_SESSIONS, 1, 0, SIDE_BUY, 10, REF_PRICE));
+            env.ports[p].send(order(p, p % N_SESSIONS, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
         end
 
         // Sparse reports and reference updates under the full order load
         if ((env.sys.cycle - start) % 997 == 0)
-          env.send_report(RPT_ACK_NEW, $urandom_range(N_PORTS - 1), $urandom_range(50, 1));
-        if ((env.sys.cycle - start) % 1499 == 0) env.send_reference(0, REF_BPS, REF_PRICE);
+          env.send_report(REPORT_ACK_NEW, $urandom_range(N_PORTS - 1), $urandom_range(50, 1));
+        if ((env.sys.cycle - start) % 1499 == 0)
+          env.send_reference(0, REFERENCE_BPS, REFERENCE_PRICE);
         env.cycles(1);
       end
       foreach (env.ports[p]) env.ports[p].back_to_back = 0;
@@ -703,26 +773,26 @@ package pbr_tb_tests_pkg;
       int unsigned offsets[int];
       for (int k = 0; k < 60; k++) begin
         int delay = k % 30;
-        pbr_tb_frame frame = order(0, 0, 1, 0, SIDE_BUY, 500, REF_PRICE);
+        pbr_tb_frame frame = order(0, 0, 1, 0, SIDE_BUY, 500, REFERENCE_PRICE);
         logic [511:0] data = '0;
-        data[0+:32] = (k % 2) ? 1000 : 100;
-        data[32+:96] = wide_t'(1) << 80;
+        data[0+:32] = (k % 2 != 0) ? 1000 : 100;
+        data[32+:96] = 96'(wide_t'(1) << 80);
         frame.idle_before = 1;
         env.write_shadow(data, 4);
         fork
           begin
             pbr_tb_change change = new();
-            change.table_id = TBL_ACCOUNT_ORDER;
+            change.table_id = TABLE_ACCOUNT_ORDER;
             change.index = 1;
             change.data = data;
             change.expect_audit = AUDIT_EN;
             change.audit_kind = AUD_LIMIT_WRITE;
-            change.audit_sub = 8'(TBL_ACCOUNT_ORDER);
+            change.audit_sub_kind = 8'(TABLE_ACCOUNT_ORDER);
             change.issue_cycle = env.sys.cycle;
             env.snapshot_shadow(change);
             env.model.add_change(change);
-            env.write(REG_COMMIT, {24'd1, 4'h0, TBL_ACCOUNT_ORDER});
-            change.resp_cycle = env.axil.last_resp_cycle;
+            env.write(REG_COMMIT, {24'd1, 4'h0, 4'(TABLE_ACCOUNT_ORDER)});
+            change.response_cycle = env.axil.last_resp_cycle;
           end
           begin
             env.cycles(delay);
@@ -751,14 +821,14 @@ package pbr_tb_tests_pkg;
 
     task body();
       logic [31:0] data;
-      logic [1:0] resp;
+      logic [1:0] response_code;
       longint start;
       for (int k = 0; k < 200; k++) begin
         int unsigned p = $urandom_range(N_PORTS - 1);
         if (env.ports[p].queue.size() < 3)
-          send(order(p, $urandom_range(N_SESSIONS - 1), 1, 0, SIDE_BUY, 10, REF_PRICE));
-        env.send_report(RPT_FILL, p, $urandom_range(20, 1), 1);
-        env.send_reference(0, REF_BPS, REF_PRICE);
+          send(order(p, $urandom_range(N_SESSIONS - 1), 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
+        env.send_report(REPORT_FILL, p, $urandom_range(20, 1), 1);
+        env.send_reference(0, REFERENCE_BPS, REFERENCE_PRICE);
         env.cycles(2);
       end
 
@@ -769,21 +839,23 @@ package pbr_tb_tests_pkg;
         env.ports[p].abort = 1;
         env.ports[p].flush();
       end
-      env.ref_driver.abort = 1;
-      env.rpt_driver.abort = 1;
+      env.reference_driver.abort = 1;
+      env.report_driver.abort = 1;
       env.cycles(4);
       env.scoreboard.reset();
       live.delete();
-      next_coid.delete();
+      next_client_order_id.delete();
       env.cycles(4);
-      foreach (env.ports[p]) send(order(p, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
-      env.send_reference(0, REF_BPS, REF_PRICE);
-      env.send_report(RPT_ACK_NEW, 0, 1);
+      foreach (env.ports[p]) send(order(p, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
+      env.send_reference(0, REFERENCE_BPS, REFERENCE_PRICE);
+      env.send_report(REPORT_ACK_NEW, 0, 1);
       env.sys.rst_n <= 1'b1;
       start = env.sys.cycle;
-      env.axil.read(REG_ID, data, resp);
-      if (data !== ID_VALUE || resp !== AXI_OKAY)
-        env.control_error($sformatf("ID read right after reset gave %08h resp %0d", data, resp));
+      env.axil.read(REG_ID, data, response_code);
+      if (data !== ID_VALUE || response_code !== AXI_OKAY)
+        env.control_error(
+            $sformatf("ID read right after reset gave %08h response_code %0d", data, response_code
+            ));
       if (env.sys.cycle - start > 20) begin
         env.control_error($sformatf("first read after reset took %0d cycles", env.sys.cycle - start
                           ));
@@ -796,13 +868,13 @@ package pbr_tb_tests_pkg;
       env.wait_init();
       env.wait_quiet(40);
       setup_again();
-      for (int k = 0; k < 40; k++) send(order(k % N_PORTS, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+      for (int k = 0; k < 40; k++) send(order(k % N_PORTS, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
     endtask
 
     task setup_again();
       env.set_stale_limit(64'h4000_0000_0000_0000);
       env.insert_symbol(key_of(0), 0);
-      env.send_reference(0, REF_BPS, REF_PRICE);
+      env.send_reference(0, REFERENCE_BPS, REFERENCE_PRICE);
       env.set_account_risk(1, wide_t'(1) << 80, 64'd1 << 40, 64'd1 << 40);
       env.wait_quiet(40);
     endtask
@@ -821,12 +893,12 @@ package pbr_tb_tests_pkg;
       // The band moves between two references, and an order at 1.45 times
       // the first passes only under the second
       for (int k = 0; k < 30; k++) begin
-        longint high = (k % 2) ? REF_PRICE : 3 * REF_PRICE / 2;
+        longint high = (k % 2 != 0) ? REFERENCE_PRICE : 3 * REFERENCE_PRICE / 2;
         env.send_reference(0, 1000, high);
         env.cycles($urandom_range(6));
-        send(order(0, 0, 1, 0, SIDE_BUY, 10, 3 * REF_PRICE / 2 - 50_000));
+        send(order(0, 0, 1, 0, SIDE_BUY, 10, 3 * REFERENCE_PRICE / 2 - 50_000));
         env.cycles(20);
-        send(order(0, 0, 1, 0, SIDE_BUY, 10, 3 * REF_PRICE / 2 - 50_000));
+        send(order(0, 0, 1, 0, SIDE_BUY, 10, 3 * REFERENCE_PRICE / 2 - 50_000));
         env.wait_quiet(30);
       end
     endtask
@@ -843,31 +915,38 @@ package pbr_tb_tests_pkg;
       pbr_tb_frame first, second;
       if (N_PORTS < 2) begin
         $display("same_coid: one port in this build, two ports needed; single-port run only");
-        first = order(0, 0, 1, 0, SIDE_BUY, 100, REF_PRICE, 5);
+        first = order(0, 0, 1, 0, SIDE_BUY, 100, REFERENCE_PRICE, 5);
         send_wait(first);
-        env.send_report(RPT_FILL, 0, 5, 40);
-        send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
-        env.send_report(RPT_CANCEL_CONFIRM, 0, 5);
-        send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+        env.send_report(REPORT_FILL, 0, 5, 40);
+        send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
+        env.send_report(REPORT_CANCEL_CONFIRM, 0, 5);
+        send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
         env.check_account(1);
         return;
       end
-      first  = order(0, 0, 1, 0, SIDE_BUY, 100, REF_PRICE, 5);
-      second = order(1, 0, 2, 0, SIDE_SELL, 70, REF_PRICE, 5);
+      first  = order(0, 0, 1, 0, SIDE_BUY, 100, REFERENCE_PRICE, 5);
+      second = order(1, 0, 2, 0, SIDE_SELL, 70, REFERENCE_PRICE, 5);
+      foreach (env.ports[p]) env.ports[p].gap_percent = 0;
       send(first);
       send(second);
       env.wait_quiet(30);
-      env.send_report(RPT_FILL, 0, 5, 40);
-      env.send_report(RPT_CANCEL_CONFIRM, 1, 5);
+      if (first.first_cycle != second.first_cycle || first.last_cycle != second.last_cycle)
+        env.control_error($sformatf(
+                          "same_coid: the two orders arrived in cycles %0d and %0d",
+                          first.first_cycle,
+                          second.first_cycle
+                          ));
+      env.send_report(REPORT_FILL, 0, 5, 40);
+      env.send_report(REPORT_CANCEL_CONFIRM, 1, 5);
       env.wait_quiet(30);
       env.check_account(1);
       env.check_account(2);
       env.check_pair(1, key_of(0));
       env.check_pair(2, key_of(0));
-      env.send_report(RPT_FILL, 1, 5, 10);
-      env.send_report(RPT_CANCEL_CONFIRM, 0, 5);
-      send_wait(order(0, 0, 1, 0, SIDE_BUY, 100, REF_PRICE, 5));
-      send_wait(order(1, 0, 2, 0, SIDE_SELL, 70, REF_PRICE, 5));
+      env.send_report(REPORT_FILL, 1, 5, 10);
+      env.send_report(REPORT_CANCEL_CONFIRM, 0, 5);
+      send_wait(order(0, 0, 1, 0, SIDE_BUY, 100, REFERENCE_PRICE, 5));
+      send_wait(order(1, 0, 2, 0, SIDE_SELL, 70, REFERENCE_PRICE, 5));
       env.check_account(1);
       env.check_account(2);
       env.check_pair(1, key_of(0));
@@ -885,20 +964,20 @@ package pbr_tb_tests_pkg;
       // The kill pin and register change while a frame is on the wire
       env.ports[0].gap_percent = 0;
       for (int k = 0; k < 10; k++) begin
-        send(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+        send(order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
         env.cycles(2 + k % 4);
         env.set_kill_pin(1);
         env.cycles(30);
-        send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
-        send(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+        send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
+        send(order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
         env.cycles(2 + k % 4);
         env.set_kill_pin(0);
         env.cycles(30);
-        send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+        send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
       end
       for (int k = 0; k < 4; k++) begin
-        send(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
-        env.set_global_kill(!(k % 2));
+        send(order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
+        env.set_global_kill(k % 2 == 0);
         env.cycles(20);
       end
     endtask
@@ -914,7 +993,7 @@ package pbr_tb_tests_pkg;
       longint top_price = (PRICE_W >= 64) ? 64'h7FFF_FFFF_FFFF_FFFF : (longint'(1) << (PRICE_W - 1)) - 1;
       longint top_qty = (longint'(1) << QTY_W) - 1;
       wide_t all_ones = '1;
-      env.set_account_order(6 % N_ACCOUNTS, top_qty, all_ones);
+      env.set_account_order(6 % N_ACCOUNTS, wide_t'(top_qty), all_ones);
       env.set_account_risk(6 % N_ACCOUNTS, all_ones, '1, '1);
       env.send_reference(3, 10000, top_price);
       env.set_tick_class(0, 1);
@@ -924,7 +1003,8 @@ package pbr_tb_tests_pkg;
       send_wait(order(0, 0, 6 % N_ACCOUNTS, 3, SIDE_BUY, 1, top_price));
       send_wait(order(0, 0, 6 % N_ACCOUNTS, 3, SIDE_SELL, top_qty, top_price));
       send_wait(order(0, 0, 6 % N_ACCOUNTS, 3, SIDE_BUY, top_qty, top_price));
-      env.set_account_order(7 % N_ACCOUNTS, top_qty, wide_t'(top_price) * wide_t'(top_qty) - 1);
+      env.set_account_order(7 % N_ACCOUNTS, wide_t'(top_qty),
+                            wide_t'(top_price) * wide_t'(top_qty) - 1);
       env.cycles(20);
       send_wait(order(0, 0, 7 % N_ACCOUNTS, 3, SIDE_BUY, top_qty, top_price));
       send_wait(order(0, 0, 7 % N_ACCOUNTS, 3, SIDE_BUY, top_qty - 1, top_price));
@@ -947,15 +1027,15 @@ package pbr_tb_tests_pkg;
         for (int k = 0; k < N_ORDERS; k++) begin
           int unsigned p = k % N_PORTS;
           while (env.ports[p].queue.size() > 4) env.cycles(1);
-          send(order(p, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+          send(order(p, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
         end
         env.wait_quiet(40);
         if (round == 0) begin
-          send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
-          send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, 2 * REF_PRICE));
+          send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
+          send_wait(order(0, 0, 1, 0, SIDE_BUY, 10, 2 * REFERENCE_PRICE));
           foreach (live[key]) begin
-            while (env.rpt_driver.reports.size() > 8) env.cycles(1);
-            env.send_report(RPT_FILL, live[key].port, live[key].coid(), 10);
+            while (env.report_driver.reports.size() > 8) env.cycles(1);
+            env.send_report(REPORT_FILL, live[key].port, live[key].client_order_id(), 10);
           end
           live.delete();
           env.wait_quiet(40);
@@ -976,29 +1056,36 @@ package pbr_tb_tests_pkg;
     endfunction
 
     task body();
-      env.ports[0].gap_percent   = 0;
-      env.rpt_driver.gap_percent = 0;
+      env.ports[0].gap_percent = 0;
+      env.report_driver.gap_percent = 0;
       for (int k = 0; k < 48; k++) begin
         int offset = k % 16 - 4;
         bit grow = k < 24;
-        pbr_tb_frame base = order(0, 0, 1, 0, (k % 3 == 0) ? SIDE_SELL : SIDE_BUY, 100, REF_PRICE);
+        pbr_tb_frame base = order(
+            0, 0, 1, 0, (k % 3 == 0) ? SIDE_SELL : SIDE_BUY, 100, REFERENCE_PRICE
+        );
         send_wait(base);
         fork
           begin
             if (offset < 0) env.cycles(-offset);
             send(follow_up(
-                 base, MSG_REPLACE, grow ? 150 : 60, grow ? REF_PRICE + 100 : REF_PRICE - 100));
+                 base,
+                 MSG_REPLACE,
+                 grow ? 150 : 60,
+                 grow ? REFERENCE_PRICE + 100 : REFERENCE_PRICE - 100
+                 ));
           end
           begin
             env.cycles(7 + ((offset > 0) ? offset : 0));
-            env.send_report(RPT_FILL, 0, base.coid(), (k % 2) ? 30 : 80);
+            env.send_report(REPORT_FILL, 0, base.client_order_id(), (k % 2 != 0) ? 30 : 80);
           end
         join
         env.wait_quiet(30);
         env.check_account(1);
         env.check_pair(1, key_of(0));
-        env.send_report((k % 4 == 0) ? RPT_REJECT_REPLACE : RPT_ACK_REPLACE, 0, base.coid());
-        env.send_report(RPT_CANCEL_CONFIRM, 0, base.coid());
+        env.send_report((k % 4 == 0) ? REPORT_REJECT_REPLACE : REPORT_ACK_REPLACE, 0,
+                        base.client_order_id());
+        env.send_report(REPORT_CANCEL_CONFIRM, 0, base.client_order_id());
         env.wait_quiet(30);
       end
       env.check_account(1);
@@ -1017,7 +1104,8 @@ package pbr_tb_tests_pkg;
 
     task burst(int unsigned session, int unsigned account, int unsigned count);
       env.ports[0].back_to_back = 1;
-      for (int k = 0; k < count; k++) send(order(0, session, account, 0, SIDE_BUY, 10, REF_PRICE));
+      for (int k = 0; k < count; k++)
+        send(order(0, session, account, 0, SIDE_BUY, 10, REFERENCE_PRICE));
       env.wait_quiet(30);
       env.ports[0].back_to_back = 0;
     endtask
@@ -1088,7 +1176,7 @@ package pbr_tb_tests_pkg;
       fork
         env.insert_symbol(key_of(70), 70);
       join_none
-      for (int k = 0; k < 40; k++) send(order(k % N_PORTS, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+      for (int k = 0; k < 40; k++) send(order(k % N_PORTS, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
       env.cycles(300);
       start = env.sys.cycle;
       env.set_global_kill(1);
@@ -1110,13 +1198,13 @@ package pbr_tb_tests_pkg;
       env.audit_monitor.sink.mode = READY_ALWAYS;
       wait (written);
       env.wait_quiet(40);
-      for (int k = 0; k < 20; k++) send(order(k % N_PORTS, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+      for (int k = 0; k < 20; k++) send(order(k % N_PORTS, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
       env.wait_quiet(40);
       env.set_kill_pin(0);
       env.set_session_kill(8'h00);
       env.cycles(20);
       for (int k = 0; k < 20; k++)
-        send(order(k % N_PORTS, 0, 1, 0, SIDE_BUY, (k % 2) ? 5 : 6, REF_PRICE));
+        send(order(k % N_PORTS, 0, 1, 0, SIDE_BUY, (k % 2 != 0) ? 5 : 6, REFERENCE_PRICE));
     endtask
   endclass
 
@@ -1136,7 +1224,7 @@ package pbr_tb_tests_pkg;
       while (running) begin
         foreach (env.ports[p])
         if (env.ports[p].queue.size() < 2) begin
-          pbr_tb_frame frame = order(p, 0, 9, 0, SIDE_BUY, 10, REF_PRICE);
+          pbr_tb_frame frame = order(p, 0, 9, 0, SIDE_BUY, 10, REFERENCE_PRICE);
           frame.beats[1] = present[$urandom_range(present.size()-1)];
           env.ports[p].send(frame);
         end
@@ -1160,7 +1248,7 @@ package pbr_tb_tests_pkg;
       for (int s = symbols_used; s < symbols_used + target; s++) begin
         logic [63:0] key = {$urandom(), $urandom()};
         env.insert_symbol(key, s, 0, 0, 1);
-        if (!env.model.sym_index.exists(key)) break;
+        if (!env.model.symbol_index.exists(key)) break;
         present.push_back(key);
         inserted++;
       end
@@ -1208,13 +1296,13 @@ package pbr_tb_tests_pkg;
           $urandom_range(
               2
           ),
-          $urandom_range(
+          8'($urandom_range(
               2
-          ),
-          $urandom_range(
+          )),
+          longint'($urandom_range(
               200, 1
-          ),
-          REF_PRICE
+          )),
+          REFERENCE_PRICE
       );
       send(base);
       sent++;
@@ -1225,9 +1313,13 @@ package pbr_tb_tests_pkg;
             3
         ))
           0: send(follow_up(base, MSG_CANCEL, 0, 0));
-          1: send(follow_up(base, MSG_REPLACE, $urandom_range(300, 1), REF_PRICE + 100));
-          2: send(follow_up(base, MSG_REPLACE, $urandom_range(100, 1), REF_PRICE - 100));
-          default: send(follow_up(base, MSG_NEW, 10, REF_PRICE));
+          1:
+          send(follow_up(base, MSG_REPLACE, longint'($urandom_range(300, 1)), REFERENCE_PRICE + 100
+               ));
+          2:
+          send(follow_up(base, MSG_REPLACE, longint'($urandom_range(100, 1)), REFERENCE_PRICE - 100
+               ));
+          default: send(follow_up(base, MSG_NEW, 10, REFERENCE_PRICE));
         endcase
         sent++;
       end
@@ -1239,21 +1331,21 @@ package pbr_tb_tests_pkg;
       pbr_tb_frame original = recent[$urandom_range(recent.size()-1)];
       int unsigned kinds[] = '{2, 3, 3, 5, 6, 7};
       int unsigned kind = kinds[$urandom_range(kinds.size()-1)];
-      longint key = pbr_tb_model::order_key(original.port, original.coid());
-      longint quantity = $urandom_range(150, 1);
-      if (kind == RPT_FILL && env.model.orders.exists(key) && $urandom_range(1) == 0)
+      longint key = pbr_tb_model::order_key(original.port, original.client_order_id());
+      longint quantity = longint'($urandom_range(150, 1));
+      if (kind == REPORT_FILL && env.model.orders.exists(key) && $urandom_range(1) == 0)
         quantity = env.model.orders[key].open_quantity();
-      env.send_report(kind, original.port, original.coid(), 32'(quantity));
+      env.send_report(kind, original.port, original.client_order_id(), 32'(quantity));
     endfunction
 
     task body();
       int unsigned sent = 0;
       for (int a = 0; a < accounts_used; a++)
-        env.set_account_risk(a, 50_000 * REF_PRICE, 3000, 3000);
+        env.set_account_risk(a, 50_000 * REFERENCE_PRICE, 3000, 3000);
       env.wait_quiet(40);
       set_sinks();
       foreach (env.ports[p]) env.ports[p].back_to_back = 1;
-      env.rpt_driver.gap_percent = 0;
+      env.report_driver.gap_percent = 0;
       while (sent < orders) begin
         for (int p = 0; p < N_PORTS; p++) begin
           if (env.ports[p].queue.size() < 2 && sent < orders) burst(p, sent);
@@ -1264,8 +1356,8 @@ package pbr_tb_tests_pkg;
       end
       foreach (env.ports[p]) env.ports[p].back_to_back = 0;
       env.wait_quiet(100);
-      foreach (env.resp_monitors[p]) env.resp_monitors[p].sink.mode = READY_ALWAYS;
-      foreach (env.sess_monitors[s]) env.sess_monitors[s].sink.mode = READY_ALWAYS;
+      foreach (env.response_monitors[p]) env.response_monitors[p].sink.mode = READY_ALWAYS;
+      foreach (env.session_monitors[s]) env.session_monitors[s].sink.mode = READY_ALWAYS;
       env.audit_monitor.sink.mode = READY_ALWAYS;
       env.wait_quiet(64);
       for (int a = 0; a < accounts_used; a++) begin
@@ -1315,7 +1407,7 @@ package pbr_tb_tests_pkg;
           logic [63:0] key = groups[pair_key][k];
           if (index >= N_SYMBOLS) break;
           env.insert_symbol(key, index, 0, 0, 1);
-          if (env.model.sym_index.exists(key)) begin
+          if (env.model.symbol_index.exists(key)) begin
             present.push_back(key);
             index++;
             inserted++;
@@ -1340,7 +1432,7 @@ package pbr_tb_tests_pkg;
       join_none
       foreach (removed[k]) begin
         env.insert_symbol(removed[k], removed_index[k], 0, 0, 1);
-        if (env.model.sym_index.exists(removed[k])) present.push_back(removed[k]);
+        if (env.model.symbol_index.exists(removed[k])) present.push_back(removed[k]);
       end
       env.cycles(500);
       running = 0;
@@ -1368,7 +1460,7 @@ package pbr_tb_tests_pkg;
       while (refused.size() < 8 && attempts < 2 * N_PAIRS) begin
         logic [63:0] key = {"P", 24'($urandom()), 32'($urandom())};
         bit ok;
-        env.load_position_fast(1, key, 1 + (attempts % 5), ok);
+        env.load_position_fast(1, key, longint'(attempts) % 5 + 1, ok);
         attempts++;
         if (ok) loaded.push_back(key);
         else refused.push_back(key);
@@ -1383,11 +1475,11 @@ package pbr_tb_tests_pkg;
       // Symbols for the keys traded below
       for (int k = 0; k < 4 && k < refused.size(); k++) begin
         env.insert_symbol(refused[k], 20 + k);
-        env.send_reference(20 + k, REF_BPS, REF_PRICE);
+        env.send_reference(20 + k, REFERENCE_BPS, REFERENCE_PRICE);
       end
       for (int k = 0; k < 4 && k < loaded.size(); k++) begin
         env.insert_symbol(loaded[k], 30 + k);
-        env.send_reference(30 + k, REF_BPS, REF_PRICE);
+        env.send_reference(30 + k, REFERENCE_BPS, REFERENCE_PRICE);
       end
       env.wait_quiet(40);
 
@@ -1395,12 +1487,12 @@ package pbr_tb_tests_pkg;
       for (int k = 0; k < 4; k++) begin
         pbr_tb_frame frame;
         if (k < refused.size()) begin
-          frame = order(0, 0, 1, 0, SIDE_BUY, 10, (k == 0) ? 2 * REF_PRICE : REF_PRICE);
+          frame = order(0, 0, 1, 0, SIDE_BUY, 10, (k == 0) ? 2 * REFERENCE_PRICE : REFERENCE_PRICE);
           frame.beats[1] = refused[k];
           send_wait(frame);
         end
         if (k < loaded.size()) begin
-          frame = order(0, 0, 1, 0, SIDE_SELL, 10, REF_PRICE);
+          frame = order(0, 0, 1, 0, SIDE_SELL, 10, REFERENCE_PRICE);
           frame.beats[1] = loaded[k];
           send_wait(frame);
         end
@@ -1431,7 +1523,7 @@ package pbr_tb_tests_pkg;
           int unsigned session = (split && p % 2 == 1) ? 1 % N_SESSIONS : 0;
           if ($urandom_range(199) == 0) active[p] = $urandom_range(99) < active_percent;
           if ((active[p] || active_percent == 100) && env.ports[p].queue.size() < 2)
-            send(order(p, session, 1, 0, SIDE_BUY, 10, REF_PRICE));
+            send(order(p, session, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
         end
         env.cycles(1);
       end
@@ -1442,14 +1534,14 @@ package pbr_tb_tests_pkg;
       foreach (env.ports[p]) env.ports[p].back_to_back = 1;
 
       // Every port to session 0, which is throttled by its sink
-      env.sess_monitors[0].sink.mode = READY_RANDOM;
+      env.session_monitors[0].sink.mode = READY_RANDOM;
       load(3000, 100, 0);
 
       // Odd ports to another session, ports joining and leaving
-      foreach (env.sess_monitors[s]) env.sess_monitors[s].sink.mode = READY_STALLS;
+      foreach (env.session_monitors[s]) env.session_monitors[s].sink.mode = READY_STALLS;
       load(4000, 60, 1);
       foreach (env.ports[p]) env.ports[p].back_to_back = 0;
-      foreach (env.sess_monitors[s]) env.sess_monitors[s].sink.mode = READY_ALWAYS;
+      foreach (env.session_monitors[s]) env.session_monitors[s].sink.mode = READY_ALWAYS;
       env.wait_quiet(64);
 
       env.scoreboard.fairness_check();
@@ -1465,81 +1557,151 @@ package pbr_tb_tests_pkg;
   endclass
 
   // ---------------------------------------------------------------------------
-  // kill_pulse: kill pin pulses while an older pin record waits
+  // kill_pulse: every pin edge counted, with the audit stream stalled and not
   // ---------------------------------------------------------------------------
   class pbr_tb_test_kill_pulse extends pbr_tb_test;
     function new(pbr_tb_env env);
       super.new(env, "kill_pulse");
-      min_decisions = 10;
+      min_decisions = 200;
     endfunction
 
-    task probe();
-      send(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
-      env.cycles(40);
+    task probe(int unsigned port = 0);
+      send(order(port % N_PORTS, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
+    endtask
+
+    // An order well after the last edge must see the pin's level
+    task settled_probe();
+      env.cycles(20);
+      probe();
+      env.wait_quiet(40);
+    endtask
+
+    task pulse(int unsigned width);
+      env.set_kill_pin(1);
+      env.cycles(width);
+      env.set_kill_pin(0);
+    endtask
+
+    // Orders decided while the stream is held off fill its own entries, so
+    // that later records go to the reserved entries and to control. Orders
+    // still unanswered show that the decisions have stopped.
+    task stall_audit();
+      env.audit_monitor.sink.mode = READY_NEVER;
+      for (int k = 0; k < 48; k++) probe(k);
+      env.cycles(300);
+      if (AUDIT_EN && env.scoreboard.unanswered() == 0)
+        env.control_error("audit stall: every order was decided, so its entries never filled");
+    endtask
+
+    function void expect_pin_records(int unsigned records_before, int unsigned expected,
+                                     string phase);
+      int unsigned seen = env.scoreboard.pin_records - records_before;
+      if (AUDIT_EN && seen != expected)
+        env.control_error($sformatf("%s: %0d pin records, expected %0d", phase, seen, expected));
+    endfunction
+
+    task restart();
+      live.delete();
+      env.reset();
+      configure();
     endtask
 
     task body();
-      int unsigned expected_records = 0;
+      int unsigned records_before;
+      int unsigned edges;
       env.ports[0].gap_percent = 0;
-      env.audit_monitor.sink.mode = READY_NEVER;
-      env.cycles(20);
 
-      // Decision records fill the stalled stream's output first
-      repeat (4) probe();
+      // Pulses with the stream flowing
+      for (int width = 1; width <= 6; width++) begin
+        pulse(width);
+        env.cycles(40);
+        settled_probe();
+      end
 
-      // The first rise and fall take the stream's two reserved entries
+      // A stall of several hundred cycles. Two edges take the reserved
+      // entries, one record waits in control and one counts all the rest.
+      stall_audit();
+      records_before = env.scoreboard.pin_records;
+      edges = 0;
+      for (int k = 0; k < 60; k++) begin
+        pulse($urandom_range(9, 1));
+        edges += 2;
+        env.cycles($urandom_range(12, 1));
+        if (k % 10 == 0) probe();
+      end
       env.set_kill_pin(1);
-      env.cycles(30);
-      probe();
-      env.set_kill_pin(0);
-      env.cycles(30);
-      probe();
-      expected_records += 2;
-
-      // The next rise waits in control and its fall is held behind it
-      env.set_kill_pin(1);
-      env.cycles(30);
-      probe();
-      env.set_kill_pin(0);
-      env.cycles(30);
-      probe();
-      expected_records += 2;
-
-      // A pulse that begins and ends while every place is taken acts at
-      // once and leaves no record of its own
-      env.set_kill_pin(1, 0);
-      env.cycles(25);
-      probe();
-      env.set_kill_pin(0, 0);
-      env.cycles(30);
-      probe();
-      if (env.scoreboard.kill_records.size() != 0)
-        env.control_error("kill record seen while the audit stream was stalled");
-
+      edges++;
+      env.cycles(40);
       env.audit_monitor.sink.mode = READY_ALWAYS;
       env.wait_quiet(40);
+      expect_pin_records(records_before, 4, "long stall");
+      settled_probe();
+      env.set_kill_pin(0);
+      settled_probe();
 
-      // Pulses with the stream flowing are each recorded
-      for (int k = 0; k < 3; k++) begin
+      // Edges around the cycle in which the waiting record is taken: a
+      // single edge at each offset from the release, then an edge every cycle
+      for (int offset = 0; offset < 48; offset += (AUDIT_EN ? 1 : 12)) begin
+        stall_audit();
+        pulse(4);
+        env.cycles(4);
+        pulse(3);
+        env.cycles(4);
         env.set_kill_pin(1);
-        env.cycles(25);
-        probe();
+        env.cycles(30);
+        env.audit_monitor.sink.mode = READY_ALWAYS;
+        env.cycles(offset);
         env.set_kill_pin(0);
-        env.cycles(25);
-        probe();
-        expected_records += 2;
+        env.cycles(30);
+        env.wait_quiet(40);
+        settled_probe();
       end
-      env.wait_quiet(40);
-      if (AUDIT_EN && (!env.scoreboard.kill_records.exists(
-              AUDIT_SCOPE_PIN
-          ) || env.scoreboard.kill_records[AUDIT_SCOPE_PIN] != expected_records))
-        env.control_error($sformatf(
-                          "kill pin records: %0d, expected %0d",
-                          env.scoreboard.kill_records.exists(
-                              AUDIT_SCOPE_PIN
-                          ) ? env.scoreboard.kill_records[AUDIT_SCOPE_PIN] : 0,
-                          expected_records
-                          ));
+      for (int period = 1; period <= 3; period++) begin
+        stall_audit();
+        pulse(2);
+        env.cycles(2);
+        pulse(2);
+        env.cycles(30);
+        env.audit_monitor.sink.mode = READY_ALWAYS;
+        for (int k = 0; k < 40; k++) begin
+          pulse(period);
+          env.cycles(period);
+        end
+        env.wait_quiet(40);
+        settled_probe();
+      end
+
+      // Pin held high through reset gives one rising edge after it
+      env.set_kill_pin(1);
+      env.cycles(40);
+      records_before = env.scoreboard.pin_records;
+      restart();
+      expect_pin_records(records_before, 1, "pin high through reset");
+      settled_probe();
+      env.set_kill_pin(0);
+      settled_probe();
+
+      // A pulse in the first cycle after reset ends
+      live.delete();
+      env.reset();
+      env.set_kill_pin(1);
+      env.cycles(1);
+      env.set_kill_pin(0);
+      configure();
+      settled_probe();
+      pulse(1);
+      settled_probe();
+      if (AUDIT_EN)
+        $display(
+            "kill_pulse: %0d pin edges, %0d in %0d pin records, %0d of them merged, largest count %0d",
+            env.scoreboard.pin_edges_driven,
+            env.scoreboard.pin_edges_recorded,
+            env.scoreboard.pin_records,
+            env.scoreboard.pin_records_merged,
+            env.scoreboard.pin_count_max
+        );
+      if (AUDIT_EN && env.scoreboard.pin_records_merged == 0)
+        env.control_error("no pin record counted more than one edge");
     endtask
   endclass
 
@@ -1552,7 +1714,7 @@ package pbr_tb_tests_pkg;
       min_decisions = 13;
     endfunction
 
-    task probe(logic [63:0] key, longint price, int unsigned side = SIDE_BUY);
+    task probe(logic [63:0] key, longint price, logic [7:0] side = SIDE_BUY);
       pbr_tb_frame frame = order(0, 0, 1, 0, side, 10, price);
       frame.beats[1] = key;
       send_wait(frame);
@@ -1566,14 +1728,14 @@ package pbr_tb_tests_pkg;
       // Symbol C at index 5, halted, and another at index 6, restricted
       env.insert_symbol(held, 5);
       env.insert_symbol(restricted, 6);
-      env.send_reference(5, REF_BPS, REF_PRICE);
-      env.send_reference(6, REF_BPS, 2 * REF_PRICE);
+      env.send_reference(5, REFERENCE_BPS, REFERENCE_PRICE);
+      env.send_reference(6, REFERENCE_BPS, 2 * REFERENCE_PRICE);
       env.set_symbol_attr(5, 0, 0, 1);
       env.set_symbol_attr(6, 1, 0, 0);
       env.wait_quiet(40);
-      probe(held, REF_PRICE);
-      probe(held, 2 * REF_PRICE);
-      probe(restricted, 2 * REF_PRICE);
+      probe(held, REFERENCE_PRICE);
+      probe(held, 2 * REFERENCE_PRICE);
+      probe(restricted, 2 * REFERENCE_PRICE);
 
       // Inserts refused on index, key or both
       env.expect_symbol(SYM_INSERT, newcomer, 5, SYM_DUPLICATE);
@@ -1583,25 +1745,25 @@ package pbr_tb_tests_pkg;
       env.wait_quiet(40);
 
       // Both keep their reference and attributes
-      probe(held, REF_PRICE);
-      probe(held, 2 * REF_PRICE);
-      probe(held, REF_PRICE / 2);
-      probe(restricted, 2 * REF_PRICE);
-      probe(restricted, 3 * REF_PRICE);
-      probe(newcomer, REF_PRICE);
+      probe(held, REFERENCE_PRICE);
+      probe(held, 2 * REFERENCE_PRICE);
+      probe(held, REFERENCE_PRICE / 2);
+      probe(restricted, 2 * REFERENCE_PRICE);
+      probe(restricted, 3 * REFERENCE_PRICE);
+      probe(newcomer, REFERENCE_PRICE);
 
       // Released, C trades on its old reference
       env.set_symbol_attr(5, 0, 0, 0);
       env.wait_quiet(40);
-      probe(held, REF_PRICE);
-      probe(held, 2 * REF_PRICE);
+      probe(held, REFERENCE_PRICE);
+      probe(held, 2 * REFERENCE_PRICE);
 
       // The refused key fits at a free index, with nothing inherited
       env.insert_symbol(newcomer, 8);
-      probe(newcomer, REF_PRICE);
-      env.send_reference(8, REF_BPS, REF_PRICE);
+      probe(newcomer, REFERENCE_PRICE);
+      env.send_reference(8, REFERENCE_BPS, REFERENCE_PRICE);
       env.wait_quiet(40);
-      probe(newcomer, REF_PRICE);
+      probe(newcomer, REFERENCE_PRICE);
       env.check_account(1);
     endtask
   endclass
@@ -1616,45 +1778,46 @@ package pbr_tb_tests_pkg;
       min_reports   = 28;
     endfunction
 
-    task report(int unsigned kind, int unsigned port, logic [31:0] coid, logic [31:0] qty = 0);
-      env.send_report(kind, port, coid, qty);
+    task report(int unsigned kind, int unsigned port, logic [31:0] client_order_id,
+                logic [31:0] quantity = 0);
+      env.send_report(kind, port, client_order_id, quantity);
       env.wait_quiet(24);
     endtask
 
     task body();
-      pbr_tb_frame first = order(0, 0, 1, 0, SIDE_BUY, 100, REF_PRICE);
-      pbr_tb_frame second = order(0, 0, 1, 0, SIDE_SELL, 100, REF_PRICE);
-      pbr_tb_frame third = order(0, 0, 1, 0, SIDE_SHORT, 100, REF_PRICE);
+      pbr_tb_frame first = order(0, 0, 1, 0, SIDE_BUY, 100, REFERENCE_PRICE);
+      pbr_tb_frame second = order(0, 0, 1, 0, SIDE_SELL, 100, REFERENCE_PRICE);
+      pbr_tb_frame third = order(0, 0, 1, 0, SIDE_SHORT, 100, REFERENCE_PRICE);
 
       // Applied, in the life of one order
       send_wait(first);
-      report(RPT_ACK_NEW, 0, first.coid());
-      report(RPT_FILL, 0, first.coid(), 10);
-      report(RPT_ACK_REPLACE, 0, first.coid());
-      report(RPT_REJECT_CANCEL, 0, first.coid());
-      send_wait(follow_up(first, MSG_REPLACE, 150, REF_PRICE + 100));
-      report(RPT_ACK_REPLACE, 0, first.coid());
-      send_wait(follow_up(first, MSG_REPLACE, 120, REF_PRICE));
-      report(RPT_REJECT_REPLACE, 0, first.coid());
-      report(RPT_REJECT_REPLACE, 0, first.coid());
+      report(REPORT_ACK_NEW, 0, first.client_order_id());
+      report(REPORT_FILL, 0, first.client_order_id(), 10);
+      report(REPORT_ACK_REPLACE, 0, first.client_order_id());
+      report(REPORT_REJECT_CANCEL, 0, first.client_order_id());
+      send_wait(follow_up(first, MSG_REPLACE, 150, REFERENCE_PRICE + 100));
+      report(REPORT_ACK_REPLACE, 0, first.client_order_id());
+      send_wait(follow_up(first, MSG_REPLACE, 120, REFERENCE_PRICE));
+      report(REPORT_REJECT_REPLACE, 0, first.client_order_id());
+      report(REPORT_REJECT_REPLACE, 0, first.client_order_id());
       send_wait(follow_up(first, MSG_CANCEL, 0, 0));
-      report(RPT_REJECT_CANCEL, 0, first.coid());
-      report(RPT_CANCEL_CONFIRM, 0, first.coid());
+      report(REPORT_REJECT_CANCEL, 0, first.client_order_id());
+      report(REPORT_CANCEL_CONFIRM, 0, first.client_order_id());
       send_wait(second);
-      report(RPT_REJECT_NEW, 0, second.coid());
+      report(REPORT_REJECT_NEW, 0, second.client_order_id());
       send_wait(third);
-      report(RPT_FILL, 0, third.coid(), 101);
+      report(REPORT_FILL, 0, third.client_order_id(), 101);
       env.check_account(1);
       env.check_pair(1, key_of(0));
 
       // Unmatched and malformed, every type
       for (int kind = 1; kind <= 7; kind++) begin
         report(kind, 0, 32'hDEAD_0000 + kind, 5);
-        report(kind, N_PORTS, first.coid(), 5);
+        report(kind, N_PORTS, first.client_order_id(), 5);
       end
-      report(0, 0, first.coid());
-      report(12, 0, first.coid());
-      report(RPT_FILL, 0, first.coid(), 0);
+      report(0, 0, first.client_order_id());
+      report(12, 0, first.client_order_id());
+      report(REPORT_FILL, 0, first.client_order_id(), 0);
       env.check_account(1);
     endtask
   endclass
@@ -1675,11 +1838,11 @@ package pbr_tb_tests_pkg;
       env.ports[0].gap_percent = 0;
       env.wait_quiet(40);
       for (int k = 0; k < 60; k++) begin
-        env.send_reference(0, REF_BPS, REF_PRICE);
+        env.send_reference(0, REFERENCE_BPS, REFERENCE_PRICE);
         env.cycles($urandom_range(6));
-        send(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+        send(order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
         env.cycles($urandom_range(100, 80));
-        send(order(0, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+        send(order(0, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
         env.wait_quiet(30);
       end
       env.set_stale_limit(64'h4000_0000_0000_0000);
@@ -1699,7 +1862,7 @@ package pbr_tb_tests_pkg;
       env.set_stale_limit(64'h4000_0000_0000_0000);
       for (int s = 0; s < 2; s++) begin
         env.insert_symbol(key_of(s), s);
-        env.send_reference(s, REF_BPS, REF_PRICE);
+        env.send_reference(s, REFERENCE_BPS, REFERENCE_PRICE);
       end
       env.set_account_order(1, 100_000, wide_t'(1) << 80);
       env.set_account_risk(1, wide_t'(1) << 80, 64'd1 << 40, 64'd1 << 40);
@@ -1715,10 +1878,10 @@ package pbr_tb_tests_pkg;
         env.ports[p].abort = 1;
         env.ports[p].flush();
       end
-      env.ref_driver.abort = 1;
-      env.ref_driver.flush();
-      env.rpt_driver.abort = 1;
-      env.rpt_driver.flush();
+      env.reference_driver.abort = 1;
+      env.reference_driver.flush();
+      env.report_driver.abort = 1;
+      env.report_driver.flush();
       env.cycles(hold);
       env.scoreboard.reset();
       env.sys.rst_n <= 1'b1;
@@ -1728,44 +1891,46 @@ package pbr_tb_tests_pkg;
       repeat (cycles) begin
         foreach (env.ports[p])
         if (env.ports[p].queue.size() < 2)
-          send(order(
-               p, $urandom_range(N_SESSIONS - 1), 1, $urandom_range(1), SIDE_BUY, 10, REF_PRICE));
-        if (env.rpt_driver.reports.size() < 2)
-          env.send_report(RPT_FILL, $urandom_range(N_PORTS - 1), $urandom_range(40, 1), 1);
-        if ($urandom_range(39) == 0) env.send_reference(1, REF_BPS, REF_PRICE);
+          send(
+              order(
+              p, $urandom_range(N_SESSIONS - 1), 1, $urandom_range(1), SIDE_BUY, 10, REFERENCE_PRICE
+              ));
+        if (env.report_driver.reports.size() < 2)
+          env.send_report(REPORT_FILL, $urandom_range(N_PORTS - 1), $urandom_range(40, 1), 1);
+        if ($urandom_range(39) == 0) env.send_reference(1, REFERENCE_BPS, REFERENCE_PRICE);
         env.cycles(1);
       end
     endtask
 
     task body();
       foreach (env.ports[p]) env.ports[p].back_to_back = 1;
-      env.rpt_driver.gap_percent = 10;
-      env.ref_driver.gap_percent = 0;
+      env.report_driver.gap_percent = 10;
+      env.reference_driver.gap_percent = 0;
       for (int round = 0; round < 6; round++) begin
-        foreach (env.resp_monitors[p]) env.resp_monitors[p].sink.mode = READY_RANDOM;
-        foreach (env.sess_monitors[s]) env.sess_monitors[s].sink.mode = READY_RANDOM;
+        foreach (env.response_monitors[p]) env.response_monitors[p].sink.mode = READY_RANDOM;
+        foreach (env.session_monitors[s]) env.session_monitors[s].sink.mode = READY_RANDOM;
         env.audit_monitor.sink.mode = READY_RANDOM;
         traffic($urandom_range(600, 200));
 
         // Outputs held off for a few cycles, then reset lands in mid-frame
-        foreach (env.sess_monitors[s]) env.sess_monitors[s].sink.mode = READY_NEVER;
+        foreach (env.session_monitors[s]) env.session_monitors[s].sink.mode = READY_NEVER;
         env.audit_monitor.sink.mode = READY_NEVER;
         traffic($urandom_range(12, 3));
-        repeat (3) env.send_reference(1, REF_BPS, REF_PRICE);
-        do env.cycles(1); while (env.ref_driver.vif.valid !== 1'b1);
+        repeat (3) env.send_reference(1, REFERENCE_BPS, REFERENCE_PRICE);
+        do env.cycles(1); while (env.reference_driver.vif.valid !== 1'b1);
         reset_in_flight($urandom_range(6, 2));
         live.delete();
-        next_coid.delete();
-        foreach (env.resp_monitors[p]) env.resp_monitors[p].sink.mode = READY_ALWAYS;
-        foreach (env.sess_monitors[s]) env.sess_monitors[s].sink.mode = READY_ALWAYS;
+        next_client_order_id.delete();
+        foreach (env.response_monitors[p]) env.response_monitors[p].sink.mode = READY_ALWAYS;
+        foreach (env.session_monitors[s]) env.session_monitors[s].sink.mode = READY_ALWAYS;
         env.audit_monitor.sink.mode = READY_ALWAYS;
         env.wait_init();
         configure();
       end
       foreach (env.ports[p]) env.ports[p].back_to_back = 0;
-      env.rpt_driver.gap_percent = 50;
-      env.ref_driver.gap_percent = 50;
-      for (int k = 0; k < 40; k++) send(order(k % N_PORTS, 0, 1, 0, SIDE_BUY, 10, REF_PRICE));
+      env.report_driver.gap_percent = 50;
+      env.reference_driver.gap_percent = 50;
+      for (int k = 0; k < 40; k++) send(order(k % N_PORTS, 0, 1, 0, SIDE_BUY, 10, REFERENCE_PRICE));
     endtask
   endclass
 

@@ -405,395 +405,77 @@ module pbr_exposure
   // ---------------------------------------------------------------------------
   // Pair table
   // ---------------------------------------------------------------------------
-  // Write and view summary for the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic pair_we;
-  logic pair_freed;
-  logic pair_empty;
-  logic pair_target_free;
-  logic pair_hit_free;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   if (PAIR_LIMIT_EN) begin : g_pair
 
-    localparam int unsigned BANKS = 2;
-
-    typedef struct packed {
-      logic                    valid;
-      logic [ACCOUNT_W-1:0]    account;
-      logic [KEY_W-1:0]        sym_key;
-      logic signed [POS_W-1:0] position;
-      logic [POS_W-1:0]        open_buys;
-      logic [POS_W-1:0]        open_sells;
-    } entry_t;
-
-    localparam int unsigned ENTRY_W = $bits(entry_t);
-
-    // One op's view of its pair after forwarding
-    typedef struct packed {
-      logic                            hit;
-      logic                            bank;
-      logic [1:0]                      way;
-      logic signed [POS_W-1:0]         position;
-      logic [POS_W-1:0]                open_buys;
-      logic [POS_W-1:0]                open_sells;
-      wide_t                           worst_long;
-      wide_t                           worst_short;
-      logic [BANKS-1:0][PAIR_WAYS-1:0] free;
-    } view_t;
-
-    typedef struct packed {
-      logic                  we;
-      logic                  bank;
-      logic [1:0]            way;
-      logic [PAIR_BKT_W-1:0] bucket;
-      entry_t                entry;
-      wide_t                 worst_long;
-      wide_t                 worst_short;
-    } write_t;
-
-    // The bucket of a write is matched ahead, outside the merge
-    /* verilator lint_off UNUSEDSIGNAL */
-    function automatic view_t merge(input view_t current, input logic same_pair,
-                                    input logic [BANKS-1:0] same_bucket, input write_t write);
-      view_t result;
-      result = current;
-      if (write.we && same_pair) begin
-        result.hit         = write.entry.valid;
-        result.bank        = write.bank;
-        result.way         = write.way;
-        result.position    = write.entry.position;
-        result.open_buys   = write.entry.open_buys;
-        result.open_sells  = write.entry.open_sells;
-        result.worst_long  = write.worst_long;
-        result.worst_short = write.worst_short;
-      end
-      if (write.we && same_bucket[write.bank]) begin
-        result.free[write.bank][write.way] = ~write.entry.valid;
-      end
-      return result;
-    endfunction
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    // Bucket RAMs, one per bank and way. They are written one cycle after the
-    // commit from the last-write registers, because each data bit fans out to
-    // every macro row. A read in that cycle takes the write through a bypass.
-    logic   [PAIR_BKT_W-1:0] sweep_bucket;
-    logic                    sweep_pair;
-    write_t                  pair_write;
-    write_t                  last_write;
-    write_t                  bypass_write;
-    logic                    bypass_pair;
-    logic   [     BANKS-1:0] bypass_bucket;
-    entry_t                  rdata         [BANKS][PAIR_WAYS];
-
-    assign sweep_pair   = cfg.sweep & (32'(cfg.sweep_addr) < PAIR_BUCKETS);
-    assign sweep_bucket = PAIR_BKT_W'(cfg.sweep_addr);
+    logic release_q;
 
     always_ff @(posedge clk) begin
-      bypass_write <= last_write;
-      bypass_pair      <= (ctx[FIRST].account == last_write.entry.account) &
-          (ctx[FIRST].sym_key == last_write.entry.sym_key);
-      bypass_bucket[0] <= ctx[FIRST].pair0 == last_write.bucket;
-      bypass_bucket[1] <= ctx[FIRST].pair1 == last_write.bucket;
+      release_q <= cost.release_valid;
     end
 
-    for (genvar b = 0; b < BANKS; b++) begin : g_bank
-      for (genvar w = 0; w < PAIR_WAYS; w++) begin : g_way
-        logic way_we;
-
-        assign way_we = last_write.we & (last_write.bank == 1'(b)) & (last_write.way == 2'(w));
-
-        pbr_ram_1r1w #(
-            .DEPTH(PAIR_BUCKETS),
-            .WIDTH(ENTRY_W)
-        ) u_way (
-            .clk  (clk),
-            .we   (sweep_pair | way_we),
-            .waddr(sweep_pair ? sweep_bucket : last_write.bucket),
-            .wdata(sweep_pair ? ENTRY_W'(0) : last_write.entry),
-            .re   (ctx[FIRST].active),
-            .raddr(b == 0 ? ctx[FIRST].pair0 : ctx[FIRST].pair1),
-            .rdata(rdata[b][w])
-        );
-      end
-    end
-
-    // Tag compare at c5
-    view_t                            from_ram;
-    wide_t                            ram_worst_long;
-    // The low bit only carries in
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic  [ WIDE_W:0]                ram_worst_short;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    logic                             hit_found;
-    logic                             hit_bank;
-    logic  [      1:0]                hit_way;
-    wide_t                            hit_position;
-    wide_t                            hit_open_buys;
-    wide_t                            hit_open_sells;
-    logic  [BANKS-1:0][PAIR_WAYS-1:0] ram_free;
+    pbr_pair_if pair_bus ();
 
     always_comb begin
-      hit_found      = 1'b0;
-      hit_bank       = 1'b0;
-      hit_way        = '0;
-      hit_position   = '0;
-      hit_open_buys  = '0;
-      hit_open_sells = '0;
-      for (int b = 0; b < BANKS; b++) begin
-        for (int w = 0; w < PAIR_WAYS; w++) begin
-          ram_free[b][w] = ~rdata[b][w].valid;
-          if (rdata[b][w].valid && rdata[b][w].account == ctx[FIRST+1].account &&
-              rdata[b][w].sym_key == ctx[FIRST+1].sym_key) begin
-            hit_found      = 1'b1;
-            hit_bank       = 1'(b);
-            hit_way        = 2'(w);
-            hit_position   = wide_t'(rdata[b][w].position);
-            hit_open_buys  = wide_t'({1'b0, rdata[b][w].open_buys});
-            hit_open_sells = wide_t'({1'b0, rdata[b][w].open_sells});
-          end
-        end
-      end
-    end
-
-    // Worst cases on prefix adders, because they follow the tag compare. The
-    // short side adds the inverted position, with the carry in entering
-    // through a low bit set in both operands.
-    pbr_prefix_adder #(
-        .WIDTH(WIDE_W)
-    ) u_ram_worst_long (
-        .a  (hit_position),
-        .b  (hit_open_buys),
-        .sum(ram_worst_long)
-    );
-
-    pbr_prefix_adder #(
-        .WIDTH(WIDE_W + 1)
-    ) u_ram_worst_short (
-        .a  ({hit_open_sells, 1'b1}),
-        .b  ({~hit_position, 1'b1}),
-        .sum(ram_worst_short)
-    );
-
-    always_comb begin
-      from_ram.hit         = hit_found;
-      from_ram.bank        = hit_bank;
-      from_ram.way         = hit_way;
-      from_ram.position    = POS_W'(hit_position);
-      from_ram.open_buys   = POS_W'(hit_open_buys);
-      from_ram.open_sells  = POS_W'(hit_open_sells);
-      from_ram.worst_long  = ram_worst_long;
-      from_ram.worst_short = ram_worst_short[WIDE_W:1];
-      from_ram.free        = ram_free;
-    end
-
-    // The write that the RAM missed at c4 comes first
-    view_t from_bypass;
-
-    assign from_bypass = merge(from_ram, bypass_pair, bypass_bucket, bypass_write);
-
-    // Forwarding, one write merged per stage
-    view_t seen  [FIRST+1:LAST];
-    view_t view_q[FIRST+2:LAST];
-
-    always_comb begin
+      pair_bus.lookup         = active[FIRST];
+      pair_bus.lookup_account = ctx[FIRST].account;
+      pair_bus.lookup_sym_key = ctx[FIRST].sym_key;
+      pair_bus.lookup_bucket0 = ctx[FIRST].pair0;
+      pair_bus.lookup_bucket1 = ctx[FIRST].pair1;
+      pair_bus.tag_valid      = active[FIRST+1];
+      pair_bus.tag_account    = ctx[FIRST+1].account;
+      pair_bus.tag_sym_key    = ctx[FIRST+1].sym_key;
       for (int s = FIRST + 1; s <= LAST; s++) begin
-        seen[s] = merge((s == FIRST + 1) ? from_bypass : view_q[s], pair_match[s], bucket_match[s],
-                        last_write);
+        pair_bus.same_pair[s]   = pair_match[s];
+        pair_bus.same_bucket[s] = bucket_match[s];
       end
+      pair_bus.op_active      = active[LAST];
+      pair_bus.op_account     = ctx[LAST].account;
+      pair_bus.op_sym_key     = ctx[LAST].sym_key;
+      pair_bus.op_bucket0     = ctx[LAST].pair0;
+      pair_bus.op_bucket1     = ctx[LAST].pair1;
+      pair_bus.op_buy         = ctx[LAST].buy;
+      pair_bus.op_load        = ctx[LAST].ctl == CTL_LOAD_POSITION;
+      pair_bus.op_position    = ctx[LAST].position;
+      pair_bus.op_release     = release_q & ctx[LAST].in_range;
+      pair_bus.commit         = commit;
+      pair_bus.check          = check_q;
+      pair_bus.need_pair      = need_pair_q;
+      pair_bus.quantity_any   = dq_any_q;
+      pair_bus.long_bound     = long_bound_q;
+      pair_bus.short_bound    = short_bound_q;
+      pair_bus.delta_position = delta_position_q;
+      pair_bus.delta_buys     = delta_buys_q;
+      pair_bus.delta_sells    = delta_sells_q;
+      pair_bus.delta_long     = delta_long_q;
+      pair_bus.delta_short    = delta_short_q;
     end
 
-    always_ff @(posedge clk) begin
-      for (int s = FIRST + 2; s <= LAST; s++) view_q[s] <= seen[s-1];
-    end
+    pbr_pair_table u_pair_table (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .bus  (pair_bus),
+        .cfg  (cfg)
+    );
 
-    // Checks and allocation at c8
-    view_t        view;
-    logic         any_free;
-    logic         free_bank;
-    logic   [1:0] free_way;
-    logic         load;
-    logic         allocate;
-    entry_t       updated;
-    wide_t        updated_long;
-    wide_t        updated_short;
-
-    assign view     = seen[LAST];
-    assign any_free = |view.free;
-    assign load     = ctx[LAST].ctl == CTL_LOAD_POSITION;
-
-    always_comb begin
-      free_bank = 1'b0;
-      free_way  = '0;
-      for (int b = BANKS - 1; b >= 0; b--) begin
-        for (int w = PAIR_WAYS - 1; w >= 0; w--) begin
-          if (view.free[b][w]) begin
-            free_bank = 1'(b);
-            free_way  = 2'(w);
-          end
-        end
-      end
-    end
-
-    // Position compares run on both candidates and are kept apart, because
-    // synthesis otherwise moves the forwarding select ahead of one shared
-    // compare and puts the high-fanout match at the head of the commit path.
-    logic use_last_pair;
-    (* keep *)logic long_over_stage;
-    (* keep *)logic long_over_last;
-    (* keep *)logic short_over_stage;
-    (* keep *)logic short_over_last;
-    logic long_over;
-    logic short_over;
-
-    assign use_last_pair    = last_write.we & pair_match[LAST];
-    assign long_over_stage  = view_q[LAST].worst_long > long_bound_q;
-    assign long_over_last   = last_write.worst_long > long_bound_q;
-    assign short_over_stage = view_q[LAST].worst_short > short_bound_q;
-    assign short_over_last  = last_write.worst_short > short_bound_q;
-    assign long_over        = use_last_pair ? long_over_last : long_over_stage;
-    assign short_over       = use_last_pair ? short_over_last : short_over_stage;
-    assign long_fail        = check_q & dq_any_q & ctx[LAST].buy & long_over;
-    assign short_fail       = check_q & dq_any_q & ~ctx[LAST].buy & short_over;
-    assign pair_full        = active[LAST] & need_pair_q & ~view.hit & ~any_free;
-    assign allocate         = (need_pair_q | load) & ~view.hit & any_free;
-
-    // Entry after the op, with and without its commit
-    entry_t changed;
-    wide_t  changed_long;
-    wide_t  changed_short;
-    logic   changed_empty;
-    logic   view_empty;
-
-    // The sums follow the forwarding select in the commit cycle, so they are
-    // parallel-prefix adders written out by hand. Synthesis builds the plain
-    // operator here as a ripple chain, which misses the clock.
-    function automatic wide_t prefix_sum(input wide_t a, input wide_t b, input logic carry_in);
-      wide_t group_generate;
-      wide_t group_propagate;
-      wide_t carry;
-      group_generate    = a & b;
-      group_propagate   = a ^ b;
-      group_generate[0] = group_generate[0] | (group_propagate[0] & carry_in);
-      for (int span = 1; span < WIDE_W; span = span * 2) begin
-        for (int i = WIDE_W - 1; i >= span; i--) begin
-          group_generate[i]  = group_generate[i] | (group_propagate[i] & group_generate[i-span]);
-          group_propagate[i] = group_propagate[i] & group_propagate[i-span];
-        end
-      end
-      carry = {group_generate[WIDE_W-2:0], carry_in};
-      return (a ^ b) ^ carry;
-    endfunction
-
-    wide_t position_wide;
-    wide_t buys_wide;
-    wide_t sells_wide;
-    wide_t load_wide;
-
-    always_comb begin
-      position_wide   = wide_t'(view.position);
-      buys_wide       = wide_t'({1'b0, view.open_buys});
-      sells_wide      = wide_t'({1'b0, view.open_sells});
-      load_wide       = wide_t'(ctx[LAST].position);
-      changed.valid   = 1'b1;
-      changed.account = ctx[LAST].account;
-      changed.sym_key = ctx[LAST].sym_key;
-      if (load) begin
-        changed.position   = ctx[LAST].position;
-        changed.open_buys  = view.open_buys;
-        changed.open_sells = view.open_sells;
-        changed_long       = prefix_sum(load_wide, buys_wide, 1'b0);
-        changed_short      = prefix_sum(sells_wide, ~load_wide, 1'b1);
-      end else begin
-        changed.position = POS_W'(prefix_sum(position_wide, wide_t'(delta_position_q), 1'b0));
-        changed.open_buys = POS_W'(prefix_sum(buys_wide, wide_t'(delta_buys_q), 1'b0));
-        changed.open_sells = POS_W'(prefix_sum(sells_wide, wide_t'(delta_sells_q), 1'b0));
-        changed_long = prefix_sum(view.worst_long, delta_long_q, 1'b0);
-        changed_short = prefix_sum(view.worst_short, delta_short_q, 1'b0);
-      end
-    end
-
-    assign changed_empty = (changed.position == '0) & (changed.open_buys == '0) &
-        (changed.open_sells == '0);
-    assign view_empty = (view.position == '0) & (view.open_buys == '0) & (view.open_sells == '0);
-
-    // An entry is freed at write-back once it is empty
-    always_comb begin
-      if (commit) begin
-        updated       = changed;
-        updated.valid = ~changed_empty;
-        updated_long  = changed_long;
-        updated_short = changed_short;
-      end else begin
-        updated.valid      = ~view_empty;
-        updated.account    = ctx[LAST].account;
-        updated.sym_key    = ctx[LAST].sym_key;
-        updated.position   = view.position;
-        updated.open_buys  = view.open_buys;
-        updated.open_sells = view.open_sells;
-        updated_long       = view.worst_long;
-        updated_short      = view.worst_short;
-      end
-    end
-
-    always_comb begin
-      pair_write.we          = active[LAST] & (view.hit | (allocate & commit));
-      pair_write.bank        = view.hit ? view.bank : free_bank;
-      pair_write.way         = view.hit ? view.way : free_way;
-      pair_write.bucket      = pair_write.bank ? ctx[LAST].pair1 : ctx[LAST].pair0;
-      pair_write.entry       = updated;
-      pair_write.worst_long  = updated_long;
-      pair_write.worst_short = updated_short;
-    end
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        last_write.we <= 1'b0;
-      end else begin
-        last_write.we <= pair_write.we;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      last_write.bank        <= pair_write.bank;
-      last_write.bucket      <= pair_write.bucket;
-      last_write.way         <= pair_write.way;
-      last_write.entry       <= pair_write.entry;
-      last_write.worst_long  <= pair_write.worst_long;
-      last_write.worst_short <= pair_write.worst_short;
-    end
-
-    assign pair_we = pair_write.we;
-    assign pair_freed = ~updated.valid;
-    assign pair_empty       = (updated.position == '0) & (updated.open_buys == '0) &
-        (updated.open_sells == '0);
-    assign pair_target_free = view.free[pair_write.bank][pair_write.way];
-    assign pair_hit_free = view.hit & view.free[view.bank][view.way];
-
-    assign pair_found = view.hit;
-    assign pair_position = view.position;
-    assign pair_open_buys = view.open_buys;
-    assign pair_open_sells = view.open_sells;
-    assign load_ok = view.hit | any_free;
+    assign long_fail       = pair_bus.long_fail;
+    assign short_fail      = pair_bus.short_fail;
+    assign pair_full       = pair_bus.full;
+    assign pair_found      = pair_bus.found;
+    assign pair_position   = pair_bus.position;
+    assign pair_open_buys  = pair_bus.open_buys;
+    assign pair_open_sells = pair_bus.open_sells;
+    assign load_ok         = pair_bus.load_ok;
 
   end else begin : g_no_pair
 
-    assign pair_we          = 1'b0;
-    assign pair_freed       = 1'b0;
-    assign pair_empty       = 1'b1;
-    assign pair_target_free = 1'b0;
-    assign pair_hit_free    = 1'b0;
-
-    assign long_fail        = 1'b0;
-    assign short_fail       = 1'b0;
-    assign pair_full        = 1'b0;
-    assign pair_found       = 1'b0;
-    assign pair_position    = '0;
-    assign pair_open_buys   = '0;
-    assign pair_open_sells  = '0;
-    assign load_ok          = 1'b0;
+    assign long_fail       = 1'b0;
+    assign short_fail      = 1'b0;
+    assign pair_full       = 1'b0;
+    assign pair_found      = 1'b0;
+    assign pair_position   = '0;
+    assign pair_open_buys  = '0;
+    assign pair_open_sells = '0;
+    assign load_ok         = 1'b0;
 
   end
 

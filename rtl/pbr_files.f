@@ -2,6 +2,7 @@ rtl/pbr_hash_pkg.sv
 rtl/pbr_pkg.sv
 rtl/pbr_chan_if.sv
 rtl/pbr_cfg_if.sv
+rtl/pbr_pair_if.sv
 rtl/pbr_eb2.sv
 rtl/pbr_fifo.sv
 rtl/pbr_ram_1r1w.sv
@@ -17,6 +18,8 @@ rtl/pbr_mult_pipe.sv
 rtl/pbr_divisibility.sv
 rtl/pbr_reference.sv
 rtl/pbr_static_check.sv
+rtl/pbr_pair_pkg.sv
+rtl/pbr_pair_table.sv
 rtl/pbr_exposure.sv
 rtl/pbr_throttle.sv
 rtl/pbr_book_pkg.sv

@@ -27,13 +27,7 @@ module pbr_commit_group_checker
     input logic                  release_valid,
     input logic [NOTIONAL_W-1:0] release_notional,
     input logic [NOTIONAL_W-1:0] reserved,
-    input logic [NOTIONAL_W-1:0] reserved_next,
-    input logic                  pair_we,
-    input logic                  pair_freed,
-    input logic                  pair_empty,
-    input logic                  pair_hit,
-    input logic                  pair_target_free,
-    input logic                  pair_hit_free
+    input logic [NOTIONAL_W-1:0] reserved_next
 );
 
   // Pipeline channels never stall
@@ -75,17 +69,6 @@ module pbr_commit_group_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       account_we && release_valid |-> release_notional <= reserved);
 
-  // Pair entries are freed only when empty
-  a_free_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) pair_we && pair_freed |-> pair_empty);
-
-  // Forwarded pair view stays consistent
-  a_hit_occupied :
-  assert property (@(posedge clk) disable iff (!rst_n) !pair_hit_free);
-
-  a_allocate_free :
-  assert property (@(posedge clk) disable iff (!rst_n) pair_we && !pair_hit |-> pair_target_free);
-
 endmodule
 
 bind pbr_commit_group pbr_commit_group_checker u_pbr_commit_group_checker (
@@ -111,11 +94,5 @@ bind pbr_commit_group pbr_commit_group_checker u_pbr_commit_group_checker (
     .release_valid   (cost_q.release_valid),
     .release_notional(cost_q.release_notional),
     .reserved        (u_exposure.reserved),
-    .reserved_next   (u_exposure.reserved_next),
-    .pair_we         (u_exposure.pair_we),
-    .pair_freed      (u_exposure.pair_freed),
-    .pair_empty      (u_exposure.pair_empty),
-    .pair_hit        (u_exposure.pair_found),
-    .pair_target_free(u_exposure.pair_target_free),
-    .pair_hit_free   (u_exposure.pair_hit_free)
+    .reserved_next   (u_exposure.reserved_next)
 );

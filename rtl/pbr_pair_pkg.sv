@@ -1,0 +1,51 @@
+// =============================================================================
+// pbr_pair_pkg.sv : pair table records
+// =============================================================================
+
+package pbr_pair_pkg;
+
+  import pbr_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Records
+  // ---------------------------------------------------------------------------
+  localparam int unsigned WIDE_W = POS_W + 2;
+  localparam int unsigned BANKS = 2;
+
+  typedef logic signed [WIDE_W-1:0] wide_t;
+
+  typedef struct packed {
+    logic                    valid;
+    logic [ACCOUNT_W-1:0]    account;
+    logic [KEY_W-1:0]        sym_key;
+    logic signed [POS_W-1:0] position;
+    logic [POS_W-1:0]        open_buys;
+    logic [POS_W-1:0]        open_sells;
+  } entry_t;
+
+  localparam int unsigned ENTRY_W = $bits(entry_t);
+
+  // One op's view of its pair after forwarding
+  typedef struct packed {
+    logic                            hit;
+    logic                            bank;
+    logic [1:0]                      way;
+    logic signed [POS_W-1:0]         position;
+    logic [POS_W-1:0]                open_buys;
+    logic [POS_W-1:0]                open_sells;
+    wide_t                           worst_long;
+    wide_t                           worst_short;
+    logic [BANKS-1:0][PAIR_WAYS-1:0] free;
+  } view_t;
+
+  typedef struct packed {
+    logic                  we;
+    logic                  bank;
+    logic [1:0]            way;
+    logic [PAIR_BKT_W-1:0] bucket;
+    entry_t                entry;
+    wide_t                 worst_long;
+    wide_t                 worst_short;
+  } write_t;
+
+endpackage

@@ -234,45 +234,94 @@ module pbr_pair_table
   // ---------------------------------------------------------------------------
   // Entry after the op, with and without its commit
   // ---------------------------------------------------------------------------
-  entry_t changed;
-  wide_t  changed_long;
-  wide_t  changed_short;
-  logic   changed_empty;
-  logic   view_empty;
-  entry_t updated;
-  wide_t  updated_long;
-  wide_t  updated_short;
+  entry_t             changed;
+  wide_t              changed_long;
+  wide_t              changed_short;
+  logic               changed_empty;
+  logic               view_empty;
+  entry_t             updated;
+  wide_t              updated_long;
+  wide_t              updated_short;
 
-  // The sums follow the forwarding select in the commit cycle, so they are
-  // parallel-prefix adders written out by hand. Synthesis builds the plain
-  // operator here as a ripple chain, which misses the clock.
-  function automatic wide_t prefix_sum(input wide_t a, input wide_t b, input logic carry_in);
-    wide_t group_generate;
-    wide_t group_propagate;
-    wide_t carry;
-    group_generate    = a & b;
-    group_propagate   = a ^ b;
-    group_generate[0] = group_generate[0] | (group_propagate[0] & carry_in);
-    for (int span = 1; span < WIDE_W; span = span * 2) begin
-      for (int i = WIDE_W - 1; i >= span; i--) begin
-        group_generate[i]  = group_generate[i] | (group_propagate[i] & group_generate[i-span]);
-        group_propagate[i] = group_propagate[i] & group_propagate[i-span];
-      end
-    end
-    carry = {group_generate[WIDE_W-2:0], carry_in};
-    return (a ^ b) ^ carry;
-  endfunction
+  // The sums follow the forwarding select in the commit cycle, so they run
+  // on prefix adders. Synthesis builds the plain operator here as a ripple
+  // chain, which misses the clock. Every sum is formed and the load select
+  // comes after, to keep it off the adder inputs.
+  wide_t              load_wide;
+  wide_t              buys_wide;
+  wide_t              sells_wide;
+  wide_t              load_long;
+  // The low bit only carries in
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic   [ WIDE_W:0] load_short;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wide_t              moved_long;
+  wide_t              moved_short;
+  logic   [POS_W-1:0] moved_position;
+  logic   [POS_W-1:0] moved_buys;
+  logic   [POS_W-1:0] moved_sells;
 
-  wide_t position_wide;
-  wide_t buys_wide;
-  wide_t sells_wide;
-  wide_t load_wide;
+  assign load_wide  = wide_t'(bus.op_position);
+  assign buys_wide  = wide_t'({1'b0, view.open_buys});
+  assign sells_wide = wide_t'({1'b0, view.open_sells});
+
+  pbr_prefix_adder #(
+      .WIDTH(WIDE_W)
+  ) u_load_long (
+      .a  (load_wide),
+      .b  (buys_wide),
+      .sum(load_long)
+  );
+
+  pbr_prefix_adder #(
+      .WIDTH(WIDE_W + 1)
+  ) u_load_short (
+      .a  ({sells_wide, 1'b1}),
+      .b  ({~load_wide, 1'b1}),
+      .sum(load_short)
+  );
+
+  pbr_prefix_adder #(
+      .WIDTH(WIDE_W)
+  ) u_moved_long (
+      .a  (view.worst_long),
+      .b  (bus.delta_long),
+      .sum(moved_long)
+  );
+
+  pbr_prefix_adder #(
+      .WIDTH(WIDE_W)
+  ) u_moved_short (
+      .a  (view.worst_short),
+      .b  (bus.delta_short),
+      .sum(moved_short)
+  );
+
+  pbr_prefix_adder #(
+      .WIDTH(POS_W)
+  ) u_moved_position (
+      .a  (view.position),
+      .b  (bus.delta_position),
+      .sum(moved_position)
+  );
+
+  pbr_prefix_adder #(
+      .WIDTH(POS_W)
+  ) u_moved_buys (
+      .a  (view.open_buys),
+      .b  (bus.delta_buys),
+      .sum(moved_buys)
+  );
+
+  pbr_prefix_adder #(
+      .WIDTH(POS_W)
+  ) u_moved_sells (
+      .a  (view.open_sells),
+      .b  (bus.delta_sells),
+      .sum(moved_sells)
+  );
 
   always_comb begin
-    position_wide   = wide_t'(view.position);
-    buys_wide       = wide_t'({1'b0, view.open_buys});
-    sells_wide      = wide_t'({1'b0, view.open_sells});
-    load_wide       = wide_t'(bus.op_position);
     changed.valid   = 1'b1;
     changed.account = bus.op_account;
     changed.sym_key = bus.op_sym_key;
@@ -280,14 +329,14 @@ module pbr_pair_table
       changed.position   = bus.op_position;
       changed.open_buys  = view.open_buys;
       changed.open_sells = view.open_sells;
-      changed_long       = prefix_sum(load_wide, buys_wide, 1'b0);
-      changed_short      = prefix_sum(sells_wide, ~load_wide, 1'b1);
+      changed_long       = load_long;
+      changed_short      = load_short[WIDE_W:1];
     end else begin
-      changed.position = POS_W'(prefix_sum(position_wide, wide_t'(bus.delta_position), 1'b0));
-      changed.open_buys = POS_W'(prefix_sum(buys_wide, wide_t'(bus.delta_buys), 1'b0));
-      changed.open_sells = POS_W'(prefix_sum(sells_wide, wide_t'(bus.delta_sells), 1'b0));
-      changed_long = prefix_sum(view.worst_long, bus.delta_long, 1'b0);
-      changed_short = prefix_sum(view.worst_short, bus.delta_short, 1'b0);
+      changed.position   = moved_position;
+      changed.open_buys  = moved_buys;
+      changed.open_sells = moved_sells;
+      changed_long       = moved_long;
+      changed_short      = moved_short;
     end
   end
 

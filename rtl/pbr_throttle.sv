@@ -216,7 +216,10 @@ module pbr_throttle
   logic [   BUCKETS-1:0][          31:0] tolerance_early;
   logic [   BUCKETS-1:0][    TIME_W-1:0] interval_early;
   logic [   BUCKETS-1:0][   SHIFT_W-1:0] shift_early;
+  // Message buckets read no low reach
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [   BUCKETS-1:0][    COST_W-1:0] reach_low_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [   BUCKETS-1:0][    HIGH_W-1:0] reach_high_q;
   logic [   BUCKETS-1:0][    HIGH_W-1:0] reach_high_less_q;
   logic [NOW_HIGH_W-1:0]                 now_high_more_q;
@@ -282,31 +285,6 @@ module pbr_throttle
     end
   end
 
-  // Parallel-prefix 32-bit sum with carry in. It is written out by hand
-  // because synthesis builds the plain operator on these late paths as a
-  // ripple chain, which misses the clock.
-  function automatic logic [COST_W:0] prefix_add(input logic [COST_W-1:0] a,
-                                                 input logic [COST_W-1:0] b, input logic carry_in);
-    logic [COST_W-1:0] generate_bits;
-    logic [COST_W-1:0] propagate_bits;
-    logic [COST_W-1:0] group_generate;
-    logic [COST_W-1:0] group_propagate;
-    logic [  COST_W:0] carry;
-    generate_bits = a & b;
-    propagate_bits = a ^ b;
-    group_generate = generate_bits;
-    group_propagate = propagate_bits;
-    group_generate[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
-    for (int span = 1; span < COST_W; span = span * 2) begin
-      for (int i = COST_W - 1; i >= span; i--) begin
-        group_generate[i]  = group_generate[i] | (group_propagate[i] & group_generate[i-span]);
-        group_propagate[i] = group_propagate[i] & group_propagate[i-span];
-      end
-    end
-    carry = {group_generate, carry_in};
-    return {carry[COST_W], propagate_bits ^ carry[COST_W-1:0]};
-  endfunction
-
   // Low cost bits of c >> S from the one-hot shift select
   function automatic logic [COST_W-1:0] shifted_cost(input logic [NOTIONAL_W-1:0] notional,
                                                      input logic [NOTIONAL_W-1:0] select);
@@ -319,6 +297,15 @@ module pbr_throttle
     end
     return result;
   endfunction
+
+  // Notional bounds and sums on prefix adders, because the cost arrives
+  // late. The subtract adds the inverted cost, with the carry in entering
+  // through a low bit set in both operands, and a zero top bit catches the
+  // carry out. Message buckets have no adders.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [BUCKETS-1:0][ COST_W+1:0] low_difference;
+  logic [BUCKETS-1:0][   COST_W:0] low_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic [BUCKETS-1:0]              enable;
   logic [BUCKETS-1:0][ COST_W-1:0] bucket_cost;
@@ -352,18 +339,38 @@ module pbr_throttle
         (bucket_cost[ACCOUNT_NOTIONAL] <= account_params_q[LAST-1].notional_tolerance);
     for (int b = 0; b < BUCKETS; b++) begin
       if (b == SESSION_NOTIONAL || b == ACCOUNT_NOTIONAL) begin
-        logic [COST_W:0] low_difference;
-        logic [COST_W:0] low_sum;
-        low_difference = prefix_add(reach_low_q[b], ~bucket_cost[b], 1'b1);
-        low_sum = prefix_add(ctx[LAST-1].now[COST_W-1:0], bucket_cost[b], 1'b0);
         bound[b] = {
-          low_difference[COST_W] ? reach_high_q[b] : reach_high_less_q[b],
-          low_difference[COST_W-1:0]
+          low_difference[b][COST_W+1] ? reach_high_q[b] : reach_high_less_q[b],
+          low_difference[b][COST_W:1]
         };
         now_plus_cost[b] = {
-          low_sum[COST_W] ? now_high_more_q : ctx[LAST-1].now[TIME_W-1:COST_W], low_sum[COST_W-1:0]
+          low_sum[b][COST_W] ? now_high_more_q : ctx[LAST-1].now[TIME_W-1:COST_W],
+          low_sum[b][COST_W-1:0]
         };
       end
+    end
+  end
+
+  for (genvar b = 0; b < BUCKETS; b++) begin : g_notional
+    if (b == SESSION_NOTIONAL || b == ACCOUNT_NOTIONAL) begin : g_adders
+      pbr_prefix_adder #(
+          .WIDTH(COST_W + 2)
+      ) u_bound (
+          .a  ({1'b0, reach_low_q[b], 1'b1}),
+          .b  ({1'b0, ~bucket_cost[b], 1'b1}),
+          .sum(low_difference[b])
+      );
+
+      pbr_prefix_adder #(
+          .WIDTH(COST_W + 1)
+      ) u_now_plus (
+          .a  ({1'b0, ctx[LAST-1].now[COST_W-1:0]}),
+          .b  ({1'b0, bucket_cost[b]}),
+          .sum(low_sum[b])
+      );
+    end else begin : g_none
+      assign low_difference[b] = '0;
+      assign low_sum[b]        = '0;
     end
   end
 
@@ -516,23 +523,6 @@ module pbr_throttle
   endfunction
 
 
-  // Costs fit 32 bits, so the sum is a 32-bit add and a select of the
-  // incremented high word.
-  function automatic logic [TIME_W-1:0] gcra_next(
-      input logic [TIME_W-1:0] time_value, input logic [TIME_W-1:0] now,
-      input logic [COST_W-1:0] step, input logic [TIME_W-1:0] now_plus_step);
-    logic [COST_W:0] low;
-    // The carry out of bit 63 is dropped, the TAT wraps modulo 2^64
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [COST_W:0] high_more;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic [NOW_HIGH_W-1:0] high;
-    low       = prefix_add(time_value[COST_W-1:0], step, 1'b0);
-    high_more = prefix_add(time_value[TIME_W-1:COST_W], '0, 1'b1);
-    high      = low[COST_W] ? high_more[COST_W-1:0] : time_value[TIME_W-1:COST_W];
-    return at_most(time_value, now) ? now_plus_step : {high, low[COST_W-1:0]};
-  endfunction
-
   always_comb begin
     tat_stage[SESSION_MESSAGE]  = session_tat_q[MESSAGE];
     tat_stage[SESSION_NOTIONAL] = session_tat_q[NOTIONAL];
@@ -558,14 +548,56 @@ module pbr_throttle
     end
   end
 
+  // Costs fit 32 bits, so each advance is a 32-bit add and a select of the
+  // incremented high word. The carry out of bit 63 is dropped, and the TAT
+  // wraps modulo 2^64.
+  logic [BUCKETS-1:0][TIME_W-1:0] next_stage;
+  logic [BUCKETS-1:0][TIME_W-1:0] next_last;
+
+  for (genvar b = 0; b < BUCKETS; b++) begin : g_advance
+    for (genvar candidate = 0; candidate < 2; candidate++) begin : g_candidate
+      logic [    TIME_W-1:0] tat_in;
+      logic [      COST_W:0] low;
+      // The low bit only carries in
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic [  NOW_HIGH_W:0] high_more;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic [NOW_HIGH_W-1:0] high;
+      logic [    TIME_W-1:0] next;
+
+      assign tat_in = (candidate == 0) ? tat_stage[b] : tat_last[b];
+
+      pbr_prefix_adder #(
+          .WIDTH(COST_W + 1)
+      ) u_low (
+          .a  ({1'b0, tat_in[COST_W-1:0]}),
+          .b  ({1'b0, cost_q[b]}),
+          .sum(low)
+      );
+
+      pbr_prefix_adder #(
+          .WIDTH(NOW_HIGH_W + 1)
+      ) u_high (
+          .a  ({tat_in[TIME_W-1:COST_W], 1'b1}),
+          .b  ({NOW_HIGH_W'(0), 1'b1}),
+          .sum(high_more)
+      );
+
+      assign high = low[COST_W] ? high_more[NOW_HIGH_W:1] : tat_in[TIME_W-1:COST_W];
+      assign next = at_most(tat_in, ctx[LAST].now) ? now_plus_cost_q[b] : {high, low[COST_W-1:0]};
+
+      if (candidate == 0) begin : g_stage
+        assign next_stage[b] = next;
+      end else begin : g_last
+        assign next_last[b] = next;
+      end
+    end
+  end
+
   always_comb begin
     for (int b = 0; b < BUCKETS; b++) begin
-      logic [TIME_W-1:0] next_stage;
-      logic [TIME_W-1:0] next_last;
-      next_stage  = gcra_next(tat_stage[b], ctx[LAST].now, cost_q[b], now_plus_cost_q[b]);
-      next_last   = gcra_next(tat_last[b], ctx[LAST].now, cost_q[b], now_plus_cost_q[b]);
       tat[b]      = use_last[b] ? tat_last[b] : tat_stage[b];
-      advanced[b] = use_last[b] ? next_last : next_stage;
+      advanced[b] = use_last[b] ? next_last[b] : next_stage[b];
     end
   end
 

@@ -43,7 +43,7 @@ module pbr_exposure
   // Widths and records
   // ---------------------------------------------------------------------------
   localparam int unsigned WIDE_W = POS_W + 2;
-  localparam int unsigned LIMIT_W = NOTIONAL_W + 2 * POS_W;
+  localparam int unsigned LIMITS_W = NOTIONAL_W + 2 * POS_W;
   localparam int unsigned LIMIT_WORD_W = 64;
   localparam int unsigned CREDIT_WORD_W = 96;
 
@@ -124,33 +124,17 @@ module pbr_exposure
   // ---------------------------------------------------------------------------
   // Matches against the op in c8, used by each stage one cycle later
   // ---------------------------------------------------------------------------
-  logic account_eq[FIRST:LAST-1];
-  logic pair_eq[FIRST:LAST-1];
-  logic bucket0_eq[FIRST:LAST-1];
-  logic bucket1_eq[FIRST:LAST-1];
-
+  logic account_eq   [FIRST:LAST-1];
   logic account_match[FIRST+1:LAST];
-  // Pair matches have no reader when the pair table is left out
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic pair_match[FIRST+1:LAST];
-  logic [1:0] bucket_match[FIRST+1:LAST];
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     for (int s = FIRST; s < LAST; s++) begin
       account_eq[s] = active[s] & active[LAST] & (ctx[s].account == ctx[LAST].account);
-      pair_eq[s]    = account_eq[s] & (ctx[s].sym_key == ctx[LAST].sym_key);
-      bucket0_eq[s] = active[s] & active[LAST] & (ctx[s].pair0 == ctx[LAST].pair0);
-      bucket1_eq[s] = active[s] & active[LAST] & (ctx[s].pair1 == ctx[LAST].pair1);
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int s = FIRST + 1; s <= LAST; s++) begin
-      account_match[s] <= account_eq[s-1];
-      pair_match[s]    <= pair_eq[s-1];
-      bucket_match[s]  <= {bucket1_eq[s-1], bucket0_eq[s-1]};
-    end
+    for (int s = FIRST + 1; s <= LAST; s++) account_match[s] <= account_eq[s-1];
   end
 
   // ---------------------------------------------------------------------------
@@ -189,61 +173,52 @@ module pbr_exposure
   // ---------------------------------------------------------------------------
   // Account risk limits, sampled at c4
   // ---------------------------------------------------------------------------
-  limits_t limits_rdata;
-  limits_t limits[FIRST+2:LAST-1];
+  // The position limits sit above the credit limit and are stored only with
+  // the pair table. Without it they read as zero and have no load.
+  localparam int unsigned STORED_W = PAIR_LIMIT_EN ? LIMITS_W : NOTIONAL_W;
+
+  // Without the pair table the position limits of a write are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic    [LIMITS_W-1:0] cfg_limits_bits;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic    [STORED_W-1:0] limits_rdata;
+  limits_t                limits          [FIRST+2:LAST-1];
+
+  assign cfg_limits_bits = cfg_limits;
 
   pbr_ram_1r1w #(
       .DEPTH(N_ACCOUNTS),
-      .WIDTH(LIMIT_W)
+      .WIDTH(STORED_W)
   ) u_limits (
       .clk  (clk),
       .we   (sweep_account | cfg_limits_we),
       .waddr(sweep_account ? sweep_account_addr : ACCOUNT_W'(cfg.index)),
-      .wdata(sweep_account ? LIMIT_W'(0) : LIMIT_W'(cfg_limits)),
+      .wdata(sweep_account ? STORED_W'(0) : cfg_limits_bits[STORED_W-1:0]),
       .re   (ctx[FIRST].active),
       .raddr(ctx[FIRST].account),
       .rdata(limits_rdata)
   );
 
   always_ff @(posedge clk) begin
-    limits[FIRST+2] <= limits_rdata;
+    limits[FIRST+2] <= LIMITS_W'(limits_rdata);
     limits[FIRST+3] <= limits[FIRST+2];
   end
 
   // ---------------------------------------------------------------------------
   // Bounds and deltas at c7
   // ---------------------------------------------------------------------------
-  logic                   check_q;
-  logic                   credit_under_q;
-  logic                   credit_any_q;
-  logic  [NOTIONAL_W-1:0] credit_bound_q;
-  logic  [NOTIONAL_W-1:0] reserved_delta_q;
-  logic                   reserved_change_q;
+  logic                  check_q;
+  logic                  credit_under_q;
+  logic                  credit_any_q;
+  logic [NOTIONAL_W-1:0] credit_bound_q;
+  logic [NOTIONAL_W-1:0] reserved_delta_q;
+  logic                  reserved_change_q;
 
-  // Pair bounds and deltas have no reader when the pair table is left out
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                   need_pair_q;
-  logic                   dq_any_q;
-  wide_t                  long_bound_q;
-  wide_t                  short_bound_q;
-  logic  [     POS_W-1:0] delta_position_q;
-  logic  [     POS_W-1:0] delta_buys_q;
-  logic  [     POS_W-1:0] delta_sells_q;
-  wide_t                  delta_long_q;
-  wide_t                  delta_short_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  wide_t                  dq_wide;
-  wide_t                  buys_delta;
-  wide_t                  sells_delta;
-  wide_t                  long_delta;
-  wide_t                  short_delta;
-
-  logic  [NOTIONAL_W-1:0] credit_bound;
-  logic                   credit_under;
+  logic [NOTIONAL_W-1:0] credit_bound;
+  logic                  credit_under;
   // The low bit only carries in
   /* verilator lint_off UNUSEDSIGNAL */
-  logic  [NOTIONAL_W+1:0] credit_difference;
+  logic [NOTIONAL_W+1:0] credit_difference;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Limit minus cost on a prefix adder, as limit + ~cost + 1. The carry in
@@ -260,38 +235,13 @@ module pbr_exposure
   assign credit_bound = credit_difference[NOTIONAL_W:1];
   assign credit_under = credit_difference[NOTIONAL_W+1];
 
-  // A report moves the pair by its release and fill, an order by its growth
-  always_comb begin
-    dq_wide = wide_t'({1'b0, cost.dq});
-    if (cost.release_valid) begin
-      buys_delta  = -wide_t'({1'b0, cost.release_buy});
-      sells_delta = -wide_t'({1'b0, cost.release_sell});
-      long_delta  = wide_t'(cost.position_delta) - wide_t'({1'b0, cost.release_buy});
-      short_delta = -(wide_t'(cost.position_delta) + wide_t'({1'b0, cost.release_sell}));
-    end else begin
-      buys_delta  = ctx[LAST-1].buy ? dq_wide : '0;
-      sells_delta = ctx[LAST-1].buy ? '0 : dq_wide;
-      long_delta  = buys_delta;
-      short_delta = sells_delta;
-    end
-  end
-
   always_ff @(posedge clk) begin
     check_q           <= cost.check;
-    need_pair_q       <= cost.need_pair;
     credit_any_q      <= cost.cost != '0;
     credit_under_q    <= credit_under;
     credit_bound_q    <= credit_bound;
     reserved_delta_q  <= cost.release_valid ? cost.cost - cost.release_notional : cost.cost;
     reserved_change_q <= (cost.cost != '0) | (cost.release_valid & (cost.release_notional != '0));
-    dq_any_q          <= cost.dq != '0;
-    long_bound_q      <= wide_t'({1'b0, limits[LAST-1].long_limit}) - dq_wide;
-    short_bound_q     <= wide_t'({1'b0, limits[LAST-1].short_limit}) - dq_wide;
-    delta_position_q  <= cost.release_valid ? cost.position_delta : '0;
-    delta_buys_q      <= POS_W'(buys_delta);
-    delta_sells_q     <= POS_W'(sells_delta);
-    delta_long_q      <= long_delta;
-    delta_short_q     <= short_delta;
   end
 
   // ---------------------------------------------------------------------------
@@ -407,11 +357,75 @@ module pbr_exposure
   // ---------------------------------------------------------------------------
   if (PAIR_LIMIT_EN) begin : g_pair
 
-    logic release_q;
+    // Pair and bucket matches against the op in c8
+    logic       pair_eq     [FIRST:LAST-1];
+    logic [1:0] bucket_eq   [FIRST:LAST-1];
+    logic       pair_match  [FIRST+1:LAST];
+    logic [1:0] bucket_match[FIRST+1:LAST];
+
+    always_comb begin
+      for (int s = FIRST; s < LAST; s++) begin
+        pair_eq[s] = account_eq[s] & (ctx[s].sym_key == ctx[LAST].sym_key);
+        bucket_eq[s][0] = active[s] & active[LAST] & (ctx[s].pair0 == ctx[LAST].pair0);
+        bucket_eq[s][1] = active[s] & active[LAST] & (ctx[s].pair1 == ctx[LAST].pair1);
+      end
+    end
 
     always_ff @(posedge clk) begin
-      release_q <= cost.release_valid;
+      for (int s = FIRST + 1; s <= LAST; s++) begin
+        pair_match[s]   <= pair_eq[s-1];
+        bucket_match[s] <= bucket_eq[s-1];
+      end
     end
+
+    // Bounds and deltas at c7
+    logic              need_pair_q;
+    logic              dq_any_q;
+    logic              release_q;
+    wide_t             long_bound_q;
+    wide_t             short_bound_q;
+    logic  [POS_W-1:0] delta_position_q;
+    logic  [POS_W-1:0] delta_buys_q;
+    logic  [POS_W-1:0] delta_sells_q;
+    wide_t             delta_long_q;
+    wide_t             delta_short_q;
+
+    wide_t             dq_wide;
+    wide_t             buys_delta;
+    wide_t             sells_delta;
+    wide_t             long_delta;
+    wide_t             short_delta;
+
+    // A report moves the pair by its release and fill, an order by its growth
+    always_comb begin
+      dq_wide = wide_t'({1'b0, cost.dq});
+      if (cost.release_valid) begin
+        buys_delta  = -wide_t'({1'b0, cost.release_buy});
+        sells_delta = -wide_t'({1'b0, cost.release_sell});
+        long_delta  = wide_t'(cost.position_delta) - wide_t'({1'b0, cost.release_buy});
+        short_delta = -(wide_t'(cost.position_delta) + wide_t'({1'b0, cost.release_sell}));
+      end else begin
+        buys_delta  = ctx[LAST-1].buy ? dq_wide : '0;
+        sells_delta = ctx[LAST-1].buy ? '0 : dq_wide;
+        long_delta  = buys_delta;
+        short_delta = sells_delta;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      need_pair_q      <= cost.need_pair;
+      dq_any_q         <= cost.dq != '0;
+      release_q        <= cost.release_valid;
+      long_bound_q     <= wide_t'({1'b0, limits[LAST-1].long_limit}) - dq_wide;
+      short_bound_q    <= wide_t'({1'b0, limits[LAST-1].short_limit}) - dq_wide;
+      delta_position_q <= cost.release_valid ? cost.position_delta : '0;
+      delta_buys_q     <= POS_W'(buys_delta);
+      delta_sells_q    <= POS_W'(sells_delta);
+      delta_long_q     <= long_delta;
+      delta_short_q    <= short_delta;
+    end
+
+    // Stage bus to the table
 
     pbr_pair_if pair_bus ();
 

@@ -136,7 +136,6 @@ module pbr_ingress
   logic                            bad_side_q;
   logic                            bad_quantity_q;
   logic                            bad_price_q;
-  hashes_t                         hash_q;
 
   logic        [              7:0] raw_session;
   logic        [              7:0] raw_side;
@@ -152,6 +151,10 @@ module pbr_ingress
 
   // Hashes are taken from the live beat and registered, so they are ready
   // by the last beat of the shortest frame
+  logic [1:0][ SYM_WAY_W-1:0] symbol_hash_q;
+  logic [1:0][BOOK_BKT_W-1:0] book_hash_q;
+  logic [1:0][PAIR_BKT_W-1:0] pair_hash_q;
+
   always_ff @(posedge clk) begin
     if (fire) begin
       case (beat)
@@ -165,18 +168,16 @@ module pbr_ingress
           bad_side_q    <= (raw_side > SIDE_SHORT);
         end
         BEAT_W'(1): begin
-          key_q        <= s_tdata;
-          hash_q.sym0  <= hash_symbol(1'b0, s_tdata);
-          hash_q.sym1  <= hash_symbol(1'b1, s_tdata);
-          hash_q.pair0 <= hash_pair(1'b0, account_q, s_tdata);
-          hash_q.pair1 <= hash_pair(1'b1, account_q, s_tdata);
+          key_q            <= s_tdata;
+          symbol_hash_q[0] <= hash_symbol(1'b0, s_tdata);
+          symbol_hash_q[1] <= hash_symbol(1'b1, s_tdata);
         end
         BEAT_W'(2): begin
           coid_q         <= s_tdata[B2_COID_LSB+:COID_W];
           qty_q          <= raw_qty[QTY_W-1:0];
           bad_quantity_q <= (raw_qty == '0) | ({1'b0, raw_qty} >= QTY_LIMIT);
-          hash_q.book0   <= hash_book(1'b0, PORT_W'(PORT_INDEX), s_tdata[B2_COID_LSB+:COID_W]);
-          hash_q.book1   <= hash_book(1'b1, PORT_W'(PORT_INDEX), s_tdata[B2_COID_LSB+:COID_W]);
+          book_hash_q[0] <= hash_book(1'b0, PORT_W'(PORT_INDEX), s_tdata[B2_COID_LSB+:COID_W]);
+          book_hash_q[1] <= hash_book(1'b1, PORT_W'(PORT_INDEX), s_tdata[B2_COID_LSB+:COID_W]);
         end
         BEAT_W'(3): begin
           price_q     <= raw_price[PRICE_W-1:0];
@@ -185,6 +186,19 @@ module pbr_ingress
         default: ;
       endcase
     end
+  end
+
+  // Pair hashes are made only for builds with the pair table
+
+  if (PAIR_LIMIT_EN) begin : g_pair_hash
+    always_ff @(posedge clk) begin
+      if (fire && beat == BEAT_W'(1)) begin
+        pair_hash_q[0] <= hash_pair(1'b0, account_q, s_tdata);
+        pair_hash_q[1] <= hash_pair(1'b1, account_q, s_tdata);
+      end
+    end
+  end else begin : g_no_pair_hash
+    assign pair_hash_q = '0;
   end
 
   // ---------------------------------------------------------------------------
@@ -209,7 +223,12 @@ module pbr_ingress
       req_in_data.sym_key               = key_q;
       req_in_data.coid                  = coid_q;
       req_in_data.qty                   = qty_q;
-      req_in_data.hash                  = hash_q;
+      req_in_data.hash.sym0             = symbol_hash_q[0];
+      req_in_data.hash.sym1             = symbol_hash_q[1];
+      req_in_data.hash.book0            = book_hash_q[0];
+      req_in_data.hash.book1            = book_hash_q[1];
+      req_in_data.hash.pair0            = pair_hash_q[0];
+      req_in_data.hash.pair1            = pair_hash_q[1];
       req_in_data.fail[CHK_BAD_SESSION] = bad_session_q;
       req_in_data.fail[CHK_BAD_ACCOUNT] = bad_account_q;
       req_in_data.fail[CHK_BAD_SIDE]    = bad_side_q;

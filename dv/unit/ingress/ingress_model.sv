@@ -186,8 +186,14 @@ class ingress_generator;
     req.hash.sym1  = hash_symbol(1'b1, key);
     req.hash.book0 = hash_book(1'b0, PORT_W'(port), coid);
     req.hash.book1 = hash_book(1'b1, PORT_W'(port), coid);
-    req.hash.pair0 = hash_pair(1'b0, ACCOUNT_W'(account), key);
-    req.hash.pair1 = hash_pair(1'b1, ACCOUNT_W'(account), key);
+    // Builds without the pair table carry no pair hashes
+    if (PAIR_LIMIT_EN) begin
+      req.hash.pair0 = hash_pair(1'b0, ACCOUNT_W'(account), key);
+      req.hash.pair1 = hash_pair(1'b1, ACCOUNT_W'(account), key);
+    end else begin
+      req.hash.pair0 = '0;
+      req.hash.pair1 = '0;
+    end
     return req;
   endfunction
 endclass

@@ -17,6 +17,7 @@ module pbr_ram_1r1w #(
     input logic              we,
     input logic [ADDR_W-1:0] waddr,
     input logic [ WIDTH-1:0] wdata,
+    input logic [ WIDTH-1:0] wmask = '1,
 
     input  logic              re,
     input  logic [ADDR_W-1:0] raddr,
@@ -25,6 +26,8 @@ module pbr_ram_1r1w #(
 
   // Registered read, and a read in the cycle of a write to the same address
   // returns the old word. Contents are not reset; the init sweep clears them.
+  // A write changes only the bits set in wmask, which instances without the
+  // port leave at all ones.
   localparam int unsigned FLOP_LIMIT_BITS = 4096;
 
   localparam bit USE_MACROS = MACROS && (DEPTH * WIDTH > FLOP_LIMIT_BITS);
@@ -38,7 +41,9 @@ module pbr_ram_1r1w #(
         rdata <= mem[raddr];
       end
       if (we) begin
-        mem[waddr] <= wdata;
+        for (int i = 0; i < WIDTH; i++) begin
+          if (wmask[i]) mem[waddr][i] <= wdata[i];
+        end
       end
     end
 
@@ -54,6 +59,7 @@ module pbr_ram_1r1w #(
     localparam int unsigned PAD_WIDTH = COLUMNS * TILE_WIDTH;
 
     logic [PAD_WIDTH-1:0]                wdata_pad;
+    logic [PAD_WIDTH-1:0]                wmask_pad;
     logic [     ROWS-1:0][PAD_WIDTH-1:0] row_rdata;
     logic [    ROW_W-1:0]                read_row;
     logic [    ROW_W-1:0]                read_row_q;
@@ -61,6 +67,7 @@ module pbr_ram_1r1w #(
     logic [PAD_WIDTH-1:0]                rdata_pad;
 
     assign wdata_pad = PAD_WIDTH'(wdata);
+    assign wmask_pad = PAD_WIDTH'(wmask);
 
     if (ROWS > 1) begin : g_rows
       assign read_row  = raddr[ADDR_W-1:TILE_ADDR_W];
@@ -85,7 +92,7 @@ module pbr_ram_1r1w #(
             .wen_in   (we && write_row == ROW_W'(row)),
             .waddr_in (TILE_ADDR_W'(waddr)),
             .wdata_in (wdata_pad[column*TILE_WIDTH+:TILE_WIDTH]),
-            .wmask_in ({TILE_WIDTH{1'b1}})
+            .wmask_in (wmask_pad[column*TILE_WIDTH+:TILE_WIDTH])
         );
       end
     end

@@ -20,6 +20,7 @@ module tb_ram;
   logic              we;
   logic [ADDR_W-1:0] waddr;
   logic [ WIDTH-1:0] wdata;
+  logic [ WIDTH-1:0] wmask;
   logic              re;
   logic [ADDR_W-1:0] raddr;
   logic [ WIDTH-1:0] rdata;
@@ -33,6 +34,7 @@ module tb_ram;
       .we   (we),
       .waddr(waddr),
       .wdata(wdata),
+      .wmask(wmask),
       .re   (re),
       .raddr(raddr),
       .rdata(rdata)
@@ -46,16 +48,19 @@ module tb_ram;
   int unsigned             errors;
   int unsigned             checked;
   int unsigned             same_address;
+  int unsigned             masked;
 
   initial begin
     errors       = 0;
     checked      = 0;
     same_address = 0;
+    masked       = 0;
     we           = 1'b0;
     re           = 1'b0;
     waddr        = '0;
     raddr        = '0;
     wdata        = '0;
+    wmask        = '1;
 
     // Fill every word
     for (int unsigned a = 0; a < DEPTH; a++) begin
@@ -83,13 +88,15 @@ module tb_ram;
       re    = $urandom_range(3) != 0;
       waddr = ADDR_W'($urandom_range(DEPTH - 1));
       raddr = ($urandom_range(3) == 0) ? waddr : ADDR_W'($urandom_range(DEPTH - 1));
-      wdata = WIDTH'($urandom);
+      wdata = {4{$urandom}};
+      wmask = ($urandom_range(1) == 0) ? '1 : {4{$urandom}};
       if (re && we && raddr == waddr) same_address++;
+      if (we && wmask != '1) masked++;
 
       // Read-during-write returns the old word
       expect_valid = re;
       expect_data  = model[raddr];
-      if (we) model[waddr] = wdata;
+      if (we) model[waddr] = (model[waddr] & ~wmask) | (wdata & wmask);
     end
     @(negedge clk);
     if (expect_valid && rdata !== expect_data) begin
@@ -101,8 +108,13 @@ module tb_ram;
       $error("only %0d read-during-write cycles were exercised", same_address);
       errors++;
     end
+    if (masked < 100) begin
+      $error("only %0d masked writes were exercised", masked);
+      errors++;
+    end
     if (errors == 0) begin
-      $display("TEST PASSED tb_ram: %0d reads, %0d on the written address", checked, same_address);
+      $display("TEST PASSED tb_ram: %0d reads, %0d on the written address, %0d masked writes",
+               checked, same_address, masked);
     end
     $finish;
   end

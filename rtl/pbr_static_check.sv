@@ -126,10 +126,22 @@ module pbr_static_check
   // ---------------------------------------------------------------------------
   // Symbol attributes
   // ---------------------------------------------------------------------------
-  cfg_symbol_attr_t                 attr_read;
-  logic                             attr_we;
-  logic             [SYM_IDX_W-1:0] attr_waddr;
-  cfg_symbol_attr_t                 attr_wdata;
+  // Sixteen symbols share one word, so the table fills 48 bits of each macro
+  // word. Lookups use the read port every cycle, so a write changes its own
+  // symbol through the write mask rather than by read-modify-write.
+  localparam int unsigned ATTR_W = $bits(cfg_symbol_attr_t);
+  localparam int unsigned ATTR_SLOTS = 16;
+  localparam int unsigned ATTR_SLOT_W = $clog2(ATTR_SLOTS);
+  localparam int unsigned ATTR_WORDS = N_SYMBOLS / ATTR_SLOTS;
+  localparam int unsigned ATTR_WORD_W = ATTR_SLOTS * ATTR_W;
+
+  cfg_symbol_attr_t                   attr_read;
+  logic                               attr_we;
+  logic             [  SYM_IDX_W-1:0] attr_waddr;
+  cfg_symbol_attr_t                   attr_wdata;
+  logic             [ATTR_WORD_W-1:0] attr_word_wmask;
+  logic             [ATTR_WORD_W-1:0] attr_word_rdata;
+  logic             [ATTR_SLOT_W-1:0] attr_slot_q;
 
   always_comb begin
     if (cfg.sweep) begin
@@ -293,18 +305,30 @@ module pbr_static_check
     stage[5].stale_limit <= stale_limit;
   end
 
+  always_comb begin
+    attr_word_wmask = '0;
+    attr_word_wmask[attr_waddr[ATTR_SLOT_W-1:0]*ATTR_W+:ATTR_W] = '1;
+  end
+
   pbr_ram_1r1w #(
-      .DEPTH(N_SYMBOLS),
-      .WIDTH($bits(cfg_symbol_attr_t))
+      .DEPTH(ATTR_WORDS),
+      .WIDTH(ATTR_WORD_W)
   ) u_attributes (
       .clk  (clk),
       .we   (attr_we),
-      .waddr(attr_waddr),
-      .wdata(attr_wdata),
+      .waddr(attr_waddr[SYM_IDX_W-1:ATTR_SLOT_W]),
+      .wdata({ATTR_SLOTS{attr_wdata}}),
+      .wmask(attr_word_wmask),
       .re   (valid[4]),
-      .raddr(sym_result.sym_idx),
-      .rdata(attr_read)
+      .raddr(sym_result.sym_idx[SYM_IDX_W-1:ATTR_SLOT_W]),
+      .rdata(attr_word_rdata)
   );
+
+  always_ff @(posedge clk) begin
+    if (valid[4]) attr_slot_q <= sym_result.sym_idx[ATTR_SLOT_W-1:0];
+  end
+
+  assign attr_read = attr_word_rdata[attr_slot_q*ATTR_W+:ATTR_W];
 
   pbr_divisibility #(
       .W      (PRICE_W),

@@ -10,6 +10,7 @@ module tb_static_check;
   localparam int unsigned OPS = 40_000;
   localparam int unsigned CLASSES = 16;
   localparam int unsigned SYMBOLS_USED = 24;
+  localparam int unsigned NEIGHBOURS = 8;
   localparam int unsigned REFERENCED = 18;
   localparam int unsigned ACCOUNTS_USED = 6;
   localparam logic [TIME_W-1:0] REFERENCE_TIME = 64'h0000_1000_0000_0000;
@@ -81,6 +82,7 @@ module tb_static_check;
   wide_t           reference_lower[int unsigned];
   wide_t           reference_price[int unsigned];
   int unsigned     symbols        [ SYMBOLS_USED];
+  int unsigned     neighbour_base;
   int unsigned     accounts       [ACCOUNTS_USED];
   int unsigned     errors;
   int unsigned     results;
@@ -566,8 +568,12 @@ module tb_static_check;
     cfg_c.sweep      = 1'b0;
     cfg_c.sweep_addr = '0;
     for (int b = 0; b <= 20; b++) fail_counts[b] = 0;
+    // Ends of the range, then a run of neighbours that share attribute words
+    neighbour_base = $urandom_range(N_SYMBOLS - NEIGHBOURS);
     for (int s = 0; s < SYMBOLS_USED; s++) begin
-      symbols[s] = (s < 4) ? ((s < 2) ? s : N_SYMBOLS - 1 - s) : $urandom_range(N_SYMBOLS - 1);
+      if (s < 4) symbols[s] = (s < 2) ? s : N_SYMBOLS - 1 - s;
+      else if (s < 4 + NEIGHBOURS) symbols[s] = neighbour_base + s - 4;
+      else symbols[s] = $urandom_range(N_SYMBOLS - 1);
     end
     for (int a = 0; a < ACCOUNTS_USED; a++) begin
       accounts[a] = (a == 0) ? N_ACCOUNTS - 1 : $urandom_range(N_ACCOUNTS - 1);

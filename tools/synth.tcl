@@ -1,7 +1,7 @@
 # =============================================================================
 # synth.tcl : synthesis and timing report with gatesyn
 # =============================================================================
-# Usage: gatesyn tools/synth.tcl BUILD OUTDIR [TOP]
+# Usage: [SYNTH_DEFINES="NAME=VALUE ..."] gatesyn tools/synth.tcl BUILD OUTDIR [TOP]
 # Reads rtl/pbr_BUILD.f with the RAM wrapper mapped to register-file macros,
 # times it at the slow corner of the PDK and writes the netlist and reports.
 
@@ -42,6 +42,18 @@ proc take_list {path} {
   close $fh
 }
 take_list rtl/pbr_$build.f
+
+# Options named on the make line replace the build's own values
+if {[info exists ::env(SYNTH_DEFINES)]} {
+  foreach option $::env(SYNTH_DEFINES) {
+    set name  [lindex [split $option =] 0]
+    set index [lsearch -glob $defines "${name}=*"]
+    if {$index < 0} {
+      error "option $name is not set by rtl/pbr_$build.f"
+    }
+    lset defines $index $option
+  }
+}
 set rtl_args {}
 foreach define $defines {
   lappend rtl_args -define $define

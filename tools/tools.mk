@@ -12,5 +12,6 @@ ELAB_RUN      = gatesyn lint --top pbr_top --rules chip --no-latches -f rtl/pbr_
 # Tool presence, checked before any target that needs them
 TOOLS_NEEDED := poppy gatesyn
 
-# Synthesis and timing of one build at the slow corner
-SYNTH_RUN     = gatesyn tools/synth.tcl $(1) $(2)
+# Synthesis and timing of one build at the slow corner, with the build's
+# options overridden by a list of NAME=VALUE
+SYNTH_RUN     = SYNTH_DEFINES='$(3)' gatesyn tools/synth.tcl $(1) $(2)

@@ -93,10 +93,16 @@ mutants-draw:
 # -----------------------------------------------------------------------------
 # Synthesis of the full-size design at the slow corner
 # -----------------------------------------------------------------------------
-SYNTH_BUILD ?= default
+# SYNTH_OPTIONS overrides the build's options, as in
+# SYNTH_OPTIONS="PBR_THROTTLE_EN=0", and the reports go to a folder named
+# after the build and the options.
+SYNTH_BUILD   ?= default
+SYNTH_OPTIONS ?=
+SYNTH_NAME    := $(SYNTH_BUILD)$(subst =,-,$(foreach option,$(SYNTH_OPTIONS),_$(option)))
+SYNTH_OUT     := $(OUT)/synth/$(SYNTH_NAME)
 
 synth: tools-check
-	@mkdir -p $(OUT)/synth/$(SYNTH_BUILD)
-	$(call SYNTH_RUN,$(SYNTH_BUILD),$(OUT)/synth/$(SYNTH_BUILD)) > $(OUT)/synth/$(SYNTH_BUILD)/synth.log 2>&1 \
-	  || { tail -20 $(OUT)/synth/$(SYNTH_BUILD)/synth.log; exit 1; }
-	@cat $(OUT)/synth/$(SYNTH_BUILD)/worst_slack.rpt
+	@mkdir -p $(SYNTH_OUT)
+	$(call SYNTH_RUN,$(SYNTH_BUILD),$(SYNTH_OUT),$(SYNTH_OPTIONS)) > $(SYNTH_OUT)/synth.log 2>&1 \
+	  || { tail -20 $(SYNTH_OUT)/synth.log; exit 1; }
+	@cat $(SYNTH_OUT)/worst_slack.rpt

@@ -211,19 +211,67 @@ module pbr_pair_table
   // Position compares run on both candidates and are kept apart, because
   // synthesis otherwise moves the forwarding select ahead of one shared
   // compare and puts the high-fanout match at the head of the commit path.
-  logic use_last_pair;
-  (* keep *)logic long_over_stage;
-  (* keep *)logic long_over_last;
-  (* keep *)logic short_over_stage;
-  (* keep *)logic short_over_last;
-  logic long_over;
-  logic short_over;
+  // Each compare is the sign of bound - worst on a prefix adder, because
+  // synthesis builds the plain compare as a ripple chain when it guesses
+  // there is time to spare, and the commit then misses the clock.
+  typedef logic [WIDE_W+1:0] difference_t;
+
+  logic        use_last_pair;
+  (* keep *)logic        long_over_stage;
+  (* keep *)logic        long_over_last;
+  (* keep *)logic        short_over_stage;
+  (* keep *)logic        short_over_last;
+  logic        long_over;
+  logic        short_over;
+  // Only the sign is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  difference_t long_stage_difference;
+  difference_t long_last_difference;
+  difference_t short_stage_difference;
+  difference_t short_last_difference;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [WIDE_W:0] extend(input wide_t value);
+    return {value[WIDE_W-1], value};
+  endfunction
+
+  pbr_prefix_adder #(
+      .WIDTH(WIDE_W + 2)
+  ) u_long_over_stage (
+      .a  ({extend(bus.long_bound), 1'b1}),
+      .b  ({~extend(view_q[LAST].worst_long), 1'b1}),
+      .sum(long_stage_difference)
+  );
+
+  pbr_prefix_adder #(
+      .WIDTH(WIDE_W + 2)
+  ) u_long_over_last (
+      .a  ({extend(bus.long_bound), 1'b1}),
+      .b  ({~extend(last_write.worst_long), 1'b1}),
+      .sum(long_last_difference)
+  );
+
+  pbr_prefix_adder #(
+      .WIDTH(WIDE_W + 2)
+  ) u_short_over_stage (
+      .a  ({extend(bus.short_bound), 1'b1}),
+      .b  ({~extend(view_q[LAST].worst_short), 1'b1}),
+      .sum(short_stage_difference)
+  );
+
+  pbr_prefix_adder #(
+      .WIDTH(WIDE_W + 2)
+  ) u_short_over_last (
+      .a  ({extend(bus.short_bound), 1'b1}),
+      .b  ({~extend(last_write.worst_short), 1'b1}),
+      .sum(short_last_difference)
+  );
 
   assign use_last_pair    = last_write.we & bus.same_pair[LAST];
-  assign long_over_stage  = view_q[LAST].worst_long > bus.long_bound;
-  assign long_over_last   = last_write.worst_long > bus.long_bound;
-  assign short_over_stage = view_q[LAST].worst_short > bus.short_bound;
-  assign short_over_last  = last_write.worst_short > bus.short_bound;
+  assign long_over_stage  = long_stage_difference[WIDE_W+1];
+  assign long_over_last   = long_last_difference[WIDE_W+1];
+  assign short_over_stage = short_stage_difference[WIDE_W+1];
+  assign short_over_last  = short_last_difference[WIDE_W+1];
   assign long_over        = use_last_pair ? long_over_last : long_over_stage;
   assign short_over       = use_last_pair ? short_over_last : short_over_stage;
   assign bus.long_fail    = bus.check & bus.quantity_any & bus.op_buy & long_over;

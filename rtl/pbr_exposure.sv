@@ -64,7 +64,7 @@ module pbr_exposure
     logic                    buy;
     ctl_kind_e               ctl;
     logic signed [POS_W-1:0] position;
-  } context_t;
+  } stage_t;
 
   typedef struct packed {
     logic [POS_W-1:0]      short_limit;
@@ -76,50 +76,37 @@ module pbr_exposure
   localparam int unsigned FIRST = 4;
   localparam int unsigned LAST = 8;
 
-  context_t ctx_in;
-  context_t ctx_q  [FIRST+1:LAST];
-  context_t ctx    [  FIRST:LAST];
-  logic     valid  [FIRST+1:LAST];
+  stage_t stage_in;
+  stage_t stage    [FIRST:LAST];
+  logic   active   [FIRST:LAST];
 
   // ---------------------------------------------------------------------------
-  // Stage context
+  // Stage records
   // ---------------------------------------------------------------------------
   always_comb begin
-    ctx_in.active   = key_valid & key.active;
-    ctx_in.in_range = 32'(key.account) < N_ACCOUNTS;
-    ctx_in.account  = key.account;
-    ctx_in.sym_key  = key.sym_key;
-    ctx_in.pair0    = key.pair0;
-    ctx_in.pair1    = key.pair1;
-    ctx_in.buy      = key.side == SIDE_E_BUY;
-    ctx_in.ctl      = key_ctl;
-    ctx_in.position = key_position;
+    stage_in.active   = key_valid & key.active;
+    stage_in.in_range = 32'(key.account) < N_ACCOUNTS;
+    stage_in.account  = key.account;
+    stage_in.sym_key  = key.sym_key;
+    stage_in.pair0    = key.pair0;
+    stage_in.pair1    = key.pair1;
+    stage_in.buy      = key.side == SIDE_E_BUY;
+    stage_in.ctl      = key_ctl;
+    stage_in.position = key_position;
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int s = FIRST + 1; s <= LAST; s++) valid[s] <= 1'b0;
-    end else begin
-      valid[FIRST+1] <= ctx_in.active;
-      for (int s = FIRST + 2; s <= LAST; s++) valid[s] <= valid[s-1];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    ctx_q[FIRST+1] <= ctx_in;
-    for (int s = FIRST + 2; s <= LAST; s++) ctx_q[s] <= ctx_q[s-1];
-  end
-
-  logic active[FIRST:LAST];
-
-  always_comb begin
-    ctx[FIRST]    = ctx_in;
-    active[FIRST] = ctx_in.active;
-    for (int s = FIRST + 1; s <= LAST; s++) begin
-      ctx[s]    = ctx_q[s];
-      active[s] = valid[s];
-    end
-  end
+  pbr_stage_pipe #(
+      .T    (stage_t),
+      .FIRST(FIRST),
+      .LAST (LAST)
+  ) u_stages (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_valid(stage_in.active),
+      .in_data (stage_in),
+      .valid   (active),
+      .data    (stage)
+  );
 
   // ---------------------------------------------------------------------------
   // Matches against the op in c8, used by each stage one cycle later
@@ -129,7 +116,7 @@ module pbr_exposure
 
   always_comb begin
     for (int s = FIRST; s < LAST; s++) begin
-      account_eq[s] = active[s] & active[LAST] & (ctx[s].account == ctx[LAST].account);
+      account_eq[s] = active[s] & active[LAST] & (stage[s].account == stage[LAST].account);
     end
   end
 
@@ -194,8 +181,8 @@ module pbr_exposure
       .we   (sweep_account | cfg_limits_we),
       .waddr(sweep_account ? sweep_account_addr : ACCOUNT_W'(cfg.index)),
       .wdata(sweep_account ? STORED_W'(0) : cfg_limits_bits[STORED_W-1:0]),
-      .re   (ctx[FIRST].active),
-      .raddr(ctx[FIRST].account),
+      .re   (stage[FIRST].active),
+      .raddr(stage[FIRST].account),
       .rdata(limits_rdata)
   );
 
@@ -269,8 +256,8 @@ module pbr_exposure
       .we   (sweep_account | last_account_we),
       .waddr(sweep_account ? sweep_account_addr : last_account),
       .wdata(sweep_account ? NOTIONAL_W'(0) : last_reserved),
-      .re   (ctx[FIRST].active),
-      .raddr(ctx[FIRST].account),
+      .re   (stage[FIRST].active),
+      .raddr(stage[FIRST].account),
       .rdata(reserved_rdata)
   );
 
@@ -279,7 +266,7 @@ module pbr_exposure
     if (!rst_n) begin
       bypass_reserved_hit <= 1'b0;
     end else begin
-      bypass_reserved_hit <= last_account_we & (ctx[FIRST].account == last_account);
+      bypass_reserved_hit <= last_account_we & (stage[FIRST].account == last_account);
     end
   end
 
@@ -331,7 +318,7 @@ module pbr_exposure
   assign credit_over_last = last_reserved > credit_bound_q;
   assign reserved = use_last_reserved ? last_reserved : reserved_q[LAST];
   assign reserved_next = use_last_reserved ? last_sum : stage_sum;
-  assign account_we = active[LAST] & ctx[LAST].in_range & commit & reserved_change_q;
+  assign account_we = active[LAST] & stage[LAST].in_range & commit & reserved_change_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -342,7 +329,7 @@ module pbr_exposure
   end
 
   always_ff @(posedge clk) begin
-    last_account  <= ctx[LAST].account;
+    last_account  <= stage[LAST].account;
     last_reserved <= reserved_next;
   end
 
@@ -365,9 +352,9 @@ module pbr_exposure
 
     always_comb begin
       for (int s = FIRST; s < LAST; s++) begin
-        pair_eq[s] = account_eq[s] & (ctx[s].sym_key == ctx[LAST].sym_key);
-        bucket_eq[s][0] = active[s] & active[LAST] & (ctx[s].pair0 == ctx[LAST].pair0);
-        bucket_eq[s][1] = active[s] & active[LAST] & (ctx[s].pair1 == ctx[LAST].pair1);
+        pair_eq[s] = account_eq[s] & (stage[s].sym_key == stage[LAST].sym_key);
+        bucket_eq[s][0] = active[s] & active[LAST] & (stage[s].pair0 == stage[LAST].pair0);
+        bucket_eq[s][1] = active[s] & active[LAST] & (stage[s].pair1 == stage[LAST].pair1);
       end
     end
 
@@ -405,8 +392,8 @@ module pbr_exposure
         long_delta  = wide_t'(cost.position_delta) - wide_t'({1'b0, cost.release_buy});
         short_delta = -(wide_t'(cost.position_delta) + wide_t'({1'b0, cost.release_sell}));
       end else begin
-        buys_delta  = ctx[LAST-1].buy ? dq_wide : '0;
-        sells_delta = ctx[LAST-1].buy ? '0 : dq_wide;
+        buys_delta  = stage[LAST-1].buy ? dq_wide : '0;
+        sells_delta = stage[LAST-1].buy ? '0 : dq_wide;
         long_delta  = buys_delta;
         short_delta = sells_delta;
       end
@@ -431,26 +418,26 @@ module pbr_exposure
 
     always_comb begin
       pair_bus.lookup         = active[FIRST];
-      pair_bus.lookup_account = ctx[FIRST].account;
-      pair_bus.lookup_sym_key = ctx[FIRST].sym_key;
-      pair_bus.lookup_bucket0 = ctx[FIRST].pair0;
-      pair_bus.lookup_bucket1 = ctx[FIRST].pair1;
+      pair_bus.lookup_account = stage[FIRST].account;
+      pair_bus.lookup_sym_key = stage[FIRST].sym_key;
+      pair_bus.lookup_bucket0 = stage[FIRST].pair0;
+      pair_bus.lookup_bucket1 = stage[FIRST].pair1;
       pair_bus.tag_valid      = active[FIRST+1];
-      pair_bus.tag_account    = ctx[FIRST+1].account;
-      pair_bus.tag_sym_key    = ctx[FIRST+1].sym_key;
+      pair_bus.tag_account    = stage[FIRST+1].account;
+      pair_bus.tag_sym_key    = stage[FIRST+1].sym_key;
       for (int s = FIRST + 1; s <= LAST; s++) begin
         pair_bus.same_pair[s]   = pair_match[s];
         pair_bus.same_bucket[s] = bucket_match[s];
       end
       pair_bus.op_active      = active[LAST];
-      pair_bus.op_account     = ctx[LAST].account;
-      pair_bus.op_sym_key     = ctx[LAST].sym_key;
-      pair_bus.op_bucket0     = ctx[LAST].pair0;
-      pair_bus.op_bucket1     = ctx[LAST].pair1;
-      pair_bus.op_buy         = ctx[LAST].buy;
-      pair_bus.op_load        = ctx[LAST].ctl == CTL_LOAD_POSITION;
-      pair_bus.op_position    = ctx[LAST].position;
-      pair_bus.op_release     = release_q & ctx[LAST].in_range;
+      pair_bus.op_account     = stage[LAST].account;
+      pair_bus.op_sym_key     = stage[LAST].sym_key;
+      pair_bus.op_bucket0     = stage[LAST].pair0;
+      pair_bus.op_bucket1     = stage[LAST].pair1;
+      pair_bus.op_buy         = stage[LAST].buy;
+      pair_bus.op_load        = stage[LAST].ctl == CTL_LOAD_POSITION;
+      pair_bus.op_position    = stage[LAST].position;
+      pair_bus.op_release     = release_q & stage[LAST].in_range;
       pair_bus.commit         = commit;
       pair_bus.check          = check_q;
       pair_bus.need_pair      = need_pair_q;

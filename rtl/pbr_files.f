@@ -18,6 +18,7 @@ rtl/pbr_mult_pipe.sv
 rtl/pbr_divisibility.sv
 rtl/pbr_reference.sv
 rtl/pbr_static_check.sv
+rtl/pbr_stage_pipe.sv
 rtl/pbr_pair_pkg.sv
 rtl/pbr_pair_table.sv
 rtl/pbr_exposure.sv

@@ -74,51 +74,39 @@ module pbr_throttle
     logic [ACCOUNT_W-1:0] account;
     logic [SESSION_W-1:0] session;
     logic [TIME_W-1:0]    now;
-  } context_t;
+  } stage_t;
 
   localparam int unsigned FIRST = 4;
   localparam int unsigned LAST = 8;
 
   // ---------------------------------------------------------------------------
-  // Stage context
+  // Stage records
   // ---------------------------------------------------------------------------
-  context_t ctx_in;
-  context_t ctx_q  [FIRST+1:LAST];
-  context_t ctx    [  FIRST:LAST];
-  logic     valid  [FIRST+1:LAST];
-  logic     active [  FIRST:LAST];
+  stage_t stage_in;
+  stage_t stage    [FIRST:LAST];
+  logic   active   [FIRST:LAST];
 
   always_comb begin
-    ctx_in.active     = key_valid & key.active;
-    ctx_in.account_ok = 32'(key.account) < N_ACCOUNTS;
-    ctx_in.session_ok = 32'(key.session) < N_SESSIONS;
-    ctx_in.account    = key.account;
-    ctx_in.session    = key.session;
-    ctx_in.now        = key_now;
+    stage_in.active     = key_valid & key.active;
+    stage_in.account_ok = 32'(key.account) < N_ACCOUNTS;
+    stage_in.session_ok = 32'(key.session) < N_SESSIONS;
+    stage_in.account    = key.account;
+    stage_in.session    = key.session;
+    stage_in.now        = key_now;
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int s = FIRST + 1; s <= LAST; s++) valid[s] <= 1'b0;
-    end else begin
-      valid[FIRST+1] <= ctx_in.active;
-      for (int s = FIRST + 2; s <= LAST; s++) valid[s] <= valid[s-1];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    ctx_q[FIRST+1] <= ctx_in;
-    for (int s = FIRST + 2; s <= LAST; s++) ctx_q[s] <= ctx_q[s-1];
-  end
-
-  always_comb begin
-    ctx[FIRST]    = ctx_in;
-    active[FIRST] = ctx_in.active;
-    for (int s = FIRST + 1; s <= LAST; s++) begin
-      ctx[s]    = ctx_q[s];
-      active[s] = valid[s];
-    end
-  end
+  pbr_stage_pipe #(
+      .T    (stage_t),
+      .FIRST(FIRST),
+      .LAST (LAST)
+  ) u_stages (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_valid(stage_in.active),
+      .in_data (stage_in),
+      .valid   (active),
+      .data    (stage)
+  );
 
   // ---------------------------------------------------------------------------
   // Account matches against the op in c8
@@ -128,9 +116,9 @@ module pbr_throttle
 
   always_ff @(posedge clk) begin
     for (int s = FIRST + 1; s <= LAST; s++) begin
-      account_match[s] <= active[s-1] & active[LAST] & (ctx[s-1].account == ctx[LAST].account);
+      account_match[s] <= active[s-1] & active[LAST] & (stage[s-1].account == stage[LAST].account);
     end
-    session_match <= active[LAST-1] & active[LAST] & (ctx[LAST-1].session == ctx[LAST].session);
+    session_match <= active[LAST-1] & active[LAST] & (stage[LAST-1].session == stage[LAST].session);
   end
 
   // ---------------------------------------------------------------------------
@@ -179,13 +167,13 @@ module pbr_throttle
       .we   (sweep_account | cfg_account_we),
       .waddr(sweep_account ? sweep_account_addr : ACCOUNT_W'(cfg.index)),
       .wdata(sweep_account ? PARAMS_W'(0) : cfg_params),
-      .re   (ctx[FIRST].active),
-      .raddr(ctx[FIRST].account),
+      .re   (stage[FIRST].active),
+      .raddr(stage[FIRST].account),
       .rdata(account_params_rdata)
   );
 
   always_ff @(posedge clk) begin
-    session_params_q[FIRST+1] <= ctx[FIRST].session_ok ? session_params[ctx[FIRST].session] : '0;
+    session_params_q[FIRST+1] <= stage[FIRST].session_ok ? session_params[stage[FIRST].session] : '0;
     for (int s = FIRST + 2; s <= LAST - 1; s++) session_params_q[s] <= session_params_q[s-1];
     account_params_q[FIRST+2] <= account_params_rdata;
     account_params_q[LAST-1]  <= account_params_q[FIRST+2];
@@ -243,9 +231,9 @@ module pbr_throttle
   end
 
   always_ff @(posedge clk) begin
-    now_high_q         <= HIGH_W'(ctx[FIRST+1].now[TIME_W-1:COST_W]);
-    now_high_less_q    <= HIGH_W'(ctx[FIRST+1].now[TIME_W-1:COST_W]) - HIGH_W'(1);
-    now_high_more_c6_q <= HIGH_W'(ctx[FIRST+1].now[TIME_W-1:COST_W]) + HIGH_W'(1);
+    now_high_q         <= HIGH_W'(stage[FIRST+1].now[TIME_W-1:COST_W]);
+    now_high_less_q    <= HIGH_W'(stage[FIRST+1].now[TIME_W-1:COST_W]) - HIGH_W'(1);
+    now_high_more_c6_q <= HIGH_W'(stage[FIRST+1].now[TIME_W-1:COST_W]) + HIGH_W'(1);
   end
 
   // Low words at c6: now + tolerance, and now + tolerance - interval. The
@@ -257,15 +245,15 @@ module pbr_throttle
 
   always_comb begin
     for (int b = 0; b < BUCKETS; b++) begin
-      reach_low[b] = {1'b0, ctx[LAST-2].now[COST_W-1:0]} + {1'b0, tolerance_early[b]};
-      bound_low[b]    = {1'b0, ctx[LAST-2].now[COST_W-1:0]} + {1'b0, tolerance_early[b]} -
+      reach_low[b] = {1'b0, stage[LAST-2].now[COST_W-1:0]} + {1'b0, tolerance_early[b]};
+      bound_low[b]    = {1'b0, stage[LAST-2].now[COST_W-1:0]} + {1'b0, tolerance_early[b]} -
           {1'b0, interval_early[b][COST_W-1:0]};
-      now_plus_low[b] = {1'b0, ctx[LAST-2].now[COST_W-1:0]} + {1'b0, interval_early[b][COST_W-1:0]};
+      now_plus_low[b] = {1'b0, stage[LAST-2].now[COST_W-1:0]} + {1'b0, interval_early[b][COST_W-1:0]};
     end
   end
 
   always_ff @(posedge clk) begin
-    now_high_more_q <= ctx[LAST-2].now[TIME_W-1:COST_W] + 1'b1;
+    now_high_more_q <= stage[LAST-2].now[TIME_W-1:COST_W] + 1'b1;
     for (int b = 0; b < BUCKETS; b++) begin
       reach_low_q[b] <= reach_low[b][COST_W-1:0];
       reach_high_q[b] <= reach_low[b][COST_W] ? now_high_more_c6_q : now_high_q;
@@ -322,11 +310,11 @@ module pbr_throttle
     bucket_cost[ACCOUNT_MESSAGE] = account_params_q[LAST-1].message_interval;
     bucket_cost[SESSION_NOTIONAL] = shifted_cost(cost.cost, shift_select_q[SESSION_NOTIONAL]);
     bucket_cost[ACCOUNT_NOTIONAL] = shifted_cost(cost.cost, shift_select_q[ACCOUNT_NOTIONAL]);
-    if (!ctx[LAST-1].session_ok) begin
+    if (!stage[LAST-1].session_ok) begin
       enable[SESSION_MESSAGE]  = 1'b0;
       enable[SESSION_NOTIONAL] = 1'b0;
     end
-    if (!ctx[LAST-1].account_ok) begin
+    if (!stage[LAST-1].account_ok) begin
       enable[ACCOUNT_MESSAGE]  = 1'b0;
       enable[ACCOUNT_NOTIONAL] = 1'b0;
     end
@@ -344,7 +332,7 @@ module pbr_throttle
           low_difference[b][COST_W:1]
         };
         now_plus_cost[b] = {
-          low_sum[b][COST_W] ? now_high_more_q : ctx[LAST-1].now[TIME_W-1:COST_W],
+          low_sum[b][COST_W] ? now_high_more_q : stage[LAST-1].now[TIME_W-1:COST_W],
           low_sum[b][COST_W-1:0]
         };
       end
@@ -364,7 +352,7 @@ module pbr_throttle
       pbr_prefix_adder #(
           .WIDTH(COST_W + 1)
       ) u_now_plus (
-          .a  ({1'b0, ctx[LAST-1].now[COST_W-1:0]}),
+          .a  ({1'b0, stage[LAST-1].now[COST_W-1:0]}),
           .b  ({1'b0, bucket_cost[b]}),
           .sum(low_sum[b])
       );
@@ -416,11 +404,11 @@ module pbr_throttle
   end
 
   always_ff @(posedge clk) begin
-    if (last_session_we && last_session == ctx[LAST-1].session) session_tat_q <= last_session_tat;
-    else if (ctx[LAST-1].session_ok) session_tat_q <= session_tat[ctx[LAST-1].session];
+    if (last_session_we && last_session == stage[LAST-1].session) session_tat_q <= last_session_tat;
+    else if (stage[LAST-1].session_ok) session_tat_q <= session_tat[stage[LAST-1].session];
     else session_tat_q <= '0;
     last_session_tat <= session_wdata;
-    last_session     <= ctx[LAST].session;
+    last_session     <= stage[LAST].session;
   end
 
   // ---------------------------------------------------------------------------
@@ -448,13 +436,13 @@ module pbr_throttle
       .we   (sweep_account | last_account_we),
       .waddr(sweep_account ? sweep_account_addr : last_account),
       .wdata(sweep_account ? TATS_W'(0) : last_account_tat),
-      .re   (ctx[FIRST].active),
-      .raddr(ctx[FIRST].account),
+      .re   (stage[FIRST].active),
+      .raddr(stage[FIRST].account),
       .rdata(account_rdata)
   );
 
   always_ff @(posedge clk) begin
-    bypass_hit <= last_account_we & (ctx[FIRST].account == last_account);
+    bypass_hit <= last_account_we & (stage[FIRST].account == last_account);
     bypass_tat <= last_account_tat;
   end
 
@@ -480,7 +468,7 @@ module pbr_throttle
 
   always_ff @(posedge clk) begin
     last_account_tat <= account_wdata;
-    last_account     <= ctx[LAST].account;
+    last_account     <= stage[LAST].account;
   end
 
   // ---------------------------------------------------------------------------
@@ -584,7 +572,7 @@ module pbr_throttle
       );
 
       assign high = low[COST_W] ? high_more[NOW_HIGH_W:1] : tat_in[TIME_W-1:COST_W];
-      assign next = at_most(tat_in, ctx[LAST].now) ? now_plus_cost_q[b] : {high, low[COST_W-1:0]};
+      assign next = at_most(tat_in, stage[LAST].now) ? now_plus_cost_q[b] : {high, low[COST_W-1:0]};
 
       if (candidate == 0) begin : g_stage
         assign next_stage[b] = next;

@@ -367,7 +367,7 @@ module pbr_exposure
 
     // Bounds and deltas at c7
     logic              need_pair_q;
-    logic              dq_any_q;
+    logic              quantity_any_q;
     logic              release_q;
     wide_t             long_bound_q;
     wide_t             short_bound_q;
@@ -377,7 +377,7 @@ module pbr_exposure
     wide_t             delta_long_q;
     wide_t             delta_short_q;
 
-    wide_t             dq_wide;
+    wide_t             quantity_wide;
     wide_t             buys_delta;
     wide_t             sells_delta;
     wide_t             long_delta;
@@ -385,15 +385,15 @@ module pbr_exposure
 
     // A report moves the pair by its release and fill, an order by its growth
     always_comb begin
-      dq_wide = wide_t'({1'b0, cost.dq});
+      quantity_wide = wide_t'({1'b0, cost.dq});
       if (cost.release_valid) begin
         buys_delta  = -wide_t'({1'b0, cost.release_buy});
         sells_delta = -wide_t'({1'b0, cost.release_sell});
         long_delta  = wide_t'(cost.position_delta) - wide_t'({1'b0, cost.release_buy});
         short_delta = -(wide_t'(cost.position_delta) + wide_t'({1'b0, cost.release_sell}));
       end else begin
-        buys_delta  = stage[LAST-1].buy ? dq_wide : '0;
-        sells_delta = stage[LAST-1].buy ? '0 : dq_wide;
+        buys_delta  = stage[LAST-1].buy ? quantity_wide : '0;
+        sells_delta = stage[LAST-1].buy ? '0 : quantity_wide;
         long_delta  = buys_delta;
         short_delta = sells_delta;
       end
@@ -401,10 +401,10 @@ module pbr_exposure
 
     always_ff @(posedge clk) begin
       need_pair_q      <= cost.need_pair;
-      dq_any_q         <= cost.dq != '0;
+      quantity_any_q   <= cost.dq != '0;
       release_q        <= cost.release_valid;
-      long_bound_q     <= wide_t'({1'b0, limits[LAST-1].long_limit}) - dq_wide;
-      short_bound_q    <= wide_t'({1'b0, limits[LAST-1].short_limit}) - dq_wide;
+      long_bound_q     <= wide_t'({1'b0, limits[LAST-1].long_limit}) - quantity_wide;
+      short_bound_q    <= wide_t'({1'b0, limits[LAST-1].short_limit}) - quantity_wide;
       delta_position_q <= cost.release_valid ? cost.position_delta : '0;
       delta_buys_q     <= POS_W'(buys_delta);
       delta_sells_q    <= POS_W'(sells_delta);
@@ -441,7 +441,7 @@ module pbr_exposure
       pair_bus.commit         = commit;
       pair_bus.check          = check_q;
       pair_bus.need_pair      = need_pair_q;
-      pair_bus.quantity_any   = dq_any_q;
+      pair_bus.quantity_any   = quantity_any_q;
       pair_bus.long_bound     = long_bound_q;
       pair_bus.short_bound    = short_bound_q;
       pair_bus.delta_position = delta_position_q;

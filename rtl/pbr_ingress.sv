@@ -85,8 +85,8 @@ module pbr_ingress
   // ---------------------------------------------------------------------------
   // Framing
   // ---------------------------------------------------------------------------
-  logic [       7:0] msg_type_q;
-  logic [       7:0] msg_type;
+  logic [       7:0] message_type_q;
+  logic [       7:0] message_type;
   logic              type_long;
   logic              type_short;
   logic [BEAT_W-1:0] last_beat;
@@ -94,10 +94,10 @@ module pbr_ingress
   logic              frame_bad_q;
   logic              malformed;
 
-  assign msg_type   = (beat == '0) ? s_tdata[B0_TYPE_LSB+:8] : msg_type_q;
-  assign type_long  = (msg_type == MSG_NEW) | (msg_type == MSG_REPLACE);
-  assign type_short = (msg_type == MSG_CANCEL);
-  assign last_beat  = type_long ? LAST_LONG : LAST_SHORT;
+  assign message_type = (beat == '0) ? s_tdata[B0_TYPE_LSB+:8] : message_type_q;
+  assign type_long = (message_type == MSG_NEW) | (message_type == MSG_REPLACE);
+  assign type_short = (message_type == MSG_CANCEL);
+  assign last_beat = type_long ? LAST_LONG : LAST_SHORT;
 
   always_comb begin
     beat_bad = (s_tkeep != KEEP_ALL) | ~(type_long | type_short);
@@ -111,11 +111,11 @@ module pbr_ingress
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       frame_bad_q <= 1'b0;
-      msg_type_q  <= '0;
+      message_type_q <= '0;
     end else if (fire) begin
       frame_bad_q <= ~s_tlast & malformed;
       if (beat == '0) begin
-        msg_type_q <= s_tdata[B0_TYPE_LSB+:8];
+        message_type_q <= s_tdata[B0_TYPE_LSB+:8];
       end
     end
   end
@@ -211,7 +211,7 @@ module pbr_ingress
       req_in_data.kind = OP_MALFORMED;
       req_in_data.fail[CHK_MALFORMED] = 1'b1;
     end else begin
-      case (msg_type)
+      case (message_type)
         MSG_NEW:     req_in_data.kind = OP_NEW;
         MSG_REPLACE: req_in_data.kind = OP_REPLACE;
         default:     req_in_data.kind = OP_CANCEL;

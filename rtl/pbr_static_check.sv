@@ -129,29 +129,29 @@ module pbr_static_check
   // Sixteen symbols share one word, so the table fills 48 bits of each macro
   // word. Lookups use the read port every cycle, so a write changes its own
   // symbol through the write mask rather than by read-modify-write.
-  localparam int unsigned ATTR_W = $bits(cfg_symbol_attr_t);
-  localparam int unsigned ATTR_SLOTS = 16;
-  localparam int unsigned ATTR_SLOT_W = $clog2(ATTR_SLOTS);
-  localparam int unsigned ATTR_WORDS = N_SYMBOLS / ATTR_SLOTS;
-  localparam int unsigned ATTR_WORD_W = ATTR_SLOTS * ATTR_W;
+  localparam int unsigned ATTRIBUTE_W = $bits(cfg_symbol_attr_t);
+  localparam int unsigned ATTRIBUTE_SLOTS = 16;
+  localparam int unsigned ATTRIBUTE_SLOT_W = $clog2(ATTRIBUTE_SLOTS);
+  localparam int unsigned ATTRIBUTE_WORDS = N_SYMBOLS / ATTRIBUTE_SLOTS;
+  localparam int unsigned ATTRIBUTE_WORD_W = ATTRIBUTE_SLOTS * ATTRIBUTE_W;
 
-  cfg_symbol_attr_t                   attr_read;
-  logic                               attr_we;
-  logic             [  SYM_IDX_W-1:0] attr_waddr;
-  cfg_symbol_attr_t                   attr_wdata;
-  logic             [ATTR_WORD_W-1:0] attr_word_wmask;
-  logic             [ATTR_WORD_W-1:0] attr_word_rdata;
-  logic             [ATTR_SLOT_W-1:0] attr_slot_q;
+  cfg_symbol_attr_t                        attribute_read;
+  logic                                    attribute_we;
+  logic             [       SYM_IDX_W-1:0] attribute_waddr;
+  cfg_symbol_attr_t                        attribute_wdata;
+  logic             [ATTRIBUTE_WORD_W-1:0] attribute_word_wmask;
+  logic             [ATTRIBUTE_WORD_W-1:0] attribute_word_rdata;
+  logic             [ATTRIBUTE_SLOT_W-1:0] attribute_slot_q;
 
   always_comb begin
     if (cfg.sweep) begin
-      attr_we    = (32'(cfg.sweep_addr) < N_SYMBOLS);
-      attr_waddr = cfg.sweep_addr[SYM_IDX_W-1:0];
-      attr_wdata = '0;
+      attribute_we    = (32'(cfg.sweep_addr) < N_SYMBOLS);
+      attribute_waddr = cfg.sweep_addr[SYM_IDX_W-1:0];
+      attribute_wdata = '0;
     end else begin
-      attr_we    = commit_symbol_attr;
-      attr_waddr = SYM_IDX_W'(cfg.index);
-      attr_wdata = cfg.data[$bits(cfg_symbol_attr_t)-1:0];
+      attribute_we    = commit_symbol_attr;
+      attribute_waddr = SYM_IDX_W'(cfg.index);
+      attribute_wdata = cfg.data[$bits(cfg_symbol_attr_t)-1:0];
     end
   end
 
@@ -306,29 +306,29 @@ module pbr_static_check
   end
 
   always_comb begin
-    attr_word_wmask = '0;
-    attr_word_wmask[attr_waddr[ATTR_SLOT_W-1:0]*ATTR_W+:ATTR_W] = '1;
+    attribute_word_wmask = '0;
+    attribute_word_wmask[attribute_waddr[ATTRIBUTE_SLOT_W-1:0]*ATTRIBUTE_W+:ATTRIBUTE_W] = '1;
   end
 
   pbr_ram_1r1w #(
-      .DEPTH(ATTR_WORDS),
-      .WIDTH(ATTR_WORD_W)
+      .DEPTH(ATTRIBUTE_WORDS),
+      .WIDTH(ATTRIBUTE_WORD_W)
   ) u_attributes (
       .clk  (clk),
-      .we   (attr_we),
-      .waddr(attr_waddr[SYM_IDX_W-1:ATTR_SLOT_W]),
-      .wdata({ATTR_SLOTS{attr_wdata}}),
-      .wmask(attr_word_wmask),
+      .we   (attribute_we),
+      .waddr(attribute_waddr[SYM_IDX_W-1:ATTRIBUTE_SLOT_W]),
+      .wdata({ATTRIBUTE_SLOTS{attribute_wdata}}),
+      .wmask(attribute_word_wmask),
       .re   (valid[4]),
-      .raddr(sym_result.sym_idx[SYM_IDX_W-1:ATTR_SLOT_W]),
-      .rdata(attr_word_rdata)
+      .raddr(sym_result.sym_idx[SYM_IDX_W-1:ATTRIBUTE_SLOT_W]),
+      .rdata(attribute_word_rdata)
   );
 
   always_ff @(posedge clk) begin
-    if (valid[4]) attr_slot_q <= sym_result.sym_idx[ATTR_SLOT_W-1:0];
+    if (valid[4]) attribute_slot_q <= sym_result.sym_idx[ATTRIBUTE_SLOT_W-1:0];
   end
 
-  assign attr_read = attr_word_rdata[attr_slot_q*ATTR_W+:ATTR_W];
+  assign attribute_read = attribute_word_rdata[attribute_slot_q*ATTRIBUTE_W+:ATTRIBUTE_W];
 
   pbr_divisibility #(
       .W      (PRICE_W),
@@ -401,9 +401,9 @@ module pbr_static_check
   // register files, so it is registered before any compare.
   always_ff @(posedge clk) begin
     stage[6]                 <= stage[5];
-    stage[6].halted          <= attr_read.halted;
-    stage[6].restricted      <= attr_read.restricted;
-    stage[6].locate_required <= attr_read.locate_required;
+    stage[6].halted          <= attribute_read.halted;
+    stage[6].restricted      <= attribute_read.restricted;
+    stage[6].locate_required <= attribute_read.locate_required;
     stage[6].reference_valid <= reference_valid;
     stage[6].upper           <= upper;
     stage[6].lower           <= lower;

@@ -7,7 +7,7 @@ package cg_model_pkg;
   import pbr_pkg::*;
 
   typedef bit [127:0] wide_t;
-  typedef longint signed pos_t;
+  typedef longint signed position_t;
 
   // ---------------------------------------------------------------------------
   // One issued op with the static result that the testbench pairs with it
@@ -35,21 +35,21 @@ package cg_model_pkg;
     int unsigned     session;
     bit [63:0]       sym_key;
     side_e           side;
-    longint unsigned cur_price;
-    longint unsigned cur_total;
+    longint unsigned current_price;
+    longint unsigned current_total;
     longint unsigned filled;
     bit              replace_pending;
-    longint unsigned pend_price;
-    longint unsigned pend_total;
+    longint unsigned pending_price;
+    longint unsigned pending_total;
     bit              cancel_pending;
   } order_t;
 
   typedef struct {
-    pos_t position;
-    pos_t open_buys;
-    pos_t open_sells;
-    bit   bank;
-    int   bucket;
+    position_t position;
+    position_t open_buys;
+    position_t open_sells;
+    bit bank;
+    int bucket;
   } pair_t;
 
   typedef struct {
@@ -118,16 +118,16 @@ package cg_model_pkg;
     endfunction
 
     function void reserve_of(order_t o, output wide_t r, output longint unsigned q);
-      longint unsigned open_cur, open_pend;
-      wide_t n_pend;
-      open_cur = open_of(o.cur_total, o.filled);
-      r = wide_t'(o.cur_price) * wide_t'(open_cur);
-      q = open_cur;
+      longint unsigned open_current, open_pending;
+      wide_t pending_notional;
+      open_current = open_of(o.current_total, o.filled);
+      r = wide_t'(o.current_price) * wide_t'(open_current);
+      q = open_current;
       if (o.replace_pending) begin
-        open_pend = open_of(o.pend_total, o.filled);
-        n_pend = wide_t'(o.pend_price) * wide_t'(open_pend);
-        if (n_pend > r) r = n_pend;
-        if (open_pend > q) q = open_pend;
+        open_pending = open_of(o.pending_total, o.filled);
+        pending_notional = wide_t'(o.pending_price) * wide_t'(open_pending);
+        if (pending_notional > r) r = pending_notional;
+        if (open_pending > q) q = open_pending;
       end
     endfunction
 
@@ -170,8 +170,8 @@ package cg_model_pkg;
       end
     endfunction
 
-    function void pair_values(int unsigned account, bit [63:0] sym_key, output pos_t position,
-                              output pos_t buys, output pos_t sells);
+    function void pair_values(int unsigned account, bit [63:0] sym_key, output position_t position,
+                              output position_t buys, output position_t sells);
       bit [79:0] id;
       id = pair_id(account, sym_key);
       position = 0;
@@ -187,10 +187,11 @@ package cg_model_pkg;
     // -------------------------------------------------------------------------
     // Configuration
     // -------------------------------------------------------------------------
-    function void set_risk(int unsigned account, wide_t credit, wide_t long_lim, wide_t short_lim);
+    function void set_risk(int unsigned account, wide_t credit, wide_t long_value,
+                           wide_t short_value);
       credit_limit[account] = saturate(credit, NOTIONAL_W);
-      long_limit[account]   = saturate(long_lim, POS_W);
-      short_limit[account]  = saturate(short_lim, POS_W);
+      long_limit[account]   = saturate(long_value, POS_W);
+      short_limit[account]  = saturate(short_value, POS_W);
     endfunction
 
     // -------------------------------------------------------------------------
@@ -300,8 +301,8 @@ package cg_model_pkg;
       bit                     check;
       order_t                 o;
       wide_t                  c;
-      longint unsigned        dq;
-      pos_t position, buys, sells;
+      longint unsigned        growth;
+      position_t position, buys, sells;
       bit message_fail, notional_fail;
       bit need_pair;
 
@@ -312,7 +313,7 @@ package cg_model_pkg;
       check     = 0;
       need_pair = 0;
       c         = 0;
-      dq        = 0;
+      growth    = 0;
       if (found) o = orders[id];
 
       case (op.kind)
@@ -320,7 +321,7 @@ package cg_model_pkg;
           check     = 1;
           need_pair = 1;
           c         = wide_t'(op.price) * wide_t'(op.qty);
-          dq        = op.qty;
+          growth    = op.qty;
           if (found) raw[CHK_DUPLICATE_ID] = 1;
         end
         OP_REPLACE, OP_CANCEL: begin
@@ -335,12 +336,12 @@ package cg_model_pkg;
             longint unsigned open_old, open_new;
             wide_t n_old, n_new;
             check    = 1;
-            open_old = open_of(o.cur_total, o.filled);
+            open_old = open_of(o.current_total, o.filled);
             open_new = open_of(op.qty, o.filled);
-            n_old    = wide_t'(o.cur_price) * wide_t'(open_old);
+            n_old    = wide_t'(o.current_price) * wide_t'(open_old);
             n_new    = wide_t'(op.price) * wide_t'(open_new);
             c        = (n_new > n_old) ? n_new - n_old : 0;
-            dq       = (open_new > open_old) ? open_new - open_old : 0;
+            growth   = (open_new > open_old) ? open_new - open_old : 0;
           end
         end
         default: ;
@@ -351,10 +352,10 @@ package cg_model_pkg;
       if (check) begin
         if (c > 0 && reserved[op.account] + c > credit_limit[op.account]) raw[CHK_CREDIT] = 1;
         if (op.side == SIDE_E_BUY) begin
-          if (dq > 0 && position + buys + pos_t'(dq) > pos_t'(long_limit[op.account]))
+          if (growth > 0 && position + buys + position_t'(growth) > position_t'(long_limit[op.account]))
             raw[CHK_LONG_LIMIT] = 1;
         end else begin
-          if (dq > 0 && sells - position + pos_t'(dq) > pos_t'(short_limit[op.account]))
+          if (growth > 0 && sells - position + position_t'(growth) > position_t'(short_limit[op.account]))
             raw[CHK_SHORT_LIMIT] = 1;
         end
         throttle_check(op, op.account, c, message_fail, notional_fail);
@@ -381,20 +382,20 @@ package cg_model_pkg;
                 session: op.session,
                 sym_key: op.sym_key,
                 side: op.side,
-                cur_price: op.price,
-                cur_total: op.qty,
+                current_price: op.price,
+                current_total: op.qty,
                 filled: 0,
                 replace_pending: 0,
-                pend_price: 0,
-                pend_total: 0,
+                pending_price: 0,
+                pending_total: 0,
                 cancel_pending: 0
             };
             orders[id] = o;
           end
           OP_REPLACE: begin
             o.replace_pending = 1;
-            o.pend_price      = op.price;
-            o.pend_total      = op.qty;
+            o.pending_price   = op.price;
+            o.pending_total   = op.qty;
             orders[id]        = o;
           end
           OP_CANCEL: begin
@@ -407,11 +408,11 @@ package cg_model_pkg;
           reserved[op.account] += c;
           throttle_update(op, op.account, c);
           if (PAIR_LIMIT_EN) begin
-            bit [79:0] pid;
-            pid = pair_id(op.account, op.sym_key);
-            if (!pairs.exists(pid)) allocate(op.account, op.sym_key);
-            if (op.side == SIDE_E_BUY) pairs[pid].open_buys += pos_t'(dq);
-            else pairs[pid].open_sells += pos_t'(dq);
+            bit [79:0] pair_id;
+            pair_id = pair_id(op.account, op.sym_key);
+            if (!pairs.exists(pair_id)) allocate(op.account, op.sym_key);
+            if (op.side == SIDE_E_BUY) pairs[pair_id].open_buys += position_t'(growth);
+            else pairs[pair_id].open_sells += position_t'(growth);
           end
         end
       end
@@ -427,8 +428,8 @@ package cg_model_pkg;
       order_t        o;
       wide_t r_before, r_after;
       longint unsigned q_before, q_after;
-      bit   remove;
-      pos_t position_delta;
+      bit remove;
+      position_t position_delta;
 
       op             = item.op;
       id             = order_id(op);
@@ -452,13 +453,13 @@ package cg_model_pkg;
       case (op.rpt)
         RPT_ACK_NEW:                        ;
         RPT_FILL: begin
-          position_delta = (o.side == SIDE_E_BUY) ? pos_t'(op.qty) : -pos_t'(op.qty);
+          position_delta = (o.side == SIDE_E_BUY) ? position_t'(op.qty) : -position_t'(op.qty);
           if (op.qty > q_before) begin
             e.outcome = RPT_OUT_OVERFILL;
             remove    = 1;
           end else begin
             o.filled += op.qty;
-            if (open_of(o.cur_total, o.filled) == 0) remove = 1;
+            if (open_of(o.current_total, o.filled) == 0) remove = 1;
           end
         end
         RPT_ACK_REPLACE, RPT_REJECT_REPLACE: begin
@@ -467,13 +468,13 @@ package cg_model_pkg;
             return;
           end
           if (op.rpt == RPT_ACK_REPLACE) begin
-            o.cur_price = o.pend_price;
-            o.cur_total = o.pend_total;
+            o.current_price = o.pending_price;
+            o.current_total = o.pending_total;
           end
           o.replace_pending = 0;
-          o.pend_price      = 0;
-          o.pend_total      = 0;
-          if (open_of(o.cur_total, o.filled) == 0) remove = 1;
+          o.pending_price   = 0;
+          o.pending_total   = 0;
+          if (open_of(o.current_total, o.filled) == 0) remove = 1;
         end
         RPT_REJECT_NEW, RPT_CANCEL_CONFIRM: remove = 1;
         RPT_REJECT_CANCEL: begin
@@ -496,12 +497,12 @@ package cg_model_pkg;
       e.released = r_before - r_after;
       reserved[o.account] -= e.released;
       if (PAIR_LIMIT_EN) begin
-        bit [79:0] pid;
-        pid = pair_id(o.account, o.sym_key);
-        if (pairs.exists(pid)) begin
-          pairs[pid].position += position_delta;
-          if (o.side == SIDE_E_BUY) pairs[pid].open_buys -= pos_t'(q_before - q_after);
-          else pairs[pid].open_sells -= pos_t'(q_before - q_after);
+        bit [79:0] pair_id;
+        pair_id = pair_id(o.account, o.sym_key);
+        if (pairs.exists(pair_id)) begin
+          pairs[pair_id].position += position_delta;
+          if (o.side == SIDE_E_BUY) pairs[pair_id].open_buys -= position_t'(q_before - q_after);
+          else pairs[pair_id].open_sells -= position_t'(q_before - q_after);
         end
       end
     endfunction
@@ -512,7 +513,7 @@ package cg_model_pkg;
     function void control_op(cg_item item, output expect_t e);
       op_t        op;
       bit  [63:0] id;
-      pos_t position, buys, sells;
+      position_t position, buys, sells;
 
       op         = item.op;
       e.approve  = 1;
@@ -535,13 +536,13 @@ package cg_model_pkg;
         end
         CTL_LOAD_POSITION: begin
           if (PAIR_LIMIT_EN) begin
-            bit [79:0] pid;
-            pid = pair_id(op.account, op.sym_key);
-            if (!pairs.exists(pid) && has_room(op.account, op.sym_key))
+            bit [79:0] pair_id;
+            pair_id = pair_id(op.account, op.sym_key);
+            if (!pairs.exists(pair_id) && has_room(op.account, op.sym_key))
               allocate(op.account, op.sym_key);
-            if (pairs.exists(pid)) begin
+            if (pairs.exists(pair_id)) begin
               e.ctl_ok = 1;
-              pairs[pid].position = pos_t'(op.position);
+              pairs[pair_id].position = position_t'(op.position);
             end
           end
         end
@@ -551,10 +552,10 @@ package cg_model_pkg;
             order_t o;
             o             = orders[id];
             e.ctl_ok      = 1;
-            e.ctl_data[0] = o.cur_price;
-            e.ctl_data[1] = {32'(o.filled), 32'(o.cur_total)};
-            e.ctl_data[2] = o.pend_price;
-            e.ctl_data[3] = {30'd0, o.cancel_pending, o.replace_pending, 32'(o.pend_total)};
+            e.ctl_data[0] = o.current_price;
+            e.ctl_data[1] = {32'(o.filled), 32'(o.current_total)};
+            e.ctl_data[2] = o.pending_price;
+            e.ctl_data[3] = {30'd0, o.cancel_pending, o.replace_pending, 32'(o.pending_total)};
           end
         end
         CTL_READ_THROTTLE: begin
@@ -622,19 +623,20 @@ package cg_model_pkg;
     function int check_invariants(int unsigned account);
       wide_t sum;
       int errors;
-      pos_t buys[bit [79:0]];
-      pos_t sells[bit [79:0]];
+      position_t buys[bit [79:0]];
+      position_t sells[bit [79:0]];
       errors = 0;
       sum = 0;
       foreach (orders[id]) begin
         wide_t r;
         longint unsigned q;
-        bit [79:0] pid;
+        bit [79:0] pair_id;
         reserve_of(orders[id], r, q);
-        pid = pair_id(orders[id].account, orders[id].sym_key);
+        pair_id = pair_id(orders[id].account, orders[id].sym_key);
         if (orders[id].account == account) sum += r;
-        if (orders[id].side == SIDE_E_BUY) buys[pid] = (buys.exists(pid) ? buys[pid] : 0) + q;
-        else sells[pid] = (sells.exists(pid) ? sells[pid] : 0) + q;
+        if (orders[id].side == SIDE_E_BUY)
+          buys[pair_id] = (buys.exists(pair_id) ? buys[pair_id] : 0) + q;
+        else sells[pair_id] = (sells.exists(pair_id) ? sells[pair_id] : 0) + q;
       end
       if (sum != reserved[account]) begin
         $error("model: account %0d reserved %0h, sum over live orders %0h", account,
@@ -642,15 +644,15 @@ package cg_model_pkg;
         errors++;
       end
       if (PAIR_LIMIT_EN) begin
-        foreach (pairs[pid]) begin
-          if (pairs[pid].open_buys != (buys.exists(
-                  pid
-              ) ? buys[pid] : 0) || pairs[pid].open_sells != (sells.exists(
-                  pid
-              ) ? sells[pid] : 0)) begin
-            $error("model: pair %h open %0d/%0d, live orders %0d/%0d", pid, pairs[pid].open_buys,
-                   pairs[pid].open_sells, buys.exists(pid) ? buys[pid] : 0, sells.exists(pid
-                   ) ? sells[pid] : 0);
+        foreach (pairs[pair_id]) begin
+          if (pairs[pair_id].open_buys != (buys.exists(
+                  pair_id
+              ) ? buys[pair_id] : 0) || pairs[pair_id].open_sells != (sells.exists(
+                  pair_id
+              ) ? sells[pair_id] : 0)) begin
+            $error("model: pair %h open %0d/%0d, live orders %0d/%0d", pair_id,
+                   pairs[pair_id].open_buys, pairs[pair_id].open_sells, buys.exists(pair_id
+                   ) ? buys[pair_id] : 0, sells.exists(pair_id) ? sells[pair_id] : 0);
             errors++;
           end
         end

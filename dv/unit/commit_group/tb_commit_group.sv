@@ -75,8 +75,9 @@ module tb_commit_group;
   end
 
   // Entry fields, most significant first: valid, account, key, position, buys, sells
-  function automatic int rtl_pair(int unsigned account, bit [63:0] sym_key, output pos_t position,
-                                  output pos_t buys, output pos_t sells);
+  function automatic int rtl_pair(int unsigned account, bit [63:0] sym_key,
+                                  output position_t position, output position_t buys,
+                                  output position_t sells);
     int hits;
     hits = 0;
     position = 0;
@@ -91,9 +92,9 @@ module tb_commit_group;
         if (e[ENTRY_W-1] && e[ENTRY_W-2-:ACCOUNT_W] == ACCOUNT_W'(account) &&
             e[3*POS_W+:KEY_W] == sym_key) begin
           hits++;
-          position = pos_t'($signed(e[2*POS_W+:POS_W]));
-          buys     = pos_t'(e[POS_W+:POS_W]);
-          sells    = pos_t'(e[0+:POS_W]);
+          position = position_t'($signed(e[2*POS_W+:POS_W]));
+          buys     = position_t'(e[POS_W+:POS_W]);
+          sells    = position_t'(e[0+:POS_W]);
         end
       end
     end
@@ -335,7 +336,7 @@ module tb_commit_group;
       end
     end
     if (PAIR_LIMIT_EN && model.touched) begin
-      pos_t rp, rb, rs, mp, mb, ms;
+      position_t rp, rb, rs, mp, mb, ms;
       int hits;
       hits = rtl_pair(model.touched_account, model.touched_key, rp, rb, rs);
       model.pair_values(model.touched_account, model.touched_key, mp, mb, ms);
@@ -422,7 +423,7 @@ module tb_commit_group;
   endfunction
 
   function automatic cg_item make_control(ctl_kind_e ctl, int account, bit [63:0] sym_key, int port,
-                                          bit [31:0] coid, pos_t position);
+                                          bit [31:0] coid, position_t position);
     cg_item it;
     it               = new();
     it.op            = '0;
@@ -484,13 +485,13 @@ module tb_commit_group;
     if (pending.size() == 0 && inflight.size() == 0) apply_config(cycle + 8);
   endtask
 
-  task automatic set_risk(int account, wide_t credit, wide_t long_lim, wide_t short_lim);
+  task automatic set_risk(int account, wide_t credit, wide_t long_value, wide_t short_value);
     bit [511:0] d;
     d = '0;
     d[95:0] = credit[95:0];
     if (credit > {32'd0, {96{1'b1}}}) d[95:0] = '1;
-    d[191:128] = (long_lim > 64'hFFFF_FFFF_FFFF_FFFF) ? 64'hFFFF_FFFF_FFFF_FFFF : long_lim[63:0];
-    d[255:192] = (short_lim > 64'hFFFF_FFFF_FFFF_FFFF) ? 64'hFFFF_FFFF_FFFF_FFFF : short_lim[63:0];
+    d[191:128] = (long_value > 64'hFFFF_FFFF_FFFF_FFFF) ? 64'hFFFF_FFFF_FFFF_FFFF : long_value[63:0];
+    d[255:192] = (short_value > 64'hFFFF_FFFF_FFFF_FFFF) ? 64'hFFFF_FFFF_FFFF_FFFF : short_value[63:0];
     cfg_commit(CFG_ACCOUNT_RISK, account, d);
   endtask
 
@@ -651,8 +652,8 @@ module tb_commit_group;
               key,
               port,
               issued_coids[pick],
-              pos_t'(rand_range(
-                  0, max_qty)) - pos_t'(max_qty / 2)
+              position_t'(rand_range(
+                  0, max_qty)) - position_t'(max_qty / 2)
           );
           if (ctl == CTL_LOAD_POSITION && $urandom_range(0, 1)) it.op.position = '0;
         end
@@ -1195,7 +1196,7 @@ module tb_commit_group;
         errors++;
       end
       foreach (model.pairs[pid]) begin
-        pos_t rp, rb, rs;
+        position_t rp, rb, rs;
         if (rtl_pair(
                 pid[79:64], pid[63:0], rp, rb, rs
             ) != 1 || rp != model.pairs[pid].position || rb != model.pairs[pid].open_buys ||

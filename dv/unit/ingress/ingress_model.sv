@@ -39,10 +39,10 @@ class ingress_generator;
   endfunction
 
   // Field values, each out of range now and then when asked
-  function logic [63:0] beat0(logic [7:0] msg_type, bit wild);
+  function logic [63:0] beat0(logic [7:0] message_type, bit wild);
     logic [63:0] beat;
     beat = {$urandom, $urandom};
-    beat[7:0] = msg_type;
+    beat[7:0] = message_type;
     beat[15:8] = (wild && $urandom_range(3) == 0) ? 8'($urandom) :
         8'($urandom_range(N_SESSIONS - 1));
     beat[23:16] = (wild && $urandom_range(3) == 0) ? 8'($urandom_range(255, 3)) :
@@ -81,7 +81,7 @@ class ingress_generator;
 
   function ingress_frame next();
     ingress_frame frame;
-    logic [7:0] msg_type;
+    logic [7:0] message_type;
     int unsigned length;
     int unsigned expected_length;
     int unsigned choice;
@@ -95,11 +95,13 @@ class ingress_generator;
     else frame.kind = CASE_UNKNOWN_TYPE;
     count[frame.kind]++;
 
-    msg_type = pick_type();
+    message_type = pick_type();
     if (frame.kind == CASE_UNKNOWN_TYPE) begin
-      do msg_type = 8'($urandom); while (msg_type inside {MSG_NEW, MSG_CANCEL, MSG_REPLACE});
+      do
+      message_type = 8'($urandom);
+      while (message_type inside {MSG_NEW, MSG_CANCEL, MSG_REPLACE});
     end
-    expected_length = (msg_type == MSG_CANCEL) ? BEATS_SHORT : BEATS_LONG;
+    expected_length = (message_type == MSG_CANCEL) ? BEATS_SHORT : BEATS_LONG;
 
     unique case (frame.kind)
       CASE_EARLY_LAST:   length = $urandom_range(expected_length - 1, 1);
@@ -111,7 +113,7 @@ class ingress_generator;
     for (int b = 0; b < length; b++) begin
       logic [63:0] beat;
       unique case (b)
-        0:       beat = beat0(msg_type, frame.kind == CASE_FIELDS);
+        0:       beat = beat0(message_type, frame.kind == CASE_FIELDS);
         2:       beat = beat2(frame.kind == CASE_FIELDS);
         3:       beat = beat3(frame.kind == CASE_FIELDS);
         default: beat = {$urandom, $urandom};
@@ -131,12 +133,12 @@ class ingress_generator;
       bad = $urandom_range(length - 1);
       do frame.keep[bad] = 8'($urandom); while (frame.keep[bad] == '1);
     end
-    frame.expected = expect_request(frame, msg_type);
+    frame.expected = expect_request(frame, message_type);
     return frame;
   endfunction
 
   // The request as the message format defines it
-  function req_t expect_request(ingress_frame frame, logic [7:0] msg_type);
+  function req_t expect_request(ingress_frame frame, logic [7:0] message_type);
     req_t        req;
     logic [63:0] b0;
     logic [63:0] key;
@@ -163,9 +165,9 @@ class ingress_generator;
     session = b0[15:8];
     side = b0[23:16];
     account = b0[47:32];
-    long_type = (msg_type != MSG_CANCEL);
+    long_type = (message_type != MSG_CANCEL);
 
-    req.kind = (msg_type == MSG_NEW) ? OP_NEW : (msg_type == MSG_CANCEL) ? OP_CANCEL : OP_REPLACE;
+    req.kind = (message_type == MSG_NEW) ? OP_NEW : (message_type == MSG_CANCEL) ? OP_CANCEL : OP_REPLACE;
     req.session = SESSION_W'(session);
     req.account = ACCOUNT_W'(account);
     req.side = side_e'(side[1:0]);

@@ -212,10 +212,10 @@ module tb_ingress;
   // Phases
   // ---------------------------------------------------------------------------
   task automatic run_phase(input int unsigned drive_pct, input int unsigned payload_pct,
-                           input int unsigned req_pct, input int unsigned length);
+                           input int unsigned request_share, input int unsigned length);
     drive_percent   = drive_pct;
     payload_percent = payload_pct;
-    req_percent     = req_pct;
+    req_percent     = request_share;
     repeat (length) @(posedge clk);
   endtask
 

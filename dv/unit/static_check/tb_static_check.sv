@@ -124,7 +124,7 @@ module tb_static_check;
     wide_t                price;
     wide_t                qty;
     wide_t                limits;
-    wide_t                attr;
+    wide_t                attribute;
     wide_t                tick;
     wide_t                lot;
     wide_t                stale_limit;
@@ -160,10 +160,10 @@ module tb_static_check;
     // Symbol
     fail[CHK_UNKNOWN_SYMBOL] = !r.sym.hit;
     if (r.sym.hit) begin
-      attr = value_at(CFG_SYMBOL_ATTR, r.sym.sym_idx, at4, 0);
-      fail[CHK_HALTED] = attr[2];
-      fail[CHK_RESTRICTED] = attr[0];
-      fail[CHK_LOCATE] = attr[1] && (op.side == SIDE_E_SHORT) && !op.locate;
+      attribute = value_at(CFG_SYMBOL_ATTR, r.sym.sym_idx, at4, 0);
+      fail[CHK_HALTED] = attribute[2];
+      fail[CHK_RESTRICTED] = attribute[0];
+      fail[CHK_LOCATE] = attribute[1] && (op.side == SIDE_E_SHORT) && !op.locate;
       reference_valid =
           value_at(CFG_REF_INVALIDATE, r.sym.sym_idx, seen_by(r.issued, SAMPLE_REFERENCE), 0) != 0;
       fail[CHK_NO_REFERENCE] = !reference_valid;
@@ -291,7 +291,7 @@ module tb_static_check;
     endcase
   endfunction
 
-  function automatic wide_t random_attr();
+  function automatic wide_t random_attribute();
     return wide_t'($urandom_range(7) & $urandom_range(7));
   endfunction
 
@@ -543,7 +543,7 @@ module tb_static_check;
       0:
       commit(CFG_ACCOUNT_ORDER, accounts[$urandom_range(ACCOUNTS_USED-1)], random_order_limits());
       1: commit(CFG_ACCOUNT_KILL, accounts[$urandom_range(ACCOUNTS_USED-1)], $urandom_range(1));
-      2: commit(CFG_SYMBOL_ATTR, symbol, random_attr());
+      2: commit(CFG_SYMBOL_ATTR, symbol, random_attribute());
       3: commit(CFG_STALE_LIMIT, 0, random_stale_limit());
       4: commit(CFG_TICK_CLASS, $urandom_range(CLASSES - 1), random_tick());
       5: commit(CFG_LOT_CLASS, $urandom_range(CLASSES - 1), random_lot());
@@ -601,7 +601,7 @@ module tb_static_check;
     for (int a = 0; a < ACCOUNTS_USED; a++) begin
       commit(CFG_ACCOUNT_ORDER, accounts[a], random_order_limits());
     end
-    for (int s = 0; s < SYMBOLS_USED; s++) commit(CFG_SYMBOL_ATTR, symbols[s], random_attr());
+    for (int s = 0; s < SYMBOLS_USED; s++) commit(CFG_SYMBOL_ATTR, symbols[s], random_attribute());
     for (int c = 0; c < CLASSES; c++) begin
       commit(CFG_TICK_CLASS, c, random_tick());
       commit(CFG_LOT_CLASS, c, random_lot());

@@ -219,6 +219,23 @@ module pbr_exposure
       .sum(credit_difference)
   );
 
+  // Cost minus release on a prefix adder, with the carry in through the low
+  // bit. The plain subtract follows the release fields, which arrive late
+  // from the book, and synthesis built it as a ripple chain that missed the
+  // clock.
+  // The low bit only carries in
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NOTIONAL_W:0] release_difference;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  pbr_prefix_adder #(
+      .WIDTH(NOTIONAL_W + 1)
+  ) u_release_difference (
+      .a  ({cost.cost, 1'b1}),
+      .b  ({~cost.release_notional, 1'b1}),
+      .sum(release_difference)
+  );
+
   assign credit_bound = credit_difference[NOTIONAL_W:1];
   assign credit_under = credit_difference[NOTIONAL_W+1];
 
@@ -227,7 +244,7 @@ module pbr_exposure
     credit_any_q      <= cost.cost != '0;
     credit_under_q    <= credit_under;
     credit_bound_q    <= credit_bound;
-    reserved_delta_q  <= cost.release_valid ? cost.cost - cost.release_notional : cost.cost;
+    reserved_delta_q  <= cost.release_valid ? release_difference[NOTIONAL_W:1] : cost.cost;
     reserved_change_q <= (cost.cost != '0) | (cost.release_valid & (cost.release_notional != '0));
   end
 

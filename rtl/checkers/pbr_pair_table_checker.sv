@@ -15,13 +15,24 @@ module pbr_pair_table_checker
     input logic   [    KEY_W-1:0] tag_sym_key,
     input entry_t                 rdata      [2][PAIR_WAYS],
 
+    // Init sweep of one bucket
+    input logic                  sweep,
+    input logic [PAIR_BKT_W-1:0] sweep_bucket,
+
     // Op in c8
-    input logic   op_active,
-    input logic   op_release,
-    input logic   commit,
-    input view_t  view,
-    input write_t pair_write,
-    input write_t last_write
+    input logic                    op_active,
+    input logic   [ ACCOUNT_W-1:0] op_account,
+    input logic   [     KEY_W-1:0] op_sym_key,
+    input logic   [PAIR_BKT_W-1:0] op_bucket0,
+    input logic   [PAIR_BKT_W-1:0] op_bucket1,
+    input logic                    op_release,
+    input logic                    commit,
+    // Records carry fields that these checks do not read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input view_t                   view,
+    input write_t                  pair_write,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input write_t                  last_write
 );
 
   localparam int unsigned SLOTS = BANKS * PAIR_WAYS;
@@ -109,19 +120,156 @@ module pbr_pair_table_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       pair_write.we && !view.hit |-> view.free[pair_write.bank][pair_write.way]);
 
+  // ---------------------------------------------------------------------------
+  // Shadow of the ways, written where the RAMs are written
+  // ---------------------------------------------------------------------------
+  // A way is known once the sweep or a write has set it, so the checks below
+  // skip ways whose RAM word is still the random start state.
+  typedef struct packed {
+    logic                 known;
+    logic                 valid;
+    logic [ACCOUNT_W-1:0] account;
+    logic [KEY_W-1:0]     sym_key;
+  } slot_t;
+
+  slot_t                                  shadow       [BANKS][PAIR_BUCKETS][PAIR_WAYS];
+  logic  [PAIR_BKT_W-1:0]                 other_bucket;
+  logic  [     BANKS-1:0][PAIR_BKT_W-1:0] op_buckets;
+  slot_t                                  written;
+
+  assign op_buckets = {op_bucket1, op_bucket0};
+  assign written = '{
+          known: 1'b1,
+          valid: last_write.entry.valid,
+          account: last_write.entry.account,
+          sym_key: last_write.entry.sym_key
+      };
+
+  // The other bank's bucket of the pair being written, taken from its op
+  always_ff @(posedge clk) begin
+    other_bucket <= pair_write.bank ? op_bucket0 : op_bucket1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int b = 0; b < BANKS; b++) begin
+        for (int i = 0; i < PAIR_BUCKETS; i++) begin
+          for (int w = 0; w < PAIR_WAYS; w++) shadow[b][i][w].known <= 1'b0;
+        end
+      end
+    end else if (sweep) begin
+      for (int b = 0; b < BANKS; b++) begin
+        for (int w = 0; w < PAIR_WAYS; w++)
+        shadow[b][sweep_bucket][w] <= '{known: 1'b1, default: '0};
+      end
+    end else if (last_write.we) begin
+      shadow[last_write.bank][last_write.bucket][last_write.way] <= written;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Ownership at the RAM write
+  // ---------------------------------------------------------------------------
+  slot_t target;
+  logic  owner_kept;
+  logic  single_way;
+
+  function automatic logic same_pair(input slot_t slot, input logic [ACCOUNT_W-1:0] account,
+                                     input logic [KEY_W-1:0] sym_key);
+    return slot.known & slot.valid & (slot.account == account) & (slot.sym_key == sym_key);
+  endfunction
+
+  always_comb begin
+    target = shadow[last_write.bank][last_write.bucket][last_write.way];
+    owner_kept = !(target.known && target.valid &&
+                   (target.account != written.account || target.sym_key != written.sym_key));
+    single_way = 1'b1;
+    for (int w = 0; w < PAIR_WAYS; w++) begin
+      if (w != int'(last_write.way) && same_pair(
+              shadow[last_write.bank][last_write.bucket][w], written.account, written.sym_key
+          )) begin
+        single_way = 1'b0;
+      end
+      if (same_pair(
+              shadow[!last_write.bank][other_bucket][w], written.account, written.sym_key
+          )) begin
+        single_way = 1'b0;
+      end
+    end
+  end
+
+  // A write never takes a way that another live pair holds
+  a_owner_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      last_write.we && last_write.entry.valid |-> owner_kept);
+
+  // A live pair sits in one way of its two buckets
+  a_single_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      last_write.we && last_write.entry.valid |-> single_way);
+
+  // ---------------------------------------------------------------------------
+  // View of the op in c8 against the RAMs and the pending write
+  // ---------------------------------------------------------------------------
+  logic all_known;
+  logic expect_found;
+  logic free_right;
+  logic hit_right;
+
+  always_comb begin
+    all_known    = 1'b1;
+    expect_found = 1'b0;
+    free_right   = 1'b1;
+    hit_right    = !view.hit;
+    for (int b = 0; b < BANKS; b++) begin
+      for (int w = 0; w < PAIR_WAYS; w++) begin
+        slot_t slot;
+        slot = shadow[b][op_buckets[b]][w];
+        if (last_write.we && last_write.bank == 1'(b) && last_write.bucket == op_buckets[b] &&
+            last_write.way == 2'(w)) begin
+          slot = written;
+        end
+        all_known = all_known & slot.known;
+        if (same_pair(slot, op_account, op_sym_key)) begin
+          expect_found = 1'b1;
+          if (view.hit && view.bank == 1'(b) && view.way == 2'(w)) hit_right = 1'b1;
+        end
+        if (view.free[b][w] == (slot.known & slot.valid)) free_right = 1'b0;
+      end
+    end
+  end
+
+  // The op finds its pair exactly when it is live, in the way that holds it
+  a_found :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_active && all_known |-> view.hit == expect_found);
+
+  a_hit_way :
+  assert property (@(posedge clk) disable iff (!rst_n) op_active && all_known |-> hit_right);
+
+  // and sees the free ways of its buckets as they are
+  a_free_view :
+  assert property (@(posedge clk) disable iff (!rst_n) op_active && all_known |-> free_right);
+
 endmodule
 
 bind pbr_pair_table pbr_pair_table_checker u_pbr_pair_table_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .active_tag (bus.tag_valid),
-    .tag_account(bus.tag_account),
-    .tag_sym_key(bus.tag_sym_key),
-    .rdata      (rdata),
-    .op_active  (bus.op_active),
-    .op_release (bus.op_release),
-    .commit     (bus.commit),
-    .view       (view),
-    .pair_write (pair_write),
-    .last_write (last_write)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .active_tag  (bus.tag_valid),
+    .tag_account (bus.tag_account),
+    .tag_sym_key (bus.tag_sym_key),
+    .rdata       (rdata),
+    .sweep       (sweep_pair),
+    .sweep_bucket(sweep_bucket),
+    .op_active   (bus.op_active),
+    .op_account  (bus.op_account),
+    .op_sym_key  (bus.op_sym_key),
+    .op_bucket0  (bus.op_bucket0),
+    .op_bucket1  (bus.op_bucket1),
+    .op_release  (bus.op_release),
+    .commit      (bus.commit),
+    .view        (view),
+    .pair_write  (pair_write),
+    .last_write  (last_write)
 );

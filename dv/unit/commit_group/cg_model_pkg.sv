@@ -408,11 +408,11 @@ package cg_model_pkg;
           reserved[op.account] += c;
           throttle_update(op, op.account, c);
           if (PAIR_LIMIT_EN) begin
-            bit [79:0] pair_id;
-            pair_id = pair_id(op.account, op.sym_key);
-            if (!pairs.exists(pair_id)) allocate(op.account, op.sym_key);
-            if (op.side == SIDE_E_BUY) pairs[pair_id].open_buys += position_t'(growth);
-            else pairs[pair_id].open_sells += position_t'(growth);
+            bit [79:0] pair_key;
+            pair_key = pair_id(op.account, op.sym_key);
+            if (!pairs.exists(pair_key)) allocate(op.account, op.sym_key);
+            if (op.side == SIDE_E_BUY) pairs[pair_key].open_buys += position_t'(growth);
+            else pairs[pair_key].open_sells += position_t'(growth);
           end
         end
       end
@@ -497,12 +497,12 @@ package cg_model_pkg;
       e.released = r_before - r_after;
       reserved[o.account] -= e.released;
       if (PAIR_LIMIT_EN) begin
-        bit [79:0] pair_id;
-        pair_id = pair_id(o.account, o.sym_key);
-        if (pairs.exists(pair_id)) begin
-          pairs[pair_id].position += position_delta;
-          if (o.side == SIDE_E_BUY) pairs[pair_id].open_buys -= position_t'(q_before - q_after);
-          else pairs[pair_id].open_sells -= position_t'(q_before - q_after);
+        bit [79:0] pair_key;
+        pair_key = pair_id(o.account, o.sym_key);
+        if (pairs.exists(pair_key)) begin
+          pairs[pair_key].position += position_delta;
+          if (o.side == SIDE_E_BUY) pairs[pair_key].open_buys -= position_t'(q_before - q_after);
+          else pairs[pair_key].open_sells -= position_t'(q_before - q_after);
         end
       end
     endfunction
@@ -536,13 +536,13 @@ package cg_model_pkg;
         end
         CTL_LOAD_POSITION: begin
           if (PAIR_LIMIT_EN) begin
-            bit [79:0] pair_id;
-            pair_id = pair_id(op.account, op.sym_key);
-            if (!pairs.exists(pair_id) && has_room(op.account, op.sym_key))
+            bit [79:0] pair_key;
+            pair_key = pair_id(op.account, op.sym_key);
+            if (!pairs.exists(pair_key) && has_room(op.account, op.sym_key))
               allocate(op.account, op.sym_key);
-            if (pairs.exists(pair_id)) begin
+            if (pairs.exists(pair_key)) begin
               e.ctl_ok = 1;
-              pairs[pair_id].position = position_t'(op.position);
+              pairs[pair_key].position = position_t'(op.position);
             end
           end
         end
@@ -630,13 +630,13 @@ package cg_model_pkg;
       foreach (orders[id]) begin
         wide_t r;
         longint unsigned q;
-        bit [79:0] pair_id;
+        bit [79:0] pair_key;
         reserve_of(orders[id], r, q);
-        pair_id = pair_id(orders[id].account, orders[id].sym_key);
+        pair_key = pair_id(orders[id].account, orders[id].sym_key);
         if (orders[id].account == account) sum += r;
         if (orders[id].side == SIDE_E_BUY)
-          buys[pair_id] = (buys.exists(pair_id) ? buys[pair_id] : 0) + q;
-        else sells[pair_id] = (sells.exists(pair_id) ? sells[pair_id] : 0) + q;
+          buys[pair_key] = (buys.exists(pair_key) ? buys[pair_key] : 0) + q;
+        else sells[pair_key] = (sells.exists(pair_key) ? sells[pair_key] : 0) + q;
       end
       if (sum != reserved[account]) begin
         $error("model: account %0d reserved %0h, sum over live orders %0h", account,
@@ -644,15 +644,15 @@ package cg_model_pkg;
         errors++;
       end
       if (PAIR_LIMIT_EN) begin
-        foreach (pairs[pair_id]) begin
-          if (pairs[pair_id].open_buys != (buys.exists(
-                  pair_id
-              ) ? buys[pair_id] : 0) || pairs[pair_id].open_sells != (sells.exists(
-                  pair_id
-              ) ? sells[pair_id] : 0)) begin
-            $error("model: pair %h open %0d/%0d, live orders %0d/%0d", pair_id,
-                   pairs[pair_id].open_buys, pairs[pair_id].open_sells, buys.exists(pair_id
-                   ) ? buys[pair_id] : 0, sells.exists(pair_id) ? sells[pair_id] : 0);
+        foreach (pairs[pair_key]) begin
+          if (pairs[pair_key].open_buys != (buys.exists(
+                  pair_key
+              ) ? buys[pair_key] : 0) || pairs[pair_key].open_sells != (sells.exists(
+                  pair_key
+              ) ? sells[pair_key] : 0)) begin
+            $error("model: pair %h open %0d/%0d, live orders %0d/%0d", pair_key,
+                   pairs[pair_key].open_buys, pairs[pair_key].open_sells, buys.exists(pair_key
+                   ) ? buys[pair_key] : 0, sells.exists(pair_key) ? sells[pair_key] : 0);
             errors++;
           end
         end

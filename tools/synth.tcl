@@ -59,9 +59,14 @@ foreach define $defines {
   lappend rtl_args -define $define
 }
 # Units keep their borders, so registers that carry the same op in two units
-# are not merged into one net of high fanout
-set_keep_hierarchy pbr_ingress pbr_report_ingest pbr_sequencer pbr_symbol_resolver \
-    pbr_static_check pbr_commit_group pbr_response pbr_audit pbr_egress pbr_control
+# are not merged into one net of high fanout. A build without the audit
+# stream has no audit unit to keep.
+set units {pbr_ingress pbr_report_ingest pbr_sequencer pbr_symbol_resolver \
+    pbr_static_check pbr_commit_group pbr_response pbr_audit pbr_egress pbr_control}
+if {[lsearch -exact $defines PBR_AUDIT_EN=0] >= 0} {
+  set units [lsearch -all -inline -not -exact $units pbr_audit]
+}
+set_keep_hierarchy {*}$units
 read_rtl -top $top {*}$rtl_args {*}$files
 set_design_rules -same_polarity
 read_sdc syn/constraints.sdc

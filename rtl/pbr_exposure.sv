@@ -330,9 +330,34 @@ module pbr_exposure
       .sum(last_sum)
   );
 
+  // Each compare is the sign of bound - reserved on a prefix adder, because
+  // synthesis builds the plain compare as a ripple chain when it guesses
+  // there is time to spare, and the commit then misses the clock.
+  // Only the sign is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NOTIONAL_W+1:0] stage_difference;
+  logic [NOTIONAL_W+1:0] last_difference;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  pbr_prefix_adder #(
+      .WIDTH(NOTIONAL_W + 2)
+  ) u_credit_over_stage (
+      .a  ({1'b0, credit_bound_q, 1'b1}),
+      .b  ({1'b1, ~reserved_q[LAST], 1'b1}),
+      .sum(stage_difference)
+  );
+
+  pbr_prefix_adder #(
+      .WIDTH(NOTIONAL_W + 2)
+  ) u_credit_over_last (
+      .a  ({1'b0, credit_bound_q, 1'b1}),
+      .b  ({1'b1, ~last_reserved, 1'b1}),
+      .sum(last_difference)
+  );
+
   assign use_last_reserved = last_account_we & account_match[LAST];
-  assign credit_over_stage = reserved_q[LAST] > credit_bound_q;
-  assign credit_over_last = last_reserved > credit_bound_q;
+  assign credit_over_stage = stage_difference[NOTIONAL_W+1];
+  assign credit_over_last = last_difference[NOTIONAL_W+1];
   assign reserved = use_last_reserved ? last_reserved : reserved_q[LAST];
   assign reserved_next = use_last_reserved ? last_sum : stage_sum;
   assign account_we = active[LAST] & stage[LAST].in_range & commit & reserved_change_q;

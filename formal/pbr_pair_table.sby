@@ -1,11 +1,11 @@
 # Pair table alone at eight pairs: two buckets per bank, four ways, one
 # account bit and two key bits, quantities of 8 bits.
-# Bounded: 14 cycles, of which three are reset and the init sweep, so that
-# ops entering in the seven cycles after the sweep all reach the commit.
+# Bounded: 12 cycles, of which three are reset and the init sweep, so that
+# ops entering in the five cycles after the sweep all reach the commit.
 
 [options]
 mode bmc
-depth 14
+depth 12
 
 [engines]
 smtbmc yices

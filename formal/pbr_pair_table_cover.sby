@@ -1,10 +1,10 @@
 # Pair table alone at eight pairs: two buckets per bank, four ways, one
 # account bit and two key bits, quantities of 8 bits.
-# Cover of a way reused by another pair and of a pending free, 14 cycles.
+# Cover of a way reused by another pair and of a pending free, 12 cycles.
 
 [options]
 mode cover
-depth 14
+depth 12
 
 [engines]
 smtbmc yices

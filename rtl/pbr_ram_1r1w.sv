@@ -81,19 +81,18 @@ module pbr_ram_1r1w #(
       if (re) read_row_q <= read_row;
     end
 
-    // Each row takes its addresses through its own enable gate, so no
-    // address net drives more than one row of macros. Synthesis left a single
-    // gate driving the address pins of every macro of two tables without
-    // buffers, which missed the clock by over a nanosecond.
+    // Each row takes its write address through its own enable gate, so no
+    // write address net drives more than one row of macros. Synthesis left a
+    // single gate driving the write address pins of every macro of two tables
+    // without buffers, which missed the clock by over a nanosecond. Read
+    // addresses are late and stay ungated.
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       logic                   row_re;
       logic                   row_we;
-      logic [TILE_ADDR_W-1:0] row_raddr;
       logic [TILE_ADDR_W-1:0] row_waddr;
 
       assign row_re    = re && read_row == ROW_W'(row);
       assign row_we    = we && write_row == ROW_W'(row);
-      assign row_raddr = TILE_ADDR_W'(raddr) & {TILE_ADDR_W{row_re}};
       assign row_waddr = TILE_ADDR_W'(waddr) & {TILE_ADDR_W{row_we}};
 
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
@@ -101,7 +100,7 @@ module pbr_ram_1r1w #(
             .rclk     (clk),
             .wclk     (clk),
             .ren_in   (row_re),
-            .raddr_in (row_raddr),
+            .raddr_in (TILE_ADDR_W'(raddr)),
             .rdata_out(row_rdata[row][column*TILE_WIDTH+:TILE_WIDTH]),
             .wen_in   (row_we),
             .waddr_in (row_waddr),

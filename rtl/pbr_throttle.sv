@@ -485,8 +485,8 @@ module pbr_throttle
   logic [BUCKETS-1:0][TIME_W-1:0] next_tat;
   logic [BUCKETS-1:0]             update;
 
-  // The compare is split in 16-bit parts, so the late TAT meets a short
-  // carry network. A bound at 2^64 or above passes any TAT.
+  // The advance compares the TAT with now in 16-bit parts, so the late TAT
+  // meets a short carry network.
   localparam int unsigned PART_W = 16;
   localparam int unsigned PARTS = TIME_W / PART_W;
 
@@ -503,11 +503,10 @@ module pbr_throttle
     return result;
   endfunction
 
+  // A bound at 2^64 or above passes any TAT
   function automatic logic gcra_pass(input logic enable_bit, input logic fits_bit,
-                                     input logic [BOUND_W-1:0] limit,
-                                     input logic [TIME_W-1:0] time_value);
-    return ~enable_bit |
-        (fits_bit & ((limit[BOUND_W-1:TIME_W] != '0) | at_most(time_value, limit[TIME_W-1:0])));
+                                     input logic past_range, input logic in_bound);
+    return ~enable_bit | (fits_bit & (past_range | in_bound));
   endfunction
 
 
@@ -526,13 +525,46 @@ module pbr_throttle
     use_last[ACCOUNT_NOTIONAL]  = last_account_we & account_match[LAST];
   end
 
+  // TAT <= bound is the sign of bound - TAT on a prefix adder, because
+  // synthesis built the split compare as ripple chains on the commit path.
+  logic [BUCKETS-1:0] in_bound_stage;
+  logic [BUCKETS-1:0] in_bound_last;
+
+  for (genvar b = 0; b < BUCKETS; b++) begin : g_in_bound
+    for (genvar candidate = 0; candidate < 2; candidate++) begin : g_candidate
+      logic [TIME_W-1:0] tat_in;
+      // Only the sign is read
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic [TIME_W+1:0] difference;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign tat_in = (candidate == 0) ? tat_stage[b] : tat_last[b];
+
+      pbr_prefix_adder #(
+          .WIDTH(TIME_W + 2)
+      ) u_compare (
+          .a  ({1'b0, bound_q[b][TIME_W-1:0], 1'b1}),
+          .b  ({1'b1, ~tat_in, 1'b1}),
+          .sum(difference)
+      );
+
+      if (candidate == 0) begin : g_stage
+        assign in_bound_stage[b] = ~difference[TIME_W+1];
+      end else begin : g_last
+        assign in_bound_last[b] = ~difference[TIME_W+1];
+      end
+    end
+  end
+
   always_comb begin
     for (int b = 0; b < BUCKETS; b++) begin
       logic pass_stage;
       logic pass_last;
-      pass_stage = gcra_pass(enable_q[b], fits_q[b], bound_q[b], tat_stage[b]);
-      pass_last  = gcra_pass(enable_q[b], fits_q[b], bound_q[b], tat_last[b]);
-      pass[b]    = use_last[b] ? pass_last : pass_stage;
+      pass_stage =
+          gcra_pass(enable_q[b], fits_q[b], bound_q[b][BOUND_W-1:TIME_W] != '0, in_bound_stage[b]);
+      pass_last =
+          gcra_pass(enable_q[b], fits_q[b], bound_q[b][BOUND_W-1:TIME_W] != '0, in_bound_last[b]);
+      pass[b] = use_last[b] ? pass_last : pass_stage;
     end
   end
 

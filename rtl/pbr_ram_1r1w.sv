@@ -81,26 +81,37 @@ module pbr_ram_1r1w #(
       if (re) read_row_q <= read_row;
     end
 
-    // Each row takes its write address through its own enable gate, so no
-    // write address net drives more than one row of macros. Synthesis left a
-    // single gate driving the write address pins of every macro of two tables
-    // without buffers, which missed the clock by over a nanosecond. Read
-    // addresses are late and stay ungated.
+    // In tables of up to GATED_ROWS rows, each row takes its addresses
+    // through its own enable gate, so no address net drives more than one
+    // row of macros. Synthesis left single gates driving the address pins of
+    // every macro of the account tables without buffers, which missed the
+    // clock by up to 660 ps. Larger tables skip the gates, which would cost
+    // about 20,000 cells over the design.
+    localparam int unsigned GATED_ROWS = 16;
+
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       logic                   row_re;
       logic                   row_we;
+      logic [TILE_ADDR_W-1:0] row_raddr;
       logic [TILE_ADDR_W-1:0] row_waddr;
 
-      assign row_re    = re && read_row == ROW_W'(row);
-      assign row_we    = we && write_row == ROW_W'(row);
-      assign row_waddr = TILE_ADDR_W'(waddr) & {TILE_ADDR_W{row_we}};
+      assign row_re = re && read_row == ROW_W'(row);
+      assign row_we = we && write_row == ROW_W'(row);
+
+      if (ROWS <= GATED_ROWS) begin : g_gated
+        assign row_raddr = TILE_ADDR_W'(raddr) & {TILE_ADDR_W{row_re}};
+        assign row_waddr = TILE_ADDR_W'(waddr) & {TILE_ADDR_W{row_we}};
+      end else begin : g_shared
+        assign row_raddr = TILE_ADDR_W'(raddr);
+        assign row_waddr = TILE_ADDR_W'(waddr);
+      end
 
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
         fakeregfile_128x64 u_macro (
             .rclk     (clk),
             .wclk     (clk),
             .ren_in   (row_re),
-            .raddr_in (TILE_ADDR_W'(raddr)),
+            .raddr_in (row_raddr),
             .rdata_out(row_rdata[row][column*TILE_WIDTH+:TILE_WIDTH]),
             .wen_in   (row_we),
             .waddr_in (row_waddr),

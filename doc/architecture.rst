@@ -256,11 +256,12 @@ are written at c9 from registers.
 Exposure Engine
 ---------------
 
-``pbr_exposure`` keeps the account risk limits, the reserved notional and the
-pair table. The pair table is two banks of four ways of ``PAIR_BUCKETS`` =
-N_PAIRS/4 entries of account, symbol key, position, open buys and open sells.
-All are read at c4 with the key from the book, and pair tags are compared at
-c5.
+``pbr_exposure`` keeps the account risk limits and the reserved notional, and
+holds the pair table (``pbr_pair_table``), which it drives through the stage
+bus ``pbr_pair_if``. The pair table is two banks of four ways of
+``PAIR_BUCKETS`` = N_PAIRS/4 entries of account, symbol key, position, open
+buys and open sells. All are read at c4 with the key from the book, and pair
+tags are compared at c5.
 
 Each stage from c5 to c8 holds a view of the reserved notional and the pair,
 and merges the write of the op that committed in the previous cycle when the
@@ -284,10 +285,11 @@ c4. The message bound (now plus tolerance minus interval) is formed at c6 and
 the notional cost at c7. Only the low 32 bits of c >> S are formed, and a mask
 of the bits at 32 + S and above flags a cost beyond the 32-bit tolerance. The
 saturation to 2^64 - 1 never reaches the arithmetic. At c8 the test and
-max(TAT, now) + cost run on both the stage TAT and the last write, with the
-compare split into 16-bit parts. The account TAT RAM is written one cycle
-after the commit from the last-write registers, to keep the commit off the
-macro data pins, and a read in that cycle takes the written word through a
+max(TAT, now) + cost run on both the stage TAT and the last write. The test is
+the sign of the bound minus the TAT on a prefix adder, and the compare of the
+TAT with now is split into 16-bit parts. The account TAT RAM is written one
+cycle after the commit from the last-write registers, to keep the commit off
+the macro data pins, and a read in that cycle takes the written word through a
 bypass.
 
 Commit Group
@@ -383,33 +385,38 @@ registered read and old data on a read of the word being written. Contents are
 not reset. The wrapper keeps arrays of 4,096 bits or fewer in flops. When
 ``PBR_RAM_MACROS`` is defined, as synthesis does, larger arrays are tiled onto
 128-word by 64-bit register-file macros (``fakeregfile_128x64``), one row of
-macros per 128 words and one column per 64 bits. Without the define the
-wrapper is a flop array, which is the simulation model. The table lists the
-wrapper tables at the default build, each of which is above 4,096 bits and
-maps to macros.
+macros per 128 words and one column per 64 bits. In tables of up to 16 rows,
+each row takes its read and write addresses through its own enable gate, so no
+address net drives more than one row of macros. Without the define the wrapper
+is a flop array, which is the simulation model. A write changes only the bits
+set in the optional ``wmask`` input, which is all ones where an instance
+leaves it out. The symbol attributes keep sixteen 3-bit entries in each 48-bit
+word and write one entry through the mask, because lookups use the read port
+every cycle. The table lists the wrapper tables at the default build, each of
+which is above 4,096 bits and maps to macros.
 
-=========================== ========================================================= ====== ===== ========= =======
-Table                       Instance below ``pbr_top``                                Depth  Width Bits      Macros
-=========================== ========================================================= ====== ===== ========= =======
-Cuckoo ways (2)             ``u_symbol_resolver.u_way0``, ``u_way1``                  16,384 87    1,425,408 2 x 256
-Slot owners (2)             ``u_symbol_resolver.u_inserter.g_owner[w].u_owner``       16,384 15    245,760   2 x 128
-Key directory               ``u_symbol_resolver.u_inserter.u_dir``                    16,384 73    1,196,032 256
-Account order limits        ``u_static_check.u_order_limits``                         1,024  128   131,072   16
-Symbol attributes           ``u_static_check.u_attributes``                           16,384 3     49,152    128
-Reference                   ``u_static_check.u_reference.u_table``                    16,384 192   3,145,728 384
-Book index ways (8)         ``u_commit_group.u_order_book.g_bank[b].g_way[w].u_way``  8,192  50    409,600   8 x 64
-Order array                 ``u_commit_group.u_order_book.u_orders``                  16,384 398   6,520,832 896
-Free slot ring              ``u_commit_group.u_order_book.u_free_list.u_ring``        16,384 14    229,376   128
-Account risk limits         ``u_commit_group.u_exposure.u_limits``                    1,024  192   196,608   24
-Reserved notional           ``u_commit_group.u_exposure.u_reserved``                  1,024  96    98,304    16
-Pair ways (8)               ``u_commit_group.u_exposure.g_pair.g_bank[b].g_way[w]``   8,192  219   1,794,048 8 x 256
-Account throttle parameters ``u_commit_group.g_throttle.u_throttle.u_account_params`` 1,024  105   107,520   16
-Account throttle times      ``u_commit_group.g_throttle.u_throttle.u_account_tat``    1,024  128   131,072   16
-Audit records               ``g_audit.u_audit.u_record_ram``                          16     512   8,192     8
-=========================== ========================================================= ====== ===== ========= =======
+=========================== ==================================================================== ====== ===== ========= =======
+Table                       Instance below ``pbr_top``                                           Depth  Width Bits      Macros
+=========================== ==================================================================== ====== ===== ========= =======
+Cuckoo ways (2)             ``u_symbol_resolver.u_way0``, ``u_way1``                             16,384 87    1,425,408 2 x 256
+Slot owners (2)             ``u_symbol_resolver.u_inserter.g_owner[w].u_owner``                  16,384 15    245,760   2 x 128
+Key directory               ``u_symbol_resolver.u_inserter.u_dir``                               16,384 73    1,196,032 256
+Account order limits        ``u_static_check.u_order_limits``                                    1,024  128   131,072   16
+Symbol attributes           ``u_static_check.u_attributes``                                      1,024  48    49,152    8
+Reference                   ``u_static_check.u_reference.u_table``                               16,384 192   3,145,728 384
+Book index ways (8)         ``u_commit_group.u_order_book.g_bank[b].g_way[w].u_way``             8,192  50    409,600   8 x 64
+Order array                 ``u_commit_group.u_order_book.u_orders``                             16,384 398   6,520,832 896
+Free slot ring              ``u_commit_group.u_order_book.u_free_list.u_ring``                   16,384 14    229,376   128
+Account risk limits         ``u_commit_group.u_exposure.u_limits``                               1,024  192   196,608   24
+Reserved notional           ``u_commit_group.u_exposure.u_reserved``                             1,024  96    98,304    16
+Pair ways (8)               ``u_commit_group.u_exposure.g_pair.u_pair_table.g_bank[b].g_way[w]`` 8,192  219   1,794,048 8 x 256
+Account throttle parameters ``u_commit_group.g_throttle.u_throttle.u_account_params``            1,024  105   107,520   16
+Account throttle times      ``u_commit_group.g_throttle.u_throttle.u_account_tat``               1,024  128   131,072   16
+Audit records               ``g_audit.u_audit.u_record_ram``                                     16     512   8,192     8
+=========================== ==================================================================== ====== ===== ========= =======
 
-Bits are given per instance. The tiling rule gives 5,216 macros. A synthesis
-run of ``make synth`` at the default build placed 5,088 register-file macros,
+Bits are given per instance. The tiling rule gives 5,096 macros. A synthesis
+run of ``make synth`` at the default build placed 4,968 register-file macros,
 because it mapped the order array onto six columns (768 macros) instead of
 seven. The order key at the top of the entry is written but not read back, and
 synthesis removes those bits. The pair ways are the largest group.
@@ -448,10 +455,10 @@ THROTTLE_EN    ``pbr_throttle`` with its four throttle arrays. The rate bits
                are tied to 0, and a read-throttle control op returns zero
                times. Throttle commits are still answered and audited, and
                have no effect.
-PAIR_LIMIT_EN  The eight pair ways and their forwarding in ``pbr_exposure``.
-               PAIR_FULL, LONG_LIMIT and SHORT_LIMIT are tied to 0, and
-               read-pair and load-position control ops fail. The long and
-               short limits are still stored in ``u_limits``.
+PAIR_LIMIT_EN  ``pbr_pair_table`` with its eight pair ways and forwarding, the
+               long and short limits in ``u_limits`` and the pair hashes of
+               the ingress adapters. PAIR_FULL, LONG_LIMIT and SHORT_LIMIT are
+               tied to 0, and read-pair and load-position control ops fail.
 AUDIT_EN       ``pbr_audit`` with its record RAM. The audit stream is tied
                idle, the event channel from control is always ready and the
                sequencer stops counting audit credits.

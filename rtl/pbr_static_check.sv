@@ -126,20 +126,32 @@ module pbr_static_check
   // ---------------------------------------------------------------------------
   // Symbol attributes
   // ---------------------------------------------------------------------------
-  cfg_symbol_attr_t                 attr_read;
-  logic                             attr_we;
-  logic             [SYM_IDX_W-1:0] attr_waddr;
-  cfg_symbol_attr_t                 attr_wdata;
+  // Sixteen symbols share one word, so the table fills 48 bits of each macro
+  // word. Lookups use the read port every cycle, so a write changes its own
+  // symbol through the write mask rather than by read-modify-write.
+  localparam int unsigned ATTRIBUTE_W = $bits(cfg_symbol_attr_t);
+  localparam int unsigned ATTRIBUTE_SLOTS = 16;
+  localparam int unsigned ATTRIBUTE_SLOT_W = $clog2(ATTRIBUTE_SLOTS);
+  localparam int unsigned ATTRIBUTE_WORDS = N_SYMBOLS / ATTRIBUTE_SLOTS;
+  localparam int unsigned ATTRIBUTE_WORD_W = ATTRIBUTE_SLOTS * ATTRIBUTE_W;
+
+  cfg_symbol_attr_t                        attribute_read;
+  logic                                    attribute_we;
+  logic             [       SYM_IDX_W-1:0] attribute_waddr;
+  cfg_symbol_attr_t                        attribute_wdata;
+  logic             [ATTRIBUTE_WORD_W-1:0] attribute_word_wmask;
+  logic             [ATTRIBUTE_WORD_W-1:0] attribute_word_rdata;
+  logic             [ATTRIBUTE_SLOT_W-1:0] attribute_slot_q;
 
   always_comb begin
     if (cfg.sweep) begin
-      attr_we    = (32'(cfg.sweep_addr) < N_SYMBOLS);
-      attr_waddr = cfg.sweep_addr[SYM_IDX_W-1:0];
-      attr_wdata = '0;
+      attribute_we    = (32'(cfg.sweep_addr) < N_SYMBOLS);
+      attribute_waddr = cfg.sweep_addr[SYM_IDX_W-1:0];
+      attribute_wdata = '0;
     end else begin
-      attr_we    = commit_symbol_attr;
-      attr_waddr = SYM_IDX_W'(cfg.index);
-      attr_wdata = cfg.data[$bits(cfg_symbol_attr_t)-1:0];
+      attribute_we    = commit_symbol_attr;
+      attribute_waddr = SYM_IDX_W'(cfg.index);
+      attribute_wdata = cfg.data[$bits(cfg_symbol_attr_t)-1:0];
     end
   end
 
@@ -293,18 +305,30 @@ module pbr_static_check
     stage[5].stale_limit <= stale_limit;
   end
 
+  always_comb begin
+    attribute_word_wmask = '0;
+    attribute_word_wmask[attribute_waddr[ATTRIBUTE_SLOT_W-1:0]*ATTRIBUTE_W+:ATTRIBUTE_W] = '1;
+  end
+
   pbr_ram_1r1w #(
-      .DEPTH(N_SYMBOLS),
-      .WIDTH($bits(cfg_symbol_attr_t))
+      .DEPTH(ATTRIBUTE_WORDS),
+      .WIDTH(ATTRIBUTE_WORD_W)
   ) u_attributes (
       .clk  (clk),
-      .we   (attr_we),
-      .waddr(attr_waddr),
-      .wdata(attr_wdata),
+      .we   (attribute_we),
+      .waddr(attribute_waddr[SYM_IDX_W-1:ATTRIBUTE_SLOT_W]),
+      .wdata({ATTRIBUTE_SLOTS{attribute_wdata}}),
+      .wmask(attribute_word_wmask),
       .re   (valid[4]),
-      .raddr(sym_result.sym_idx),
-      .rdata(attr_read)
+      .raddr(sym_result.sym_idx[SYM_IDX_W-1:ATTRIBUTE_SLOT_W]),
+      .rdata(attribute_word_rdata)
   );
+
+  always_ff @(posedge clk) begin
+    if (valid[4]) attribute_slot_q <= sym_result.sym_idx[ATTRIBUTE_SLOT_W-1:0];
+  end
+
+  assign attribute_read = attribute_word_rdata[attribute_slot_q*ATTRIBUTE_W+:ATTRIBUTE_W];
 
   pbr_divisibility #(
       .W      (PRICE_W),
@@ -377,9 +401,9 @@ module pbr_static_check
   // register files, so it is registered before any compare.
   always_ff @(posedge clk) begin
     stage[6]                 <= stage[5];
-    stage[6].halted          <= attr_read.halted;
-    stage[6].restricted      <= attr_read.restricted;
-    stage[6].locate_required <= attr_read.locate_required;
+    stage[6].halted          <= attribute_read.halted;
+    stage[6].restricted      <= attribute_read.restricted;
+    stage[6].locate_required <= attribute_read.locate_required;
     stage[6].reference_valid <= reference_valid;
     stage[6].upper           <= upper;
     stage[6].lower           <= lower;

@@ -74,51 +74,39 @@ module pbr_throttle
     logic [ACCOUNT_W-1:0] account;
     logic [SESSION_W-1:0] session;
     logic [TIME_W-1:0]    now;
-  } context_t;
+  } stage_t;
 
   localparam int unsigned FIRST = 4;
   localparam int unsigned LAST = 8;
 
   // ---------------------------------------------------------------------------
-  // Stage context
+  // Stage records
   // ---------------------------------------------------------------------------
-  context_t ctx_in;
-  context_t ctx_q  [FIRST+1:LAST];
-  context_t ctx    [  FIRST:LAST];
-  logic     valid  [FIRST+1:LAST];
-  logic     active [  FIRST:LAST];
+  stage_t stage_in;
+  stage_t stage    [FIRST:LAST];
+  logic   active   [FIRST:LAST];
 
   always_comb begin
-    ctx_in.active     = key_valid & key.active;
-    ctx_in.account_ok = 32'(key.account) < N_ACCOUNTS;
-    ctx_in.session_ok = 32'(key.session) < N_SESSIONS;
-    ctx_in.account    = key.account;
-    ctx_in.session    = key.session;
-    ctx_in.now        = key_now;
+    stage_in.active     = key_valid & key.active;
+    stage_in.account_ok = 32'(key.account) < N_ACCOUNTS;
+    stage_in.session_ok = 32'(key.session) < N_SESSIONS;
+    stage_in.account    = key.account;
+    stage_in.session    = key.session;
+    stage_in.now        = key_now;
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int s = FIRST + 1; s <= LAST; s++) valid[s] <= 1'b0;
-    end else begin
-      valid[FIRST+1] <= ctx_in.active;
-      for (int s = FIRST + 2; s <= LAST; s++) valid[s] <= valid[s-1];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    ctx_q[FIRST+1] <= ctx_in;
-    for (int s = FIRST + 2; s <= LAST; s++) ctx_q[s] <= ctx_q[s-1];
-  end
-
-  always_comb begin
-    ctx[FIRST]    = ctx_in;
-    active[FIRST] = ctx_in.active;
-    for (int s = FIRST + 1; s <= LAST; s++) begin
-      ctx[s]    = ctx_q[s];
-      active[s] = valid[s];
-    end
-  end
+  pbr_stage_pipe #(
+      .T    (stage_t),
+      .FIRST(FIRST),
+      .LAST (LAST)
+  ) u_stages (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_valid(stage_in.active),
+      .in_data (stage_in),
+      .valid   (active),
+      .data    (stage)
+  );
 
   // ---------------------------------------------------------------------------
   // Account matches against the op in c8
@@ -128,9 +116,9 @@ module pbr_throttle
 
   always_ff @(posedge clk) begin
     for (int s = FIRST + 1; s <= LAST; s++) begin
-      account_match[s] <= active[s-1] & active[LAST] & (ctx[s-1].account == ctx[LAST].account);
+      account_match[s] <= active[s-1] & active[LAST] & (stage[s-1].account == stage[LAST].account);
     end
-    session_match <= active[LAST-1] & active[LAST] & (ctx[LAST-1].session == ctx[LAST].session);
+    session_match <= active[LAST-1] & active[LAST] & (stage[LAST-1].session == stage[LAST].session);
   end
 
   // ---------------------------------------------------------------------------
@@ -179,13 +167,13 @@ module pbr_throttle
       .we   (sweep_account | cfg_account_we),
       .waddr(sweep_account ? sweep_account_addr : ACCOUNT_W'(cfg.index)),
       .wdata(sweep_account ? PARAMS_W'(0) : cfg_params),
-      .re   (ctx[FIRST].active),
-      .raddr(ctx[FIRST].account),
+      .re   (stage[FIRST].active),
+      .raddr(stage[FIRST].account),
       .rdata(account_params_rdata)
   );
 
   always_ff @(posedge clk) begin
-    session_params_q[FIRST+1] <= ctx[FIRST].session_ok ? session_params[ctx[FIRST].session] : '0;
+    session_params_q[FIRST+1] <= stage[FIRST].session_ok ? session_params[stage[FIRST].session] : '0;
     for (int s = FIRST + 2; s <= LAST - 1; s++) session_params_q[s] <= session_params_q[s-1];
     account_params_q[FIRST+2] <= account_params_rdata;
     account_params_q[LAST-1]  <= account_params_q[FIRST+2];
@@ -216,7 +204,10 @@ module pbr_throttle
   logic [   BUCKETS-1:0][          31:0] tolerance_early;
   logic [   BUCKETS-1:0][    TIME_W-1:0] interval_early;
   logic [   BUCKETS-1:0][   SHIFT_W-1:0] shift_early;
+  // Message buckets read no low reach
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [   BUCKETS-1:0][    COST_W-1:0] reach_low_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [   BUCKETS-1:0][    HIGH_W-1:0] reach_high_q;
   logic [   BUCKETS-1:0][    HIGH_W-1:0] reach_high_less_q;
   logic [NOW_HIGH_W-1:0]                 now_high_more_q;
@@ -240,9 +231,9 @@ module pbr_throttle
   end
 
   always_ff @(posedge clk) begin
-    now_high_q         <= HIGH_W'(ctx[FIRST+1].now[TIME_W-1:COST_W]);
-    now_high_less_q    <= HIGH_W'(ctx[FIRST+1].now[TIME_W-1:COST_W]) - HIGH_W'(1);
-    now_high_more_c6_q <= HIGH_W'(ctx[FIRST+1].now[TIME_W-1:COST_W]) + HIGH_W'(1);
+    now_high_q         <= HIGH_W'(stage[FIRST+1].now[TIME_W-1:COST_W]);
+    now_high_less_q    <= HIGH_W'(stage[FIRST+1].now[TIME_W-1:COST_W]) - HIGH_W'(1);
+    now_high_more_c6_q <= HIGH_W'(stage[FIRST+1].now[TIME_W-1:COST_W]) + HIGH_W'(1);
   end
 
   // Low words at c6: now + tolerance, and now + tolerance - interval. The
@@ -254,15 +245,15 @@ module pbr_throttle
 
   always_comb begin
     for (int b = 0; b < BUCKETS; b++) begin
-      reach_low[b] = {1'b0, ctx[LAST-2].now[COST_W-1:0]} + {1'b0, tolerance_early[b]};
-      bound_low[b]    = {1'b0, ctx[LAST-2].now[COST_W-1:0]} + {1'b0, tolerance_early[b]} -
+      reach_low[b] = {1'b0, stage[LAST-2].now[COST_W-1:0]} + {1'b0, tolerance_early[b]};
+      bound_low[b]    = {1'b0, stage[LAST-2].now[COST_W-1:0]} + {1'b0, tolerance_early[b]} -
           {1'b0, interval_early[b][COST_W-1:0]};
-      now_plus_low[b] = {1'b0, ctx[LAST-2].now[COST_W-1:0]} + {1'b0, interval_early[b][COST_W-1:0]};
+      now_plus_low[b] = {1'b0, stage[LAST-2].now[COST_W-1:0]} + {1'b0, interval_early[b][COST_W-1:0]};
     end
   end
 
   always_ff @(posedge clk) begin
-    now_high_more_q <= ctx[LAST-2].now[TIME_W-1:COST_W] + 1'b1;
+    now_high_more_q <= stage[LAST-2].now[TIME_W-1:COST_W] + 1'b1;
     for (int b = 0; b < BUCKETS; b++) begin
       reach_low_q[b] <= reach_low[b][COST_W-1:0];
       reach_high_q[b] <= reach_low[b][COST_W] ? now_high_more_c6_q : now_high_q;
@@ -282,31 +273,6 @@ module pbr_throttle
     end
   end
 
-  // Parallel-prefix 32-bit sum with carry in. It is written out by hand
-  // because synthesis builds the plain operator on these late paths as a
-  // ripple chain, which misses the clock.
-  function automatic logic [COST_W:0] prefix_add(input logic [COST_W-1:0] a,
-                                                 input logic [COST_W-1:0] b, input logic carry_in);
-    logic [COST_W-1:0] generate_bits;
-    logic [COST_W-1:0] propagate_bits;
-    logic [COST_W-1:0] group_generate;
-    logic [COST_W-1:0] group_propagate;
-    logic [  COST_W:0] carry;
-    generate_bits = a & b;
-    propagate_bits = a ^ b;
-    group_generate = generate_bits;
-    group_propagate = propagate_bits;
-    group_generate[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
-    for (int span = 1; span < COST_W; span = span * 2) begin
-      for (int i = COST_W - 1; i >= span; i--) begin
-        group_generate[i]  = group_generate[i] | (group_propagate[i] & group_generate[i-span]);
-        group_propagate[i] = group_propagate[i] & group_propagate[i-span];
-      end
-    end
-    carry = {group_generate, carry_in};
-    return {carry[COST_W], propagate_bits ^ carry[COST_W-1:0]};
-  endfunction
-
   // Low cost bits of c >> S from the one-hot shift select
   function automatic logic [COST_W-1:0] shifted_cost(input logic [NOTIONAL_W-1:0] notional,
                                                      input logic [NOTIONAL_W-1:0] select);
@@ -319,6 +285,15 @@ module pbr_throttle
     end
     return result;
   endfunction
+
+  // Notional bounds and sums on prefix adders, because the cost arrives
+  // late. The subtract adds the inverted cost, with the carry in entering
+  // through a low bit set in both operands, and a zero top bit catches the
+  // carry out. Message buckets have no adders.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [BUCKETS-1:0][ COST_W+1:0] low_difference;
+  logic [BUCKETS-1:0][   COST_W:0] low_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic [BUCKETS-1:0]              enable;
   logic [BUCKETS-1:0][ COST_W-1:0] bucket_cost;
@@ -335,11 +310,11 @@ module pbr_throttle
     bucket_cost[ACCOUNT_MESSAGE] = account_params_q[LAST-1].message_interval;
     bucket_cost[SESSION_NOTIONAL] = shifted_cost(cost.cost, shift_select_q[SESSION_NOTIONAL]);
     bucket_cost[ACCOUNT_NOTIONAL] = shifted_cost(cost.cost, shift_select_q[ACCOUNT_NOTIONAL]);
-    if (!ctx[LAST-1].session_ok) begin
+    if (!stage[LAST-1].session_ok) begin
       enable[SESSION_MESSAGE]  = 1'b0;
       enable[SESSION_NOTIONAL] = 1'b0;
     end
-    if (!ctx[LAST-1].account_ok) begin
+    if (!stage[LAST-1].account_ok) begin
       enable[ACCOUNT_MESSAGE]  = 1'b0;
       enable[ACCOUNT_NOTIONAL] = 1'b0;
     end
@@ -352,18 +327,38 @@ module pbr_throttle
         (bucket_cost[ACCOUNT_NOTIONAL] <= account_params_q[LAST-1].notional_tolerance);
     for (int b = 0; b < BUCKETS; b++) begin
       if (b == SESSION_NOTIONAL || b == ACCOUNT_NOTIONAL) begin
-        logic [COST_W:0] low_difference;
-        logic [COST_W:0] low_sum;
-        low_difference = prefix_add(reach_low_q[b], ~bucket_cost[b], 1'b1);
-        low_sum = prefix_add(ctx[LAST-1].now[COST_W-1:0], bucket_cost[b], 1'b0);
         bound[b] = {
-          low_difference[COST_W] ? reach_high_q[b] : reach_high_less_q[b],
-          low_difference[COST_W-1:0]
+          low_difference[b][COST_W+1] ? reach_high_q[b] : reach_high_less_q[b],
+          low_difference[b][COST_W:1]
         };
         now_plus_cost[b] = {
-          low_sum[COST_W] ? now_high_more_q : ctx[LAST-1].now[TIME_W-1:COST_W], low_sum[COST_W-1:0]
+          low_sum[b][COST_W] ? now_high_more_q : stage[LAST-1].now[TIME_W-1:COST_W],
+          low_sum[b][COST_W-1:0]
         };
       end
+    end
+  end
+
+  for (genvar b = 0; b < BUCKETS; b++) begin : g_notional
+    if (b == SESSION_NOTIONAL || b == ACCOUNT_NOTIONAL) begin : g_adders
+      pbr_prefix_adder #(
+          .WIDTH(COST_W + 2)
+      ) u_bound (
+          .a  ({1'b0, reach_low_q[b], 1'b1}),
+          .b  ({1'b0, ~bucket_cost[b], 1'b1}),
+          .sum(low_difference[b])
+      );
+
+      pbr_prefix_adder #(
+          .WIDTH(COST_W + 1)
+      ) u_now_plus (
+          .a  ({1'b0, stage[LAST-1].now[COST_W-1:0]}),
+          .b  ({1'b0, bucket_cost[b]}),
+          .sum(low_sum[b])
+      );
+    end else begin : g_none
+      assign low_difference[b] = '0;
+      assign low_sum[b]        = '0;
     end
   end
 
@@ -409,11 +404,11 @@ module pbr_throttle
   end
 
   always_ff @(posedge clk) begin
-    if (last_session_we && last_session == ctx[LAST-1].session) session_tat_q <= last_session_tat;
-    else if (ctx[LAST-1].session_ok) session_tat_q <= session_tat[ctx[LAST-1].session];
+    if (last_session_we && last_session == stage[LAST-1].session) session_tat_q <= last_session_tat;
+    else if (stage[LAST-1].session_ok) session_tat_q <= session_tat[stage[LAST-1].session];
     else session_tat_q <= '0;
     last_session_tat <= session_wdata;
-    last_session     <= ctx[LAST].session;
+    last_session     <= stage[LAST].session;
   end
 
   // ---------------------------------------------------------------------------
@@ -441,13 +436,13 @@ module pbr_throttle
       .we   (sweep_account | last_account_we),
       .waddr(sweep_account ? sweep_account_addr : last_account),
       .wdata(sweep_account ? TATS_W'(0) : last_account_tat),
-      .re   (ctx[FIRST].active),
-      .raddr(ctx[FIRST].account),
+      .re   (stage[FIRST].active),
+      .raddr(stage[FIRST].account),
       .rdata(account_rdata)
   );
 
   always_ff @(posedge clk) begin
-    bypass_hit <= last_account_we & (ctx[FIRST].account == last_account);
+    bypass_hit <= last_account_we & (stage[FIRST].account == last_account);
     bypass_tat <= last_account_tat;
   end
 
@@ -473,7 +468,7 @@ module pbr_throttle
 
   always_ff @(posedge clk) begin
     last_account_tat <= account_wdata;
-    last_account     <= ctx[LAST].account;
+    last_account     <= stage[LAST].account;
   end
 
   // ---------------------------------------------------------------------------
@@ -490,8 +485,8 @@ module pbr_throttle
   logic [BUCKETS-1:0][TIME_W-1:0] next_tat;
   logic [BUCKETS-1:0]             update;
 
-  // The compare is split in 16-bit parts, so the late TAT meets a short
-  // carry network. A bound at 2^64 or above passes any TAT.
+  // The advance compares the TAT with now in 16-bit parts, so the late TAT
+  // meets a short carry network.
   localparam int unsigned PART_W = 16;
   localparam int unsigned PARTS = TIME_W / PART_W;
 
@@ -508,30 +503,12 @@ module pbr_throttle
     return result;
   endfunction
 
+  // A bound at 2^64 or above passes any TAT
   function automatic logic gcra_pass(input logic enable_bit, input logic fits_bit,
-                                     input logic [BOUND_W-1:0] limit,
-                                     input logic [TIME_W-1:0] time_value);
-    return ~enable_bit |
-        (fits_bit & ((limit[BOUND_W-1:TIME_W] != '0) | at_most(time_value, limit[TIME_W-1:0])));
+                                     input logic past_range, input logic in_bound);
+    return ~enable_bit | (fits_bit & (past_range | in_bound));
   endfunction
 
-
-  // Costs fit 32 bits, so the sum is a 32-bit add and a select of the
-  // incremented high word.
-  function automatic logic [TIME_W-1:0] gcra_next(
-      input logic [TIME_W-1:0] time_value, input logic [TIME_W-1:0] now,
-      input logic [COST_W-1:0] step, input logic [TIME_W-1:0] now_plus_step);
-    logic [COST_W:0] low;
-    // The carry out of bit 63 is dropped, the TAT wraps modulo 2^64
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [COST_W:0] high_more;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic [NOW_HIGH_W-1:0] high;
-    low       = prefix_add(time_value[COST_W-1:0], step, 1'b0);
-    high_more = prefix_add(time_value[TIME_W-1:COST_W], '0, 1'b1);
-    high      = low[COST_W] ? high_more[COST_W-1:0] : time_value[TIME_W-1:COST_W];
-    return at_most(time_value, now) ? now_plus_step : {high, low[COST_W-1:0]};
-  endfunction
 
   always_comb begin
     tat_stage[SESSION_MESSAGE]  = session_tat_q[MESSAGE];
@@ -548,24 +525,99 @@ module pbr_throttle
     use_last[ACCOUNT_NOTIONAL]  = last_account_we & account_match[LAST];
   end
 
-  always_comb begin
-    for (int b = 0; b < BUCKETS; b++) begin
-      logic pass_stage;
-      logic pass_last;
-      pass_stage = gcra_pass(enable_q[b], fits_q[b], bound_q[b], tat_stage[b]);
-      pass_last  = gcra_pass(enable_q[b], fits_q[b], bound_q[b], tat_last[b]);
-      pass[b]    = use_last[b] ? pass_last : pass_stage;
+  // TAT <= bound is the sign of bound - TAT on a prefix adder, because
+  // synthesis built the split compare as ripple chains on the commit path.
+  logic [BUCKETS-1:0] in_bound_stage;
+  logic [BUCKETS-1:0] in_bound_last;
+
+  for (genvar b = 0; b < BUCKETS; b++) begin : g_in_bound
+    for (genvar candidate = 0; candidate < 2; candidate++) begin : g_candidate
+      logic [TIME_W-1:0] tat_in;
+      // Only the sign is read
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic [TIME_W+1:0] difference;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign tat_in = (candidate == 0) ? tat_stage[b] : tat_last[b];
+
+      pbr_prefix_adder #(
+          .WIDTH(TIME_W + 2)
+      ) u_compare (
+          .a  ({1'b0, bound_q[b][TIME_W-1:0], 1'b1}),
+          .b  ({1'b1, ~tat_in, 1'b1}),
+          .sum(difference)
+      );
+
+      if (candidate == 0) begin : g_stage
+        assign in_bound_stage[b] = ~difference[TIME_W+1];
+      end else begin : g_last
+        assign in_bound_last[b] = ~difference[TIME_W+1];
+      end
     end
   end
 
   always_comb begin
     for (int b = 0; b < BUCKETS; b++) begin
-      logic [TIME_W-1:0] next_stage;
-      logic [TIME_W-1:0] next_last;
-      next_stage  = gcra_next(tat_stage[b], ctx[LAST].now, cost_q[b], now_plus_cost_q[b]);
-      next_last   = gcra_next(tat_last[b], ctx[LAST].now, cost_q[b], now_plus_cost_q[b]);
+      logic pass_stage;
+      logic pass_last;
+      pass_stage =
+          gcra_pass(enable_q[b], fits_q[b], bound_q[b][BOUND_W-1:TIME_W] != '0, in_bound_stage[b]);
+      pass_last =
+          gcra_pass(enable_q[b], fits_q[b], bound_q[b][BOUND_W-1:TIME_W] != '0, in_bound_last[b]);
+      pass[b] = use_last[b] ? pass_last : pass_stage;
+    end
+  end
+
+  // Costs fit 32 bits, so each advance is a 32-bit add and a select of the
+  // incremented high word. The carry out of bit 63 is dropped, and the TAT
+  // wraps modulo 2^64.
+  logic [BUCKETS-1:0][TIME_W-1:0] next_stage;
+  logic [BUCKETS-1:0][TIME_W-1:0] next_last;
+
+  for (genvar b = 0; b < BUCKETS; b++) begin : g_advance
+    for (genvar candidate = 0; candidate < 2; candidate++) begin : g_candidate
+      logic [    TIME_W-1:0] tat_in;
+      logic [      COST_W:0] low;
+      // The low bit only carries in
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic [  NOW_HIGH_W:0] high_more;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic [NOW_HIGH_W-1:0] high;
+      logic [    TIME_W-1:0] next;
+
+      assign tat_in = (candidate == 0) ? tat_stage[b] : tat_last[b];
+
+      pbr_prefix_adder #(
+          .WIDTH(COST_W + 1)
+      ) u_low (
+          .a  ({1'b0, tat_in[COST_W-1:0]}),
+          .b  ({1'b0, cost_q[b]}),
+          .sum(low)
+      );
+
+      pbr_prefix_adder #(
+          .WIDTH(NOW_HIGH_W + 1)
+      ) u_high (
+          .a  ({tat_in[TIME_W-1:COST_W], 1'b1}),
+          .b  ({NOW_HIGH_W'(0), 1'b1}),
+          .sum(high_more)
+      );
+
+      assign high = low[COST_W] ? high_more[NOW_HIGH_W:1] : tat_in[TIME_W-1:COST_W];
+      assign next = at_most(tat_in, stage[LAST].now) ? now_plus_cost_q[b] : {high, low[COST_W-1:0]};
+
+      if (candidate == 0) begin : g_stage
+        assign next_stage[b] = next;
+      end else begin : g_last
+        assign next_last[b] = next;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < BUCKETS; b++) begin
       tat[b]      = use_last[b] ? tat_last[b] : tat_stage[b];
-      advanced[b] = use_last[b] ? next_last : next_stage;
+      advanced[b] = use_last[b] ? next_last[b] : next_stage[b];
     end
   end
 

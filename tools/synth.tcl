@@ -1,7 +1,7 @@
 # =============================================================================
 # synth.tcl : synthesis and timing report with gatesyn
 # =============================================================================
-# Usage: gatesyn tools/synth.tcl BUILD OUTDIR [TOP]
+# Usage: [SYNTH_DEFINES="NAME=VALUE ..."] gatesyn tools/synth.tcl BUILD OUTDIR [TOP]
 # Reads rtl/pbr_BUILD.f with the RAM wrapper mapped to register-file macros,
 # times it at the slow corner of the PDK and writes the netlist and reports.
 
@@ -42,14 +42,31 @@ proc take_list {path} {
   close $fh
 }
 take_list rtl/pbr_$build.f
+
+# Options named on the make line replace the build's own values
+if {[info exists ::env(SYNTH_DEFINES)]} {
+  foreach option $::env(SYNTH_DEFINES) {
+    set name  [lindex [split $option =] 0]
+    set index [lsearch -glob $defines "${name}=*"]
+    if {$index < 0} {
+      error "option $name is not set by rtl/pbr_$build.f"
+    }
+    lset defines $index $option
+  }
+}
 set rtl_args {}
 foreach define $defines {
   lappend rtl_args -define $define
 }
 # Units keep their borders, so registers that carry the same op in two units
-# are not merged into one net of high fanout
-set_keep_hierarchy pbr_ingress pbr_report_ingest pbr_sequencer pbr_symbol_resolver \
-    pbr_static_check pbr_commit_group pbr_response pbr_audit pbr_egress pbr_control
+# are not merged into one net of high fanout. A build without the audit
+# stream has no audit unit to keep.
+set units {pbr_ingress pbr_report_ingest pbr_sequencer pbr_symbol_resolver \
+    pbr_static_check pbr_commit_group pbr_response pbr_audit pbr_egress pbr_control}
+if {[lsearch -exact $defines PBR_AUDIT_EN=0] >= 0} {
+  set units [lsearch -all -inline -not -exact $units pbr_audit]
+}
+set_keep_hierarchy {*}$units
 read_rtl -top $top {*}$rtl_args {*}$files
 set_design_rules -same_polarity
 read_sdc syn/constraints.sdc

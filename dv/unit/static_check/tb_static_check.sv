@@ -10,6 +10,7 @@ module tb_static_check;
   localparam int unsigned OPS = 40_000;
   localparam int unsigned CLASSES = 16;
   localparam int unsigned SYMBOLS_USED = 24;
+  localparam int unsigned NEIGHBOURS = 8;
   localparam int unsigned REFERENCED = 18;
   localparam int unsigned ACCOUNTS_USED = 6;
   localparam logic [TIME_W-1:0] REFERENCE_TIME = 64'h0000_1000_0000_0000;
@@ -81,6 +82,7 @@ module tb_static_check;
   wide_t           reference_lower[int unsigned];
   wide_t           reference_price[int unsigned];
   int unsigned     symbols        [ SYMBOLS_USED];
+  int unsigned     neighbour_base;
   int unsigned     accounts       [ACCOUNTS_USED];
   int unsigned     errors;
   int unsigned     results;
@@ -122,7 +124,7 @@ module tb_static_check;
     wide_t                price;
     wide_t                qty;
     wide_t                limits;
-    wide_t                attr;
+    wide_t                attribute;
     wide_t                tick;
     wide_t                lot;
     wide_t                stale_limit;
@@ -158,10 +160,10 @@ module tb_static_check;
     // Symbol
     fail[CHK_UNKNOWN_SYMBOL] = !r.sym.hit;
     if (r.sym.hit) begin
-      attr = value_at(CFG_SYMBOL_ATTR, r.sym.sym_idx, at4, 0);
-      fail[CHK_HALTED] = attr[2];
-      fail[CHK_RESTRICTED] = attr[0];
-      fail[CHK_LOCATE] = attr[1] && (op.side == SIDE_E_SHORT) && !op.locate;
+      attribute = value_at(CFG_SYMBOL_ATTR, r.sym.sym_idx, at4, 0);
+      fail[CHK_HALTED] = attribute[2];
+      fail[CHK_RESTRICTED] = attribute[0];
+      fail[CHK_LOCATE] = attribute[1] && (op.side == SIDE_E_SHORT) && !op.locate;
       reference_valid =
           value_at(CFG_REF_INVALIDATE, r.sym.sym_idx, seen_by(r.issued, SAMPLE_REFERENCE), 0) != 0;
       fail[CHK_NO_REFERENCE] = !reference_valid;
@@ -289,7 +291,7 @@ module tb_static_check;
     endcase
   endfunction
 
-  function automatic wide_t random_attr();
+  function automatic wide_t random_attribute();
     return wide_t'($urandom_range(7) & $urandom_range(7));
   endfunction
 
@@ -541,7 +543,7 @@ module tb_static_check;
       0:
       commit(CFG_ACCOUNT_ORDER, accounts[$urandom_range(ACCOUNTS_USED-1)], random_order_limits());
       1: commit(CFG_ACCOUNT_KILL, accounts[$urandom_range(ACCOUNTS_USED-1)], $urandom_range(1));
-      2: commit(CFG_SYMBOL_ATTR, symbol, random_attr());
+      2: commit(CFG_SYMBOL_ATTR, symbol, random_attribute());
       3: commit(CFG_STALE_LIMIT, 0, random_stale_limit());
       4: commit(CFG_TICK_CLASS, $urandom_range(CLASSES - 1), random_tick());
       5: commit(CFG_LOT_CLASS, $urandom_range(CLASSES - 1), random_lot());
@@ -566,8 +568,12 @@ module tb_static_check;
     cfg_c.sweep      = 1'b0;
     cfg_c.sweep_addr = '0;
     for (int b = 0; b <= 20; b++) fail_counts[b] = 0;
+    // Ends of the range, then a run of neighbours that share attribute words
+    neighbour_base = $urandom_range(N_SYMBOLS - NEIGHBOURS);
     for (int s = 0; s < SYMBOLS_USED; s++) begin
-      symbols[s] = (s < 4) ? ((s < 2) ? s : N_SYMBOLS - 1 - s) : $urandom_range(N_SYMBOLS - 1);
+      if (s < 4) symbols[s] = (s < 2) ? s : N_SYMBOLS - 1 - s;
+      else if (s < 4 + NEIGHBOURS) symbols[s] = neighbour_base + s - 4;
+      else symbols[s] = $urandom_range(N_SYMBOLS - 1);
     end
     for (int a = 0; a < ACCOUNTS_USED; a++) begin
       accounts[a] = (a == 0) ? N_ACCOUNTS - 1 : $urandom_range(N_ACCOUNTS - 1);
@@ -595,7 +601,7 @@ module tb_static_check;
     for (int a = 0; a < ACCOUNTS_USED; a++) begin
       commit(CFG_ACCOUNT_ORDER, accounts[a], random_order_limits());
     end
-    for (int s = 0; s < SYMBOLS_USED; s++) commit(CFG_SYMBOL_ATTR, symbols[s], random_attr());
+    for (int s = 0; s < SYMBOLS_USED; s++) commit(CFG_SYMBOL_ATTR, symbols[s], random_attribute());
     for (int c = 0; c < CLASSES; c++) begin
       commit(CFG_TICK_CLASS, c, random_tick());
       commit(CFG_LOT_CLASS, c, random_lot());

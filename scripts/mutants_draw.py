@@ -154,6 +154,8 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--seed", type=int, default=20261220)
     parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--kind", choices=["control", "data"],
+                        help="draw every row from this class, to replace rows of that class")
     parser.add_argument("--relocate", action="store_true",
                         help="update the file and line of rows whose line moved")
     args = parser.parse_args()
@@ -173,6 +175,8 @@ def main():
     pool = [r for r in shuffled(candidates(args.rtl), args.seed)
             if (r[0], str(r[1])) not in taken]
     want = {"control": args.count // 2, "data": args.count - args.count // 2}
+    if args.kind:
+        want = {"control": 0, "data": 0, args.kind: args.count}
     drawn = []
     for row in pool:
         if want[row[2]] > 0:

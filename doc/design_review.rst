@@ -10,8 +10,9 @@ Findings
 The architecture plan was reviewed against the requirements by reviewers who
 had no part in it, working concrete cases through it. A second reading of the
 plan added four cases (R2 rows), and the review and verification of the
-implementation six more (R3 rows). Each finding below is a case that failed on
-the plan, with its severity, the change made to the design and the test or
+implementation six more (R3 rows). A code review of the finished block added
+five (R4 rows). Each finding below is a case that failed on the plan or the
+design, with its severity, the change made to the design and the test or
 run that covers it. The tests named are registered in the lists under dv/lists and
 run by ``make test``, and the proofs by ``make formal``.
 
@@ -192,3 +193,67 @@ run by ``make test``, and the proofs by ``make formal``.
      - CTL_OP with an account or port past the build's range is answered
        SLVERR and sends nothing.
      - Unit ``control_*``.
+   * - R4-1
+     - Hold ``m_audit_tready`` low, pulse ``kill_in`` three times and release
+       the stream. Fewer pin records came out than there were edges of the
+       synchronized pin, because a pulse that began and ended while the
+       waiting places were taken acted but left no record.
+     - High
+     - A pin record stands for one or more consecutive edges and carries
+       their count, the pin value after the last of them and the time and
+       sequence number of the first. Edges that arrive while a record waits
+       are counted into one held record, which moves up in the cycle the
+       waiting record is taken. The counts add up to the edges.
+     - Top-level ``kill_pulse`` (700-cycle stall with 121 edges, an edge at
+       every offset after release, a pin held through reset, a pulse in the
+       first cycle after reset) at the minimum and default builds,
+       ``audit_stall``, ``kill_mid``, unit ``control_*``, checker
+       ``pbr_control_events_checker``.
+   * - R4-2
+     - The egress switch carries the order and no-loss invariants, and only
+       simulation covered them. A bounded search on its fixed 64-beat
+       buffers did not pass about 10 steps in 10 minutes.
+     - High
+     - The payload buffer depth is a parameter of ``pbr_egress`` (64 beats as
+       shipped). At 2 ports, 2 sessions and 8 beats, k-induction proves
+       session, approval, port order, framing, no interleaving and beat
+       contents, with the verdict at every legal offset from the payload. The
+       progress bound is checked in simulation only.
+     - Proofs ``pbr_egress``, ``pbr_egress_data``, cover
+       ``pbr_egress_cover``, unit ``egress_small``, ``egress_small_layout``,
+       the SVA of ``pbr_egress_checker`` in every top-level test.
+   * - R4-3
+     - A cancel confirm frees an order's slot and index way, or a pair's way,
+       and a third op takes it while a younger op on the same order or pair
+       is still in the commit window. Nothing proved that a slot or way is
+       never held by two live entries or lost.
+     - Medium
+     - No design change was needed. Shadow-owner assertions were added to
+       the order book, free list and pair table checkers, and ownership is
+       proved at small sizes.
+     - Proofs ``pbr_book_free_list`` and ``pbr_book_ways`` (unbounded),
+       ``pbr_book`` (22 cycles), ``pbr_pair_table`` (12 cycles), covers
+       ``pbr_book_cover`` and ``pbr_pair_table_cover``, the checkers in every
+       test.
+   * - R4-4
+     - The egress payload buffers, the FIFO storage and the victims of the
+       cuckoo displacement path were memory arrays written in place, outside
+       any RAM wrapper.
+     - Medium
+     - ``pbr_ram_flops`` is a flop array with one write port and a set
+       number of combinational or registered read ports, and it refuses more
+       than 4,096 bits. All three arrays use it. Arrays that need a reset
+       value, a CAM compare or every entry at once stay registers.
+     - Unit ``egress_*``, ``resp_*``, ``seq_*``, ``symres_*``, proofs
+       ``pbr_fifo`` and ``pbr_egress``, every top-level test.
+   * - R4-5
+     - With PAIR_LIMIT_EN off the account risk table still stored the long
+       and short limits and every ingress adapter computed two pair hashes.
+       The symbol attribute table used 3 bits of each 64-bit macro word, 128
+       macros at the default build.
+     - Medium
+     - The position limits and pair hashes are generated only with the pair
+       table. The attributes are packed sixteen to a word and written through
+       the RAM wrapper's new write mask, which takes 8 macros.
+     - ``make synth`` with each option off (README size table), unit
+       ``static_check_*``, ``ram_*``, ``ingress_framing_min``.

@@ -441,7 +441,9 @@ register-file macros do not have, so they use ``pbr_ram_flops``. This wrapper
 is a flop array with one write port and a set number of read ports, each
 combinational or registered, and it refuses an array of more than 4,096 bits
 at elaboration. A read of the word being written returns the old word. At
-the default build each beat array is 64 by 64 bits.
+the default build each beat array is 64 by 64 bits. The FIFO storage of
+``pbr_fifo`` (one combinational read port) and the victims of the cuckoo
+displacement path (two) use the same wrapper.
 
 Some tables are kept in flops outside the wrapper, because they need several
 read ports, a CAM compare or a reset value. The table gives their sizes at the
@@ -463,7 +465,7 @@ Parameters and Options
 ======================
 
 The sizes and options are set by the ``PBR_*`` defines of the build file lists
-(``pbr_min.f``, ``pbr_default.f`` and ``pbr_max.f``) and read into
+(``pbr_min.f``, ``pbr_default.f``, ``pbr_max.f`` and ``pbr_layout.f``) and read into
 ``pbr_pkg``. The tables scale with them, and at the minimum build the slot
 owners, the account order limits, the symbol attributes, the account risk
 limits and the reserved notional fall to 4,096 bits or fewer and stay in

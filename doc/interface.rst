@@ -49,7 +49,7 @@ elaboration. Derived widths: NOTIONAL_W = PRICE_W + QTY_W bits (reserved notiona
 notional limits) and POS_W = QTY_W + 16 bits (positions, open quantities and
 position limits).
 
-Three builds ship. The table lists their settings.
+Four builds ship. The table lists their settings.
 
 ========= ===== ======== ======= ======== ======= ======= ====== ===== ======
 Build     PORTS SESSIONS SYMBOLS ACCOUNTS ORDERS  PAIRS   PRICE  QTY   Options
@@ -57,7 +57,11 @@ Build     PORTS SESSIONS SYMBOLS ACCOUNTS ORDERS  PAIRS   PRICE  QTY   Options
 minimum   1     1        256     16       1,024   2,048   32     24    none
 default   8     4        16,384  1,024    16,384  32,768  64     32    all
 maximum   16    8        65,536  4,096    65,536  131,072 64     32    all
+layout    2     2        256     16       1,024   2,048   64     32    all
 ========= ===== ======== ======= ======== ======= ======= ====== ===== ======
+
+The layout build combines the widest arithmetic with the smallest tables and
+is the build taken through place and route.
 
 Ports of a left-out option stay at the top level. With AUDIT_EN = 0 the audit
 stream never asserts valid.

@@ -4,6 +4,8 @@
 # Usage: [SYNTH_DEFINES="NAME=VALUE ..."] gatesyn tools/synth.tcl BUILD OUTDIR [TOP]
 # Reads rtl/pbr_BUILD.f with the RAM wrapper mapped to register-file macros,
 # times it at the slow corner of the PDK and writes the netlist and reports.
+# With SYNTH_STAGES set, the inner stages for the equivalence check go to
+# OUTDIR/stages.
 
 set build    [lindex $argv 0]
 set out      [lindex $argv 1]
@@ -71,7 +73,11 @@ read_rtl -top $top {*}$rtl_args {*}$files
 set_design_rules -same_polarity
 read_sdc syn/constraints.sdc
 
-synthesize
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  synthesize -stages $out/stages
+} else {
+  synthesize
+}
 
 report_worst_slack -max > $out/worst_slack.rpt
 report_tns -max >> $out/worst_slack.rpt

@@ -11,7 +11,22 @@ ELAB_RUN      = gatesyn lint --top pbr_top --rules chip --no-latches -f rtl/pbr_
 
 # Tool presence, checked before any target that needs them
 TOOLS_NEEDED := poppy gatesyn
+PNR_TOOLS    := laypnr eqcheck
 
 # Synthesis and timing of one build at the slow corner, with the build's
 # options overridden by a list of NAME=VALUE
 SYNTH_RUN     = SYNTH_DEFINES='$(3)' gatesyn tools/synth.tcl $(1) $(2)
+
+# Synthesis for layout, with the inner stages that guide the equivalence check
+PNR_SYNTH_RUN = SYNTH_STAGES=1 gatesyn tools/synth.tcl $(1) $(2)
+
+# Stock place and route flow, with the router standing in for OpenROAD
+PNR_FLOW_RUN  = $(MAKE) -C $(1) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+                SYNTH_NETLIST_FILES=$(abspath $(2)) OPENROAD_EXE=$$(command -v laypnr) \
+                NUM_CORES=$(PNR_CORES)
+
+# Routed netlist against the RTL
+EQ_RUN        = tools/eqcheck.sh $(1) $(2) $(3) $(4)
+
+# Synthesized netlist from unknown state: BUILD NETLIST TB_LIST TOP SEED WORKDIR ARGS
+GATE_SIM_RUN  = tools/gate_sim.sh $(1) $(2) $(3) $(4) $(5) $(6) $(7)

@@ -109,3 +109,36 @@ synth: tools-check
 	$(call SYNTH_RUN,$(SYNTH_BUILD),$(SYNTH_OUT),$(SYNTH_OPTIONS)) > $(SYNTH_OUT)/synth.log 2>&1 \
 	  || { tail -20 $(SYNTH_OUT)/synth.log; exit 1; }
 	@cat $(SYNTH_OUT)/worst_slack.rpt
+
+# -----------------------------------------------------------------------------
+# Place and route of the layout build, with its netlist checks
+# -----------------------------------------------------------------------------
+# Runs outside CI because the flow takes tens of minutes
+PNR_BUILD ?= layout
+PNR_CORES ?= 4
+PNR_OUT   := $(OUT)/pnr/$(PNR_BUILD)
+PNR_NET   := $(PNR_OUT)/synth/pbr_top_$(PNR_BUILD).v
+PNR_RPT   := $(PNR_OUT)/flow/reports/asap7/pbr_layout/base
+
+.PHONY: pnr pnr-synth pnr-gate pnr-flow pnr-eq
+
+pnr: pnr-synth pnr-gate pnr-flow pnr-eq
+	python3 scripts/pnr_report.py $(PNR_RPT)
+
+pnr-synth: tools-check
+	@for t in $(PNR_TOOLS); do command -v $$t >/dev/null || { echo "missing tool: $$t"; exit 1; }; done
+	@rm -rf $(PNR_OUT) && mkdir -p $(PNR_OUT)/synth
+	$(call PNR_SYNTH_RUN,$(PNR_BUILD),$(PNR_OUT)/synth) > $(PNR_OUT)/synth/synth.log 2>&1 \
+	  || { tail -20 $(PNR_OUT)/synth/synth.log; exit 1; }
+
+pnr-gate: pnr-synth
+	$(call GATE_SIM_RUN,$(PNR_BUILD),$(PNR_NET),dv/tb/gate_reset.f,pbr_tb_gate_reset,1,$(PNR_OUT)/gate/reset_x)
+	$(call GATE_SIM_RUN,$(PNR_BUILD),$(PNR_NET),dv/tb/top.f,pbr_tb_top,61,$(PNR_OUT)/gate/smoke,+TEST=smoke)
+
+pnr-flow: pnr-synth
+	@mkdir -p $(PNR_OUT)/flow
+	$(call PNR_FLOW_RUN,$(PNR_OUT)/flow,$(PNR_NET)) > $(PNR_OUT)/flow/flow.log 2>&1 \
+	  || { tail -20 $(PNR_OUT)/flow/flow.log; exit 1; }
+
+pnr-eq: pnr-flow
+	$(call EQ_RUN,$(PNR_BUILD),$(PNR_OUT)/flow/results/asap7/pbr_layout/base/6_final.v,$(PNR_OUT)/synth/stages,$(PNR_OUT)/eq)

@@ -1,0 +1,1 @@
+dv/tb/pbr_tb_gate_reset.sv

@@ -1,0 +1,44 @@
+# =============================================================================
+# signoff_report.tcl : routed figures per corner for the report reader
+# =============================================================================
+
+set block  [ord::get_db_block]
+set dbu    [$block getDbUnitsPerMicron]
+set report [open $::env(REPORTS_DIR)/6_signoff.rpt w]
+
+# Cell and macro counts
+set cells       0
+set macros      0
+set placed_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set type   [$master getType]
+  set area   [expr {double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
+  if {$type eq "BLOCK"} {
+    incr macros
+    set placed_area [expr {$placed_area + $area}]
+  } elseif {$type in {CORE CORE_TIEHIGH CORE_TIELOW}} {
+    incr cells
+    set placed_area [expr {$placed_area + $area}]
+  }
+}
+
+# Core area and utilization
+set core      [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / ($dbu * $dbu)}]
+
+puts $report [format "cells           %d" $cells]
+puts $report [format "macros          %d" $macros]
+puts $report [format "core_area_um2   %.1f" $core_area]
+puts $report [format "utilization_pct %.1f" [expr {100.0 * $placed_area / $core_area}]]
+
+# Slack per corner, from the extracted parasitics
+foreach corner $::env(CORNERS) {
+  puts $report [format "setup_ws_%s     %.1f" $corner [worst_slack -max -corner $corner]]
+  puts $report [format "setup_tns_%s    %.1f" $corner [total_negative_slack -max -corner $corner]]
+  puts $report [format "hold_ws_%s      %.1f" $corner [worst_slack -min -corner $corner]]
+  puts $report [format "hold_tns_%s     %.1f" $corner [total_negative_slack -min -corner $corner]]
+}
+
+puts $report [format "routed          %d" [design_is_routed]]
+close $report

@@ -119,11 +119,12 @@ PNR_CORES ?= 4
 PNR_OUT   := $(OUT)/pnr/$(PNR_BUILD)
 PNR_NET   := $(PNR_OUT)/synth/pbr_top_$(PNR_BUILD).v
 PNR_RPT   := $(PNR_OUT)/flow/reports/asap7/pbr_layout/base
+PNR_LOG   := $(PNR_OUT)/flow/logs/asap7/pbr_layout/base
 
 .PHONY: pnr pnr-synth pnr-gate pnr-flow pnr-eq
 
 pnr: pnr-synth pnr-gate pnr-flow pnr-eq
-	python3 scripts/pnr_report.py $(PNR_RPT)
+	python3 scripts/pnr_report.py $(PNR_RPT) $(PNR_LOG)
 
 pnr-synth: tools-check
 	@for t in $(PNR_TOOLS); do command -v $$t >/dev/null || { echo "missing tool: $$t"; exit 1; }; done

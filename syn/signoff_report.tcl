@@ -40,5 +40,11 @@ foreach corner $::env(CORNERS) {
   puts $report [format "hold_tns_%s     %.1f" $corner [total_negative_slack -min -corner $corner]]
 }
 
+# Reset, which is timed like any other input from placement on
+set reset_path [lindex [find_timing_paths -from [get_ports rst_n] -path_delay max -sort_by_slack] 0]
+if {$reset_path ne ""} {
+  puts $report [format "reset_setup_ws  %.1f" [get_property $reset_path slack]]
+}
+
 puts $report [format "routed          %d" [design_is_routed]]
 close $report

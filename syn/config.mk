@@ -22,6 +22,12 @@ export SDC_FILE            = $(SYN_DIR)layout.sdc
 export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export MACRO_PLACE_HALO    = 2 2
+
+# Rows stop 6 um short of the pin edges of each macro. With the 2 um rows of
+# the platform, cells crowded the 212 pins of each macro and detailed route
+# stalled near 20,000 violations, nearly all within 3 um of a macro.
+export MACRO_ROWS_HALO_X   = 6
+export MACRO_ROWS_HALO_Y   = 2
 export GDS_ALLOW_EMPTY     = fake.*
 
 # -----------------------------------------------------------------------------
@@ -35,10 +41,10 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # -----------------------------------------------------------------------------
 # Floorplan and placement
 # -----------------------------------------------------------------------------
-export CORE_UTILIZATION    ?= 40
+export CORE_UTILIZATION    ?= 30
 export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
-export PLACE_DENSITY       ?= 0.55
+export PLACE_DENSITY       ?= 0.50
 
 # -----------------------------------------------------------------------------
 # Reset timing

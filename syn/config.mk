@@ -23,9 +23,8 @@ export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export MACRO_PLACE_HALO    = 2 2
 
-# Rows stop 6 um short of the pin edges of each macro. With the 2 um rows of
-# the platform, cells crowded the 212 pins of each macro and detailed route
-# stalled near 20,000 violations, nearly all within 3 um of a macro.
+# Rows stop 6 um short of the pin edges of each macro, to keep cells out of
+# the escape of its 212 pins on M4
 export MACRO_ROWS_HALO_X   = 6
 export MACRO_ROWS_HALO_Y   = 2
 export GDS_ALLOW_EMPTY     = fake.*

@@ -77,7 +77,7 @@ def main():
         return 1
 
     for key, label, form in FIGURES + (("drc", "DRC violations after route", "{:.0f}"),):
-        print(f"{label:<32} {form.format(values[key])}")
+        print(f"{label:<36} {form.format(values[key])}")
 
     misses = []
     for corner in ("WC", "BC"):

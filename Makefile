@@ -119,6 +119,7 @@ PNR_CORES ?= 4
 PNR_OUT   := $(OUT)/pnr/$(PNR_BUILD)
 PNR_NET   := $(PNR_OUT)/synth/pbr_top_$(PNR_BUILD).v
 PNR_RPT   := $(PNR_OUT)/flow/reports/asap7/pbr_layout/base
+PNR_EQ_NET ?= $(PNR_OUT)/flow/results/asap7/pbr_layout/base/6_final.v
 PNR_LOG   := $(PNR_OUT)/flow/logs/asap7/pbr_layout/base
 
 .PHONY: pnr pnr-synth pnr-gate pnr-flow pnr-eq
@@ -142,4 +143,4 @@ pnr-flow: pnr-synth
 	  || { tail -20 $(PNR_OUT)/flow/flow.log; exit 1; }
 
 pnr-eq: pnr-flow
-	$(call EQ_RUN,$(PNR_BUILD),$(PNR_OUT)/flow/results/asap7/pbr_layout/base/6_final.v,$(PNR_OUT)/synth/stages,$(PNR_OUT)/eq)
+	$(call EQ_RUN,$(PNR_BUILD),$(PNR_EQ_NET),$(PNR_OUT)/synth/stages,$(PNR_OUT)/eq)

@@ -46,6 +46,14 @@ export CORE_MARGIN         = 2
 export PLACE_DENSITY       ?= 0.50
 
 # -----------------------------------------------------------------------------
+# Routing
+# -----------------------------------------------------------------------------
+# Detailed route stops after six passes. On this floorplan the violation
+# count levels off near 20,000 by the fifth pass, and the full 64 passes
+# would take hours without converging.
+export DETAILED_ROUTE_END_ITERATION ?= 6
+
+# -----------------------------------------------------------------------------
 # Reset timing
 # -----------------------------------------------------------------------------
 export PRE_FLOORPLAN_TCL   = $(SYN_DIR)reset_untimed.tcl

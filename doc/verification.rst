@@ -663,23 +663,5 @@ recorded with this plan.
 Known Failures
 ==============
 
-The tests below fail against RTL whose pin records carry no edge count and
-drop pin edges while the audit stream is stalled. Each fails on the pin
-record checks alone, and every other check of these runs passes. Against RTL
-that counts edges into a held pin record as the Kill section of the
-interface specification describes, the five tests pass with the seeds of
-the list.
-
-.. list-table:: Failing tests
-   :header-rows: 1
-   :widths: 24 76
-
-   * - Test
-     - Failure
-   * - kill_pulse
-     - Every pin record has a count of 0. While the audit stream is stalled,
-       edges beyond the waiting record and one held change leave no record,
-       so the long stall gives three pin records where four are expected,
-       and the unrecorded edges time out after 20,000 cycles.
-   * - checks, kill_mid, kill_mid_max, audit_stall
-     - Every pin record has a count of 0.
+No registered test fails against the release RTL, and dv/known_failures.list
+is empty.

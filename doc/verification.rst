@@ -626,7 +626,7 @@ crosses only. The table lists them.
 The coverage run recorded with this plan (``make coverage``, every top-level
 test of the minimum and default builds under Verilator) reached all 181 bins
 of these covergroups, with the builds merged, and 96.5% of the RTL's lines
-and 94.7% of its branches. Tests that fail still run to their end in this
+and 94.6% of its branches. Tests that fail still run to their end in this
 run, so their coverage counts.
 
 Measured Targets

@@ -92,8 +92,8 @@ release RTL. Targets are the requirements'.
 | Cycles from the last ingress beat to the first response or session beat, uncontended | at most 10, equal per length | 10 for every new, replace and cancel, approved or rejected, at all three builds | `make test`, tests `latency`, `latency_min`, `latency_max` |
 | Limit write governs orders whose first beat arrives 16 or more cycles after the write response | 16 cycles, no stall | holds at offsets -4 to +25 cycles, boundary matched to the audit record | `make test`, tests `limit_update*` |
 | Longest wait of a report under full order load, transfer to audit record | bounded | 30 cycles | `make test`, test `throughput` |
-| RTL line and branch coverage of the top-level tests, minimum and default builds | 90%, every cover point | COVERAGE_FIGURE | `make coverage` |
-| Deliberate test bugs | 30, at most 2 waived | MUTANT_FIGURE | `make mutants` |
+| RTL line and branch coverage of the top-level tests, minimum and default builds | 90%, every cover point | 96.5% of lines (630 of 653), 94.6% of branches (793 of 838), 181 of 181 cover-point bins | `make coverage` |
+| Deliberate test bugs | 30, at most 2 waived | 28 killed, 2 waived (M17, M18), none surviving | `make mutants` |
 | Formal proofs | | FORMAL_FIGURE | `make formal` |
 | Worst setup slack of the default build at the ASAP7 slow corner, 360 MHz, before layout | 0 or more | +61 ps, TNS 0 | `make synth` |
 PNR_ROWS
@@ -104,7 +104,9 @@ out, all synthesized by `make synth` at the slow corner, is given below.
 | Build | Cells | Registers | Register-file macros (128 by 64) | Worst slack | Command |
 |---|---|---|---|---|---|
 | default | 563,198 | 89,014 | 4,968 | +61 ps | `make synth` |
-SIZE_ROWS
+| default, throttles left out | 534,326 | 85,009 | 4,936 | +107 ps | `make synth SYNTH_OPTIONS="PBR_THROTTLE_EN=0"` |
+| default, pair limits left out | 483,537 | 85,249 | 2,912 | +128 ps | `make synth SYNTH_OPTIONS="PBR_PAIR_LIMIT_EN=0"` |
+| default, audit left out | 549,287 | 84,523 | 4,960 | +131 ps | `make synth SYNTH_OPTIONS="PBR_AUDIT_EN=0"` |
 
 ## Known issues
 

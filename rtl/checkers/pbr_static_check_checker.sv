@@ -39,7 +39,7 @@ module pbr_static_check_checker
   always_ff @(posedge clk) begin
     if (!rst_n) busy_cycles <= '0;
     else if (!cfg_busy) busy_cycles <= '0;
-    else if (busy_cycles <= BUSY_LIMIT) busy_cycles <= busy_cycles + 1'b1;
+    else if (32'(busy_cycles) <= BUSY_LIMIT) busy_cycles <= busy_cycles + 1'b1;
   end
 
   // ---------------------------------------------------------------------------
@@ -117,7 +117,7 @@ module pbr_static_check_checker
   assert property (p_class_commit_idle);
 
   property p_busy_bounded;
-    @(posedge clk) disable iff (!rst_n) busy_cycles <= BUSY_LIMIT;
+    @(posedge clk) disable iff (!rst_n) 32'(busy_cycles) <= BUSY_LIMIT;
   endproperty
   a_busy_bounded :
   assert property (p_busy_bounded);

@@ -14,3 +14,12 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pbr_cfg_if.sv" -match "*'data'*"
 
 // Without the audit stream its ready input has no load
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pbr_top.sv" -match "*'m_audit_tready'*"
+
+// A bound checker takes whole records and handshakes of the unit it watches
+// and reads only the fields and signals that its properties need
+lint_off -rule UNUSEDSIGNAL -file "*rtl/checkers/*"
+
+// Shadow owner vectors hold one bit per order slot or index way, so their
+// clear values replicate past the default limit at the larger builds
+lint_off -rule WIDTHCONCAT -file "*rtl/checkers/pbr_book_free_list_checker.sv"
+lint_off -rule WIDTHCONCAT -file "*rtl/checkers/pbr_order_book_checker.sv"

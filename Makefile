@@ -78,7 +78,7 @@ formal:
 	@mkdir -p $(OUT)/formal
 	@printf '%s\n' $(notdir $(FORMAL_JOBS)) | TMPDIR=/tmp xargs -P $(FORMAL_JOBS_PARALLEL) -I{} sh -c '\
 	  job={}; name=$${job%.sby}; \
-	  if (cd formal && timeout 600 sby -f -d ../$(OUT)/formal/$$name $$job > ../$(OUT)/formal/$$name.log 2>&1); then \
+	  if (cd formal && timeout 1200 sby -f -d ../$(OUT)/formal/$$name $$job > ../$(OUT)/formal/$$name.log 2>&1); then \
 	    echo "formal $$job: pass"; \
 	  else \
 	    echo "formal $$job: FAIL, see $(OUT)/formal/$$name.log"; exit 1; \

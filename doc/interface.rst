@@ -21,6 +21,9 @@ number.
 The block has one clock (``clk``) and one synchronous active-low reset
 (``rst_n``). The kill pin is the only asynchronous input.
 
+This specification describes version 1.0 of the block, whose VERSION register
+reads 0x00010000 (major version in bits 31:16, minor in bits 15:0).
+
 Parameters and Builds
 =====================
 

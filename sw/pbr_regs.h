@@ -20,7 +20,7 @@
 #define PBR_REG_N_PAIRS               0x001Cu
 
 #define PBR_ID_VALUE                  0x50425452u
-#define PBR_VERSION_VALUE             0x00010000u
+#define PBR_VERSION_VALUE             0x00010000u /* version 1.0 */
 
 #define PBR_BUILD0_N_PORTS_SHIFT      0u
 #define PBR_BUILD0_N_PORTS_MASK       0x000000FFu

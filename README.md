@@ -74,8 +74,9 @@ slow corner, and `SYNTH_OPTIONS="PBR_THROTTLE_EN=0"` (or another option)
 synthesizes it with that option changed. `make pnr` synthesizes the layout
 build, runs the synthesized netlist from an unknown state and through the
 smoke test, places and routes it with the stock OpenROAD flow scripts for
-ASAP7 from `syn/config.mk` and `syn/layout.sdc`, checks the routed netlist
-against the RTL and prints the layout figures. The whole block is taken
+ASAP7 from `syn/config.mk` and `syn/layout.sdc`, checks the final netlist
+against the RTL and prints the layout figures. `make pnr` fails today at
+detailed route (see the known issues). The whole block is taken
 through layout at reduced sizes, as the layout build, because the default
 build is far past the 40,000 cells that a whole-block run may take. File
 lists for the builds are `rtl/pbr_min.f`, `rtl/pbr_default.f`,
@@ -94,9 +95,13 @@ release RTL. Targets are the requirements'.
 | Longest wait of a report under full order load, transfer to audit record | bounded | 30 cycles | `make test`, test `throughput` |
 | RTL line and branch coverage of the top-level tests, minimum and default builds | 90%, every cover point | 96.5% of lines (630 of 653), 94.6% of branches (793 of 838), 181 of 181 cover-point bins | `make coverage` |
 | Deliberate test bugs | 30, at most 2 waived | 28 killed, 2 waived (M17, M18), none surviving | `make mutants` |
-| Formal proofs | | FORMAL_FIGURE | `make formal` |
+| Formal proofs | | 17 jobs pass: elastic buffer, FIFO, sequencer order, credits and report age bound, response records, egress order, framing and contents (unbounded, 2 ports, 2 sessions, 8-beat buffers), order book free slots and index ways (unbounded), whole order book (22 cycles) and pair table ownership (12 cycles), each with its covers | `make formal` |
 | Worst setup slack of the default build at the ASAP7 slow corner, 360 MHz, before layout | 0 or more | +61 ps, TNS 0 | `make synth` |
-PNR_ROWS
+| Layout build (2 ports, 2 sessions, smallest tables, widest arithmetic) through place and route at 360 MHz | every net routed, no router DRC violation | not met: 22,788 router violations and open nets after six detailed-route passes | `make pnr` |
+| Worst setup slack at WC and hold slack at BC of the layout build after global route, 360 MHz | 0 or more | setup +146.8 ps (TNS 0, 380 MHz), hold +15.6 ps, `rst_n` timed as a data input | `make pnr` |
+| Size of the layout build after global route | | 443,266 standard cells (10,822 of them hold buffers) and 242 register-file macros, core 370,764 um2 at 32.5% utilization | `make pnr` |
+| Synthesized layout netlist from an unknown state, and the smoke test on it | every control output known after reset, test passes | both pass | `make pnr` |
+| Synthesized layout netlist against the RTL | equivalent | equivalent (the routed netlist was not checked, because the route does not finish) | `make pnr` |
 
 The size of the default build and of the default build with each option left
 out, all synthesized by `make synth` at the slow corner, is given below.
@@ -112,4 +117,53 @@ out, all synthesized by `make synth` at the slow corner, is given below.
 
 Each line is a known issue with its reason. None of them fails CI.
 
-KNOWN_ISSUES
+- Place and route of the layout build (`make pnr`) does not close. Detailed
+  route ends after its six passes with 22,788 violations and open nets, nearly
+  all on M4 at the pin edges of the 242 register-file macros, where the pins
+  sit next to the macros' own supply rails. Two floorplans were tried, at 40%
+  core utilization with 2 um rows halos and at 30% with 6 um, and both level
+  off near 20,000 violations. A single macro with the same settings routes
+  clean. A larger macro halo or a placement that leaves a channel at each pin
+  edge is the next step. Only 2 ports and 2 sessions were tried, because one
+  run takes over half an hour. With no routed netlist, the equivalence check
+  runs on the synthesized netlist only, and the timing figures come from
+  global route.
+- The ports' minimum input and output delay of 20 ps is set against the ideal
+  clock, while the clock tree inserts about 600 ps, so hold repair after
+  clock-tree synthesis adds tens of thousands of buffers on port paths. Timing
+  the ports against a virtual clock whose latency equals the insertion delay
+  would model the neighbouring logic better. The constraint is unchanged.
+- Synthesis of the layout build reports -58.7 ps of worst slack before
+  placement (TNS -110 ps, `make pnr`). The worst path is the per-order
+  notional compare of the static checks, which synthesis builds as a ripple
+  chain from the multiplier's product register. The same netlist meets timing
+  after placement, as the table above shows, but the compare should be formed
+  on a prefix adder like the exposure bounds. Runs after small RTL changes
+  have moved synthesis slack by several hundred picoseconds through such
+  ripple-built compares and unbuffered macro address nets.
+- The egress proofs cover order, loss, framing and beat contents. The bound on
+  how long an approved message waits with every session ready (44 cycles at the
+  proof's size) is checked in simulation only, because neither k-induction
+  past the bound nor PDR closed within a job's time.
+- Ownership of order slots and index ways is proved without a depth bound for
+  the free list (8 slots) and the index way allocation (8 orders). That
+  removes and writes reach their own order's slot and way is proved within 22
+  cycles of reset at 4 orders, and pair table ownership within 12 cycles at 8
+  pairs. The book's eight-entry overflow store and a full pair bucket cannot
+  be reached at these sizes and are covered by the bound checkers in
+  simulation.
+- A reference update for a newly inserted symbol index that is accepted
+  before the insert has cleared the index is discarded, so the first reference
+  of a new symbol should follow the insert's done status.
+- Two deliberate test bugs (M17, M18) survive and are waived as equivalent by
+  reading, without a proof.
+- The slot owners of the symbol resolver and the free slot ring of the order
+  book use 15 and 14 bits of each 64-bit macro word (384 macros at the
+  default build). They could be packed four to a word through the RAM
+  wrapper's write mask, as the symbol attributes are. The order array carries
+  a key field that is written but never read, and synthesis removes it.
+- The test `random_max` reaches neither NOTIONAL_RATE nor the position limits.
+  The tests `random_options` and `random_layout` reach them at the default and
+  layout builds.
+- The saturation of a pin record's edge count at 0xFFFFFFFF is not reached in
+  simulation.

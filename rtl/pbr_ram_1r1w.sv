@@ -6,6 +6,7 @@ module pbr_ram_1r1w #(
     parameter int unsigned DEPTH  = 64,
     parameter int unsigned WIDTH  = 32,
     parameter int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    parameter bit          MASKED = 1'b0,
 `ifdef PBR_RAM_MACROS
     parameter bit          MACROS = 1'b1
 `else
@@ -26,8 +27,9 @@ module pbr_ram_1r1w #(
 
   // Registered read, and a read in the cycle of a write to the same address
   // returns the old word. Contents are not reset; the init sweep clears them.
-  // A write changes only the bits set in wmask, which instances without the
-  // port leave at all ones.
+  // With MASKED set a write changes only the bits set in wmask. Other
+  // instances write whole words, which keeps the flop array a plain memory
+  // for the proofs that read it.
   localparam int unsigned FLOP_LIMIT_BITS = 4096;
 
   localparam bit USE_MACROS = MACROS && (DEPTH * WIDTH > FLOP_LIMIT_BITS);
@@ -40,10 +42,12 @@ module pbr_ram_1r1w #(
       if (re) begin
         rdata <= mem[raddr];
       end
-      if (we) begin
+      if (we && MASKED) begin
         for (int i = 0; i < WIDTH; i++) begin
           if (wmask[i]) mem[waddr][i] <= wdata[i];
         end
+      end else if (we) begin
+        mem[waddr] <= wdata;
       end
     end
 
@@ -67,7 +71,7 @@ module pbr_ram_1r1w #(
     logic [PAD_WIDTH-1:0]                rdata_pad;
 
     assign wdata_pad = PAD_WIDTH'(wdata);
-    assign wmask_pad = PAD_WIDTH'(wmask);
+    assign wmask_pad = PAD_WIDTH'(MASKED ? wmask : '1);
 
     if (ROWS > 1) begin : g_rows
       assign read_row  = raddr[ADDR_W-1:TILE_ADDR_W];

@@ -311,8 +311,9 @@ module pbr_static_check
   end
 
   pbr_ram_1r1w #(
-      .DEPTH(ATTRIBUTE_WORDS),
-      .WIDTH(ATTRIBUTE_WORD_W)
+      .DEPTH (ATTRIBUTE_WORDS),
+      .MASKED(1'b1),
+      .WIDTH (ATTRIBUTE_WORD_W)
   ) u_attributes (
       .clk  (clk),
       .we   (attribute_we),

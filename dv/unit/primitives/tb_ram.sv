@@ -28,6 +28,7 @@ module tb_ram;
   pbr_ram_1r1w #(
       .DEPTH (DEPTH),
       .WIDTH (WIDTH),
+      .MASKED(1'b1),
       .MACROS(MACROS)
   ) dut (
       .clk  (clk),

@@ -110,8 +110,8 @@ out, all synthesized by `make synth` at the slow corner, is given below.
 |---|---|---|---|---|---|
 | default | 563,198 | 89,014 | 4,968 | +61 ps | `make synth` |
 | default, throttles left out | 534,326 | 85,009 | 4,936 | +107 ps | `make synth SYNTH_OPTIONS="PBR_THROTTLE_EN=0"` |
-| default, pair limits left out | 483,537 | 85,249 | 2,912 | +128 ps | `make synth SYNTH_OPTIONS="PBR_PAIR_LIMIT_EN=0"` |
-| default, audit left out | 549,287 | 84,523 | 4,960 | +131 ps | `make synth SYNTH_OPTIONS="PBR_AUDIT_EN=0"` |
+| default, pair limits left out | 483,396 | 85,249 | 2,912 | +153 ps | `make synth SYNTH_OPTIONS="PBR_PAIR_LIMIT_EN=0"` |
+| default, audit left out | 549,125 | 84,523 | 4,960 | +6 ps | `make synth SYNTH_OPTIONS="PBR_AUDIT_EN=0"` |
 
 ## Known issues
 
@@ -133,14 +133,14 @@ Each line is a known issue with its reason. None of them fails CI.
   clock-tree synthesis adds tens of thousands of buffers on port paths. Timing
   the ports against a virtual clock whose latency equals the insertion delay
   would model the neighbouring logic better. The constraint is unchanged.
-- Synthesis of the layout build reports -58.7 ps of worst slack before
-  placement (TNS -110 ps, `make pnr`). The worst path is the per-order
-  notional compare of the static checks, which synthesis builds as a ripple
-  chain from the multiplier's product register. The same netlist meets timing
-  after placement, as the table above shows, but the compare should be formed
-  on a prefix adder like the exposure bounds. Runs after small RTL changes
-  have moved synthesis slack by several hundred picoseconds through such
-  ripple-built compares and unbuffered macro address nets.
+- The per-order notional compare of the static checks is built by synthesis
+  as a ripple chain from the multiplier's product register. It is the worst
+  path of the layout build before placement, with +0.1 ps of slack (`make
+  pnr`), and a run on the RTL before the last RAM wrapper change, which left
+  its function the same, put it at -58.7 ps. It should be formed on a prefix
+  adder like the exposure bounds. Small RTL changes have moved synthesis
+  slack by tens to hundreds of picoseconds through such ripple-built compares
+  and unbuffered macro address nets.
 - The egress proofs cover order, loss, framing and beat contents. The bound on
   how long an approved message waits with every session ready (44 cycles at the
   proof's size) is checked in simulation only, because neither k-induction

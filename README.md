@@ -85,7 +85,10 @@ lists for the builds are `rtl/pbr_min.f`, `rtl/pbr_default.f`,
 ## Measured results
 
 The figures below were measured by the make target named with each, on the
-release RTL. Targets are the requirements'.
+release RTL, except where a row names the RTL before the last RAM wrapper
+change. That change makes the wrapper write whole words unless an instance
+asks for the write mask, which keeps the function and speeds up the proofs.
+Targets are the requirements'.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
@@ -93,13 +96,13 @@ release RTL. Targets are the requirements'.
 | Cycles from the last ingress beat to the first response or session beat, uncontended | at most 10, equal per length | 10 for every new, replace and cancel, approved or rejected, at all three builds | `make test`, tests `latency`, `latency_min`, `latency_max` |
 | Limit write governs orders whose first beat arrives 16 or more cycles after the write response | 16 cycles, no stall | holds at offsets -4 to +25 cycles, boundary matched to the audit record | `make test`, tests `limit_update*` |
 | Longest wait of a report under full order load, transfer to audit record | bounded | 30 cycles | `make test`, test `throughput` |
-| RTL line and branch coverage of the top-level tests, minimum and default builds | 90%, every cover point | 96.5% of lines (630 of 653), 94.6% of branches (793 of 838), 181 of 181 cover-point bins | `make coverage` |
+| RTL line and branch coverage of the top-level tests, minimum and default builds | 90%, every cover point | 96.5% of lines (631 of 654), 94.6% of branches (793 of 838), 181 of 181 cover-point bins | `make coverage` |
 | Deliberate test bugs | 30, at most 2 waived | 28 killed, 2 waived (M17, M18), none surviving | `make mutants` |
 | Formal proofs | | 17 jobs pass: elastic buffer, FIFO, sequencer order, credits and report age bound, response records, egress order, framing and contents (unbounded, 2 ports, 2 sessions, 8-beat buffers), order book free slots and index ways (unbounded), whole order book (22 cycles) and pair table ownership (12 cycles), each with its covers | `make formal` |
 | Worst setup slack of the default build at the ASAP7 slow corner, 360 MHz, before layout | 0 or more | +61 ps, TNS 0 | `make synth` |
-| Layout build (2 ports, 2 sessions, smallest tables, widest arithmetic) through place and route at 360 MHz | every net routed, no router DRC violation | not met: 22,788 router violations and open nets after six detailed-route passes | `make pnr` |
-| Worst setup slack at WC and hold slack at BC of the layout build after global route, 360 MHz | 0 or more | setup +146.8 ps (TNS 0, 380 MHz), hold +15.6 ps, `rst_n` timed as a data input | `make pnr` |
-| Size of the layout build after global route | | 443,266 standard cells (10,822 of them hold buffers) and 242 register-file macros, core 370,764 um2 at 32.5% utilization | `make pnr` |
+| Layout build (2 ports, 2 sessions, smallest tables, widest arithmetic) through place and route at 360 MHz | every net routed, no router DRC violation | not met. On the release RTL global route ends with congestion (3% of the die over capacity, worst at a macro edge). On the RTL before the last RAM wrapper change (same function, 792 more cells) global route passed and detailed route ended with 22,788 violations and open nets after six passes | `make pnr` |
+| Worst setup slack at WC and hold slack at BC of the layout build after global route, 360 MHz, RTL before the last RAM wrapper change | 0 or more | setup +146.8 ps (TNS 0, 380 MHz), hold +15.6 ps, `rst_n` timed as a data input | `make pnr` |
+| Size of the layout build after global route, RTL before the last RAM wrapper change | | 443,266 standard cells (10,822 of them hold buffers) and 242 register-file macros, core 370,764 um2 at 32.5% utilization | `make pnr` |
 | Synthesized layout netlist from an unknown state, and the smoke test on it | every control output known after reset, test passes | both pass | `make pnr` |
 | Synthesized layout netlist against the RTL | equivalent | equivalent (the routed netlist was not checked, because the route does not finish) | `make pnr` |
 
@@ -117,10 +120,13 @@ out, all synthesized by `make synth` at the slow corner, is given below.
 
 Each line is a known issue with its reason. None of them fails CI.
 
-- Place and route of the layout build (`make pnr`) does not close. Detailed
-  route ends after its six passes with 22,788 violations and open nets, nearly
-  all on M4 at the pin edges of the 242 register-file macros, where the pins
-  sit next to the macros' own supply rails. Two floorplans were tried, at 40%
+- Place and route of the layout build (`make pnr`) does not close. On the
+  release RTL global route ends with congestion, worst beside a macro edge.
+  On the RTL before the last RAM wrapper change, whose synthesized netlist
+  differs by 792 cells, detailed route ended after its six passes with 22,788
+  violations and open nets, nearly all on M4 at the pin edges of the 242
+  register-file macros, where the pins sit next to the macros' own supply
+  rails. Two floorplans were tried, at 40%
   core utilization with 2 um rows halos and at 30% with 6 um, and both level
   off near 20,000 violations. A single macro with the same settings routes
   clean. A larger macro halo or a placement that leaves a channel at each pin

@@ -96,6 +96,7 @@ module pbr_cuckoo_inserter
   logic           [        PATH_LEN-1:0] path_way;
   logic           [       SYM_WAY_W-1:0] path_slot             [PATH_LEN];
   logic                                  victim_we;
+  logic           [                 1:0] victim_re;
   logic           [       SYM_IDX_W-1:0] victim_at_depth;
   logic           [       SYM_IDX_W-1:0] victim_before_depth;
   logic           [          KICK_W-1:0] depth;
@@ -140,22 +141,25 @@ module pbr_cuckoo_inserter
     assign sweep_hit = sweep && (32'(sweep_addr) < N_SYMBOLS);
   end
   assign cmd_ready = (state == ST_IDLE) && swept && !sweep;
-  assign cmd_fire  = cmd_valid && cmd_ready;
-  assign status    = status_q;
+  assign cmd_fire = cmd_valid && cmd_ready;
+  assign status = status_q;
 
   assign clear_valid = (state == ST_CLEAR);
   assign clear_index = job_idx;
 
   assign key_present = idx_used | (|match) | stash_hit;
-  assign stash_full  = &stash_occupied;
-  assign walk_owner  = owner_rdata[path_way[depth]];
-  assign move_step   = depth + 1'b1;
-  assign move_way    = path_way[move_step];
-  assign move_slot   = path_slot[move_step];
-  assign previous_step   = depth - 1'b1;
+  assign stash_full = &stash_occupied;
+  assign walk_owner = owner_rdata[path_way[depth]];
+  assign move_step = depth + 1'b1;
+  assign move_way = path_way[move_step];
+  assign move_slot = path_slot[move_step];
+  assign previous_step = depth - 1'b1;
 
   // Victims of the path, written as the walk reaches each slot
   assign victim_we = (state == ST_WALK_OWNER);
+  assign victim_re = {
+    (state == ST_MOVE_WRITE) && (depth != '0), (state == ST_MOVE_READ) || (state == ST_MOVE_WRITE)
+  };
 
   pbr_ram_flops #(
       .DEPTH          (PATH_LEN),
@@ -164,14 +168,11 @@ module pbr_cuckoo_inserter
       .READ_REGISTERED(1'b0),
       .ADDR_W         (KICK_W)
   ) u_victims (
-      .clk(clk),
-      .we(victim_we),
+      .clk  (clk),
+      .we   (victim_we),
       .waddr(depth),
       .wdata(walk_owner.sym_idx),
-      .re({
-        (state == ST_MOVE_WRITE) && (depth != '0),
-        (state == ST_MOVE_READ) || (state == ST_MOVE_WRITE)
-      }),
+      .re   (victim_re),
       .raddr({previous_step, depth}),
       .rdata({victim_before_depth, victim_at_depth})
   );

@@ -42,12 +42,14 @@ module pbr_ram_1r1w #(
       if (re) begin
         rdata <= mem[raddr];
       end
-      if (we && MASKED) begin
-        for (int i = 0; i < WIDTH; i++) begin
-          if (wmask[i]) mem[waddr][i] <= wdata[i];
+      if (we) begin
+        if (MASKED) begin
+          for (int i = 0; i < WIDTH; i++) begin
+            if (wmask[i]) mem[waddr][i] <= wdata[i];
+          end
+        end else begin
+          mem[waddr] <= wdata;
         end
-      end else if (we) begin
-        mem[waddr] <= wdata;
       end
     end
 

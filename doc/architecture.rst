@@ -257,8 +257,9 @@ Exposure Engine
 ---------------
 
 ``pbr_exposure`` keeps the account risk limits and the reserved notional, and
-holds the pair table (``pbr_pair_table``), which it drives through the stage
-bus ``pbr_pair_if``. The pair table is two banks of four ways of
+drives the pair table (``pbr_pair_table``) through the exposure side of the
+stage bus ``pbr_pair_if``. Both sit in the commit group. The pair table is two
+banks of four ways of
 ``PAIR_BUCKETS`` = N_PAIRS/4 entries of account, symbol key, position, open
 buys and open sells. All are read at c4 with the key from the book, and pair
 tags are compared at c5.
@@ -424,7 +425,7 @@ Order array                 ``u_commit_group.u_order_book.u_orders``            
 Free slot ring              ``u_commit_group.u_order_book.u_free_list.u_ring``                   16,384 14    229,376   128
 Account risk limits         ``u_commit_group.u_exposure.u_limits``                               1,024  192   196,608   24
 Reserved notional           ``u_commit_group.u_exposure.u_reserved``                             1,024  96    98,304    16
-Pair ways (8)               ``u_commit_group.u_exposure.g_pair.u_pair_table.g_bank[b].g_way[w]`` 8,192  219   1,794,048 8 x 256
+Pair ways (8)               ``u_commit_group.g_pair.u_pair_table.g_bank[b].g_way[w]``            8,192  219   1,794,048 8 x 256
 Account throttle parameters ``u_commit_group.g_throttle.u_throttle.u_account_params``            1,024  105   107,520   16
 Account throttle times      ``u_commit_group.g_throttle.u_throttle.u_account_tat``               1,024  128   131,072   16
 Audit records               ``g_audit.u_audit.u_record_ram``                                     16     512   8,192     8

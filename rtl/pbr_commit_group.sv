@@ -109,6 +109,8 @@ module pbr_commit_group
   // read or load risk state are added here.
   cg_key_t                      unit_key;
 
+  pbr_pair_if pair_bus ();
+
   assign key_ctl = (op_q[4].kind == OP_CONTROL) ? op_q[4].ctl : CTL_NONE;
 
   always_comb begin
@@ -119,26 +121,49 @@ module pbr_commit_group
   end
 
   pbr_exposure u_exposure (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .key_valid      (key_valid),
-      .key            (unit_key),
-      .key_ctl        (key_ctl),
-      .key_position   (op_q[4].position),
-      .cost           (cost),
-      .commit         (commit),
-      .credit_fail    (credit_fail),
-      .long_fail      (long_fail),
-      .short_fail     (short_fail),
-      .pair_full      (pair_full),
-      .reserved       (reserved),
-      .pair_found     (pair_found),
-      .pair_position  (pair_position),
-      .pair_open_buys (pair_open_buys),
-      .pair_open_sells(pair_open_sells),
-      .load_ok        (load_ok),
-      .cfg            (cfg)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .key_valid   (key_valid),
+      .key         (unit_key),
+      .key_ctl     (key_ctl),
+      .key_position(op_q[4].position),
+      .cost        (cost),
+      .commit      (commit),
+      .credit_fail (credit_fail),
+      .reserved    (reserved),
+      .pair        (pair_bus),
+      .cfg         (cfg)
   );
+
+  // ---------------------------------------------------------------------------
+  // Pair table
+  // ---------------------------------------------------------------------------
+  if (PAIR_LIMIT_EN) begin : g_pair
+    pbr_pair_table u_pair_table (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .bus  (pair_bus),
+        .cfg  (cfg)
+    );
+  end else begin : g_no_pair
+    assign pair_bus.long_fail  = 1'b0;
+    assign pair_bus.short_fail = 1'b0;
+    assign pair_bus.full       = 1'b0;
+    assign pair_bus.found      = 1'b0;
+    assign pair_bus.position   = '0;
+    assign pair_bus.open_buys  = '0;
+    assign pair_bus.open_sells = '0;
+    assign pair_bus.load_ok    = 1'b0;
+  end
+
+  assign long_fail       = pair_bus.long_fail;
+  assign short_fail      = pair_bus.short_fail;
+  assign pair_full       = pair_bus.full;
+  assign pair_found      = pair_bus.found;
+  assign pair_position   = pair_bus.position;
+  assign pair_open_buys  = pair_bus.open_buys;
+  assign pair_open_sells = pair_bus.open_sells;
+  assign load_ok         = pair_bus.load_ok;
 
   // ---------------------------------------------------------------------------
   // Throttles

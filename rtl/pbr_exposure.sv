@@ -24,17 +24,12 @@ module pbr_exposure
     // Commit of the op in c8
     input logic commit,
 
-    // Check results and state seen by the op in c8
-    output logic                         credit_fail,
-    output logic                         long_fail,
-    output logic                         short_fail,
-    output logic                         pair_full,
-    output logic        [NOTIONAL_W-1:0] reserved,
-    output logic                         pair_found,
-    output logic signed [     POS_W-1:0] pair_position,
-    output logic        [     POS_W-1:0] pair_open_buys,
-    output logic        [     POS_W-1:0] pair_open_sells,
-    output logic                         load_ok,
+    // Credit check and reserved notional seen by the op in c8
+    output logic                  credit_fail,
+    output logic [NOTIONAL_W-1:0] reserved,
+
+    // Stage bus to the pair table
+    pbr_pair_if.exposure pair,
 
     pbr_cfg_if.unit cfg
 );
@@ -382,7 +377,7 @@ module pbr_exposure
       (credit_under_q | (use_last_reserved ? credit_over_last : credit_over_stage));
 
   // ---------------------------------------------------------------------------
-  // Pair table
+  // Pair bounds and stage bus
   // ---------------------------------------------------------------------------
   if (PAIR_LIMIT_EN) begin : g_pair
 
@@ -455,70 +450,40 @@ module pbr_exposure
     end
 
     // Stage bus to the table
-
-    pbr_pair_if pair_bus ();
-
     always_comb begin
-      pair_bus.lookup         = active[FIRST];
-      pair_bus.lookup_account = stage[FIRST].account;
-      pair_bus.lookup_sym_key = stage[FIRST].sym_key;
-      pair_bus.lookup_bucket0 = stage[FIRST].pair0;
-      pair_bus.lookup_bucket1 = stage[FIRST].pair1;
-      pair_bus.tag_valid      = active[FIRST+1];
-      pair_bus.tag_account    = stage[FIRST+1].account;
-      pair_bus.tag_sym_key    = stage[FIRST+1].sym_key;
+      pair.lookup         = active[FIRST];
+      pair.lookup_account = stage[FIRST].account;
+      pair.lookup_sym_key = stage[FIRST].sym_key;
+      pair.lookup_bucket0 = stage[FIRST].pair0;
+      pair.lookup_bucket1 = stage[FIRST].pair1;
+      pair.tag_valid      = active[FIRST+1];
+      pair.tag_account    = stage[FIRST+1].account;
+      pair.tag_sym_key    = stage[FIRST+1].sym_key;
       for (int s = FIRST + 1; s <= LAST; s++) begin
-        pair_bus.same_pair[s]   = pair_match[s];
-        pair_bus.same_bucket[s] = bucket_match[s];
+        pair.same_pair[s]   = pair_match[s];
+        pair.same_bucket[s] = bucket_match[s];
       end
-      pair_bus.op_active      = active[LAST];
-      pair_bus.op_account     = stage[LAST].account;
-      pair_bus.op_sym_key     = stage[LAST].sym_key;
-      pair_bus.op_bucket0     = stage[LAST].pair0;
-      pair_bus.op_bucket1     = stage[LAST].pair1;
-      pair_bus.op_buy         = stage[LAST].buy;
-      pair_bus.op_load        = stage[LAST].ctl == CTL_LOAD_POSITION;
-      pair_bus.op_position    = stage[LAST].position;
-      pair_bus.op_release     = release_q & stage[LAST].in_range;
-      pair_bus.commit         = commit;
-      pair_bus.check          = check_q;
-      pair_bus.need_pair      = need_pair_q;
-      pair_bus.quantity_any   = quantity_any_q;
-      pair_bus.long_bound     = long_bound_q;
-      pair_bus.short_bound    = short_bound_q;
-      pair_bus.delta_position = delta_position_q;
-      pair_bus.delta_buys     = delta_buys_q;
-      pair_bus.delta_sells    = delta_sells_q;
-      pair_bus.delta_long     = delta_long_q;
-      pair_bus.delta_short    = delta_short_q;
+      pair.op_active      = active[LAST];
+      pair.op_account     = stage[LAST].account;
+      pair.op_sym_key     = stage[LAST].sym_key;
+      pair.op_bucket0     = stage[LAST].pair0;
+      pair.op_bucket1     = stage[LAST].pair1;
+      pair.op_buy         = stage[LAST].buy;
+      pair.op_load        = stage[LAST].ctl == CTL_LOAD_POSITION;
+      pair.op_position    = stage[LAST].position;
+      pair.op_release     = release_q & stage[LAST].in_range;
+      pair.commit         = commit;
+      pair.check          = check_q;
+      pair.need_pair      = need_pair_q;
+      pair.quantity_any   = quantity_any_q;
+      pair.long_bound     = long_bound_q;
+      pair.short_bound    = short_bound_q;
+      pair.delta_position = delta_position_q;
+      pair.delta_buys     = delta_buys_q;
+      pair.delta_sells    = delta_sells_q;
+      pair.delta_long     = delta_long_q;
+      pair.delta_short    = delta_short_q;
     end
-
-    pbr_pair_table u_pair_table (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .bus  (pair_bus),
-        .cfg  (cfg)
-    );
-
-    assign long_fail       = pair_bus.long_fail;
-    assign short_fail      = pair_bus.short_fail;
-    assign pair_full       = pair_bus.full;
-    assign pair_found      = pair_bus.found;
-    assign pair_position   = pair_bus.position;
-    assign pair_open_buys  = pair_bus.open_buys;
-    assign pair_open_sells = pair_bus.open_sells;
-    assign load_ok         = pair_bus.load_ok;
-
-  end else begin : g_no_pair
-
-    assign long_fail       = 1'b0;
-    assign short_fail      = 1'b0;
-    assign pair_full       = 1'b0;
-    assign pair_found      = 1'b0;
-    assign pair_position   = '0;
-    assign pair_open_buys  = '0;
-    assign pair_open_sells = '0;
-    assign load_ok         = 1'b0;
 
   end
 

@@ -23,3 +23,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/checkers/*"
 // clear values replicate past the default limit at the larger builds
 lint_off -rule WIDTHCONCAT -file "*rtl/checkers/pbr_book_free_list_checker.sv"
 lint_off -rule WIDTHCONCAT -file "*rtl/checkers/pbr_order_book_checker.sv"
+
+// Without the pair table the exposure side of its stage bus is neither
+// driven nor read
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pbr_pair_if.sv"

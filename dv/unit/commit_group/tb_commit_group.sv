@@ -52,20 +52,19 @@ module tb_commit_group;
   if (PAIR_LIMIT_EN) begin : g_backdoor
     // The RAM is written a cycle after the commit, so the pending write counts
     function automatic logic [ENTRY_W-1:0] entry(int bank, int way, int bucket);
-      if (dut.u_exposure.g_pair.u_pair_table.last_write.we && dut.u_exposure.g_pair.u_pair_table.last_write.bank == 1'(bank) &&
-          dut.u_exposure.g_pair.u_pair_table.last_write.way == 2'(way) &&
-          int'(dut.u_exposure.g_pair.u_pair_table.last_write.bucket) == bucket)
-        return dut.u_exposure.g_pair.u_pair_table.last_write.entry;
+      if (dut.g_pair.u_pair_table.last_write.we && dut.g_pair.u_pair_table.last_write.bank == 1'(bank) &&
+          dut.g_pair.u_pair_table.last_write.way == 2'(way) &&
+          int'(dut.g_pair.u_pair_table.last_write.bucket) == bucket)
+        return dut.g_pair.u_pair_table.last_write.entry;
       case (bank * 4 + way)
-        0: return dut.u_exposure.g_pair.u_pair_table.g_bank[0].g_way[0].u_way.g_flops.mem[bucket];
-        1: return dut.u_exposure.g_pair.u_pair_table.g_bank[0].g_way[1].u_way.g_flops.mem[bucket];
-        2: return dut.u_exposure.g_pair.u_pair_table.g_bank[0].g_way[2].u_way.g_flops.mem[bucket];
-        3: return dut.u_exposure.g_pair.u_pair_table.g_bank[0].g_way[3].u_way.g_flops.mem[bucket];
-        4: return dut.u_exposure.g_pair.u_pair_table.g_bank[1].g_way[0].u_way.g_flops.mem[bucket];
-        5: return dut.u_exposure.g_pair.u_pair_table.g_bank[1].g_way[1].u_way.g_flops.mem[bucket];
-        6: return dut.u_exposure.g_pair.u_pair_table.g_bank[1].g_way[2].u_way.g_flops.mem[bucket];
-        default:
-        return dut.u_exposure.g_pair.u_pair_table.g_bank[1].g_way[3].u_way.g_flops.mem[bucket];
+        0: return dut.g_pair.u_pair_table.g_bank[0].g_way[0].u_way.g_flops.mem[bucket];
+        1: return dut.g_pair.u_pair_table.g_bank[0].g_way[1].u_way.g_flops.mem[bucket];
+        2: return dut.g_pair.u_pair_table.g_bank[0].g_way[2].u_way.g_flops.mem[bucket];
+        3: return dut.g_pair.u_pair_table.g_bank[0].g_way[3].u_way.g_flops.mem[bucket];
+        4: return dut.g_pair.u_pair_table.g_bank[1].g_way[0].u_way.g_flops.mem[bucket];
+        5: return dut.g_pair.u_pair_table.g_bank[1].g_way[1].u_way.g_flops.mem[bucket];
+        6: return dut.g_pair.u_pair_table.g_bank[1].g_way[2].u_way.g_flops.mem[bucket];
+        default: return dut.g_pair.u_pair_table.g_bank[1].g_way[3].u_way.g_flops.mem[bucket];
       endcase
     endfunction
   end else begin : g_backdoor

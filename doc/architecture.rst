@@ -296,17 +296,32 @@ bypass.
 Commit Group
 ------------
 
-``pbr_commit_group`` (``u_commit_group``) joins the book, the exposure engine
-and the throttles with a lockstep stage bus. The book passes the key
-(``cg_key_t``) at c4 and the cost record at c7, and the commit returns to all
-three at c8. Control ops that read or load risk state are marked active here,
-because the book marks only order and report ops. At c8 the static bits (0 to
-20), the book bits (21 to 25) and the pair and state bits are merged. The
-credit, position and rate bits count only when the cost record asks for a
-check, which carries rule 5 of the skipped checks. The bitmap is masked by op
-type and gated for malformed frames and field errors. An order commits when
-its bitmap is zero, and reports and control ops always commit. The verdict is
-registered for c9.
+``pbr_commit_group`` (``u_commit_group``) contains the order book, the
+exposure engine, the pair table (``g_pair.u_pair_table``), the throttles
+(``g_throttle.u_throttle``) and ``pbr_verdict`` (``u_verdict``). It only
+instantiates and wires them, so that each unit can be laid out on its own from
+a netlist that keeps its borders. The units are joined by a lockstep stage
+bus. The book passes the key (``cg_key_t``) at c4 and the cost record at c7,
+and the commit returns to every unit at c8. A build without the pair table or
+the throttles ties their results to zero.
+
+``pbr_verdict`` carries each op from c3 to c8. Control ops that read or load
+risk state are marked active in the key at c4, because the book marks only
+order and report ops. At c8 the static bits (0 to 20), the book bits (21 to
+25) and the pair and state bits are merged. The credit, position and rate bits
+count only when the cost record asks for a check, which carries rule 5 of the
+skipped checks. The bitmap is masked by op type and gated for malformed frames
+and field errors. An order commits when its bitmap is zero, and reports and
+control ops always commit. The verdict is registered for c9.
+
+Two paths cross the unit borders without a register. The commit starts at the
+c8 results of the book, the exposure engine, the pair table and the throttles,
+passes the bitmap in ``pbr_verdict`` and ends at the write enables and
+last-write registers of the same four units. The c4 key leaves the book through
+its own logic, is marked in ``pbr_verdict`` and addresses the RAMs of the
+exposure engine, the pair table and the throttles in the same cycle. The cost
+record and the exposure side of the pair bus leave registers, some through a
+gate or two.
 
 Response and Audit
 ------------------

@@ -22,57 +22,41 @@ module pbr_commit_group
 );
 
   // ---------------------------------------------------------------------------
-  // Check groups
+  // Stage bus
   // ---------------------------------------------------------------------------
-  localparam check_map_t BOOK_MASK = (32'd1 << CHK_DUPLICATE_ID) | (32'd1 << CHK_UNKNOWN_ID) |
-      (32'd1 << CHK_MISMATCH) | (32'd1 << CHK_PENDING) | (32'd1 << CHK_BOOK_FULL);
-  localparam check_map_t STATIC_MASK = ~COMMIT_MASK;
-  localparam check_map_t CANCEL_MASK = (32'd1 << CHK_MALFORMED) | (32'd1 << CHK_BAD_SESSION) |
-      (32'd1 << CHK_BAD_ACCOUNT) | (32'd1 << CHK_BAD_SIDE) | (32'd1 << CHK_UNKNOWN_ID) |
-      (32'd1 << CHK_MISMATCH);
-  localparam check_map_t REPLACE_MASK = ~((32'd1 << CHK_DUPLICATE_ID) | (32'd1 << CHK_BOOK_FULL) |
-      (32'd1 << CHK_PAIR_FULL));
-  localparam int unsigned FIRST = 3;
-  localparam int unsigned LAST = 8;
+  logic                                     key_valid;
+  cg_key_t                                  key;
+  cg_key_t                                  unit_key;
+  ctl_kind_e                                key_ctl;
+  logic signed [     POS_W-1:0]             key_position;
+  // Without the throttles the time of the op has no load
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [    TIME_W-1:0]             key_now;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                     cost_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  cg_cost_t                                 cost;
+  logic                                     commit_valid;
+  logic                                     commit;
 
-  // ---------------------------------------------------------------------------
-  // Op pipeline, c3 to c8
-  // ---------------------------------------------------------------------------
-  logic valid_q[FIRST:LAST];
-  op_t op_q[FIRST:LAST];
+  check_map_t                               book_fail;
+  logic                                     order_found;
+  logic        [           3:0][      63:0] order_data;
 
-  assign issue.ready = 1'b1;
-  assign stat.ready  = 1'b1;
+  logic                                     credit_fail;
+  logic        [NOTIONAL_W-1:0]             reserved;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int s = FIRST; s <= LAST; s++) valid_q[s] <= 1'b0;
-    end else begin
-      valid_q[FIRST] <= issue.valid;
-      for (int s = FIRST + 1; s <= LAST; s++) valid_q[s] <= valid_q[s-1];
-    end
-  end
+  logic                                     message_fail;
+  logic                                     notional_fail;
+  logic        [           1:0][TIME_W-1:0] account_tat;
 
-  always_ff @(posedge clk) begin
-    op_q[FIRST] <= issue.data;
-    for (int s = FIRST + 1; s <= LAST; s++) op_q[s] <= op_q[s-1];
-  end
+  pbr_pair_if pair_bus ();
 
   // ---------------------------------------------------------------------------
   // Order book
   // ---------------------------------------------------------------------------
-  logic                   key_valid;
-  cg_key_t                key;
-  // Read by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                   cost_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
-  cg_cost_t               cost;
-  check_map_t             book_fail;
-  logic                   order_found;
-  logic       [3:0][63:0] order_data;
-  logic                   commit;
-
   pbr_order_book u_order_book (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -85,7 +69,7 @@ module pbr_commit_group
       .book_fail   (book_fail),
       .order_found (order_found),
       .order_data  (order_data),
-      .commit_valid(valid_q[LAST]),
+      .commit_valid(commit_valid),
       .commit      (commit),
       .cfg         (cfg)
   );
@@ -93,40 +77,13 @@ module pbr_commit_group
   // ---------------------------------------------------------------------------
   // Exposure engine
   // ---------------------------------------------------------------------------
-  ctl_kind_e                    key_ctl;
-  logic                         credit_fail;
-  logic                         long_fail;
-  logic                         short_fail;
-  logic                         pair_full;
-  logic        [NOTIONAL_W-1:0] reserved;
-  logic                         pair_found;
-  logic signed [     POS_W-1:0] pair_position;
-  logic        [     POS_W-1:0] pair_open_buys;
-  logic        [     POS_W-1:0] pair_open_sells;
-  logic                         load_ok;
-
-  // The book marks only order and report ops active, so control ops that
-  // read or load risk state are added here.
-  cg_key_t                      unit_key;
-
-  pbr_pair_if pair_bus ();
-
-  assign key_ctl = (op_q[4].kind == OP_CONTROL) ? op_q[4].ctl : CTL_NONE;
-
-  always_comb begin
-    unit_key = key;
-    if (key_ctl inside {CTL_READ_ACCOUNT, CTL_READ_PAIR, CTL_LOAD_POSITION, CTL_READ_THROTTLE}) begin
-      unit_key.active = 1'b1;
-    end
-  end
-
   pbr_exposure u_exposure (
       .clk         (clk),
       .rst_n       (rst_n),
       .key_valid   (key_valid),
       .key         (unit_key),
       .key_ctl     (key_ctl),
-      .key_position(op_q[4].position),
+      .key_position(key_position),
       .cost        (cost),
       .commit      (commit),
       .credit_fail (credit_fail),
@@ -156,29 +113,16 @@ module pbr_commit_group
     assign pair_bus.load_ok    = 1'b0;
   end
 
-  assign long_fail       = pair_bus.long_fail;
-  assign short_fail      = pair_bus.short_fail;
-  assign pair_full       = pair_bus.full;
-  assign pair_found      = pair_bus.found;
-  assign pair_position   = pair_bus.position;
-  assign pair_open_buys  = pair_bus.open_buys;
-  assign pair_open_sells = pair_bus.open_sells;
-  assign load_ok         = pair_bus.load_ok;
-
   // ---------------------------------------------------------------------------
   // Throttles
   // ---------------------------------------------------------------------------
-  logic                   message_fail;
-  logic                   notional_fail;
-  logic [1:0][TIME_W-1:0] account_tat;
-
   if (THROTTLE_EN) begin : g_throttle
     pbr_throttle u_throttle (
         .clk          (clk),
         .rst_n        (rst_n),
         .key_valid    (key_valid),
         .key          (unit_key),
-        .key_now      (op_q[4].now),
+        .key_now      (key_now),
         .cost         (cost),
         .commit       (commit),
         .message_fail (message_fail),
@@ -193,146 +137,38 @@ module pbr_commit_group
   end
 
   // ---------------------------------------------------------------------------
-  // Cost carried into the commit cycle
+  // Commit and verdict
   // ---------------------------------------------------------------------------
-  // Only the check, release and outcome fields are used after c7
-  /* verilator lint_off UNUSEDSIGNAL */
-  cg_cost_t cost_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always_ff @(posedge clk) begin
-    cost_q <= cost;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Failed-check bitmap and commit at c8
-  // ---------------------------------------------------------------------------
-  // Hashes and the ingress bitmap end with the book and static checks
-  /* verilator lint_off UNUSEDSIGNAL */
-  op_t        op;
-  /* verilator lint_on UNUSEDSIGNAL */
-  check_map_t raw;
-  check_map_t bitmap;
-  logic       order_kind;
-
-  assign op = op_q[LAST];
-
-  always_comb begin
-    raw = (stat.data.fail & STATIC_MASK) | (book_fail & BOOK_MASK);
-    raw[CHK_CREDIT] = cost_q.check & credit_fail;
-    if (PAIR_LIMIT_EN) begin
-      raw[CHK_PAIR_FULL]   = pair_full;
-      raw[CHK_LONG_LIMIT]  = cost_q.check & long_fail;
-      raw[CHK_SHORT_LIMIT] = cost_q.check & short_fail;
-    end
-    if (THROTTLE_EN) begin
-      raw[CHK_MESSAGE_RATE]  = cost_q.check & message_fail;
-      raw[CHK_NOTIONAL_RATE] = cost_q.check & notional_fail;
-    end
-
-    case (op.kind)
-      OP_NEW:       bitmap = raw;
-      OP_REPLACE:   bitmap = raw & REPLACE_MASK;
-      OP_CANCEL:    bitmap = raw & CANCEL_MASK;
-      OP_MALFORMED: bitmap = 32'h1;
-      default:      bitmap = '0;
-    endcase
-
-    // Gating by malformed frame and field checks
-    if (bitmap[CHK_MALFORMED]) bitmap = 32'h1;
-    else if ((bitmap & FIELD_MASK) != '0) bitmap = bitmap & FIELD_MASK;
-  end
-
-  assign order_kind = (op.kind == OP_NEW) | (op.kind == OP_REPLACE) | (op.kind == OP_CANCEL);
-
-  always_comb begin
-    if (order_kind) commit = bitmap == '0;
-    else commit = (op.kind == OP_REPORT) | (op.kind == OP_CONTROL);
-  end
-
-  // ---------------------------------------------------------------------------
-  // Control op results
-  // ---------------------------------------------------------------------------
-  logic             ctl_ok;
-  logic [3:0][63:0] ctl_data;
-
-  always_comb begin
-    ctl_ok   = 1'b0;
-    ctl_data = '0;
-    if (op.kind == OP_CONTROL) begin
-      case (op.ctl)
-        CTL_READ_ACCOUNT: begin
-          ctl_ok                     = 1'b1;
-          {ctl_data[1], ctl_data[0]} = 128'(reserved);
-        end
-        CTL_READ_PAIR: begin
-          ctl_ok      = pair_found;
-          ctl_data[0] = 64'(pair_position);
-          ctl_data[1] = 64'(pair_open_buys);
-          ctl_data[2] = 64'(pair_open_sells);
-        end
-        CTL_LOAD_POSITION: ctl_ok = load_ok;
-        CTL_READ_ORDER: begin
-          ctl_ok   = order_found;
-          ctl_data = order_data;
-        end
-        CTL_READ_THROTTLE: begin
-          ctl_ok      = 1'b1;
-          ctl_data[0] = account_tat[0];
-          ctl_data[1] = account_tat[1];
-        end
-        default:           ctl_ok = 1'b0;
-      endcase
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Verdict at c9
-  // ---------------------------------------------------------------------------
-  verdict_t next_verdict;
-
-  always_comb begin
-    next_verdict          = '0;
-    next_verdict.seq      = op.seq;
-    next_verdict.kind     = op.kind;
-    next_verdict.now      = op.now;
-    next_verdict.approve  = commit;
-    next_verdict.fail     = bitmap;
-    next_verdict.port     = op.port;
-    next_verdict.session  = op.session;
-    next_verdict.account  = op.account;
-    next_verdict.side     = op.side;
-    next_verdict.sym_key  = op.sym_key;
-    next_verdict.coid     = op.coid;
-    next_verdict.qty      = op.qty;
-    next_verdict.price    = op.price;
-    next_verdict.notional = stat.data.notional;
-    next_verdict.ctl      = (op.kind == OP_CONTROL) ? op.ctl : CTL_NONE;
-    next_verdict.ctl_ok   = ctl_ok;
-    next_verdict.ctl_data = ctl_data;
-    if (op.kind == OP_REPORT) begin
-      next_verdict.rpt         = op.rpt;
-      next_verdict.rpt_outcome = cost_q.outcome;
-      if (cost_q.release_valid) next_verdict.released = cost_q.release_notional;
-    end
-  end
-
-  logic     verdict_valid;
-  verdict_t verdict_data;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      verdict_valid <= 1'b0;
-    end else begin
-      verdict_valid <= valid_q[LAST];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    verdict_data <= next_verdict;
-  end
-
-  assign verdict.valid = verdict_valid;
-  assign verdict.data  = verdict_data;
+  pbr_verdict u_verdict (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .issue          (issue),
+      .stat           (stat),
+      .verdict        (verdict),
+      .key            (key),
+      .unit_key       (unit_key),
+      .key_ctl        (key_ctl),
+      .key_position   (key_position),
+      .key_now        (key_now),
+      .cost           (cost),
+      .book_fail      (book_fail),
+      .order_found    (order_found),
+      .order_data     (order_data),
+      .credit_fail    (credit_fail),
+      .reserved       (reserved),
+      .long_fail      (pair_bus.long_fail),
+      .short_fail     (pair_bus.short_fail),
+      .pair_full      (pair_bus.full),
+      .pair_found     (pair_bus.found),
+      .pair_position  (pair_bus.position),
+      .pair_open_buys (pair_bus.open_buys),
+      .pair_open_sells(pair_bus.open_sells),
+      .load_ok        (pair_bus.load_ok),
+      .message_fail   (message_fail),
+      .notional_fail  (notional_fail),
+      .account_tat    (account_tat),
+      .commit_valid   (commit_valid),
+      .commit         (commit)
+  );
 
 endmodule

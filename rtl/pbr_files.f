@@ -34,6 +34,7 @@ rtl/pbr_csa_tree.sv
 rtl/pbr_csa_mult.sv
 rtl/pbr_prefix_adder.sv
 rtl/pbr_order_book.sv
+rtl/pbr_verdict.sv
 rtl/pbr_commit_group.sv
 rtl/pbr_response.sv
 rtl/pbr_audit.sv

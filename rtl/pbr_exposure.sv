@@ -420,14 +420,61 @@ module pbr_exposure
     wide_t             long_delta;
     wide_t             short_delta;
 
+    // Release deltas on prefix adders, because the release fields arrive late
+    // from the book and synthesis built the plain arithmetic as ripple chains
+    // that missed the clock. The long side is position + ~buy + 1, with the
+    // carry in through a low bit set in both operands. The short side is
+    // ~position + ~sell + 2, and one carry-save step folds in the constant.
+    localparam wide_t TWO = wide_t'(2);
+
+    wide_t            release_position;
+    wide_t            release_buys;
+    wide_t            release_sells;
+    // The low bit only carries in
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic  [WIDE_W:0] release_long;
+    /* verilator lint_on UNUSEDSIGNAL */
+    wide_t            short_save_sum;
+    // The carry out of the top bit is dropped
+    /* verilator lint_off UNUSEDSIGNAL */
+    wide_t            short_save_majority;
+    /* verilator lint_on UNUSEDSIGNAL */
+    wide_t            short_save_carry;
+    wide_t            release_short;
+
+    assign release_position = wide_t'(cost.position_delta);
+    assign release_buys     = wide_t'({1'b0, cost.release_buy});
+    assign release_sells    = wide_t'({1'b0, cost.release_sell});
+
+    pbr_prefix_adder #(
+        .WIDTH(WIDE_W + 1)
+    ) u_release_long (
+        .a  ({release_position, 1'b1}),
+        .b  ({~release_buys, 1'b1}),
+        .sum(release_long)
+    );
+
+    assign short_save_sum = ~release_position ^ ~release_sells ^ TWO;
+    assign short_save_majority = (~release_position & ~release_sells) |
+        ((~release_position | ~release_sells) & TWO);
+    assign short_save_carry = {short_save_majority[WIDE_W-2:0], 1'b0};
+
+    pbr_prefix_adder #(
+        .WIDTH(WIDE_W)
+    ) u_release_short (
+        .a  (short_save_sum),
+        .b  (short_save_carry),
+        .sum(release_short)
+    );
+
     // A report moves the pair by its release and fill, an order by its growth
     always_comb begin
       quantity_wide = wide_t'({1'b0, cost.dq});
       if (cost.release_valid) begin
-        buys_delta  = -wide_t'({1'b0, cost.release_buy});
-        sells_delta = -wide_t'({1'b0, cost.release_sell});
-        long_delta  = wide_t'(cost.position_delta) - wide_t'({1'b0, cost.release_buy});
-        short_delta = -(wide_t'(cost.position_delta) + wide_t'({1'b0, cost.release_sell}));
+        buys_delta  = -release_buys;
+        sells_delta = -release_sells;
+        long_delta  = release_long[WIDE_W:1];
+        short_delta = release_short;
       end else begin
         buys_delta  = stage[LAST-1].buy ? quantity_wide : '0;
         sells_delta = stage[LAST-1].buy ? '0 : quantity_wide;

@@ -257,8 +257,9 @@ Exposure Engine
 ---------------
 
 ``pbr_exposure`` keeps the account risk limits and the reserved notional, and
-holds the pair table (``pbr_pair_table``), which it drives through the stage
-bus ``pbr_pair_if``. The pair table is two banks of four ways of
+drives the pair table (``pbr_pair_table``) through the exposure side of the
+stage bus ``pbr_pair_if``. Both sit in the commit group. The pair table is two
+banks of four ways of
 ``PAIR_BUCKETS`` = N_PAIRS/4 entries of account, symbol key, position, open
 buys and open sells. All are read at c4 with the key from the book, and pair
 tags are compared at c5.
@@ -295,17 +296,32 @@ bypass.
 Commit Group
 ------------
 
-``pbr_commit_group`` (``u_commit_group``) joins the book, the exposure engine
-and the throttles with a lockstep stage bus. The book passes the key
-(``cg_key_t``) at c4 and the cost record at c7, and the commit returns to all
-three at c8. Control ops that read or load risk state are marked active here,
-because the book marks only order and report ops. At c8 the static bits (0 to
-20), the book bits (21 to 25) and the pair and state bits are merged. The
-credit, position and rate bits count only when the cost record asks for a
-check, which carries rule 5 of the skipped checks. The bitmap is masked by op
-type and gated for malformed frames and field errors. An order commits when
-its bitmap is zero, and reports and control ops always commit. The verdict is
-registered for c9.
+``pbr_commit_group`` (``u_commit_group``) contains the order book, the
+exposure engine, the pair table (``g_pair.u_pair_table``), the throttles
+(``g_throttle.u_throttle``) and ``pbr_verdict`` (``u_verdict``). It only
+instantiates and wires them, so that each unit can be laid out on its own from
+a netlist that keeps its borders. The units are joined by a lockstep stage
+bus. The book passes the key (``cg_key_t``) at c4 and the cost record at c7,
+and the commit returns to every unit at c8. A build without the pair table or
+the throttles ties their results to zero.
+
+``pbr_verdict`` carries each op from c3 to c8. Control ops that read or load
+risk state are marked active in the key at c4, because the book marks only
+order and report ops. At c8 the static bits (0 to 20), the book bits (21 to
+25) and the pair and state bits are merged. The credit, position and rate bits
+count only when the cost record asks for a check, which carries rule 5 of the
+skipped checks. The bitmap is masked by op type and gated for malformed frames
+and field errors. An order commits when its bitmap is zero, and reports and
+control ops always commit. The verdict is registered for c9.
+
+Two paths cross the unit borders without a register. The commit starts at the
+c8 results of the book, the exposure engine, the pair table and the throttles,
+passes the bitmap in ``pbr_verdict`` and ends at the write enables and
+last-write registers of the same four units. The c4 key leaves the book through
+its own logic, is marked in ``pbr_verdict`` and addresses the RAMs of the
+exposure engine, the pair table and the throttles in the same cycle. The cost
+record and the exposure side of the pair bus leave registers, some through a
+gate or two.
 
 Response and Audit
 ------------------
@@ -424,7 +440,7 @@ Order array                 ``u_commit_group.u_order_book.u_orders``            
 Free slot ring              ``u_commit_group.u_order_book.u_free_list.u_ring``                   16,384 14    229,376   128
 Account risk limits         ``u_commit_group.u_exposure.u_limits``                               1,024  192   196,608   24
 Reserved notional           ``u_commit_group.u_exposure.u_reserved``                             1,024  96    98,304    16
-Pair ways (8)               ``u_commit_group.u_exposure.g_pair.u_pair_table.g_bank[b].g_way[w]`` 8,192  219   1,794,048 8 x 256
+Pair ways (8)               ``u_commit_group.g_pair.u_pair_table.g_bank[b].g_way[w]``            8,192  219   1,794,048 8 x 256
 Account throttle parameters ``u_commit_group.g_throttle.u_throttle.u_account_params``            1,024  105   107,520   16
 Account throttle times      ``u_commit_group.g_throttle.u_throttle.u_account_tat``               1,024  128   131,072   16
 Audit records               ``g_audit.u_audit.u_record_ram``                                     16     512   8,192     8

@@ -445,7 +445,25 @@ module pbr_static_check
     last.age_low[TIME_HALF_W-1:0]
   };
   assign stale = (age > last.stale_limit);
-  assign over_notional = (NOTIONAL_W'(product) > last.max_notional);
+
+  // Limit minus notional on a prefix adder, with the carry in through a low
+  // bit set in both operands. The sign bit flags a notional above the limit.
+  // Synthesis built the plain compare as a ripple chain from the product
+  // register, which was the slowest path of the unit.
+  // Only the sign is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NOTIONAL_W+1:0] notional_difference;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  pbr_prefix_adder #(
+      .WIDTH(NOTIONAL_W + 2)
+  ) u_notional_bound (
+      .a  ({1'b0, last.max_notional, 1'b1}),
+      .b  ({1'b1, ~NOTIONAL_W'(product), 1'b1}),
+      .sum(notional_difference)
+  );
+
+  assign over_notional = notional_difference[NOTIONAL_W+1];
   assign notional = (last.order && !last.price[PRICE_W-1]) ? NOTIONAL_W'(product) : '0;
 
   always_comb begin

@@ -170,12 +170,14 @@ register (with the synchronized pin), the session kill mask and the account
 kill bits, one flop per account, and reads ``u_order_limits``. The notional is
 formed on ``u_notional`` (``pbr_mult_pipe``, PRICE_W - 1 by QTY_W bits, one
 partial-product stage and three sum stages) and is ready at c7. The sign bit
-is left out because a negative price is already a field error. At c4 the
-attributes and the reference are read by symbol index. Their words are
-registered at c5 before any compare, because the reference word comes through
-the row multiplexer of the tiled macros. The age subtraction is split over c6
-and c7 with the borrow registered. At c7 rules 1 to 4 of the interface
-specification, section Skipped Checks, are applied.
+is left out because a negative price is already a field error. The sum stages
+of the multiplier, and the compares of the notional with the account limit and
+of a tick or lot product with its class limit, are formed on
+``pbr_prefix_adder``. At c4 the attributes and the reference are read by
+symbol index. Their words are registered at c5 before any compare, because the
+reference word comes through the row multiplexer of the tiled macros. The age
+subtraction is split over c6 and c7 with the borrow registered. At c7 rules 1
+to 4 of the interface specification, section Skipped Checks, are applied.
 
 Tick and lot use two ``pbr_divisibility`` instances (``u_tick`` with W =
 PRICE_W, ``u_lot`` with W = QTY_W). Each holds 16 class words in flops, made

@@ -241,6 +241,21 @@ module pbr_divisibility #(
       .p  (product)
   );
 
-  assign fail = low_fail_q[2] | (product > limit_q[2]);
+  // Limit minus product on a prefix adder, with the carry in through a low
+  // bit set in both operands. The sign bit flags a product above the limit.
+  // Only the sign is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [W+1:0] limit_difference;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  pbr_prefix_adder #(
+      .WIDTH(W + 2)
+  ) u_limit_bound (
+      .a  ({1'b0, limit_q[2], 1'b1}),
+      .b  ({1'b1, ~product, 1'b1}),
+      .sum(limit_difference)
+  );
+
+  assign fail = low_fail_q[2] | limit_difference[W+1];
 
 endmodule

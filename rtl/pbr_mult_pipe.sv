@@ -183,7 +183,24 @@ module pbr_mult_pipe #(
       end
     end
 
-    assign chunk = {1'b0, x[HIGH-1:LOW]} + {1'b0, y[HIGH-1:LOW]} + (WIDTH + 1)'(carry_in);
+    // Each chunk is added on a prefix adder with the carry in through a low
+    // bit. Synthesis builds a plain add as a ripple chain where it guesses
+    // there is time, which is too slow for the last chunk when the output is
+    // not registered.
+    // The low bit only carries in
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [WIDTH+1:0] chunk_sum;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    pbr_prefix_adder #(
+        .WIDTH(WIDTH + 2)
+    ) u_chunk (
+        .a  ({1'b0, x[HIGH-1:LOW], 1'b1}),
+        .b  ({1'b0, y[HIGH-1:LOW], carry_in}),
+        .sum(chunk_sum)
+    );
+
+    assign chunk = chunk_sum[WIDTH+1:1];
 
     always_comb begin
       finished = done;

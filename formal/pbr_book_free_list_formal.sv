@@ -86,8 +86,9 @@ module pbr_book_free_list_formal
   // ---------------------------------------------------------------------------
   // Each slot is held in one place at most, and a slot is held exactly when
   // no live order owns it. These strengthen the ownership properties so that
-  // one step of induction closes. Places are the ring words between head and
-  // tail, the read in flight, the queue entries and the spill register.
+  // one step of induction closes. Places are the ring entries between head and
+  // tail (four to a word), the read in flight, the queue entries and the spill
+  // register.
   localparam int unsigned PLACES = N_ORDERS + 4 + 2;
 
   logic [PLACES-1:0]                  place_used;
@@ -96,7 +97,7 @@ module pbr_book_free_list_formal
   always_comb begin
     for (int i = 0; i < N_ORDERS; i++) begin
       place_used[i] = ORDER_IDX_W'(ORDER_IDX_W'(i) - dut.ring_head) < dut.ring_count;
-      place_slot[i] = dut.u_ring.g_flops.mem[i];
+      place_slot[i] = dut.u_ring.g_flops.mem[i/4][(i%4)*ORDER_IDX_W+:ORDER_IDX_W];
     end
     for (int i = 0; i < 4; i++) begin
       place_used[N_ORDERS+i] = 3'(i) < dut.queue_count;

@@ -87,18 +87,46 @@ module pbr_book_free_list
     end
   end
 
+  // Four slots share one word and a write changes its own slot through the
+  // write mask, so the ring fills 56 of 64 macro bits at the default build.
+  // The sweep still loads one slot a cycle.
+  localparam int unsigned RING_LANES = 4;
+  localparam int unsigned RING_LANE_W = $clog2(RING_LANES);
+  localparam int unsigned RING_WORDS = (N_ORDERS + RING_LANES - 1) / RING_LANES;
+  localparam int unsigned RING_WORD_W = RING_LANES * ORDER_IDX_W;
+  localparam int unsigned RING_ADDR_W = idx_w(RING_WORDS);
+
+  logic [RING_WORD_W-1:0] ring_word_wmask;
+  logic [RING_WORD_W-1:0] ring_word_rdata;
+  logic [RING_LANE_W-1:0] ring_lane_q;
+
+  always_comb begin
+    for (int lane = 0; lane < RING_LANES; lane++) begin
+      ring_word_wmask[lane*ORDER_IDX_W+:ORDER_IDX_W] =
+          {ORDER_IDX_W{ring_waddr[RING_LANE_W-1:0] == RING_LANE_W'(lane)}};
+    end
+  end
+
   pbr_ram_1r1w #(
-      .DEPTH(N_ORDERS),
-      .WIDTH(ORDER_IDX_W)
+      .DEPTH (RING_WORDS),
+      .MASKED(1'b1),
+      .WIDTH (RING_WORD_W)
   ) u_ring (
       .clk  (clk),
       .we   (ring_we),
-      .waddr(ring_waddr),
-      .wdata(ring_wdata),
+      .waddr(RING_ADDR_W'(ring_waddr >> RING_LANE_W)),
+      .wdata({RING_LANES{ring_wdata}}),
+      .wmask(ring_word_wmask),
       .re   (read_issue),
-      .raddr(ring_head),
-      .rdata(ring_rdata)
+      .raddr(RING_ADDR_W'(ring_head >> RING_LANE_W)),
+      .rdata(ring_word_rdata)
   );
+
+  always_ff @(posedge clk) begin
+    if (read_issue) ring_lane_q <= ring_head[RING_LANE_W-1:0];
+  end
+
+  assign ring_rdata = ring_word_rdata[ring_lane_q*ORDER_IDX_W+:ORDER_IDX_W];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

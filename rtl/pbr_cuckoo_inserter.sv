@@ -180,19 +180,49 @@ module pbr_cuckoo_inserter
   // ---------------------------------------------------------------------------
   // Directory tables
   // ---------------------------------------------------------------------------
+  // Four owners share one word (two where an owner is wider than 16 bits),
+  // and a write changes its own owner through the write mask. The sweep still
+  // clears one owner a cycle.
+  localparam int unsigned OWNER_W = $bits(sym_owner_t);
+  localparam int unsigned OWNER_LANES = (OWNER_W <= 16) ? 4 : 2;
+  localparam int unsigned OWNER_LANE_W = $clog2(OWNER_LANES);
+  localparam int unsigned OWNER_WORDS = (N_SYMBOLS + OWNER_LANES - 1) / OWNER_LANES;
+  localparam int unsigned OWNER_WORD_W = OWNER_LANES * OWNER_W;
+  localparam int unsigned OWNER_ADDR_W = idx_w(OWNER_WORDS);
+
+  logic [OWNER_WORD_W-1:0] owner_word_wmask;
+
+  always_comb begin
+    for (int lane = 0; lane < OWNER_LANES; lane++) begin
+      owner_word_wmask[lane*OWNER_W+:OWNER_W] =
+          {OWNER_W{owner_waddr[OWNER_LANE_W-1:0] == OWNER_LANE_W'(lane)}};
+    end
+  end
+
   for (genvar w = 0; w < 2; w++) begin : g_owner
+    logic [OWNER_WORD_W-1:0] word_rdata;
+    logic [OWNER_LANE_W-1:0] lane_q;
+
     pbr_ram_1r1w #(
-        .DEPTH(N_SYMBOLS),
-        .WIDTH($bits(sym_owner_t))
+        .DEPTH (OWNER_WORDS),
+        .MASKED(1'b1),
+        .WIDTH (OWNER_WORD_W)
     ) u_owner (
         .clk  (clk),
         .we   (owner_we[w]),
-        .waddr(owner_waddr),
-        .wdata(owner_wdata),
+        .waddr(OWNER_ADDR_W'(owner_waddr >> OWNER_LANE_W)),
+        .wdata({OWNER_LANES{owner_wdata}}),
+        .wmask(owner_word_wmask),
         .re   (owner_re[w]),
-        .raddr(owner_raddr[w]),
-        .rdata(owner_rdata[w])
+        .raddr(OWNER_ADDR_W'(owner_raddr[w] >> OWNER_LANE_W)),
+        .rdata(word_rdata)
     );
+
+    always_ff @(posedge clk) begin
+      if (owner_re[w]) lane_q <= owner_raddr[w][OWNER_LANE_W-1:0];
+    end
+
+    assign owner_rdata[w] = word_rdata[lane_q*OWNER_W+:OWNER_W];
   end
 
   pbr_ram_1r1w #(

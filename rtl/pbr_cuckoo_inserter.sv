@@ -200,8 +200,14 @@ module pbr_cuckoo_inserter
   end
 
   for (genvar w = 0; w < 2; w++) begin : g_owner
+    logic [   SYM_WAY_W-1:0] write_address;
     logic [OWNER_WORD_W-1:0] word_rdata;
     logic [OWNER_LANE_W-1:0] lane_q;
+
+    // Each way takes its write address through its own enable gate. Synthesis
+    // left one shared gate driving the address pins of both ways' 64 macros
+    // unbuffered, which missed the clock by 458 ps.
+    assign write_address = owner_waddr & {SYM_WAY_W{owner_we[w]}};
 
     pbr_ram_1r1w #(
         .DEPTH (OWNER_WORDS),
@@ -210,7 +216,7 @@ module pbr_cuckoo_inserter
     ) u_owner (
         .clk  (clk),
         .we   (owner_we[w]),
-        .waddr(OWNER_ADDR_W'(owner_waddr >> OWNER_LANE_W)),
+        .waddr(OWNER_ADDR_W'(write_address >> OWNER_LANE_W)),
         .wdata({OWNER_LANES{owner_wdata}}),
         .wmask(owner_word_wmask),
         .re   (owner_re[w]),

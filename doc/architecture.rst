@@ -407,21 +407,29 @@ is a flop array, which is the simulation model. A write changes only the bits
 set in the optional ``wmask`` input, which is all ones where an instance
 leaves it out. The symbol attributes keep sixteen 3-bit entries in each 48-bit
 word and write one entry through the mask, because lookups use the read port
-every cycle. The table lists the wrapper tables at the default build, each of
-which is above 4,096 bits and maps to macros.
+every cycle. The slot owners and the free slot ring are packed the same way,
+four entries to a word, or two where a slot owner is wider than 16 bits (above
+32,768 symbols). A read returns the whole word, and the entry is selected
+after the read register. A read of one entry in the cycle in which another
+entry of its word is written therefore returns that entry's current value.
+The sweep writes one entry a cycle, as for an unpacked table. The two slot
+owner tables share one write address, which each takes through its own enable
+gate to keep the address nets of the two tables apart. The table lists the
+wrapper tables at the default build, each of which is above 4,096 bits and
+maps to macros.
 
 =========================== ==================================================================== ====== ===== ========= =======
 Table                       Instance below ``pbr_top``                                           Depth  Width Bits      Macros
 =========================== ==================================================================== ====== ===== ========= =======
 Cuckoo ways (2)             ``u_symbol_resolver.u_way0``, ``u_way1``                             16,384 87    1,425,408 2 x 256
-Slot owners (2)             ``u_symbol_resolver.u_inserter.g_owner[w].u_owner``                  16,384 15    245,760   2 x 128
+Slot owners (2)             ``u_symbol_resolver.u_inserter.g_owner[w].u_owner``                  4,096  60    245,760   2 x 32
 Key directory               ``u_symbol_resolver.u_inserter.u_directory``                         16,384 73    1,196,032 256
 Account order limits        ``u_static_check.u_order_limits``                                    1,024  128   131,072   16
 Symbol attributes           ``u_static_check.u_attributes``                                      1,024  48    49,152    8
 Reference                   ``u_static_check.u_reference.u_table``                               16,384 192   3,145,728 384
 Book index ways (8)         ``u_commit_group.u_order_book.g_bank[b].g_way[w].u_way``             8,192  50    409,600   8 x 64
 Order array                 ``u_commit_group.u_order_book.u_orders``                             16,384 398   6,520,832 896
-Free slot ring              ``u_commit_group.u_order_book.u_free_list.u_ring``                   16,384 14    229,376   128
+Free slot ring              ``u_commit_group.u_order_book.u_free_list.u_ring``                   4,096  56    229,376   32
 Account risk limits         ``u_commit_group.u_exposure.u_limits``                               1,024  192   196,608   24
 Reserved notional           ``u_commit_group.u_exposure.u_reserved``                             1,024  96    98,304    16
 Pair ways (8)               ``u_commit_group.u_exposure.g_pair.u_pair_table.g_bank[b].g_way[w]`` 8,192  219   1,794,048 8 x 256
@@ -430,8 +438,8 @@ Account throttle times      ``u_commit_group.g_throttle.u_throttle.u_account_tat
 Audit records               ``g_audit.u_audit.u_record_ram``                                     16     512   8,192     8
 =========================== ==================================================================== ====== ===== ========= =======
 
-Bits are given per instance. The tiling rule gives 5,096 macros. A synthesis
-run of ``make synth`` at the default build placed 4,968 register-file macros,
+Bits are given per instance. The tiling rule gives 4,808 macros. A synthesis
+run of ``make synth`` at the default build placed 4,680 register-file macros,
 because it mapped the order array onto six columns (768 macros) instead of
 seven. The order key at the top of the entry is written but not read back, and
 synthesis removes those bits. The pair ways are the largest group.

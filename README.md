@@ -99,7 +99,7 @@ Targets are the requirements'.
 | RTL line and branch coverage of the top-level tests, minimum and default builds | 90%, every cover point | 96.5% of lines (631 of 654), 94.6% of branches (793 of 838), 181 of 181 cover-point bins | `make coverage` |
 | Deliberate test bugs | 30, at most 2 waived | 28 killed, 2 waived (M17, M18), none surviving | `make mutants` |
 | Formal proofs | | 17 jobs pass: elastic buffer, FIFO, sequencer order, credits and report age bound, response records, egress order, framing and contents (unbounded, 2 ports, 2 sessions, 8-beat buffers), order book free slots and index ways (unbounded), whole order book (22 cycles) and pair table ownership (12 cycles), each with its covers | `make formal` |
-| Worst setup slack of the default build at the ASAP7 slow corner, 360 MHz, before layout | 0 or more | +61 ps, TNS 0 | `make synth` |
+| Worst setup slack of the default build at the ASAP7 slow corner, 360 MHz, before layout | 0 or more | +81 ps, TNS 0 | `make synth` |
 | Layout build (2 ports, 2 sessions, smallest tables, widest arithmetic) through place and route at 360 MHz | every net routed, no router DRC violation | not met. On the release RTL global route ends with congestion (3% of the die over capacity, worst at a macro edge). On the RTL before the last RAM wrapper change (same function, 792 more cells) global route passed and detailed route ended with 22,788 violations and open nets after six passes | `make pnr` |
 | Worst setup slack at WC and hold slack at BC of the layout build after global route, 360 MHz, RTL before the last RAM wrapper change | 0 or more | setup +146.8 ps (TNS 0, 380 MHz), hold +15.6 ps, `rst_n` timed as a data input | `make pnr` |
 | Size of the layout build after global route, RTL before the last RAM wrapper change | | 443,266 standard cells (10,822 of them hold buffers) and 242 register-file macros, core 370,764 um2 at 32.5% utilization | `make pnr` |
@@ -107,11 +107,14 @@ Targets are the requirements'.
 | Synthesized layout netlist against the RTL | equivalent | equivalent (the routed netlist was not checked, because the route does not finish) | `make pnr` |
 
 The size of the default build and of the default build with each option left
-out, all synthesized by `make synth` at the slow corner, is given below.
+out, all synthesized by `make synth` at the slow corner, is given below. The
+builds with an option left out were synthesized before the slot owners and the
+free slot ring were packed four entries to a macro word, which took 288 macros
+off the default build.
 
 | Build | Cells | Registers | Register-file macros (128 by 64) | Worst slack | Command |
 |---|---|---|---|---|---|
-| default | 563,198 | 89,014 | 4,968 | +61 ps | `make synth` |
+| default | 565,392 | 89,014 | 4,680 | +81 ps | `make synth` |
 | default, throttles left out | 534,326 | 85,009 | 4,936 | +107 ps | `make synth SYNTH_OPTIONS="PBR_THROTTLE_EN=0"` |
 | default, pair limits left out | 483,396 | 85,249 | 2,912 | +153 ps | `make synth SYNTH_OPTIONS="PBR_PAIR_LIMIT_EN=0"` |
 | default, audit left out | 549,125 | 84,523 | 4,960 | +6 ps | `make synth SYNTH_OPTIONS="PBR_AUDIT_EN=0"` |
@@ -163,11 +166,8 @@ Each line is a known issue with its reason. None of them fails CI.
   of a new symbol should follow the insert's done status.
 - Two deliberate test bugs (M17, M18) survive and are waived as equivalent by
   reading, without a proof.
-- The slot owners of the symbol resolver and the free slot ring of the order
-  book use 15 and 14 bits of each 64-bit macro word (384 macros at the
-  default build). They could be packed four to a word through the RAM
-  wrapper's write mask, as the symbol attributes are. The order array carries
-  a key field that is written but never read, and synthesis removes it.
+- The order array carries a key field that is written but never read, and
+  synthesis removes it.
 - The test `random_max` reaches neither NOTIONAL_RATE nor the position limits.
   The tests `random_options` and `random_layout` reach them at the default and
   layout builds.

@@ -566,6 +566,64 @@ class pbr_tb_env;
                     ));
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Control ops that race the traffic
+  // ---------------------------------------------------------------------------
+  // The arguments go in first, so that only the CTL_OP write meets the
+  // traffic. The model gives the expected result at the op's sequence number.
+  task control_arguments(pbr_tb_control op);
+    write(REG_SHADOW0, {4'h0, 4'(op.port), 8'h0, 16'(op.account)});
+    write(REG_SHADOW0 + 4, op.client_order_id);
+    write(REG_SHADOW0 + 8, op.key[31:0]);
+    write(REG_SHADOW0 + 12, op.key[63:32]);
+    write(REG_SHADOW0 + 16, op.position[31:0]);
+    write(REG_SHADOW0 + 20, op.position[63:32]);
+  endtask
+
+  task control_launch(pbr_tb_control op);
+    write(REG_CTL_OP, 32'(op.kind));
+    scoreboard.control_issued(op);
+  endtask
+
+  task control_finish(pbr_tb_control op);
+    logic [31:0] data;
+    int unsigned polls = 0;
+    do begin
+      read(REG_CTL_STATUS, data);
+      if (++polls > 5000) $fatal(1, "%s never finished", op.describe());
+    end while (data[0]);
+    op.ok = data[1];
+    for (int r = 0; r < 4; r++) begin
+      logic [31:0] low, high;
+      read(REG_CTL_RESULT0 + 16'(8 * r), low);
+      read(REG_CTL_RESULT0 + 16'(8 * r + 4), high);
+      op.results[r] = {high, low};
+    end
+    op.done = 1;
+  endtask
+
+  // Run once a later decision has placed the op in sequence
+  function void control_compare(pbr_tb_control op);
+    if (!op.done || op.seq < 0) begin
+      control_error($sformatf("%s was never placed in sequence", op.describe()));
+      return;
+    end
+    if (op.check_ok && op.ok != op.expect_ok) begin
+      control_error($sformatf("%s: ok %0d, expected %0d", op.describe(), op.ok, op.expect_ok));
+      return;
+    end
+    for (int r = 0; r < 4; r++)
+    if (((op.results[r] ^ op.expected[r]) & op.compare_mask[r]) != 0)
+      control_error($sformatf(
+                    "%s: result %0d is %h, expected %h (mask %h)",
+                    op.describe(),
+                    r,
+                    op.results[r],
+                    op.expected[r],
+                    op.compare_mask[r]
+                    ));
+  endfunction
+
   task expect_symbol(logic [1:0] command, logic [63:0] key, int unsigned index,
                      logic [2:0] expected);
     logic [2:0] status;

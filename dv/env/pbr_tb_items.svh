@@ -18,6 +18,7 @@ class pbr_tb_frame;
   longint             response_cycle;
   longint             copy_cycle;
   longint             waiting_from;
+  longint             seq            = -1;
 
   static function pbr_tb_frame order(int unsigned port, logic [7:0] message_type,
                                      int unsigned session, int unsigned account, logic [7:0] side,
@@ -170,6 +171,7 @@ class pbr_tb_report;
   logic        [31:0] client_order_id;
   logic        [31:0] quantity;
   longint             accept_cycle;
+  longint             seq             = -1;
 
   function logic [127:0] pack();
     return {32'h0, quantity, client_order_id, 16'h0, 8'(port), 8'(kind)};
@@ -203,6 +205,43 @@ class pbr_tb_ref_update;
 
   function logic [127:0] pack();
     return {price, 16'h0, 16'(bps), 32'(index)};
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Control operation issued while traffic runs
+// -----------------------------------------------------------------------------
+class pbr_tb_control;
+  logic        [ 2:0] kind;
+  int unsigned        account;
+  int unsigned        port;
+  logic        [31:0] client_order_id = '0;
+  logic        [63:0] key             = '0;
+  longint             position;
+
+  // Sequence number, and the result the model gives there
+  longint             seq             = -1;
+  bit                 check_ok;
+  bit                 expect_ok;
+  logic        [63:0] expected        [4];
+  logic        [63:0] compare_mask    [4];
+
+  // Result read back
+  bit                 done;
+  bit                 ok;
+  logic        [63:0] results         [4];
+
+  function string describe();
+    return $sformatf(
+        "control op %0d account %0d port %0d client_order_id %0d key %016h position %0d seq %0d",
+        kind,
+        account,
+        port,
+        client_order_id,
+        key,
+        position,
+        seq
+    );
   endfunction
 endclass
 

@@ -833,6 +833,81 @@ class pbr_tb_model;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Control operations at their place in sequence
+  // ---------------------------------------------------------------------------
+  // Gives the result the op must return from the state left by every op
+  // before it, and applies a position load. The load into a pair table with
+  // room is expected to succeed.
+  function void control_expect(pbr_tb_control op);
+    pbr_tb_pair pair;
+    longint order_id;
+    pbr_tb_order order;
+    foreach (op.expected[r]) begin
+      op.expected[r] = '0;
+      op.compare_mask[r] = '0;
+    end
+    op.expect_ok = 0;
+    op.check_ok  = 1;
+    case (op.kind)
+      CTL_OP_READ_ACCOUNT: begin
+        wide_t value = reserved_of(op.account);
+        op.expected[0] = value[63:0];
+        op.expected[1] = {32'h0, value[95:64]};
+        op.compare_mask[0] = '1;
+        op.compare_mask[1] = 64'hFFFF_FFFF;
+
+        // The ok flag of an account read is not specified
+        op.check_ok = 0;
+      end
+      CTL_OP_READ_PAIR: begin
+        pair = PAIR_LIMIT_EN ? pair_of(op.account, op.key) : null;
+        op.expect_ok = (pair != null);
+        if (pair != null) begin
+          op.expected[0] = 64'(pair.position);
+          op.expected[1] = 64'(pair.open_buys);
+          op.expected[2] = 64'(pair.open_sells);
+          for (int r = 0; r < 3; r++) op.compare_mask[r] = '1;
+        end
+      end
+      CTL_OP_READ_ORDER: begin
+        order_id = order_key(op.port, op.client_order_id);
+        op.expect_ok = orders.exists(order_id);
+        if (op.expect_ok) begin
+          order = orders[order_id];
+          op.expected[0] = 64'(order.price);
+          op.expected[1] = {32'(order.filled), 32'(order.total)};
+          op.expected[3] = {30'h0, order.cancel_pending, order.replace_pending, 32'h0};
+          op.compare_mask[0] = '1;
+          op.compare_mask[1] = '1;
+          op.compare_mask[3] = 64'h3_0000_0000;
+          if (order.replace_pending) begin
+            op.expected[2] = 64'(order.new_price);
+            op.expected[3][31:0] = 32'(order.new_total);
+            op.compare_mask[2] = '1;
+            op.compare_mask[3] = 64'h3_FFFF_FFFF;
+          end
+        end
+      end
+      CTL_OP_READ_THROTTLE: begin
+        op.expected[0] = tat_of($sformatf("a%0dm", op.account));
+        op.expected[1] = tat_of($sformatf("a%0dn", op.account));
+        op.compare_mask[0] = '1;
+        op.compare_mask[1] = '1;
+        op.check_ok = 0;
+      end
+      CTL_OP_LOAD_POSITION: begin
+        op.expect_ok = PAIR_LIMIT_EN;
+        if (PAIR_LIMIT_EN) begin
+          pair = pair_allocate(op.account, op.key);
+          pair.position = op.position;
+          pair_free_check(op.account, op.key);
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Execution reports
   // ---------------------------------------------------------------------------
   function void release_order(pbr_tb_order order, wide_t reserve_before, longint open_before,

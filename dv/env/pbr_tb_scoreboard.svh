@@ -32,6 +32,7 @@ class pbr_tb_scoreboard;
   // Invisible ops: reports in stream order, control ops
   pbr_tb_report                 reports                                    [$];
   longint                       control_cycles                             [$];
+  pbr_tb_control                control_ops                                [$];
   pbr_tb_audit                  audits[longint];
   pbr_tb_audit                  symbol_records                             [$];
   logic                 [159:0] symbol_expected                            [$];
@@ -105,6 +106,7 @@ class pbr_tb_scoreboard;
     last_seq.delete();
     reports.delete();
     control_cycles.delete();
+    control_ops.delete();
     audits.delete();
     account_seq.delete();
     order_seq.delete();
@@ -154,8 +156,21 @@ class pbr_tb_scoreboard;
     if (change != null) model.add_change(change);
   endfunction
 
-  function void control_issued();
+  function void control_issued(pbr_tb_control op = null);
     control_cycles.push_back(sys.cycle);
+    control_ops.push_back(op);
+  endfunction
+
+  // A control op takes sequence number n. One issued while traffic runs
+  // gets its expected result from the model at that point.
+  function void place_control(longint n);
+    pbr_tb_control op;
+    void'(control_cycles.pop_front());
+    if (control_ops.size() == 0) return;
+    op = control_ops.pop_front();
+    if (op == null) return;
+    op.seq = n;
+    model.control_expect(op);
   endfunction
 
   function void response_seen(pbr_tb_response response);
@@ -169,6 +184,7 @@ class pbr_tb_scoreboard;
     decision = new();
     decision.frame = inflight[response.port].pop_front();
     decision.frame.response_cycle = response.first_cycle;
+    decision.frame.seq = longint'(response.seq);
     decision.response = response;
     if (longint'(response.seq) <= last_seq[response.port])
       fail($sformatf(
@@ -490,7 +506,7 @@ class pbr_tb_scoreboard;
         if (waiting_for_audit()) return;
         if (control_cycles.size() > 0 && (AUDIT_EN || reports.size() == 0 ||
                                           control_cycles[0] < reports[0].accept_cycle))
-          void'(control_cycles.pop_front());
+          place_control(n);
         else process_report(reports.pop_front(), n);
       end else return;
       next_seq++;
@@ -506,7 +522,7 @@ class pbr_tb_scoreboard;
     while (reports.size() > 0 || control_cycles.size() > 0) begin
       if (control_cycles.size() > 0 &&
           (reports.size() == 0 || control_cycles[0] < reports[0].accept_cycle))
-        void'(control_cycles.pop_front());
+        place_control(next_seq);
       else process_report(reports.pop_front(), next_seq);
       next_seq++;
     end
@@ -664,6 +680,7 @@ class pbr_tb_scoreboard;
   function void process_report(pbr_tb_report report, longint seq);
     int unsigned outcome;
     longint order_id = pbr_tb_model::order_key(report.port, report.client_order_id);
+    report.seq = seq;
     model.settle_all_before(seq, report.accept_cycle);
     report_violations();
     if (!report.malformed() && model.orders.exists(order_id))

@@ -1935,6 +1935,802 @@ package pbr_tb_tests_pkg;
   endclass
 
   // ---------------------------------------------------------------------------
+  // notional_edge: order notional and credit at the limit and one past it
+  // ---------------------------------------------------------------------------
+  class pbr_tb_test_notional_edge extends pbr_tb_test;
+    int unsigned account;
+    longint      top_price;
+    longint      top_qty;
+    longint      prices      [$];
+    longint      quantities  [$];
+    pbr_tb_frame held        [$];
+    int unsigned cases_run;
+
+    function new(pbr_tb_env env);
+      super.new(env, "notional_edge");
+      account = 6 % N_ACCOUNTS;
+      top_price = (PRICE_W >= 64) ? 64'h7FFF_FFFF_FFFF_FFFF : (longint'(1) << (PRICE_W - 1)) - 1;
+      top_qty = (longint'(1) << QTY_W) - 1;
+      min_decisions = 80;
+    endfunction
+
+    function wide_t field_max();
+      return (wide_t'(1) << NOTIONAL_W) - 1;
+    endfunction
+
+    function longint failures(int unsigned check);
+      return env.scoreboard.check_failures.exists(check) ? longint'(env.scoreboard.check_failures[check]) : 0;
+    endfunction
+
+    // Sends one order and checks the bit against an independent product
+    task probe(longint price, longint quantity, int unsigned check, bit expect_fail);
+      longint failed_before = failures(check);
+      pbr_tb_frame frame = order(0, 0, account, 3, SIDE_BUY, quantity, price);
+      send_wait(frame);
+      if ((failures(check) - failed_before) != longint'(expect_fail))
+        env.control_error($sformatf(
+                          "notional_edge: price %0d quantity %0d check %0d failed %0d times, expected %0d",
+                          price,
+                          quantity,
+                          check,
+                          failures(check) - failed_before,
+                          expect_fail
+                          ));
+      if (env.model.orders.exists(pbr_tb_model::order_key(0, frame.client_order_id())))
+        held.push_back(frame);
+    endtask
+
+    task release_held();
+      foreach (held[k]) env.send_report(REPORT_CANCEL_CONFIRM, 0, held[k].client_order_id());
+      held.delete();
+      env.wait_quiet(24);
+    endtask
+
+    task max_notional(wide_t limit);
+      env.set_account_order(account, wide_t'(top_qty), limit);
+      env.cycles(20);
+    endtask
+
+    // Each product against limits of itself, one below and one bit flipped
+    task notional_case(longint price, longint quantity);
+      wide_t notional = wide_t'(price) * wide_t'(quantity);
+      wide_t flipped = notional ^ (wide_t'(1) << $urandom_range(NOTIONAL_W - 1));
+      max_notional(notional);
+      probe(price, quantity, 32'(CHK_MAX_NOTIONAL), 0);
+      max_notional(notional - 1);
+      probe(price, quantity, 32'(CHK_MAX_NOTIONAL), 1);
+      if (quantity > 1) probe(price, quantity - 1, 32'(CHK_MAX_NOTIONAL), 0);
+      max_notional(notional + 1);
+      probe(price, quantity, 32'(CHK_MAX_NOTIONAL), 0);
+      max_notional(flipped);
+      probe(price, quantity, 32'(CHK_MAX_NOTIONAL), notional > flipped);
+      release_held();
+      cases_run++;
+    endtask
+
+    task credit_limit(wide_t limit);
+      env.set_account_risk(account, limit, '1, '1);
+      env.cycles(20);
+    endtask
+
+    task body();
+      wide_t all_ones = '1;
+      wide_t top_notional = wide_t'(top_price) * wide_t'(top_qty);
+      env.set_account_risk(account, all_ones, '1, '1);
+      env.send_reference(3, 10000, top_price);
+      env.set_tick_class(0, 1);
+      env.wait_quiet(40);
+
+      // Products at the top of the build, powers of two, long borrow chains
+      prices.push_back(top_price);
+      quantities.push_back(top_qty);
+      prices.push_back(top_price);
+      quantities.push_back(1);
+      prices.push_back(1);
+      quantities.push_back(top_qty);
+      prices.push_back(top_price - 1);
+      quantities.push_back(top_qty - 1);
+      prices.push_back(longint'(1) << (PRICE_W - 2));
+      quantities.push_back(longint'(1) << (QTY_W - 1));
+      prices.push_back((longint'(1) << (PRICE_W - 2)) + 1);
+      quantities.push_back((longint'(1) << (QTY_W - 1)) - 1);
+      prices.push_back(top_price);
+      quantities.push_back(longint'(1) << (QTY_W - 1));
+      prices.push_back(1);
+      quantities.push_back(1);
+      for (int k = 0; k < 8; k++) begin
+        longint price = (longint'($urandom()) << 32 | longint'($urandom())) & top_price;
+        longint quantity = longint'($urandom()) & top_qty;
+        if (k < 4) price = price | (longint'(1) << (PRICE_W - 2));
+        if (k < 4) quantity = quantity | (longint'(1) << (QTY_W - 1));
+        if (price == 0) price = 1;
+        if (quantity == 0) quantity = 1;
+        prices.push_back(price);
+        quantities.push_back(quantity);
+      end
+      foreach (prices[k]) notional_case(prices[k], quantities[k]);
+
+      // A limit wider than its field saturates, so the top product passes
+      max_notional(all_ones);
+      probe(top_price, top_qty, 32'(CHK_MAX_NOTIONAL), 0);
+      if (NOTIONAL_W < 96) begin
+        max_notional((wide_t'(1) << NOTIONAL_W) + 3);
+        probe(top_price, top_qty, 32'(CHK_MAX_NOTIONAL), 0);
+        probe(4, 1, 32'(CHK_MAX_NOTIONAL), 0);
+      end
+      release_held();
+
+      // Credit from zero, on top of a reservation and past the field
+      credit_limit(top_notional);
+      probe(top_price, top_qty, 32'(CHK_CREDIT), 0);
+      release_held();
+      credit_limit(top_notional - 1);
+      probe(top_price, top_qty, 32'(CHK_CREDIT), 1);
+      if (2 * top_notional <= field_max()) begin
+        credit_limit(2 * top_notional);
+        probe(top_price, top_qty, 32'(CHK_CREDIT), 0);
+        probe(top_price, top_qty, 32'(CHK_CREDIT), 0);
+        env.check_account(account);
+        probe(1, 1, 32'(CHK_CREDIT), 1);
+        release_held();
+      end
+      credit_limit(all_ones);
+      probe(top_price, top_qty, 32'(CHK_CREDIT), 0);
+      probe(top_price, top_qty, 32'(CHK_CREDIT), 0);
+      env.check_account(account);
+      probe(top_price, top_qty, 32'(CHK_CREDIT), 3 * top_notional > field_max());
+      env.check_account(account);
+      release_held();
+      env.check_account(account);
+      env.check_pair(account, key_of(3));
+      $display("notional_edge: %0d products, each at its limit, one past it and one bit off",
+               cases_run);
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // pair_bounds: worst-case long and short positions at the limit
+  // ---------------------------------------------------------------------------
+  class pbr_tb_test_pair_bounds extends pbr_tb_test;
+    localparam logic [63:0] OPEN_LIMIT = 64'd1 << 40;
+    int unsigned account;
+    longint      top_qty;
+    longint      position_top;
+    pbr_tb_frame held          [$];
+    int unsigned scenarios_run;
+
+    function new(pbr_tb_env env);
+      super.new(env, "pair_bounds");
+      account = 5 % N_ACCOUNTS;
+      top_qty = (longint'(1) << QTY_W) - 1;
+      position_top = (longint'(1) << (POS_W - 1)) - 1;
+      min_decisions = 150;
+      min_reports = 40;
+    endfunction
+
+    function longint failures(int unsigned check);
+      return env.scoreboard.check_failures.exists(check) ? longint'(env.scoreboard.check_failures[check]) : 0;
+    endfunction
+
+    function int unsigned bound_check(logic [7:0] side);
+      return (side == SIDE_BUY) ? 32'(CHK_LONG_LIMIT) : 32'(CHK_SHORT_LIMIT);
+    endfunction
+
+    // Sends one frame and checks which way its position bound went
+    task probe(pbr_tb_frame frame, bit expect_fail);
+      int unsigned check = bound_check(frame.side());
+      longint failed_before = failures(check);
+      send_wait(frame);
+      if (PAIR_LIMIT_EN && (failures(check) - failed_before) != longint'(expect_fail))
+        env.control_error($sformatf(
+                          "pair_bounds: %s %s: position bound failed %0d times, expected %0d",
+                          frame.type_name(),
+                          frame.describe(),
+                          failures(check) - failed_before,
+                          expect_fail
+                          ));
+      if (frame.message_type() == MSG_NEW &&
+          env.model.orders.exists(pbr_tb_model::order_key(frame.port, frame.client_order_id())))
+        held.push_back(frame);
+    endtask
+
+    task report(int unsigned kind, pbr_tb_frame frame, longint quantity = 0);
+      env.send_report(kind, frame.port, frame.client_order_id(), 32'(quantity));
+      env.wait_quiet(24);
+    endtask
+
+    task limits(logic [7:0] side, longint limit);
+      bit buy = (side == SIDE_BUY);
+      env.set_account_risk(account, wide_t'(1) << 80, buy ? 64'(limit) : OPEN_LIMIT,
+                           buy ? OPEN_LIMIT : 64'(limit));
+      env.cycles(20);
+    endtask
+
+    function pbr_tb_frame new_order(logic [7:0] side, longint quantity, int unsigned port = 0);
+      return order(port, 0, account, 0, side, quantity, REFERENCE_PRICE);
+    endfunction
+
+    // Worst case of the tested side, from the model's pair
+    function longint worst(logic [7:0] side);
+      pbr_tb_pair pair = env.model.pair_of(account, key_of(0));
+      if (pair == null) return 0;
+      return (side == SIDE_BUY) ? pair.position + pair.open_buys : pair.open_sells - pair.position;
+    endfunction
+
+    task clean_up();
+      foreach (held[k]) env.send_report(REPORT_CANCEL_CONFIRM, held[k].port, held[k].client_order_id());
+      held.delete();
+      env.wait_quiet(24);
+      env.check_account(account);
+      env.load_position(account, key_of(0), 0, 1);
+      env.check_pair(account, key_of(0));
+    endtask
+
+    // The base order leaves the given headroom under the limit
+    task scenario(logic [7:0] side, longint position, longint base_qty, longint headroom);
+      bit buy = (side == SIDE_BUY);
+      longint limit = (buy ? position + base_qty : base_qty - position) + headroom;
+      pbr_tb_frame base;
+      limits(side, limit);
+      if (position != 0) env.load_position(account, key_of(0), position, 1);
+
+      // Open quantity on the other side does not count
+      probe(new_order(buy ? SIDE_SELL : SIDE_BUY, 30), 0);
+      base = new_order(side, base_qty);
+      probe(base, 0);
+
+      // New orders one past the headroom, at it, and one past a full pair
+      probe(new_order(side, headroom + 1), 1);
+      probe(new_order(side, headroom), 0);
+      probe(new_order(side, 1), 1);
+
+      // Replaces are checked on their growth only
+      probe(follow_up(base, MSG_REPLACE, base_qty, REFERENCE_PRICE + 100), 0);
+      report(REPORT_ACK_REPLACE, base);
+      probe(follow_up(base, MSG_REPLACE, base_qty + 1, REFERENCE_PRICE), 1);
+      probe(follow_up(base, MSG_REPLACE, base_qty - 7, REFERENCE_PRICE), 0);
+      probe(new_order(side, 1), 1);
+      report(REPORT_ACK_REPLACE, base);
+      probe(follow_up(base, MSG_REPLACE, base_qty + 1, REFERENCE_PRICE), 1);
+      probe(follow_up(base, MSG_REPLACE, base_qty, REFERENCE_PRICE), 0);
+      report(REPORT_ACK_REPLACE, base);
+
+      // A partial fill moves position and open quantity alike
+      report(REPORT_FILL, base, 5);
+      probe(follow_up(base, MSG_REPLACE, base_qty + 1, REFERENCE_PRICE), 1);
+      probe(follow_up(base, MSG_REPLACE, base_qty, REFERENCE_PRICE - 100), 0);
+      report(REPORT_ACK_REPLACE, base);
+      if (PAIR_LIMIT_EN && worst(side) != limit)
+        env.control_error($sformatf(
+                          "pair_bounds: worst case %0d after the fill, expected the limit %0d",
+                          worst(side),
+                          limit
+                          ));
+      env.check_pair(account, key_of(0));
+
+      // Limit lowered under the worst case: a shrink still passes
+      if (limit >= 10) begin
+        limits(side, limit - 10);
+        probe(follow_up(base, MSG_REPLACE, base_qty - 2, REFERENCE_PRICE), 0);
+        report(REPORT_ACK_REPLACE, base);
+        probe(new_order(side, 1), 1);
+        probe(follow_up(base, MSG_REPLACE, base_qty - 1, REFERENCE_PRICE), 1);
+        probe(follow_up(base, MSG_REPLACE, base_qty - 2, REFERENCE_PRICE + 100), 0);
+        report(REPORT_REJECT_REPLACE, base);
+      end
+
+      // Back to back over the boundary, from every port
+      limits(side, worst(side) + 30);
+      begin
+        longint failed_before = failures(bound_check(side));
+        foreach (env.ports[p]) env.ports[p].back_to_back = 1;
+        for (int k = 0; k < 4; k++) send(new_order(side, 10, k % N_PORTS));
+        env.wait_quiet(24);
+        foreach (env.ports[p]) env.ports[p].back_to_back = 0;
+        if (PAIR_LIMIT_EN && failures(bound_check(side)) - failed_before != 1)
+          env.control_error($sformatf(
+                            "pair_bounds: %0d of four back-to-back orders over a headroom of 30 failed",
+                            failures(bound_check(side)) - failed_before
+                            ));
+        foreach (live[key])
+        if (env.model.orders.exists(key) && env.model.orders[key].account == account) begin
+          bit known = 0;
+          foreach (held[k]) if (held[k] == live[key]) known = 1;
+          if (!known) held.push_back(live[key]);
+        end
+      end
+      env.check_pair(account, key_of(0));
+      clean_up();
+      scenarios_run++;
+    endtask
+
+    // Far from the limit with the position at the end of its range
+    task far_scenario(logic [7:0] side, longint position);
+      limits(side, 0);
+      env.load_position(account, key_of(0), position, 1);
+      probe(new_order(side, top_qty), 0);
+      env.check_pair(account, key_of(0));
+      clean_up();
+    endtask
+
+    task body();
+      env.set_account_order(account, wide_t'(top_qty), wide_t'(1) << 80);
+      env.cycles(20);
+
+      // Buy side: flat, long, short, across bit POS_W-1, across zero
+      scenario(SIDE_BUY, 0, 100, 50);
+      scenario(SIDE_BUY, 500, 40, 1);
+      scenario(SIDE_BUY, -500, 700, 9);
+      scenario(SIDE_BUY, position_top - 105, 100, 1000);
+      scenario(SIDE_BUY, -(top_qty - 1), top_qty - 1, 20);
+
+      // Sell side, with sell short as well
+      scenario(SIDE_SELL, 0, 100, 50);
+      scenario(SIDE_SHORT, -500, 40, 1);
+      scenario(SIDE_SELL, 500, 700, 9);
+      scenario(SIDE_SHORT, -position_top + 104, 100, 1000);
+      scenario(SIDE_SELL, top_qty - 1, top_qty - 1, 20);
+
+      far_scenario(SIDE_BUY, -position_top - 1);
+      far_scenario(SIDE_SELL, position_top);
+      $display("pair_bounds: %0d scenarios at the limit, two at the end of the position range",
+               scenarios_run);
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // control_race: control ops right before and right after a commit
+  // ---------------------------------------------------------------------------
+  class pbr_tb_test_control_race extends pbr_tb_test;
+    localparam int RACE_ACCOUNT = 0;
+    localparam int RACE_PAIR = 1;
+    localparam int RACE_ORDER_NEW = 2;
+    localparam int RACE_ORDER_REPLACE = 3;
+    localparam int RACE_ORDER_CANCEL = 4;
+    localparam int RACE_THROTTLE = 5;
+    localparam int RACE_LOAD = 6;
+    localparam int RACE_FILL = 7;
+    localparam int RACE_CONFIRM = 8;
+    localparam int OFFSET_FIRST = -4;
+    localparam int OFFSET_LAST = 11;
+
+    // Sequence distances from the commit to the control op, per kind, with
+    // the other ports idle (even kinds) or busy (odd kinds)
+    int unsigned distances[int][longint];
+    bit          background;
+    int unsigned trial_port;
+
+    function new(pbr_tb_env env);
+      super.new(env, "control_race");
+      min_decisions = 200;
+    endfunction
+
+    function pbr_tb_report make_report(int unsigned kind, pbr_tb_frame frame, longint quantity = 0);
+      pbr_tb_report report = new();
+      report.kind = kind;
+      report.port = frame.port;
+      report.client_order_id = frame.client_order_id();
+      report.quantity = 32'(quantity);
+      return report;
+    endfunction
+
+    // Each approved order of the trial is confirmed cancelled afterwards
+    task release_all();
+      foreach (live[key])
+      if (env.model.orders.exists(key))
+        env.send_report(REPORT_CANCEL_CONFIRM, live[key].port, live[key].client_order_id());
+      live.delete();
+      env.wait_quiet(24);
+    endtask
+
+    // Rejected orders from the other ports keep every cycle busy, so that a
+    // distance in sequence numbers is a distance in issue slots
+    task background_traffic();
+      while (background) begin
+        foreach (env.ports[p])
+        if (p != trial_port && env.ports[p].queue.size() < 2)
+          env.ports[p].send(order(p, p % N_SESSIONS, 9, 1, SIDE_BUY, 10, REFERENCE_PRICE));
+        env.cycles(1);
+      end
+    endtask
+
+    task trial(int kind, int offset, int unsigned port, bit load);
+      pbr_tb_control op = new();
+      pbr_tb_frame frame;
+      pbr_tb_frame base;
+      pbr_tb_report report;
+      longint distance;
+      bit loaded;
+      op.kind = CTL_OP_READ_ACCOUNT;
+      op.port = port;
+
+      // The commit and the op that reads what it wrote
+      case (kind)
+        RACE_ACCOUNT: begin
+          op.account = 2;
+          frame = order(port, 0, 2, 0, SIDE_BUY, longint'(offset) + 16, REFERENCE_PRICE);
+        end
+        RACE_PAIR: begin
+          op.kind = CTL_OP_READ_PAIR;
+          op.account = 1;
+          op.key = key_of(1);
+          frame = order(port, 0, 1, 1, SIDE_SELL, 20, REFERENCE_PRICE);
+        end
+        RACE_ORDER_NEW: begin
+          op.kind = CTL_OP_READ_ORDER;
+          frame = order(port, 0, 2, 0, SIDE_BUY, 30, REFERENCE_PRICE);
+          op.client_order_id = frame.client_order_id();
+        end
+        RACE_ORDER_REPLACE, RACE_ORDER_CANCEL: begin
+          op.kind = CTL_OP_READ_ORDER;
+          base = order(port, 0, 2, 0, SIDE_BUY, 30, REFERENCE_PRICE);
+          send_wait(base);
+          op.client_order_id = base.client_order_id();
+          frame = (kind == RACE_ORDER_CANCEL) ? follow_up(base, MSG_CANCEL, 0, 0) :
+              follow_up(base, MSG_REPLACE, 45, REFERENCE_PRICE + 200);
+        end
+        RACE_THROTTLE: begin
+          op.kind = CTL_OP_READ_THROTTLE;
+          op.account = 3;
+          frame = order(port, 0, 3, 0, SIDE_BUY, 10, REFERENCE_PRICE);
+        end
+        RACE_LOAD: begin
+          op.kind = CTL_OP_LOAD_POSITION;
+          op.account = 4;
+          op.key = key_of(0);
+          op.position = longint'(offset) + 50;
+          frame = order(port, 0, 4, 0, SIDE_BUY, 60, REFERENCE_PRICE);
+        end
+        default: begin
+          op.kind = CTL_OP_READ_PAIR;
+          op.account = (kind == RACE_FILL) ? 5 : 6;
+          op.key = key_of(0);
+          base = order(port, 0, op.account, 0, (kind == RACE_FILL) ? SIDE_SELL : SIDE_BUY, 40,
+                       REFERENCE_PRICE);
+          send_wait(base);
+          report = make_report((kind == RACE_FILL) ? REPORT_FILL : REPORT_CANCEL_CONFIRM, base,
+                               longint'(offset) + 7);
+        end
+      endcase
+      env.control_arguments(op);
+      trial_port = port;
+      background = load;
+      if (background) begin
+        fork
+          background_traffic();
+        join_none
+        env.cycles(6);
+      end
+
+      // The control op goes in offset cycles after the commit starts
+      fork
+        begin
+          if (offset < 0) env.cycles(-offset);
+          if (report != null) env.report_driver.reports.push_back(report);
+          else send(frame);
+        end
+        begin
+          if (offset > 0) env.cycles(offset);
+          env.control_launch(op);
+        end
+      join
+      env.control_finish(op);
+      loaded = background;
+      background = 0;
+
+      // A later decision places the op in sequence
+      env.cycles(20);
+      send_wait(order(0, 0, 7, 0, SIDE_BUY, 10, REFERENCE_PRICE));
+      env.wait_quiet(24);
+      env.control_compare(op);
+      if (kind == RACE_LOAD) begin
+        env.check_pair(4, key_of(0));
+        distance = frame.seq - op.seq;
+      end else distance = op.seq - ((report != null) ? report.seq : frame.seq);
+      distances[2*kind+int'(loaded)][distance]++;
+      if (env.scoreboard.verbose)
+        $display("control_race: kind %0d offset %0d background %0d distance %0d", kind, offset,
+                 loaded, distance);
+
+      // Back to a known state for the next trial
+      release_all();
+      if (kind == RACE_LOAD) env.load_position(4, key_of(0), 0, 1);
+    endtask
+
+    task body();
+      int trials = 0;
+      int last_kind = AUDIT_EN ? RACE_CONFIRM : RACE_LOAD;
+      env.set_account_risk(4, wide_t'(1) << 80, 100, 64'd1 << 40);
+      env.set_throttle(0, 3, 50, 1_000_000_000, 10, 32'h7FFF_FFFF, 1, 1);
+      env.set_account_order(9, 0, 0);
+      foreach (env.ports[p]) begin
+        env.ports[p].gap_percent  = 0;
+        env.ports[p].back_to_back = 1;
+      end
+      env.report_driver.gap_percent = 0;
+      env.wait_quiet(40);
+      for (int offset = OFFSET_FIRST; offset <= OFFSET_LAST; offset++)
+        for (int kind = 0; kind <= last_kind; kind++) begin
+          trial(kind, offset, 32'(trials) % N_PORTS, 0);
+          if (N_PORTS > 1 && kind < RACE_FILL) trial(kind, offset, 32'(trials) % N_PORTS, 1);
+          trials++;
+        end
+
+      // Idle, each kind must have met its commit from both sides and in the
+      // next issue slot. Under load it must have landed inside the forwarding
+      // window behind it.
+      foreach (distances[mode]) begin
+        string line = $sformatf("control_race: kind %0d%s distances", mode / 2,
+                                (mode % 2 != 0) ? " under load" : "");
+        bit seen_before = 0;
+        bit seen_window = 0;
+        foreach (distances[mode][d]) begin
+          line = {line, $sformatf(" %0d:%0d", d, distances[mode][d])};
+          if (d < 0) seen_before = 1;
+          if (d >= 1 && d <= 8) seen_window = 1;
+        end
+        $display("%s", line);
+        if (mode % 2 == 0 && (!distances[mode].exists(1) || !seen_before))
+          env.control_error($sformatf(
+                            "control_race: kind %0d never met its commit at distance 1 and from before",
+                            mode / 2
+                            ));
+        if (mode % 2 != 0 && (!seen_window || !seen_before))
+          env.control_error($sformatf(
+                            "control_race: kind %0d under load never landed 1 to 8 behind its commit and before it",
+                            mode / 2
+                            ));
+      end
+      for (int kind = 0; kind <= last_kind; kind++)
+        if (!distances.exists(2 * kind))
+          env.control_error($sformatf("control_race: kind %0d never ran", kind));
+      env.check_account(2);
+      env.check_pair(1, key_of(1));
+      env.check_pair(5, key_of(0));
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // book_wrap: slots freed out of allocation order until every slot is reused
+  // ---------------------------------------------------------------------------
+  class pbr_tb_test_book_wrap extends pbr_tb_test;
+    pbr_tb_frame held      [$];
+    longint      allocated;
+    longint      released;
+    int unsigned full_rejects;
+
+    function new(pbr_tb_env env);
+      super.new(env, "book_wrap");
+      min_decisions = 2 * N_ORDERS + 2;
+      min_reports = 2 * N_ORDERS;
+    endfunction
+
+    function pbr_tb_frame next_order();
+      int unsigned k = 32'(allocated);
+      int unsigned port = k % N_PORTS;
+      int unsigned quantity = 1 + k % 97;
+      int unsigned tick = k % 41;
+      pbr_tb_frame frame = order(port, k % N_SESSIONS, 1 + k % 3, k % 2, 8'(k % 3), longint'(quantity),
+                                 REFERENCE_PRICE - 2000 + longint'(tick) * 100);
+      allocated++;
+      return frame;
+    endfunction
+
+    function longint failures(int unsigned check);
+      return env.scoreboard.check_failures.exists(check) ? longint'(env.scoreboard.check_failures[check]) : 0;
+    endfunction
+
+    // Sends count orders and one more, so that exactly one finds the book full
+    task allocate(int unsigned count);
+      longint failed_before = failures(32'(CHK_BOOK_FULL));
+      pbr_tb_frame sent[$];
+      for (int k = 0; k <= count; k++) begin
+        pbr_tb_frame frame = next_order();
+        while (env.ports[frame.port].queue.size() > 4) env.cycles(1);
+        send(frame);
+        sent.push_back(frame);
+      end
+      env.wait_quiet(40);
+      foreach (sent[k])
+      if (env.model.orders.exists(pbr_tb_model::order_key(sent[k].port, sent[k].client_order_id())))
+        held.push_back(sent[k]);
+      if (env.model.orders.size() != N_ORDERS || failures(32'(CHK_BOOK_FULL)) - failed_before != 1)
+        env.control_error($sformatf(
+                          "book_wrap: %0d live orders and %0d BOOK_FULL after %0d more, expected %0d and 1",
+                          env.model.orders.size(),
+                          failures(32'(CHK_BOOK_FULL)) - failed_before,
+                          count,
+                          N_ORDERS
+                          ));
+      full_rejects++;
+    endtask
+
+    // Releases count held orders picked at random, each by a different
+    // report, some after a cancel or a replace of their own
+    task release_random(int unsigned count);
+      pbr_tb_frame cancels[$];
+      for (int k = 0; k < count && held.size() > 0; k++) begin
+        int unsigned pick = $urandom_range(held.size() - 1);
+        pbr_tb_frame frame = held[pick];
+        int unsigned how = $urandom_range(99);
+        longint quantity = longint'(frame.quantity());
+        held.delete(pick);
+        while (env.report_driver.reports.size() > 8) env.cycles(1);
+        if (how < 10) cancels.push_back(frame);
+        else if (how < 40) env.send_report(REPORT_CANCEL_CONFIRM, frame.port, frame.client_order_id());
+        else if (how < 65) env.send_report(REPORT_FILL, frame.port, frame.client_order_id(), 32'(quantity));
+        else if (how < 80) env.send_report(REPORT_REJECT_NEW, frame.port, frame.client_order_id());
+        else if (how < 90) env.send_report(REPORT_FILL, frame.port, frame.client_order_id(), 32'(quantity + 1));
+        else begin
+          env.send_report(REPORT_FILL, frame.port, frame.client_order_id(), 1);
+          env.send_report(REPORT_FILL, frame.port, frame.client_order_id(), 32'(quantity - 1));
+        end
+        released++;
+      end
+
+      // Cancels go out first and are confirmed once decided
+      foreach (cancels[k]) send(follow_up(cancels[k], MSG_CANCEL, 0, 0));
+      env.wait_quiet(24);
+      foreach (cancels[k]) begin
+        while (env.report_driver.reports.size() > 8) env.cycles(1);
+        env.send_report(REPORT_CANCEL_CONFIRM, cancels[k].port, cancels[k].client_order_id());
+      end
+      env.wait_quiet(24);
+    endtask
+
+    task check_some(int unsigned count);
+      for (int k = 0; k < count && held.size() > 0; k++) begin
+        pbr_tb_frame frame = held[$urandom_range(held.size() - 1)];
+        env.check_order(frame.port, frame.client_order_id());
+      end
+    endtask
+
+    task body();
+      foreach (env.ports[p]) env.ports[p].back_to_back = 1;
+      env.report_driver.gap_percent = 0;
+
+      // Every slot once
+      allocate(N_ORDERS);
+      check_some(8);
+
+      // Partial releases at full, so the ring wraps at odd places
+      for (int round = 0; round < 12; round++) begin
+        int unsigned count = $urandom_range(N_ORDERS / 32, 1) | 1;
+        release_random(count);
+        allocate(count);
+        check_some(2);
+      end
+
+      // Drained in random order, then every slot a second time
+      release_random(held.size());
+      if (env.model.orders.size() != 0)
+        env.control_error($sformatf("book_wrap: %0d orders live after the drain", env.model.orders.size()));
+      for (int a = 1; a <= 3; a++) env.check_account(a);
+      allocate(N_ORDERS);
+      check_some(8);
+      release_random(held.size());
+      foreach (env.ports[p]) env.ports[p].back_to_back = 0;
+      live.delete();
+      for (int a = 1; a <= 3; a++) begin
+        env.check_account(a);
+        env.check_pair(a, key_of(0));
+        env.check_pair(a, key_of(1));
+      end
+      $display("book_wrap: %0d orders allocated, %0d released, %0d times full", allocated - longint'(full_rejects),
+               released, full_rejects);
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // symbol_reuse: every symbol index deleted and inserted again
+  // ---------------------------------------------------------------------------
+  class pbr_tb_test_symbol_reuse extends pbr_tb_test;
+    localparam int unsigned BATCH = 32;
+    localparam int unsigned BAND_BPS = 10;
+    logic        [63:0] key_at   [int unsigned];
+    int unsigned        uses     [int unsigned];
+    int unsigned        passes   = 2;
+
+    function new(pbr_tb_env env);
+      super.new(env, "symbol_reuse");
+      min_decisions = 2 * N_SYMBOLS;
+      void'($value$plusargs("PASSES=%d", passes));
+    endfunction
+
+    // Every index and pass has its own reference, further apart than the band
+    function longint price_of(int unsigned index, int unsigned pass);
+      int unsigned odd = pass % 2;
+      return REFERENCE_PRICE + longint'(index) * 10_000 + longint'(odd) * 5_000;
+    endfunction
+
+    function pbr_tb_frame on_key(logic [63:0] key, int unsigned slot, longint price,
+                                 logic [7:0] side = SIDE_BUY);
+      pbr_tb_frame frame = order(slot % N_PORTS, slot % N_SESSIONS, 1, 0, side, 10, price);
+      frame.beats[1] = key;
+      return frame;
+    endfunction
+
+    function void release_all();
+      foreach (live[key])
+      if (env.model.orders.exists(key))
+        env.send_report(REPORT_CANCEL_CONFIRM, live[key].port, live[key].client_order_id());
+      live.delete();
+    endfunction
+
+    task batch(int unsigned first, int unsigned pass);
+      logic [63:0] old_keys[$];
+      pbr_tb_frame resting;
+      int unsigned last = (first + BATCH < N_SYMBOLS) ? first + BATCH : N_SYMBOLS;
+
+      // An order rests on an old key across its delete and the reuse of its index
+      if (key_at.exists(first)) begin
+        logic [511:0] reference = env.model.latest(TABLE_REFERENCE, first);
+        longint middle = longint'((reference[64+:128] + reference[192+:128]) / 2);
+        resting = on_key(key_at[first], first, reference[0] ? middle : REFERENCE_PRICE);
+        send_wait(resting);
+        if (!env.model.orders.exists(pbr_tb_model::order_key(resting.port, resting.client_order_id())))
+          resting = null;
+      end
+
+      // Old keys out, new keys in
+      for (int unsigned i = first; i < last; i++) begin
+        if (key_at.exists(i)) begin
+          env.expect_symbol(SYM_DELETE, key_at[i], 0, SYM_DONE);
+          old_keys.push_back(key_at[i]);
+        end
+        key_at[i] = {$urandom(), $urandom()};
+        env.insert_symbol(key_at[i], i, (i % 4 == 0) ? 1 : 0, (i % 4 == 0) ? 1 : 0);
+        uses[i]++;
+      end
+
+      // Nothing inherited: no reference, and none of the attributes that the
+      // first index of the batch had
+      send(on_key(key_at[first], first, price_of(first, pass)));
+      send(on_key(key_at[last-1], last - 1, price_of(last - 1, pass)));
+      env.wait_quiet(24);
+      for (int unsigned i = first; i < last; i++) env.send_reference(i, BAND_BPS, price_of(i, pass));
+      env.set_symbol_attr(first, 1, 1, 1);
+      for (int unsigned i = first + 5; i < last; i += 5)
+        env.set_symbol_attr(i, (i / 5 + pass) % 2 == 0, 0, (i / 5 + pass) % 3 == 0);
+      env.wait_quiet(40);
+      env.cycles(20);
+
+      // Each new key finds its own index: its own reference passes, and a
+      // neighbour's would fail the band
+      for (int unsigned i = first; i < last; i++) begin
+        send(on_key(key_at[i], i, price_of(i, pass)));
+        if (i % 4 == 0) send(on_key(key_at[i], i, price_of(i, pass) + 50));
+        if (i % 7 == 0) send(on_key(key_at[i], i, price_of(i + 1, pass), SIDE_SELL));
+      end
+      foreach (old_keys[k]) if (k % 8 == 0) send(on_key(old_keys[k], first + k, price_of(first + k, pass)));
+      env.wait_quiet(24);
+
+      // The resting order cannot be replaced on its deleted key, but can be cancelled
+      if (resting != null) begin
+        send_wait(follow_up(resting, MSG_REPLACE, 20, resting.price()));
+        env.check_pair(1, resting.key());
+        send_wait(follow_up(resting, MSG_CANCEL, 0, 0));
+      end
+      release_all();
+      env.wait_quiet(24);
+    endtask
+
+    task body();
+      for (int unsigned s = 0; s < symbols_used; s++) begin
+        key_at[s] = key_of(s);
+        uses[s] = 1;
+      end
+      for (int unsigned pass = 0; pass < passes; pass++)
+        for (int unsigned first = 0; first < N_SYMBOLS; first += BATCH) batch(first, pass);
+      for (int unsigned i = 0; i < N_SYMBOLS; i++)
+        if (!uses.exists(i) || uses[i] < 2)
+          env.control_error($sformatf("symbol_reuse: index %0d used %0d times", i, uses.exists(i) ? uses[i] : 0));
+      env.check_account(1);
+      $display("symbol_reuse: %0d indices, each inserted at least twice", N_SYMBOLS);
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
   // Selection by name
   // ---------------------------------------------------------------------------
   task automatic run(string name, pbr_tb_env env);
@@ -1964,6 +2760,11 @@ package pbr_tb_tests_pkg;
     pbr_tb_test_report_outcomes test_report_outcomes;
     pbr_tb_test_stale_race test_stale_race;
     pbr_tb_test_reset_mid test_reset_mid;
+    pbr_tb_test_notional_edge test_notional_edge;
+    pbr_tb_test_pair_bounds test_pair_bounds;
+    pbr_tb_test_control_race test_control_race;
+    pbr_tb_test_book_wrap test_book_wrap;
+    pbr_tb_test_symbol_reuse test_symbol_reuse;
 
     if (name == "smoke") begin
       test_smoke = new(env);
@@ -2040,6 +2841,21 @@ package pbr_tb_tests_pkg;
     end else if (name == "reset_mid") begin
       test_reset_mid = new(env);
       test = test_reset_mid;
+    end else if (name == "notional_edge") begin
+      test_notional_edge = new(env);
+      test = test_notional_edge;
+    end else if (name == "pair_bounds") begin
+      test_pair_bounds = new(env);
+      test = test_pair_bounds;
+    end else if (name == "control_race") begin
+      test_control_race = new(env);
+      test = test_control_race;
+    end else if (name == "book_wrap") begin
+      test_book_wrap = new(env);
+      test = test_book_wrap;
+    end else if (name == "symbol_reuse") begin
+      test_symbol_reuse = new(env);
+      test = test_symbol_reuse;
     end else $fatal(1, "unknown test '%s'", name);
     test.run();
   endtask

@@ -132,7 +132,9 @@ The scoreboard checks the items below in all runs.
   counts of all pin records add up to the number of pin edges driven.
 * Reserved notional, pair state, order state and throttle state read back by
   control operations equal the model's, and the counter registers equal the
-  model's counts at the end of the test.
+  model's counts at the end of the test. A control operation issued while
+  orders are in flight is compared with the model's state at its own sequence
+  number, which is the number that no response or audit record takes.
 * No stream input is ready during reset or before ``init_done``.
 * With ``check_fairness`` set, an approved message leaves within N_PORTS
   messages of other ports on its session, counted from its response or from
@@ -275,6 +277,40 @@ name with its builds and what it covers.
      - default, min
      - Each report type applied, unmatched and malformed, an overfill and
        malformed fills and types.
+   * - notional_edge, notional_edge_min, notional_edge_max,
+       notional_edge_layout
+     - default, min, max, layout
+     - Order notional equal to the maximum order notional, one above it and
+       one bit off it, for the largest price and quantity of the build, powers
+       of two with long borrow chains and random full-width products, a limit
+       past its field, and credit at the limit from zero, on a reservation and
+       past the notional field.
+   * - pair_bounds, pair_bounds_max, pair_bounds_layout
+     - default, max, layout
+     - Worst-case long and short positions at the limit and one past it for
+       new orders and for growing, shrinking and partly filled replaces, a
+       limit lowered under the worst case, four back-to-back orders from all
+       ports over a headroom of 30, sums across bit POS_W-1 and positions at
+       the ends of their range.
+   * - control_race, control_race_min, control_race_layout
+     - default, min, layout
+     - Each control operation written at -4 to 11 cycles around a new order,
+       replace, cancel, fill or cancel confirm of the same account, pair or
+       order, and a position load racing an order of its pair, with the other
+       ports idle and busy. The result must be the model's at the op's own
+       sequence number.
+   * - book_wrap, book_wrap_min, book_wrap_layout
+     - default, min, layout
+     - Book filled to N_ORDERS, then twelve partial releases at random places
+       by cancel confirms, fills, overfills, new-order rejects and cancels,
+       each refilled until exactly one BOOK_FULL, then drained, filled and
+       drained again with orders read back, so that every slot is used twice.
+   * - symbol_reuse_min, symbol_reuse_layout
+     - min, layout
+     - Every symbol index deleted and inserted again with a new key, twice,
+       with a reference per index and pass that a neighbour's orders fail,
+       attributes and classes that are not inherited, orders on deleted keys
+       and a resting order replaced and cancelled after its key was deleted.
 
 Unit Tests
 ----------
@@ -501,7 +537,8 @@ exercise each.
      - same_coid, same_coid_layout (not at the minimum build, which has one
        port)
    * - Notional near saturation at the widest sizes
-     - saturation_max, saturation, saturation_min, cg_random
+     - saturation_max, saturation, saturation_min, notional_edge_max,
+       notional_edge_layout, cg_random
    * - Kill asserted mid-message
      - kill_mid, kill_mid_min, kill_mid_max, kill_pulse
    * - A cuckoo displacement under full lookup load

@@ -2294,8 +2294,8 @@ package pbr_tb_tests_pkg;
     localparam int OFFSET_FIRST = -4;
     localparam int OFFSET_LAST = 11;
 
-    // Sequence distances from the commit to the control op, per kind, with
-    // the other ports idle (even kinds) or busy (odd kinds)
+    // Sequence distances from the commit to the control op, keyed by twice
+    // the kind, plus one when the other ports were busy
     int unsigned distances[int][longint];
     bit          background;
     int unsigned trial_port;
@@ -2340,7 +2340,6 @@ package pbr_tb_tests_pkg;
       pbr_tb_frame base;
       pbr_tb_report report;
       longint distance;
-      bit loaded;
       op.kind = CTL_OP_READ_ACCOUNT;
       op.port = port;
 
@@ -2415,7 +2414,6 @@ package pbr_tb_tests_pkg;
         end
       join
       env.control_finish(op);
-      loaded = background;
       background = 0;
 
       // A later decision places the op in sequence
@@ -2427,10 +2425,10 @@ package pbr_tb_tests_pkg;
         env.check_pair(4, key_of(0));
         distance = frame.seq - op.seq;
       end else distance = op.seq - ((report != null) ? report.seq : frame.seq);
-      distances[2*kind+int'(loaded)][distance]++;
+      distances[2*kind+int'(load)][distance]++;
       if (env.scoreboard.verbose)
         $display("control_race: kind %0d offset %0d background %0d distance %0d", kind, offset,
-                 loaded, distance);
+                 load, distance);
 
       // Back to a known state for the next trial
       release_all();

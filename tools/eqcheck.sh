@@ -1,12 +1,18 @@
 #!/usr/bin/env bash
 # =============================================================================
-# eqcheck.sh : routed netlist against the RTL with eqcheck
+# eqcheck.sh : netlist against the RTL with eqcheck
 # =============================================================================
-# Usage: tools/eqcheck.sh BUILD NETLIST STAGES WORKDIR
+# Usage: tools/eqcheck.sh BUILD NETLIST STAGES WORKDIR [BOX...]
 # Runs from the repository root. STAGES is the folder that synthesis wrote
-# beside the netlist. Passes only when eqcheck exits 0.
+# beside the netlist. Each BOX module is a black box on both sides. Passes
+# only when eqcheck exits 0, and leaves pass or fail in WORKDIR/status.
 set -u
 build=$1 netlist=$2 stages=$3 work=$4
+shift 4
+boxes=()
+for box in "$@"; do
+  boxes+=(--blackbox "$box")
+done
 libdir=$FLOW_HOME/platforms/asap7/lib/NLDM
 for tool in gatesyn eqcheck; do
   command -v $tool >/dev/null || { echo "FAIL: $tool not found"; exit 2; }
@@ -31,7 +37,7 @@ cp "$libdir/fakeregfile_128x64.lib" "$work/in/fakeregfile_128x64.lib"
 libs+=(in/SEQ.lib in/fakeregfile_128x64.lib)
 
 # Reference from the RTL, with the RAM wrapper on the macros as in synthesis
-gatesyn ref --top pbr_top --lib "$work/in/fakeregfile_128x64.lib" \
+gatesyn ref --top pbr_top --lib "$work/in/fakeregfile_128x64.lib" "${boxes[@]}" \
   -o "$work/in/ref.v" --findings "$work/in/findings.txt" \
   +define+PBR_RAM_MACROS -f "rtl/pbr_$build.f" >"$work/ref.log" 2>&1 ||
   { echo "FAIL: reference not written, see $work/ref.log"; exit 1; }
@@ -59,8 +65,10 @@ JOB
 rc=$?
 tail -5 "$work/eqcheck.out"
 if [ $rc -eq 0 ]; then
+  echo pass >"$work/status"
   echo "PASS: $netlist equals the RTL of build $build"
   exit 0
 fi
+echo fail >"$work/status"
 echo "FAIL: eqcheck exit $rc, see $work/eqcheck.out"
 exit 1

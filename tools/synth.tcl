@@ -5,7 +5,7 @@
 # Reads rtl/pbr_BUILD.f with the RAM wrapper mapped to register-file macros,
 # times it at the slow corner of the PDK and writes the netlist and reports.
 # With SYNTH_STAGES set, the inner stages for the equivalence check go to
-# OUTDIR/stages.
+# OUTDIR/stages. SYNTH_UNITS replaces the list of kept units for layout.
 
 set build    [lindex $argv 0]
 set out      [lindex $argv 1]
@@ -61,14 +61,27 @@ foreach define $defines {
   lappend rtl_args -define $define
 }
 # Units keep their borders, so registers that carry the same op in two units
-# are not merged into one net of high fanout. A build without the audit
-# stream has no audit unit to keep.
+# are not merged into one net of high fanout. A unit whose feature is left
+# out of the build is not kept.
 set units {pbr_ingress pbr_report_ingest pbr_sequencer pbr_symbol_resolver \
     pbr_static_check pbr_commit_group pbr_response pbr_audit pbr_egress pbr_control}
-if {[lsearch -exact $defines PBR_AUDIT_EN=0] >= 0} {
-  set units [lsearch -all -inline -not -exact $units pbr_audit]
+set keep_ports {}
+
+# Layout units keep the ports of the text, so each unit netlist alone can be
+# proved equal to its own RTL module
+if {[info exists ::env(SYNTH_UNITS)] && $::env(SYNTH_UNITS) ne ""} {
+  set units $::env(SYNTH_UNITS)
+  if {![info exists ::env(SYNTH_UNIT_PORTS)] || $::env(SYNTH_UNIT_PORTS) ne "0"} {
+    set keep_ports -ports
+  }
 }
-set_keep_hierarchy {*}$units
+foreach {option unit} {PBR_AUDIT_EN pbr_audit PBR_THROTTLE_EN pbr_throttle \
+    PBR_PAIR_LIMIT_EN pbr_pair_table} {
+  if {[lsearch -exact $defines $option=0] >= 0} {
+    set units [lsearch -all -inline -not -exact $units $unit]
+  }
+}
+set_keep_hierarchy {*}$keep_ports {*}$units
 read_rtl -top $top {*}$rtl_args {*}$files
 set_design_rules -same_polarity
 read_sdc syn/constraints.sdc

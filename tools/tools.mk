@@ -17,16 +17,18 @@ PNR_TOOLS    := laypnr eqcheck
 # options overridden by a list of NAME=VALUE
 SYNTH_RUN     = SYNTH_DEFINES='$(3)' gatesyn tools/synth.tcl $(1) $(2)
 
-# Synthesis for layout, with the inner stages that guide the equivalence check
-PNR_SYNTH_RUN = SYNTH_STAGES=1 gatesyn tools/synth.tcl $(1) $(2)
+# Synthesis for layout: BUILD OUTDIR UNITS. Each unit keeps the ports of its
+# text, and the inner stages guide the equivalence check.
+PNR_SYNTH_RUN = SYNTH_STAGES=1 SYNTH_UNITS='$(3)' gatesyn tools/synth.tcl $(1) $(2)
 
-# Stock place and route flow, with the router standing in for OpenROAD
+# Stock place and route flow of one unit, with the router standing in for
+# OpenROAD: WORKDIR NETLIST UNIT CORES
 PNR_FLOW_RUN  = $(MAKE) -C $(1) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-                SYNTH_NETLIST_FILES=$(abspath $(2)) OPENROAD_EXE=$$(command -v laypnr) \
-                NUM_CORES=$(PNR_CORES)
+                UNIT=$(3) SYNTH_NETLIST_FILES=$(abspath $(2)) OPENROAD_EXE=$$(command -v laypnr) \
+                NUM_CORES=$(4)
 
-# Routed netlist against the RTL
-EQ_RUN        = tools/eqcheck.sh $(1) $(2) $(3) $(4)
+# Netlist against the RTL, with black boxes: BUILD NETLIST STAGES WORKDIR BOXES
+EQ_RUN        = tools/eqcheck.sh $(1) $(2) $(3) $(4) $(5)
 
 # Synthesized netlist from unknown state: BUILD NETLIST TB_LIST TOP SEED WORKDIR ARGS
 GATE_SIM_RUN  = tools/gate_sim.sh $(1) $(2) $(3) $(4) $(5) $(6) $(7)

@@ -111,36 +111,60 @@ synth: tools-check
 	@cat $(SYNTH_OUT)/worst_slack.rpt
 
 # -----------------------------------------------------------------------------
-# Place and route of the layout build, with its netlist checks
+# Place and route of the layout build, unit by unit
 # -----------------------------------------------------------------------------
-# Runs outside CI because the flow takes tens of minutes
+# Runs outside CI because the flow takes tens of minutes. Units that are only
+# wiring (pbr_top, pbr_commit_group) are no layout unit. UNIT=name lays out
+# one unit, or one variant of a unit, and skips the netlist simulations.
 PNR_BUILD ?= layout
+PNR_UNITS ?= pbr_ingress pbr_report_ingest pbr_sequencer pbr_symbol_resolver \
+             pbr_static_check pbr_response pbr_audit pbr_egress pbr_control \
+             pbr_order_book pbr_exposure pbr_pair_table pbr_throttle
 PNR_CORES ?= 4
+PNR_JOBS  ?= 2
+UNIT      ?=
 PNR_OUT   := $(OUT)/pnr/$(PNR_BUILD)
 PNR_NET   := $(PNR_OUT)/synth/pbr_top_$(PNR_BUILD).v
-PNR_RPT   := $(PNR_OUT)/flow/reports/asap7/pbr_layout/base
-PNR_EQ_NET ?= $(PNR_OUT)/flow/results/asap7/pbr_layout/base/6_final.v
-PNR_LOG   := $(PNR_OUT)/flow/logs/asap7/pbr_layout/base
+PNR_LIST  := $(PNR_OUT)/synth/units.txt
+PNR_FLOW  := $(PNR_OUT)/flow
+PNR_SRC   := $(wildcard rtl/*.sv) rtl/pbr_files.f rtl/pbr_$(PNR_BUILD).f tools/synth.tcl
 
-.PHONY: pnr pnr-synth pnr-gate pnr-flow pnr-eq
+.PHONY: pnr pnr-synth pnr-gate pnr-units
 
-pnr: pnr-synth pnr-gate pnr-flow pnr-eq
-	python3 scripts/pnr_report.py $(PNR_RPT) $(PNR_LOG)
+pnr: $(if $(UNIT),,pnr-gate) pnr-units
 
-pnr-synth: tools-check
+pnr-synth: $(PNR_NET)
+
+$(PNR_NET): $(PNR_SRC) | tools-check
 	@for t in $(PNR_TOOLS); do command -v $$t >/dev/null || { echo "missing tool: $$t"; exit 1; }; done
 	@rm -rf $(PNR_OUT) && mkdir -p $(PNR_OUT)/synth
-	$(call PNR_SYNTH_RUN,$(PNR_BUILD),$(PNR_OUT)/synth) > $(PNR_OUT)/synth/synth.log 2>&1 \
+	$(call PNR_SYNTH_RUN,$(PNR_BUILD),$(PNR_OUT)/synth,$(PNR_UNITS)) > $(PNR_OUT)/synth/synth.log 2>&1 \
 	  || { tail -20 $(PNR_OUT)/synth/synth.log; exit 1; }
+	python3 scripts/unit_netlist.py $@ --list "$(PNR_UNITS)" > $(PNR_LIST)
 
-pnr-gate: pnr-synth
+pnr-gate: $(PNR_NET)
 	$(call GATE_SIM_RUN,$(PNR_BUILD),$(PNR_NET),dv/tb/gate_reset.f,pbr_tb_gate_reset,1,$(PNR_OUT)/gate/reset_x)
 	$(call GATE_SIM_RUN,$(PNR_BUILD),$(PNR_NET),dv/tb/top.f,pbr_tb_top,61,$(PNR_OUT)/gate/smoke,+TEST=smoke)
 
-pnr-flow: pnr-synth
-	@mkdir -p $(PNR_OUT)/flow
-	$(call PNR_FLOW_RUN,$(PNR_OUT)/flow,$(PNR_NET)) > $(PNR_OUT)/flow/flow.log 2>&1 \
-	  || { tail -20 $(PNR_OUT)/flow/flow.log; exit 1; }
+# Units run side by side, PNR_CORES shared among PNR_JOBS runs. A failed unit
+# does not stop the others, and the report then fails on its missing figures.
+# Each routed unit is proved in the whole design, with the routed netlist in
+# place of its synthesized one and the other units as black boxes, because
+# the reference cannot take a module with interface ports as its top.
+pnr-units: $(PNR_NET)
+	@units="$(or $(UNIT),$$(cat $(PNR_LIST)))"; \
+	jobs=$$(echo $$units | wc -w); [ $$jobs -le $(PNR_JOBS) ] || jobs=$(PNR_JOBS); \
+	cores=$$(( $(PNR_CORES) / jobs )); [ $$cores -ge 1 ] || cores=1; \
+	$(MAKE) --no-print-directory -k -j $$jobs PNR_UNIT_CORES=$$cores \
+	  $$(for unit in $$units; do echo pnr-unit-$$unit; done); \
+	python3 scripts/pnr_report.py $(PNR_FLOW) $(PNR_OUT)/eq $$units
 
-pnr-eq: pnr-flow
-	$(call EQ_RUN,$(PNR_BUILD),$(PNR_EQ_NET),$(PNR_OUT)/synth/stages,$(PNR_OUT)/eq)
+pnr-unit-%: $(PNR_NET)
+	@rm -rf $(PNR_OUT)/units/$* $(PNR_OUT)/eq/$* $(foreach dir,logs objects reports results,$(PNR_FLOW)/$(dir)/asap7/pbr_layout/$*)
+	@mkdir -p $(PNR_OUT)/units/$* $(PNR_FLOW)
+	python3 scripts/unit_netlist.py $(PNR_NET) $* $(PNR_OUT)/units/$*/$*.v
+	$(call PNR_FLOW_RUN,$(PNR_FLOW),$(PNR_OUT)/units/$*/$*.v,$*,$(PNR_UNIT_CORES)) > $(PNR_OUT)/units/$*/flow.log 2>&1 \
+	  || { tail -20 $(PNR_OUT)/units/$*/flow.log; exit 1; }
+	@boxes=$$(python3 scripts/unit_netlist.py $(PNR_NET) --context $* \
+	  $(PNR_FLOW)/results/asap7/pbr_layout/$*/6_final.v $(PNR_OUT)/units/$*/context.v "$(PNR_UNITS)") && \
+	$(call EQ_RUN,$(PNR_BUILD),$(PNR_OUT)/units/$*/context.v,$(PNR_OUT)/synth/stages,$(PNR_OUT)/eq/$*,$$boxes)

@@ -1,30 +1,36 @@
 #!/usr/bin/env python3
 # =============================================================================
-# pnr_report.py : summary of one place and route run
+# pnr_report.py : routed figures of the layout units
 # =============================================================================
-"""Prints the routed figures of one run and checks them against sign-off.
+"""Prints one row per layout unit and checks it against sign-off.
 
-Exit 0 when every figure meets sign-off, 1 when a report or figure is
-missing, 2 when a figure misses sign-off.
+  pnr_report.py FLOW_DIR EQ_DIR UNIT...
+
+Exit 0 when every unit meets sign-off, 1 when a report, figure or
+equivalence result is missing, 2 when a figure misses sign-off.
 """
 import json
 import pathlib
 import re
 import sys
 
-FIGURES = (
+NICKNAME = "pbr_layout"
+PLATFORM = "asap7"
+
+# Key in the sign-off report, column title, format
+COLUMNS = (
     ("cells", "Cells", "{:.0f}"),
     ("macros", "Macros", "{:.0f}"),
-    ("core_area_um2", "Core area (um2)", "{:.1f}"),
-    ("utilization_pct", "Utilization (%)", "{:.1f}"),
-    ("setup_ws_WC", "Worst setup slack at WC (ps)", "{:.1f}"),
-    ("setup_tns_WC", "Setup TNS at WC (ps)", "{:.1f}"),
-    ("hold_ws_BC", "Worst hold slack at BC (ps)", "{:.1f}"),
-    ("setup_ws_BC", "Worst setup slack at BC (ps)", "{:.1f}"),
-    ("hold_ws_WC", "Worst hold slack at WC (ps)", "{:.1f}"),
-    ("reset_setup_ws", "Worst setup slack from rst_n (ps)", "{:.1f}"),
-    ("routed", "Every net routed", "{:.0f}"),
+    ("core_area_um2", "Core um2", "{:.0f}"),
+    ("utilization_pct", "Util %", "{:.1f}"),
+    ("setup_ws_WC", "WNS WC", "{:.1f}"),
+    ("setup_tns_WC", "TNS WC", "{:.1f}"),
+    ("hold_ws_BC", "Hold BC", "{:.1f}"),
+    ("drc", "DRC", "{:.0f}"),
+    ("routed", "Routed", "{:.0f}"),
+    ("equal", "Equal", "{}"),
 )
+REQUIRED = ("setup_ws_BC", "hold_ws_WC", "reset_setup_ws")
 
 
 def read_signoff(path):
@@ -51,47 +57,77 @@ def count_drc(report, metrics):
     return counts[0]
 
 
-def main():
-    if len(sys.argv) != 3:
-        print("usage: pnr_report.py REPORTS_DIR LOGS_DIR", file=sys.stderr)
-        return 1
-    reports = pathlib.Path(sys.argv[1])
-    logs = pathlib.Path(sys.argv[2])
+def read_equal(path):
+    text = path.read_text().strip()
+    if text not in ("pass", "fail"):
+        raise ValueError(f"{path}: unparsed result {text!r}")
+    return text
+
+
+def read_unit(flow, equal_dir, unit):
+    reports = flow / "reports" / PLATFORM / NICKNAME / unit
+    logs = flow / "logs" / PLATFORM / NICKNAME / unit
     signoff = reports / "6_signoff.rpt"
     drc = reports / "5_route_drc.rpt"
     route_metrics = logs / "5_2_route.json"
-
-    for path in (signoff, drc, route_metrics):
+    equal = equal_dir / unit / "status"
+    for path in (signoff, drc, route_metrics, equal):
         if not path.is_file():
-            print(f"FAIL: missing report {path}")
-            return 1
-    try:
-        values = read_signoff(signoff)
-        values["drc"] = count_drc(drc, route_metrics)
-    except ValueError as error:
-        print(f"FAIL: {error}")
-        return 1
-    missing = [key for key, _, _ in FIGURES if key not in values]
+            raise ValueError(f"missing report {path}")
+    values = read_signoff(signoff)
+    values["drc"] = count_drc(drc, route_metrics)
+    values["equal"] = read_equal(equal)
+    missing = [key for key, _, _ in COLUMNS if key not in values]
+    missing += [key for key in REQUIRED if key not in values]
     if missing:
-        print(f"FAIL: {signoff} lacks {', '.join(missing)}")
-        return 1
+        raise ValueError(f"{signoff} lacks {', '.join(missing)}")
+    return values
 
-    for key, label, form in FIGURES + (("drc", "DRC violations after route", "{:.0f}"),):
-        print(f"{label:<36} {form.format(values[key])}")
 
-    misses = []
+def misses(values):
+    found = []
     for corner in ("WC", "BC"):
         if values[f"setup_ws_{corner}"] < 0:
-            misses.append(f"setup slack at {corner}")
+            found.append(f"setup at {corner}")
         if values[f"hold_ws_{corner}"] < 0:
-            misses.append(f"hold slack at {corner}")
+            found.append(f"hold at {corner}")
     if values["routed"] != 1:
-        misses.append("unrouted nets")
+        found.append("unrouted nets")
     if values["drc"] != 0:
-        misses.append("DRC violations")
-    if misses:
-        print(f"MISSED: {', '.join(misses)}")
-        return 2
+        found.append("DRC violations")
+    if values["equal"] != "pass":
+        found.append("not proved equal")
+    return found
+
+
+def main():
+    if len(sys.argv) < 4:
+        print(__doc__.strip(), file=sys.stderr)
+        return 1
+    flow = pathlib.Path(sys.argv[1])
+    equal_dir = pathlib.Path(sys.argv[2])
+    units = sys.argv[3:]
+
+    width = max(len(unit) for unit in units + ["Unit"])
+    print(f"{'Unit':<{width}} " + " ".join(f"{title:>9}" for _, title, _ in COLUMNS))
+    missing = False
+    missed = False
+    for unit in units:
+        try:
+            values = read_unit(flow, equal_dir, unit)
+        except ValueError as error:
+            print(f"{unit:<{width}} FAIL: {error}")
+            missing = True
+            continue
+        cells = " ".join(f"{form.format(values[key]):>9}" for key, _, form in COLUMNS)
+        print(f"{unit:<{width}} {cells}")
+        found = misses(values)
+        if found:
+            print(f"{'':<{width}} MISSED: {', '.join(found)}")
+            missed = True
+    if missing or missed:
+        print("FAIL")
+        return 1 if missing else 2
     print("PASS")
     return 0
 

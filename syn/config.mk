@@ -1,5 +1,5 @@
 # =============================================================================
-# config.mk : place and route settings for the layout build
+# config.mk : place and route settings of one layout unit
 # =============================================================================
 
 SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
@@ -7,13 +7,16 @@ SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 # -----------------------------------------------------------------------------
 # Design and inputs
 # -----------------------------------------------------------------------------
-export PLATFORM            = asap7
-export DESIGN_NAME         = pbr_top
-export DESIGN_NICKNAME     = pbr_layout
+UNIT ?= $(error UNIT must name the layout unit)
 
-# Netlist from the project's own synthesis, with the RAM wrapper already on
-# the register-file macros
-export SYNTH_NETLIST_FILES ?= $(error SYNTH_NETLIST_FILES must name the synthesized netlist)
+export PLATFORM            = asap7
+export DESIGN_NAME         = $(UNIT)
+export DESIGN_NICKNAME     = pbr_layout
+export FLOW_VARIANT        = $(UNIT)
+
+# Netlist of the unit and the modules below it, cut from the project's own
+# synthesis with the RAM wrapper already on the register-file macros
+export SYNTH_NETLIST_FILES ?= $(error SYNTH_NETLIST_FILES must name the unit netlist)
 export SDC_FILE            = $(SYN_DIR)layout.sdc
 
 # -----------------------------------------------------------------------------
@@ -21,7 +24,10 @@ export SDC_FILE            = $(SYN_DIR)layout.sdc
 # -----------------------------------------------------------------------------
 export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
-export MACRO_PLACE_HALO    = 2 2
+# A 10 um halo on the sides leaves a 20 um channel in front of the 212 pins
+# on the left edge of a register file. With 2 um, two facing macros left a
+# 4 um channel for 424 pins, which the router could not clear.
+export MACRO_PLACE_HALO    = 10 2
 
 # Rows stop 6 um short of the pin edges of each macro, to keep cells out of
 # the escape of its 212 pins on M4
@@ -44,14 +50,6 @@ export CORE_UTILIZATION    ?= 30
 export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
 export PLACE_DENSITY       ?= 0.50
-
-# -----------------------------------------------------------------------------
-# Routing
-# -----------------------------------------------------------------------------
-# Detailed route stops after six passes. On this floorplan the violation
-# count levels off near 20,000 by the fifth pass, and the full 64 passes
-# would take hours without converging.
-export DETAILED_ROUTE_END_ITERATION ?= 6
 
 # -----------------------------------------------------------------------------
 # Reset timing

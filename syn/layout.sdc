@@ -1,31 +1,62 @@
 # =============================================================================
-# layout.sdc : clock and port timing for place and route
+# layout.sdc : clock and port timing of one layout unit
 # =============================================================================
 
 # -----------------------------------------------------------------------------
-# Clock
+# Clocks
 # -----------------------------------------------------------------------------
-set clk_period 2777
+set clk_period    2777
+set clk_insertion 350
+set fast_ratio    0.6
+
 create_clock -name clk -period $clk_period [get_ports clk]
+
+# Ports are timed against a virtual clock that arrives as late as the real one
+# does through the tree, because every neighbour of a unit is a register on
+# the same tree. An ideal port clock made hold repair buffer every port path
+# by the insertion delay. The virtual latency is source latency, since
+# network latency on a virtual clock is dropped once the tree is built, and
+# clk carries the same value as ideal latency before the tree. The value is
+# the insertion at WC measured on pbr_static_check (345 ps), the largest unit
+# without macros. Smaller units have their tree padded to it.
+create_clock -name clk_port -period $clk_period
+set_clock_latency -source $clk_insertion [get_clocks clk_port]
+set_clock_latency         $clk_insertion [get_clocks clk]
 
 # -----------------------------------------------------------------------------
 # Ports
 # -----------------------------------------------------------------------------
-set timed_inputs [get_ports {rst_n s_order_tvalid* s_order_tdata* s_order_tkeep* \
-                               s_order_tlast* m_resp_tready* m_sess_tready* \
-                               s_ref_tvalid s_ref_tdata* s_rpt_tvalid s_rpt_tdata* \
-                               m_audit_tready tod* s_axil_awvalid s_axil_awaddr* \
-                               s_axil_wvalid s_axil_wdata* s_axil_wstrb* s_axil_bready \
-                               s_axil_arvalid s_axil_araddr* s_axil_rready}]
+set timed_inputs {}
+foreach port [all_inputs] {
+  if {[get_full_name $port] ni {clk kill_in}} {
+    lappend timed_inputs $port
+  }
+}
+set timed_outputs [all_outputs]
 
-set_input_delay  -max [expr {0.25 * $clk_period}] -clock clk $timed_inputs
-set_input_delay  -min 20                          -clock clk $timed_inputs
-set_output_delay -max [expr {0.25 * $clk_period}] -clock clk [all_outputs]
-set_output_delay -min 20                          -clock clk [all_outputs]
+# A quarter period either side for the neighbour's logic and wire. The
+# minimum input delay is the clock-to-output time of a flop at BC.
+set port_budget     [expr {0.25 * $clk_period}]
+set input_delay_min 20
+
+# The virtual latency is the same at both corners, but the tree at BC takes
+# 0.6 of its WC insertion (122 ps against 202 ps on pbr_egress). The minimum
+# output delay gives that difference back, so an output must still hold for
+# the neighbour's input minimum at BC. At WC the check is then looser, which
+# BC covers because every path is slower there.
+set output_delay_min [expr {$input_delay_min - (1.0 - $fast_ratio) * $clk_insertion}]
+
+set_input_delay  -max $port_budget      -clock clk_port $timed_inputs
+set_input_delay  -min $input_delay_min  -clock clk_port $timed_inputs
+set_output_delay -max $port_budget      -clock clk_port $timed_outputs
+set_output_delay -min $output_delay_min -clock clk_port $timed_outputs
 
 # -----------------------------------------------------------------------------
 # Exceptions
 # -----------------------------------------------------------------------------
 # The kill pin is asynchronous and is sampled by the synchronizer wrapper, so
 # no path from it is timed.
-set_false_path -from [get_ports kill_in]
+set kill_port [get_ports -quiet kill_in]
+if {[llength $kill_port] > 0} {
+  set_false_path -from $kill_port
+}

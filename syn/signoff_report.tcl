@@ -48,3 +48,13 @@ if {$reset_path ne ""} {
 
 puts $report [format "routed          %d" [design_is_routed]]
 close $report
+
+# Clock insertion and worst hold path at the fast corner, for reading only
+set detail $::env(REPORTS_DIR)/6_signoff_clock.rpt
+close [open $detail w]
+foreach corner $::env(CORNERS) {
+  if {[catch {report_clock_latency -corner $corner >> $detail} message]} {
+    puts "clock latency at $corner not reported: $message"
+  }
+}
+report_checks -path_delay min -corner BC -format full_clock_expanded >> $detail

@@ -22,8 +22,9 @@ SYNTH_RUN     = SYNTH_DEFINES='$(3)' gatesyn tools/synth.tcl $(1) $(2)
 PNR_SYNTH_RUN = SYNTH_STAGES=1 SYNTH_UNITS='$(3)' gatesyn tools/synth.tcl $(1) $(2)
 
 # Stock place and route flow of one unit, with the router standing in for
-# OpenROAD: WORKDIR NETLIST UNIT CORES
-PNR_FLOW_RUN  = $(MAKE) -C $(1) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+# OpenROAD: WORKDIR NETLIST UNIT CORES. The flow's make runs without the
+# flags of this one, because its stage rules lose their order under -j.
+PNR_FLOW_RUN  = MAKEFLAGS= $(MAKE) -C $(1) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
                 UNIT=$(3) SYNTH_NETLIST_FILES=$(abspath $(2)) OPENROAD_EXE=$$(command -v laypnr) \
                 NUM_CORES=$(4)
 

@@ -114,8 +114,9 @@ synth: tools-check
 # Place and route of the layout build, unit by unit
 # -----------------------------------------------------------------------------
 # Runs outside CI because the flow takes tens of minutes. Units that are only
-# wiring (pbr_top, pbr_commit_group) are no layout unit. UNIT=name lays out
-# one unit, or one variant of a unit, and skips the netlist simulations.
+# wiring (pbr_top, pbr_commit_group) are no layout unit. UNIT names the units
+# or variants to lay out, by their module names in the netlist, and skips the
+# netlist simulations.
 PNR_BUILD ?= layout
 PNR_UNITS ?= pbr_ingress pbr_report_ingest pbr_sequencer pbr_symbol_resolver \
              pbr_static_check pbr_response pbr_audit pbr_egress pbr_control \

@@ -7,7 +7,7 @@
 # -----------------------------------------------------------------------------
 set clk_period    2777
 set clk_insertion 350
-set fast_ratio    0.6
+set fast_ratio    0.5
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
@@ -40,11 +40,12 @@ set port_budget     [expr {0.25 * $clk_period}]
 set input_delay_min 20
 
 # The virtual latency is the same at both corners, but the tree at BC takes
-# 0.6 of its WC insertion (122 ps against 202 ps on pbr_egress). The minimum
-# output delay gives that difference back, so an output must still hold for
-# the neighbour's input minimum at BC. At WC the check is then looser, which
-# BC covers because every path is slower there.
-set output_delay_min [expr {$input_delay_min - (1.0 - $fast_ratio) * $clk_insertion}]
+# half its WC insertion (171 ps against 347 ps on pbr_ingress). The minimum
+# output delay takes that difference off the hold requirement, so an output
+# must hold for the neighbour's minimum input delay past the real edge at BC.
+# At WC the check is looser, which BC covers because every path is slower at
+# WC. Inputs are held in full at WC, where the tree meets the virtual clock.
+set output_delay_min [expr {(1.0 - $fast_ratio) * $clk_insertion - $input_delay_min}]
 
 set_input_delay  -max $port_budget      -clock clk_port $timed_inputs
 set_input_delay  -min $input_delay_min  -clock clk_port $timed_inputs

@@ -27,10 +27,10 @@ COLUMNS = (
     ("setup_tns_WC", "TNS WC", "{:.1f}"),
     ("hold_ws_BC", "Hold BC", "{:.1f}"),
     ("drc", "DRC", "{:.0f}"),
-    ("routed", "Routed", "{:.0f}"),
+    ("all_routed", "Routed", "{}"),
     ("equal", "Equal", "{}"),
 )
-REQUIRED = ("setup_ws_BC", "hold_ws_WC", "reset_setup_ws")
+REQUIRED = ("routed", "setup_ws_BC", "hold_ws_WC", "reset_setup_ws")
 
 
 def read_signoff(path):
@@ -77,8 +77,10 @@ def read_unit(flow, equal_dir, unit):
     values = read_signoff(signoff)
     values["drc"] = count_drc(drc, route_metrics)
     values["equal"] = read_equal(equal)
-    missing = [key for key, _, _ in COLUMNS if key not in values]
-    missing += [key for key in REQUIRED if key not in values]
+    if "routed" in values:
+        values["all_routed"] = "yes" if values["routed"] == 1 else "no"
+    missing = [key for key in REQUIRED if key not in values]
+    missing += [key for key, _, _ in COLUMNS if key not in values and key != "all_routed"]
     if missing:
         raise ValueError(f"{signoff} lacks {', '.join(missing)}")
     return values

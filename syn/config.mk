@@ -35,6 +35,9 @@ export MACRO_ROWS_HALO_X   = 6
 export MACRO_ROWS_HALO_Y   = 2
 export GDS_ALLOW_EMPTY     = fake.*
 
+# Macro pin columns are set on the M5 tracks after placement
+export POST_MACRO_PLACE_TCL = $(SYN_DIR)macro_align.tcl
+
 # -----------------------------------------------------------------------------
 # Corners
 # -----------------------------------------------------------------------------

@@ -113,10 +113,9 @@ synth: tools-check
 # -----------------------------------------------------------------------------
 # Place and route of the layout build, unit by unit
 # -----------------------------------------------------------------------------
-# Runs outside CI because the flow takes tens of minutes. Units that are only
-# wiring (pbr_top, pbr_commit_group) are no layout unit. UNIT names the units
-# or variants to lay out, by their module names in the netlist, and skips the
-# netlist simulations.
+# Runs outside CI. Units that are only wiring (pbr_top, pbr_commit_group) are
+# no layout unit. UNIT names units by their module names in the netlist and
+# skips the netlist simulations.
 PNR_BUILD ?= layout
 PNR_UNITS ?= pbr_ingress pbr_report_ingest pbr_sequencer pbr_symbol_resolver \
              pbr_static_check pbr_response pbr_audit pbr_egress pbr_control \
@@ -147,13 +146,12 @@ pnr-gate: $(PNR_NET)
 	$(call GATE_SIM_RUN,$(PNR_BUILD),$(PNR_NET),dv/tb/gate_reset.f,pbr_tb_gate_reset,1,$(PNR_OUT)/gate/reset_x)
 	$(call GATE_SIM_RUN,$(PNR_BUILD),$(PNR_NET),dv/tb/top.f,pbr_tb_top,61,$(PNR_OUT)/gate/smoke,+TEST=smoke)
 
-# Units run side by side, PNR_CORES shared among PNR_JOBS runs. A failed unit
-# does not stop the others, and the report then fails on its missing figures.
-# Each routed unit is proved in the whole design, with the routed netlist in
-# place of its synthesized one and the other units as black boxes, because
-# the reference cannot take a module with interface ports as its top.
+# Units run side by side and share PNR_CORES, and a failed unit does not stop
+# the others. Each routed unit is proved inside pbr_top with the other units
+# as black boxes, because a unit with interface ports cannot be the top.
 pnr-units: $(PNR_NET)
 	@units="$(or $(UNIT),$$(cat $(PNR_LIST)))"; \
+	[ -n "$$units" ] || { echo "FAIL: no layout units"; exit 1; }; \
 	jobs=$$(echo $$units | wc -w); [ $$jobs -le $(PNR_JOBS) ] || jobs=$(PNR_JOBS); \
 	cores=$$(( $(PNR_CORES) / jobs )); [ $$cores -ge 1 ] || cores=1; \
 	$(MAKE) --no-print-directory -k -j $$jobs PNR_UNIT_CORES=$$cores \

@@ -467,9 +467,34 @@ module pbr_exposure
         .sum(release_short)
     );
 
+    // Limit less growth, on prefix adders with the carry in through a low bit
+    // set in both operands, for the same reason as the release deltas
+    assign quantity_wide = wide_t'({1'b0, cost.dq});
+
+    // The low bit only carries in
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [WIDE_W:0] long_bound;
+    logic [WIDE_W:0] short_bound;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    pbr_prefix_adder #(
+        .WIDTH(WIDE_W + 1)
+    ) u_long_bound (
+        .a  ({wide_t'({1'b0, limits[LAST-1].long_limit}), 1'b1}),
+        .b  ({~quantity_wide, 1'b1}),
+        .sum(long_bound)
+    );
+
+    pbr_prefix_adder #(
+        .WIDTH(WIDE_W + 1)
+    ) u_short_bound (
+        .a  ({wide_t'({1'b0, limits[LAST-1].short_limit}), 1'b1}),
+        .b  ({~quantity_wide, 1'b1}),
+        .sum(short_bound)
+    );
+
     // A report moves the pair by its release and fill, an order by its growth
     always_comb begin
-      quantity_wide = wide_t'({1'b0, cost.dq});
       if (cost.release_valid) begin
         buys_delta  = -release_buys;
         sells_delta = -release_sells;
@@ -487,8 +512,8 @@ module pbr_exposure
       need_pair_q      <= cost.need_pair;
       quantity_any_q   <= cost.dq != '0;
       release_q        <= cost.release_valid;
-      long_bound_q     <= wide_t'({1'b0, limits[LAST-1].long_limit}) - quantity_wide;
-      short_bound_q    <= wide_t'({1'b0, limits[LAST-1].short_limit}) - quantity_wide;
+      long_bound_q     <= long_bound[WIDE_W:1];
+      short_bound_q    <= short_bound[WIDE_W:1];
       delta_position_q <= cost.release_valid ? cost.position_delta : '0;
       delta_buys_q     <= POS_W'(buys_delta);
       delta_sells_q    <= POS_W'(sells_delta);

@@ -24,10 +24,17 @@ export SDC_FILE            = $(SYN_DIR)layout.sdc
 # -----------------------------------------------------------------------------
 export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
-# A 10 um halo on the sides leaves a 20 um channel in front of the 212 pins
-# on the left edge of a register file. With 2 um, two facing macros left a
-# 4 um channel for 424 pins, which the router could not clear.
+# The macro placer keeps the horizontal halo clear in front of the pin edge
+# only, so each register file gets a 10 um channel for its 212 pins. With
+# 2 um, two facing macros left 4 um for 424 pins and thousands of faults.
 export MACRO_PLACE_HALO    = 10 2
+
+# In pbr_audit one pin column kept two faults with a 10 um channel and none
+# with 12 um. On every unit, 12 um left 19 faults in pbr_static_check and a
+# hold miss at BC in pbr_symbol_resolver, so it is given to this unit alone.
+ifeq ($(UNIT),pbr_audit)
+export MACRO_PLACE_HALO    = 12 2
+endif
 
 # Rows stop 6 um short of the pin edges of each macro, to keep cells out of
 # the escape of its 212 pins on M4

@@ -17,8 +17,8 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # by the insertion delay. The virtual latency is source latency, since
 # network latency on a virtual clock is dropped once the tree is built, and
 # clk carries the same value as ideal latency before the tree. The value is
-# the insertion at WC measured on pbr_static_check (345 ps), the largest unit
-# without macros. Smaller units have their tree padded to it.
+# the largest insertion at WC that an ideal port clock gave, 345 ps on
+# pbr_static_check. Smaller trees are padded up to it.
 create_clock -name clk_port -period $clk_period
 set_clock_latency -source $clk_insertion [get_clocks clk_port]
 set_clock_latency         $clk_insertion [get_clocks clk]

@@ -61,6 +61,12 @@ export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
 export PLACE_DENSITY       ?= 0.50
 
+# pbr_verdict passes the op and verdict records through 2,852 ports, which
+# need a longer die edge than its 6,000 cells give at 30% utilization
+ifeq ($(UNIT),pbr_verdict)
+export CORE_UTILIZATION    = 20
+endif
+
 # -----------------------------------------------------------------------------
 # Reset timing
 # -----------------------------------------------------------------------------

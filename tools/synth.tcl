@@ -67,8 +67,9 @@ set units {pbr_ingress pbr_report_ingest pbr_sequencer pbr_symbol_resolver \
     pbr_static_check pbr_commit_group pbr_response pbr_audit pbr_egress pbr_control}
 set keep_ports {}
 
-# Layout units keep the ports of the text, so each unit netlist alone can be
-# proved equal to its own RTL module
+# Layout units keep the ports of their text and nothing crosses their
+# borders, so a routed unit can be proved against the RTL with the other
+# units as black boxes
 if {[info exists ::env(SYNTH_UNITS)] && $::env(SYNTH_UNITS) ne ""} {
   set units $::env(SYNTH_UNITS)
   if {![info exists ::env(SYNTH_UNIT_PORTS)] || $::env(SYNTH_UNIT_PORTS) ne "0"} {

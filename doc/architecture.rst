@@ -539,3 +539,57 @@ The symbol inserter takes commands only after the sweep, and control launches
 no table commit before ``init_done``. A COMMIT written during the sweep
 therefore takes effect after it. The AXI4-Lite port answers from the first
 cycle after reset.
+
+Layout Units
+============
+
+The layout build (``pbr_layout.f``) is placed and routed unit by unit, because
+the whole build is far above the 40,000 cells that one layout run may take.
+Synthesis keeps the border and the ports of each leaf unit, and each unit is
+cut from that one netlist for its own run. ``pbr_top`` and
+``pbr_commit_group`` only instantiate and wire, so every cell belongs to one
+of the units in the table. The two ingress adapters differ in their port
+number and are synthesized and laid out as two variants.
+
+========================= ========================================= ============================
+Unit                      Instance below ``pbr_top``                Register-file macros (layout)
+========================= ========================================= ============================
+``pbr_ingress``           ``g_ingress[*].u_ingress``                0
+``pbr_report_ingest``     ``u_report_ingest``                       0
+``pbr_sequencer``         ``u_sequencer``                           0
+``pbr_symbol_resolver``   ``u_symbol_resolver``                     12
+``pbr_static_check``      ``u_static_check``                        6
+``pbr_order_book``        ``u_commit_group.u_order_book``           88
+``pbr_exposure``          ``u_commit_group.u_exposure``             0
+``pbr_pair_table``        ``u_commit_group.g_pair.u_pair_table``    128
+``pbr_throttle``          ``u_commit_group.g_throttle.u_throttle``  0
+``pbr_verdict``           ``u_commit_group.u_verdict``              0
+``pbr_response``          ``u_response``                            0
+``pbr_audit``             ``g_audit.u_audit``                       8
+``pbr_egress``            ``u_egress``                              0
+``pbr_control``           ``u_control``                             0
+========================= ========================================= ============================
+
+Every unit takes the same flow settings and constraints. A port of a unit
+faces a register of a neighbouring unit on the same clock tree, so ports are
+timed against a virtual clock whose source latency is the clock tree
+insertion of the largest unit without macros (350 ps at WC), and ``clk`` has
+the same ideal latency until its tree is built. Without it, hold repair
+buffered every input path by the whole insertion delay. Each side of a port
+gets a quarter of the period (694 ps) as its maximum delay. The minimum input
+delay is 20 ps, the clock-to-output time of a flop at BC. The minimum output
+delay is 155 ps, because at BC the tree inserts about half of its WC delay
+and the neighbour's clock arrives that much earlier than the virtual clock.
+``kill_in`` is the only false path, and ``rst_n`` is timed like any other
+input from placement on.
+
+The register-file macros carry their 212 signal pins on M4 along one edge.
+Each macro is kept 10 um clear in front of that edge (12 um in ``pbr_audit``)
+and is then moved by at most half a track, so that an M5 track runs on the
+outer edge of its pin column. Where a track fell between the pins and the
+power pins of the macro, the router left shorts against the power pins.
+
+Note that the paths of the commit group that cross unit borders without a
+register (see Commit Group) are timed in each unit against the port budgets
+only. Their whole length is timed by the synthesis of the whole layout build,
+before placement.

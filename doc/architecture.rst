@@ -586,7 +586,9 @@ input from placement on.
 The register-file macros carry their 212 signal pins on M4 along one edge.
 Each macro is kept 10 um clear in front of that edge (12 um in ``pbr_audit``)
 and is then moved by at most half a track, so that an M5 track runs on the
-outer edge of its pin column. Where a track fell between the pins and the
+outer edge of its pin column. The order book and the pair table place their
+macros in columns instead, with every pin edge toward a channel of standard
+cells. Where a track fell between the pins and the
 power pins of the macro, the router left shorts against the power pins.
 
 Note that the paths of the commit group that cross unit borders without a

@@ -6,7 +6,9 @@ gateway chip, checks every order against reference bands, static limits, the
 order book, throttles and per-account and per-pair exposure, makes one risk
 decision per clock, and forwards approved messages unchanged. It is written in
 SystemVerilog for one clock at 360 MHz in the ASAP7 reference flow. This is
-release 1.0 (the VERSION register reads 0x00010000).
+release 1.0 (the VERSION register reads 0x00010000). Its layout sign-off is
+open, because the order book and the pair table do not yet route clean (see
+the known issues).
 
 ## Block diagram
 
@@ -68,27 +70,28 @@ The test command is `make ci`, which CI runs through `.ci/run`. It runs:
 | `make formal` | SymbiYosys proofs at small sizes |
 | `make mutants` | Deliberate one-line faults, each applied to a copy of the RTL and run against its test |
 
-Two targets run outside CI because they take from several minutes to over
-half an hour. `make synth` synthesizes and times the full default build at the
+Two targets run outside CI because they take from several minutes to about
+an hour. `make synth` synthesizes and times the full default build at the
 slow corner, and `SYNTH_OPTIONS="PBR_THROTTLE_EN=0"` (or another option)
-synthesizes it with that option changed. `make pnr` synthesizes the layout
-build, runs the synthesized netlist from an unknown state and through the
-smoke test, places and routes it with the stock OpenROAD flow scripts for
-ASAP7 from `syn/config.mk` and `syn/layout.sdc`, checks the final netlist
-against the RTL and prints the layout figures. `make pnr` fails today at
-detailed route (see the known issues). The whole block is taken
-through layout at reduced sizes, as the layout build, because the default
-build is far past the 40,000 cells that a whole-block run may take. File
-lists for the builds are `rtl/pbr_min.f`, `rtl/pbr_default.f`,
-`rtl/pbr_max.f` and `rtl/pbr_layout.f`, to be read from the repository root.
+synthesizes it with that option changed. `make pnr` takes the layout build
+(2 ports, 2 sessions, smallest tables, widest arithmetic) through layout unit
+by unit, because the whole build (about 323,000 cells) is far past the
+40,000 cells that one layout run may take. One synthesis keeps the border
+and ports of each leaf unit, and the whole synthesized netlist is run from an
+unknown state and through the smoke test. Each unit is then cut from that
+netlist, placed and routed with the stock OpenROAD flow scripts for ASAP7
+from the one `syn/config.mk` and `syn/layout.sdc`, and proved equal to the
+RTL with its routed netlist in place of its synthesized one. `make pnr
+UNIT="name ..."` lays out the named units only and skips the netlist
+simulations. The units and their port timing are described in the
+architecture document (Layout Units). File lists for the builds are
+`rtl/pbr_min.f`, `rtl/pbr_default.f`, `rtl/pbr_max.f` and `rtl/pbr_layout.f`,
+to be read from the repository root.
 
 ## Measured results
 
-The figures below were measured by the make target named with each, on the
-release RTL, except where a row names the RTL before the last RAM wrapper
-change. That change makes the wrapper write whole words unless an instance
-asks for the write mask, which keeps the function and speeds up the proofs.
-Targets are the requirements'.
+The figures below were measured on the release RTL by the make target named
+with each. Targets are the requirements'.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
@@ -96,60 +99,97 @@ Targets are the requirements'.
 | Cycles from the last ingress beat to the first response or session beat, uncontended | at most 10, equal per length | 10 for every new, replace and cancel, approved or rejected, at all three builds | `make test`, tests `latency`, `latency_min`, `latency_max` |
 | Limit write governs orders whose first beat arrives 16 or more cycles after the write response | 16 cycles, no stall | holds at offsets -4 to +25 cycles, boundary matched to the audit record | `make test`, tests `limit_update*` |
 | Longest wait of a report under full order load, transfer to audit record | bounded | 30 cycles | `make test`, test `throughput` |
-| RTL line and branch coverage of the top-level tests, minimum and default builds | 90%, every cover point | 96.5% of lines (631 of 654), 94.6% of branches (793 of 838), 181 of 181 cover-point bins | `make coverage` |
+| RTL line and branch coverage of the top-level tests, minimum and default builds | 90%, every cover point | 96.5% of lines (636 of 659), 94.8% of branches (800 of 844), 181 of 181 cover-point bins | `make coverage` |
 | Deliberate test bugs | 30, at most 2 waived | 28 killed, 2 waived (M17, M18), none surviving | `make mutants` |
 | Formal proofs | | 17 jobs pass: elastic buffer, FIFO, sequencer order, credits and report age bound, response records, egress order, framing and contents (unbounded, 2 ports, 2 sessions, 8-beat buffers), order book free slots and index ways (unbounded), whole order book (22 cycles) and pair table ownership (12 cycles), each with its covers | `make formal` |
-| Worst setup slack of the default build at the ASAP7 slow corner, 360 MHz, before layout | 0 or more | +81 ps, TNS 0 | `make synth` |
-| Layout build (2 ports, 2 sessions, smallest tables, widest arithmetic) through place and route at 360 MHz | every net routed, no router DRC violation | not met. On the release RTL global route ends with congestion (3% of the die over capacity, worst at a macro edge). On the RTL before the last RAM wrapper change (same function, 792 more cells) global route passed and detailed route ended with 22,788 violations and open nets after six passes | `make pnr` |
-| Worst setup slack at WC and hold slack at BC of the layout build after global route, 360 MHz, RTL before the last RAM wrapper change | 0 or more | setup +146.8 ps (TNS 0, 380 MHz), hold +15.6 ps, `rst_n` timed as a data input | `make pnr` |
-| Size of the layout build after global route, RTL before the last RAM wrapper change | | 443,266 standard cells (10,822 of them hold buffers) and 242 register-file macros, core 370,764 um2 at 32.5% utilization | `make pnr` |
+| Worst setup slack of the default build at the ASAP7 slow corner, 360 MHz, before layout | 0 or more | +119 ps, TNS 0 | `make synth` |
+| Layout of the layout build unit by unit at 360 MHz: every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, each routed unit equal to the RTL | every unit | met by 13 of the 15 units (table below), not met by `pbr_order_book` and `pbr_pair_table` (see the known issues) | `make pnr` |
+| Worst setup slack of the layout build at the slow corner before placement, units kept with their ports, 360 MHz | 0 or more | +130 ps, TNS 0 | `make pnr` |
 | Synthesized layout netlist from an unknown state, and the smoke test on it | every control output known after reset, test passes | both pass | `make pnr` |
-| Synthesized layout netlist against the RTL | equivalent | equivalent (the routed netlist was not checked, because the route does not finish) | `make pnr` |
+
+The layout figures of each unit, as printed by `make pnr`, are given below.
+Cells are the standard cells of the routed unit, hold buffers included and
+tap and filler cells left out.
+WNS and TNS are the setup figures at WC, and hold is the worst hold slack at
+BC, in picoseconds. The order book and the pair table stop in detailed route,
+so their rows give the best of two attempts each (see the known issues).
+
+| Unit | Cells | Macros | Core (um2) | Utilization | WNS WC | TNS WC | Hold BC | DRC violations | Every net routed | Equal to RTL |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `pbr_ingress__3c9ca167` | 3,562 | 0 | 1,558 | 32.6% | +1245.0 | 0.0 | +31.1 | 0 | yes | pass |
+| `pbr_ingress__65843cf8` | 3,567 | 0 | 1,560 | 32.6% | +1248.3 | 0.0 | +32.7 | 0 | yes | pass |
+| `pbr_report_ingest` | 942 | 0 | 359 | 34.8% | +1303.5 | 0.0 | +32.7 | 0 | yes | pass |
+| `pbr_sequencer` | 11,328 | 0 | 4,578 | 33.6% | +836.4 | 0.0 | +20.5 | 0 | yes | pass |
+| `pbr_symbol_resolver` | 31,806 | 12 | 24,820 | 31.1% | +1259.8 | 0.0 | +10.4 | 0 | yes | pass |
+| `pbr_static_check` | 73,151 | 6 | 38,700 | 31.3% | +810.1 | 0.0 | +16.8 | 0 | yes | pass |
+| `pbr_response` | 6,665 | 0 | 2,983 | 31.8% | +1278.7 | 0.0 | +33.3 | 0 | yes | pass |
+| `pbr_audit` | 10,928 | 8 | 11,409 | 32.0% | +1298.7 | 0.0 | +15.7 | 0 | yes | pass |
+| `pbr_egress` | 39,447 | 0 | 17,740 | 31.8% | +1233.1 | 0.0 | +31.8 | 0 | yes | pass |
+| `pbr_control` | 19,571 | 0 | 7,676 | 33.0% | +1269.7 | 0.0 | +23.2 | 0 | yes | pass |
+| `pbr_exposure` | 32,358 | 0 | 13,814 | 32.0% | +626.2 | 0.0 | +17.9 | 0 | yes | pass |
+| `pbr_throttle` | 35,916 | 0 | 15,865 | 31.5% | +745.6 | 0.0 | +20.1 | 0 | yes | pass |
+| `pbr_verdict` | 8,430 | 0 | 5,027 | 23.7% | +937.2 | 0.0 | +9.0 | 0 | yes | pass |
+| `pbr_order_book` | 91,568 after global route, with tap cells | 82 | 117,654 | 25% (set) | +618.1 after global route | 0.0 | +50.0 after global route | 110 | yes | not run |
+| `pbr_pair_table` | 75,259 after global route, with tap cells | 128 | 151,060 | 25% (set) | +447.2 after global route | 0.0 | +50.0 after global route | 7,182 | no | not run |
 
 The size of the default build and of the default build with each option left
-out, all synthesized by `make synth` at the slow corner, is given below. The
-builds with an option left out were synthesized before the slot owners and the
-free slot ring were packed four entries to a macro word, which took 288 macros
-off the default build.
+out, all synthesized by `make synth` at the slow corner, is given below.
 
 | Build | Cells | Registers | Register-file macros (128 by 64) | Worst slack | Command |
 |---|---|---|---|---|---|
-| default | 565,392 | 89,014 | 4,680 | +81 ps | `make synth` |
-| default, throttles left out | 534,326 | 85,009 | 4,936 | +107 ps | `make synth SYNTH_OPTIONS="PBR_THROTTLE_EN=0"` |
-| default, pair limits left out | 483,396 | 85,249 | 2,912 | +153 ps | `make synth SYNTH_OPTIONS="PBR_PAIR_LIMIT_EN=0"` |
-| default, audit left out | 549,125 | 84,523 | 4,960 | +6 ps | `make synth SYNTH_OPTIONS="PBR_AUDIT_EN=0"` |
+| default | 572,790 | 89,058 | 4,680 | +119 ps | `make synth` |
+| default, throttles left out | 540,444 | 85,053 | 4,648 | +122 ps | `make synth SYNTH_OPTIONS="PBR_THROTTLE_EN=0"` |
+| default, pair limits left out | 489,988 | 85,261 | 2,624 | +129 ps | `make synth SYNTH_OPTIONS="PBR_PAIR_LIMIT_EN=0"` |
+| default, audit left out | 559,635 | 84,567 | 4,672 | +79 ps | `make synth SYNTH_OPTIONS="PBR_AUDIT_EN=0"` |
 
 ## Known issues
 
 Each line is a known issue with its reason. None of them fails CI.
 
-- Place and route of the layout build (`make pnr`) does not close. On the
-  release RTL global route ends with congestion, worst beside a macro edge.
-  On the RTL before the last RAM wrapper change, whose synthesized netlist
-  differs by 792 cells, detailed route ended after its six passes with 22,788
-  violations and open nets, nearly all on M4 at the pin edges of the 242
-  register-file macros, where the pins sit next to the macros' own supply
-  rails. Two floorplans were tried, at 40%
-  core utilization with 2 um rows halos and at 30% with 6 um, and both level
-  off near 20,000 violations. A single macro with the same settings routes
-  clean. A larger macro halo or a placement that leaves a channel at each pin
-  edge is the next step. Only 2 ports and 2 sessions were tried, because one
-  run takes over half an hour. With no routed netlist, the equivalence check
-  runs on the synthesized netlist only, and the timing figures come from
-  global route.
-- The ports' minimum input and output delay of 20 ps is set against the ideal
-  clock, while the clock tree inserts about 600 ps, so hold repair after
-  clock-tree synthesis adds tens of thousands of buffers on port paths. Timing
-  the ports against a virtual clock whose latency equals the insertion delay
-  would model the neighbouring logic better. The constraint is unchanged.
-- The per-order notional compare of the static checks is built by synthesis
-  as a ripple chain from the multiplier's product register. It is the worst
-  path of the layout build before placement, with +0.1 ps of slack (`make
-  pnr`), and a run on the RTL before the last RAM wrapper change, which left
-  its function the same, put it at -58.7 ps. It should be formed on a prefix
-  adder like the exposure bounds. Small RTL changes have moved synthesis
-  slack by tens to hundreds of picoseconds through such ripple-built compares
-  and unbuffered macro address nets.
+- Layout sign-off of release 1.0 is open, and `make pnr` fails, because two
+  units still miss after two attempts each. The order book (82 register files)
+  ended detailed route with 3,543 violations and unrouted nets with the macro
+  placer and a 10 um pin channel, as the other units are placed. With its
+  macros in columns with 22.8 um channels, the committed setting, every net
+  was routed but 110 violations were left after ten rounds, and the final
+  report stopped at extraction on 25 shorts, so it has no routed timing. The
+  pair table (128 register files) had 15,754 violations when its first
+  attempt, with the macro placer, was stopped at the third iteration, and
+  ended with 7,182 violations and unrouted nets in columns. Setup and hold
+  were met after global route in every attempt, and the equivalence check of
+  these two units was not run. In the first attempt of the order book the
+  violations stood at the register-file pin edges on M4, and in columns most
+  of them are on M5 and the vias from M4. The platform's abstract of
+  `fakeregfile_128x64` starts its M4 supply rails 24 nm from the signal pins,
+  where a wide M4 shape needs 72 nm, while the platform's other register files
+  keep them 96 nm in. Trial runs on an earlier netlist of the same units, with
+  a copy of the abstract whose rails start 100 nm in, routed both units with
+  no violation. The project keeps the platform's abstract unchanged. The units
+  with up to 12 register files route clean because each pin column is shifted
+  so that an M5 track runs along its outer edge. Wider channels in front of
+  the pin columns, or a register file whose abstract keeps its rails clear of
+  the pins, are the next steps.
+- Unit ports are timed as if every neighbour were a register, with a quarter
+  period on each side. In the commit group two paths cross unit borders
+  without a register (the commit, and the c4 key that addresses the exposure,
+  pair and throttle RAMs). In layout each unit times its own part against
+  those budgets, and the whole path is timed only by the synthesis of the
+  whole layout build before placement (+130 ps worst slack, `make pnr`).
+- The virtual port clock has one latency, the WC insertion of 350 ps, at both
+  corners. At BC the tree inserts about half of that, so input hold at BC is
+  checked about 175 ps optimistic. Output hold takes the BC tree into account
+  through its minimum delay, which leaves output hold at WC as loose.
+- Each routed unit is proved equal to the RTL inside the whole design, with
+  its routed netlist in place of its synthesized one and the other units as
+  black boxes on both sides, because the reference cannot take a module with
+  interface ports as its top. A difference at a unit port that the wiring
+  above it hides would pass.
+- The two ingress adapters are laid out as two variants whose names carry a
+  hash of their parameters (`pbr_ingress__3c9ca167`, `pbr_ingress__65843cf8`),
+  so the names given to `make pnr UNIT=...` change when their RTL changes.
+- The test `symbol_reuse` runs at the minimum and layout builds only, and
+  `book_wrap` is not run at the maximum build, because reusing every symbol
+  index or order slot of the larger tables takes too long for `make test`.
 - The egress proofs cover order, loss, framing and beat contents. The bound on
   how long an approved message waits with every session ready (44 cycles at the
   proof's size) is checked in simulation only, because neither k-induction

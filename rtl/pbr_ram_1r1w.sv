@@ -7,6 +7,7 @@ module pbr_ram_1r1w #(
     parameter int unsigned WIDTH  = 32,
     parameter int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     parameter bit          MASKED = 1'b0,
+    parameter int unsigned MACRO_DEPTH = 64,
 `ifdef PBR_RAM_MACROS
     parameter bit          MACROS = 1'b1
 `else
@@ -55,10 +56,15 @@ module pbr_ram_1r1w #(
 
   end else begin : g_macros
 
-    // Register-file macros of 128 words by 64 bits, tiled in depth and width
-    localparam int unsigned TILE_DEPTH = 128;
+    // Register-file macros of MACRO_DEPTH words by 64 bits, tiled in depth
+    // and width
+    if (MACRO_DEPTH != 64 && MACRO_DEPTH != 128) begin : g_bad_macro
+      $error("pbr_ram_1r1w: MACRO_DEPTH must be 64 or 128");
+    end
+
+    localparam int unsigned TILE_DEPTH = MACRO_DEPTH;
     localparam int unsigned TILE_WIDTH = 64;
-    localparam int unsigned TILE_ADDR_W = 7;
+    localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
     localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
     localparam int unsigned COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
@@ -87,13 +93,13 @@ module pbr_ram_1r1w #(
       if (re) read_row_q <= read_row;
     end
 
-    // In tables of up to GATED_ROWS rows, each row takes its addresses
+    // In tables of up to GATED_WORDS words, each row takes its addresses
     // through its own enable gate, so no address net drives more than one
     // row of macros. Synthesis left single gates driving the address pins of
     // every macro of the account tables without buffers, which missed the
     // clock by up to 660 ps. Larger tables skip the gates, which would cost
     // about 20,000 cells over the design.
-    localparam int unsigned GATED_ROWS = 16;
+    localparam int unsigned GATED_WORDS = 2048;
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       logic                   row_re;
@@ -104,7 +110,7 @@ module pbr_ram_1r1w #(
       assign row_re = re && read_row == ROW_W'(row);
       assign row_we = we && write_row == ROW_W'(row);
 
-      if (ROWS <= GATED_ROWS) begin : g_gated
+      if (ROWS * TILE_DEPTH <= GATED_WORDS) begin : g_gated
         assign row_raddr = TILE_ADDR_W'(raddr) & {TILE_ADDR_W{row_re}};
         assign row_waddr = TILE_ADDR_W'(waddr) & {TILE_ADDR_W{row_we}};
       end else begin : g_shared
@@ -113,17 +119,31 @@ module pbr_ram_1r1w #(
       end
 
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
-        fakeregfile_128x64 u_macro (
-            .rclk     (clk),
-            .wclk     (clk),
-            .ren_in   (row_re),
-            .raddr_in (row_raddr),
-            .rdata_out(row_rdata[row][column*TILE_WIDTH+:TILE_WIDTH]),
-            .wen_in   (row_we),
-            .waddr_in (row_waddr),
-            .wdata_in (wdata_pad[column*TILE_WIDTH+:TILE_WIDTH]),
-            .wmask_in (wmask_pad[column*TILE_WIDTH+:TILE_WIDTH])
-        );
+        if (TILE_DEPTH == 64) begin : g_64
+          fakeregfile_64x64 u_macro (
+              .rclk     (clk),
+              .wclk     (clk),
+              .ren_in   (row_re),
+              .raddr_in (row_raddr),
+              .rdata_out(row_rdata[row][column*TILE_WIDTH+:TILE_WIDTH]),
+              .wen_in   (row_we),
+              .waddr_in (row_waddr),
+              .wdata_in (wdata_pad[column*TILE_WIDTH+:TILE_WIDTH]),
+              .wmask_in (wmask_pad[column*TILE_WIDTH+:TILE_WIDTH])
+          );
+        end else begin : g_128
+          fakeregfile_128x64 u_macro (
+              .rclk     (clk),
+              .wclk     (clk),
+              .ren_in   (row_re),
+              .raddr_in (row_raddr),
+              .rdata_out(row_rdata[row][column*TILE_WIDTH+:TILE_WIDTH]),
+              .wen_in   (row_we),
+              .waddr_in (row_waddr),
+              .wdata_in (wdata_pad[column*TILE_WIDTH+:TILE_WIDTH]),
+              .wmask_in (wmask_pad[column*TILE_WIDTH+:TILE_WIDTH])
+          );
+        end
       end
     end
 

@@ -22,8 +22,10 @@ export SDC_FILE            = $(SYN_DIR)layout.sdc
 # -----------------------------------------------------------------------------
 # Macros
 # -----------------------------------------------------------------------------
-export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
-export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
+                             $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
+                             $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 # The macro placer keeps the horizontal halo clear in front of the pin edge
 # only, so each register file gets a 10 um channel for its 212 pins. With
 # 2 um, two facing macros left 4 um for 424 pins and thousands of faults.

@@ -4,6 +4,9 @@
 
 module tb_ram;
 
+`ifndef TB_RAM_MACRO_DEPTH
+  `define TB_RAM_MACRO_DEPTH 64
+`endif
 `ifdef TB_RAM_TILED
   localparam int unsigned DEPTH = 300;
   localparam int unsigned WIDTH = 100;
@@ -13,6 +16,7 @@ module tb_ram;
   localparam int unsigned WIDTH = 24;
   localparam bit MACROS = 1'b0;
 `endif
+  localparam int unsigned MACRO_DEPTH = `TB_RAM_MACRO_DEPTH;
   localparam int unsigned ADDR_W = $clog2(DEPTH);
   localparam int unsigned OPS = 20000;
 
@@ -26,10 +30,11 @@ module tb_ram;
   logic [ WIDTH-1:0] rdata;
 
   pbr_ram_1r1w #(
-      .DEPTH (DEPTH),
-      .WIDTH (WIDTH),
-      .MASKED(1'b1),
-      .MACROS(MACROS)
+      .DEPTH      (DEPTH),
+      .WIDTH      (WIDTH),
+      .MASKED     (1'b1),
+      .MACRO_DEPTH(MACRO_DEPTH),
+      .MACROS     (MACROS)
   ) dut (
       .clk  (clk),
       .we   (we),

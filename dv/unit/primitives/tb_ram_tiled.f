@@ -1,3 +1,3 @@
 +define+TB_RAM_TILED
-syn/fakeregfile_128x64.sv
+syn/fakeregfile_64x64.sv
 dv/unit/primitives/tb_ram.sv

@@ -33,11 +33,16 @@ for group in AO INVBUF OA SIMPLE; do
   libs+=("in/${group}.lib")
 done
 cp "$libdir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib" "$work/in/SEQ.lib"
-cp "$libdir/fakeregfile_128x64.lib" "$work/in/fakeregfile_128x64.lib"
-libs+=(in/SEQ.lib in/fakeregfile_128x64.lib)
+libs+=(in/SEQ.lib)
+macro_libs=()
+for macro in fakeregfile_64x64 fakeregfile_128x64; do
+  cp "$libdir/$macro.lib" "$work/in/$macro.lib"
+  libs+=("in/$macro.lib")
+  macro_libs+=(--lib "$work/in/$macro.lib")
+done
 
 # Reference from the RTL, with the RAM wrapper on the macros as in synthesis
-gatesyn ref --top pbr_top --lib "$work/in/fakeregfile_128x64.lib" "${boxes[@]}" \
+gatesyn ref --top pbr_top "${macro_libs[@]}" "${boxes[@]}" \
   -o "$work/in/ref.v" --findings "$work/in/findings.txt" \
   +define+PBR_RAM_MACROS -f "rtl/pbr_$build.f" >"$work/ref.log" 2>&1 ||
   { echo "FAIL: reference not written, see $work/ref.log"; exit 1; }

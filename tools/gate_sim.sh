@@ -14,11 +14,12 @@ command -v poppy >/dev/null || { echo "FAIL: poppy not found" | tee "$log"; exit
 [ -f "$netlist" ] || { echo "FAIL: no netlist $netlist" | tee "$log"; exit 2; }
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 
-# Build defines, the packages, the netlist and the macro model
+# Build defines, the packages, the netlist and the macro models
 files="$work/netlist.f"
 grep '^+define+' "rtl/pbr_$build.f" >"$files"
 grep '_pkg\.sv$' rtl/pbr_files.f >>"$files"
 echo "$netlist" >>"$files"
+echo syn/fakeregfile_64x64.sv >>"$files"
 echo syn/fakeregfile_128x64.sv >>"$files"
 for model in "$cells"/asap7sc7p5t_*_RVT_*.v; do
   echo "-v $model" >>"$files"

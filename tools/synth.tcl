@@ -21,6 +21,7 @@ foreach group {AO INVBUF OA SIMPLE} {
   read_liberty [glob $libdir/asap7sc7p5t_${group}_RVT_SS_nldm_2*.lib.gz]
 }
 read_liberty $libdir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+read_liberty $libdir/fakeregfile_64x64.lib
 read_liberty $libdir/fakeregfile_128x64.lib
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 

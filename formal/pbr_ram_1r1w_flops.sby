@@ -1,0 +1,19 @@
+# RAM wrapper of 150 words by 100 bits with a write mask, in flops.
+# Unbounded: k-induction of length 3.
+
+[options]
+mode prove
+depth 3
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DFORMAL -DPBR_RAM_PROOF_DEPTH=150 -DPBR_RAM_PROOF_WIDTH=100 -DPBR_RAM_PROOF_MASKED=1 -DPBR_RAM_PROOF_MACROS=0 fakeregfile_64x64.sv fakeregfile_128x64.sv pbr_ram_1r1w.sv pbr_ram_1r1w_formal.sv --top pbr_ram_1r1w_formal
+prep -top pbr_ram_1r1w_formal
+
+[files]
+../syn/fakeregfile_64x64.sv
+../syn/fakeregfile_128x64.sv
+../rtl/pbr_ram_1r1w.sv
+pbr_ram_1r1w_formal.sv

@@ -148,7 +148,8 @@ test``, which fails on any failure not named in the known-failures list.
 Builds are minimum (min), default and maximum (max) as in the interface
 specification, and the layout build (2 ports, 2 sessions, every option,
 64-bit price, 32-bit quantity, the smallest tables), whose tests are in
-``dv/lists/layout.list``.
+``dv/lists/layout.list``. Every list runs the RAM wrapper in flops, except
+``dv/lists/macros.list``.
 
 Top-Level Tests
 ---------------
@@ -312,6 +313,31 @@ name with its builds and what it covers.
        attributes and classes that are not inherited, orders on deleted keys
        and a resting order replaced and cancelled after its key was deleted.
 
+Macro-Mapped Tests
+------------------
+
+These tests run the top-level testbench with ``PBR_RAM_MACROS`` defined and
+the simulation models of both register files, so every table above 4,096 bits
+is tiled onto macros as in synthesis. The file list ``dv/tb/top_macros.f``
+adds the define and the models to ``dv/tb/top.f``. No instance sets a macro
+depth, so both builds map their tables onto 64-word macros. The table lists
+each registered name of ``dv/lists/macros.list``.
+
+.. list-table:: Macro-mapped tests (dv/lists/macros.list)
+   :header-rows: 1
+   :widths: 24 14 62
+
+   * - Registered names
+     - Builds
+     - Covers
+   * - smoke_macros, smoke_layout_macros
+     - default, layout
+     - The smoke test above with the tables on macros.
+   * - random_macros, random_layout_macros
+     - default, layout
+     - The random tests above (random and random_layout, with the same seeds
+       and options) with the tables on macros.
+
 Unit Tests
 ----------
 
@@ -329,10 +355,15 @@ of its unit. The table lists each registered name.
      - default, min
      - Elastic buffer under random backpressure, data held while valid, one
        beat per cycle at full rate.
-   * - ram_rdw, ram_tiled
+   * - ram_rdw, ram_tiled, ram_tiled_128
      - default
      - RAM wrapper fill, random access and read-during-write returning the
-       old word, in flops and tiled onto macros.
+       old word, in flops and tiled onto 64-word and 128-word macros.
+   * - ram_contract_flops, ram_contract_tiled, ram_contract_tiled_128
+     - default
+     - The RAM wrapper proof harness under random traffic, a third of it on
+       the watched word, with its concurrent assertion and covers, in flops
+       and on 64-word and 128-word macros at 150 words by 100 bits.
    * - ingress_framing, ingress_framing_min, ingress_framing_max
      - default, min, max
      - Strategy port adapter framing, field bits and hashes against a model,
@@ -516,6 +547,69 @@ The progress bound (44 cycles at the proof's sizes) is checked in simulation
 only. A k-induction needs a length past the bound, and neither that nor abc
 pdr closed within the time allowed for a job, so a lost message is excluded
 by ``a_track_held`` but a stalled one is not excluded by any proof.
+
+RAM Wrapper Proof
+=================
+
+The RAM wrapper (``pbr_ram_1r1w``) is proved against its contract in the
+architecture (Memories) in flops and tiled onto both register files, with the
+macro simulation models in ``syn`` as plain modules. The harness
+(``formal/pbr_ram_1r1w_formal.sv``) drives both ports freely with addresses
+below DEPTH, and watches one word at an address chosen freely and held
+constant. A shadow of that word follows every write, through the mask where
+MASKED is set and whole otherwise. The mask input is left free on unmasked
+instances too, and must be ignored there. Contents are not reset, so a bit is
+compared only once it has been written. A read of the watched word must
+return, one cycle later, the shadow as it stood before the write of its own
+cycle.
+
+The table lists the jobs. Each size has a partial last row of macros and a
+partial last column.
+
+.. list-table:: RAM wrapper proof jobs
+   :header-rows: 1
+   :widths: 32 20 14 34
+
+   * - Job
+     - Words x bits
+     - Macro depth
+     - Mapping
+   * - pbr_ram_1r1w_tiled
+     - 150 x 100, masked
+     - 64
+     - 3 rows x 2 columns, each row with its own address gates
+   * - pbr_ram_1r1w_tiled_128
+     - 150 x 100, masked
+     - 128
+     - 2 rows x 2 columns, each row with its own address gates
+   * - pbr_ram_1r1w_tiled_unmasked
+     - 150 x 100
+     - 64
+     - 3 rows x 2 columns
+   * - pbr_ram_1r1w_shared
+     - 2,100 x 70, masked
+     - 64
+     - 33 rows x 2 columns with shared address nets
+   * - pbr_ram_1r1w_shared_128
+     - 2,100 x 70, masked
+     - 128
+     - 17 rows x 2 columns with shared address nets
+   * - pbr_ram_1r1w_flops, pbr_ram_1r1w_flops_unmasked
+     - 150 x 100
+     - none
+     - Flops, masked and unmasked
+
+Every job is a k-induction of length 3, so the proof is unbounded. The
+strengthening invariant ``h_stored`` states that the stored copy of the
+watched word equals the shadow in its written bits. It names the macro
+memories by their paths in the wrapper and places the word by the tiling of
+the architecture (one row of macros per macro depth of words, one column per
+64 bits), so it is compiled for the proof only. The property ``a_read_data`` is also
+written as a concurrent assertion, which the ram_contract unit tests check in
+simulation. The jobs ``pbr_ram_1r1w_tiled_cover``,
+``pbr_ram_1r1w_tiled_128_cover`` and ``pbr_ram_1r1w_flops_cover`` show the
+last word read back with every bit written (``c_read_back``) and a read in the
+cycle of a write that changes the word (``c_old_word``).
 
 Corner Cases
 ============

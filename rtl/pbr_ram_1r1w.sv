@@ -3,15 +3,15 @@
 // =============================================================================
 
 module pbr_ram_1r1w #(
-    parameter int unsigned DEPTH  = 64,
-    parameter int unsigned WIDTH  = 32,
-    parameter int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-    parameter bit          MASKED = 1'b0,
+    parameter int unsigned DEPTH       = 64,
+    parameter int unsigned WIDTH       = 32,
+    parameter int unsigned ADDR_W      = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    parameter bit          MASKED      = 1'b0,
     parameter int unsigned MACRO_DEPTH = 64,
 `ifdef PBR_RAM_MACROS
-    parameter bit          MACROS = 1'b1
+    parameter bit          MACROS      = 1'b1
 `else
-    parameter bit          MACROS = 1'b0
+    parameter bit          MACROS      = 1'b0
 `endif
 ) (
     input logic clk,
@@ -74,7 +74,6 @@ module pbr_ram_1r1w #(
     logic [PAD_WIDTH-1:0]                wmask_pad;
     logic [     ROWS-1:0][PAD_WIDTH-1:0] row_rdata;
     logic [    ROW_W-1:0]                read_row;
-    logic [    ROW_W-1:0]                read_row_q;
     logic [    ROW_W-1:0]                write_row;
     logic [PAD_WIDTH-1:0]                rdata_pad;
 
@@ -89,17 +88,14 @@ module pbr_ram_1r1w #(
       assign write_row = '0;
     end
 
-    always_ff @(posedge clk) begin
-      if (re) read_row_q <= read_row;
-    end
-
     // In tables of up to GATED_WORDS words, each row takes its addresses
     // through its own enable gate, so no address net drives more than one
-    // row of macros. Synthesis left single gates driving the address pins of
-    // every macro of the account tables without buffers, which missed the
-    // clock by up to 660 ps. Larger tables skip the gates, which would cost
-    // about 20,000 cells over the design.
-    localparam int unsigned GATED_WORDS = 2048;
+    // row of macros. Synthesis leaves a gate that drives a few dozen macro
+    // address pins without buffers. That missed the clock by up to 660 ps on
+    // the account tables, and by 244 ps on the slot owners on 64-word macros.
+    // Larger tables skip the gates, which would cost about 40,000 cells over
+    // the design.
+    localparam int unsigned GATED_WORDS = 4096;
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       logic                   row_re;
@@ -147,8 +143,42 @@ module pbr_ram_1r1w #(
       end
     end
 
+    // The read row is registered as two one-hot halves, so each row's select
+    // is one AND gate behind the registers. With a binary row number its
+    // decoder came ahead of the read-data multiplexer, and the pair ways
+    // missed the clock on 128 rows of 64-word macros.
     if (ROWS > 1) begin : g_row_select
-      assign rdata_pad = row_rdata[read_row_q];
+      localparam int unsigned LOW_W = ROW_W - ROW_W / 2;
+      localparam int unsigned LOW_ROWS = 1 << LOW_W;
+      localparam int unsigned HIGH_ROWS = 1 << (ROW_W / 2);
+
+      logic [HIGH_ROWS-1:0] read_high;
+      logic [ LOW_ROWS-1:0] read_low;
+      logic [HIGH_ROWS-1:0] read_high_q;
+      logic [ LOW_ROWS-1:0] read_low_q;
+      logic [     ROWS-1:0] row_hit;
+
+      assign read_high = HIGH_ROWS'(1) << (read_row >> LOW_W);
+      assign read_low  = LOW_ROWS'(1) << read_row[LOW_W-1:0];
+
+      always_ff @(posedge clk) begin
+        if (re) begin
+          read_high_q <= read_high;
+          read_low_q  <= read_low;
+        end
+      end
+
+      for (genvar row = 0; row < ROWS; row++) begin : g_hit
+        assign row_hit[row] = read_high_q[row/LOW_ROWS] & read_low_q[row%LOW_ROWS];
+      end
+
+      always_comb begin
+        rdata_pad = '0;
+        for (int row = 0; row < ROWS; row++) begin
+          rdata_pad |= row_rdata[row] & {PAD_WIDTH{row_hit[row]}};
+        end
+      end
+
     end else begin : g_single_row
       assign rdata_pad = row_rdata[0];
     end

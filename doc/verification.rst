@@ -587,13 +587,13 @@ partial last column.
      - 64
      - 3 rows x 2 columns
    * - pbr_ram_1r1w_shared
-     - 2,100 x 70, masked
+     - 4,100 x 70, masked
      - 64
-     - 33 rows x 2 columns with shared address nets
+     - 65 rows x 2 columns with shared address nets
    * - pbr_ram_1r1w_shared_128
-     - 2,100 x 70, masked
+     - 4,100 x 70, masked
      - 128
-     - 17 rows x 2 columns with shared address nets
+     - 33 rows x 2 columns with shared address nets
    * - pbr_ram_1r1w_flops, pbr_ram_1r1w_flops_unmasked
      - 150 x 100
      - none

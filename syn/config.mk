@@ -69,16 +69,24 @@ ifeq ($(UNIT),pbr_verdict)
 export CORE_UTILIZATION    = 20
 endif
 
-# The order book and the pair table have 88 and 128 register files. The macro
-# placer scattered them with mixed orientations and left pin edges facing
-# the backs of other macros, so these two units place them in columns with
-# every pin edge toward a cell channel. Detailed route took about 20 ps of
-# output hold after repair here, which the hold margin covers.
-ifneq ($(filter pbr_order_book pbr_pair_table,$(UNIT)),)
+# The order book has 88 register files. The macro placer scattered them with
+# mixed orientations and left pin edges facing the backs of other macros, so
+# they are placed in columns with every pin edge toward a cell channel.
+# Detailed route took about 20 ps of output hold after repair here, which the
+# hold margin covers.
+ifeq ($(UNIT),pbr_order_book)
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)macro_columns.tcl
 export MACRO_PLACE_HALO    = 6 2
 export MACRO_ROWS_HALO_X   = 2
 export CORE_UTILIZATION    = 25
+export HOLD_SLACK_MARGIN   = 50
+endif
+
+# The pair table has 256 register files and takes the macro placer like the
+# other units. Hold is repaired to a 50 ps margin because the routed unit
+# kept 8 ps less hold slack than repair left (50.0 ps after repair, 41.6 ps
+# at BC when routed).
+ifeq ($(UNIT),pbr_pair_table)
 export HOLD_SLACK_MARGIN   = 50
 endif
 

@@ -31,13 +31,6 @@ export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
 # 2 um, two facing macros left 4 um for 424 pins and thousands of faults.
 export MACRO_PLACE_HALO    = 10 2
 
-# In pbr_audit one pin column kept two faults with a 10 um channel and none
-# with 12 um. On every unit, 12 um left 19 faults in pbr_static_check and a
-# hold miss at BC in pbr_symbol_resolver, so it is given to this unit alone.
-ifeq ($(UNIT),pbr_audit)
-export MACRO_PLACE_HALO    = 12 2
-endif
-
 # Rows stop 6 um short of the pin edges of each macro, to keep cells out of
 # the escape of its 212 pins on M4
 export MACRO_ROWS_HALO_X   = 6

@@ -46,7 +46,6 @@ package pbr_book_pkg;
   // current one, so that a report picks its release without a compare of
   // two products.
   typedef struct packed {
-    order_key_t            key;
     logic [SESSION_W-1:0]  session;
     logic [ACCOUNT_W-1:0]  account;
     logic [KEY_W-1:0]      sym_key;

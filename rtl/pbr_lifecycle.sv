@@ -576,19 +576,17 @@ module pbr_lifecycle
           cost6.cost = cost_total6[NOTIONAL_W-1:0];
           cost6.dq   = POS_W'(stage6_op.qty);
         end
-        insert6         = stage6_good && !live6;
-        write6          = insert6;
-        entry6          = '0;
-        entry6.key.port = stage6_op.port;
-        entry6.key.coid = stage6_op.coid;
-        entry6.session  = stage6_op.session;
-        entry6.account  = stage6_op.account;
-        entry6.sym_key  = stage6_op.sym_key;
-        entry6.side     = stage6_op.side;
-        entry6.pair0    = stage6_op.hash.pair0;
-        entry6.pair1    = stage6_op.hash.pair1;
-        entry6.price    = PRICE_W'(stage6_op.price);
-        entry6.open     = stage6_op.qty;
+        insert6        = stage6_good && !live6;
+        write6         = insert6;
+        entry6         = '0;
+        entry6.session = stage6_op.session;
+        entry6.account = stage6_op.account;
+        entry6.sym_key = stage6_op.sym_key;
+        entry6.side    = stage6_op.side;
+        entry6.pair0   = stage6_op.hash.pair0;
+        entry6.pair1   = stage6_op.hash.pair1;
+        entry6.price   = PRICE_W'(stage6_op.price);
+        entry6.open    = stage6_op.qty;
       end
 
       // Replace: cost on the growth over the current version

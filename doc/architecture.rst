@@ -446,7 +446,7 @@ Account order limits        ``u_static_check.u_order_limits``                   
 Symbol attributes           ``u_static_check.u_attributes``                                      1,024  48    49,152    8
 Reference                   ``u_static_check.u_reference.u_table``                               16,384 192   3,145,728 384
 Book index ways (8)         ``u_commit_group.u_order_book.g_bank[b].g_way[w].u_way``             8,192  50    409,600   8 x 64
-Order array                 ``u_commit_group.u_order_book.u_orders``                             16,384 398   6,520,832 896
+Order array                 ``u_commit_group.u_order_book.u_orders``                             16,384 363   5,947,392 896
 Free slot ring              ``u_commit_group.u_order_book.u_free_list.u_ring``                   4,096  56    229,376   32
 Account risk limits         ``u_commit_group.u_exposure.u_limits``                               1,024  192   196,608   24
 Reserved notional           ``u_commit_group.u_exposure.u_reserved``                             1,024  96    98,304    16
@@ -459,8 +459,7 @@ Audit records               ``g_audit.u_audit.u_record_ram``                    
 Bits are given per instance. The tiling rule gives 4,808 macros. A synthesis
 run of ``make synth`` at the default build placed 4,680 register-file macros,
 because it mapped the order array onto six columns (768 macros) instead of
-seven. The order key at the top of the entry is written but not read back, and
-synthesis removes those bits. The pair ways are the largest group.
+seven. The pair ways are the largest group.
 
 The egress port buffers need two combinational read ports, which the
 register-file macros do not have, so they use ``pbr_ram_flops``. This wrapper

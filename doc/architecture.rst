@@ -417,49 +417,51 @@ Each table below is a ``pbr_ram_1r1w``, with one read and one write port, a
 registered read and old data on a read of the word being written. Contents are
 not reset. The wrapper keeps arrays of 4,096 bits or fewer in flops. When
 ``PBR_RAM_MACROS`` is defined, as synthesis does, larger arrays are tiled onto
-128-word by 64-bit register-file macros (``fakeregfile_128x64``), one row of
-macros per 128 words and one column per 64 bits. In tables of up to 16 rows,
-each row takes its read and write addresses through its own enable gate, so no
-address net drives more than one row of macros. Without the define the wrapper
-is a flop array, which is the simulation model. A write changes only the bits
-set in the optional ``wmask`` input, which is all ones where an instance
-leaves it out. The symbol attributes keep sixteen 3-bit entries in each 48-bit
-word and write one entry through the mask, because lookups use the read port
-every cycle. The slot owners and the free slot ring are packed the same way,
-four entries to a word, or two where a slot owner is wider than 16 bits (above
-32,768 symbols). A read returns the whole word, and the entry is selected
-after the read register. A read of one entry in the cycle in which another
-entry of its word is written therefore returns that entry's current value.
-The sweep writes one entry a cycle, as for an unpacked table. The two slot
-owner tables share one write address, which each takes through its own enable
-gate to keep the address nets of the two tables apart. The table lists the
-wrapper tables at the default build, each of which is above 4,096 bits and
-maps to macros.
+register-file macros, one row of macros per MACRO_DEPTH words and one column
+per 64 bits. MACRO_DEPTH is a parameter of each instance, 64
+(``fakeregfile_64x64``, the default) or 128 (``fakeregfile_128x64``). Every
+table of the shipped builds takes 64. In tables of up to 4,096 words, each row
+takes its read and write addresses through its own enable gate, so no address
+net drives more than one row of macros. The read row is registered as two
+one-hot halves, so the row of the read data is selected without a decoder after
+the register. Without the define the wrapper is a flop array, which is the
+simulation model. A write changes only the bits set in the optional ``wmask``
+input, which is all ones where an instance leaves it out. The symbol attributes
+keep sixteen 3-bit entries in each 48-bit word and write one entry through the
+mask, because lookups use the read port every cycle. The slot owners and the
+free slot ring are packed the same way, four entries to a word, or two where a
+slot owner is wider than 16 bits (above 32,768 symbols). A read returns the
+whole word, and the entry is selected after the read register. A read of one
+entry in the cycle in which another entry of its word is written therefore
+returns that entry's current value. The sweep writes one entry a cycle, as for
+an unpacked table. The two slot owner tables share one write address, which
+each takes through its own enable gate to keep the address nets of the two
+tables apart. The table lists the wrapper tables at the default build, each of
+which is above 4,096 bits and maps to macros.
 
 =========================== ==================================================================== ====== ===== ========= =======
 Table                       Instance below ``pbr_top``                                           Depth  Width Bits      Macros
 =========================== ==================================================================== ====== ===== ========= =======
-Cuckoo ways (2)             ``u_symbol_resolver.u_way0``, ``u_way1``                             16,384 87    1,425,408 2 x 256
-Slot owners (2)             ``u_symbol_resolver.u_inserter.g_owner[w].u_owner``                  4,096  60    245,760   2 x 32
-Key directory               ``u_symbol_resolver.u_inserter.u_directory``                         16,384 73    1,196,032 256
-Account order limits        ``u_static_check.u_order_limits``                                    1,024  128   131,072   16
-Symbol attributes           ``u_static_check.u_attributes``                                      1,024  48    49,152    8
-Reference                   ``u_static_check.u_reference.u_table``                               16,384 192   3,145,728 384
-Book index ways (8)         ``u_commit_group.u_order_book.g_bank[b].g_way[w].u_way``             8,192  50    409,600   8 x 64
-Order array                 ``u_commit_group.u_order_book.u_orders``                             16,384 363   5,947,392 896
-Free slot ring              ``u_commit_group.u_order_book.u_free_list.u_ring``                   4,096  56    229,376   32
-Account risk limits         ``u_commit_group.u_exposure.u_limits``                               1,024  192   196,608   24
-Reserved notional           ``u_commit_group.u_exposure.u_reserved``                             1,024  96    98,304    16
-Pair ways (8)               ``u_commit_group.g_pair.u_pair_table.g_bank[b].g_way[w]``            8,192  219   1,794,048 8 x 256
-Account throttle parameters ``u_commit_group.g_throttle.u_throttle.u_account_params``            1,024  105   107,520   16
-Account throttle times      ``u_commit_group.g_throttle.u_throttle.u_account_tat``               1,024  128   131,072   16
+Cuckoo ways (2)             ``u_symbol_resolver.u_way0``, ``u_way1``                             16,384 87    1,425,408 2 x 512
+Slot owners (2)             ``u_symbol_resolver.u_inserter.g_owner[w].u_owner``                  4,096  60    245,760   2 x 64
+Key directory               ``u_symbol_resolver.u_inserter.u_directory``                         16,384 73    1,196,032 512
+Account order limits        ``u_static_check.u_order_limits``                                    1,024  128   131,072   32
+Symbol attributes           ``u_static_check.u_attributes``                                      1,024  48    49,152    16
+Reference                   ``u_static_check.u_reference.u_table``                               16,384 192   3,145,728 768
+Book index ways (8)         ``u_commit_group.u_order_book.g_bank[b].g_way[w].u_way``             8,192  50    409,600   8 x 128
+Order array                 ``u_commit_group.u_order_book.u_orders``                             16,384 363   5,947,392 1,536
+Free slot ring              ``u_commit_group.u_order_book.u_free_list.u_ring``                   4,096  56    229,376   64
+Account risk limits         ``u_commit_group.u_exposure.u_limits``                               1,024  192   196,608   48
+Reserved notional           ``u_commit_group.u_exposure.u_reserved``                             1,024  96    98,304    32
+Pair ways (8)               ``u_commit_group.g_pair.u_pair_table.g_bank[b].g_way[w]``            8,192  219   1,794,048 8 x 512
+Account throttle parameters ``u_commit_group.g_throttle.u_throttle.u_account_params``            1,024  105   107,520   32
+Account throttle times      ``u_commit_group.g_throttle.u_throttle.u_account_tat``               1,024  128   131,072   32
 Audit records               ``g_audit.u_audit.u_record_ram``                                     16     512   8,192     8
 =========================== ==================================================================== ====== ===== ========= =======
 
-Bits are given per instance. The tiling rule gives 4,808 macros. A synthesis
-run of ``make synth`` at the default build placed 4,680 register-file macros,
-because it mapped the order array onto six columns (768 macros) instead of
-seven. The pair ways are the largest group.
+Bits are given per instance. The tiling rule gives 9,352 macros at the default
+build, and a synthesis run of ``make synth`` placed exactly that number. The
+pair ways are the largest group, with 4,096 macros.
 
 The egress port buffers need two combinational read ports, which the
 register-file macros do not have, so they use ``pbr_ram_flops``. This wrapper

@@ -69,12 +69,12 @@ ifeq ($(UNIT),pbr_verdict)
 export CORE_UTILIZATION    = 20
 endif
 
-# The order book and the pair table have 88 and 128 register files. The macro
-# placer scattered them with mixed orientations and left pin edges facing
-# the backs of other macros, so these two units place them in columns with
-# every pin edge toward a cell channel. Detailed route took about 20 ps of
-# output hold after repair here, which the hold margin covers.
-ifneq ($(filter pbr_order_book pbr_pair_table,$(UNIT)),)
+# The pair table has 128 register files. The macro placer scattered them with
+# mixed orientations and left pin edges facing the backs of other macros, so
+# they are placed in columns with every pin edge toward a cell channel.
+# Detailed route took about 20 ps of output hold after repair here, which the
+# hold margin covers.
+ifeq ($(UNIT),pbr_pair_table)
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)macro_columns.tcl
 export MACRO_PLACE_HALO    = 6 2
 export MACRO_ROWS_HALO_X   = 2

@@ -27,12 +27,13 @@ export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
 export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
                              $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 # The macro placer keeps the horizontal halo clear in front of the pin edge
-# only, so each register file gets a 10 um channel for its 212 pins. With
-# 2 um, two facing macros left 4 um for 424 pins and thousands of faults.
+# only, so each register file gets a 10 um channel for its 208 signal pins.
+# With 2 um, two facing 128-word macros left 4 um for 424 pins and thousands
+# of faults.
 export MACRO_PLACE_HALO    = 10 2
 
 # Rows stop 6 um short of the pin edges of each macro, to keep cells out of
-# the escape of its 212 pins on M4
+# the escape of its pins on M4
 export MACRO_ROWS_HALO_X   = 6
 export MACRO_ROWS_HALO_Y   = 2
 export GDS_ALLOW_EMPTY     = fake.*

@@ -58,3 +58,22 @@ foreach corner $::env(CORNERS) {
   }
 }
 report_checks -path_delay min -corner BC -format full_clock_expanded >> $detail
+
+# Worst setup slack at WC through each port, one line per bus, for reading
+# the port budgets against the routed unit
+set ports_report [open $::env(REPORTS_DIR)/6_signoff_ports.rpt w]
+set buses [dict create]
+foreach port [concat [all_inputs] [all_outputs]] {
+  dict lappend buses [regsub {\[[0-9]+\]$} [get_full_name $port] {}] $port
+}
+dict for {bus ports} $buses {
+  set path [lindex [find_timing_paths -through $ports -path_delay max -corner WC -sort_by_slack] 0]
+  if {$path eq ""} {
+    puts $ports_report [format "%-40s %4d unconstrained" $bus [llength $ports]]
+    continue
+  }
+  puts $ports_report [format "%-40s %4d %9.1f %s -> %s" $bus [llength $ports] \
+    [get_property $path slack] [get_full_name [get_property $path startpoint]] \
+    [get_full_name [get_property $path endpoint]]]
+}
+close $ports_report

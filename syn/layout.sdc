@@ -53,6 +53,139 @@ set_output_delay -max $port_budget      -clock clk_port $timed_outputs
 set_output_delay -min $output_delay_min -clock clk_port $timed_outputs
 
 # -----------------------------------------------------------------------------
+# Commit group borders
+# -----------------------------------------------------------------------------
+# The commit and the c4 key pass from unit to unit in the commit group with
+# no register between them, so a quarter period on each side could add up to
+# more than one period. Each port on these paths is given instead the time at
+# which the path crosses it, taken as the same share of the period as on the
+# worst path through that port in the synthesis of the whole layout build
+# before placement (make pnr-synth). The driving unit gets that time and the
+# reading unit the rest of the period, so the units on a path add up to
+# exactly one period. Values are in ps at the slow corner.
+#
+#   border            crossing   path
+set border_timing {
+  book_fail            348.4   1575.9
+  credit_fail          757.4   1960.7
+  long_fail            619.1   1861.9
+  short_fail           593.0   1839.2
+  pair_full            685.9   1851.6
+  pair_found           526.1   1808.9
+  message_fail         917.6   2070.3
+  notional_fail        878.8   2029.5
+  commit              1101.7   2070.3
+  pair_commit         1177.2   1610.1
+  key                 1254.9   2568.4
+  unit_key            1297.2   2568.4
+  key_active          1096.8   2489.6
+  unit_key_active     1136.7   2489.6
+  lookup              1296.4   2489.6
+  lookup_bucket       1346.1   2568.4
+  lookup_account      1367.4   1546.5
+  lookup_sym_key      1333.4   1630.8
+  same_pair             92.6   1651.2
+  same_bucket           97.0   1659.2
+  need_pair             94.4   1295.0
+  quantity_any          94.8   1433.7
+  check                101.1   1441.6
+  op_buy                98.3   1453.9
+  op_active            178.5   1392.0
+  short_bound          104.5   1829.7
+  long_bound           109.7   1843.4
+}
+
+# Ports of each unit on those borders. The active bit of the key (bit 89 at
+# the layout build's sizes) drives the bucket read enable of the pair table
+# and gets its own split, which follows the bus entry and replaces it.
+set pair_chain {same_pair same_bucket need_pair quantity_any check op_buy op_active \
+    short_bound long_bound}
+set border_ports [dict create]
+dict set border_ports pbr_order_book {
+  book_fail book_fail
+  key       key
+  key\[89\]  key_active
+  commit    commit
+}
+dict set border_ports pbr_verdict {
+  book_fail     book_fail
+  credit_fail   credit_fail
+  long_fail     long_fail
+  short_fail    short_fail
+  pair_full     pair_full
+  pair_found    pair_found
+  message_fail  message_fail
+  notional_fail notional_fail
+  commit        commit
+  key           key
+  unit_key      unit_key
+  key\[89\]       key_active
+  unit_key\[89\]  unit_key_active
+}
+dict set border_ports pbr_throttle {
+  message_fail  message_fail
+  notional_fail notional_fail
+  commit        commit
+  key           unit_key
+  key\[89\]       unit_key_active
+}
+set exposure_ports {
+  credit_fail          credit_fail
+  commit               commit
+  key                  unit_key
+  key\[89\]              unit_key_active
+  pair.commit          pair_commit
+  pair.lookup          lookup
+  pair.lookup_bucket0  lookup_bucket
+  pair.lookup_bucket1  lookup_bucket
+  pair.lookup_account  lookup_account
+  pair.lookup_sym_key  lookup_sym_key
+}
+set pair_ports {
+  bus.long_fail        long_fail
+  bus.short_fail       short_fail
+  bus.full             pair_full
+  bus.found            pair_found
+  bus.commit           pair_commit
+  bus.lookup           lookup
+  bus.lookup_bucket0   lookup_bucket
+  bus.lookup_bucket1   lookup_bucket
+  bus.lookup_account   lookup_account
+  bus.lookup_sym_key   lookup_sym_key
+}
+foreach border $pair_chain {
+  lappend exposure_ports pair.$border $border
+  lappend pair_ports     bus.$border  $border
+}
+dict set border_ports pbr_exposure   $exposure_ports
+dict set border_ports pbr_pair_table $pair_ports
+
+# A port that is not found stops the run, because a budget that binds
+# nothing would leave its path timed by the quarter period again
+set unit [current_design]
+if {[dict exists $border_ports $unit]} {
+  dict for {name border} [dict get $border_ports $unit] {
+    set index [lsearch -exact $border_timing $border]
+    if {$index < 0 || $index % 3 != 0} {
+      error "layout.sdc: border $border has no timing"
+    }
+    lassign [lrange $border_timing $index+1 $index+2] crossing path
+    set arrival [expr {$clk_period * $crossing / $path}]
+    set ports   [get_ports -quiet $name]
+    if {[llength $ports] == 0} {
+      error "layout.sdc: $unit has no port $name for border $border"
+    }
+    foreach port $ports {
+      if {[get_property $port direction] eq "input"} {
+        set_input_delay -max $arrival -clock clk_port $port
+      } else {
+        set_output_delay -max [expr {$clk_period - $arrival}] -clock clk_port $port
+      }
+    }
+  }
+}
+
+# -----------------------------------------------------------------------------
 # Exceptions
 # -----------------------------------------------------------------------------
 # The kill pin is asynchronous and is sampled by the synchronizer wrapper, so

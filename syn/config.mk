@@ -27,12 +27,13 @@ export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
 export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
                              $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 # The macro placer keeps the horizontal halo clear in front of the pin edge
-# only, so each register file gets a 10 um channel for its 212 pins. With
-# 2 um, two facing macros left 4 um for 424 pins and thousands of faults.
+# only, so each register file gets a 10 um channel for its 208 signal pins.
+# With 2 um, two facing 128-word macros left 4 um for 424 pins and thousands
+# of faults.
 export MACRO_PLACE_HALO    = 10 2
 
 # Rows stop 6 um short of the pin edges of each macro, to keep cells out of
-# the escape of its 212 pins on M4
+# the escape of its pins on M4
 export MACRO_ROWS_HALO_X   = 6
 export MACRO_ROWS_HALO_Y   = 2
 export GDS_ALLOW_EMPTY     = fake.*
@@ -60,19 +61,6 @@ export PLACE_DENSITY       ?= 0.50
 # need a longer die edge than its 6,000 cells give at 30% utilization
 ifeq ($(UNIT),pbr_verdict)
 export CORE_UTILIZATION    = 20
-endif
-
-# The order book has 88 register files. The macro placer scattered them with
-# mixed orientations and left pin edges facing the backs of other macros, so
-# they are placed in columns with every pin edge toward a cell channel.
-# Detailed route took about 20 ps of output hold after repair here, which the
-# hold margin covers.
-ifeq ($(UNIT),pbr_order_book)
-export MACRO_PLACEMENT_TCL = $(SYN_DIR)macro_columns.tcl
-export MACRO_PLACE_HALO    = 6 2
-export MACRO_ROWS_HALO_X   = 2
-export CORE_UTILIZATION    = 25
-export HOLD_SLACK_MARGIN   = 50
 endif
 
 # The pair table has 256 register files and takes the macro placer like the

@@ -66,45 +66,40 @@ set_output_delay -min $output_delay_min -clock clk_port $timed_outputs
 #
 #   border            crossing   path
 set border_timing {
-  book_fail            348.4   1575.9
-  credit_fail          757.4   1960.7
-  long_fail            619.1   1861.9
-  short_fail           593.0   1839.2
-  pair_full            685.9   1851.6
-  pair_found           526.1   1808.9
-  message_fail         917.6   2070.3
-  notional_fail        878.8   2029.5
-  commit              1101.7   2070.3
-  pair_commit         1177.2   1610.1
-  key                 1254.9   2568.4
-  unit_key            1297.2   2568.4
-  key_active          1096.8   2489.6
-  unit_key_active     1136.7   2489.6
-  lookup              1296.4   2489.6
-  lookup_bucket       1346.1   2568.4
-  lookup_account      1367.4   1546.5
-  lookup_sym_key      1333.4   1630.8
-  same_pair             92.6   1651.2
-  same_bucket           97.0   1659.2
-  need_pair             94.4   1295.0
-  quantity_any          94.8   1433.7
-  check                101.1   1441.6
-  op_buy                98.3   1453.9
-  op_active            178.5   1392.0
-  short_bound          104.5   1829.7
-  long_bound           109.7   1843.4
+  book_fail            365.6   1553.9
+  credit_fail          784.0   1949.0
+  long_fail            618.6   1822.0
+  short_fail           593.0   1799.9
+  pair_full            687.6   1814.1
+  pair_found           532.8   1747.5
+  message_fail         917.0   2030.5
+  notional_fail        833.5   1944.8
+  commit              1101.1   2030.5
+  pair_commit         1176.6   1598.5
+  key                 1094.5   2485.4
+  unit_key            1135.8   2485.4
+  lookup              1293.6   2485.4
+  lookup_bucket       1217.8   2440.1
+  lookup_account      1277.1   1439.0
+  lookup_sym_key      1202.6   1499.2
+  same_pair             95.5   1596.9
+  same_bucket           97.0   1621.6
+  need_pair             94.4   1253.8
+  quantity_any          94.8   1394.4
+  check                100.6   1401.7
+  op_buy                98.3   1414.6
+  op_active            178.7   1349.4
+  short_bound          104.5   1790.4
+  long_bound           109.7   1804.1
 }
 
-# Ports of each unit on those borders. The active bit of the key (bit 89 at
-# the layout build's sizes) drives the bucket read enable of the pair table
-# and gets its own split, which follows the bus entry and replaces it.
+# Ports of each unit on those borders
 set pair_chain {same_pair same_bucket need_pair quantity_any check op_buy op_active \
     short_bound long_bound}
 set border_ports [dict create]
 dict set border_ports pbr_order_book {
   book_fail book_fail
   key       key
-  key\[89\]  key_active
   commit    commit
 }
 dict set border_ports pbr_verdict {
@@ -119,21 +114,17 @@ dict set border_ports pbr_verdict {
   commit        commit
   key           key
   unit_key      unit_key
-  key\[89\]       key_active
-  unit_key\[89\]  unit_key_active
 }
 dict set border_ports pbr_throttle {
   message_fail  message_fail
   notional_fail notional_fail
   commit        commit
   key           unit_key
-  key\[89\]       unit_key_active
 }
 set exposure_ports {
   credit_fail          credit_fail
   commit               commit
   key                  unit_key
-  key\[89\]              unit_key_active
   pair.commit          pair_commit
   pair.lookup          lookup
   pair.lookup_bucket0  lookup_bucket

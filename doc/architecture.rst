@@ -575,7 +575,8 @@ timed against a virtual clock whose source latency is the clock tree
 insertion of the largest unit without macros (350 ps at WC), and ``clk`` has
 the same ideal latency until its tree is built. Without it, hold repair
 buffered every input path by the whole insertion delay. Each side of a port
-gets a quarter of the period (694 ps) as its maximum delay. The minimum input
+gets a quarter of the period (694 ps) as its maximum delay, except on the
+commit group borders below. The minimum input
 delay is 20 ps, the clock-to-output time of a flop at BC. The minimum output
 delay is 155 ps, because at BC the tree inserts about half of its WC delay
 and the neighbour's clock arrives that much earlier than the virtual clock.
@@ -590,7 +591,55 @@ macros in columns instead, with every pin edge toward a channel of standard
 cells. Where a track fell between the pins and the
 power pins of the macro, the router left shorts against the power pins.
 
-Note that the paths of the commit group that cross unit borders without a
-register (see Commit Group) are timed in each unit against the port budgets
-only. Their whole length is timed by the synthesis of the whole layout build,
-before placement.
+The commit and the c4 key cross two to four units of the commit group without
+a register (see Commit Group), so a quarter period on each side of a port
+would not bound them. Each port on these paths is given instead the time at
+which the path crosses it, as the same share of the period as the crossing
+takes of the worst path through that port in the synthesis of the whole
+layout build before placement (``make pnr-synth``). The reading unit sees that
+time as its input delay and the driving unit gets the rest of the period as
+its output delay, so the units along one path add up to exactly one period.
+A unit that lacks a port of its border list stops the layout run. The
+registered outputs of the exposure engine that enter the pair table results
+in the same cycle are budgeted the same way, because the quarter period at
+those pair table inputs would leave too little for the results. The whole of
+each path is also timed by that synthesis.
+
+The table lists the budgets. Crossing and path are measured at the slow
+corner before placement on the layout build, and the arrival is the crossing
+scaled to the 2,777 ps period. Each row applies to every bit of its ports.
+
+==================== ====================================== ====================================== ======== ====== =======
+Border               Driving port                           Reading port                           Crossing Path   Arrival
+                                                                                                   (ps)     (ps)   (ps)
+==================== ====================================== ====================================== ======== ====== =======
+Book checks          ``pbr_order_book`` ``book_fail``       ``pbr_verdict`` ``book_fail``          365.6    1553.9 653
+Credit               ``pbr_exposure`` ``credit_fail``       ``pbr_verdict`` ``credit_fail``        784.0    1949.0 1117
+Long limit           ``pbr_pair_table`` ``bus.long_fail``   ``pbr_verdict`` ``long_fail``          618.6    1822.0 943
+Short limit          ``pbr_pair_table`` ``bus.short_fail``  ``pbr_verdict`` ``short_fail``         593.0    1799.9 915
+Pair bucket full     ``pbr_pair_table`` ``bus.full``        ``pbr_verdict`` ``pair_full``          687.6    1814.1 1053
+Pair found           ``pbr_pair_table`` ``bus.found``       ``pbr_verdict`` ``pair_found``         532.8    1747.5 847
+Message rate         ``pbr_throttle`` ``message_fail``      ``pbr_verdict`` ``message_fail``       917.0    2030.5 1254
+Notional rate        ``pbr_throttle`` ``notional_fail``     ``pbr_verdict`` ``notional_fail``      833.5    1944.8 1190
+Commit               ``pbr_verdict`` ``commit``             ``commit`` of book, exposure, throttle 1101.1   2030.5 1506
+Pair commit          ``pbr_exposure`` ``pair.commit``       ``pbr_pair_table`` ``bus.commit``      1176.6   1598.5 2044
+Key                  ``pbr_order_book`` ``key``             ``pbr_verdict`` ``key``                1094.5   2485.4 1223
+Marked key           ``pbr_verdict`` ``unit_key``           ``key`` of exposure, throttle          1135.8   2485.4 1269
+Bucket read          ``pbr_exposure`` ``pair.lookup``       ``pbr_pair_table`` ``bus.lookup``      1293.6   2485.4 1445
+Bucket addresses     ``pair.lookup_bucket0`` and ``1``      ``bus.lookup_bucket0`` and ``1``       1217.8   2440.1 1386
+Lookup account       ``pair.lookup_account``                ``bus.lookup_account``                 1277.1   1439.0 2465
+Lookup symbol        ``pair.lookup_sym_key``                ``bus.lookup_sym_key``                 1202.6   1499.2 2228
+Pair match           ``pair.same_pair``                     ``bus.same_pair``                      95.5     1596.9 166
+Bucket match         ``pair.same_bucket``                   ``bus.same_bucket``                    97.0     1621.6 166
+Pair needed          ``pair.need_pair``                     ``bus.need_pair``                      94.4     1253.8 209
+Quantity nonzero     ``pair.quantity_any``                  ``bus.quantity_any``                   94.8     1394.4 189
+Check                ``pair.check``                         ``bus.check``                          100.6    1401.7 199
+Buy side             ``pair.op_buy``                        ``bus.op_buy``                         98.3     1414.6 193
+Op active            ``pair.op_active``                     ``bus.op_active``                      178.7    1349.4 368
+Short bound          ``pair.short_bound``                   ``bus.short_bound``                    104.5    1790.4 162
+Long bound           ``pair.long_bound``                    ``bus.long_bound``                     109.7    1804.1 169
+==================== ====================================== ====================================== ======== ====== =======
+
+The two bucket address ports share the figures of ``lookup_bucket1``, whose
+path is the longer. A unit port that the table does not name, including the
+other ports of the commit group units, keeps the quarter period.

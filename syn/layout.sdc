@@ -93,7 +93,9 @@ set border_timing {
   long_bound           109.7   1804.1
 }
 
-# Ports of each unit on those borders
+# Ports of each unit on those borders. The registered exposure outputs in
+# pair_chain reach the pair table results in the same cycle, and a quarter
+# period at those pair table inputs would leave too little for the results.
 set pair_chain {same_pair same_bucket need_pair quantity_any check op_buy op_active \
     short_bound long_bound}
 set border_ports [dict create]

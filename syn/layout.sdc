@@ -53,6 +53,132 @@ set_output_delay -max $port_budget      -clock clk_port $timed_outputs
 set_output_delay -min $output_delay_min -clock clk_port $timed_outputs
 
 # -----------------------------------------------------------------------------
+# Commit group borders
+# -----------------------------------------------------------------------------
+# The commit and the c4 key pass from unit to unit in the commit group with
+# no register between them, so a quarter period on each side could add up to
+# more than one period. Each port on these paths is given instead the time at
+# which the path crosses it, taken as the same share of the period as on the
+# worst path through that port in the synthesis of the whole layout build
+# before placement (make pnr-synth). The driving unit gets that time and the
+# reading unit the rest of the period, so the units on a path add up to
+# exactly one period. Values are in ps at the slow corner.
+#
+#   border            crossing   path
+set border_timing {
+  book_fail            365.6   1553.9
+  credit_fail          784.0   1949.0
+  long_fail            618.6   1822.0
+  short_fail           593.0   1799.9
+  pair_full            687.6   1814.1
+  pair_found           532.8   1747.5
+  message_fail         917.0   2030.5
+  notional_fail        833.5   1944.8
+  commit              1101.1   2030.5
+  pair_commit         1176.6   1598.5
+  key                 1094.5   2485.4
+  unit_key            1135.8   2485.4
+  lookup              1293.6   2485.4
+  lookup_bucket       1217.8   2440.1
+  lookup_account      1277.1   1439.0
+  lookup_sym_key      1202.6   1499.2
+  same_pair             95.5   1596.9
+  same_bucket           97.0   1621.6
+  need_pair             94.4   1253.8
+  quantity_any          94.8   1394.4
+  check                100.6   1401.7
+  op_buy                98.3   1414.6
+  op_active            178.7   1349.4
+  short_bound          104.5   1790.4
+  long_bound           109.7   1804.1
+}
+
+# Ports of each unit on those borders. The registered exposure outputs in
+# pair_chain reach the pair table results in the same cycle, and a quarter
+# period at those pair table inputs would leave too little for the results.
+set pair_chain {same_pair same_bucket need_pair quantity_any check op_buy op_active \
+    short_bound long_bound}
+set border_ports [dict create]
+dict set border_ports pbr_order_book {
+  book_fail book_fail
+  key       key
+  commit    commit
+}
+dict set border_ports pbr_verdict {
+  book_fail     book_fail
+  credit_fail   credit_fail
+  long_fail     long_fail
+  short_fail    short_fail
+  pair_full     pair_full
+  pair_found    pair_found
+  message_fail  message_fail
+  notional_fail notional_fail
+  commit        commit
+  key           key
+  unit_key      unit_key
+}
+dict set border_ports pbr_throttle {
+  message_fail  message_fail
+  notional_fail notional_fail
+  commit        commit
+  key           unit_key
+}
+set exposure_ports {
+  credit_fail          credit_fail
+  commit               commit
+  key                  unit_key
+  pair.commit          pair_commit
+  pair.lookup          lookup
+  pair.lookup_bucket0  lookup_bucket
+  pair.lookup_bucket1  lookup_bucket
+  pair.lookup_account  lookup_account
+  pair.lookup_sym_key  lookup_sym_key
+}
+set pair_ports {
+  bus.long_fail        long_fail
+  bus.short_fail       short_fail
+  bus.full             pair_full
+  bus.found            pair_found
+  bus.commit           pair_commit
+  bus.lookup           lookup
+  bus.lookup_bucket0   lookup_bucket
+  bus.lookup_bucket1   lookup_bucket
+  bus.lookup_account   lookup_account
+  bus.lookup_sym_key   lookup_sym_key
+}
+foreach border $pair_chain {
+  lappend exposure_ports pair.$border $border
+  lappend pair_ports     bus.$border  $border
+}
+dict set border_ports pbr_exposure   $exposure_ports
+dict set border_ports pbr_pair_table $pair_ports
+
+# A port that is not found stops the run, because a budget that binds
+# nothing would leave its path timed by the quarter period again
+set unit [current_design]
+if {[dict exists $border_ports $unit]} {
+  dict for {name border} [dict get $border_ports $unit] {
+    set index [lsearch -exact $border_timing $border]
+    if {$index < 0 || $index % 3 != 0} {
+      error "layout.sdc: border $border has no timing"
+    }
+    lassign [lrange $border_timing $index+1 $index+2] crossing path
+    set arrival [expr {$clk_period * $crossing / $path}]
+    set ports   [get_ports -quiet $name]
+    if {[llength $ports] == 0} {
+      error "layout.sdc: $unit has no port $name for border $border"
+    }
+    foreach port $ports {
+      if {[get_property $port direction] eq "input"} {
+        set_input_delay -max $arrival -clock clk_port $port
+      } else {
+        set_output_delay -max [expr {$clk_period - $arrival}] -clock clk_port $port
+      }
+    }
+  }
+}
+
+# -----------------------------------------------------------------------------
 # Exceptions
 # -----------------------------------------------------------------------------
 # The kill pin is asynchronous and is sampled by the synchronizer wrapper, so

@@ -10,7 +10,7 @@ LISTS     := $(wildcard dv/lists/*.list)
 VERILATOR ?= verilator
 SLANG     ?= slang
 
-.PHONY: all ci lint test elab coverage formal mutants mutants-draw synth tools-check hash-pkg $(addprefix lint-,$(BUILDS)) \
+.PHONY: all ci lint test elab coverage formal mutants mutants-draw synth tools-check hash-pkg lint-macros $(addprefix lint-,$(BUILDS)) \
         $(addprefix elab-,$(BUILDS))
 
 all: ci
@@ -31,11 +31,20 @@ tools-check:
 # Useless-cast warnings are off because a cast that is needed at one build's
 # widths is redundant at another's. Verilator waivers and their reasons are in
 # rtl/lint/verilator.vlt.
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) lint-macros
 
 $(addprefix lint-,$(BUILDS)): lint-%: tools-check
 	$(VERILATOR) --lint-only -Wall --top-module pbr_top rtl/lint/verilator.vlt -f rtl/pbr_$*.f
 	$(SLANG) --top pbr_top -Wextra -Wno-useless-cast -Werror -f rtl/pbr_$*.f
+
+# The default build with its tables on the register-file macros, as synthesis
+# maps them
+MACRO_MODELS := syn/fakeregfile_64x64.sv syn/fakeregfile_128x64.sv
+
+lint-macros: tools-check
+	$(VERILATOR) --lint-only -Wall --top-module pbr_top rtl/lint/verilator.vlt +define+PBR_RAM_MACROS \
+	  -f rtl/pbr_default.f $(MACRO_MODELS)
+	$(SLANG) --top pbr_top -Wextra -Wno-useless-cast -Werror -DPBR_RAM_MACROS -f rtl/pbr_default.f $(MACRO_MODELS)
 
 # -----------------------------------------------------------------------------
 # Self-checking tests under the simulator of record

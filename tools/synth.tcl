@@ -88,6 +88,12 @@ read_rtl -top $top {*}$rtl_args {*}$files
 set_design_rules -same_polarity
 read_sdc syn/constraints.sdc
 
+# Nets that reach four or more data pins of registers and macros get their
+# buffer trees here rather than in layout. Left to layout, the write data of
+# the pair table's register files, driven through the init sweep's gates,
+# missed the clock by 395 ps in the layout build before placement.
+set_layout_estimate -figures {pin_trees 4}
+
 if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
   synthesize -stages $out/stages
 } else {

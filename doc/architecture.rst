@@ -420,7 +420,14 @@ not reset. The wrapper keeps arrays of 4,096 bits or fewer in flops. When
 register-file macros, one row of macros per MACRO_DEPTH words and one column
 per 64 bits. MACRO_DEPTH is a parameter of each instance, 64
 (``fakeregfile_64x64``, the default) or 128 (``fakeregfile_128x64``). Every
-table of the shipped builds takes 64. In tables of up to 4,096 words, each row
+table of the shipped builds takes 64. The 128-word register file holds twice
+the words in a footprint of 8.36 by 33.6 um against 8.36 by 28 um, but its
+abstract starts the M4 supply rails 24 nm from the signal pins, where a wide
+M4 shape needs 72 nm. The order book and the pair table of the layout build,
+with 82 and 128 of them, did not route clean. The 64-word register file keeps
+its rails 96 nm in, and every layout unit routes clean on it, so one mapping
+serves every table. Tables deeper than 64 words take about twice the macros
+and 1.7 times the macro area. In tables of up to 4,096 words, each row
 takes its read and write addresses through its own enable gate, so no address
 net drives more than one row of macros. The read row is registered as two
 one-hot halves, so the row of the read data is selected without a decoder after
@@ -558,11 +565,11 @@ Unit                      Instance below ``pbr_top``                Register-fil
 ``pbr_ingress``           ``g_ingress[*].u_ingress``                0
 ``pbr_report_ingest``     ``u_report_ingest``                       0
 ``pbr_sequencer``         ``u_sequencer``                           0
-``pbr_symbol_resolver``   ``u_symbol_resolver``                     12
-``pbr_static_check``      ``u_static_check``                        6
-``pbr_order_book``        ``u_commit_group.u_order_book``           88
+``pbr_symbol_resolver``   ``u_symbol_resolver``                     24
+``pbr_static_check``      ``u_static_check``                        12
+``pbr_order_book``        ``u_commit_group.u_order_book``           164
 ``pbr_exposure``          ``u_commit_group.u_exposure``             0
-``pbr_pair_table``        ``u_commit_group.g_pair.u_pair_table``    128
+``pbr_pair_table``        ``u_commit_group.g_pair.u_pair_table``    256
 ``pbr_throttle``          ``u_commit_group.g_throttle.u_throttle``  0
 ``pbr_verdict``           ``u_commit_group.u_verdict``              0
 ``pbr_response``          ``u_response``                            0
@@ -585,13 +592,13 @@ and the neighbour's clock arrives that much earlier than the virtual clock.
 ``kill_in`` is the only false path, and ``rst_n`` is timed like any other
 input from placement on.
 
-The register-file macros carry their 212 signal pins on M4 along one edge.
-Each macro is kept 10 um clear in front of that edge (12 um in ``pbr_audit``)
-and is then moved by at most half a track, so that an M5 track runs on the
-outer edge of its pin column. The order book and the pair table place their
-macros in columns instead, with every pin edge toward a channel of standard
-cells. Where a track fell between the pins and the
-power pins of the macro, the router left shorts against the power pins.
+The register-file macros carry their 208 signal pins on M4 along one edge.
+Each macro is placed by the macro placer, kept 10 um clear in front of that
+edge, and then moved by at most half a track, so that an M5 track runs on the
+outer edge of its pin column. Where a track fell between the pins and the
+power pins of the macro, the router left shorts against the power pins. The
+pair table repairs hold to a 50 ps margin, because routing took about 8 ps of
+the hold slack that repair had left.
 
 The commit and the c4 key cross two to four units of the commit group without
 a register (see Commit Group), so a quarter period on each side of a port

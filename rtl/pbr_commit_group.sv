@@ -26,7 +26,7 @@ module pbr_commit_group
   // ---------------------------------------------------------------------------
   logic                                     key_valid;
   cg_key_t                                  key;
-  cg_key_t                                  unit_key;
+  logic                                     key_control;
   ctl_kind_e                                key_ctl;
   logic signed [     POS_W-1:0]             key_position;
   // Without the throttles the time of the op has no load
@@ -81,7 +81,8 @@ module pbr_commit_group
       .clk         (clk),
       .rst_n       (rst_n),
       .key_valid   (key_valid),
-      .key         (unit_key),
+      .key         (key),
+      .key_control (key_control),
       .key_ctl     (key_ctl),
       .key_position(key_position),
       .cost        (cost),
@@ -121,7 +122,8 @@ module pbr_commit_group
         .clk          (clk),
         .rst_n        (rst_n),
         .key_valid    (key_valid),
-        .key          (unit_key),
+        .key          (key),
+        .key_control  (key_control),
         .key_now      (key_now),
         .cost         (cost),
         .commit       (commit),
@@ -145,8 +147,7 @@ module pbr_commit_group
       .issue          (issue),
       .stat           (stat),
       .verdict        (verdict),
-      .key            (key),
-      .unit_key       (unit_key),
+      .key_control    (key_control),
       .key_ctl        (key_ctl),
       .key_position   (key_position),
       .key_now        (key_now),

@@ -14,6 +14,7 @@ module pbr_exposure
     // Op at c4
     input logic                    key_valid,
     input cg_key_t                 key,
+    input logic                    key_control,
     input ctl_kind_e               key_ctl,
     input logic signed [POS_W-1:0] key_position,
 
@@ -79,7 +80,7 @@ module pbr_exposure
   // Stage records
   // ---------------------------------------------------------------------------
   always_comb begin
-    stage_in.active   = key_valid & key.active;
+    stage_in.active   = key_valid & (key.active | key_control);
     stage_in.in_range = 32'(key.account) < N_ACCOUNTS;
     stage_in.account  = key.account;
     stage_in.sym_key  = key.sym_key;

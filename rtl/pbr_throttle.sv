@@ -14,6 +14,7 @@ module pbr_throttle
     // Op at c4
     input logic                 key_valid,
     input cg_key_t              key,
+    input logic                 key_control,
     input logic    [TIME_W-1:0] key_now,
 
     // Reservation at c7
@@ -87,7 +88,7 @@ module pbr_throttle
   logic   active   [FIRST:LAST];
 
   always_comb begin
-    stage_in.active     = key_valid & key.active;
+    stage_in.active     = key_valid & (key.active | key_control);
     stage_in.account_ok = 32'(key.account) < N_ACCOUNTS;
     stage_in.session_ok = 32'(key.session) < N_SESSIONS;
     stage_in.account    = key.account;

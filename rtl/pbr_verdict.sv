@@ -17,9 +17,8 @@ module pbr_verdict
     // Verdict at c9
     pbr_chan_if.src verdict,
 
-    // Key of the op in c4, marked for the risk units
-    input  cg_key_t                  key,
-    output cg_key_t                  unit_key,
+    // Op in c4 for the risk units
+    output logic                     key_control,
     output ctl_kind_e                key_ctl,
     output logic signed [ POS_W-1:0] key_position,
     output logic        [TIME_W-1:0] key_now,
@@ -94,20 +93,17 @@ module pbr_verdict
   assign commit_valid = valid_q[LAST];
 
   // ---------------------------------------------------------------------------
-  // Key for the risk units at c4
+  // Op fields for the risk units at c4
   // ---------------------------------------------------------------------------
-  // The book marks only order and report ops active, so control ops that
-  // read or load risk state are added here.
-  assign key_ctl      = (op_q[4].kind == OP_CONTROL) ? op_q[4].ctl : CTL_NONE;
+  assign key_ctl = (op_q[4].kind == OP_CONTROL) ? op_q[4].ctl : CTL_NONE;
   assign key_position = op_q[4].position;
-  assign key_now      = op_q[4].now;
+  assign key_now = op_q[4].now;
 
-  always_comb begin
-    unit_key = key;
-    if (key_ctl inside {CTL_READ_ACCOUNT, CTL_READ_PAIR, CTL_LOAD_POSITION, CTL_READ_THROTTLE}) begin
-      unit_key.active = 1'b1;
-    end
-  end
+  // The book marks only order and report ops active. Control ops that read or
+  // load risk state are flagged here from this unit's own register, and the
+  // risk units add the flag to the book's key, so the key crosses one border.
+  assign key_control = (key_ctl == CTL_READ_ACCOUNT) | (key_ctl == CTL_READ_PAIR) |
+      (key_ctl == CTL_LOAD_POSITION) | (key_ctl == CTL_READ_THROTTLE);
 
   // ---------------------------------------------------------------------------
   // Cost carried into the commit cycle

@@ -307,9 +307,11 @@ bus. The book passes the key (``cg_key_t``) at c4 and the cost record at c7,
 and the commit returns to every unit at c8. A build without the pair table or
 the throttles ties their results to zero.
 
-``pbr_verdict`` carries each op from c3 to c8. Control ops that read or load
-risk state are marked active in the key at c4, because the book marks only
-order and report ops. At c8 the static bits (0 to 20), the book bits (21 to
+``pbr_verdict`` carries each op from c3 to c8. The book marks only order and
+report ops active in the key, so ``pbr_verdict`` decodes its own c4 op into
+``key_control`` for control ops that read or load risk state. The exposure
+engine and the throttles take an op as active when either the key or
+``key_control`` says so. At c8 the static bits (0 to 20), the book bits (21 to
 25) and the pair and state bits are merged. The credit, position and rate bits
 count only when the cost record asks for a check, which carries rule 5 of the
 skipped checks. The bitmap is masked by op type and gated for malformed frames
@@ -320,10 +322,10 @@ Two paths cross the unit borders without a register. The commit starts at the
 c8 results of the book, the exposure engine, the pair table and the throttles,
 passes the bitmap in ``pbr_verdict`` and ends at the write enables and
 last-write registers of the same four units. The c4 key leaves the book through
-its own logic, is marked in ``pbr_verdict`` and addresses the RAMs of the
-exposure engine, the pair table and the throttles in the same cycle. The cost
-record and the exposure side of the pair bus leave registers, some through a
-gate or two.
+its own logic and addresses the RAMs of the exposure engine, the pair table
+and the throttles in the same cycle. The cost record, the c4 fields from
+``pbr_verdict`` and the exposure side of the pair bus leave registers, some
+through a gate or two.
 
 Response and Audit
 ------------------

@@ -64,33 +64,38 @@ set_output_delay -min $output_delay_min -clock clk_port $timed_outputs
 # reading unit the rest of the period, so the units on a path add up to
 # exactly one period. Values are in ps at the slow corner.
 #
+# The key feeds the lookup ports and the throttles, and its bits cross at
+# different times. It takes the share of its path through pair.lookup, which
+# leaves the book the least time. A share from its longest path (1708.1 of
+# 2425.1 ps, into the throttles) would fall after the time at which the
+# exposure engine must drive its lookup ports.
+#
 #   border            crossing   path
 set border_timing {
-  book_fail            365.6   1553.9
-  credit_fail          784.0   1949.0
-  long_fail            618.6   1822.0
-  short_fail           593.0   1799.9
-  pair_full            687.6   1814.1
-  pair_found           532.8   1747.5
-  message_fail         917.0   2030.5
-  notional_fail        833.5   1944.8
-  commit              1101.1   2030.5
-  pair_commit         1176.6   1598.5
-  key                 1094.5   2485.4
-  unit_key            1135.8   2485.4
-  lookup              1293.6   2485.4
-  lookup_bucket       1217.8   2440.1
-  lookup_account      1277.1   1439.0
-  lookup_sym_key      1202.6   1499.2
-  same_pair             95.5   1596.9
-  same_bucket           97.0   1621.6
-  need_pair             94.4   1253.8
-  quantity_any          94.8   1394.4
-  check                100.6   1401.7
-  op_buy                98.3   1414.6
-  op_active            178.7   1349.4
-  short_bound          104.5   1790.4
-  long_bound           109.7   1804.1
+  book_fail            348.9   1552.3
+  credit_fail          784.4   1947.7
+  long_fail            615.3   1786.1
+  short_fail           590.2   1761.7
+  pair_full            810.9   1949.2
+  pair_found           518.8   1763.3
+  message_fail         835.8   1893.6
+  notional_fail        939.9   1977.4
+  commit              1057.0   1977.4
+  pair_commit         1103.4   1668.7
+  key                  804.9   1532.8
+  lookup               971.1   1532.8
+  lookup_bucket       1150.5   1717.9
+  lookup_account      1284.5   1500.0
+  lookup_sym_key      1140.5   1495.1
+  same_pair             92.6   1619.6
+  same_bucket           92.9   1571.3
+  need_pair             94.6   1267.5
+  quantity_any          94.8   1358.9
+  check                100.6   1366.3
+  op_buy                98.3   1379.2
+  op_active            183.8   1372.2
+  short_bound          108.7   1761.7
+  long_bound           113.1   1786.1
 }
 
 # Ports of each unit on those borders. The registered exposure outputs in
@@ -114,19 +119,17 @@ dict set border_ports pbr_verdict {
   message_fail  message_fail
   notional_fail notional_fail
   commit        commit
-  key           key
-  unit_key      unit_key
 }
 dict set border_ports pbr_throttle {
   message_fail  message_fail
   notional_fail notional_fail
   commit        commit
-  key           unit_key
+  key           key
 }
 set exposure_ports {
   credit_fail          credit_fail
   commit               commit
-  key                  unit_key
+  key                  key
   pair.commit          pair_commit
   pair.lookup          lookup
   pair.lookup_bucket0  lookup_bucket

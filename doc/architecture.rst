@@ -617,33 +617,35 @@ scaled to the 2,777 ps period. Each row applies to every bit of its ports.
 Border               Driving port                           Reading port                           Crossing Path   Arrival
                                                                                                    (ps)     (ps)   (ps)
 ==================== ====================================== ====================================== ======== ====== =======
-Book checks          ``pbr_order_book`` ``book_fail``       ``pbr_verdict`` ``book_fail``          365.6    1553.9 653
-Credit               ``pbr_exposure`` ``credit_fail``       ``pbr_verdict`` ``credit_fail``        784.0    1949.0 1117
-Long limit           ``pbr_pair_table`` ``bus.long_fail``   ``pbr_verdict`` ``long_fail``          618.6    1822.0 943
-Short limit          ``pbr_pair_table`` ``bus.short_fail``  ``pbr_verdict`` ``short_fail``         593.0    1799.9 915
-Pair bucket full     ``pbr_pair_table`` ``bus.full``        ``pbr_verdict`` ``pair_full``          687.6    1814.1 1053
-Pair found           ``pbr_pair_table`` ``bus.found``       ``pbr_verdict`` ``pair_found``         532.8    1747.5 847
-Message rate         ``pbr_throttle`` ``message_fail``      ``pbr_verdict`` ``message_fail``       917.0    2030.5 1254
-Notional rate        ``pbr_throttle`` ``notional_fail``     ``pbr_verdict`` ``notional_fail``      833.5    1944.8 1190
-Commit               ``pbr_verdict`` ``commit``             ``commit`` of book, exposure, throttle 1101.1   2030.5 1506
-Pair commit          ``pbr_exposure`` ``pair.commit``       ``pbr_pair_table`` ``bus.commit``      1176.6   1598.5 2044
-Key                  ``pbr_order_book`` ``key``             ``pbr_verdict`` ``key``                1094.5   2485.4 1223
-Marked key           ``pbr_verdict`` ``unit_key``           ``key`` of exposure, throttle          1135.8   2485.4 1269
-Bucket read          ``pbr_exposure`` ``pair.lookup``       ``pbr_pair_table`` ``bus.lookup``      1293.6   2485.4 1445
-Bucket addresses     ``pair.lookup_bucket0`` and ``1``      ``bus.lookup_bucket0`` and ``1``       1217.8   2440.1 1386
-Lookup account       ``pair.lookup_account``                ``bus.lookup_account``                 1277.1   1439.0 2465
-Lookup symbol        ``pair.lookup_sym_key``                ``bus.lookup_sym_key``                 1202.6   1499.2 2228
-Pair match           ``pair.same_pair``                     ``bus.same_pair``                      95.5     1596.9 166
-Bucket match         ``pair.same_bucket``                   ``bus.same_bucket``                    97.0     1621.6 166
-Pair needed          ``pair.need_pair``                     ``bus.need_pair``                      94.4     1253.8 209
-Quantity nonzero     ``pair.quantity_any``                  ``bus.quantity_any``                   94.8     1394.4 189
-Check                ``pair.check``                         ``bus.check``                          100.6    1401.7 199
-Buy side             ``pair.op_buy``                        ``bus.op_buy``                         98.3     1414.6 193
-Op active            ``pair.op_active``                     ``bus.op_active``                      178.7    1349.4 368
-Short bound          ``pair.short_bound``                   ``bus.short_bound``                    104.5    1790.4 162
-Long bound           ``pair.long_bound``                    ``bus.long_bound``                     109.7    1804.1 169
+Book checks          ``pbr_order_book`` ``book_fail``       ``pbr_verdict`` ``book_fail``          348.9    1552.3 624
+Credit               ``pbr_exposure`` ``credit_fail``       ``pbr_verdict`` ``credit_fail``        784.4    1947.7 1118
+Long limit           ``pbr_pair_table`` ``bus.long_fail``   ``pbr_verdict`` ``long_fail``          615.3    1786.1 957
+Short limit          ``pbr_pair_table`` ``bus.short_fail``  ``pbr_verdict`` ``short_fail``         590.2    1761.7 930
+Pair bucket full     ``pbr_pair_table`` ``bus.full``        ``pbr_verdict`` ``pair_full``          810.9    1949.2 1155
+Pair found           ``pbr_pair_table`` ``bus.found``       ``pbr_verdict`` ``pair_found``         518.8    1763.3 817
+Message rate         ``pbr_throttle`` ``message_fail``      ``pbr_verdict`` ``message_fail``       835.8    1893.6 1226
+Notional rate        ``pbr_throttle`` ``notional_fail``     ``pbr_verdict`` ``notional_fail``      939.9    1977.4 1320
+Commit               ``pbr_verdict`` ``commit``             ``commit`` of book, exposure, throttle 1057.0   1977.4 1484
+Pair commit          ``pbr_exposure`` ``pair.commit``       ``pbr_pair_table`` ``bus.commit``      1103.4   1668.7 1836
+Key                  ``pbr_order_book`` ``key``             ``key`` of exposure, throttle          804.9    1532.8 1458
+Bucket read          ``pbr_exposure`` ``pair.lookup``       ``pbr_pair_table`` ``bus.lookup``      971.1    1532.8 1759
+Bucket addresses     ``pair.lookup_bucket0`` and ``1``      ``bus.lookup_bucket0`` and ``1``       1150.5   1717.9 1860
+Lookup account       ``pair.lookup_account``                ``bus.lookup_account``                 1284.5   1500.0 2378
+Lookup symbol        ``pair.lookup_sym_key``                ``bus.lookup_sym_key``                 1140.5   1495.1 2118
+Pair match           ``pair.same_pair``                     ``bus.same_pair``                      92.6     1619.6 159
+Bucket match         ``pair.same_bucket``                   ``bus.same_bucket``                    92.9     1571.3 164
+Pair needed          ``pair.need_pair``                     ``bus.need_pair``                      94.6     1267.5 207
+Quantity nonzero     ``pair.quantity_any``                  ``bus.quantity_any``                   94.8     1358.9 194
+Check                ``pair.check``                         ``bus.check``                          100.6    1366.3 204
+Buy side             ``pair.op_buy``                        ``bus.op_buy``                         98.3     1379.2 198
+Op active            ``pair.op_active``                     ``bus.op_active``                      183.8    1372.2 372
+Short bound          ``pair.short_bound``                   ``bus.short_bound``                    108.7    1761.7 171
+Long bound           ``pair.long_bound``                    ``bus.long_bound``                     113.1    1786.1 176
 ==================== ====================================== ====================================== ======== ====== =======
 
 The two bucket address ports share the figures of ``lookup_bucket1``, whose
-path is the longer. A unit port that the table does not name, including the
+path is the longer. The key takes the figures of its path through
+``pair.lookup``, which leaves the book the least time. Its longest path, into
+the throttles (1708.1 of 2425.1 ps), would place the key after the time at
+which the exposure engine must drive its lookup ports. A unit port that the table does not name, including the
 other ports of the commit group units, keeps the quarter period.

@@ -57,18 +57,15 @@ export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
 export PLACE_DENSITY       ?= 0.50
 
+# Hold is repaired to a 20 ps margin, because detailed route takes some of
+# the slack that repair leaves. The pair table lost 8 ps that way, and the
+# audit unit ended at -1.1 ps at BC with no margin.
+export HOLD_SLACK_MARGIN   = 20
+
 # pbr_verdict passes the op and verdict records through 2,852 ports, which
 # need a longer die edge than its 6,000 cells give at 30% utilization
 ifeq ($(UNIT),pbr_verdict)
 export CORE_UTILIZATION    = 20
-endif
-
-# The pair table has 256 register files and takes the macro placer like the
-# other units. Hold is repaired to a 50 ps margin because the routed unit
-# kept 8 ps less hold slack than repair left (50.0 ps after repair, 41.6 ps
-# at BC when routed).
-ifeq ($(UNIT),pbr_pair_table)
-export HOLD_SLACK_MARGIN   = 50
 endif
 
 # -----------------------------------------------------------------------------

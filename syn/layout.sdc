@@ -70,39 +70,49 @@ set_output_delay -min $output_delay_min -clock clk_port $timed_outputs
 # 2425.1 ps, into the throttles) would fall after the time at which the
 # exposure engine must drive its lookup ports.
 #
-#   border            crossing   path
+# The share before placement leaves out the wire of the large units, so the
+# order book and pair table ran several hundred ps late after route while
+# their neighbours had time to spare. Each arrival is therefore moved by a
+# routed correction, half the difference between the reader's and the
+# driver's routed slack at the worst port of the border, so the routed slack
+# is shared equally across it.
+#
+# border            crossing    path  routed
 set border_timing {
-  book_fail            348.9   1552.3
-  credit_fail          784.4   1947.7
-  long_fail            615.3   1786.1
-  short_fail           590.2   1761.7
-  pair_full            810.9   1949.2
-  pair_found           518.8   1763.3
-  message_fail         835.8   1893.6
-  notional_fail        939.9   1977.4
-  commit              1057.0   1977.4
-  pair_commit         1103.4   1668.7
-  key                  804.9   1532.8
-  lookup               971.1   1532.8
-  lookup_bucket       1150.5   1717.9
-  lookup_account      1284.5   1500.0
-  lookup_sym_key      1140.5   1495.1
-  same_pair             92.6   1619.6
-  same_bucket           92.9   1571.3
-  need_pair             94.6   1267.5
-  quantity_any          94.8   1358.9
-  check                100.6   1366.3
-  op_buy                98.3   1379.2
-  op_active            183.8   1372.2
-  short_bound          108.7   1761.7
-  long_bound           113.1   1786.1
+  book_fail            348.9  1552.3     361
+  credit_fail          784.4  1947.7     -48
+  long_fail            615.3  1786.1     376
+  short_fail           590.2  1761.7     399
+  pair_full            810.9  1949.2     345
+  pair_found           518.8  1763.3    1098
+  message_fail         835.8  1893.6    -146
+  notional_fail        939.9  1977.4    -181
+  commit              1057.0  1977.4     217
+  pair_commit         1103.4  1668.7      13
+  key                  804.9  1532.8    -343
+  lookup               971.1  1532.8    -405
+  lookup_bucket       1150.5  1717.9    -606
+  lookup_account      1284.5  1500.0    -699
+  lookup_sym_key      1140.5  1495.1    -623
+  same_pair             92.6  1619.6      46
+  same_bucket           92.9  1571.3     246
+  need_pair             94.6  1267.5     538
+  quantity_any          94.8  1358.9     473
+  check                100.6  1366.3     462
+  op_buy                98.3  1379.2     460
+  op_active            183.8  1372.2     413
+  short_bound          108.7  1761.7     164
+  long_bound           113.1  1786.1      53
+  tag_account          139.5  1510.1       6
+  tag_sym_key          146.5  1625.5      19
 }
 
 # Ports of each unit on those borders. The registered exposure outputs in
-# pair_chain reach the pair table results in the same cycle, and a quarter
-# period at those pair table inputs would leave too little for the results.
+# pair_chain reach the pair table results or its bucket view in the same
+# cycle, and a quarter period at those pair table inputs would leave too
+# little for the logic behind them.
 set pair_chain {same_pair same_bucket need_pair quantity_any check op_buy op_active \
-    short_bound long_bound}
+    short_bound long_bound tag_account tag_sym_key}
 set border_ports [dict create]
 dict set border_ports pbr_order_book {
   book_fail book_fail
@@ -162,11 +172,11 @@ set unit [current_design]
 if {[dict exists $border_ports $unit]} {
   dict for {name border} [dict get $border_ports $unit] {
     set index [lsearch -exact $border_timing $border]
-    if {$index < 0 || $index % 3 != 0} {
+    if {$index < 0 || $index % 4 != 0} {
       error "layout.sdc: border $border has no timing"
     }
-    lassign [lrange $border_timing $index+1 $index+2] crossing path
-    set arrival [expr {$clk_period * $crossing / $path}]
+    lassign [lrange $border_timing $index+1 $index+3] crossing path routed
+    set arrival [expr {$clk_period * $crossing / $path + $routed}]
     set ports   [get_ports -quiet $name]
     if {[llength $ports] == 0} {
       error "layout.sdc: $unit has no port $name for border $border"

@@ -587,8 +587,7 @@ insertion of the largest unit without macros (350 ps at WC), and ``clk`` has
 the same ideal latency until its tree is built. Without it, hold repair
 buffered every input path by the whole insertion delay. Each side of a port
 gets a quarter of the period (694 ps) as its maximum delay, except on the
-commit group borders below. The minimum input
-delay is 20 ps, the clock-to-output time of a flop at BC. The minimum output
+commit group borders below. The minimum input delay is 20 ps, the clock-to-output time of a flop at BC. The minimum output
 delay is 155 ps, because at BC the tree inserts about half of its WC delay
 and the neighbour's clock arrives that much earlier than the virtual clock.
 ``kill_in`` is the only false path, and ``rst_n`` is timed like any other
@@ -598,9 +597,9 @@ The register-file macros carry their 208 signal pins on M4 along one edge.
 Each macro is placed by the macro placer, kept 10 um clear in front of that
 edge, and then moved by at most half a track, so that an M5 track runs on the
 outer edge of its pin column. Where a track fell between the pins and the
-power pins of the macro, the router left shorts against the power pins. The
-pair table repairs hold to a 50 ps margin, because routing took about 8 ps of
-the hold slack that repair had left.
+power pins of the macro, the router left shorts against the power pins.
+Every unit repairs hold to a 20 ps margin, because detailed route takes some
+of the hold slack that repair leaves (8 ps in the pair table).
 
 The commit and the c4 key cross two to four units of the commit group without
 a register (see Commit Group), so a quarter period on each side of a port

@@ -6,9 +6,7 @@ gateway chip, checks every order against reference bands, static limits, the
 order book, throttles and per-account and per-pair exposure, makes one risk
 decision per clock, and forwards approved messages unchanged. It is written in
 SystemVerilog for one clock at 360 MHz in the ASAP7 reference flow. This is
-release 1.0 (the VERSION register reads 0x00010000). Its layout sign-off is
-open, because the order book and the pair table do not yet route clean (see
-the known issues).
+release 1.0 (the VERSION register reads 0x00010000).
 
 ## Block diagram
 
@@ -63,7 +61,7 @@ The test command is `make ci`, which CI runs through `.ci/run`. It runs:
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the four builds |
+| `make lint` | Verilator `-Wall` and slang on the four builds, and on the default build with its tables on the register-file macros |
 | `make test` | Every registered unit and top-level test under the simulator of record, from a random initial state, with assertions on |
 | `make elab` | The synthesis tool reads each build and refuses latches, loops, undriven and multiply driven nets |
 | `make coverage` | Line and branch coverage of the top-level tests under Verilator |
@@ -75,7 +73,7 @@ an hour. `make synth` synthesizes and times the full default build at the
 slow corner, and `SYNTH_OPTIONS="PBR_THROTTLE_EN=0"` (or another option)
 synthesizes it with that option changed. `make pnr` takes the layout build
 (2 ports, 2 sessions, smallest tables, widest arithmetic) through layout unit
-by unit, because the whole build (about 323,000 cells) is far past the
+by unit, because the whole build (about 332,000 cells) is far past the
 40,000 cells that one layout run may take. One synthesis keeps the border
 and ports of each leaf unit, and the whole synthesized netlist is run from an
 unknown state and through the smoke test. Each unit is then cut from that
@@ -99,82 +97,64 @@ with each. Targets are the requirements'.
 | Cycles from the last ingress beat to the first response or session beat, uncontended | at most 10, equal per length | 10 for every new, replace and cancel, approved or rejected, at all three builds | `make test`, tests `latency`, `latency_min`, `latency_max` |
 | Limit write governs orders whose first beat arrives 16 or more cycles after the write response | 16 cycles, no stall | holds at offsets -4 to +25 cycles, boundary matched to the audit record | `make test`, tests `limit_update*` |
 | Longest wait of a report under full order load, transfer to audit record | bounded | 30 cycles | `make test`, test `throughput` |
-| RTL line and branch coverage of the top-level tests, minimum and default builds | 90%, every cover point | 96.5% of lines (636 of 659), 94.8% of branches (800 of 844), 181 of 181 cover-point bins | `make coverage` |
+| RTL line and branch coverage of the top-level tests, minimum and default builds | 90%, every cover point | 96.5% of lines (635 of 658), 94.8% of branches (798 of 842), 181 of 181 cover-point bins | `make coverage` |
 | Deliberate test bugs | 30, at most 2 waived | 28 killed, 2 waived (M17, M18), none surviving | `make mutants` |
-| Formal proofs | | 17 jobs pass: elastic buffer, FIFO, sequencer order, credits and report age bound, response records, egress order, framing and contents (unbounded, 2 ports, 2 sessions, 8-beat buffers), order book free slots and index ways (unbounded), whole order book (22 cycles) and pair table ownership (12 cycles), each with its covers | `make formal` |
-| Worst setup slack of the default build at the ASAP7 slow corner, 360 MHz, before layout | 0 or more | +119 ps, TNS 0 | `make synth` |
-| Layout of the layout build unit by unit at 360 MHz: every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, each routed unit equal to the RTL | every unit | met by 13 of the 15 units (table below), not met by `pbr_order_book` and `pbr_pair_table` (see the known issues) | `make pnr` |
-| Worst setup slack of the layout build at the slow corner before placement, units kept with their ports, 360 MHz | 0 or more | +130 ps, TNS 0 | `make pnr` |
+| Formal proofs | | 27 jobs pass: elastic buffer, FIFO, sequencer order, credits and report age bound, response records, egress order, framing and contents (unbounded, 2 ports, 2 sessions, 8-beat buffers), order book free slots and index ways (unbounded), whole order book (22 cycles) and pair table ownership (12 cycles), and the RAM wrapper against its contract in flops and on both register files (unbounded), each with its covers | `make formal` |
+| Worst setup slack of the default build at the ASAP7 slow corner, 360 MHz, before layout | 0 or more | +93.0 ps, TNS 0 | `make synth` |
+| Layout of the layout build unit by unit at 360 MHz: every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, each routed unit equal to the RTL | every unit | met by all 15 units (table below) | `make pnr` |
+| Worst setup slack of the layout build at the slow corner before placement, units kept with their ports, 360 MHz | 0 or more | +103.3 ps, TNS 0 | `make pnr` |
 | Synthesized layout netlist from an unknown state, and the smoke test on it | every control output known after reset, test passes | both pass | `make pnr` |
 
 The layout figures of each unit, as printed by `make pnr`, are given below.
 Cells are the standard cells of the routed unit, hold buffers included and
 tap and filler cells left out.
 WNS and TNS are the setup figures at WC, and hold is the worst hold slack at
-BC, in picoseconds. The order book and the pair table stop in detailed route,
-so their rows give the best of two attempts each (see the known issues).
+BC, in picoseconds.
 
 | Unit | Cells | Macros | Core (um2) | Utilization | WNS WC | TNS WC | Hold BC | DRC violations | Every net routed | Equal to RTL |
 |---|---|---|---|---|---|---|---|---|---|---|
 | `pbr_ingress__3c9ca167` | 3,562 | 0 | 1,558 | 32.6% | +1245.0 | 0.0 | +31.1 | 0 | yes | pass |
-| `pbr_ingress__65843cf8` | 3,567 | 0 | 1,560 | 32.6% | +1248.3 | 0.0 | +32.7 | 0 | yes | pass |
+| `pbr_ingress__65843cf8` | 3,566 | 0 | 1,560 | 32.6% | +1248.3 | 0.0 | +32.9 | 0 | yes | pass |
 | `pbr_report_ingest` | 942 | 0 | 359 | 34.8% | +1303.5 | 0.0 | +32.7 | 0 | yes | pass |
-| `pbr_sequencer` | 11,328 | 0 | 4,578 | 33.6% | +836.4 | 0.0 | +20.5 | 0 | yes | pass |
-| `pbr_symbol_resolver` | 31,806 | 12 | 24,820 | 31.1% | +1259.8 | 0.0 | +10.4 | 0 | yes | pass |
-| `pbr_static_check` | 73,151 | 6 | 38,700 | 31.3% | +810.1 | 0.0 | +16.8 | 0 | yes | pass |
+| `pbr_sequencer` | 11,336 | 0 | 4,578 | 33.7% | +804.0 | 0.0 | +18.1 | 0 | yes | pass |
+| `pbr_symbol_resolver` | 33,427 | 24 | 32,471 | 31.1% | +1309.7 | 0.0 | +6.0 | 0 | yes | pass |
+| `pbr_static_check` | 73,893 | 12 | 42,585 | 31.2% | +888.1 | 0.0 | +4.8 | 0 | yes | pass |
 | `pbr_response` | 6,665 | 0 | 2,983 | 31.8% | +1278.7 | 0.0 | +33.3 | 0 | yes | pass |
-| `pbr_audit` | 10,928 | 8 | 11,409 | 32.0% | +1298.7 | 0.0 | +15.7 | 0 | yes | pass |
+| `pbr_audit` | 11,104 | 8 | 10,170 | 32.5% | +1296.1 | 0.0 | +9.5 | 0 | yes | pass |
 | `pbr_egress` | 39,447 | 0 | 17,740 | 31.8% | +1233.1 | 0.0 | +31.8 | 0 | yes | pass |
-| `pbr_control` | 19,571 | 0 | 7,676 | 33.0% | +1269.7 | 0.0 | +23.2 | 0 | yes | pass |
-| `pbr_exposure` | 32,358 | 0 | 13,814 | 32.0% | +626.2 | 0.0 | +17.9 | 0 | yes | pass |
-| `pbr_throttle` | 35,916 | 0 | 15,865 | 31.5% | +745.6 | 0.0 | +20.1 | 0 | yes | pass |
-| `pbr_verdict` | 8,430 | 0 | 5,027 | 23.7% | +937.2 | 0.0 | +9.0 | 0 | yes | pass |
-| `pbr_order_book` | 91,568 after global route, with tap cells | 82 | 117,654 | 25% (set) | +618.1 after global route | 0.0 | +50.0 after global route | 110 | yes | not run |
-| `pbr_pair_table` | 75,259 after global route, with tap cells | 128 | 151,060 | 25% (set) | +447.2 after global route | 0.0 | +50.0 after global route | 7,182 | no | not run |
+| `pbr_control` | 19,563 | 0 | 7,676 | 33.0% | +1269.9 | 0.0 | +23.0 | 0 | yes | pass |
+| `pbr_order_book` | 78,542 | 164 | 150,390 | 31.5% | +234.5 | 0.0 | +18.4 | 0 | yes | pass |
+| `pbr_exposure` | 32,246 | 0 | 13,769 | 32.0% | +87.7 | 0.0 | +17.6 | 0 | yes | pass |
+| `pbr_pair_table` | 62,801 | 256 | 207,791 | 31.5% | +170.0 | 0.0 | +30.8 | 0 | yes | pass |
+| `pbr_throttle` | 36,117 | 0 | 15,912 | 31.3% | +462.4 | 0.0 | +21.1 | 0 | yes | pass |
+| `pbr_verdict` | 8,470 | 0 | 4,985 | 24.2% | +109.0 | 0.0 | +19.9 | 0 | yes | pass |
 
 The size of the default build and of the default build with each option left
 out, all synthesized by `make synth` at the slow corner, is given below.
+Every table maps onto the 64-word by 64-bit register file. The 128-word one
+held the default build in 4,680 macros, but the order book and the pair
+table of the layout build did not route clean on it, because its abstract
+starts the M4 supply rails 24 nm from the signal pins. Tables deeper than 64
+words now take about twice the macros (architecture document, Memories).
 
-| Build | Cells | Registers | Register-file macros (128 by 64) | Worst slack | Command |
+| Build | Cells | Registers | Register-file macros (64 by 64) | Worst slack | Command |
 |---|---|---|---|---|---|
-| default | 572,790 | 89,058 | 4,680 | +119 ps | `make synth` |
-| default, throttles left out | 540,444 | 85,053 | 4,648 | +122 ps | `make synth SYNTH_OPTIONS="PBR_THROTTLE_EN=0"` |
-| default, pair limits left out | 489,988 | 85,261 | 2,624 | +129 ps | `make synth SYNTH_OPTIONS="PBR_PAIR_LIMIT_EN=0"` |
-| default, audit left out | 559,635 | 84,567 | 4,672 | +79 ps | `make synth SYNTH_OPTIONS="PBR_AUDIT_EN=0"` |
+| default | 713,715 | 89,161 | 9,352 | +93.0 ps | `make synth` |
+| default, throttles left out | 679,199 | 85,156 | 9,288 | +188.7 ps | `make synth SYNTH_OPTIONS="PBR_THROTTLE_EN=0"` |
+| default, pair limits left out | 562,015 | 85,326 | 5,240 | +105.9 ps | `make synth SYNTH_OPTIONS="PBR_PAIR_LIMIT_EN=0"` |
+| default, audit left out | 698,439 | 84,670 | 9,344 | +174.4 ps | `make synth SYNTH_OPTIONS="PBR_AUDIT_EN=0"` |
 
 ## Known issues
 
 Each line is a known issue with its reason. None of them fails CI.
 
-- Layout sign-off of release 1.0 is open, and `make pnr` fails, because two
-  units still miss after two attempts each. The order book (82 register files)
-  ended detailed route with 3,543 violations and unrouted nets with the macro
-  placer and a 10 um pin channel, as the other units are placed. With its
-  macros in columns with 22.8 um channels, the committed setting, every net
-  was routed but 110 violations were left after ten rounds, and the final
-  report stopped at extraction on 25 shorts, so it has no routed timing. The
-  pair table (128 register files) had 15,754 violations when its first
-  attempt, with the macro placer, was stopped at the third iteration, and
-  ended with 7,182 violations and unrouted nets in columns. Setup and hold
-  were met after global route in every attempt, and the equivalence check of
-  these two units was not run. In the first attempt of the order book the
-  violations stood at the register-file pin edges on M4, and in columns most
-  of them are on M5 and the vias from M4. The platform's abstract of
-  `fakeregfile_128x64` starts its M4 supply rails 24 nm from the signal pins,
-  where a wide M4 shape needs 72 nm, while the platform's other register files
-  keep them 96 nm in. Trial runs on an earlier netlist of the same units, with
-  a copy of the abstract whose rails start 100 nm in, routed both units with
-  no violation. The project keeps the platform's abstract unchanged. The units
-  with up to 12 register files route clean because each pin column is shifted
-  so that an M5 track runs along its outer edge. Wider channels in front of
-  the pin columns, or a register file whose abstract keeps its rails clear of
-  the pins, are the next steps.
-- Unit ports are timed as if every neighbour were a register, with a quarter
-  period on each side. In the commit group two paths cross unit borders
-  without a register (the commit, and the c4 key that addresses the exposure,
-  pair and throttle RAMs). In layout each unit times its own part against
-  those budgets, and the whole path is timed only by the synthesis of the
-  whole layout build before placement (+130 ps worst slack, `make pnr`).
+- The commit group's port budgets add up to exactly one period on each path
+  that crosses units without a register, and leave nothing for the wire
+  between units, which are never laid out together. Each budget is the
+  crossing's share of the path before placement, corrected by hand from the
+  routed slack of one run (architecture document, Layout Units). An RTL change
+  in the commit group needs both measured again, and no script of the project
+  does that. The whole of each such path is timed only before placement.
 - The virtual port clock has one latency, the WC insertion of 350 ps, at both
   corners. At BC the tree inserts about half of that, so input hold at BC is
   checked about 175 ps optimistic. Output hold takes the BC tree into account
@@ -206,10 +186,12 @@ Each line is a known issue with its reason. None of them fails CI.
   of a new symbol should follow the insert's done status.
 - Two deliberate test bugs (M17, M18) survive and are waived as equivalent by
   reading, without a proof.
-- The order array carries a key field that is written but never read, and
-  synthesis removes it.
 - The test `random_max` reaches neither NOTIONAL_RATE nor the position limits.
   The tests `random_options` and `random_layout` reach them at the default and
   layout builds.
 - The saturation of a pin record's edge count at 0xFFFFFFFF is not reached in
   simulation.
+- No shipped build maps a table onto the 128-word register file, so that
+  mapping of the RAM wrapper is covered by its unit tests and proofs only. The
+  proofs' induction invariant names the wrapper's inner blocks, so a renamed
+  block fails them rather than passing.

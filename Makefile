@@ -39,12 +39,11 @@ $(addprefix lint-,$(BUILDS)): lint-%: tools-check
 
 # The default build with its tables on the register-file macros, as synthesis
 # maps them
-MACRO_MODELS := syn/fakeregfile_64x64.sv syn/fakeregfile_128x64.sv
-
 lint-macros: tools-check
 	$(VERILATOR) --lint-only -Wall --top-module pbr_top rtl/lint/verilator.vlt +define+PBR_RAM_MACROS \
-	  -f rtl/pbr_default.f $(MACRO_MODELS)
-	$(SLANG) --top pbr_top -Wextra -Wno-useless-cast -Werror -DPBR_RAM_MACROS -f rtl/pbr_default.f $(MACRO_MODELS)
+	  -f rtl/pbr_default.f -f syn/macro_models.f
+	$(SLANG) --top pbr_top -Wextra -Wno-useless-cast -Werror -DPBR_RAM_MACROS -f rtl/pbr_default.f \
+	  -f syn/macro_models.f
 
 # -----------------------------------------------------------------------------
 # Self-checking tests under the simulator of record

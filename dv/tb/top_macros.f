@@ -1,4 +1,3 @@
 +define+PBR_RAM_MACROS
-syn/fakeregfile_64x64.sv
-syn/fakeregfile_128x64.sv
+-f syn/macro_models.f
 -f dv/tb/top.f

@@ -19,8 +19,7 @@ files="$work/netlist.f"
 grep '^+define+' "rtl/pbr_$build.f" >"$files"
 grep '_pkg\.sv$' rtl/pbr_files.f >>"$files"
 echo "$netlist" >>"$files"
-echo syn/fakeregfile_64x64.sv >>"$files"
-echo syn/fakeregfile_128x64.sv >>"$files"
+echo "-f syn/macro_models.f" >>"$files"
 for model in "$cells"/asap7sc7p5t_*_RVT_*.v; do
   echo "-v $model" >>"$files"
 done

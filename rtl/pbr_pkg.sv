@@ -35,6 +35,9 @@
 `ifndef PBR_AUDIT_EN
 `define PBR_AUDIT_EN 1
 `endif
+`ifndef PBR_STP_LEVELS
+`define PBR_STP_LEVELS 4
+`endif
 
 package pbr_pkg;
 
@@ -54,6 +57,7 @@ package pbr_pkg;
   parameter bit          THROTTLE_EN   = `PBR_THROTTLE_EN;
   parameter bit          PAIR_LIMIT_EN = `PBR_PAIR_LIMIT_EN;
   parameter bit          AUDIT_EN      = `PBR_AUDIT_EN;
+  parameter int unsigned STP_LEVELS    = `PBR_STP_LEVELS;
 
   // ---------------------------------------------------------------------------
   // Derived widths
@@ -69,6 +73,9 @@ package pbr_pkg;
   localparam int unsigned ORDER_IDX_W   = idx_w(N_ORDERS);
   localparam int unsigned NOTIONAL_W    = PRICE_W + QTY_W;
   localparam int unsigned POS_W         = QTY_W + 16;
+  localparam bit          STP_EN        = STP_LEVELS > 0;
+  localparam int unsigned LEVEL_W       = idx_w(STP_LEVELS);
+  localparam int unsigned LEVEL_COUNT_W = ORDER_IDX_W + 2;
   localparam int unsigned SEQ_W         = 32;
   localparam int unsigned TIME_W        = 64;
   localparam int unsigned KEY_W         = 64;
@@ -198,11 +205,19 @@ package pbr_pkg;
     CHK_CREDIT         = 5'd27,
     CHK_LONG_LIMIT     = 5'd28,
     CHK_SHORT_LIMIT    = 5'd29,
-    CHK_MESSAGE_RATE   = 5'd30,
-    CHK_NOTIONAL_RATE  = 5'd31
+    CHK_RATE           = 5'd30,
+    CHK_SELF_TRADE     = 5'd31
   } check_e;
 
   typedef logic [31:0] check_map_t;
+
+  // Rate buckets behind RATE, as named in the audit record
+  localparam int unsigned RATE_SESSION_MESSAGE  = 0;
+  localparam int unsigned RATE_SESSION_NOTIONAL = 1;
+  localparam int unsigned RATE_ACCOUNT_MESSAGE  = 2;
+  localparam int unsigned RATE_ACCOUNT_NOTIONAL = 3;
+
+  typedef logic [3:0] rate_map_t;
 
   // Field bits gate every later check
   localparam check_map_t FIELD_MASK    = 32'h0000_003E;
@@ -360,6 +375,7 @@ package pbr_pkg;
     logic [TIME_W-1:0]         now;
     logic                      approve;
     check_map_t                fail;
+    rate_map_t                 rate_fail;
     logic [PORT_W-1:0]         port;
     logic [SESSION_W-1:0]      session;
     logic [ACCOUNT_W-1:0]      account;
@@ -392,6 +408,18 @@ package pbr_pkg;
     side_e                 side;
   } cg_key_t;
 
+  // Level change of the op for self-trade prevention, valid at c7. The add
+  // takes effect only under the commit, the removals always.
+  typedef struct packed {
+    logic                  add;
+    logic                  sell;
+    logic [PRICE_W-1:0]    price;
+    logic                  remove_current;
+    logic                  remove_pending;
+    logic [LEVEL_W-1:0]    current_level;
+    logic [LEVEL_W-1:0]    pending_level;
+  } stp_change_t;
+
   // Reservation and release of the op, valid at c7
   typedef struct packed {
     logic [SEQ_W-1:0]          seq;
@@ -405,6 +433,7 @@ package pbr_pkg;
     logic [POS_W-1:0]          release_sell;
     logic signed [POS_W-1:0]   position_delta;
     rpt_outcome_e              outcome;
+    stp_change_t               stp;
   } cg_cost_t;
 
   // ---------------------------------------------------------------------------

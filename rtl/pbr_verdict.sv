@@ -139,8 +139,7 @@ module pbr_verdict
       raw[CHK_SHORT_LIMIT] = cost_q.check & short_fail;
     end
     if (THROTTLE_EN) begin
-      raw[CHK_MESSAGE_RATE]  = cost_q.check & message_fail;
-      raw[CHK_NOTIONAL_RATE] = cost_q.check & notional_fail;
+      raw[CHK_RATE] = cost_q.check & (message_fail | notional_fail);
     end
 
     case (op.kind)

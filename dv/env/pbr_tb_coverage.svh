@@ -52,8 +52,7 @@ class pbr_tb_coverage;
       bins credit = {CHK_CREDIT};
       bins long_limit = {CHK_LONG_LIMIT};
       bins short_limit = {CHK_SHORT_LIMIT};
-      bins message_rate = {CHK_MESSAGE_RATE};
-      bins notional_rate = {CHK_NOTIONAL_RATE};
+      bins rate = {CHK_RATE};
     }
   endgroup
 
@@ -89,8 +88,7 @@ class pbr_tb_coverage;
       bins credit = {CHK_CREDIT};
       bins long_limit = {CHK_LONG_LIMIT};
       bins short_limit = {CHK_SHORT_LIMIT};
-      bins message_rate = {CHK_MESSAGE_RATE};
-      bins notional_rate = {CHK_NOTIONAL_RATE};
+      bins rate = {CHK_RATE};
     }
   endgroup
 

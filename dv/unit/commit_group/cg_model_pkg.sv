@@ -282,8 +282,7 @@ package cg_model_pkg;
         raw[CHK_SHORT_LIMIT] = 0;
       end
       if (!THROTTLE_EN) begin
-        raw[CHK_MESSAGE_RATE]  = 0;
-        raw[CHK_NOTIONAL_RATE] = 0;
+        raw[CHK_RATE] = 0;
       end
       if (raw[CHK_MALFORMED]) return 32'h1;
       if ((raw & 32'h3E) != 0) return raw & 32'h3E;
@@ -359,8 +358,7 @@ package cg_model_pkg;
             raw[CHK_SHORT_LIMIT] = 1;
         end
         throttle_check(op, op.account, c, message_fail, notional_fail);
-        raw[CHK_MESSAGE_RATE]  = message_fail;
-        raw[CHK_NOTIONAL_RATE] = notional_fail;
+        raw[CHK_RATE] = message_fail | notional_fail;
       end
       if (PAIR_LIMIT_EN && need_pair && !pair_exists(
               op.account, op.sym_key

@@ -1277,10 +1277,9 @@ module tb_commit_group;
         checked, approved, rejected, shared_count);
     $display("window hits by distance: %0d %0d %0d %0d", forward_hits[1], forward_hits[2],
              forward_hits[3], forward_hits[4]);
-    $display("credit %0d long %0d short %0d pair full %0d message %0d notional %0d",
+    $display("credit %0d long %0d short %0d pair full %0d rate %0d self-trade %0d",
              count_fail[CHK_CREDIT], count_fail[CHK_LONG_LIMIT], count_fail[CHK_SHORT_LIMIT],
-             count_fail[CHK_PAIR_FULL], count_fail[CHK_MESSAGE_RATE],
-             count_fail[CHK_NOTIONAL_RATE]);
+             count_fail[CHK_PAIR_FULL], count_fail[CHK_RATE], count_fail[CHK_SELF_TRADE]);
     $display("reports applied %0d unmatched %0d overfill %0d malformed %0d", count_outcome[0],
              count_outcome[1], count_outcome[2], count_outcome[3]);
     if (count_fail[CHK_CREDIT] == 0) begin

@@ -21,8 +21,10 @@ number.
 The block has one clock (``clk``) and one synchronous active-low reset
 (``rst_n``). The kill pin is the only asynchronous input.
 
-This specification describes version 1.0 of the block, whose VERSION register
-reads 0x00010000 (major version in bits 31:16, minor in bits 15:0).
+This specification describes version 1.1 of the block, whose VERSION register
+reads 0x00010001 (major version in bits 31:16, minor in bits 15:0). Version 1.1
+adds self-trade prevention (section 6.5) to version 1.0 and renumbers check
+bits 30 and 31 (section 5.1).
 
 Parameters and Builds
 =====================
@@ -44,27 +46,34 @@ QTY_W          24 or 32         32        Quantity width in bits
 THROTTLE_EN    0 or 1           1         Message and notional throttles
 PAIR_LIMIT_EN  0 or 1           1         Pair table and position limits
 AUDIT_EN       0 or 1           1         Audit stream
+STP_LEVELS     0, 2 to 8        4         Self-trade price levels per side of
+                                          a pair, 0 to leave the feature out
 ============== ================ ========= ======================================
 
 N_SYMBOLS, N_ACCOUNTS, N_ORDERS and N_PAIRS must be powers of two, because
 the table hashes keep low bits, and a build with another value is refused at
-elaboration. Derived widths: NOTIONAL_W = PRICE_W + QTY_W bits (reserved notional and
+elaboration. Self-trade prevention needs the pair table, so a build with
+STP_LEVELS above 0 and PAIR_LIMIT_EN = 0, or with STP_LEVELS of 1 or above 8,
+is refused at elaboration too. Derived widths: NOTIONAL_W = PRICE_W + QTY_W bits (reserved notional and
 notional limits) and POS_W = QTY_W + 16 bits (positions, open quantities and
 position limits).
 
-Four builds ship. The table lists their settings.
+Five builds ship. The table lists their settings.
 
-========= ===== ======== ======= ======== ======= ======= ====== ===== ======
-Build     PORTS SESSIONS SYMBOLS ACCOUNTS ORDERS  PAIRS   PRICE  QTY   Options
-========= ===== ======== ======= ======== ======= ======= ====== ===== ======
-minimum   1     1        256     16       1,024   2,048   32     24    none
-default   8     4        16,384  1,024    16,384  32,768  64     32    all
-maximum   16    8        65,536  4,096    65,536  131,072 64     32    all
-layout    2     2        256     16       1,024   2,048   64     32    all
-========= ===== ======== ======= ======== ======= ======= ====== ===== ======
+========= ===== ======== ======= ======== ======= ======= ====== ===== ============ ===
+Build     PORTS SESSIONS SYMBOLS ACCOUNTS ORDERS  PAIRS   PRICE  QTY   Options      STP
+========= ===== ======== ======= ======== ======= ======= ====== ===== ============ ===
+minimum   1     1        256     16       1,024   2,048   32     24    none         0
+min_stp   1     1        256     16       1,024   2,048   32     24    pair limits  2
+default   8     4        16,384  1,024    16,384  32,768  64     32    all          4
+maximum   16    8        65,536  4,096    65,536  131,072 64     32    all          8
+layout    2     2        256     16       1,024   2,048   64     32    all          2
+========= ===== ======== ======= ======== ======= ======= ====== ===== ============ ===
 
 The layout build combines the widest arithmetic with the smallest tables and
-is the build taken through place and route.
+is the build taken through place and route. The min_stp build is the minimum
+build with the pair table and two self-trade levels, so that the level table
+is built with a 32-bit price and the narrowest counts.
 
 Ports of a left-out option stay at the top level. With AUDIT_EN = 0 the audit
 stream never asserts valid.
@@ -193,8 +202,11 @@ Bit Name             Types Fails when
 27  CREDIT           NR    Reserved notional + cost > credit limit
 28  LONG_LIMIT       NR    Buy side: position + open buys + growth > long limit
 29  SHORT_LIMIT      NR    Sell side: open sells - position + growth > short limit
-30  MESSAGE_RATE     NR    The session or the account message bucket fails
-31  NOTIONAL_RATE    NR    The session or the account notional bucket fails
+30  RATE             NR    A message or notional bucket of the session or the
+                           account fails (section 8)
+31  SELF_TRADE       NR    The account's STP enable is set and the price crosses
+                           a live order of the account on the other side of the
+                           symbol (section 6.5)
 === ================ ===== =======================================================
 
 Quantities and prices in checks 14 to 31 are those of the message (for a
@@ -203,8 +215,8 @@ otherwise. ``now`` is the time of day sampled in the cycle the decision is
 issued. Subtraction in the staleness check is unsigned modulo 2^64. A tick or
 lot size of 0 is taken as 1. Sell and sell short are both sell side.
 
-With THROTTLE_EN = 0 bits 30 and 31 are never set. With PAIR_LIMIT_EN = 0 bits
-26, 28 and 29 are never set.
+With THROTTLE_EN = 0 bit 30 is never set. With PAIR_LIMIT_EN = 0 bits 26, 28
+and 29 are never set, and with STP_LEVELS = 0 bit 31 is never set.
 
 Skipped Checks
 --------------
@@ -328,6 +340,75 @@ lowest free way of its bank 0 bucket, else of its bank 1 bucket, where the
 buckets are given by ``pbr_pkg::hash_pair`` of account and symbol key, so
 random pairs fill most but not all of N_PAIRS before the first PAIR_FULL. A position load into a full table fails with a status.
 
+Self-Trade Prevention
+---------------------
+
+An account whose STP enable is set never has a new order or a replace approved
+whose price crosses a live order of the same account on the other side of the
+same symbol key, whichever port or session either came from. A buy at P
+crosses a live sell or sell short at Q when Q <= P, and a sell or sell short at
+P crosses a live buy at Q when Q >= P. A replace is tested at its new price.
+Cancels are never tested. Every session counts as the same market. The STP
+enable is bit 0 of shadow word 3 of the ACCOUNT_RISK entry (section 12.1). It
+is 0 after reset and is governed by the 16-cycle rule of section 11 like every
+risk limit.
+
+A version (section 6.1) is live from the approval of the message that created
+it until the report that ends it. During a pending replace both the current and
+the pending version are live, and a cancel-pending order stays live until its
+confirm. The table lists the versions that each report ends.
+
+=================================== ===============================================
+Report                              Versions that stop being live
+=================================== ===============================================
+ACK_REPLACE                         The old current version, and the new one too
+                                    when the order is removed (open_new = 0)
+REJECT_REPLACE                      The pending version
+REJECT_NEW, CANCEL_CONFIRM          Every live version of the order
+FILL that removes the order,        Every live version of the order
+overfill
+=================================== ===============================================
+
+A partial fill, ACK_NEW, REJECT_CANCEL and a report with any outcome other
+than applied or overfill end no version.
+
+Live prices are kept per pair as price levels. Each side of a pair (buy, and
+sell with sell short) has STP_LEVELS levels, numbered from 0, each holding a
+price and a count of the live versions that it stands for. A level with count
+0 is free. Every live version holds the number of the level that counts it,
+and the version's end decrements that level's count by one. A version is added
+to its side when the message that creates it is approved, as follows.
+
+1. If a level that is not free has exactly the version's price, its count
+   rises by one.
+2. Otherwise, if a level is free, the lowest-numbered free level takes the
+   price with a count of 1.
+3. Otherwise every level is in use, and the version is merged. A buy at P
+   joins the lowest-priced level whose price is P or above. If there is none,
+   it joins the highest-priced level, whose price becomes P. A sell at P joins
+   the highest-priced level whose price is P or below. If there is none, it
+   joins the lowest-priced level, whose price becomes P. The count of the
+   level it joins rises by one.
+
+SELF_TRADE fails for a new order or a replace of an account with STP enabled
+when any level on the other side of its pair that is not free crosses its
+price, as a live order at the level's price would. A pair without an entry
+has every level free. The levels of a pair are free when its entry is
+allocated, and an entry is freed only when every count is 0 as well as its
+position and open quantities.
+
+A level's price is never less aggressive than any version it counts, so a
+cross is never missed. While each side of a pair holds at most STP_LEVELS
+distinct live prices no merge happens and the check is exact. Beyond that a
+merged level stands for several prices at its most aggressive one, so an order
+of an STP-enabled account can be rejected as SELF_TRADE although it crosses no
+live order. The level state of a pair depends only on the sequence of
+decisions and reports on it, so the outcome is exact for a given sequence.
+Tracking runs for every account, so setting the enable takes effect for the
+orders already live. With STP enable clear the decisions of an account are
+those of version 1.0 with bits 30 and 31 as in section 5.1. No order is
+rejected for lack of a free level.
+
 Reference Prices
 ================
 
@@ -370,8 +451,10 @@ where c is the cost of section 6.2.
 With THROTTLE_EN = 0 there are no buckets: throttle table commits are
 answered and audited but have no effect, and the read throttle operation
 returns zero times. A bucket passes when it is disabled, or when max(TAT, now) + cost - now <= T,
-evaluated exactly. When the decision is approved every enabled bucket it met
-takes TAT = max(TAT, now) + cost (modulo 2^64). Rejected messages, cancels and
+evaluated exactly. RATE fails when any of the four buckets fails, and the
+audit record of the decision names the failed buckets (section 9.3). When the
+decision is approved every enabled bucket it met takes TAT = max(TAT, now) +
+cost (modulo 2^64). Rejected messages, cancels and
 reports take no tokens.
 
 Output Records
@@ -443,6 +526,8 @@ Lane   Bits     Field
 6, 7   95:0     Notional (decision) or released notional (report)
 7      39:32    Report type
 7      41:40    Report outcome: 0 applied, 1 unmatched, 2 overfill, 3 malformed
+7      51:48    Failed rate buckets (decision): [48] session message, [49]
+                session notional, [50] account message, [51] account notional
 ====== ======== ==============================================================
 
 A limit-write record carries shadow words 0 to 7 in lanes 3 to 6. A symbol
@@ -452,7 +537,8 @@ lot class ([23:20]); its sequence number is that of the first decision issued
 after the status became final. The commits that precede an insert produce no
 records of their own. In a decision record the notional is price times
 quantity of the message (0 for a cancel and a malformed frame), and in a
-report record lanes 6 and 7 carry the released notional. The time of day of a
+report record lanes 6 and 7 carry the released notional. The failed rate
+buckets are 0 whenever RATE (bit 30) of the decision's bitmap is 0. The time of day of a
 decision or report record is that of its issue cycle. A malformed report has
 report type 0. In the record of a message with a field error the session,
 account and side fields are not defined. Unused bits are 0.
@@ -512,6 +598,10 @@ reference update against an order           more cycles after the write response
 Kill asserted while a message is arriving   The whole message is decided one way.
 One client order ID on two ports            Two orders. Reports name the port, so each
                                             releases only its own order.
+Crossing orders of one STP-enabled         Decided in sequence number order. The earlier one
+account on two ports, in the same cycle     is tested against the live orders only, and the
+or close together                           later one also against the earlier one once it is
+                                            approved, at every distance.
 Fill and replace of one order               Applied in sequence number order, with the rules
                                             of section 6.3.
 Two operations on one order close together  Decided in sequence number order. The later one
@@ -530,11 +620,11 @@ lists the registers.
 Offset     Name             Type Content
 ========== ================ ==== ==============================================
 0x0000     ID               RO   0x50425452
-0x0004     VERSION          RO   0x00010000
+0x0004     VERSION          RO   0x00010001
 0x0008     BUILD0           RO   [7:0] N_PORTS, [15:8] N_SESSIONS,
                                  [23:16] PRICE_W, [31:24] QTY_W
 0x000C     BUILD1           RO   [0] THROTTLE_EN, [1] PAIR_LIMIT_EN,
-                                 [2] AUDIT_EN
+                                 [2] AUDIT_EN, [7:4] STP_LEVELS
 0x0010     N_SYMBOLS        RO   Parameter value
 0x0014     N_ACCOUNTS       RO   Parameter value
 0x0018     N_ORDERS         RO   Parameter value
@@ -600,8 +690,9 @@ ID   Table             Index    Shadow words
 ==== ================= ======== ================================================
 0x1  ACCOUNT_ORDER     account  w0 maximum order quantity, w1-w3 maximum order
                                 notional (96 bits)
-0x2  ACCOUNT_RISK      account  w0-w2 credit limit (96 bits), w4-w5 long limit,
-                                w6-w7 short limit (64 bits each)
+0x2  ACCOUNT_RISK      account  w0-w2 credit limit (96 bits), w3[0] STP
+                                enable, w4-w5 long limit, w6-w7 short limit
+                                (64 bits each)
 0x3  ACCOUNT_THROTTLE  account  w0 message interval, w1 message tolerance,
                                 w2[6:0] notional shift, w3 notional tolerance,
                                 w4[0] message enable, w4[1] notional enable

@@ -598,7 +598,7 @@ reference update against an order           more cycles after the write response
 Kill asserted while a message is arriving   The whole message is decided one way.
 One client order ID on two ports            Two orders. Reports name the port, so each
                                             releases only its own order.
-Crossing orders of one STP-enabled         Decided in sequence number order. The earlier one
+Crossing orders of one STP-enabled          Decided in sequence number order. The earlier one
 account on two ports, in the same cycle     is tested against the live orders only, and the
 or close together                           later one also against the earlier one once it is
                                             approved, at every distance.

@@ -9,6 +9,8 @@ package cg_model_pkg;
   typedef bit [127:0] wide_t;
   typedef longint signed position_t;
 
+  localparam int unsigned LEVELS = (STP_LEVELS > 0) ? STP_LEVELS : 1;
+
   // ---------------------------------------------------------------------------
   // One issued op with the static result that the testbench pairs with it
   // ---------------------------------------------------------------------------
@@ -16,6 +18,7 @@ package cg_model_pkg;
     op_t        op;
     check_map_t static_fail;
     longint     issue_cycle;
+    int         self_trade_expected = -1;
   endclass
 
   // ---------------------------------------------------------------------------
@@ -24,10 +27,21 @@ package cg_model_pkg;
   typedef struct {
     bit               approve;
     check_map_t       fail;
+    rate_map_t        rate;
     rpt_outcome_e     outcome;
     wide_t            released;
     bit               ctl_ok;
     logic [3:0][63:0] ctl_data;
+    bit               check;
+    bit               stp_enable;
+    bit               self_trade;
+    bit               add;
+    bit               sell;
+    int               add_level;
+    bit               remove_current;
+    bit               remove_pending;
+    int               current_level;
+    int               pending_level;
   } expect_t;
 
   typedef struct {
@@ -42,7 +56,15 @@ package cg_model_pkg;
     longint unsigned pending_price;
     longint unsigned pending_total;
     bit              cancel_pending;
+    int              current_level;
+    int              pending_level;
   } order_t;
+
+  // Self-trade levels of one side of a pair, count 0 is free
+  typedef struct {
+    longint          price [LEVELS];
+    int unsigned     count [LEVELS];
+  } side_levels_t;
 
   typedef struct {
     position_t position;
@@ -50,6 +72,7 @@ package cg_model_pkg;
     position_t open_sells;
     bit bank;
     int bucket;
+    side_levels_t levels[2];
   } pair_t;
 
   typedef struct {
@@ -70,6 +93,7 @@ package cg_model_pkg;
     wide_t           credit_limit    [N_ACCOUNTS];
     wide_t           long_limit      [N_ACCOUNTS];
     wide_t           short_limit     [N_ACCOUNTS];
+    bit              stp_enable      [N_ACCOUNTS];
     throttle_t       account_thr     [N_ACCOUNTS];
     throttle_t       session_thr     [N_SESSIONS];
     longint unsigned account_tat     [N_ACCOUNTS]               [2];
@@ -80,6 +104,7 @@ package cg_model_pkg;
     int              bucket_count    [         2][int];
 
     int unsigned     pair_full_count;
+    int unsigned     merge_count;
 
     function new();
       for (int a = 0; a < N_ACCOUNTS; a++) begin
@@ -87,6 +112,7 @@ package cg_model_pkg;
         credit_limit[a] = 0;
         long_limit[a]   = 0;
         short_limit[a]  = 0;
+        stp_enable[a]   = 0;
         account_thr[a]  = '{default: 0};
         account_tat[a]  = '{0, 0};
       end
@@ -150,7 +176,7 @@ package cg_model_pkg;
       int b0, b1;
       b0 = int'(hash_pair(0, ACCOUNT_W'(account), sym_key));
       b1 = int'(hash_pair(1, ACCOUNT_W'(account), sym_key));
-      p  = '{position: 0, open_buys: 0, open_sells: 0, bank: 0, bucket: b0};
+      p  = '{position: 0, open_buys: 0, open_sells: 0, bank: 0, bucket: b0, levels: '{default: 0}};
       if (count(0, b0) >= PAIR_WAYS) begin
         p.bank   = 1;
         p.bucket = b1;
@@ -159,12 +185,14 @@ package cg_model_pkg;
       pairs[pair_id(account, sym_key)] = p;
     endfunction
 
-    // A pair entry is freed when position, open buys and open sells are all 0
+    // A pair entry is freed when position, open buys, open sells and every
+    // level count are 0
     function void release_if_empty(int unsigned account, bit [63:0] sym_key);
       bit [79:0] id;
       id = pair_id(account, sym_key);
       if (!pairs.exists(id)) return;
-      if (pairs[id].position == 0 && pairs[id].open_buys == 0 && pairs[id].open_sells == 0) begin
+      if (pairs[id].position == 0 && pairs[id].open_buys == 0 && pairs[id].open_sells == 0 &&
+          levels_free(pairs[id])) begin
         bucket_count[pairs[id].bank][pairs[id].bucket]--;
         pairs.delete(id);
       end
@@ -185,13 +213,92 @@ package cg_model_pkg;
     endfunction
 
     // -------------------------------------------------------------------------
+    // Self-trade levels
+    // -------------------------------------------------------------------------
+    static function bit levels_free(pair_t p);
+      for (int s = 0; s < 2; s++)
+        for (int l = 0; l < LEVELS; l++) if (p.levels[s].count[l] != 0) return 0;
+      return 1;
+    endfunction
+
+    // Crossing test against the other side
+    function bit crosses(bit [79:0] pair_key, bit sell, longint price);
+      if (STP_LEVELS == 0 || !pairs.exists(pair_key)) return 0;
+      for (int l = 0; l < LEVELS; l++) begin
+        longint q;
+        if (pairs[pair_key].levels[!sell].count[l] == 0) continue;
+        q = pairs[pair_key].levels[!sell].price[l];
+        if (sell ? (q >= price) : (q <= price)) return 1;
+      end
+      return 0;
+    endfunction
+
+    function int level_add(bit [79:0] pair_key, bit sell, longint price);
+      side_levels_t v;
+      int pick;
+      if (STP_LEVELS == 0) return 0;
+      if (!pairs.exists(pair_key)) begin
+        $error("model: level add on pair %h, which does not exist", pair_key);
+        return 0;
+      end
+      v    = pairs[pair_key].levels[sell];
+      pick = -1;
+
+      // Exact price
+      for (int l = 0; l < LEVELS; l++)
+        if (pick < 0 && v.count[l] != 0 && v.price[l] == price) pick = l;
+
+      // Lowest free level
+      for (int l = 0; l < LEVELS; l++)
+        if (pick < 0 && v.count[l] == 0) begin
+          pick       = l;
+          v.price[l] = price;
+        end
+
+      // Merge into the nearest more aggressive level, else move the most
+      // aggressive level out to the new price
+      if (pick < 0) begin
+        for (int l = 0; l < LEVELS; l++) begin
+          bit beyond, nearer;
+          beyond = sell ? (v.price[l] <= price) : (v.price[l] >= price);
+          if (pick < 0) nearer = 1;
+          else nearer = sell ? (v.price[l] > v.price[pick]) : (v.price[l] < v.price[pick]);
+          if (beyond && nearer) pick = l;
+        end
+        merge_count++;
+        if (pick < 0) begin
+          for (int l = 0; l < LEVELS; l++) begin
+            if (pick < 0) pick = l;
+            else if (sell ? (v.price[l] < v.price[pick]) : (v.price[l] > v.price[pick])) pick = l;
+          end
+          v.price[pick] = price;
+        end
+      end
+
+      v.count[pick]++;
+      pairs[pair_key].levels[sell] = v;
+      return pick;
+    endfunction
+
+    function void level_remove(bit [79:0] pair_key, bit sell, int level);
+      if (STP_LEVELS == 0) return;
+      if (!pairs.exists(pair_key) || pairs[pair_key].levels[sell].count[level] == 0) begin
+        $error("model: level %0d of side %0d removed from pair %h with no count", level, sell,
+               pair_key);
+        return;
+      end
+      pairs[pair_key].levels[sell].count[level]--;
+    endfunction
+
+    // -------------------------------------------------------------------------
     // Configuration
     // -------------------------------------------------------------------------
     function void set_risk(int unsigned account, wide_t credit, wide_t long_value,
-                           wide_t short_value);
+                           wide_t short_value, bit stp);
       credit_limit[account] = saturate(credit, NOTIONAL_W);
       long_limit[account]   = saturate(long_value, POS_W);
       short_limit[account]  = saturate(short_value, POS_W);
+      stp_enable[account]   = stp;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -220,30 +327,28 @@ package cg_model_pkg;
       costs[1] = notional_cost(c, t.notional_shift);
     endfunction
 
-    function void throttle_check(op_t op, int unsigned account, wide_t c, output bit message_fail,
-                                 output bit notional_fail);
+    function void throttle_check(op_t op, int unsigned account, wide_t c, output rate_map_t rate);
       longint unsigned sc[2], ac[2];
-      message_fail  = 0;
-      notional_fail = 0;
+      rate = '0;
       if (!THROTTLE_EN) return;
       throttle_costs(session_thr[op.session], c, sc);
       throttle_costs(account_thr[account], c, ac);
       if (session_thr[op.session].message_enable && !gcra_pass(
               session_tat[op.session][0], op.now, sc[0], session_thr[op.session].message_tolerance
           ))
-        message_fail = 1;
+        rate[RATE_SESSION_MESSAGE] = 1;
       if (account_thr[account].message_enable && !gcra_pass(
               account_tat[account][0], op.now, ac[0], account_thr[account].message_tolerance
           ))
-        message_fail = 1;
+        rate[RATE_ACCOUNT_MESSAGE] = 1;
       if (session_thr[op.session].notional_enable && !gcra_pass(
               session_tat[op.session][1], op.now, sc[1], session_thr[op.session].notional_tolerance
           ))
-        notional_fail = 1;
+        rate[RATE_SESSION_NOTIONAL] = 1;
       if (account_thr[account].notional_enable && !gcra_pass(
               account_tat[account][1], op.now, ac[1], account_thr[account].notional_tolerance
           ))
-        notional_fail = 1;
+        rate[RATE_ACCOUNT_NOTIONAL] = 1;
     endfunction
 
     function void throttle_update(op_t op, int unsigned account, wide_t c);
@@ -284,6 +389,7 @@ package cg_model_pkg;
       if (!THROTTLE_EN) begin
         raw[CHK_RATE] = 0;
       end
+      if (!STP_EN) raw[CHK_SELF_TRADE] = 0;
       if (raw[CHK_MALFORMED]) return 32'h1;
       if ((raw & 32'h3E) != 0) return raw & 32'h3E;
       return raw;
@@ -302,8 +408,9 @@ package cg_model_pkg;
       wide_t                  c;
       longint unsigned        growth;
       position_t position, buys, sells;
-      bit message_fail, notional_fail;
+      rate_map_t rate;
       bit need_pair;
+      bit [79:0] pair_key;
 
       op        = item.op;
       id        = order_id(op);
@@ -313,6 +420,8 @@ package cg_model_pkg;
       need_pair = 0;
       c         = 0;
       growth    = 0;
+      rate      = '0;
+      pair_key  = pair_id(op.account, op.sym_key);
       if (found) o = orders[id];
 
       case (op.kind)
@@ -357,9 +466,16 @@ package cg_model_pkg;
           if (growth > 0 && sells - position + position_t'(growth) > position_t'(short_limit[op.account]))
             raw[CHK_SHORT_LIMIT] = 1;
         end
-        throttle_check(op, op.account, c, message_fail, notional_fail);
-        raw[CHK_RATE] = message_fail | notional_fail;
+        throttle_check(op, op.account, c, rate);
+        raw[CHK_RATE] = rate != 0;
+        e.stp_enable = stp_enable[op.account];
+        e.self_trade = STP_EN && stp_enable[op.account] &&
+            crosses(pair_key, op.side != SIDE_E_BUY, op.price);
+        raw[CHK_SELF_TRADE] = e.self_trade;
       end
+      e.check = check;
+      e.add   = op.kind inside {OP_NEW, OP_REPLACE};
+      e.sell  = op.side != SIDE_E_BUY;
       if (PAIR_LIMIT_EN && need_pair && !pair_exists(
               op.account, op.sym_key
           ) && !has_room(
@@ -369,6 +485,7 @@ package cg_model_pkg;
 
       e.fail    = gate(op.kind, (op.kind == OP_MALFORMED) ? 32'h1 : raw);
       e.approve = (op.kind != OP_MALFORMED) && e.fail == 0;
+      e.rate    = e.fail[CHK_RATE] ? rate : '0;
       if (e.fail[CHK_PAIR_FULL]) pair_full_count++;
 
       // Commit
@@ -386,15 +503,15 @@ package cg_model_pkg;
                 replace_pending: 0,
                 pending_price: 0,
                 pending_total: 0,
-                cancel_pending: 0
+                cancel_pending: 0,
+                current_level: 0,
+                pending_level: 0
             };
-            orders[id] = o;
           end
           OP_REPLACE: begin
             o.replace_pending = 1;
             o.pending_price   = op.price;
             o.pending_total   = op.qty;
-            orders[id]        = o;
           end
           OP_CANCEL: begin
             o.cancel_pending = 1;
@@ -406,12 +523,18 @@ package cg_model_pkg;
           reserved[op.account] += c;
           throttle_update(op, op.account, c);
           if (PAIR_LIMIT_EN) begin
-            bit [79:0] pair_key;
-            pair_key = pair_id(op.account, op.sym_key);
             if (!pairs.exists(pair_key)) allocate(op.account, op.sym_key);
             if (op.side == SIDE_E_BUY) pairs[pair_key].open_buys += position_t'(growth);
             else pairs[pair_key].open_sells += position_t'(growth);
           end
+        end
+
+        // The new version takes its level after the pair exists
+        if (op.kind inside {OP_NEW, OP_REPLACE}) begin
+          e.add_level = level_add(pair_key, op.side != SIDE_E_BUY, op.price);
+          if (op.kind == OP_NEW) o.current_level = e.add_level;
+          else o.pending_level = e.add_level;
+          orders[id] = o;
         end
       end
       if (op.kind != OP_MALFORMED) touch(op.account, op.sym_key);
@@ -424,6 +547,7 @@ package cg_model_pkg;
       op_t           op;
       bit     [63:0] id;
       order_t        o;
+      order_t        previous;
       wide_t r_before, r_after;
       longint unsigned q_before, q_after;
       bit remove;
@@ -445,7 +569,8 @@ package cg_model_pkg;
         e.outcome = RPT_OUT_UNMATCHED;
         return;
       end
-      o = orders[id];
+      o      = orders[id];
+      previous = o;
       touch(o.account, o.sym_key);
       reserve_of(o, r_before, q_before);
       case (op.rpt)
@@ -466,8 +591,12 @@ package cg_model_pkg;
             return;
           end
           if (op.rpt == RPT_ACK_REPLACE) begin
-            o.current_price = o.pending_price;
-            o.current_total = o.pending_total;
+            o.current_price    = o.pending_price;
+            o.current_total    = o.pending_total;
+            o.current_level    = o.pending_level;
+            e.remove_current   = 1;
+          end else begin
+            e.remove_pending   = 1;
           end
           o.replace_pending = 0;
           o.pending_price   = 0;
@@ -485,6 +614,8 @@ package cg_model_pkg;
         default:                            ;
       endcase
       if (remove) begin
+        e.remove_current = 1;
+        e.remove_pending = previous.replace_pending;
         r_after = 0;
         q_after = 0;
         orders.delete(id);
@@ -494,9 +625,15 @@ package cg_model_pkg;
       end
       e.released = r_before - r_after;
       reserved[o.account] -= e.released;
+      e.current_level = previous.current_level;
+      e.pending_level = previous.pending_level;
       if (PAIR_LIMIT_EN) begin
         bit [79:0] pair_key;
+        bit        sell;
         pair_key = pair_id(o.account, o.sym_key);
+        sell     = o.side != SIDE_E_BUY;
+        if (e.remove_current) level_remove(pair_key, sell, previous.current_level);
+        if (e.remove_pending) level_remove(pair_key, sell, previous.pending_level);
         if (pairs.exists(pair_key)) begin
           pairs[pair_key].position += position_delta;
           if (o.side == SIDE_E_BUY) pairs[pair_key].open_buys -= position_t'(q_before - q_after);
@@ -601,12 +738,23 @@ package cg_model_pkg;
     endfunction
 
     function void process(cg_item item, output expect_t e);
-      e.approve = 0;
-      e.fail = 0;
-      e.outcome = RPT_OUT_APPLIED;
-      e.released = 0;
-      e.ctl_ok = 0;
-      e.ctl_data = '0;
+      e.approve        = 0;
+      e.fail           = 0;
+      e.rate           = 0;
+      e.outcome        = RPT_OUT_APPLIED;
+      e.released       = 0;
+      e.ctl_ok         = 0;
+      e.ctl_data       = '0;
+      e.check          = 0;
+      e.stp_enable     = 0;
+      e.self_trade     = 0;
+      e.add            = 0;
+      e.sell           = 0;
+      e.add_level      = -1;
+      e.remove_current = 0;
+      e.remove_pending = 0;
+      e.current_level  = 0;
+      e.pending_level  = 0;
       touched = 0;
       case (item.op.kind)
         OP_REPORT:  report_op(item, e);
@@ -623,6 +771,7 @@ package cg_model_pkg;
       int errors;
       position_t buys[bit [79:0]];
       position_t sells[bit [79:0]];
+      int unsigned versions[bit [83:0]];
       errors = 0;
       sum = 0;
       foreach (orders[id]) begin
@@ -635,6 +784,13 @@ package cg_model_pkg;
         if (orders[id].side == SIDE_E_BUY)
           buys[pair_key] = (buys.exists(pair_key) ? buys[pair_key] : 0) + q;
         else sells[pair_key] = (sells.exists(pair_key) ? sells[pair_key] : 0) + q;
+        if (STP_EN) begin
+          errors += tally(versions, pair_key, orders[id].side != SIDE_E_BUY,
+                          orders[id].current_level, orders[id].current_price);
+          if (orders[id].replace_pending)
+            errors += tally(versions, pair_key, orders[id].side != SIDE_E_BUY,
+                            orders[id].pending_level, orders[id].pending_price);
+        end
       end
       if (sum != reserved[account]) begin
         $error("model: account %0d reserved %0h, sum over live orders %0h", account,
@@ -653,9 +809,43 @@ package cg_model_pkg;
                    ) ? buys[pair_key] : 0, sells.exists(pair_key) ? sells[pair_key] : 0);
             errors++;
           end
+          for (int side = 0; side < 2 && STP_EN; side++) begin
+            for (int l = 0; l < LEVELS; l++) begin
+              bit [83:0] slot;
+              slot = {pair_key, 1'(side), 3'(l)};
+              if (pairs[pair_key].levels[side].count[l] != (versions.exists(slot) ? versions[slot] : 0)
+                  ) begin
+                $error("model: pair %h side %0d level %0d counts %0d, live versions %0d", pair_key,
+                       side, l, pairs[pair_key].levels[side].count[l], versions.exists(slot
+                       ) ? versions[slot] : 0);
+                errors++;
+              end
+            end
+          end
         end
       end
       return errors;
+    endfunction
+
+    // One live version counted against its level, whose price must be at
+    // least as aggressive as the version's own
+    function int tally(ref int unsigned versions[bit [83:0]], input bit [79:0] pair_key,
+                       input bit sell, input int level, input longint price);
+      bit [83:0] slot;
+      longint level_price;
+      slot = {pair_key, sell, 3'(level)};
+      versions[slot] = (versions.exists(slot) ? versions[slot] : 0) + 1;
+      if (!pairs.exists(pair_key) || level < 0 || level >= LEVELS) begin
+        $error("model: version at level %0d of pair %h has no level", level, pair_key);
+        return 1;
+      end
+      level_price = pairs[pair_key].levels[sell].price[level];
+      if (sell ? (level_price > price) : (level_price < price)) begin
+        $error("model: pair %h side %0d level %0d price %0d is less aggressive than %0d",
+               pair_key, sell, level, level_price, price);
+        return 1;
+      end
+      return 0;
     endfunction
 
   endclass

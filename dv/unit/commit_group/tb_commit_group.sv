@@ -116,6 +116,29 @@ module tb_commit_group;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Self-trade probes by sequence number
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    logic [LEVEL_W-1:0] level;
+    logic               self_trade;
+    logic               stp_enable;
+  } commit_probe_t;
+
+  stp_change_t   level_change[bit [SEQ_W-1:0]];
+  commit_probe_t commit_probe[bit [SEQ_W-1:0]];
+
+  // Level change of the op in c7, and the level and check of the op in c8
+  always @(posedge clk) begin
+    if (rst_n && dut.cost_valid) level_change[dut.cost.seq] = dut.cost.stp;
+    if (rst_n && dut.commit_valid)
+      commit_probe[dut.u_verdict.op.seq] = '{
+          level: dut.u_order_book.stp_level,
+          self_trade: dut.pair_bus.self_trade_fail,
+          stp_enable: dut.pair_bus.stp_enable
+      };
+  end
+
+  // ---------------------------------------------------------------------------
   // Testbench state
   // ---------------------------------------------------------------------------
   cg_model                model;
@@ -138,6 +161,9 @@ module tb_commit_group;
   int                     approved;
   int                     rejected;
   int                     forward_hits [1:WINDOW];
+  int                     level_adds   [     8];
+  int                     merges;
+  int                     hand_checks;
 
   // Config commits queued for the driver
   typedef struct {
@@ -227,7 +253,8 @@ module tb_commit_group;
       cfg_cmd_t c;
       c = cfg_done.pop_front().cmd;
       case (c.table_id)
-        CFG_ACCOUNT_RISK: model.set_risk(c.index, c.data[95:0], c.data[191:128], c.data[255:192]);
+        CFG_ACCOUNT_RISK:
+        model.set_risk(c.index, c.data[95:0], c.data[191:128], c.data[255:192], c.data[96]);
         CFG_ACCOUNT_THROTTLE: model.account_thr[c.index] = decode_throttle(c.data);
         CFG_SESSION_THROTTLE: model.session_thr[c.index] = decode_throttle(c.data);
         default: ;
@@ -251,6 +278,69 @@ module tb_commit_group;
     bit [63:0] k;
     if (!model.pair_key_of(b.op, a, k)) return 0;
     return a == account && k == sym_key;
+  endfunction
+
+  // Level change, stored level and self-trade check against the model
+  function automatic int check_levels(cg_item it, expect_t e);
+    bit [SEQ_W-1:0] seq;
+    stp_change_t    change;
+    commit_probe_t  probe;
+    int             n;
+    seq = SEQ_W'(it.op.seq);
+    n   = 0;
+    if (!level_change.exists(seq) || !commit_probe.exists(seq)) begin
+      $error("seq %0d: no cost record or commit seen for the op", seq);
+      level_change.delete(seq);
+      commit_probe.delete(seq);
+      return 1;
+    end
+    change = level_change[seq];
+    probe  = commit_probe[seq];
+    level_change.delete(seq);
+    commit_probe.delete(seq);
+
+    // Directed case expectations
+    if (it.self_trade_expected >= 0) begin
+      hand_checks++;
+      if (e.fail[CHK_SELF_TRADE] != it.self_trade_expected[0]) begin
+        $error("seq %0d: model gives SELF_TRADE %0b, the case expects %0d", seq,
+               e.fail[CHK_SELF_TRADE], it.self_trade_expected);
+        n++;
+      end
+    end
+    if (!STP_EN) return n;
+
+    if (probe.self_trade !== (e.check & e.self_trade)) begin
+      $error("seq %0d: self-trade fail %0b, expected %0b", seq, probe.self_trade, e.self_trade);
+      n++;
+    end
+    if (e.check && probe.stp_enable !== e.stp_enable) begin
+      $error("seq %0d: STP enable %0b, expected %0b", seq, probe.stp_enable, e.stp_enable);
+      n++;
+    end
+    if (change.add !== e.add) begin
+      $error("seq %0d: level add %0b, expected %0b", seq, change.add, e.add);
+      n++;
+    end
+    if (e.add_level >= 0) begin
+      level_adds[e.add_level]++;
+      if (change.sell !== e.sell || change.price !== PRICE_W'(it.op.price) ||
+          probe.level !== LEVEL_W'(e.add_level)) begin
+        $error("seq %0d: add side %0b price %0d level %0d, expected %0b %0d %0d", seq,
+               change.sell, change.price, probe.level, e.sell, it.op.price, e.add_level);
+        n++;
+      end
+    end
+    if (change.remove_current !== e.remove_current || change.remove_pending !== e.remove_pending ||
+        (e.remove_current && change.current_level !== LEVEL_W'(e.current_level)) ||
+        (e.remove_pending && change.pending_level !== LEVEL_W'(e.pending_level))) begin
+      $error("seq %0d: removal current %0b/%0d pending %0b/%0d, expected %0b/%0d %0b/%0d", seq,
+             change.remove_current, change.current_level, change.remove_pending,
+             change.pending_level, e.remove_current, e.current_level, e.remove_pending,
+             e.pending_level);
+      n++;
+    end
+    return n;
   endfunction
 
   task automatic check_verdict(verdict_t v);
@@ -320,6 +410,12 @@ module tb_commit_group;
         local_errors++;
       end
     end
+
+    if (v.rate_fail != e.rate) begin
+      $error("seq %0d: rate buckets %04b, expected %04b", v.seq, v.rate_fail, e.rate);
+      local_errors++;
+    end
+    local_errors += check_levels(it, e);
 
     // Committed state against the model
     begin
@@ -484,11 +580,13 @@ module tb_commit_group;
     if (pending.size() == 0 && inflight.size() == 0) apply_config(cycle + 8);
   endtask
 
-  task automatic set_risk(int account, wide_t credit, wide_t long_value, wide_t short_value);
+  task automatic set_risk(int account, wide_t credit, wide_t long_value, wide_t short_value,
+                          bit stp = 0);
     bit [511:0] d;
     d = '0;
     d[95:0] = credit[95:0];
     if (credit > {32'd0, {96{1'b1}}}) d[95:0] = '1;
+    d[96] = stp;
     d[191:128] = (long_value > 64'hFFFF_FFFF_FFFF_FFFF) ? 64'hFFFF_FFFF_FFFF_FFFF : long_value[63:0];
     d[255:192] = (short_value > 64'hFFFF_FFFF_FFFF_FFFF) ? 64'hFFFF_FFFF_FFFF_FFFF : short_value[63:0];
     cfg_commit(CFG_ACCOUNT_RISK, account, d);
@@ -1083,7 +1181,9 @@ module tb_commit_group;
           case ($urandom_range(
               0, 2
           ))
-            0: set_risk(12, wide_t'(rand_range(0, 40_000)), rand_range(0, 400), rand_range(0, 400));
+            0:
+            set_risk(12, wide_t'(rand_range(0, 40_000)), rand_range(0, 400), rand_range(0, 400),
+                     $urandom_range(0, 1));
             1: begin
               t = '{
                   message_interval: rand_range(0, 20),
@@ -1151,7 +1251,10 @@ module tb_commit_group;
         repeat ($urandom_range(1, 4)) @(negedge clk);
       end
     join
+    merges += model.merge_count;
     model = new();
+    level_change.delete();
+    commit_probe.delete();
     last_slot.delete();
     issued_coids.delete();
     issued_ports.delete();
@@ -1167,6 +1270,286 @@ module tb_commit_group;
     set_risk(13, wide_t'(500_000), 2000, 2000);
     random_traffic(600, accounts, keys, N_PORTS, 200, 50, 5, 3);
     drain();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Self-trade prevention
+  // ---------------------------------------------------------------------------
+  function automatic cg_item hand(cg_item it, int self_trade);
+    it.self_trade_expected = self_trade;
+    return it;
+  endfunction
+
+  // Prices of a case written for a buy, mirrored about 1000 for a sell
+  function automatic longint unsigned mirror(bit sell, longint unsigned price);
+    return sell ? 2000 - price : price;
+  endfunction
+
+  function automatic side_e opposite(bit sell, int pick);
+    if (sell) return SIDE_E_BUY;
+    return pick[0] ? SIDE_E_SHORT : SIDE_E_SELL;
+  endfunction
+
+  task automatic expect_pair_gone(int account, bit [63:0] key, string what);
+    position_t rp, rb, rs;
+    if (model.pair_exists(account, key) || rtl_pair(account, key, rp, rb, rs) != 0) begin
+      $error("%s: pair (%0d, %h) still held, model %0b", what, account, key,
+             model.pair_exists(account, key));
+      errors++;
+    end
+  endtask
+
+  // Versions ended by every report type, on both sides. Case 0 is the
+  // shrinking replace whose new version a fill leaves empty, then acked.
+  task automatic phase_stp_versions();
+    if (!STP_EN) return;
+    set_risk(15, wide_t'(1) << 60, 1 << 20, 1 << 20, 1);
+    for (int sell = 0; sell < 2; sell++) begin
+      for (int variant = 0; variant < 8; variant++) begin
+        bit [63:0] key;
+        bit [31:0] c;
+        side_e side, other;
+        key   = 64'h5354_5056_0000_0000 + 64'(sell * 16 + variant);
+        side  = sell ? ((variant % 2) ? SIDE_E_SHORT : SIDE_E_SELL) : SIDE_E_BUY;
+        other = opposite(sell, variant);
+        c     = coid_next++;
+        push(make_order(OP_NEW, 0, c, 15, 0, side, key, mirror(sell, 1000), 100));
+        push(make_report(RPT_ACK_NEW, 0, c, 0));
+        case (variant)
+          0: begin
+            push(make_order(OP_REPLACE, 0, c, 15, 0, side, key, mirror(sell, 1005), 50));
+            push(make_report(RPT_FILL, 0, c, 60));
+            push(make_report(RPT_ACK_REPLACE, 0, c, 0));
+            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1005), 5), 0));
+            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1000), 5), 0));
+          end
+          1: begin
+            push(make_order(OP_REPLACE, 0, c, 15, 0, side, key, mirror(sell, 1005), 50));
+            push(make_report(RPT_FILL, 0, c, 60));
+            push(make_report(RPT_REJECT_REPLACE, 0, c, 0));
+            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1005), 5), 0));
+            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1000), 5), 1));
+            push(make_report(RPT_CANCEL_CONFIRM, 0, c, 0));
+            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1000), 5), 0));
+          end
+          2: begin
+            // A fill that empties the current version removes both
+            push(make_order(OP_REPLACE, 0, c, 15, 0, side, key, mirror(sell, 1010), 150));
+            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1008), 5), 1));
+            push(make_report(RPT_FILL, 0, c, 100));
+            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1010), 5), 0));
+            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1000), 5), 0));
+          end
+          3: begin
+            push(make_order(OP_REPLACE, 0, c, 15, 0, side, key, mirror(sell, 990), 50));
+            push(make_report(RPT_FILL, 0, c, 120));
+            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 990), 5), 0));
+          end
+          4: begin
+            push(make_order(OP_REPLACE, 0, c, 15, 0, side, key, mirror(sell, 1020), 80));
+            push(make_report(RPT_REJECT_NEW, 0, c, 0));
+            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1000), 5), 0));
+          end
+          5: begin
+            // A cancel-pending order stays live until its confirm
+            push(make_order(OP_REPLACE, 0, c, 15, 0, side, key, mirror(sell, 1020), 80));
+            push(make_order(OP_CANCEL, 0, c, 15, 0, side, key, 0, 0));
+            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1015), 5), 1));
+            push(make_report(RPT_CANCEL_CONFIRM, 0, c, 0));
+            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1000), 5), 0));
+          end
+          6: begin
+            push(make_order(OP_REPLACE, 0, c, 15, 0, side, key, mirror(sell, 1020), 100));
+            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 995), 5), 1));
+            push(make_report(RPT_ACK_REPLACE, 0, c, 0));
+            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1010), 5), 1));
+            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1021), 5), 0));
+            push(make_report(RPT_CANCEL_CONFIRM, 0, c, 0));
+          end
+          default: begin
+            // Both versions on one level, removed together
+            push(make_order(OP_REPLACE, 0, c, 15, 0, side, key, mirror(sell, 1000), 70));
+            push(make_report(RPT_CANCEL_CONFIRM, 0, c, 0));
+            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1000), 5), 0));
+          end
+        endcase
+        drain();
+
+        // Every version gone, so the pair frees once its position is 0
+        cleanup();
+        push(make_control(CTL_LOAD_POSITION, 15, key, 0, 0, 0));
+        push(make_control(CTL_READ_PAIR, 15, key, 0, 0, 0));
+        drain();
+        expect_pair_gone(15, key, $sformatf("version case %0d side %0d", variant, sell));
+      end
+    end
+  endtask
+
+  // A pair slot freed while it holds a level and taken by another pair at
+  // each distance of the window. The other ways of the bucket are held by
+  // loaded positions, so the new pair can only take the freed way.
+  task automatic phase_stp_window();
+    int bucket;
+    bit [63:0] holders[$];
+    if (!STP_EN) return;
+    set_risk(0, wide_t'(1) << 60, 1 << 20, 1 << 20, 1);
+    set_risk(15, wide_t'(1) << 60, 1 << 20, 1 << 20, 1);
+    bucket = $urandom_range(0, PAIR_BUCKETS - 1);
+    for (int w = 0; w < PAIR_WAYS - 1; w++) begin
+      holders.push_back(key_in_bucket(0, 0, bucket));
+      push(make_control(CTL_LOAD_POSITION, 0, holders[w], 0, 0, 5));
+    end
+    drain();
+
+    for (int d = 1; d <= WINDOW; d++) begin
+      for (int sell = 0; sell < 2; sell++) begin
+        for (int how = 0; how < 3; how++) begin
+          bit [63:0] freed, taker;
+          int taker_account;
+          bit [31:0] c;
+          side_e side, other;
+          taker_account = (how == 1) ? 15 : 0;
+          freed = key_in_bucket(0, 0, bucket);
+          taker = key_in_bucket(taker_account, 0, bucket);
+          side  = sell ? SIDE_E_SELL : SIDE_E_BUY;
+          other = opposite(sell, d);
+          c     = coid_next++;
+
+          // The fill case starts from the opposite position, so the fill frees it
+          if (how == 2) push(make_control(CTL_LOAD_POSITION, 0, freed, 0, 0, sell ? 10 : -10));
+          push(make_order(OP_NEW, 0, c, 0, 0, side, freed, mirror(sell, 1000), 10));
+          drain();
+          case (how)
+            0: push(make_report(RPT_CANCEL_CONFIRM, 0, c, 0));
+            1: push(make_report(RPT_REJECT_NEW, 0, c, 0));
+            default: push(make_report(RPT_FILL, 0, c, 10));
+          endcase
+          idle(d - 1);
+          push(hand(make_order(OP_NEW, 1 % N_PORTS, coid_next++, taker_account, 0, other, taker,
+                               mirror(sell, 990), 10), 0));
+          push(hand(make_order(OP_NEW, 1 % N_PORTS, coid_next++, taker_account, 0, other, taker,
+                               mirror(sell, 1000), 10), 0));
+          drain();
+          push(hand(make_order(OP_NEW, 0, coid_next++, taker_account, 0, other, taker,
+                               mirror(sell, 1000), 3), 0));
+          push(hand(make_order(OP_NEW, 0, coid_next++, taker_account, 0, side, taker,
+                               mirror(sell, 980), 3), 0));
+          push(hand(make_order(OP_NEW, 0, coid_next++, taker_account, 0, side, taker,
+                               mirror(sell, 990), 3), 1));
+          cleanup();
+          expect_pair_gone(0, freed, $sformatf("freed pair, distance %0d", d));
+          expect_pair_gone(taker_account, taker, $sformatf("taking pair, distance %0d", d));
+        end
+      end
+    end
+    foreach (holders[w]) push(make_control(CTL_LOAD_POSITION, 0, holders[w], 0, 0, 0));
+    drain();
+  endtask
+
+  // Ladders of STP_LEVELS + 2 prices per side, STP off then on, with
+  // replaces pending on a third of the orders
+  task automatic phase_stp_ladder();
+    if (!STP_EN) return;
+    set_risk(0, wide_t'(1) << 60, 1 << 20, 1 << 20, 0);
+    set_risk(15, wide_t'(1) << 60, 1 << 20, 1 << 20, 1);
+    for (int stp = 0; stp < 2; stp++) begin
+      for (int sell = 0; sell < 2; sell++) begin
+        for (int order = 0; order < 3; order++) begin
+          bit [63:0] key;
+          int account;
+          longint unsigned best;
+          side_e side;
+          bit [31:0] first;
+          account = stp ? 15 : 0;
+          key     = 64'h4C41_4444_0000_0000 + 64'(stp * 64 + sell * 8 + order);
+          side    = sell ? SIDE_E_SELL : SIDE_E_BUY;
+          first   = coid_next;
+          best    = 0;
+
+          // Ascending, descending and alternating ladders of the buy case
+          for (int i = 0; i < STP_LEVELS + 2; i++) begin
+            longint unsigned price;
+            case (order)
+              0: price = 900 + 10 * i;
+              1: price = 990 - 10 * i;
+              default: price = (i % 2) ? 900 + 10 * i : 990 - 10 * i;
+            endcase
+            if (price > best) best = price;
+            push(make_order(OP_NEW, 0, coid_next++, account, 0, side, key, mirror(sell, price), 5));
+          end
+
+          // A merge never lifts a level past the best price
+          if (stp) begin
+            push(hand(make_order(OP_NEW, 0, coid_next++, account, 0, opposite(sell, 0), key,
+                                 mirror(sell, best + 1), 1), 0));
+            push(hand(make_order(OP_NEW, 0, coid_next++, account, 0, opposite(sell, 1), key,
+                                 mirror(sell, best), 1), 1));
+          end
+
+          // Replaces before their acks, so both versions count
+          for (int i = 0; i < STP_LEVELS + 2; i += 3)
+            push(make_order(OP_REPLACE, 0, first + i, account, 0, side, key,
+                            mirror(sell, 905 + 7 * i), 6));
+          push(hand(make_order(OP_NEW, 0, coid_next++, account, 0, opposite(sell, 1), key,
+                               mirror(sell, best), 1), stp));
+          push(hand(make_order(OP_NEW, 0, coid_next++, account, 0, opposite(sell, 0), key,
+                               mirror(sell, 899), 1), stp));
+          push(make_order(OP_NEW, 0, coid_next++, account, 0, opposite(sell, 0), key,
+                          mirror(sell, 950), 1));
+          for (int i = 0; i < STP_LEVELS + 2; i += 3)
+            push(make_report((i % 2) ? RPT_REJECT_REPLACE : RPT_ACK_REPLACE, 0, first + i, 0));
+          push(make_order(OP_NEW, 0, coid_next++, account, 0, opposite(sell, 1), key,
+                          mirror(sell, 930), 1));
+          cleanup();
+          push(hand(make_order(OP_NEW, 0, coid_next++, account, 0, opposite(sell, 0), key,
+                               mirror(sell, 899), 1), 0));
+          cleanup();
+        end
+
+        // Exact while the side holds STP_LEVELS prices, after the best leaves
+        begin
+          bit [63:0] key;
+          bit [31:0] first;
+          key   = 64'h4C41_4444_4558_0000 + 64'(stp * 2 + sell);
+          first = coid_next;
+          for (int i = 0; i < STP_LEVELS; i++)
+            push(make_order(OP_NEW, 0, coid_next++, stp ? 15 : 0, 0,
+                            sell ? SIDE_E_SHORT : SIDE_E_BUY, key, mirror(sell, 990 - 10 * i), 5));
+          push(make_report(RPT_CANCEL_CONFIRM, 0, first, 0));
+          push(hand(make_order(OP_NEW, 0, coid_next++, stp ? 15 : 0, 0, opposite(sell, 0), key,
+                               mirror(sell, 985), 1), 0));
+          push(hand(make_order(OP_NEW, 0, coid_next++, stp ? 15 : 0, 0, opposite(sell, 1), key,
+                               mirror(sell, 980), 1), stp));
+          cleanup();
+        end
+      end
+    end
+  endtask
+
+  // Random traffic on few prices with STP on, and its enable changed in flight
+  task automatic phase_stp_random(int n);
+    int accounts[$];
+    bit [63:0] keys[$];
+    if (!STP_EN) return;
+    accounts.push_back(0);
+    accounts.push_back(15);
+    keys.push_back(64'h5354_5052_4E44_0001);
+    keys.push_back(64'h5354_5052_4E44_0002);
+    set_risk(0, wide_t'(1) << 60, 1 << 20, 1 << 20, 1);
+    set_risk(15, wide_t'(1) << 60, 1 << 20, 1 << 20, 1);
+    random_traffic(n, accounts, keys, N_PORTS < 4 ? N_PORTS : 4, 3 * STP_LEVELS, 30, 10, 3);
+    drain();
+    fork
+      random_traffic(n, accounts, keys, N_PORTS, 40, 30, 5, 3);
+      begin
+        repeat (n / 20) begin
+          repeat ($urandom_range(0, 20)) @(posedge clk);
+          set_risk(15, wide_t'(1) << 60, 1 << 20, 1 << 20, $urandom_range(0, 1));
+        end
+      end
+    join
+    drain();
+    set_risk(15, wide_t'(1) << 60, 1 << 20, 1 << 20, 1);
   endtask
 
   // Cancel confirms for every live order, so the book stays far from full
@@ -1224,12 +1607,15 @@ module tb_commit_group;
     coid_next    = 32'd100;
     shared_count = 0;
     resets       = 0;
+    merges       = 0;
+    hand_checks  = 0;
     approved     = 0;
     rejected     = 0;
     stop_traffic = 0;
     foreach (count_fail[b]) count_fail[b] = 0;
     foreach (count_outcome[o]) count_outcome[o] = 0;
     foreach (forward_hits[d]) forward_hits[d] = 0;
+    foreach (level_adds[l]) level_adds[l] = 0;
     trace = $test$plusargs("trace");
     if (!$value$plusargs("phases=%s", phases)) phases = "all";
     if (!$value$plusargs("ops=%d", interleave_ops)) interleave_ops = 4000;
@@ -1265,10 +1651,23 @@ module tb_commit_group;
       phase_hot_pair();
       compare_all();
       cleanup();
+      phase_stp_versions();
+      phase_stp_window();
+      phase_stp_ladder();
+      phase_stp_random(interleave_ops / 2);
+      compare_all();
+      cleanup();
       phase_reset();
+    end else if (phases == "stp") begin
+      phase_stp_versions();
+      phase_stp_window();
+      phase_stp_ladder();
+      phase_stp_random(interleave_ops / 2);
     end else begin
       phase_saturation();
       phase_interleave(interleave_ops / 8);
+      phase_stp_versions();
+      phase_stp_random(interleave_ops / 8);
     end
     compare_all();
 
@@ -1282,8 +1681,15 @@ module tb_commit_group;
              count_fail[CHK_PAIR_FULL], count_fail[CHK_RATE], count_fail[CHK_SELF_TRADE]);
     $display("reports applied %0d unmatched %0d overfill %0d malformed %0d", count_outcome[0],
              count_outcome[1], count_outcome[2], count_outcome[3]);
+    $display("levels taken by index: %p, merges %0d, directed self-trade checks %0d", level_adds,
+             merges + model.merge_count, hand_checks);
     if (count_fail[CHK_CREDIT] == 0) begin
       $error("no credit rejection was exercised");
+      errors++;
+    end
+    if (STP_EN && (count_fail[CHK_SELF_TRADE] == 0 || level_adds[LEVELS-1] == 0 ||
+                   merges + model.merge_count == 0 || hand_checks == 0)) begin
+      $error("self-trade checks, every level or a merge not exercised");
       errors++;
     end
     if (errors == 0 && checked > 0) $display("TEST PASSED");

@@ -35,7 +35,7 @@ UNIT_LISTS = [
     ("pbr_order_book", "order_book"), ("pbr_lifecycle", "order_book"),
     ("pbr_book_", "order_book"), ("pbr_exposure", "commit_group"),
     ("pbr_throttle", "commit_group"), ("pbr_commit_group", "commit_group"),
-    ("pbr_verdict", "commit_group"),
+    ("pbr_verdict", "commit_group"), ("pbr_pair_", "commit_group"), ("pbr_stp_", "commit_group"),
     ("pbr_symbol_", "symbol_resolver"), ("pbr_cuckoo_", "symbol_resolver"),
     ("pbr_static_check", "static_check"), ("pbr_reference", "static_check"),
     ("pbr_divisibility", "static_check"), ("pbr_mult_pipe", "static_check"),
@@ -90,6 +90,28 @@ def candidates(rtl):
                                      (new_code + text[len(code):]).rstrip("\n")))
                         break
     return rows
+
+
+# Lines of the RTL that the working tree adds over a revision, by file
+def added_lines(rtl, revision):
+    diff = subprocess.run(["git", "diff", "--unified=0", "--no-color", "--no-renames", revision,
+                           "--", rtl], capture_output=True, text=True, check=True).stdout
+    untracked = subprocess.run(["git", "ls-files", "--others", "--exclude-standard", "--", rtl],
+                               capture_output=True, text=True, check=True).stdout.split()
+    if untracked:
+        sys.exit(f"untracked RTL files would be left out of the draw: {' '.join(untracked)}")
+    added = set()
+    path = None
+    for line in diff.splitlines():
+        if line.startswith("+++ "):
+            path = line[6:] if line.startswith("+++ b/") else None
+        elif line.startswith("@@") and path:
+            hunk = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)
+            if not hunk:
+                sys.exit(f"unparsed diff line: {line}")
+            first, length = int(hunk.group(1)), int(hunk.group(2) or "1")
+            added.update((path, number) for number in range(first, first + length))
+    return added
 
 
 def shuffled(rows, seed):
@@ -159,6 +181,8 @@ def main():
                         help="draw every row from this class, to replace rows of that class")
     parser.add_argument("--relocate", action="store_true",
                         help="update the file and line of rows whose line moved")
+    parser.add_argument("--since", metavar="REV",
+                        help="draw only from lines added since this git revision")
     args = parser.parse_args()
     if args.relocate:
         return relocate(args.rtl, args.table)
@@ -173,8 +197,13 @@ def main():
                         if line.strip() and (not line.startswith("#") or line.startswith("#-"))]
     taken = {(row[1], row[2]) for row in existing}
 
-    pool = [r for r in shuffled(candidates(args.rtl), args.seed)
-            if (r[0], str(r[1])) not in taken]
+    rows = candidates(args.rtl)
+    if args.since:
+        added = added_lines(args.rtl, args.since)
+        rows = [r for r in rows if (r[0], r[1]) in added]
+        if not rows:
+            sys.exit(f"no candidate line added since {args.since}")
+    pool = [r for r in shuffled(rows, args.seed) if (r[0], str(r[1])) not in taken]
     want = {"control": args.count // 2, "data": args.count - args.count // 2}
     if args.kind:
         want = {"control": 0, "data": 0, args.kind: args.count}
@@ -193,6 +222,10 @@ def main():
             table.write(f"M{first + offset:02d}\t{path}\t{number}\t{kind}\t{op}\t{old}\t{new}"
                         f"\t{unit_list(path)}\n")
     print(f"drew {len(drawn)} rows into {args.table}")
+    if len(drawn) < args.count:
+        print(f"only {len(drawn)} of {args.count} rows could be drawn")
+        return 1
+    return 0
 
 
 if __name__ == "__main__":

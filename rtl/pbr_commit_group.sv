@@ -50,7 +50,10 @@ module pbr_commit_group
 
   logic                                     message_fail;
   logic                                     notional_fail;
+  rate_map_t                                rate_fail;
   logic        [           1:0][TIME_W-1:0] account_tat;
+
+  logic        [   LEVEL_W-1:0]             stp_level;
 
   pbr_pair_if pair_bus ();
 
@@ -71,6 +74,7 @@ module pbr_commit_group
       .order_data  (order_data),
       .commit_valid(commit_valid),
       .commit      (commit),
+      .stp_level   (stp_level),
       .cfg         (cfg)
   );
 
@@ -98,20 +102,24 @@ module pbr_commit_group
   // ---------------------------------------------------------------------------
   if (PAIR_LIMIT_EN) begin : g_pair
     pbr_pair_table u_pair_table (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .bus  (pair_bus),
-        .cfg  (cfg)
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .bus      (pair_bus),
+        .cost     (cost),
+        .stp_level(stp_level),
+        .cfg      (cfg)
     );
   end else begin : g_no_pair
-    assign pair_bus.long_fail  = 1'b0;
-    assign pair_bus.short_fail = 1'b0;
-    assign pair_bus.full       = 1'b0;
-    assign pair_bus.found      = 1'b0;
-    assign pair_bus.position   = '0;
-    assign pair_bus.open_buys  = '0;
-    assign pair_bus.open_sells = '0;
-    assign pair_bus.load_ok    = 1'b0;
+    assign stp_level                = '0;
+    assign pair_bus.self_trade_fail = 1'b0;
+    assign pair_bus.long_fail       = 1'b0;
+    assign pair_bus.short_fail      = 1'b0;
+    assign pair_bus.full            = 1'b0;
+    assign pair_bus.found           = 1'b0;
+    assign pair_bus.position        = '0;
+    assign pair_bus.open_buys       = '0;
+    assign pair_bus.open_sells      = '0;
+    assign pair_bus.load_ok         = 1'b0;
   end
 
   // ---------------------------------------------------------------------------
@@ -129,12 +137,14 @@ module pbr_commit_group
         .commit       (commit),
         .message_fail (message_fail),
         .notional_fail(notional_fail),
+        .rate_fail    (rate_fail),
         .account_tat  (account_tat),
         .cfg          (cfg)
     );
   end else begin : g_no_throttle
     assign message_fail  = 1'b0;
     assign notional_fail = 1'b0;
+    assign rate_fail     = '0;
     assign account_tat   = '0;
   end
 
@@ -165,8 +175,10 @@ module pbr_commit_group
       .pair_open_buys (pair_bus.open_buys),
       .pair_open_sells(pair_bus.open_sells),
       .load_ok        (pair_bus.load_ok),
+      .self_trade_fail(pair_bus.self_trade_fail),
       .message_fail   (message_fail),
       .notional_fail  (notional_fail),
+      .rate_fail      (rate_fail),
       .account_tat    (account_tat),
       .commit_valid   (commit_valid),
       .commit         (commit)

@@ -24,6 +24,8 @@ rtl/pbr_reference.sv
 rtl/pbr_static_check.sv
 rtl/pbr_stage_pipe.sv
 rtl/pbr_pair_pkg.sv
+rtl/pbr_stp_level_update.sv
+rtl/pbr_stp_levels.sv
 rtl/pbr_pair_table.sv
 rtl/pbr_exposure.sv
 rtl/pbr_throttle.sv

@@ -48,4 +48,23 @@ package pbr_pair_pkg;
     wide_t                 worst_short;
   } write_t;
 
+  // ---------------------------------------------------------------------------
+  // Self-trade levels
+  // ---------------------------------------------------------------------------
+  // A build without the levels keeps one level in the types, which it never
+  // instantiates
+  localparam int unsigned LEVELS = STP_EN ? STP_LEVELS : 1;
+
+  typedef struct packed {
+    logic [PRICE_W-1:0]       price;
+    logic [LEVEL_COUNT_W-1:0] count;
+  } level_t;
+
+  typedef level_t [LEVELS-1:0] side_levels_t;
+
+  // One pair slot's record, buy side in index 0
+  typedef side_levels_t [1:0] levels_t;
+
+  localparam int unsigned LEVELS_W = $bits(levels_t);
+
 endpackage

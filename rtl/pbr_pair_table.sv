@@ -11,6 +11,14 @@ module pbr_pair_table
 
     pbr_pair_if.pair_table bus,
 
+    // Check and level change of the op in c7, the only fields read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cg_cost_t cost,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Level of the version that the op in c8 adds
+    output logic [LEVEL_W-1:0] stp_level,
+
     // Sweep only
     /* verilator lint_off UNUSEDSIGNAL */
     pbr_cfg_if.unit cfg
@@ -287,6 +295,8 @@ module pbr_pair_table
   wide_t              changed_short;
   logic               changed_empty;
   logic               view_empty;
+  logic               levels_commit_empty;
+  logic               levels_hold_empty;
   entry_t             updated;
   wide_t              updated_long;
   wide_t              updated_short;
@@ -392,15 +402,16 @@ module pbr_pair_table
       (changed.open_sells == '0);
   assign view_empty = (view.position == '0) & (view.open_buys == '0) & (view.open_sells == '0);
 
-  // An entry is freed at write-back once it is empty
+  // An entry is freed at write-back once it is empty and no level counts a
+  // live version
   always_comb begin
     if (bus.commit) begin
       updated       = changed;
-      updated.valid = ~changed_empty;
+      updated.valid = ~(changed_empty & levels_commit_empty);
       updated_long  = changed_long;
       updated_short = changed_short;
     end else begin
-      updated.valid      = ~view_empty;
+      updated.valid      = ~(view_empty & levels_hold_empty);
       updated.account    = bus.op_account;
       updated.sym_key    = bus.op_sym_key;
       updated.position   = view.position;
@@ -446,5 +457,49 @@ module pbr_pair_table
   assign bus.open_buys  = view.open_buys;
   assign bus.open_sells = view.open_sells;
   assign bus.load_ok    = view.hit | any_free;
+
+  // ---------------------------------------------------------------------------
+  // Self-trade levels
+  // ---------------------------------------------------------------------------
+  if (STP_EN) begin : g_levels
+    pbr_stp_levels u_levels (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .sweep           (sweep_pair),
+        .sweep_bucket    (sweep_bucket),
+        .lookup_bucket0  (bus.lookup_bucket0),
+        .lookup_bucket1  (bus.lookup_bucket1),
+        .tag_valid       (bus.tag_valid),
+        .tag_account     (bus.tag_account),
+        .tag_sym_key     (bus.tag_sym_key),
+        .found           (view_q[FIRST+2].hit),
+        .found_bank      (view_q[FIRST+2].bank),
+        .found_way       (view_q[FIRST+2].way),
+        .three_match     (last_write.we & bus.same_pair[FIRST+2]),
+        .two_match       (last_write.we & bus.same_pair[FIRST+3]),
+        .check           (cost.check),
+        .change          (cost.stp),
+        .op_active       (bus.op_active),
+        .op_account      (bus.op_account),
+        .op_sym_key      (bus.op_sym_key),
+        .writes_on_hold  (bus.op_active & view.hit),
+        .writes_on_commit(bus.op_active & (view.hit | allocate)),
+        .commit          (bus.commit),
+        .stp_enable      (bus.stp_enable),
+        .self_trade_fail (bus.self_trade_fail),
+        .stp_level       (stp_level),
+        .commit_empty    (levels_commit_empty),
+        .hold_empty      (levels_hold_empty),
+        .write_we        (last_write.we),
+        .write_bank      (last_write.bank),
+        .write_way       (last_write.way),
+        .write_bucket    (last_write.bucket)
+    );
+  end else begin : g_no_levels
+    assign bus.self_trade_fail = 1'b0;
+    assign stp_level           = '0;
+    assign levels_commit_empty = 1'b1;
+    assign levels_hold_empty   = 1'b1;
+  end
 
 endmodule

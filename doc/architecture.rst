@@ -264,7 +264,8 @@ stage bus ``pbr_pair_if``. Both sit in the commit group. The pair table is two
 banks of four ways of
 ``PAIR_BUCKETS`` = N_PAIRS/4 entries of account, symbol key, position, open
 buys and open sells. All are read at c4 with the key from the book, and pair
-tags are compared at c5.
+tags are compared at c5. The pair table also contains the self-trade level
+table (``pbr_stp_levels``), which keeps one level record per pair slot.
 
 Each stage from c5 to c8 holds a view of the reserved notional and the pair,
 and merges the write of the op that committed in the previous cycle when the
@@ -274,8 +275,9 @@ and the last write are both compared and advanced, and the forwarding select
 comes last. The reserved notional is written at c8. The pair ways are written
 at c9 from the last-write registers, because each data bit fans out to every
 macro row, and a read in that cycle takes the write through a bypass. A pair
-hit is written back in place and freed when its position, open buys and open
-sells are all zero. A new order or position load that misses takes the lowest
+hit is written back in place. It is freed when its position, open buys and
+open sells are all zero and every level count of its slot is 0, because a
+counted version is still live. A new order or position load that misses takes the lowest
 free way of bank 0, then of bank 1. If neither bucket has one, the order fails
 as PAIR_FULL and the load fails.
 
@@ -295,6 +297,74 @@ cycle after the commit from the last-write registers, to keep the commit off
 the macro data pins, and a read in that cycle takes the written word through a
 bypass.
 
+Self-Trade Levels
+-----------------
+
+``pbr_stp_levels`` (``g_levels.u_levels`` in the pair table) keeps the
+self-trade levels of every pair slot in eight RAMs, ``g_bank[b].g_way[w].u_way``,
+which match the pair ways in bank, bucket and way. A word is the record of one
+slot. It holds STP_LEVELS levels for the buy side (index 0) and then for the
+sell side, and each level is a price of PRICE_W bits above a count of
+LEVEL_COUNT_W bits. A count of 0 marks a free level, whose price is not used.
+The rules for adding and removing versions and the cross test are those of
+the interface specification (Self-Trade Prevention). The order book stores
+the level index of each live version in its order entry and names the versions
+that an op ends in ``cost.stp``, so a removal decrements by index and never
+compares prices.
+
+The table gives the work done in each stage.
+
+===== =========================================================================
+Cycle Work
+===== =========================================================================
+c4    Pair buckets taken from the lookup.
+c5    Pair tag compare and forwarding of the pair ways find the slot of the
+      op's pair.
+c6    Only the RAM of that slot is read, at the op's bucket of its bank. The
+      last write is held for c7.
+c7    Read word selected, or every level free when c5 found no slot. Records
+      of older ops merged. Cross test, level index and two outcome records
+      formed for each of the two candidates, all registered.
+c8    The commit of the op one ahead picks a candidate. ``self_trade_fail``
+      and ``stp_level`` are driven, and the op's own commit picks the record
+      for the last-write register.
+c9    Record written with the pair way, from the last-write registers.
+===== =========================================================================
+
+The c6 read misses the records of the three ops ahead. They are merged at c7
+by pair (account and symbol key), in the order of the table, and a later row
+replaces an earlier one.
+
+=============== ================================================== ===========================
+Source          Record                                             Taken when
+=============== ================================================== ===========================
+RAM             Word of the slot found at c5, else all free        Always
+Three ahead     Last write, registered at c6                       ``same_pair`` at c6
+Two ahead       Last write at c7                                   ``same_pair`` at c7
+One ahead       Its outcome with its commit (candidate 1) and      Key compare at c7, and its
+                without (candidate 0)                              pair way write in that case
+=============== ================================================== ===========================
+
+The RAM word is used only when the c5 compare found the pair. An op that
+allocates a slot therefore starts from a free record even when the slot's
+previous pair was freed by an op in the window. A freed entry has every count
+at 0, so a forwarded write of a freed entry also reads as all free.
+
+``pbr_stp_level_update`` is combinational and serves one candidate. It
+compares the op price with every level of both sides and the levels of the
+op's side with each other, picks the level that an add takes and forms the
+record after the op with its add (commit) and without it (hold). Removals
+apply to both records, and a level that counts both versions of an order
+drops by two. The compares are the sign of a difference on
+``pbr_prefix_adder``, because they follow the forwarding selects. The cross
+result is gated at c7 by ``cost.check`` and the add, and at c8 by the
+account's ``stp_enable``, so ``self_trade_fail`` leaves registers through
+one 2:1 select and one AND gate. No comparator follows the commit of the op one
+ahead.
+
+With STP_LEVELS = 0 the module is not built, ``self_trade_fail`` and
+``stp_level`` are 0 and the free rule ignores the levels.
+
 Commit Group
 ------------
 
@@ -304,8 +374,13 @@ exposure engine, the pair table (``g_pair.u_pair_table``), the throttles
 instantiates and wires them, so that each unit can be laid out on its own from
 a netlist that keeps its borders. The units are joined by a lockstep stage
 bus. The book passes the key (``cg_key_t``) at c4 and the cost record at c7,
-and the commit returns to every unit at c8. A build without the pair table or
-the throttles ties their results to zero.
+and the commit returns to every unit at c8. The pair table also takes the cost
+record for its level change, and returns the level index of the version that
+the op in c8 adds (``stp_level``) to the book. ``self_trade_fail`` from the
+pair table and the four bucket results ``rate_fail`` from the throttles go to
+``pbr_verdict`` with the other c8 results. A build without the pair table or
+the throttles ties their results to zero, and so does a build with
+STP_LEVELS = 0 for ``stp_level`` and ``self_trade_fail``.
 
 ``pbr_verdict`` carries each op from c3 to c8. The book marks only order and
 report ops active in the key, so ``pbr_verdict`` decodes its own c4 op into
@@ -448,29 +523,32 @@ each takes through its own enable gate to keep the address nets of the two
 tables apart. The table lists the wrapper tables at the default build, each of
 which is above 4,096 bits and maps to macros.
 
-=========================== ==================================================================== ====== ===== ========= =======
-Table                       Instance below ``pbr_top``                                           Depth  Width Bits      Macros
-=========================== ==================================================================== ====== ===== ========= =======
-Cuckoo ways (2)             ``u_symbol_resolver.u_way0``, ``u_way1``                             16,384 87    1,425,408 2 x 512
-Slot owners (2)             ``u_symbol_resolver.u_inserter.g_owner[w].u_owner``                  4,096  60    245,760   2 x 64
-Key directory               ``u_symbol_resolver.u_inserter.u_directory``                         16,384 73    1,196,032 512
-Account order limits        ``u_static_check.u_order_limits``                                    1,024  128   131,072   32
-Symbol attributes           ``u_static_check.u_attributes``                                      1,024  48    49,152    16
-Reference                   ``u_static_check.u_reference.u_table``                               16,384 192   3,145,728 768
-Book index ways (8)         ``u_commit_group.u_order_book.g_bank[b].g_way[w].u_way``             8,192  50    409,600   8 x 128
-Order array                 ``u_commit_group.u_order_book.u_orders``                             16,384 363   5,947,392 1,536
-Free slot ring              ``u_commit_group.u_order_book.u_free_list.u_ring``                   4,096  56    229,376   64
-Account risk limits         ``u_commit_group.u_exposure.u_limits``                               1,024  192   196,608   48
-Reserved notional           ``u_commit_group.u_exposure.u_reserved``                             1,024  96    98,304    32
-Pair ways (8)               ``u_commit_group.g_pair.u_pair_table.g_bank[b].g_way[w]``            8,192  219   1,794,048 8 x 512
-Account throttle parameters ``u_commit_group.g_throttle.u_throttle.u_account_params``            1,024  105   107,520   32
-Account throttle times      ``u_commit_group.g_throttle.u_throttle.u_account_tat``               1,024  128   131,072   32
-Audit records               ``g_audit.u_audit.u_record_ram``                                     16     512   8,192     8
-=========================== ==================================================================== ====== ===== ========= =======
+=========================== =========================================================================== ====== ===== ========= =========
+Table                       Instance below ``pbr_top``                                                  Depth  Width Bits      Macros
+=========================== =========================================================================== ====== ===== ========= =========
+Cuckoo ways (2)             ``u_symbol_resolver.u_way0``, ``u_way1``                                    16,384 87    1,425,408 2 x 512
+Slot owners (2)             ``u_symbol_resolver.u_inserter.g_owner[w].u_owner``                         4,096  60    245,760   2 x 64
+Key directory               ``u_symbol_resolver.u_inserter.u_directory``                                16,384 73    1,196,032 512
+Account order limits        ``u_static_check.u_order_limits``                                           1,024  128   131,072   32
+Symbol attributes           ``u_static_check.u_attributes``                                             1,024  48    49,152    16
+Reference                   ``u_static_check.u_reference.u_table``                                      16,384 192   3,145,728 768
+Book index ways (8)         ``u_commit_group.u_order_book.g_bank[b].g_way[w].u_way``                    8,192  50    409,600   8 x 128
+Order array                 ``u_commit_group.u_order_book.u_orders``                                    16,384 363   5,947,392 1,536
+Free slot ring              ``u_commit_group.u_order_book.u_free_list.u_ring``                          4,096  56    229,376   64
+Account risk limits         ``u_commit_group.u_exposure.u_limits``                                      1,024  192   196,608   48
+Reserved notional           ``u_commit_group.u_exposure.u_reserved``                                    1,024  96    98,304    32
+Pair ways (8)               ``u_commit_group.g_pair.u_pair_table.g_bank[b].g_way[w]``                   8,192  219   1,794,048 8 x 512
+Self-trade level ways (8)   ``u_commit_group.g_pair.u_pair_table.g_levels.u_levels.g_bank[b].g_way[w]`` 8,192  640   5,242,880 8 x 1,280
+Account throttle parameters ``u_commit_group.g_throttle.u_throttle.u_account_params``                   1,024  105   107,520   32
+Account throttle times      ``u_commit_group.g_throttle.u_throttle.u_account_tat``                      1,024  128   131,072   32
+Audit records               ``g_audit.u_audit.u_record_ram``                                            16     512   8,192     8
+=========================== =========================================================================== ====== ===== ========= =========
 
-Bits are given per instance. The tiling rule gives 9,352 macros at the default
-build, and a synthesis run of ``make synth`` placed exactly that number. The
-pair ways are the largest group, with 4,096 macros.
+Bits are given per instance. The tiling rule gives 19,592 macros at the
+default build. The self-trade level ways are the largest group, with 10,240
+macros, and the pair ways come next with 4,096. A synthesis run of ``make
+synth`` before the level ways were added placed exactly the 9,352 macros of the
+other tables.
 
 The egress port buffers need two combinational read ports, which the
 register-file macros do not have, so they use ``pbr_ram_flops``. This wrapper

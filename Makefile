@@ -4,7 +4,7 @@
 
 include tools/tools.mk
 
-BUILDS    := min default max layout
+BUILDS    := min default max layout min_stp
 OUT       := build
 LISTS     := $(wildcard dv/lists/*.list)
 VERILATOR ?= verilator
@@ -26,7 +26,7 @@ tools-check:
 	done
 
 # -----------------------------------------------------------------------------
-# Lint of every shipped build
+# Lint of every build
 # -----------------------------------------------------------------------------
 # Useless-cast warnings are off because a cast that is needed at one build's
 # widths is redundant at another's. Verilator waivers and their reasons are in

@@ -9,4 +9,5 @@
 +define+PBR_THROTTLE_EN=1
 +define+PBR_PAIR_LIMIT_EN=1
 +define+PBR_AUDIT_EN=1
++define+PBR_STP_LEVELS=2
 -f rtl/pbr_files.f

@@ -9,4 +9,5 @@
 +define+PBR_THROTTLE_EN=0
 +define+PBR_PAIR_LIMIT_EN=0
 +define+PBR_AUDIT_EN=0
++define+PBR_STP_LEVELS=0
 -f rtl/pbr_files.f

@@ -84,6 +84,15 @@ module pbr_top
     $error("N_SYMBOLS, N_ACCOUNTS, N_ORDERS and N_PAIRS must be powers of two");
   end
 
+  // Self-trade levels live beside the pair slots
+  if (STP_LEVELS == 1 || STP_LEVELS > 8) begin : g_stp_levels_error
+    $error("STP_LEVELS must be 0 or 2 to 8");
+  end
+
+  if (STP_EN && !PAIR_LIMIT_EN) begin : g_stp_pair_error
+    $error("STP_LEVELS must be 0 when PAIR_LIMIT_EN is 0");
+  end
+
   // ---------------------------------------------------------------------------
   // Channels
   // ---------------------------------------------------------------------------

@@ -45,6 +45,7 @@ module pbr_exposure
 
   // Shadow words of an ACCOUNT_RISK entry
   localparam int unsigned CREDIT_WORD = 0;
+  localparam int unsigned STP_WORD = 3;
   localparam int unsigned LONG_WORD = 4;
   localparam int unsigned SHORT_WORD = 6;
 
@@ -522,6 +523,38 @@ module pbr_exposure
       delta_short_q    <= short_delta;
     end
 
+    // Self-trade enable, sampled at c4 like the limits. The bit has its own
+    // flop array, because in the limits RAM it would take a whole extra
+    // column of macros (the limits fill three columns exactly).
+    logic stp_enable;
+
+    if (STP_EN) begin : g_stp
+      logic stp_rdata;
+      logic stp_q[FIRST+2:LAST];
+
+      pbr_ram_1r1w #(
+          .DEPTH(N_ACCOUNTS),
+          .WIDTH(1)
+      ) u_stp_enable (
+          .clk  (clk),
+          .we   (sweep_account | cfg_limits_we),
+          .waddr(sweep_account ? sweep_account_addr : ACCOUNT_W'(cfg.index)),
+          .wdata(~sweep_account & cfg.data[32*STP_WORD]),
+          .re   (stage[FIRST].active),
+          .raddr(stage[FIRST].account),
+          .rdata(stp_rdata)
+      );
+
+      always_ff @(posedge clk) begin
+        stp_q[FIRST+2] <= stp_rdata;
+        for (int s = FIRST + 3; s <= LAST; s++) stp_q[s] <= stp_q[s-1];
+      end
+
+      assign stp_enable = stp_q[LAST];
+    end else begin : g_no_stp
+      assign stp_enable = 1'b0;
+    end
+
     // Stage bus to the table
     always_comb begin
       pair.lookup         = active[FIRST];
@@ -547,6 +580,7 @@ module pbr_exposure
       pair.op_release     = release_q & stage[LAST].in_range;
       pair.commit         = commit;
       pair.check          = check_q;
+      pair.stp_enable     = stp_enable;
       pair.need_pair      = need_pair_q;
       pair.quantity_any   = quantity_any_q;
       pair.long_bound     = long_bound_q;

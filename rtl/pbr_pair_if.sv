@@ -45,6 +45,7 @@ interface pbr_pair_if;
 
   // Bounds and deltas made at c7
   logic                              check;
+  logic                              stp_enable;
   logic                              need_pair;
   logic                              quantity_any;
   logic signed [    WIDE_W-1:0]      long_bound;
@@ -64,6 +65,7 @@ interface pbr_pair_if;
   logic        [     POS_W-1:0]      open_buys;
   logic        [     POS_W-1:0]      open_sells;
   logic                              load_ok;
+  logic                              self_trade_fail;
 
   modport exposure(
       output lookup,
@@ -87,6 +89,7 @@ interface pbr_pair_if;
       output op_release,
       output commit,
       output check,
+      output stp_enable,
       output need_pair,
       output quantity_any,
       output long_bound,
@@ -103,7 +106,8 @@ interface pbr_pair_if;
       input position,
       input open_buys,
       input open_sells,
-      input load_ok
+      input load_ok,
+      input self_trade_fail
   );
 
   modport pair_table(
@@ -128,6 +132,7 @@ interface pbr_pair_if;
       input op_release,
       input commit,
       input check,
+      input stp_enable,
       input need_pair,
       input quantity_any,
       input long_bound,
@@ -144,7 +149,8 @@ interface pbr_pair_if;
       output position,
       output open_buys,
       output open_sells,
-      output load_ok
+      output load_ok,
+      output self_trade_fail
   );
 
 endinterface

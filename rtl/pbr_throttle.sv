@@ -25,9 +25,10 @@ module pbr_throttle
     input logic commit,
 
     // Check results and account state seen by the op in c8
-    output logic                   message_fail,
-    output logic                   notional_fail,
-    output logic [1:0][TIME_W-1:0] account_tat,
+    output logic                        message_fail,
+    output logic                        notional_fail,
+    output rate_map_t                   rate_fail,
+    output logic      [1:0][TIME_W-1:0] account_tat,
 
     pbr_cfg_if.unit cfg
 );
@@ -633,6 +634,14 @@ module pbr_throttle
   assign message_fail = active[LAST] & check_q & ~(pass[SESSION_MESSAGE] & pass[ACCOUNT_MESSAGE]);
   assign notional_fail = active[LAST] & check_q &
       ~(pass[SESSION_NOTIONAL] & pass[ACCOUNT_NOTIONAL]);
+
+  // Buckets behind RATE for the audit record
+  always_comb begin
+    rate_fail[RATE_SESSION_MESSAGE]  = active[LAST] & check_q & ~pass[SESSION_MESSAGE];
+    rate_fail[RATE_SESSION_NOTIONAL] = active[LAST] & check_q & ~pass[SESSION_NOTIONAL];
+    rate_fail[RATE_ACCOUNT_MESSAGE]  = active[LAST] & check_q & ~pass[ACCOUNT_MESSAGE];
+    rate_fail[RATE_ACCOUNT_NOTIONAL] = active[LAST] & check_q & ~pass[ACCOUNT_NOTIONAL];
+  end
 
   assign session_we = update[SESSION_MESSAGE] | update[SESSION_NOTIONAL];
   assign session_wdata = {next_tat[SESSION_NOTIONAL], next_tat[SESSION_MESSAGE]};

@@ -29,13 +29,14 @@ module pbr_throttle_checker
     input logic [NOTIONAL_W-1:0] cost,
 
     // Op in c8
-    input logic                           active,
-    input logic                           check,
-    input logic                           commit,
-    input logic [ TIME_W-1:0]             now,
-    input logic [BUCKETS-1:0][TIME_W-1:0] tat,
-    input logic [BUCKETS-1:0]             pass,
-    input logic [BUCKETS-1:0][TIME_W-1:0] next_tat,
+    input logic                                active,
+    input logic                                check,
+    input logic                                commit,
+    input logic      [ TIME_W-1:0]             now,
+    input logic      [BUCKETS-1:0][TIME_W-1:0] tat,
+    input logic      [BUCKETS-1:0]             pass,
+    input logic      [BUCKETS-1:0][TIME_W-1:0] next_tat,
+    input rate_map_t                           rate_fail,
 
     // Session TAT flops and their late write
     input logic [          1:0][TIME_W-1:0] session_tat    [N_SESSIONS],
@@ -98,6 +99,11 @@ module pbr_throttle_checker
     a_pass :
     assert property (@(posedge clk) disable iff (!rst_n)
         active && check |-> pass[b] == expected_pass[b]);
+
+    // Checker bucket order is that of the audit field
+    a_rate_fail :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rate_fail[b] == (active && check && !expected_pass[b]));
 
     a_changed_on_commit :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -162,6 +168,7 @@ bind pbr_throttle pbr_throttle_checker #(
     .tat                       (tat),
     .pass                      (pass),
     .next_tat                  (next_tat),
+    .rate_fail                 (rate_fail),
     .session_tat               (session_tat),
     .last_session_we           (last_session_we),
     .last_session              (last_session)

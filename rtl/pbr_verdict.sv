@@ -42,11 +42,13 @@ module pbr_verdict
     input logic        [     POS_W-1:0] pair_open_buys,
     input logic        [     POS_W-1:0] pair_open_sells,
     input logic                         load_ok,
+    input logic                         self_trade_fail,
 
     // Throttle results for the op in c8
-    input logic                   message_fail,
-    input logic                   notional_fail,
-    input logic [1:0][TIME_W-1:0] account_tat,
+    input logic                        message_fail,
+    input logic                        notional_fail,
+    input rate_map_t                   rate_fail,
+    input logic      [1:0][TIME_W-1:0] account_tat,
 
     // Commit of the op in c8
     output logic commit_valid,
@@ -138,6 +140,9 @@ module pbr_verdict
       raw[CHK_LONG_LIMIT]  = cost_q.check & long_fail;
       raw[CHK_SHORT_LIMIT] = cost_q.check & short_fail;
     end
+    if (STP_EN) begin
+      raw[CHK_SELF_TRADE] = cost_q.check & self_trade_fail;
+    end
     if (THROTTLE_EN) begin
       raw[CHK_RATE] = cost_q.check & (message_fail | notional_fail);
     end
@@ -204,24 +209,25 @@ module pbr_verdict
   verdict_t next_verdict;
 
   always_comb begin
-    next_verdict          = '0;
-    next_verdict.seq      = op.seq;
-    next_verdict.kind     = op.kind;
-    next_verdict.now      = op.now;
-    next_verdict.approve  = commit;
-    next_verdict.fail     = bitmap;
-    next_verdict.port     = op.port;
-    next_verdict.session  = op.session;
-    next_verdict.account  = op.account;
-    next_verdict.side     = op.side;
-    next_verdict.sym_key  = op.sym_key;
-    next_verdict.coid     = op.coid;
-    next_verdict.qty      = op.qty;
-    next_verdict.price    = op.price;
-    next_verdict.notional = stat.data.notional;
-    next_verdict.ctl      = (op.kind == OP_CONTROL) ? op.ctl : CTL_NONE;
-    next_verdict.ctl_ok   = ctl_ok;
-    next_verdict.ctl_data = ctl_data;
+    next_verdict           = '0;
+    next_verdict.seq       = op.seq;
+    next_verdict.kind      = op.kind;
+    next_verdict.now       = op.now;
+    next_verdict.approve   = commit;
+    next_verdict.fail      = bitmap;
+    next_verdict.rate_fail = bitmap[CHK_RATE] ? rate_fail : '0;
+    next_verdict.port      = op.port;
+    next_verdict.session   = op.session;
+    next_verdict.account   = op.account;
+    next_verdict.side      = op.side;
+    next_verdict.sym_key   = op.sym_key;
+    next_verdict.coid      = op.coid;
+    next_verdict.qty       = op.qty;
+    next_verdict.price     = op.price;
+    next_verdict.notional  = stat.data.notional;
+    next_verdict.ctl       = (op.kind == OP_CONTROL) ? op.ctl : CTL_NONE;
+    next_verdict.ctl_ok    = ctl_ok;
+    next_verdict.ctl_data  = ctl_data;
     if (op.kind == OP_REPORT) begin
       next_verdict.rpt         = op.rpt;
       next_verdict.rpt_outcome = cost_q.outcome;

@@ -77,6 +77,8 @@ module pbr_audit
     if (is_report) begin
       r[7][39:32] = 8'(v.rpt);
       r[7][41:40] = v.rpt_outcome;
+    end else begin
+      r[7][51:48] = v.rate_fail;
     end
     return r;
   endfunction

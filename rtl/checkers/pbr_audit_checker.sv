@@ -49,6 +49,15 @@ module pbr_audit_checker
       m_tvalid |-> m_tdata[7:0] inside {AUD_DECISION, AUD_REPORT, AUD_LIMIT_WRITE, AUD_KILL,
                                         AUD_SYMBOL});
 
+  // Bucket field of a decision follows RATE
+  localparam int unsigned RATE_BIT = 2 * 64 + CHK_RATE;
+  localparam int unsigned RATE_FIELD = 7 * 64 + 48;
+
+  a_rate_field :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_tvalid && m_tdata[7:0] == AUD_DECISION |->
+      (m_tdata[RATE_FIELD+:4] != '0) == m_tdata[RATE_BIT]);
+
 endmodule
 
 bind pbr_audit pbr_audit_checker #(

@@ -67,7 +67,8 @@ module tb_response;
     lane[4] = {32'(v.qty), v.coid};
     lane[5] = 64'(signed'(v.price));
     lane[6] = amount[63:0];
-    lane[7] = report ? {22'd0, v.rpt_outcome, 8'(v.rpt), amount[95:64]} : {32'd0, amount[95:64]};
+    lane[7] = report ? {22'd0, v.rpt_outcome, 8'(v.rpt), amount[95:64]} :
+        {12'd0, v.rate_fail, 16'd0, amount[95:64]};
     return lane;
   endfunction
 
@@ -232,6 +233,9 @@ module tb_response;
     else v.fail = '0;
     if (kind == OP_MALFORMED) v.fail = 32'h1;
     v.approve = (v.fail == '0);
+
+    // Buckets behind RATE, never empty when it failed
+    if (v.fail[CHK_RATE]) v.rate_fail = rate_map_t'(random_range(1, 15));
     if (kind == OP_CONTROL) v.ctl_ok = 1'($urandom);
     return v;
   endfunction

@@ -76,7 +76,7 @@ module pbr_control_regs
   localparam logic [AXIL_ADDR_W-1:0] ADDR_DROPPED_COUNT = 16'h0290;
 
   localparam logic [AXIL_DATA_W-1:0] ID_VALUE = 32'h5042_5452;
-  localparam logic [AXIL_DATA_W-1:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [AXIL_DATA_W-1:0] VERSION_VALUE = 32'h0001_0001;
 
   localparam int unsigned SHADOW_WORDS = 16;
   localparam int unsigned RESULT_WORDS = 8;
@@ -458,7 +458,7 @@ module pbr_control_regs
         ADDR_ID: rd_value = ID_VALUE;
         ADDR_VERSION: rd_value = VERSION_VALUE;
         ADDR_BUILD0: rd_value = {8'(QTY_W), 8'(PRICE_W), 8'(N_SESSIONS), 8'(N_PORTS)};
-        ADDR_BUILD1: rd_value = {29'd0, AUDIT_EN, PAIR_LIMIT_EN, THROTTLE_EN};
+        ADDR_BUILD1: rd_value = {24'd0, 4'(STP_LEVELS), 1'b0, AUDIT_EN, PAIR_LIMIT_EN, THROTTLE_EN};
         ADDR_N_SYMBOLS: rd_value = N_SYMBOLS;
         ADDR_N_ACCOUNTS: rd_value = N_ACCOUNTS;
         ADDR_N_ORDERS: rd_value = N_ORDERS;

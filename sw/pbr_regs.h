@@ -20,7 +20,7 @@
 #define PBR_REG_N_PAIRS               0x001Cu
 
 #define PBR_ID_VALUE                  0x50425452u
-#define PBR_VERSION_VALUE             0x00010000u /* version 1.0 */
+#define PBR_VERSION_VALUE             0x00010001u /* release 1.1 */
 
 #define PBR_BUILD0_N_PORTS_SHIFT      0u
 #define PBR_BUILD0_N_PORTS_MASK       0x000000FFu
@@ -34,6 +34,8 @@
 #define PBR_BUILD1_THROTTLE_EN        0x00000001u
 #define PBR_BUILD1_PAIR_LIMIT_EN      0x00000002u
 #define PBR_BUILD1_AUDIT_EN           0x00000004u
+#define PBR_BUILD1_STP_LEVELS_SHIFT   4u
+#define PBR_BUILD1_STP_LEVELS_MASK    0x000000F0u
 
 /* -----------------------------------------------------------------------------
  * Status and kill
@@ -76,6 +78,10 @@
 #define PBR_TABLE_STALE_LIMIT         0x8u
 #define PBR_TABLE_REF_INVALIDATE      0x9u
 #define PBR_TABLE_ACCOUNT_KILL        0xAu
+
+/* Self-trade prevention enable in an ACCOUNT_RISK entry */
+#define PBR_ACCOUNT_RISK_STP_WORD     3u
+#define PBR_ACCOUNT_RISK_STP_ENABLE   0x00000001u
 
 /* -----------------------------------------------------------------------------
  * Symbol commands
@@ -129,6 +135,55 @@
 #define PBR_REG_REPORTS_OVERFILL      0x0288u
 #define PBR_REG_REPORTS_MALFORMED     0x028Cu
 #define PBR_REG_REF_DROPPED           0x0290u
+
+/* -----------------------------------------------------------------------------
+ * Failed-check bitmap bits, also the reason codes
+ * -----------------------------------------------------------------------------
+ */
+#define PBR_CHECK_MALFORMED           0u
+#define PBR_CHECK_BAD_SESSION         1u
+#define PBR_CHECK_BAD_ACCOUNT         2u
+#define PBR_CHECK_BAD_SIDE            3u
+#define PBR_CHECK_BAD_QUANTITY        4u
+#define PBR_CHECK_BAD_PRICE           5u
+#define PBR_CHECK_KILL_GLOBAL         6u
+#define PBR_CHECK_KILL_SESSION        7u
+#define PBR_CHECK_KILL_ACCOUNT        8u
+#define PBR_CHECK_UNKNOWN_SYMBOL      9u
+#define PBR_CHECK_HALTED              10u
+#define PBR_CHECK_RESTRICTED          11u
+#define PBR_CHECK_LOCATE              12u
+#define PBR_CHECK_NO_REFERENCE        13u
+#define PBR_CHECK_STALE               14u
+#define PBR_CHECK_ABOVE_BAND          15u
+#define PBR_CHECK_BELOW_BAND          16u
+#define PBR_CHECK_TICK                17u
+#define PBR_CHECK_LOT                 18u
+#define PBR_CHECK_MAX_QUANTITY        19u
+#define PBR_CHECK_MAX_NOTIONAL        20u
+#define PBR_CHECK_DUPLICATE_ID        21u
+#define PBR_CHECK_UNKNOWN_ID          22u
+#define PBR_CHECK_MISMATCH            23u
+#define PBR_CHECK_PENDING             24u
+#define PBR_CHECK_BOOK_FULL           25u
+#define PBR_CHECK_PAIR_FULL           26u
+#define PBR_CHECK_CREDIT              27u
+#define PBR_CHECK_LONG_LIMIT          28u
+#define PBR_CHECK_SHORT_LIMIT         29u
+#define PBR_CHECK_RATE                30u
+#define PBR_CHECK_SELF_TRADE          31u
+
+/* -----------------------------------------------------------------------------
+ * Audit decision record, rate buckets behind RATE
+ * -----------------------------------------------------------------------------
+ */
+#define PBR_AUDIT_RATE_LANE           7u
+#define PBR_AUDIT_RATE_SHIFT          48u
+#define PBR_AUDIT_RATE_MASK           0x000F000000000000ull
+#define PBR_RATE_SESSION_MESSAGE      0x1u
+#define PBR_RATE_SESSION_NOTIONAL     0x2u
+#define PBR_RATE_ACCOUNT_MESSAGE      0x4u
+#define PBR_RATE_ACCOUNT_NOTIONAL     0x8u
 
 /* -----------------------------------------------------------------------------
  * Responses

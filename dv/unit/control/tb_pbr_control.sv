@@ -670,9 +670,9 @@ module tb_pbr_control;
   // ---------------------------------------------------------------------------
   task automatic test_reset_values();
     check_read(R_ID, 32'h5042_5452);
-    check_read(R_VERSION, 32'h0001_0000);
+    check_read(R_VERSION, 32'h0001_0001);
     check_read(R_BUILD0, {8'(QTY_W), 8'(PRICE_W), 8'(N_SESSIONS), 8'(N_PORTS)});
-    check_read(R_BUILD1, {29'd0, 1'(AUDIT_EN), 1'(PAIR_LIMIT_EN), 1'(THROTTLE_EN)});
+    check_read(R_BUILD1, {24'd0, 4'(STP_LEVELS), 4'({AUDIT_EN, PAIR_LIMIT_EN, THROTTLE_EN})});
     check_read(R_N_SYMBOLS, N_SYMBOLS);
     check_read(R_N_ACCOUNTS, N_ACCOUNTS);
     check_read(R_N_ORDERS, N_ORDERS);

@@ -17,6 +17,7 @@ module tb_pbr_regs;
   import "DPI-C" function int pbr_regs_port_rejected(input int port);
   import "DPI-C" function int pbr_regs_reason_rejected(input int reason);
   import "DPI-C" function int pbr_regs_ctl_result(input int word);
+  import "DPI-C" function longint pbr_regs_audit_rate_mask();
 
   localparam int ACCESS_RO = 0;
   localparam int ACCESS_RW = 1;
@@ -90,12 +91,13 @@ module tb_pbr_regs;
   assign verdict.ready = 1'b1;
 
   // Last commit, symbol command and control op seen
-  cfg_table_e         last_table;
-  logic        [31:0] last_index;
-  logic        [ 0:0] last_bit0;
-  int unsigned        commits;
-  sym_cmd_e           last_symbol;
-  ctl_kind_e          last_control;
+  cfg_table_e                   last_table;
+  logic        [          31:0] last_index;
+  logic        [           0:0] last_bit0;
+  logic        [CFG_DATA_W-1:0] last_data;
+  int unsigned                  commits;
+  sym_cmd_e                     last_symbol;
+  ctl_kind_e                    last_control;
 
   always @(posedge clk) begin
     tod <= tod + 1;
@@ -103,6 +105,7 @@ module tb_pbr_regs;
       last_table <= cfg.table_id;
       last_index <= cfg.index;
       last_bit0  <= cfg.data[0];
+      last_data  <= cfg.data;
       commits    <= commits + 1;
     end
     if (sym_cmd.valid) last_symbol <= sym_cmd.data.cmd;
@@ -184,6 +187,7 @@ module tb_pbr_regs;
     expect_equal("BUILD1 pair", 32'((data & value_of("BUILD1_PAIR_LIMIT_EN")) != 0),
                  32'(PAIR_LIMIT_EN));
     expect_equal("BUILD1 audit", 32'((data & value_of("BUILD1_AUDIT_EN")) != 0), 32'(AUDIT_EN));
+    expect_equal("BUILD1 levels", field(data, "BUILD1_STP_LEVELS"), STP_LEVELS);
     read_reg(offset_of("N_SYMBOLS"), data);
     expect_equal("N_SYMBOLS", data, N_SYMBOLS);
     read_reg(offset_of("N_ACCOUNTS"), data);
@@ -299,6 +303,57 @@ module tb_pbr_regs;
         last_bit0 != 1'b1) begin
       fail("ACCOUNT_KILL fields");
     end
+  endtask
+
+  // STP enable in word 3 bit 0 of an ACCOUNT_RISK entry reaches the table commit
+  localparam int unsigned STP_ENABLE_BIT = 32 * 3;
+
+  task automatic check_stp_enable();
+    logic [15:0] shadow;
+    logic [31:0] enable;
+    logic [31:0] commit;
+    shadow = offset_of($sformatf("SHADOW%0d", value_of("ACCOUNT_RISK_STP_WORD")));
+    enable = value_of("ACCOUNT_RISK_STP_ENABLE");
+    commit = (value_of("TABLE_ACCOUNT_RISK") << value_of("COMMIT_TABLE_SHIFT")) |
+        (((N_ACCOUNTS - 1) << value_of("COMMIT_INDEX_SHIFT")) & value_of("COMMIT_INDEX_MASK"));
+    expect_equal("ACCOUNT_RISK_STP_WORD", 32'(shadow), 32'(offset_of("SHADOW3")));
+    expect_equal("ACCOUNT_RISK_STP_ENABLE", enable, 1);
+    for (int round = 0; round < 2; round++) begin
+      write_reg(shadow, (round == 0) ? enable : 32'd0);
+      write_reg(offset_of("COMMIT"), commit);
+      if (last_table != CFG_ACCOUNT_RISK || last_data[STP_ENABLE_BIT] != (round == 0)) begin
+        fail($sformatf("ACCOUNT_RISK STP enable committed as %0b", last_data[STP_ENABLE_BIT]));
+      end
+    end
+  endtask
+
+  // Check bit names, rate buckets and the audit field against the package
+  task automatic check_names();
+    check_e          check;
+    string           name;
+    longint unsigned mask;
+    check = check.first();
+    forever begin
+      name = check.name();
+      expect_equal(name, value_of({"CHECK_", name.substr(4, name.len() - 1)}), 32'(check));
+      if (check == check.last()) break;
+      check = check.next();
+    end
+
+    expect_equal("RATE_SESSION_MESSAGE", value_of("RATE_SESSION_MESSAGE"),
+                 32'd1 << RATE_SESSION_MESSAGE);
+    expect_equal("RATE_SESSION_NOTIONAL", value_of("RATE_SESSION_NOTIONAL"),
+                 32'd1 << RATE_SESSION_NOTIONAL);
+    expect_equal("RATE_ACCOUNT_MESSAGE", value_of("RATE_ACCOUNT_MESSAGE"),
+                 32'd1 << RATE_ACCOUNT_MESSAGE);
+    expect_equal("RATE_ACCOUNT_NOTIONAL", value_of("RATE_ACCOUNT_NOTIONAL"),
+                 32'd1 << RATE_ACCOUNT_NOTIONAL);
+
+    // Decision record lane 7 bits 51:48
+    expect_equal("AUDIT_RATE_LANE", value_of("AUDIT_RATE_LANE"), 7);
+    expect_equal("AUDIT_RATE_SHIFT", value_of("AUDIT_RATE_SHIFT"), 48);
+    mask = pbr_regs_audit_rate_mask();
+    if (mask != 64'h000F_0000_0000_0000) fail($sformatf("AUDIT_RATE_MASK %016h", mask));
   endtask
 
   task automatic check_symbols();
@@ -478,6 +533,8 @@ module tb_pbr_regs;
     check_registers();
     check_status();
     check_commits();
+    check_stp_enable();
+    check_names();
     check_symbols();
     check_controls();
     check_counters();

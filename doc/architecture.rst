@@ -279,6 +279,15 @@ sells are all zero. A new order or position load that misses takes the lowest
 free way of bank 0, then of bank 1. If neither bucket has one, the order fails
 as PAIR_FULL and the load fails.
 
+The STP enable of each account (ACCOUNT_RISK word 3 bit 0) is kept in its own
+one-bit ``pbr_ram_1r1w`` (``g_pair.g_stp.u_stp_enable``), which stays in flops
+at every build. In ``u_limits`` it would add a fourth column of macros to the
+three that the credit, long and short limits fill. It is written by the same
+commits and sweep as the limits and read at c4 with them, and the bit is
+carried to c8, where it drives ``stp_enable`` on the pair bus beside
+``check``. The pair table forms SELF_TRADE from it. With STP_LEVELS = 0 the
+array is left out and ``stp_enable`` is 0.
+
 Throttles
 ---------
 
@@ -293,7 +302,9 @@ the sign of the bound minus the TAT on a prefix adder, and the compare of the
 TAT with now is split into 16-bit parts. The account TAT RAM is written one
 cycle after the commit from the last-write registers, to keep the commit off
 the macro data pins, and a read in that cycle takes the written word through a
-bypass.
+bypass. Besides the message and notional fails that feed the commit, the unit
+gives the fail of each bucket at c8 as ``rate_fail`` (``rate_map_t``, in the
+bucket order of the audit record), gated by the same op and check bits.
 
 Commit Group
 ------------
@@ -312,11 +323,15 @@ report ops active in the key, so ``pbr_verdict`` decodes its own c4 op into
 ``key_control`` for control ops that read or load risk state. The exposure
 engine and the throttles take an op as active when either the key or
 ``key_control`` says so. At c8 the static bits (0 to 20), the book bits (21 to
-25) and the pair and state bits are merged. The credit, position and rate bits
-count only when the cost record asks for a check, which carries rule 5 of the
-skipped checks. The bitmap is masked by op type and gated for malformed frames
+25) and the pair and state bits are merged. The credit, position, RATE and
+SELF_TRADE bits count only when the cost record asks for a check, which
+carries rule 5 of the skipped checks. RATE is the OR of the message and
+notional fails, and SELF_TRADE is the pair table's ``self_trade_fail``, which
+adds one input to the commit AND. The bitmap is masked by op type and gated for malformed frames
 and field errors. An order commits when its bitmap is zero, and reports and
-control ops always commit. The verdict is registered for c9.
+control ops always commit. The verdict is registered for c9, with the
+throttles' ``rate_fail`` in ``verdict_t.rate_fail`` when the final bitmap has
+RATE set and 0 otherwise.
 
 Two paths cross the unit borders without a register. The commit starts at the
 c8 results of the book, the exposure engine, the pair table and the throttles,
@@ -337,7 +352,8 @@ second beat leaves. ``pbr_audit`` (``g_audit.u_audit``) writes the records of
 order and report verdicts into its record RAM in the verdict cycle, and a
 two-record prefetch FIFO reads ahead to hide the registered read. Limit-write,
 kill and symbol records from control use a separate two-entry event buffer
-outside the credit pool. The output register takes events first, because they
+outside the credit pool. A decision record takes ``verdict_t.rate_fail`` into
+lane 7 bits 51:48, and a report record leaves those bits 0. The output register takes events first, because they
 are rare and a credited record that waits behind one only lengthens the credit
 loop.
 
@@ -501,11 +517,12 @@ Parameters and Options
 ======================
 
 The sizes and options are set by the ``PBR_*`` defines of the build file lists
-(``pbr_min.f``, ``pbr_default.f``, ``pbr_max.f`` and ``pbr_layout.f``) and read into
-``pbr_pkg``. The tables scale with them, and at the minimum build the slot
+(``pbr_min.f``, ``pbr_min_stp.f``, ``pbr_default.f``, ``pbr_max.f`` and
+``pbr_layout.f``) and read into ``pbr_pkg``. The tables scale with them, and at the minimum build the slot
 owners, the account order limits, the symbol attributes, the account risk
 limits and the reserved notional fall to 4,096 bits or fewer and stay in
-flops. The three options remove the logic listed below.
+flops. ``pbr_top`` stops elaboration when STP_LEVELS is 1 or above 8, or is
+above 0 with PAIR_LIMIT_EN = 0. The options remove the logic listed below.
 
 ============== ================================================================
 Option         Left out when 0
@@ -521,6 +538,10 @@ PAIR_LIMIT_EN  ``pbr_pair_table`` with its eight pair ways and forwarding, the
 AUDIT_EN       ``pbr_audit`` with its record RAM. The audit stream is tied
                idle, the event channel from control is always ready and the
                sequencer stops counting audit credits.
+STP_LEVELS     The STP level table, the level fields of the order array, the
+               crossing test and the enable bits in ``pbr_exposure``.
+               SELF_TRADE is tied to 0, and the enable bit of ACCOUNT_RISK
+               commits is dropped.
 ============== ================================================================
 
 Reset and Init Sweep

@@ -20,6 +20,7 @@ rtl/checkers/pbr_response_formal_props.sv
 rtl/checkers/pbr_lifecycle_checker.sv
 rtl/checkers/pbr_pair_table_checker.sv
 rtl/checkers/pbr_throttle_checker.sv
+rtl/checkers/pbr_verdict_checker.sv
 rtl/checkers/pbr_book_free_list_checker.sv
 rtl/checkers/pbr_egress_arbiter_checker.sv
 rtl/checkers/pbr_control_events_checker.sv

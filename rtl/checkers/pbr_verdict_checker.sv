@@ -1,0 +1,41 @@
+// =============================================================================
+// pbr_verdict_checker.sv : verdict bitmap and rate bucket assertions
+// =============================================================================
+
+module pbr_verdict_checker
+  import pbr_pkg::*;
+(
+    input logic     clk,
+    input logic     rst_n,
+    input logic     verdict_valid,
+    input verdict_t verdict_data
+);
+
+  logic order_kind;
+
+  assign order_kind = verdict_data.kind inside {OP_NEW, OP_REPLACE, OP_CANCEL};
+
+  // Bucket field follows RATE
+  a_rate_fail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid |-> (verdict_data.rate_fail != '0) == verdict_data.fail[CHK_RATE]);
+
+  // SELF_TRADE only on new orders and replaces, and only with the level table
+  a_self_trade_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid && verdict_data.fail[CHK_SELF_TRADE] |->
+      STP_EN && verdict_data.kind inside {OP_NEW, OP_REPLACE});
+
+  // Any failed check rejects an order message
+  a_reject :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid && order_kind |-> verdict_data.approve == (verdict_data.fail == '0));
+
+endmodule
+
+bind pbr_verdict pbr_verdict_checker u_pbr_verdict_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .verdict_valid(verdict_valid),
+    .verdict_data (verdict_data)
+);

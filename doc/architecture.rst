@@ -281,11 +281,11 @@ as PAIR_FULL and the load fails.
 
 The STP enable of each account (ACCOUNT_RISK word 3 bit 0) is kept in its own
 one-bit ``pbr_ram_1r1w`` (``g_pair.g_stp.u_stp_enable``), which stays in flops
-at every build. In ``u_limits`` it would add a fourth column of macros to the
-three that the credit, long and short limits fill. It is written by the same
-commits and sweep as the limits and read at c4 with them, and the bit is
-carried to c8, where it drives ``stp_enable`` on the pair bus beside
-``check``. The pair table forms SELF_TRADE from it. With STP_LEVELS = 0 the
+at every build. At the default and maximum builds the credit, long and short
+limits fill three columns of macros exactly, and the bit would add a fourth
+column to ``u_limits``. It is written by the same commits and sweep as the
+limits and read at c4 with them, and the bit is carried to c8, where it drives
+``stp_enable`` on the pair bus beside ``check``. The pair table forms SELF_TRADE from it. With STP_LEVELS = 0 the
 array is left out and ``stp_enable`` is 0.
 
 Throttles

@@ -299,12 +299,13 @@ of the bits at 32 + S and above flags a cost beyond the 32-bit tolerance. The
 saturation to 2^64 - 1 never reaches the arithmetic. At c8 the test and
 max(TAT, now) + cost run on both the stage TAT and the last write. The test is
 the sign of the bound minus the TAT on a prefix adder, and the compare of the
-TAT with now is split into 16-bit parts. The account TAT RAM is written one
+TAT with now is split into 16-bit parts. Besides the message and notional
+fails that feed the commit, the unit gives the fail of each bucket at c8 as
+``rate_fail`` (``rate_map_t``, in the bucket order of the audit record), gated
+by the same op and check bits. The account TAT RAM is written one
 cycle after the commit from the last-write registers, to keep the commit off
 the macro data pins, and a read in that cycle takes the written word through a
-bypass. Besides the message and notional fails that feed the commit, the unit
-gives the fail of each bucket at c8 as ``rate_fail`` (``rate_map_t``, in the
-bucket order of the audit record), gated by the same op and check bits.
+bypass.
 
 Commit Group
 ------------

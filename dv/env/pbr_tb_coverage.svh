@@ -16,6 +16,10 @@ class pbr_tb_coverage;
   stream_e          stream;
   bit               stalled;
   int unsigned      record_kind;
+  int unsigned      stp_outcome;
+  level_add_e       level_add;
+  int unsigned      removal;
+  int unsigned      pair_distance;
 
   // ---------------------------------------------------------------------------
   // Decisions
@@ -53,6 +57,7 @@ class pbr_tb_coverage;
       bins long_limit = {CHK_LONG_LIMIT};
       bins short_limit = {CHK_SHORT_LIMIT};
       bins rate = {CHK_RATE};
+      bins self_trade = {CHK_SELF_TRADE};
     }
   endgroup
 
@@ -89,6 +94,7 @@ class pbr_tb_coverage;
       bins long_limit = {CHK_LONG_LIMIT};
       bins short_limit = {CHK_SHORT_LIMIT};
       bins rate = {CHK_RATE};
+      bins self_trade = {CHK_SELF_TRADE};
     }
   endgroup
 
@@ -158,6 +164,36 @@ class pbr_tb_coverage;
   endgroup
 
   // ---------------------------------------------------------------------------
+  // Self-trade prevention
+  // ---------------------------------------------------------------------------
+  // Crossing test of an STP-enabled op, coded as sell times two plus cross
+  covergroup self_trade_cg;
+    self_trade: coverpoint stp_outcome {
+      bins buy_clear = {0}; bins buy_cross = {1}; bins sell_clear = {2}; bins sell_cross = {3};
+    }
+  endgroup
+
+  covergroup level_add_cg;
+    level_add: coverpoint level_add {
+      bins exact = {LEVEL_ADD_EXACT};
+      bins free = {LEVEL_ADD_FREE};
+      bins merge_join = {LEVEL_ADD_JOIN};
+      bins merge_raise = {LEVEL_ADD_RAISE};
+    }
+  endgroup
+
+  // Versions removed by one report: 1, 2 on two levels, or 2 on one level
+  covergroup level_removal_cg;
+    level_removal: coverpoint removal {
+      bins one_version = {1}; bins two_versions = {2}; bins two_versions_one_level = {3};
+    }
+  endgroup
+
+  covergroup pair_distance_cg;
+    pair_distance: coverpoint pair_distance {bins distance[] = {[1 : 12]};}
+  endgroup
+
+  // ---------------------------------------------------------------------------
   // Routing and flow control
   // ---------------------------------------------------------------------------
   covergroup route_cg;
@@ -210,6 +246,10 @@ class pbr_tb_coverage;
     output_stall_cg = new();
     audit_stall_cg = new();
     reset_mid_frame_cg = new();
+    self_trade_cg = new();
+    level_add_cg = new();
+    level_removal_cg = new();
+    pair_distance_cg = new();
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -254,6 +294,27 @@ class pbr_tb_coverage;
       order_distance = 32'(order_gap);
       order_distance_cg.sample();
     end
+  endfunction
+
+  function void sample_self_trade(bit buy, bit crossed);
+    stp_outcome = (buy ? 0 : 2) + int'(crossed);
+    self_trade_cg.sample();
+  endfunction
+
+  function void sample_level_add(level_add_e how);
+    level_add = how;
+    level_add_cg.sample();
+  endfunction
+
+  function void sample_removal(int unsigned versions, bit shared);
+    removal = (versions == 2 && shared) ? 3 : versions;
+    level_removal_cg.sample();
+  endfunction
+
+  function void sample_pair_distance(longint distance);
+    if (distance < 1 || distance > 12) return;
+    pair_distance = 32'(distance);
+    pair_distance_cg.sample();
   endfunction
 
   function void sample_route(int unsigned source, int unsigned target);

@@ -254,11 +254,19 @@ class pbr_tb_env;
   endtask
 
   task set_account_risk(int unsigned account, wide_t credit, logic [63:0] long_limit,
-                        logic [63:0] short_limit);
+                        logic [63:0] short_limit, bit stp_enable = 0);
     logic [511:0] data = '0;
     data[0+:96]   = credit[95:0];
+    data[96]      = stp_enable;
     data[128+:64] = long_limit;
     data[192+:64] = short_limit;
+    commit_entry(TABLE_ACCOUNT_RISK, account, data);
+  endtask
+
+  // Sets the STP enable alone, keeping the account's latest risk limits
+  task set_stp_enable(int unsigned account, bit enable);
+    logic [511:0] data = model.latest(TABLE_ACCOUNT_RISK, account);
+    data[96] = enable;
     commit_entry(TABLE_ACCOUNT_RISK, account, data);
   endtask
 
@@ -715,7 +723,8 @@ class pbr_tb_env;
     expect_read(REG_ID, ID_VALUE, "ID");
     expect_read(REG_VERSION, VERSION_VALUE, "VERSION");
     expect_read(REG_BUILD0, {8'(QTY_W), 8'(PRICE_W), 8'(N_SESSIONS), 8'(N_PORTS)}, "BUILD0");
-    expect_read(REG_BUILD1, {29'h0, AUDIT_EN, PAIR_LIMIT_EN, THROTTLE_EN}, "BUILD1");
+    expect_read(REG_BUILD1, {24'h0, 4'(STP_LEVELS), 1'b0, AUDIT_EN, PAIR_LIMIT_EN, THROTTLE_EN},
+                "BUILD1");
     expect_read(REG_N_SYMBOLS, N_SYMBOLS, "N_SYMBOLS");
     expect_read(REG_N_ACCOUNTS, N_ACCOUNTS, "N_ACCOUNTS");
     expect_read(REG_N_ORDERS, N_ORDERS, "N_ORDERS");

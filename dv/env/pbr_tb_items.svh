@@ -289,6 +289,9 @@ class pbr_tb_audit;
   function logic [7:0] report_type();
     return raw[448+32+:8];
   endfunction
+  function rate_map_t rate_fail();
+    return raw[448+48+:4];
+  endfunction
   function logic [7:0] session();
     return raw[31:24];
   endfunction
@@ -327,6 +330,14 @@ typedef enum int {
   OUTCOME_REPLACE_REJECTED,
   OUTCOME_MALFORMED_REJECTED
 } message_outcome_e;
+
+// How a self-trade level took a new version
+typedef enum int {
+  LEVEL_ADD_EXACT,
+  LEVEL_ADD_FREE,
+  LEVEL_ADD_JOIN,
+  LEVEL_ADD_RAISE
+} level_add_e;
 
 typedef enum int {
   STREAM_ORDER,

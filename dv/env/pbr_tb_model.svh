@@ -62,6 +62,170 @@ class pbr_tb_change;
 endclass
 
 // -----------------------------------------------------------------------------
+// Self-trade price levels of one pair
+// -----------------------------------------------------------------------------
+localparam int unsigned LEVEL_SIDE_BUY = 0;
+localparam int unsigned LEVEL_SIDE_SELL = 1;
+
+class pbr_tb_levels;
+
+  // Level l of side s is entry s * STP_LEVELS + l
+  longint price         [];
+  longint count         [];
+  bit     merged        [];
+
+  // Live versions by side and price, kept beside the levels to judge them
+  longint versions[logic    [64:0]];
+
+  function new();
+    price  = new[2 * STP_LEVELS];
+    count  = new[2 * STP_LEVELS];
+    merged = new[2 * STP_LEVELS];
+    foreach (price[i]) begin
+      price[i]  = 0;
+      count[i]  = 0;
+      merged[i] = 0;
+    end
+  endfunction
+
+  static function int unsigned side_of(logic [7:0] side);
+    return (side == SIDE_BUY) ? LEVEL_SIDE_BUY : LEVEL_SIDE_SELL;
+  endfunction
+
+  function longint level_price(int unsigned side, int unsigned level);
+    return price[side*STP_LEVELS+level];
+  endfunction
+
+  function longint level_count(int unsigned side, int unsigned level);
+    return count[side*STP_LEVELS+level];
+  endfunction
+
+  function int unsigned levels_in_use(int unsigned side);
+    int unsigned used = 0;
+    for (int l = 0; l < STP_LEVELS; l++) if (level_count(side, l) != 0) used++;
+    return used;
+  endfunction
+
+  function int unsigned distinct_prices(int unsigned side);
+    int unsigned prices = 0;
+    foreach (versions[v]) if (v[64] == side[0]) prices++;
+    return prices;
+  endfunction
+
+  // A level that took a version of another price may stand above its own
+  function bit merged_in_use(int unsigned side);
+    for (int l = 0; l < STP_LEVELS; l++)
+    if (count[side*STP_LEVELS+l] != 0 && merged[side*STP_LEVELS+l]) return 1;
+    return 0;
+  endfunction
+
+  function bit empty();
+    foreach (count[i]) if (count[i] != 0) return 0;
+    return 1;
+  endfunction
+
+  // Adds one version and returns the index of the level that counts it
+  function int unsigned add(int unsigned side, longint value, output level_add_e how);
+    int unsigned base = side * STP_LEVELS;
+    logic [64:0] name = {side[0], value};
+    int chosen = -1;
+    versions[name] = versions.exists(name) ? versions[name] + 1 : 1;
+
+    // Level of the same price
+    for (int l = 0; l < STP_LEVELS; l++)
+    if (chosen < 0 && count[base+l] != 0 && price[base+l] == value) chosen = l;
+    if (chosen >= 0) begin
+      count[base+chosen]++;
+      how = LEVEL_ADD_EXACT;
+      return chosen;
+    end
+
+    // Lowest free level
+    for (int l = 0; l < STP_LEVELS; l++) if (chosen < 0 && count[base+l] == 0) chosen = l;
+    if (chosen >= 0) begin
+      price[base+chosen] = value;
+      count[base+chosen] = 1;
+      how = LEVEL_ADD_FREE;
+      return chosen;
+    end
+
+    // Every level in use: join the nearest more aggressive level
+    for (int l = 0; l < STP_LEVELS; l++) begin
+      longint level = price[base+l];
+      if (side == LEVEL_SIDE_BUY) begin
+        if (level >= value && (chosen < 0 || level < price[base+chosen])) chosen = l;
+      end else begin
+        if (level <= value && (chosen < 0 || level > price[base+chosen])) chosen = l;
+      end
+    end
+    if (chosen >= 0) begin
+      count[base+chosen]++;
+      merged[base+chosen] = 1;
+      how = LEVEL_ADD_JOIN;
+      return chosen;
+    end
+
+    // None: the most aggressive level takes the price
+    chosen = 0;
+    for (int l = 1; l < STP_LEVELS; l++) begin
+      longint level = price[base+l];
+      if (side == LEVEL_SIDE_BUY ? level > price[base+chosen] : level < price[base+chosen])
+        chosen = l;
+    end
+    price[base+chosen] = value;
+    count[base+chosen]++;
+    merged[base+chosen] = 1;
+    how = LEVEL_ADD_RAISE;
+    return chosen;
+  endfunction
+
+  // Removes one version by its level index, and returns 0 when the level
+  // held no version
+  function bit remove(int unsigned side, int unsigned level, longint value);
+    int unsigned slot = side * STP_LEVELS + level;
+    logic [64:0] name = {side[0], value};
+    if (versions.exists(name)) begin
+      versions[name]--;
+      if (versions[name] == 0) versions.delete(name);
+    end
+    if (level >= STP_LEVELS || count[slot] == 0) return 0;
+    count[slot]--;
+    if (count[slot] == 0) merged[slot] = 0;
+    return 1;
+  endfunction
+
+  // Crossing test of an order at value against the other side's levels
+  function bit level_cross(logic [7:0] side, longint value);
+    int unsigned base = (side_of(side) == LEVEL_SIDE_BUY) ? STP_LEVELS : 0;
+    for (int l = 0; l < STP_LEVELS; l++)
+    if (count[base+l] != 0 && (side == SIDE_BUY ? price[base+l] <= value : price[base+l] >= value))
+      return 1;
+    return 0;
+  endfunction
+
+  // The same test against the live versions themselves
+  function bit exact_cross(logic [7:0] side, longint value);
+    bit other = side_of(side) == LEVEL_SIDE_BUY;
+    foreach (versions[v]) begin
+      longint version_price = longint'(v[63:0]);
+      if (v[64] == other && (side == SIDE_BUY ? version_price <= value : version_price >= value))
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  function string describe();
+    string text = "";
+    for (int s = 0; s < 2; s++) begin
+      text = {text, (s == LEVEL_SIDE_BUY) ? "buy" : " sell"};
+      for (int l = 0; l < STP_LEVELS; l++)
+      text = {text, $sformatf(" %0d:%0d", level_price(s, l), level_count(s, l))};
+    end
+    return text;
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
 // Live order and pair records
 // -----------------------------------------------------------------------------
 class pbr_tb_order;
@@ -78,6 +242,8 @@ class pbr_tb_order;
   longint             new_price;
   longint             new_total;
   bit                 cancel_pending;
+  int unsigned        current_level;
+  int unsigned        pending_level;
 
   static function longint open_of(longint total, longint filled);
     return (total > filled) ? total - filled : 0;
@@ -105,22 +271,37 @@ class pbr_tb_order;
 endclass
 
 class pbr_tb_pair;
-  longint position;
-  longint open_buys;
-  longint open_sells;
+  longint       position;
+  longint       open_buys;
+  longint       open_sells;
+  pbr_tb_levels levels;
+
+  function new();
+    if (STP_EN) levels = new();
+  endfunction
 endclass
 
 // -----------------------------------------------------------------------------
 // Result of evaluating one order op
 // -----------------------------------------------------------------------------
 class pbr_tb_evaluation;
-  logic   [31:0] fail;
-  logic   [31:0] free;
-  bit            found;
-  bit            impossible;
-  wide_t         cost;
-  longint        dq;
-  wide_t         notional;
+  logic      [31:0] fail;
+  logic      [31:0] free;
+  bit               found;
+  bit               impossible;
+  wide_t            cost;
+  longint           dq;
+  wide_t            notional;
+  rate_map_t        rate_fail;
+
+  // Crossing test, when the account has STP enabled and it was evaluated
+  bit               stp_tested;
+  bit               stp_cross;
+
+  // Buckets named by the decision record, which is zero without RATE
+  function rate_map_t audit_rate();
+    return fail[CHK_RATE] ? rate_fail : '0;
+  endfunction
 
   function bit approve();
     return fail == 0;
@@ -299,6 +480,11 @@ class pbr_tb_model;
     return saturate(wide_t'(data[192+:64]), POS_W);
   endfunction
 
+  function bit stp_enable(int unsigned account);
+    logic [511:0] data = entry(TABLE_ACCOUNT_RISK, account);
+    return data[96];
+  endfunction
+
   function wide_t tick_size(int unsigned tick_class);
     logic [511:0] data = entry(TABLE_TICK_CLASS, tick_class);
     return (data[63:0] == 0) ? 1 : wide_t'(data[63:0]);
@@ -414,8 +600,19 @@ class pbr_tb_model;
     string name = pair_key(account, key);
     if (pairs.exists(
             name
-        ) && pairs[name].position == 0 && pairs[name].open_buys == 0 && pairs[name].open_sells == 0)
+        ) && pairs[name].position == 0 && pairs[name].open_buys == 0 &&
+            pairs[name].open_sells == 0) begin
+      if (STP_EN && !pairs[name].levels.empty())
+        violations.push_back(
+            $sformatf("model: pair %s freed with levels %s", name, pairs[name].levels.describe()));
       pairs.delete(name);
+    end
+  endfunction
+
+  // Level record of a pair for tests, or null when the pair has no entry
+  function pbr_tb_levels levels_of(int unsigned account, logic [63:0] key);
+    pbr_tb_pair pair = pair_of(account, key);
+    return (pair != null) ? pair.levels : null;
   endfunction
 
   function wide_t reserved_of(int unsigned account);
@@ -448,16 +645,15 @@ class pbr_tb_model;
 
   // Message and notional results of the four buckets, and their update
   function void throttle(int unsigned session, int unsigned account, logic [63:0] now, wide_t cost,
-                         bit take, output bit message_fail, output bit notional_fail);
+                         bit take, output rate_map_t rate_fail);
     string names[2];
     int unsigned tables[2];
     int unsigned indexes[2];
-    message_fail = 0;
-    notional_fail = 0;
-    names[0] = $sformatf("s%0d", session);
-    names[1] = $sformatf("a%0d", account);
-    tables[0] = TABLE_SESSION_THROTTLE;
-    tables[1] = TABLE_ACCOUNT_THROTTLE;
+    rate_fail  = '0;
+    names[0]   = $sformatf("s%0d", session);
+    names[1]   = $sformatf("a%0d", account);
+    tables[0]  = TABLE_SESSION_THROTTLE;
+    tables[1]  = TABLE_ACCOUNT_THROTTLE;
     indexes[0] = session;
     indexes[1] = account;
     for (int b = 0; b < 2; b++) begin
@@ -467,14 +663,16 @@ class pbr_tb_model;
       logic [31:0] notional_tolerance = word(tables[b], indexes[b], 3);
       logic [31:0] enables = word(tables[b], indexes[b], 4);
       wide_t bucket_cost = notional_cost(cost, shift);
+      int unsigned message_bit = (b == 0) ? RATE_SESSION_MESSAGE : RATE_ACCOUNT_MESSAGE;
+      int unsigned notional_bit = (b == 0) ? RATE_SESSION_NOTIONAL : RATE_ACCOUNT_NOTIONAL;
       if (take) begin
         if (enables[0]) bucket_take({names[b], "m"}, now, wide_t'(interval));
         if (enables[1]) bucket_take({names[b], "n"}, now, bucket_cost);
       end else begin
         if (enables[0] && !bucket_pass({names[b], "m"}, now, wide_t'(interval), message_tolerance))
-          message_fail = 1;
+          rate_fail[message_bit] = 1;
         if (enables[1] && !bucket_pass({names[b], "n"}, now, bucket_cost, notional_tolerance))
-          notional_fail = 1;
+          rate_fail[notional_bit] = 1;
       end
     end
   endfunction
@@ -505,6 +703,7 @@ class pbr_tb_model;
     result.free = 0;
     result.cost = 0;
     result.dq = 0;
+    result.rate_fail = '0;
     result.found = orders.exists(order_id);
     if (result.found) order = orders[order_id];
 
@@ -611,7 +810,6 @@ class pbr_tb_model;
 
     // Exposure and throttles
     if (!skip_commit_checks) begin
-      bit message_fail, notional_fail;
       if (result.cost > 0 && reserved_of(account) + result.cost > credit_limit(account))
         fail[CHK_CREDIT] = 1;
       if (PAIR_LIMIT_EN && result.dq > 0) begin
@@ -628,9 +826,16 @@ class pbr_tb_model;
         end
       end
       if (THROTTLE_EN) begin
-        throttle(session, account, now, result.cost, 0, message_fail, notional_fail);
-        if (message_fail) fail[CHK_MESSAGE_RATE] = 1;
-        if (notional_fail) fail[CHK_NOTIONAL_RATE] = 1;
+        throttle(session, account, now, result.cost, 0, result.rate_fail);
+        if (result.rate_fail != 0) fail[CHK_RATE] = 1;
+      end
+
+      // Self-trade: the other side's levels of the pair
+      if (STP_EN && PAIR_LIMIT_EN && stp_enable(account)) begin
+        pbr_tb_pair pair = pair_of(account, key);
+        result.stp_tested = 1;
+        if (pair != null) result.stp_cross = pair.levels.level_cross(side, price);
+        if (result.stp_cross) fail[CHK_SELF_TRADE] = 1;
       end
     end
     result.fail = fail;
@@ -646,9 +851,11 @@ class pbr_tb_model;
     int unsigned account = frame.account();
     pbr_tb_order order;
     pbr_tb_pair pair;
-    bit message_fail, notional_fail;
+    rate_map_t rate_fail;
     int unsigned reason = 32'(result.reason());
 
+    if (result.stp_tested) check_levels(frame, result);
+    last_add = -1;
     if (!result.approve()) begin
       port_rejects[frame.port]++;
       reason_rejects[reason]++;
@@ -686,8 +893,38 @@ class pbr_tb_model;
     pair = pair_allocate(account, frame.key());
     if (frame.side() == SIDE_BUY) pair.open_buys += result.dq;
     else pair.open_sells += result.dq;
-    if (THROTTLE_EN)
-      throttle(frame.session(), account, now, result.cost, 1, message_fail, notional_fail);
+    if (THROTTLE_EN) throttle(frame.session(), account, now, result.cost, 1, rate_fail);
+
+    // New version on its side's levels
+    if (STP_EN && PAIR_LIMIT_EN) begin
+      level_add_e how;
+      int unsigned level = pair.levels.add(
+          pbr_tb_levels::side_of(frame.side()), longint'(frame.price()), how
+      );
+      last_add = int'(how);
+      if (message_type == MSG_NEW) order.current_level = level;
+      else order.pending_level = level;
+    end
+  endfunction
+
+  // Levels give the exact crossing result unless a merged level is in use,
+  // and never miss a cross
+  function void check_levels(pbr_tb_frame frame, pbr_tb_evaluation result);
+    pbr_tb_pair pair = pair_of(frame.account(), frame.key());
+    int unsigned other;
+    bit exact;
+    if (pair == null) return;
+    other = (frame.side() == SIDE_BUY) ? LEVEL_SIDE_SELL : LEVEL_SIDE_BUY;
+    exact = pair.levels.exact_cross(frame.side(), longint'(frame.price()));
+    if (exact && !result.stp_cross)
+      violations.push_back(
+          $sformatf("model levels miss a cross of %s: %s", frame.describe(), pair.levels.describe()
+          ));
+    if (!exact && result.stp_cross && !pair.levels.merged_in_use(other))
+      violations.push_back(
+          $sformatf(
+          "model levels cross %s with no merged level: %s", frame.describe(), pair.levels.describe()
+          ));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -910,11 +1147,47 @@ class pbr_tb_model;
   // ---------------------------------------------------------------------------
   // Execution reports
   // ---------------------------------------------------------------------------
+  // Versions that stopped being live in the last report, and whether two
+  // of them shared one level
+  int unsigned removed_versions;
+  bit          removed_shared;
+  int unsigned removed_level;
+
+  // How the last approved new order or replace took its level, or -1
+  int          last_add;
+
+  function void remove_version(pbr_tb_order order, bit pending_version);
+    pbr_tb_pair pair;
+    int unsigned level = pending_version ? order.pending_level : order.current_level;
+    longint price = pending_version ? order.new_price : order.price;
+    if (!STP_EN || !PAIR_LIMIT_EN) return;
+    pair = pair_of(order.account, order.key);
+    if (pair == null) begin
+      violations.push_back(
+          $sformatf("model: live order %0d/%0d has no pair", order.port, order.client_order_id));
+      return;
+    end
+    if (!pair.levels.remove(pbr_tb_levels::side_of(order.side), level, price))
+      violations.push_back($sformatf(
+                           "model: order %0d/%0d leaves level %0d that counts nothing",
+                           order.port,
+                           order.client_order_id,
+                           level
+                           ));
+    if (removed_versions == 1 && level == removed_level) removed_shared = 1;
+    removed_level = level;
+    removed_versions++;
+  endfunction
+
   function void release_order(pbr_tb_order order, wide_t reserve_before, longint open_before,
                               bit remove);
     wide_t reserve_after = remove ? 0 : order.reserve();
     longint open_after = remove ? 0 : order.open_quantity();
     pbr_tb_pair pair = pair_allocate(order.account, order.key);
+    if (remove) begin
+      remove_version(order, 0);
+      if (order.replace_pending) remove_version(order, 1);
+    end
     reserved[order.account] = reserved_of(order.account) - (reserve_before - reserve_after);
     released += reserve_before - reserve_after;
     if (order.side == SIDE_BUY) pair.open_buys -= (open_before - open_after);
@@ -934,6 +1207,8 @@ class pbr_tb_model;
     int unsigned outcome = REPORT_OUTCOME_APPLIED;
 
     released = 0;
+    removed_versions = 0;
+    removed_shared = 0;
     if (report.malformed()) begin
       reports_malformed++;
       return REPORT_OUTCOME_MALFORMED;
@@ -965,15 +1240,18 @@ class pbr_tb_model;
       REPORT_ACK_REPLACE: begin
         if (!order.replace_pending) outcome = REPORT_OUTCOME_UNMATCHED;
         else begin
+          remove_version(order, 0);
           order.replace_pending = 0;
           order.price = order.new_price;
           order.total = order.new_total;
+          order.current_level = order.pending_level;
           release_order(order, reserve_before, open_before, order.current_open() == 0);
         end
       end
       REPORT_REJECT_REPLACE: begin
         if (!order.replace_pending) outcome = REPORT_OUTCOME_UNMATCHED;
         else begin
+          remove_version(order, 1);
           order.replace_pending = 0;
           release_order(order, reserve_before, open_before, order.current_open() == 0);
         end

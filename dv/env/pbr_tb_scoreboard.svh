@@ -54,9 +54,10 @@ class pbr_tb_scoreboard;
   longint unsigned              session_approvals[int unsigned];
   longint unsigned              check_failures[int unsigned];
 
-  // Last sequence number of an op on each account and each order
+  // Last sequence number of an op on each account, order and pair
   longint                       account_seq[int unsigned];
   longint                       order_seq[longint];
+  longint                       pair_seq[string];
 
   // Approved messages in sequence order, for the arbiter check
   bit                           check_fairness;
@@ -110,6 +111,7 @@ class pbr_tb_scoreboard;
     audits.delete();
     account_seq.delete();
     order_seq.delete();
+    pair_seq.delete();
     approved_frames.delete();
     kill_records.delete();
     pin_edges.delete();
@@ -612,6 +614,9 @@ class pbr_tb_scoreboard;
     if (!frame.malformed() && (result.fail & 32'hE) == 0)
       sample_distances(frame.account(), pbr_tb_model::order_key(frame.port, frame.client_order_id()
                        ), seq);
+    if (result.stp_tested) coverage.sample_self_trade(frame.side() == SIDE_BUY, result.stp_cross);
+    if (!frame.malformed() && (result.fail & 32'hE) == 0)
+      pair_touched(frame.account(), frame.key(), seq, result.stp_tested);
 
     for (int b = 0; b < 32; b++) if (result.fail[b]) check_failures[b]++;
     if (result.approve()) begin
@@ -624,6 +629,7 @@ class pbr_tb_scoreboard;
       match_copies(frame.session(), frame.port);
     end
     model.commit(frame, result, now);
+    if (model.last_add >= 0) coverage.sample_level_add(level_add_e'(model.last_add));
   endfunction
 
   function void check_decision_audit(pbr_tb_audit record, pbr_tb_frame frame,
@@ -665,6 +671,13 @@ class pbr_tb_scoreboard;
                record.price()
            )
            ));
+    if (record.rate_fail() !== result.audit_rate())
+      fail($sformatf(
+           "seq %0d: audit rate buckets %04b, expected %04b",
+           seq,
+           record.rate_fail(),
+           result.audit_rate()
+           ));
     if ((frame.malformed() || frame.message_type() == MSG_CANCEL) && record.notional() !== 0)
       fail($sformatf(
            "seq %0d: audit notional %0d of a cancel or malformed frame", seq, record.notional()));
@@ -683,10 +696,14 @@ class pbr_tb_scoreboard;
     report.seq = seq;
     model.settle_all_before(seq, report.accept_cycle);
     report_violations();
-    if (!report.malformed() && model.orders.exists(order_id))
+    if (!report.malformed() && model.orders.exists(order_id)) begin
       sample_distances(model.orders[order_id].account, order_id, seq);
+      pair_touched(model.orders[order_id].account, model.orders[order_id].key, seq, 0);
+    end
     outcome = model.apply_report(report);
     coverage.sample_report(report.kind, outcome);
+    if (STP_EN && PAIR_LIMIT_EN && model.removed_versions > 0)
+      coverage.sample_removal(model.removed_versions, model.removed_shared);
     reports_checked++;
     if (verbose) begin
       $display("[%0d] seq %0d %s accepted at %0d: outcome %0d", sys.cycle, seq, report.describe(),
@@ -727,6 +744,13 @@ class pbr_tb_scoreboard;
              ));
       audits.delete(seq);
     end
+  endfunction
+
+  // Issue distance from an STP-tested op back to the last op on its pair
+  function void pair_touched(int unsigned account, logic [63:0] key, longint seq, bit tested);
+    string name = pbr_tb_model::pair_key(account, key);
+    if (tested && pair_seq.exists(name)) coverage.sample_pair_distance(seq - pair_seq[name]);
+    pair_seq[name] = seq;
   endfunction
 
   function void sample_distances(int unsigned account, longint order_id, longint seq);

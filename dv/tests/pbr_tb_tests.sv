@@ -474,8 +474,7 @@ package pbr_tb_tests_pkg;
       if (!env.scoreboard.session_approvals.exists(s))
         env.control_error($sformatf("random: no approved order to session %0d", s));
       if (THROTTLE_EN && require_options) begin
-        needed.push_back(32'(CHK_MESSAGE_RATE));
-        needed.push_back(32'(CHK_NOTIONAL_RATE));
+        needed.push_back(32'(CHK_RATE));
       end
       if (PAIR_LIMIT_EN && require_options) begin
         needed.push_back(32'(CHK_LONG_LIMIT));

@@ -40,8 +40,8 @@ pbr_tb_audit_monitor   Collects audit records and notes whether each was
 pbr_tb_axil_master     AXI4-Lite reads and writes, with a shadow copy of the
                        shadow words.
 pbr_tb_model           Transaction-level model: configuration tables, symbol
-                       directory, live orders, reserved notional, pairs,
-                       throttle buckets and counters.
+                       directory, live orders, reserved notional, pairs with
+                       their self-trade levels, throttle buckets and counters.
 pbr_tb_scoreboard      Puts responses, audit records, reports and control
                        operations into sequence-number order and checks each
                        against the model.
@@ -79,6 +79,49 @@ entry, and a change made after the response was presented is never seen. A subse
 stamped later than its own time of day. A REF_INVALIDATE that is in force
 discards the updates of its index that was accepted before the COMMIT write
 began.
+
+Self-Trade Levels
+-----------------
+
+Each model pair holds a level record (``pbr_tb_levels``) with STP_LEVELS
+levels per side, and each model order holds the level index of its current
+and pending version. An approved new order or replace adds its version by the
+exact-price, lowest-free and merge rules of the specification, and each
+report removes the versions it ends by their indices, so the record is the
+one the specification defines for the same sequence of decisions and
+reports, merges included. SELF_TRADE is evaluated wherever CREDIT is, from
+the account's STP enable (ACCOUNT_RISK word 3 bit 0) as the pending-change
+rules above give it. With STP_LEVELS = 0 no record exists and bit 31 is
+never expected.
+
+Beside the levels the record counts the live versions by price, so the model
+checks itself on every STP-tested decision. A cross of a live version must
+never be missed, and the levels must give exactly the result of the live
+prices unless a level in use on the other side has taken a version of another
+price. A pair must not be freed while a level count is nonzero, and a removal
+must find its level in use. Any failure of these is reported as a scoreboard
+error.
+
+The table lists what the environment gives the tests for self-trade
+prevention.
+
+============================= ==================================================
+Call                          Use
+============================= ==================================================
+env.set_stp_enable(a, e)      Commits the account's risk entry with the STP
+                              enable set to e and the latest limits kept.
+env.set_account_risk(..., e)  Sets the enable with the limits (0 by default).
+model.stp_enable(a)           The enable in force in the model.
+model.levels_of(a, key)       The pair's level record, or null without an
+                              entry.
+levels.level_price(s, l),     Price and count of level l of side s
+levels.level_count(s, l)      (LEVEL_SIDE_BUY or LEVEL_SIDE_SELL).
+levels.distinct_prices(s)     Distinct live version prices on the side.
+levels.merged_in_use(s)       A level of the side in use holds a merge, so the
+                              check of the other side may be conservative.
+levels.level_cross(side, p),  The model's result for an order at price p, and
+levels.exact_cross(side, p)   the result of the live prices themselves.
+============================= ==================================================
 
 Kill Pin
 --------
@@ -122,9 +165,10 @@ The scoreboard checks the items below in all runs.
   unchanged, ``tkeep`` 0xFF and ``tid`` equal to its port, in port order per
   session. No other message appears.
 * With AUDIT_EN = 1, each decision and report has its audit record with the
-  model's fields, each limit write and kill record names the first sequence
-  number that sees the change, and any kill or limit-write record that matches
-  no write is an error. No decision whose first beat arrived 16 or more cycles
+  model's fields, the failed rate buckets (lane 7 bits 51:48) included, which
+  must be 0 when RATE is clear. Each limit write and kill record names the
+  first sequence number that sees the change, and any kill or limit-write
+  record that matches no write is an error. No decision whose first beat arrived 16 or more cycles
   after a write may precede the sequence number its record names, and no
   decision answered before the write began may follow it.
 * With AUDIT_EN = 1, every pin record has a count of at least 1 and lane 3
@@ -753,6 +797,23 @@ crosses only. The table lists them.
      - 6
      - Order, reference, report, response, session and audit streams caught
        in mid-frame (or with valid high) when reset is asserted.
+   * - self_trade_cg.self_trade
+     - 4
+     - Crossing test of each STP-tested new order or replace, buy or sell,
+       crossing or clear.
+   * - level_add_cg.level_add
+     - 4
+     - How an approved version took its level: same price, free level, merge
+       into a more aggressive level, or merge that moves the most aggressive
+       level to its price.
+   * - level_removal_cg.level_removal
+     - 3
+     - Versions ended by one report: one, two on different levels, or two on
+       one level (a count falls by 2).
+   * - pair_distance_cg.pair_distance
+     - 12
+     - Sequence distance, 1 to 12, from an STP-tested op back to the last
+       order message or matched report on the same pair.
 
 The coverage run recorded with this plan (``make coverage``, every top-level
 test of the minimum and default builds under Verilator) reached all 181 bins

@@ -4,9 +4,10 @@
 # =============================================================================
 # Usage: scripts/coverage.sh OUTDIR
 # Builds the top-level testbench under Verilator with line and branch
-# coverage for the minimum and default builds, runs every top-level test of
-# those builds and summarizes the RTL's coverage against 90 percent. The
-# maximum build adds no RTL lines and its long tests run only in make test.
+# coverage for the minimum and default builds, runs every top-level and
+# self-trade test of those builds and summarizes the RTL's coverage against
+# 90 percent. The maximum build adds no RTL lines and its long tests run only
+# in make test.
 # The build has every warning on. A warning in the testbench fails the run;
 # those of the RTL are counted and listed in the build log.
 set -u
@@ -14,6 +15,10 @@ out=$1
 jobs=${JOBS:-$(nproc)}
 mkdir -p "$out"
 command -v verilator >/dev/null || { echo "missing tool: verilator"; exit 1; }
+lists=${COVERAGE_LISTS:-dv/lists/top.list dv/lists/stp.list}
+for list in $lists; do
+  [ -f "$list" ] || { echo "FAIL: missing test list $list"; exit 1; }
+done
 
 status=0
 for build in ${COVERAGE_BUILDS:-min default}; do
@@ -34,7 +39,7 @@ for build in ${COVERAGE_BUILDS:-min default}; do
     grep '^%Warning-[A-Z]*: dv/' "$out/$build/build.log"
     status=1
   fi
-  awk -v b="$build" '!/^#/ && NF && $2 == b' dv/lists/top.list |
+  awk -v b="$build" '!/^#/ && NF && $2 == b' $lists |
     while read -r name _ _ _ _ seed plusargs; do
       echo "$name $seed $plusargs"
     done |

@@ -48,6 +48,17 @@ module tb_ram;
 
   always #5 clk = ~clk;
 
+  // Random word
+  // Each 32-bit slice is drawn separately, because a replication such as
+  // {4{$urandom}} repeats one draw.
+  function automatic logic [WIDTH-1:0] random_word();
+    logic [((WIDTH + 31) / 32) * 32 - 1:0] word;
+    for (int unsigned slice = 0; slice < (WIDTH + 31) / 32; slice++) begin
+      word[slice*32+:32] = $urandom;
+    end
+    return WIDTH'(word);
+  endfunction
+
   logic        [WIDTH-1:0] model        [DEPTH];
   logic        [WIDTH-1:0] expect_data;
   logic                    expect_valid;
@@ -73,7 +84,7 @@ module tb_ram;
       @(negedge clk);
       we       = 1'b1;
       waddr    = ADDR_W'(a);
-      wdata    = WIDTH'($urandom);
+      wdata    = random_word();
       model[a] = wdata;
     end
     @(negedge clk);
@@ -94,8 +105,8 @@ module tb_ram;
       re    = $urandom_range(3) != 0;
       waddr = ADDR_W'($urandom_range(DEPTH - 1));
       raddr = ($urandom_range(3) == 0) ? waddr : ADDR_W'($urandom_range(DEPTH - 1));
-      wdata = {4{$urandom}};
-      wmask = ($urandom_range(1) == 0) ? '1 : {4{$urandom}};
+      wdata = random_word();
+      wmask = ($urandom_range(1) == 0) ? '1 : random_word();
       if (re && we && raddr == waddr) same_address++;
       if (we && wmask != '1) masked++;
 

@@ -255,6 +255,30 @@ and pair hashes come from the order record at c4. At the commit the overflow
 store and the live count are written, and the index way and the order array
 are written at c9 from registers.
 
+When the self-trade level table is built (STP_LEVELS above 0), each order
+also keeps the level index of its current and pending version
+(``book_levels_t``, LEVEL_W bits each). The indices are stored above the
+entry in the same order array word, which grows by two to six bits and keeps
+its number of macro columns at every shipped build (367 bits at the default
+build). The pair table gives the level of a version on ``stp_level`` while
+the op that adds it is in c8, as if the op commits. The book puts it into the
+entry of a new order (current level) or of a replace that passed its book
+checks (pending level) before the c9 write and the stage registers of c9 to
+c11. A younger op four slots behind reads the same input through one select
+after the forwarding multiplexer, and the select is decoded from registers,
+so the commit never reaches the forwarding path. A replace ack moves the
+pending level into the current one. Without the level table neither the
+fields nor their stages are built, and the order array word keeps its
+release 1.0 width.
+
+At c6 ``pbr_lifecycle`` fills the level change of the cost record
+(``cost.stp``) from the forwarded record and the outcome of the op. It marks
+a new order or replace as an add at the message price, and marks each
+version that an applied report ends with its level index, which is zero
+where the version is not removed. The side is that of the message, or of the
+matched order for a report. An unmatched or malformed report removes nothing,
+and so does every other op.
+
 Exposure Engine
 ---------------
 

@@ -63,6 +63,18 @@ package pbr_book_pkg;
     logic                  cancel_pending;
   } book_entry_t;
 
+  // Self-trade level of each live version. The order array stores it beside
+  // the entry only when the level table is built, so the word keeps its
+  // width without it.
+  typedef struct packed {
+    logic [LEVEL_W-1:0] current_level;
+    logic [LEVEL_W-1:0] pending_level;
+  } book_levels_t;
+
+  localparam int unsigned ENTRY_W = $bits(book_entry_t);
+  localparam int unsigned LEVELS_W = STP_EN ? $bits(book_levels_t) : 0;
+  localparam int unsigned ORDER_WORD_W = ENTRY_W + LEVELS_W;
+
   // Liveness and place of one order as an op sees it
   typedef struct packed {
     logic live;

@@ -10,22 +10,27 @@ module pbr_lifecycle
     input logic rst_n,
 
     // Op and order record at c4
-    input logic        in_valid,
-    input op_t         in_op,
-    input book_entry_t in_entry,
+    input logic         in_valid,
+    input op_t          in_op,
+    input book_entry_t  in_entry,
+    // Without the level table the level indices have no load
+    /* verilator lint_off UNUSEDSIGNAL */
+    input book_levels_t in_levels,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Order status at c5
     input order_flags_t status,
 
     // Results at c7
-    output logic        out_valid,
-    output cg_cost_t    cost,
-    output check_map_t  book_fail,
-    output book_entry_t next_entry,
-    output logic        next_live,
-    output logic        insert,
-    output logic        remove,
-    output logic        write
+    output logic         out_valid,
+    output cg_cost_t     cost,
+    output check_map_t   book_fail,
+    output book_entry_t  next_entry,
+    output book_levels_t next_levels,
+    output logic         next_live,
+    output logic         insert,
+    output logic         remove,
+    output logic         write
 );
 
   // ---------------------------------------------------------------------------
@@ -703,6 +708,67 @@ module pbr_lifecycle
   end
 
   // ---------------------------------------------------------------------------
+  // Self-trade level change
+  // ---------------------------------------------------------------------------
+  stp_change_t  stp6;
+  book_levels_t levels6;
+  cg_cost_t     cost_levels6;
+
+  if (STP_EN) begin : g_stp
+    book_levels_t stage5_levels;
+    book_levels_t stage6_levels;
+    book_levels_t base_levels6;
+    side_e        side6;
+
+    always_ff @(posedge clk) begin
+      stage5_levels <= in_levels;
+      stage6_levels <= stage5_levels;
+    end
+
+    // A report names the side of its order, and no side when it matches none
+    assign side6 = (stage6_op.kind != OP_REPORT) ? stage6_op.side :
+        ((!malformed6 && live6) ? stage6_entry.side : SIDE_E_BUY);
+
+    always_comb begin
+      base_levels6 = stage6_levels;
+      if (!stage6_status.replace_pending) base_levels6.pending_level = '0;
+    end
+
+    // Removals are reported whether or not the op commits, because an
+    // applied report always commits
+    always_comb begin
+      stp6 = '0;
+      stp6.add = (stage6_op.kind == OP_NEW) || (stage6_op.kind == OP_REPLACE);
+      stp6.sell = (side6 != SIDE_E_BUY);
+      stp6.price = PRICE_W'(stage6_op.price);
+      stp6.remove_current = applied6 && (remove6 || (stage6_op.rpt == RPT_ACK_REPLACE));
+      stp6.remove_pending = applied6 && stage6_status.replace_pending &&
+          (remove6 || (stage6_op.rpt == RPT_REJECT_REPLACE));
+      if (stp6.remove_current) stp6.current_level = base_levels6.current_level;
+      if (stp6.remove_pending) stp6.pending_level = base_levels6.pending_level;
+    end
+
+    // The level of an added version is filled in by the book at c8
+    always_comb begin
+      levels6 = base_levels6;
+      if (insert6) begin
+        levels6 = '0;
+      end else if (write6 && stage6_op.kind == OP_REPORT) begin
+        if (stage6_op.rpt == RPT_ACK_REPLACE) levels6.current_level = base_levels6.pending_level;
+        if (!entry6.replace_pending) levels6.pending_level = '0;
+      end
+    end
+  end else begin : g_no_stp
+    assign stp6    = '0;
+    assign levels6 = '0;
+  end
+
+  always_comb begin
+    cost_levels6     = cost6;
+    cost_levels6.stp = stp6;
+  end
+
+  // ---------------------------------------------------------------------------
   // c7 results
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
@@ -714,13 +780,14 @@ module pbr_lifecycle
   end
 
   always_ff @(posedge clk) begin
-    cost       <= cost6;
-    book_fail  <= stage6_fail;
-    next_entry <= entry6;
-    next_live  <= remove6 ? 1'b0 : (insert6 ? 1'b1 : live6);
-    insert     <= stage6_valid && insert6;
-    remove     <= stage6_valid && remove6;
-    write      <= stage6_valid && write6;
+    cost        <= cost_levels6;
+    book_fail   <= stage6_fail;
+    next_entry  <= entry6;
+    next_levels <= levels6;
+    next_live   <= remove6 ? 1'b0 : (insert6 ? 1'b1 : live6);
+    insert      <= stage6_valid && insert6;
+    remove      <= stage6_valid && remove6;
+    write       <= stage6_valid && write6;
   end
 
 endmodule

@@ -32,6 +32,12 @@ module pbr_order_book
     input logic commit_valid,
     input logic commit,
 
+    // Self-trade level of the version added by the op in c8
+    // Without the level table the level has no load
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [LEVEL_W-1:0] stp_level = '0,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // Init sweep
     pbr_cfg_if.unit cfg
 );
@@ -255,20 +261,24 @@ module pbr_order_book
     end
   end
 
-  book_entry_t array_rdata;
+  book_entry_t                    array_rdata;
+  logic        [ORDER_WORD_W-1:0] array_wword;
+  logic        [ORDER_WORD_W-1:0] array_rword;
 
   pbr_ram_1r1w #(
       .DEPTH(N_ORDERS),
-      .WIDTH($bits(book_entry_t))
+      .WIDTH(ORDER_WORD_W)
   ) u_orders (
       .clk  (clk),
       .we   (array_we),
       .waddr(array_waddr),
-      .wdata(array_wdata),
+      .wdata(array_wword),
       .re   (valid3),
       .raddr(slot3),
-      .rdata(array_rdata)
+      .rdata(array_rword)
   );
+
+  assign array_rdata = array_rword[ENTRY_W-1:0];
 
   logic                             valid4;
   op_t                              op4;
@@ -407,6 +417,68 @@ module pbr_order_book
   assign status5 = near5 ? source_status[1] : status4_q;
 
   // ---------------------------------------------------------------------------
+  // Self-trade levels, forwarded and written with the entry
+  // ---------------------------------------------------------------------------
+  book_levels_t levels4;
+  // Without the level table the lifecycle levels are constant and unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  book_levels_t life_levels;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  if (STP_EN) begin : g_levels
+    logic         stage_replace   [                     5:8];
+    book_levels_t stage_levels    [SOURCE_FIRST:SOURCE_LAST];
+    book_levels_t levels8;
+    book_levels_t source_levels   [                 SOURCES];
+    book_levels_t array_rlevels;
+    book_levels_t array_wlevels;
+    logic         select_current4;
+    logic         select_pending4;
+
+    always_ff @(posedge clk) begin
+      stage_replace[5] <= (op4.kind == OP_REPLACE);
+      for (int s = 6; s <= 8; s++) stage_replace[s] <= stage_replace[s-1];
+      stage_levels[SOURCE_FIRST]   <= life_levels;
+      stage_levels[SOURCE_FIRST+1] <= levels8;
+      for (int s = SOURCE_FIRST + 2; s <= SOURCE_LAST; s++) stage_levels[s] <= stage_levels[s-1];
+    end
+
+    // The op in c8 takes the level of the version that it adds, as if it
+    // commits, like the rest of its entry
+    always_comb begin
+      levels8 = stage_levels[8];
+      if (stage_insert[8]) levels8.current_level = stp_level;
+      if (stage_write && stage_replace[8]) levels8.pending_level = stp_level;
+    end
+
+    always_comb begin
+      for (int s = SOURCE_FIRST; s <= SOURCE_LAST; s++)
+      source_levels[s-SOURCE_FIRST] = stage_levels[s];
+    end
+
+    // The fresh level enters last, through one select made from registers
+    assign select_current4 = source_match4[0] && stage_insert[8];
+    assign select_pending4 = source_match4[0] && stage_write && stage_replace[8];
+
+    always_comb begin
+      levels4 = array_rlevels;
+      for (int d = SOURCES - 1; d >= 0; d--) begin
+        if (source_match4[d]) levels4 = source_levels[d];
+      end
+      if (select_current4) levels4.current_level = stp_level;
+      if (select_pending4) levels4.pending_level = stp_level;
+    end
+
+    always_ff @(posedge clk) array_wlevels <= levels8;
+
+    assign array_rlevels = array_rword[ORDER_WORD_W-1:ENTRY_W];
+    assign array_wword   = {array_wlevels, array_wdata};
+  end else begin : g_no_levels
+    assign levels4     = '0;
+    assign array_wword = array_wdata;
+  end
+
+  // ---------------------------------------------------------------------------
   // Lifecycle arithmetic, c4 to c7
   // ---------------------------------------------------------------------------
   logic        life_valid;
@@ -418,20 +490,22 @@ module pbr_order_book
   logic        life_write;
 
   pbr_lifecycle u_lifecycle (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (valid4),
-      .in_op     (op4),
-      .in_entry  (entry4),
-      .status    (status5.flags),
-      .out_valid (life_valid),
-      .cost      (cost),
-      .book_fail (life_fail),
-      .next_entry(life_entry),
-      .next_live (life_live),
-      .insert    (life_insert),
-      .remove    (life_remove),
-      .write     (life_write)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (valid4),
+      .in_op      (op4),
+      .in_entry   (entry4),
+      .in_levels  (levels4),
+      .status     (status5.flags),
+      .out_valid  (life_valid),
+      .cost       (cost),
+      .book_fail  (life_fail),
+      .next_entry (life_entry),
+      .next_levels(life_levels),
+      .next_live  (life_live),
+      .insert     (life_insert),
+      .remove     (life_remove),
+      .write      (life_write)
   );
 
   assign cost_valid = life_valid;

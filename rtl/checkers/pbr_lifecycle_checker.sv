@@ -5,13 +5,15 @@
 module pbr_lifecycle_checker
   import pbr_pkg::*;
 (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       valid,
-    input op_kind_e   kind,
-    input logic       good,
-    input logic       write,
-    input check_map_t fail
+    input logic        clk,
+    input logic        rst_n,
+    input logic        valid,
+    input op_kind_e    kind,
+    input logic        good,
+    input logic        write,
+    input check_map_t  fail,
+    input logic        replace_pending,
+    input stp_change_t stp
 );
 
   // A cancel asks for its write-back only when it would be approved by the book
@@ -20,14 +22,48 @@ module pbr_lifecycle_checker
       valid && write && kind == OP_CANCEL |->
       good && !fail[CHK_UNKNOWN_ID] && !fail[CHK_MISMATCH]);
 
+  // ---------------------------------------------------------------------------
+  // Self-trade level change
+  // ---------------------------------------------------------------------------
+  if (STP_EN) begin : g_stp
+
+    a_remove_by_report :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid && (stp.remove_current || stp.remove_pending) |-> kind == OP_REPORT);
+
+    a_remove_pending_live :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid && stp.remove_pending |-> replace_pending);
+
+    a_add_no_remove :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid && stp.add |-> !stp.remove_current && !stp.remove_pending);
+
+    a_current_level_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid && stp.remove_current |-> 32'(stp.current_level) < STP_LEVELS);
+
+    a_pending_level_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid && stp.remove_pending |-> 32'(stp.pending_level) < STP_LEVELS);
+
+  end else begin : g_no_stp
+
+    a_no_change :
+    assert property (@(posedge clk) disable iff (!rst_n) stp == '0);
+
+  end
+
 endmodule
 
 bind pbr_lifecycle pbr_lifecycle_checker u_pbr_lifecycle_checker (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .valid(stage6_valid),
-    .kind (stage6_op.kind),
-    .good (stage6_good),
-    .write(write6),
-    .fail (stage6_fail)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .valid          (stage6_valid),
+    .kind           (stage6_op.kind),
+    .good           (stage6_good),
+    .write          (write6),
+    .fail           (stage6_fail),
+    .replace_pending(stage6_status.replace_pending),
+    .stp            (stp6)
 );

@@ -23,36 +23,38 @@ module pbr_order_book_checker
     input logic                   sweep,
 
     // Internals
-    input logic                                            valid4,
-    input op_kind_e                                        kind4,
-    input check_map_t                                      fail4,
-    input order_key_t                                      key4,
-    input logic           [            2:0]                near_valid,
-    input logic           [            2:0]                near_modifies,
-    input order_key_t     [            2:0]                near_key,
-    input logic                                            do_insert,
-    input logic                                            do_remove,
-    input logic           [ORDER_IDX_W-1:0]                insert_slot,
-    input logic           [ORDER_IDX_W-1:0]                remove_slot,
-    input logic                                            do_write,
-    input logic                                            insert,
-    input order_key_t                                      commit_key,
-    input logic           [ BOOK_BKT_W-1:0]                commit_book0,
-    input logic           [ BOOK_BKT_W-1:0]                commit_book1,
-    input book_location_t                                  insert_location,
-    input book_location_t                                  remove_location,
-    input logic                                            commit_stage_valid,
-    input logic           [            1:0][BOOK_WAYS-1:0] occupancy8,
-    input logic                                            free_valid,
-    input logic           [     LIVE_W-1:0]                free_count,
-    input logic           [     LIVE_W-1:0]                live_count,
-    input logic           [  CAM_DEPTH-1:0]                cam_valid,
-    input order_key_t                                      cam_key           [CAM_DEPTH],
-    input logic                                            array_we,
+    input logic                                             valid4,
+    input op_kind_e                                         kind4,
+    input check_map_t                                       fail4,
+    input order_key_t                                       key4,
+    input logic           [             2:0]                near_valid,
+    input logic           [             2:0]                near_modifies,
+    input order_key_t     [             2:0]                near_key,
+    input logic                                             do_insert,
+    input logic                                             do_remove,
+    input logic           [ ORDER_IDX_W-1:0]                insert_slot,
+    input logic           [ ORDER_IDX_W-1:0]                remove_slot,
+    input logic                                             do_write,
+    input logic                                             insert,
+    input order_key_t                                       commit_key,
+    input logic           [  BOOK_BKT_W-1:0]                commit_book0,
+    input logic           [  BOOK_BKT_W-1:0]                commit_book1,
+    input book_location_t                                   insert_location,
+    input book_location_t                                   remove_location,
+    input logic                                             commit_stage_valid,
+    input logic           [             1:0][BOOK_WAYS-1:0] occupancy8,
+    input logic                                             free_valid,
+    input logic           [      LIVE_W-1:0]                free_count,
+    input logic           [      LIVE_W-1:0]                live_count,
+    input logic           [   CAM_DEPTH-1:0]                cam_valid,
+    input order_key_t                                       cam_key           [CAM_DEPTH],
+    input logic                                             array_we,
     // Only the version fields of the written entry are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input book_entry_t                                     array_wdata
+    input book_entry_t                                      array_wdata,
+    input logic           [ORDER_WORD_W-1:0]                array_wword,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic           [     LEVEL_W-1:0]                stp_level
 );
 
   // ---------------------------------------------------------------------------
@@ -269,6 +271,44 @@ module pbr_order_book_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       array_we && array_wdata.replace_pending |-> order_kept);
 
+  // ---------------------------------------------------------------------------
+  // Self-trade levels of the written entry
+  // ---------------------------------------------------------------------------
+  if (STP_EN) begin : g_levels
+    book_levels_t       written_levels;
+    logic         [3:0] replace_stages;
+    logic               replace8;
+
+    assign written_levels = array_wword[ORDER_WORD_W-1:ENTRY_W];
+
+    always_ff @(posedge clk) replace_stages <= {replace_stages[2:0], valid4 && kind4 == OP_REPLACE};
+
+    assign replace8 = replace_stages[3];
+
+    a_level_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        array_we |-> 32'(written_levels.current_level) < STP_LEVELS &&
+        32'(written_levels.pending_level) < STP_LEVELS);
+
+    a_pending_level_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        array_we && !array_wdata.replace_pending |-> written_levels.pending_level == '0);
+
+    a_new_order_level :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        do_insert
+    ) |-> array_we && written_levels.current_level == $past(
+        stp_level
+    ));
+
+    a_replace_level :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        do_write && replace8
+    ) |-> array_we && written_levels.pending_level == $past(
+        stp_level
+    ));
+  end
+
 endmodule
 
 bind pbr_order_book pbr_order_book_checker u_pbr_order_book_checker (
@@ -311,5 +351,7 @@ bind pbr_order_book pbr_order_book_checker u_pbr_order_book_checker (
     .cam_valid         (cam_valid),
     .cam_key           (cam_key),
     .array_we          (array_we),
-    .array_wdata       (array_wdata)
+    .array_wdata       (array_wdata),
+    .array_wword       (array_wword),
+    .stp_level         (stp_level)
 );

@@ -26,6 +26,10 @@ package book_model_pkg;
     bit                    replace_pending;
     bit                    cancel_pending;
     int                    place;            // 0 bank 0, 1 bank 1, 2 overflow store
+    logic [LEVEL_W-1:0]    current_level;
+    logic [LEVEL_W-1:0]    pending_level;
+    int                    current_added;    // cycle of the commit that added the version
+    int                    pending_added;
   } order_t;
 
   // What the book must show for one op, against the state ahead of it
@@ -36,6 +40,7 @@ package book_model_pkg;
     logic             found;
     logic [3:0][63:0] data;
     bit               applied;
+    bit               removed;
   } expect_t;
 
   function automatic bit [35:0] order_id(input logic [PORT_W-1:0] port,
@@ -138,6 +143,8 @@ package book_model_pkg;
           end else begin
             next_order.price           = prior.pending_price;
             next_order.total           = prior.pending_total;
+            next_order.current_level   = prior.pending_level;
+            next_order.current_added   = prior.pending_added;
             next_order.replace_pending = 0;
             if (open_of(next_order.total, next_order.filled) == 0) removed = 1;
           end
@@ -156,6 +163,7 @@ package book_model_pkg;
       if (!next_order.replace_pending) begin
         next_order.pending_price = 0;
         next_order.pending_total = 0;
+        next_order.pending_level = 0;
       end
     endfunction
 
@@ -254,6 +262,14 @@ package book_model_pkg;
               e.cost.outcome = RPT_OUT_UNMATCHED;
             end else begin
               e.applied = 1;
+              e.removed = removed;
+              if (STP_EN) begin
+                e.cost.stp.remove_current = removed || op.rpt == RPT_ACK_REPLACE;
+                e.cost.stp.remove_pending = o.replace_pending &&
+                    (removed || op.rpt == RPT_REJECT_REPLACE);
+                if (e.cost.stp.remove_current) e.cost.stp.current_level = o.current_level;
+                if (e.cost.stp.remove_pending) e.cost.stp.pending_level = o.pending_level;
+              end
               if (overfill) e.cost.outcome = RPT_OUT_OVERFILL;
               released_notional = reserved(o) - (removed ? 0 : reserved(next_order));
               released_quantity = open_qty(o) - (removed ? 0 : open_qty(next_order));
@@ -280,13 +296,21 @@ package book_model_pkg;
         end
         default: ;
       endcase
+
+      // Level change for self-trade prevention
+      if (STP_EN) begin
+        e.cost.stp.add   = op.kind == OP_NEW || op.kind == OP_REPLACE;
+        e.cost.stp.sell  = e.key.side != SIDE_E_BUY;
+        e.cost.stp.price = PRICE_W'(op.price);
+      end
       return e;
     endfunction
 
     // -------------------------------------------------------------------------
     // State update of a committed op
     // -------------------------------------------------------------------------
-    function void apply(input op_t op);
+    // The level and the cycle stamp go to the version that the op adds.
+    function void apply(input op_t op, input logic [LEVEL_W-1:0] level, input int now);
       bit     [35:0] id;
       order_t        o;
       order_t        next_order;
@@ -308,8 +332,10 @@ package book_model_pkg;
           o.pair1   = op.hash.pair1;
           o.price   = wide_t'(op.price);
           o.total   = wide_t'(op.qty);
-          c0        = bucket_count(0, int'(op.hash.book0));
-          c1        = bucket_count(1, int'(op.hash.book1));
+          if (STP_EN) o.current_level = level;
+          o.current_added = now;
+          c0              = bucket_count(0, int'(op.hash.book0));
+          c1              = bucket_count(1, int'(op.hash.book1));
           // Emptier bucket, bank 0 on a tie, then the overflow store
           if (c0 < WAYS || c1 < WAYS) begin
             o.place = (c0 == WAYS || (c1 < WAYS && c1 < c0)) ? 1 : 0;
@@ -326,6 +352,8 @@ package book_model_pkg;
           orders[id].pending_price   = wide_t'(op.price);
           orders[id].pending_total   = wide_t'(op.qty);
           orders[id].replace_pending = 1;
+          if (STP_EN) orders[id].pending_level = level;
+          orders[id].pending_added = now;
         end
         OP_CANCEL: orders[id].cancel_pending = 1;
         OP_REPORT: begin

@@ -25,17 +25,18 @@ module tb_order_book;
 
   pbr_cfg_if cfg ();
 
-  logic                   op_valid;
-  op_t                    op;
-  logic                   key_valid;
-  cg_key_t                key;
-  logic                   cost_valid;
-  cg_cost_t               cost;
-  check_map_t             book_fail;
-  logic                   order_found;
-  logic       [3:0][63:0] order_data;
-  logic                   commit_valid;
-  logic                   commit;
+  logic                           op_valid;
+  op_t                            op;
+  logic                           key_valid;
+  cg_key_t                        key;
+  logic                           cost_valid;
+  cg_cost_t                       cost;
+  check_map_t                     book_fail;
+  logic                           order_found;
+  logic       [        3:0][63:0] order_data;
+  logic                           commit_valid;
+  logic                           commit;
+  logic       [LEVEL_W-1:0]       stp_level;
 
   pbr_order_book dut (
       .clk         (clk),
@@ -51,6 +52,7 @@ module tb_order_book;
       .order_data  (order_data),
       .commit_valid(commit_valid),
       .commit      (commit),
+      .stp_level   (stp_level),
       .cfg         (cfg)
   );
 
@@ -88,6 +90,8 @@ module tb_order_book;
   int unsigned              removed_seen;
   int unsigned              same_order_gap  [   9];
   int unsigned              same_bucket_gap [   8];
+  int unsigned              level_gap       [   8];
+  int unsigned              version_end     [   8];
 
   // Key pools
   logic        [PORT_W-1:0] pool_port       [   $];
@@ -95,6 +99,26 @@ module tb_order_book;
   logic        [ KEY_W-1:0] symbols         [   4];
   logic        [COID_W-1:0] shared_coid     [   $];
   logic        [PORT_W-1:0] shared_port     [   $];
+
+  // Ways a version ends
+  localparam int END_ACK_REPLACE = 0;
+  localparam int END_ACK_REPLACE_REMOVED = 1;
+  localparam int END_REJECT_REPLACE = 2;
+  localparam int END_REJECT_NEW = 3;
+  localparam int END_CANCEL_CONFIRM = 4;
+  localparam int END_FILL = 5;
+  localparam int END_OVERFILL = 6;
+  localparam int END_BOTH_VERSIONS = 7;
+  localparam string END_NAMES[8] = '{
+      "a replace ack",
+      "a replace ack that removes the order",
+      "a replace reject",
+      "a new order reject",
+      "a cancel confirm",
+      "a full fill",
+      "an overfill",
+      "a removal with a replace pending"
+  };
 
   // ---------------------------------------------------------------------------
   // Op construction
@@ -226,6 +250,31 @@ module tb_order_book;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Level coverage
+  // ---------------------------------------------------------------------------
+  // Counts each way a version ends and, for a version added four to seven
+  // slots ahead, the distance over which its level was forwarded.
+  function automatic void level_coverage(input op_t o, input expect_t e);
+    order_t order;
+    order = model.orders[order_id(o.port, o.coid)];
+    case (o.rpt)
+      RPT_ACK_REPLACE: version_end[e.removed?END_ACK_REPLACE_REMOVED : END_ACK_REPLACE]++;
+      RPT_REJECT_REPLACE: version_end[END_REJECT_REPLACE]++;
+      RPT_REJECT_NEW: version_end[END_REJECT_NEW]++;
+      RPT_CANCEL_CONFIRM: version_end[END_CANCEL_CONFIRM]++;
+      RPT_FILL: version_end[(e.cost.outcome==RPT_OUT_OVERFILL)?END_OVERFILL : END_FILL]++;
+      default: ;
+    endcase
+    if (e.cost.stp.remove_current && e.cost.stp.remove_pending) version_end[END_BOTH_VERSIONS]++;
+    for (int d = 4; d <= 7; d++) begin
+      if ((e.cost.stp.remove_current && int'(cycle) - order.current_added == d) ||
+          (e.cost.stp.remove_pending && int'(cycle) - order.pending_added == d)) begin
+        level_gap[d]++;
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Queue and issue
   // ---------------------------------------------------------------------------
   function automatic void push(input op_t o);
@@ -282,6 +331,9 @@ module tb_order_book;
 
     if (cycle > WATCHDOG) $fatal(1, "watchdog: %0d cycles", cycle);
 
+    // Level for the op in c8, given whether or not it adds a version
+    stp_level = STP_EN ? LEVEL_W'($urandom_range(STP_LEVELS - 1)) : '0;
+
     // Account and pair at c4
     s4 = ring[(cycle-2)%RING];
     if (key_valid !== (cycle >= 2 && s4.valid)) begin
@@ -337,6 +389,7 @@ module tb_order_book;
       if (e.fail[CHK_BOOK_FULL]) full_seen++;
       if (e.fail[CHK_DUPLICATE_ID]) duplicate_seen++;
       if (e.cost.outcome == RPT_OUT_OVERFILL) overfill_seen++;
+      if (e.cost.stp.remove_current || e.cost.stp.remove_pending) level_coverage(s8.op, e);
 
       // Commit rule: clean order with a random exposure pass, applied report
       case (s8.op.kind)
@@ -353,7 +406,7 @@ module tb_order_book;
       if (take) begin
         int prior;
         prior = model.live;
-        model.apply(s8.op);
+        model.apply(s8.op, stp_level, int'(cycle));
         if (model.live < prior) removed_seen++;
       end
     end else if (book_fail !== '0 || order_found !== 1'b0) begin
@@ -578,6 +631,61 @@ module tb_order_book;
     end
   endtask
 
+  // Every way a version ends, each op four to seven slots behind the op
+  // ahead of it on the same order
+  function automatic void push_after(input int distance, input op_t o);
+    bubble(distance - 1);
+    push(o);
+  endfunction
+
+  task automatic phase_levels();
+    pass_percent = 100;
+    for (int d = 4; d <= 7; d++) begin
+      for (int c = 0; c < 8; c++) begin
+        logic [COID_W-1:0] coid;
+        op_t               first;
+        op_t               replace;
+        coid          = COID_W'(32'h2000_0000 + d * 16 + c);
+        first         = random_new('0, coid);
+        first.qty     = QTY_W'(100);
+        first.price   = PRICE_W'(1000 + c);
+        replace       = first;
+        replace.kind  = OP_REPLACE;
+        replace.qty   = QTY_W'((c == 7) ? 50 : 150);
+        replace.price = PRICE_W'(2000 + c);
+        push(first);
+        case (c)
+          0: push_after(d, report_op(RPT_CANCEL_CONFIRM, '0, coid, 0));
+          1: push_after(d, report_op(RPT_REJECT_NEW, '0, coid, 0));
+          2: push_after(d, report_op(RPT_FILL, '0, coid, 100));
+          3: push_after(d, report_op(RPT_FILL, '0, coid, 130));
+          4: begin
+            push_after(d, replace);
+            push_after(d, report_op(RPT_ACK_REPLACE, '0, coid, 0));
+            push_after(d, report_op(RPT_CANCEL_CONFIRM, '0, coid, 0));
+          end
+          5: begin
+            push_after(d, replace);
+            push_after(d, report_op(RPT_REJECT_REPLACE, '0, coid, 0));
+            push_after(d, report_op(RPT_FILL, '0, coid, 100));
+          end
+          6: begin
+            push_after(d, replace);
+            push_after(d, follow_op(OP_CANCEL, '0, coid, 1, 1));
+            push_after(d, report_op(RPT_CANCEL_CONFIRM, '0, coid, 0));
+          end
+          default: begin
+            push_after(d, report_op(RPT_FILL, '0, coid, 60));
+            push_after(d, replace);
+            push_after(d, report_op(RPT_ACK_REPLACE, '0, coid, 0));
+          end
+        endcase
+        drain(0);
+        repeat (8) step();
+      end
+    end
+  endtask
+
   // Fill the book, overflow it, empty it by fills and fill it again
   task automatic phase_full();
     int unsigned full_before;
@@ -737,6 +845,9 @@ module tb_order_book;
     pass_percent    = 80;
     foreach (same_order_gap[i]) same_order_gap[i] = 0;
     foreach (same_bucket_gap[i]) same_bucket_gap[i] = 0;
+    foreach (level_gap[i]) level_gap[i] = 0;
+    foreach (version_end[i]) version_end[i] = 0;
+    stp_level = '0;
     foreach (ring[i]) ring[i] = '{default: '0};
     if (!$value$plusargs("ops=%d", ops)) ops = 4000;
     full = $test$plusargs("full");
@@ -762,6 +873,7 @@ module tb_order_book;
     repeat (12) step();
     check_occupancy("collide");
     phase_race(ops / 40);
+    phase_levels();
     if (full) begin
       phase_full();
       check_occupancy("full");
@@ -796,6 +908,20 @@ module tb_order_book;
         errors++;
       end
     end
+    if (STP_EN) begin
+      for (int d = 4; d <= 7; d++) begin
+        if (level_gap[d] == 0) begin
+          $error("no version removed %0d slots after it was added", d);
+          errors++;
+        end
+      end
+      foreach (version_end[k]) begin
+        if (version_end[k] == 0) begin
+          $error("no version ended by %s", END_NAMES[k]);
+          errors++;
+        end
+      end
+    end
     if (full_seen == 0 || duplicate_seen == 0 || overfill_seen == 0 || removed_seen == 0) begin
       $error("missed a case: full %0d duplicate %0d overfill %0d removed %0d", full_seen,
              duplicate_seen, overfill_seen, removed_seen);
@@ -807,6 +933,9 @@ module tb_order_book;
         checked, held, tentative_skips, full_seen, duplicate_seen, overfill_seen, removed_seen);
     $display("same order by distance 4-8: %0d %0d %0d %0d %0d", same_order_gap[4],
              same_order_gap[5], same_order_gap[6], same_order_gap[7], same_order_gap[8]);
+    $display("levels removed 4-7 slots after their add: %0d %0d %0d %0d", level_gap[4],
+             level_gap[5], level_gap[6], level_gap[7]);
+    foreach (version_end[k]) $display("versions ended by %s: %0d", END_NAMES[k], version_end[k]);
     if (errors == 0) $display("TEST PASSED tb_order_book: %0d ops checked", checked);
     else $display("TEST FAILED tb_order_book: %0d errors", errors);
     $finish;

@@ -20,7 +20,8 @@ module pbr_book_formal
     input logic                    account,
     input logic                    sym_key,
     input side_e                   side,
-    input logic                    commit
+    input logic                    commit,
+    input logic      [LEVEL_W-1:0] stp_level
 );
 
   localparam int unsigned SWEEP_END = N_ORDERS;
@@ -138,6 +139,7 @@ module pbr_book_formal
       .order_data  (order_data),
       .commit_valid(commit_valid),
       .commit      (commit),
+      .stp_level   (stp_level),
       .cfg         (cfg)
   );
 
@@ -397,6 +399,64 @@ module pbr_book_formal
       c_reuse_in_window :
       cover ((|recent_remove) && do_insert && insert_slot == removed_slot &&
              commit_key != removed_key && younger_in_window);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Self-trade levels of the live versions
+  // ---------------------------------------------------------------------------
+  // Each slot keeps the level given to its current and pending version when
+  // they were added, and every removal the book reports must name them.
+  if (STP_EN) begin : g_levels
+    rpt_kind_e                  rpt_stage    [     3:8];
+    logic                       replace_stage[     3:8];
+    stp_change_t                stp8;
+    logic        [ LEVEL_W-1:0] current_level[N_ORDERS];
+    logic        [ LEVEL_W-1:0] pending_level[N_ORDERS];
+    logic        [N_ORDERS-1:0] pending_live;
+    logic                       ack8;
+    logic                       reject8;
+
+    always_ff @(posedge clk) begin
+      rpt_stage[3]     <= rpt;
+      replace_stage[3] <= (kind == OP_REPLACE);
+      for (int s = 4; s <= 8; s++) begin
+        rpt_stage[s]     <= rpt_stage[s-1];
+        replace_stage[s] <= replace_stage[s-1];
+      end
+      stp8 <= cost.stp;
+    end
+
+    assign ack8    = applied && rpt_stage[8] == RPT_ACK_REPLACE;
+    assign reject8 = applied && rpt_stage[8] == RPT_REJECT_REPLACE;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        pending_live <= '0;
+      end else begin
+        if (do_write && replace_stage[8]) pending_live[remove_slot] <= 1'b1;
+        if ((ack8 || reject8) && commit_valid) pending_live[remove_slot] <= 1'b0;
+        if (do_remove) pending_live[remove_slot] <= 1'b0;
+        if (do_insert) pending_live[insert_slot] <= 1'b0;
+      end
+      if (do_insert) current_level[insert_slot] <= stp_level;
+      if (do_write && replace_stage[8]) pending_level[remove_slot] <= stp_level;
+      if (ack8 && commit_valid && !do_remove)
+        current_level[remove_slot] <= pending_level[remove_slot];
+    end
+
+    always_comb begin
+      if (rst_n && swept && commit_valid) begin
+        p_remove_current :
+        assert (stp8.remove_current == (applied && (do_remove || rpt_stage[8] == RPT_ACK_REPLACE)));
+        p_remove_pending :
+        assert (stp8.remove_pending == (applied && pending_live[remove_slot] &&
+                                        (do_remove || rpt_stage[8] == RPT_REJECT_REPLACE)));
+        p_current_level :
+        assert (!stp8.remove_current || stp8.current_level == current_level[remove_slot]);
+        p_pending_level :
+        assert (!stp8.remove_pending || stp8.pending_level == pending_level[remove_slot]);
+      end
     end
   end
 

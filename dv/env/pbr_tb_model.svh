@@ -69,18 +69,22 @@ localparam int unsigned LEVEL_SIDE_SELL = 1;
 
 class pbr_tb_levels;
 
-  // Level l of side s is entry s * STP_LEVELS + l
-  longint price         [];
-  longint count         [];
-  bit     merged        [];
+  // Level l of side s is entry s * depth + l. The depth is held in a
+  // variable, because lint flags the loops as constant in a build without
+  // levels.
+  int unsigned depth;
+  longint      price         [];
+  longint      count         [];
+  bit          merged        [];
 
   // Live versions by side and price, kept beside the levels to judge them
-  longint versions[logic    [64:0]];
+  longint      versions[logic    [64:0]];
 
   function new();
-    price  = new[2 * STP_LEVELS];
-    count  = new[2 * STP_LEVELS];
-    merged = new[2 * STP_LEVELS];
+    depth  = STP_LEVELS;
+    price  = new[2 * depth];
+    count  = new[2 * depth];
+    merged = new[2 * depth];
     foreach (price[i]) begin
       price[i]  = 0;
       count[i]  = 0;
@@ -93,16 +97,16 @@ class pbr_tb_levels;
   endfunction
 
   function longint level_price(int unsigned side, int unsigned level);
-    return price[side*STP_LEVELS+level];
+    return price[side*depth+level];
   endfunction
 
   function longint level_count(int unsigned side, int unsigned level);
-    return count[side*STP_LEVELS+level];
+    return count[side*depth+level];
   endfunction
 
   function int unsigned levels_in_use(int unsigned side);
     int unsigned used = 0;
-    for (int l = 0; l < STP_LEVELS; l++) if (level_count(side, l) != 0) used++;
+    for (int l = 0; l < depth; l++) if (level_count(side, l) != 0) used++;
     return used;
   endfunction
 
@@ -114,8 +118,7 @@ class pbr_tb_levels;
 
   // A level that took a version of another price may stand above its own
   function bit merged_in_use(int unsigned side);
-    for (int l = 0; l < STP_LEVELS; l++)
-    if (count[side*STP_LEVELS+l] != 0 && merged[side*STP_LEVELS+l]) return 1;
+    for (int l = 0; l < depth; l++) if (count[side*depth+l] != 0 && merged[side*depth+l]) return 1;
     return 0;
   endfunction
 
@@ -126,13 +129,13 @@ class pbr_tb_levels;
 
   // Adds one version and returns the index of the level that counts it
   function int unsigned add(int unsigned side, longint value, output level_add_e how);
-    int unsigned base = side * STP_LEVELS;
+    int unsigned base = side * depth;
     logic [64:0] name = {side[0], value};
     int chosen = -1;
     versions[name] = versions.exists(name) ? versions[name] + 1 : 1;
 
     // Level of the same price
-    for (int l = 0; l < STP_LEVELS; l++)
+    for (int l = 0; l < depth; l++)
     if (chosen < 0 && count[base+l] != 0 && price[base+l] == value) chosen = l;
     if (chosen >= 0) begin
       count[base+chosen]++;
@@ -141,7 +144,7 @@ class pbr_tb_levels;
     end
 
     // Lowest free level
-    for (int l = 0; l < STP_LEVELS; l++) if (chosen < 0 && count[base+l] == 0) chosen = l;
+    for (int l = 0; l < depth; l++) if (chosen < 0 && count[base+l] == 0) chosen = l;
     if (chosen >= 0) begin
       price[base+chosen] = value;
       count[base+chosen] = 1;
@@ -150,7 +153,7 @@ class pbr_tb_levels;
     end
 
     // Every level in use: join the nearest more aggressive level
-    for (int l = 0; l < STP_LEVELS; l++) begin
+    for (int l = 0; l < depth; l++) begin
       longint level = price[base+l];
       if (side == LEVEL_SIDE_BUY) begin
         if (level >= value && (chosen < 0 || level < price[base+chosen])) chosen = l;
@@ -167,7 +170,7 @@ class pbr_tb_levels;
 
     // None: the most aggressive level takes the price
     chosen = 0;
-    for (int l = 1; l < STP_LEVELS; l++) begin
+    for (int l = 1; l < depth; l++) begin
       longint level = price[base+l];
       if (side == LEVEL_SIDE_BUY ? level > price[base+chosen] : level < price[base+chosen])
         chosen = l;
@@ -182,13 +185,13 @@ class pbr_tb_levels;
   // Removes one version by its level index, and returns 0 when the level
   // held no version
   function bit remove(int unsigned side, int unsigned level, longint value);
-    int unsigned slot = side * STP_LEVELS + level;
+    int unsigned slot = side * depth + level;
     logic [64:0] name = {side[0], value};
     if (versions.exists(name)) begin
       versions[name]--;
       if (versions[name] == 0) versions.delete(name);
     end
-    if (level >= STP_LEVELS || count[slot] == 0) return 0;
+    if (level >= depth || count[slot] == 0) return 0;
     count[slot]--;
     if (count[slot] == 0) merged[slot] = 0;
     return 1;
@@ -196,8 +199,8 @@ class pbr_tb_levels;
 
   // Crossing test of an order at value against the other side's levels
   function bit level_cross(logic [7:0] side, longint value);
-    int unsigned base = (side_of(side) == LEVEL_SIDE_BUY) ? STP_LEVELS : 0;
-    for (int l = 0; l < STP_LEVELS; l++)
+    int unsigned base = (side_of(side) == LEVEL_SIDE_BUY) ? depth : 0;
+    for (int l = 0; l < depth; l++)
     if (count[base+l] != 0 && (side == SIDE_BUY ? price[base+l] <= value : price[base+l] >= value))
       return 1;
     return 0;
@@ -218,7 +221,7 @@ class pbr_tb_levels;
     string text = "";
     for (int s = 0; s < 2; s++) begin
       text = {text, (s == LEVEL_SIDE_BUY) ? "buy" : " sell"};
-      for (int l = 0; l < STP_LEVELS; l++)
+      for (int l = 0; l < depth; l++)
       text = {text, $sformatf(" %0d:%0d", level_price(s, l), level_count(s, l))};
     end
     return text;

@@ -398,7 +398,7 @@ package cg_model_pkg;
     // -------------------------------------------------------------------------
     // Order ops
     // -------------------------------------------------------------------------
-    function void order_op(cg_item item, output expect_t e);
+    function void order_op(cg_item item, inout expect_t e);
       op_t                    op;
       bit              [63:0] id;
       check_map_t             raw;
@@ -543,7 +543,7 @@ package cg_model_pkg;
     // -------------------------------------------------------------------------
     // Execution reports
     // -------------------------------------------------------------------------
-    function void report_op(cg_item item, output expect_t e);
+    function void report_op(cg_item item, inout expect_t e);
       op_t           op;
       bit     [63:0] id;
       order_t        o;
@@ -645,7 +645,7 @@ package cg_model_pkg;
     // -------------------------------------------------------------------------
     // Control ops
     // -------------------------------------------------------------------------
-    function void control_op(cg_item item, output expect_t e);
+    function void control_op(cg_item item, inout expect_t e);
       op_t        op;
       bit  [63:0] id;
       position_t position, buys, sells;

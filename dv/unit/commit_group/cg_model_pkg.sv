@@ -468,7 +468,7 @@ package cg_model_pkg;
         end
         throttle_check(op, op.account, c, rate);
         raw[CHK_RATE] = rate != 0;
-        e.stp_enable = stp_enable[op.account];
+        e.stp_enable = STP_EN && stp_enable[op.account];
         e.self_trade = STP_EN && stp_enable[op.account] &&
             crosses(pair_key, op.side != SIDE_E_BUY, op.price);
         raw[CHK_SELF_TRADE] = e.self_trade;
@@ -809,18 +809,25 @@ package cg_model_pkg;
                    ) ? buys[pair_key] : 0, sells.exists(pair_key) ? sells[pair_key] : 0);
             errors++;
           end
-          for (int side = 0; side < 2 && STP_EN; side++) begin
-            for (int l = 0; l < LEVELS; l++) begin
-              bit [83:0] slot;
-              slot = {pair_key, 1'(side), 3'(l)};
-              if (pairs[pair_key].levels[side].count[l] != (versions.exists(slot) ? versions[slot] : 0)
-                  ) begin
-                $error("model: pair %h side %0d level %0d counts %0d, live versions %0d", pair_key,
-                       side, l, pairs[pair_key].levels[side].count[l], versions.exists(slot
-                       ) ? versions[slot] : 0);
-                errors++;
-              end
-            end
+          if (STP_EN) errors += level_errors(pair_key, versions);
+        end
+      end
+      return errors;
+    endfunction
+
+    function int level_errors(bit [79:0] pair_key, ref int unsigned versions[bit [83:0]]);
+      int errors;
+      errors = 0;
+      for (int side = 0; side < 2; side++) begin
+        for (int l = 0; l < LEVELS; l++) begin
+          bit [83:0] slot;
+          int unsigned live;
+          slot = {pair_key, 1'(side), 3'(l)};
+          live = versions.exists(slot) ? versions[slot] : 0;
+          if (pairs[pair_key].levels[side].count[l] != live) begin
+            $error("model: pair %h side %0d level %0d counts %0d, live versions %0d", pair_key,
+                   side, l, pairs[pair_key].levels[side].count[l], live);
+            errors++;
           end
         end
       end

@@ -184,6 +184,22 @@ module tb_commit_group;
 
   cfg_done_t cfg_done[$];
 
+  // No op is in the level table's stages after a reset, and none has committed
+  if (STP_EN) begin : g_level_reset
+    logic reset_edge;
+
+    always @(posedge clk) begin
+      if (reset_edge === 1'b1 && (dut.g_pair.u_pair_table.g_levels.u_levels.active_q[6] !== 1'b0 ||
+                                  dut.g_pair.u_pair_table.g_levels.u_levels.active_q[7] !== 1'b0 ||
+                                  dut.g_pair.u_pair_table.g_levels.u_levels.three_hit !== 1'b0 ||
+                                  dut.g_pair.u_pair_table.g_levels.u_levels.previous_commit !== 1'b0)) begin
+        $error("level table stage or commit state not cleared by reset");
+        errors++;
+      end
+      reset_edge <= !rst_n;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Driver, one op or idle slot per cycle
   // ---------------------------------------------------------------------------
@@ -308,15 +324,23 @@ module tb_commit_group;
         n++;
       end
     end
-    if (!STP_EN) return n;
-
     if (probe.self_trade !== (e.check & e.self_trade)) begin
       $error("seq %0d: self-trade fail %0b, expected %0b", seq, probe.self_trade, e.self_trade);
       n++;
     end
-    if (e.check && probe.stp_enable !== e.stp_enable) begin
+    // The pair bus is left undriven without the pair table
+    if (PAIR_LIMIT_EN && e.check && probe.stp_enable !== e.stp_enable) begin
       $error("seq %0d: STP enable %0b, expected %0b", seq, probe.stp_enable, e.stp_enable);
       n++;
+    end
+
+    // Without levels every port of the feature is constant 0
+    if (!STP_EN) begin
+      if (change !== '0 || probe.level !== '0) begin
+        $error("seq %0d: level change %h and level %0d without levels", seq, change, probe.level);
+        n++;
+      end
+      return n;
     end
     if (change.add !== e.add) begin
       $error("seq %0d: level add %0b, expected %0b", seq, change.add, e.add);
@@ -1596,6 +1620,7 @@ module tb_commit_group;
   initial begin
     string phases;
     int    interleave_ops;
+    int    stp_levels;
     model        = new();
     errors       = 0;
     checked      = 0;
@@ -1619,6 +1644,10 @@ module tb_commit_group;
     trace = $test$plusargs("trace");
     if (!$value$plusargs("phases=%s", phases)) phases = "all";
     if (!$value$plusargs("ops=%d", interleave_ops)) interleave_ops = 4000;
+    if ($value$plusargs("stp_levels=%d", stp_levels) && stp_levels != STP_LEVELS) begin
+      $error("built with %0d self-trade levels, the test asks for %0d", STP_LEVELS, stp_levels);
+      errors++;
+    end
 
     issue.valid    = 1'b0;
     issue.data     = '0;

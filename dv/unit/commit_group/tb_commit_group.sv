@@ -1576,6 +1576,44 @@ module tb_commit_group;
     set_risk(15, wide_t'(1) << 60, 1 << 20, 1 << 20, 1);
   endtask
 
+  // A pair emptied by a report while a rejected op of the same pair follows
+  // 1 to 4 issue slots behind. The rejected op writes the pair without a
+  // commit and must leave it free.
+  task automatic phase_empty_then_reject();
+    if (!PAIR_LIMIT_EN) return;
+    set_risk(0, wide_t'(1) << 60, 1 << 20, 1 << 20, STP_EN);
+    for (int d = 1; d <= WINDOW; d++) begin
+      for (int how = 0; how < 4; how++) begin
+        bit [63:0] key;
+        bit [31:0] c;
+        cg_item it;
+        key = 64'h454D_5054_0000_0000 + 64'(d * 8 + how);
+        c   = coid_next++;
+        if (how == 3) push(make_control(CTL_LOAD_POSITION, 0, key, 0, 0, -10));
+        push(make_order(OP_NEW, 0, c, 0, 0, SIDE_E_BUY, key, 500, 10));
+        drain();
+        if (how == 3) push(make_report(RPT_FILL, 0, c, 10));
+        else push(make_report(RPT_CANCEL_CONFIRM, 0, c, 0));
+        idle(d - 1);
+        case (how)
+          0: begin
+            it = make_order(OP_NEW, 1 % N_PORTS, coid_next++, 0, 0, SIDE_E_SELL, key, 500, 10);
+            it.static_fail = 32'h1 << CHK_MAX_NOTIONAL;
+          end
+          1: it = make_order(OP_REPLACE, 1 % N_PORTS, coid_next++, 0, 0, SIDE_E_SELL, key, 500, 10);
+          2: it = make_order(OP_CANCEL, 1 % N_PORTS, coid_next++, 0, 0, SIDE_E_BUY, key, 0, 0);
+          default: begin
+            it = make_order(OP_NEW, 1 % N_PORTS, coid_next++, 0, 0, SIDE_E_BUY, key, 500, 10);
+            it.static_fail = 32'h1 << CHK_ABOVE_BAND;
+          end
+        endcase
+        push(it);
+        drain();
+        expect_pair_gone(0, key, $sformatf("pair emptied %0d slots ahead of a rejected op", d));
+      end
+    end
+  endtask
+
   // Cancel confirms for every live order, so the book stays far from full
   task automatic cleanup();
     bit [63:0] ids[$];
@@ -1668,6 +1706,7 @@ module tb_commit_group;
     if (phases == "all") begin
       phase_replace_and_fill();
       phase_bucket();
+      phase_empty_then_reject();
       cleanup();
       phase_pair_full();
       phase_throttle();

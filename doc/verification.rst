@@ -489,11 +489,20 @@ of its unit. The table lists each registered name.
      - default
      - Book filled to N_ORDERS with the overflow store in use.
    * - cg_random, cg_random_s2, cg_random_min, cg_random_min_s2,
-       cg_random_max, cg_random_long, cg_random_short
-     - default, min, max
+       cg_random_max, cg_random_long, cg_random_short, cg_random_layout,
+       cg_random_min_stp, cg_random_no_stp
+     - default, min, max, layout, min_stp
      - Commit group phases: credit and position, replace against fill, bucket
        reuse in the forwarding window, pair table full, throttles,
-       saturation, interleaved ops, limits in flight, one hot pair and reset.
+       saturation, interleaved ops, limits and the STP enable in flight, one
+       hot pair, the self-trade phases and reset. A pair emptied by a report
+       1 to 4 issue slots ahead of a rejected op of the same pair must be
+       freed. cg_random_no_stp is the
+       default build with STP_LEVELS set to 0 by its file list, so that the
+       pair table is built without its level table.
+   * - cg_stp, cg_stp_layout, cg_stp_max, cg_stp_min_stp
+     - default, layout, max, min_stp
+     - The self-trade phases of the commit group testbench alone.
    * - control_min, control_min_s2, control_default, control_default_s3
      - min, default
      - Control unit registers, commits, kill and pin records, symbol commands,
@@ -502,6 +511,82 @@ of its unit. The table lists each registered name.
    * - regs_min, regs_default
      - min, default
      - Register header values against the running control unit.
+
+Commit Group Testbench
+----------------------
+
+The commit group testbench (``tb_commit_group``) drives ``pbr_commit_group``
+at its issue, static-result and configuration ports. Its model
+(``cg_model_pkg``) holds the book, the exposure and throttle state and the
+self-trade levels, and processes ops one at a time in sequence-number order.
+Each verdict is compared with the model, and so are the reservation and pair
+entry that the op leaves in the tables. The signals below are compared with
+the model for every op as well.
+
+.. list-table:: Commit group signals checked against the model
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Signal
+     - Stage
+     - Expected value
+   * - ``cost.stp``
+     - c7
+     - Add set for a new order or replace, with its side and price. The
+       versions that the op ends, with the level indices that the book
+       stored for them.
+   * - ``u_order_book.stp_level``
+     - c8
+     - For an approved new order or replace, the level that the model gives
+       its version.
+   * - ``pair_bus.self_trade_fail``
+     - c8
+     - Check, STP enable and cross, whether or not the op commits.
+   * - ``pair_bus.stp_enable``
+     - c8
+     - The account's STP enable, for every op with check set.
+   * - ``verdict.rate_fail``
+     - c9
+     - The failed rate buckets, 0 when bit 30 of the bitmap is clear.
+
+With STP_LEVELS = 0 the level change, the level and the self-trade fail must
+all be 0. After every reset the stage valids and the commit flag of the level
+table must read 0 in the first cycle.
+
+The self-trade phases run with STP enabled and are listed in the table. The
+directed cases also carry a SELF_TRADE result worked out by hand, which the
+model must reproduce. A run fails unless it has seen SELF_TRADE, every level
+index and a merge.
+
+.. list-table:: Self-trade phases of the commit group testbench
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Phase
+     - Cases
+   * - Versions
+     - On each side: a shrinking replace filled past its new total and then
+       acked (DR-13), the same with a replace reject, a fill, an overfill, an
+       exchange reject and a cancel confirm that remove both versions, a
+       cancel-pending order, an acked replace, and both versions on one
+       level. Opposite orders follow at the old and the new price, and the
+       pair must be freed once its position is loaded to 0.
+   * - Window
+     - The other ways of one bank 0 bucket are held by loaded positions. A
+       pair with one live order is freed by a cancel confirm, an exchange
+       reject or a fill, and a pair of the same or another STP-enabled
+       account takes the freed way 1 to 4 issue slots later (DR-14). Its
+       orders on the other side must not see the freed level, and both pairs
+       must be gone after the cleanup.
+   * - Ladder
+     - STP_LEVELS + 2 prices per side in ascending, descending and alternating
+       order, with replaces pending, for an account with STP off and one with
+       STP on (DR-16). Then STP_LEVELS prices with the best one removed, where
+       the check must be exact.
+   * - Random
+     - Random traffic on a few prices for two STP-enabled accounts, then on
+       every port with the enable of one account committed on and off under
+       traffic.
 
 Egress Proof
 ============
@@ -852,8 +937,121 @@ recorded with this plan.
      - All orders at offsets of 16 to 25 cycles saw the new limit, and with
        audit the boundary named by the record held for all orders.
 
+Deliberate Test Bugs
+====================
+
+A deliberate test bug (mutant) changes one line of the RTL by one operator.
+It is applied to a copy of the RTL and run against the test list named in its
+row, and it is killed when a test of that list fails. The rows are kept in
+``dv/mutants/mutants.tsv``, each with its file, line, class (control or
+data), operator, old text, new text and test list. ``make mutants`` runs every
+row, and fails on a survivor that is not waived, on a row that does not build
+and on a row whose old text is not at its line. At most two rows may be
+waived, each with its reason in ``dv/mutants/waivers.tsv``.
+
+The rows are drawn by ``scripts/mutants_draw.py``. The candidates are the
+statements of the unit RTL files, without packages, interfaces, the top and
+lines that name the reset. They are shuffled by ``shuf`` from a fixed random
+source, and each drawn line takes the first operator of the script's fixed
+list that applies to it outside a bit select. Half the rows of a draw are
+control lines, which name a valid, ready, state, commit, count or similar
+signal, and half are data lines. A draw only appends rows. A row leaves the
+table only when it does not build or its line is gone, and is then kept as a
+comment (``#-``) with the reason in the table's header. After an RTL change,
+``--relocate`` moves every row whose old text stands at exactly one other
+line and lists the rest to be settled by hand.
+
+The rows of release 1.0 (M01 to M33) were drawn over its RTL, and 30 of them
+remain in the table. Self-trade prevention
+added a second draw of 10 rows (M34 to M43), made with ``--since e18ae17``
+(the last revision of release 1.0), which keeps only the lines that the
+feature added or changed. The level table and pair table files map to the
+commit group list and the book files to the order book list. The table gives
+the result of each row of the second draw in the run recorded with this plan.
+
+.. list-table:: Rows drawn over the self-trade lines
+   :header-rows: 1
+   :widths: 8 30 16 10 36
+
+   * - Row
+     - File
+     - Operator
+     - Class
+     - Result
+   * - M34
+     - pbr_stp_level_update.sv
+     - bitand_to_or
+     - data
+     - Killed by cg_random
+   * - M35
+     - pbr_stp_level_update.sv
+     - eq_to_ne
+     - data
+     - Killed by cg_random
+   * - M36
+     - pbr_order_book.sv
+     - and_to_or
+     - control
+     - Killed by book_random_default
+   * - M37
+     - pbr_pair_table.sv
+     - zero_to_one
+     - data
+     - Killed by cg_random_no_stp
+   * - M38
+     - pbr_stp_levels.sv
+     - zero_to_one
+     - control
+     - Killed by cg_random (reset-state check)
+   * - M39
+     - pbr_order_book.sv
+     - eq_to_ne
+     - data
+     - Killed by book_random_default
+   * - M40
+     - pbr_stp_level_update.sv
+     - one_to_zero
+     - data
+     - Killed by cg_random
+   * - M41
+     - pbr_lifecycle.sv
+     - drop_not
+     - control
+     - Killed by book_random_default
+   * - M42
+     - pbr_pair_table.sv
+     - one_to_zero
+     - control
+     - Survived, judged equivalent (see below)
+   * - M43
+     - pbr_lifecycle.sv
+     - drop_not
+     - control
+     - Killed by book_random_default
+
+M37 and M42 lie in the branch of the pair table that is built without the
+level table. No shipped build has the pair table without levels, so both
+survived the first run, and cg_random_no_stp was added to build that branch.
+It kills M37. M42 clears the level-empty flag of an op that writes its pair
+without a commit, which can only keep an entry that is already empty. The pair
+table frees an entry in the op that empties it, and a younger op of the same
+pair then misses, so no op writes an empty entry without a commit. A probe of
+that condition stayed silent over cg_random and cg_random_no_stp, and the
+phase that empties a pair 1 to 4 slots ahead of a rejected op of the same
+pair does not kill M42 either. The row is judged equivalent by this reasoning
+and is not proved, and it is not waived.
+
+M38 changes the reset value of the level table's commit flag, which no
+decision can show because the pipeline holds no op for six cycles after a
+reset. It survived the first run and is killed by the check of the level
+table's state after reset.
+
 Known Failures
 ==============
 
-No registered test fails against the release RTL, and dv/known_failures.list
-is empty.
+cg_random fails and is listed in dv/known_failures.list. The order book
+checker's assertion a_new_order_level fails in the first cycle after a
+one-cycle reset that meets a new order at c8, because its antecedent takes
+do_insert from the reset cycle, in which the array write is held off. The
+test passes when the antecedent also requires rst_n in that cycle. No other
+registered test of the commit group list fails.

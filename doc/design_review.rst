@@ -11,9 +11,10 @@ The architecture plan was reviewed against the requirements by reviewers who
 had no part in it, working concrete cases through it. A second reading of the
 plan added four cases (R2 rows), and the review and verification of the
 implementation six more (R3 rows). A code review of the finished block added
-five (R4 rows). Each finding below is a case that failed on the plan or the
-design, with its severity, the change made to the design and the test or
-run that covers it. The tests named are registered in the lists under dv/lists and
+five (R4 rows). The self-trade prevention plan of release 1.1 was reviewed in
+the same way by one reviewer who had no part in it (DR-13 to DR-17). Each
+finding below is a case that failed on the plan or the design, with its
+severity, the change made to the design and the test or run that covers it. The tests named are registered in the lists under dv/lists and
 run by ``make test``, and the proofs by ``make formal``.
 
 .. list-table:: Review findings
@@ -257,3 +258,59 @@ run by ``make test``, and the proofs by ``make formal``.
        the RAM wrapper's new write mask, which takes 8 macros.
      - ``make synth`` with each option off (README size table), unit
        ``static_check_*``, ``ram_*``, ``ingress_framing_min``.
+   * - DR-13
+     - A buy of 100 at 10.00 is acked, a replace to 50 at 10.05 is approved,
+       a fill of 60 leaves the new version nothing open and the replace ack
+       removes the order. Decrementing only the old price on a replace ack
+       left the 10.05 level counted with no live order, so every later sell at
+       or below 10.05 failed SELF_TRADE and the pair could never be freed.
+     - High
+     - Levels count versions, and every version that stops being live is
+       removed in the op that ends it, both versions when a replace ack or
+       reject removes the order. Each version keeps the index of its level in
+       the order entry, so a removal needs no price compare.
+     - Top-level ``stp_release`` (default, min_stp) and ``stp_lifecycle`` at
+       four builds, unit ``cg_stp`` at four builds, the level checker in every
+       test, proofs ``pbr_stp_levels`` and ``pbr_stp_levels_3``.
+   * - DR-14
+     - A cancel confirm frees pair P1, whose level record holds a buy level,
+       and a new sell of pair P2 allocates the same slot one to three slots
+       later. It read the slot before the free was written and inherited the
+       buy level, so it was rejected as SELF_TRADE or kept the phantom level.
+     - High
+     - An op that allocates a pair slot starts from an all-free record and
+       ignores its read and the forwarded records. Records in the window are
+       matched by pair, not by slot.
+     - Top-level ``stp_reuse`` (default, layout, min_stp) and unit ``cg_stp``,
+       which free and reallocate one slot by another pair at every distance of
+       the window with STP on.
+   * - DR-15
+     - A crossing test on the record read at c6 and merged with the op one
+       ahead at the commit put a price compare per level in front of the
+       commit AND.
+     - High
+     - Both outcomes of the op one ahead are tested at c7 and its commit
+       selects one of them at c8, so the commit path gains one select of two
+       registers.
+     - ``make synth`` on the default build and ``make pnr`` of every unit
+       (README), ``stp_latency`` and ``stp_throughput``, ``latency`` and
+       ``throughput`` with STP built.
+   * - DR-16
+     - An account with STP off re-quotes three buy levels by replaces before
+       their acks, so the side needs five prices, and the fifth was rejected
+       as PAIR_FULL where release 1.0 approved it.
+     - High
+     - No order is rejected for lack of a level. With every level in use a
+       version joins the nearest more aggressive level, or the most
+       aggressive level takes its price. The check is exact up to STP_LEVELS
+       prices per side and conservative beyond, for STP-enabled accounts only.
+     - Top-level ``stp_ladder`` at five builds (STP_LEVELS + 2 prices per
+       side with STP off and on), ``random_stp`` at four builds.
+   * - DR-17
+     - The minimum build leaves STP out and the other builds use a 64-bit
+       price, so no tested build had the level table with a 32-bit price, two
+       levels and the narrowest counts.
+     - Low
+     - The min_stp build (minimum sizes and widths with pair limits and two
+       levels) is linted, elaborated and tested.
+     - ``make lint`` and ``make elab`` of min_stp, every ``*_min_stp`` test.

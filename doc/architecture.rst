@@ -311,8 +311,9 @@ at every build. At the default and maximum builds the credit, long and short
 limits fill three columns of macros exactly, and the bit would add a fourth
 column to ``u_limits``. It is written by the same commits and sweep as the
 limits and read at c4 with them, and the bit is carried to c8, where it drives
-``stp_enable`` on the pair bus beside ``check``. The pair table forms SELF_TRADE from it. With STP_LEVELS = 0 the
-array is left out and ``stp_enable`` is 0.
+``stp_enable`` on the pair bus beside ``check``. The pair table forms
+SELF_TRADE from it. With STP_LEVELS = 0 the array is left out and
+``stp_enable`` is 0.
 
 Throttles
 ---------
@@ -621,19 +622,20 @@ Parameters and Options
 
 The sizes and options are set by the ``PBR_*`` defines of the build file lists
 (``pbr_min.f``, ``pbr_min_stp.f``, ``pbr_default.f``, ``pbr_max.f`` and
-``pbr_layout.f``) and read into ``pbr_pkg``. The tables scale with them, and at the minimum build the slot
-owners, the account order limits, the symbol attributes, the account risk
-limits and the reserved notional fall to 4,096 bits or fewer and stay in
-flops. ``pbr_top`` stops elaboration when STP_LEVELS is 1 or above 8, or is
-above 0 with PAIR_LIMIT_EN = 0. The options remove the logic listed below.
+``pbr_layout.f``) and read into ``pbr_pkg``. The tables scale with them, and
+at the minimum build the slot owners, the account order limits, the symbol
+attributes, the account risk limits and the reserved notional fall to 4,096
+bits or fewer and stay in flops. ``pbr_top`` stops elaboration when STP_LEVELS
+is 1 or above 8, or is above 0 with PAIR_LIMIT_EN = 0. The options remove the
+logic listed below.
 
 ============== ================================================================
 Option         Left out when 0
 ============== ================================================================
-THROTTLE_EN    ``pbr_throttle`` with its four throttle arrays. The rate bits
-               are tied to 0, and a read-throttle control op returns zero
-               times. Throttle commits are still answered and audited, and
-               have no effect.
+THROTTLE_EN    ``pbr_throttle`` with its four throttle arrays. RATE and the
+               rate bucket fails are tied to 0, and a read-throttle control op
+               returns zero times. Throttle commits are still answered and
+               audited, and have no effect.
 PAIR_LIMIT_EN  ``pbr_pair_table`` with its eight pair ways and forwarding, the
                long and short limits in ``u_limits`` and the pair hashes of
                the ingress adapters. PAIR_FULL, LONG_LIMIT and SHORT_LIMIT are

@@ -357,6 +357,114 @@ name with its builds and what it covers.
        attributes and classes that are not inherited, orders on deleted keys
        and a resting order replaced and cancelled after its key was deleted.
 
+Self-Trade Prevention Tests
+---------------------------
+
+The self-trade prevention tests are registered in ``dv/lists/stp.list`` and
+are written in ``dv/tests/pbr_tb_stp_tests.svh``. Besides the scoreboard's
+comparison of every decision with the model, each test checks expectations
+of its own. A tap on the response streams keeps the bitmap of every decision
+by sequence number, and the test states for each of its messages whether it
+must be approved or rejected with SELF_TRADE alone. These expectations are
+worked out in the test from the rule of the specification and never read from
+the model. The STP enable is written as bit 0 of ACCOUNT_RISK word 3. At the
+minimum build, which leaves STP out, every expectation is an approval, and a
+SELF_TRADE bit in any response fails the test.
+
+The table lists the tests, their builds, what each covers and the design
+review finding that it answers.
+
+.. list-table:: Self-trade prevention tests (dv/lists/stp.list)
+   :header-rows: 1
+   :widths: 22 16 50 12
+
+   * - Test
+     - Builds
+     - Covers
+     - Finding
+   * - stp_cross
+     - default, layout, min_stp, min
+     - One order of account 1 and one crossing or non-crossing order from a
+       second port, with last beats 0 to 12 cycles apart. A sell at the buy
+       price, a buy at the sell price and a sell short on either side are
+       blocked, and one tick apart, another account or another symbol
+       passes. Two variants let a replace create the crossing version, as the
+       older or the younger message. In the same cycle the later decision is
+       the one blocked.
+     - DR-15
+   * - stp_enable
+     - default, min_stp
+     - Every variant of stp_cross passes with the enable clear. A crossing buy
+       is then sent 40 times at each offset around the write response of an
+       enable write, alternately setting and clearing it. From 16 cycles after
+       the response the written value decides. Earlier orders may see either
+       value, which the model settles.
+     - DR-12
+   * - stp_lifecycle
+     - default, layout, min_stp, min
+     - Each way a version ends (replace ack, replace reject, exchange reject,
+       cancel confirm, partial and closing fill, overfill), and the closing
+       fill, overfill, exchange reject and cancel confirm of an order with a
+       replace pending. After each the formerly crossing price passes and
+       versions still live block. A cancel-pending order and one whose
+       cancel was rejected block. The pair is free at the end.
+     - DR-13
+   * - stp_release
+     - default, min_stp
+     - A fill of 60 and a replace from 100 to 50 at a new price meet at nine
+       offsets, followed by the replace ack that removes the order, or by the
+       replace reject and a closing fill. Sells at the old and new prices
+       then pass, and the pair is free once a filled sell returns the
+       position to zero.
+     - DR-13
+   * - stp_reuse
+     - default, layout, min_stp
+     - A cancel confirm frees the pair of symbol 0, and a pair of another key
+       whose bank 0 bucket is the same (found with ``pbr_pkg::hash_pair``)
+       allocates the slot with an opposite order at the same price, at
+       offsets that include 1 to 4 cycles after the free, on both sides. The
+       order and a second one after it pass, and both pairs free.
+     - DR-14
+   * - stp_ladder
+     - default, max, layout, min_stp, min
+     - Ladders of STP_LEVELS + 2 prices per side (4 without STP), with
+       replaces before their acks. With the enable clear every message is
+       approved. With it set every cross is blocked, and while a side has held
+       no more than STP_LEVELS prices since it was last empty every other
+       probe passes. The test counts the live versions itself.
+     - DR-16
+   * - stp_throughput
+     - default
+     - The throughput test with the enable set, even ports buying and odd
+       ports selling at two prices each that do not cross. At least 0.95
+       decisions per cycle over 100,000 cycles and no SELF_TRADE.
+     - DR-15
+   * - stp_latency, stp_latency_min_stp
+     - default, min_stp
+     - The latency test with the enable set and a resting sell, adding a
+       SELF_TRADE reject and a non-crossing buy to the timed messages.
+     - DR-15
+   * - random_stp, random_stp_max, random_stp_layout, random_stp_min_stp
+     - default, max, layout, min_stp
+     - The random test with ``+STP``. The odd accounts have the enable set,
+       one in four of their later risk writes clears it, and SELF_TRADE must
+       fail at least once.
+     - DR-17
+
+stp_cross measures the issue distance of each pair from the response cycles,
+or from the audit time of day where the build has audit, and fails unless
+every distance from 1 to 12 occurred. With one port the second message
+follows the first on that port, so only distances of 9 and more occur and the
+check is not made. stp_reuse fails unless allocations 1 to 4 cycles after the
+freeing report occurred. The report's issue cycle is known only from its
+audit record, so that check is made at the default and layout builds only.
+
+The ladder's own count follows the specification's exactness rule. A side
+that has held more than STP_LEVELS distinct prices since it was last empty
+may hold a merged level, and a probe against it that crosses nothing may be
+approved or rejected with SELF_TRADE alone. A probe that crosses must be
+rejected in either case.
+
 Macro-Mapped Tests
 ------------------
 
@@ -690,7 +798,7 @@ and by the reset modes of the unit testbenches.
 Design Review Findings
 ======================
 
-The design review (Pittsboro-PTRC Design Review Findings) lists sixteen
+The design review (Pittsboro-PTRC Design Review Findings) lists twenty-one
 findings. The table gives the tests that cover each fix.
 
 .. list-table:: Design review findings and their tests
@@ -748,6 +856,21 @@ findings. The table gives the tests that cover each fix.
    * - R2-4
      - Two banks of N_ORDERS/2 buckets and an overflow store
      - book_refill, book_full_default, book_random_default
+   * - DR-13
+     - Every version removed in the op that ends it
+     - stp_lifecycle, stp_release and their builds
+   * - DR-14
+     - An allocating op starts from free levels
+     - stp_reuse, stp_reuse_layout, stp_reuse_min_stp
+   * - DR-15
+     - Both crossing outcomes computed, one select at the commit
+     - stp_cross, stp_throughput, stp_latency and their builds
+   * - DR-16
+     - Merge instead of reject, exact up to STP_LEVELS prices
+     - stp_ladder and its builds
+   * - DR-17
+     - A tested build with 32-bit price and two levels
+     - every test at min_stp, random_stp_min_stp
 
 Cover Points
 ============

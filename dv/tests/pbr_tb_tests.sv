@@ -448,6 +448,7 @@ package pbr_tb_tests_pkg;
     int unsigned notional_shift    = 22;
     bit          require_options;
     bit          writing;
+    bit          stp;
 
     function new(pbr_tb_env env);
       super.new(env, "random");
@@ -457,6 +458,7 @@ package pbr_tb_tests_pkg;
       void'($value$plusargs("SESSION_THROTTLES=%d", session_throttles));
       void'($value$plusargs("NOTIONAL_SHIFT=%d", notional_shift));
       require_options = $test$plusargs("REQUIRE_OPTIONS");
+      stp = $test$plusargs("STP");
     endfunction
 
     // Every port and session carried approved orders. With REQUIRE_OPTIONS
@@ -480,6 +482,7 @@ package pbr_tb_tests_pkg;
         needed.push_back(32'(CHK_LONG_LIMIT));
         needed.push_back(32'(CHK_SHORT_LIMIT));
       end
+      if (STP_EN && stp) needed.push_back(32'(CHK_SELF_TRADE));
       foreach (needed[i])
       if (!env.scoreboard.check_failures.exists(needed[i]))
         env.control_error($sformatf("random: check bit %0d never failed", needed[i]));
@@ -578,6 +581,14 @@ package pbr_tb_tests_pkg;
       if ($urandom_range(9) == 0) live.delete(key);
     endfunction
 
+    // With +STP the odd accounts have the STP enable set, and under traffic
+    // one write in four of their limits clears it
+    task account_risk(int unsigned account, wide_t credit, logic [63:0] long_limit,
+                      logic [63:0] short_limit);
+      bit enable = stp && account % 2 == 1 && !(writing && $urandom_range(3) == 0);
+      env.set_account_risk(account, credit, long_limit, short_limit, enable);
+    endtask
+
     // Limits, kills and references changed under traffic
     task random_write();
       int unsigned account = $urandom_range(accounts_used - 1);
@@ -589,7 +600,7 @@ package pbr_tb_tests_pkg;
       case (choice)
         0: env.set_account_order(account, wide_t'($urandom_range(250, 100)), wide_t'(1) << 80);
         1: env.set_account_kill(account, $urandom_range(3) == 0);
-        2: env.set_account_risk(account, credit, 64'($urandom_range(2000, 500)), 1500);
+        2: account_risk(account, credit, 64'($urandom_range(2000, 500)), 1500);
         3: env.send_reference(symbol % 3, bps, REFERENCE_PRICE);
         4: env.send_reference(symbol, bps, REFERENCE_PRICE + 1000);
         default: env.set_session_kill(mask);
@@ -603,7 +614,7 @@ package pbr_tb_tests_pkg;
         env.send_reference(s, REFERENCE_BPS, REFERENCE_PRICE);
       end
       for (int a = 0; a < accounts_used; a++) begin
-        env.set_account_risk(a, 20_000 * REFERENCE_PRICE, 1500, 1500);
+        account_risk(a, 20_000 * REFERENCE_PRICE, 1500, 1500);
         if (a % 3 == 0) env.set_throttle(0, a, 200, 4000, 7'(notional_shift), 3000, 1, 1);
       end
       for (int s = 0; s < session_throttles && s < N_SESSIONS; s++)
@@ -2727,6 +2738,8 @@ package pbr_tb_tests_pkg;
     endtask
   endclass
 
+  `include "dv/tests/pbr_tb_stp_tests.svh"
+
   // ---------------------------------------------------------------------------
   // Selection by name
   // ---------------------------------------------------------------------------
@@ -2853,7 +2866,10 @@ package pbr_tb_tests_pkg;
     end else if (name == "symbol_reuse") begin
       test_symbol_reuse = new(env);
       test = test_symbol_reuse;
-    end else $fatal(1, "unknown test '%s'", name);
+    end else begin
+      test = stp_test(name, env);
+      if (test == null) $fatal(1, "unknown test '%s'", name);
+    end
     test.run();
   endtask
 

@@ -855,47 +855,53 @@
       env.wait_quiet(24);
     endtask
 
-    task scenario();
+    // A ladder on one side, probed from the other. Direction is -1 for buys
+    // below the reference and +1 for sells above it.
+    task ladder_on(logic [7:0] side);
       pbr_tb_frame ladder[$];
-      set_stp(1, 1);
-      env.wait_quiet(40);
-      ladder_off();
+      logic [7:0] opposite = (side == SIDE_BUY) ? SIDE_SELL : SIDE_BUY;
+      longint direction = (side == SIDE_BUY) ? -1 : 1;
+      string side_name = (side == SIDE_BUY) ? "buy" : "sell";
 
-      // STP_LEVELS buy prices are exact: every gap passes, every rung blocks
-      for (int unsigned r = 1; r <= rungs - 2; r++) rest(SIDE_BUY, PRICE - 200 * r, ladder);
+      // STP_LEVELS prices are exact: every gap passes, every rung blocks
+      for (int unsigned r = 1; r <= rungs - 2; r++)
+        rest(side, PRICE + direction * 200 * longint'(r), ladder);
       for (int unsigned r = 0; r <= rungs - 1; r++) begin
-        stp_probe(SIDE_SELL, PRICE - 200 * r + 100, $sformatf("sell above buy rung %0d", r));
-        if (r >= 1) stp_probe(SIDE_SELL, PRICE - 200 * r, $sformatf("sell at buy rung %0d", r));
+        stp_probe(opposite, PRICE + direction * (200 * longint'(r) - 100),
+                  $sformatf("probe outside %s rung %0d", side_name, r));
+        if (r >= 1)
+          stp_probe(opposite, PRICE + direction * 200 * longint'(r),
+                    $sformatf("probe at %s rung %0d", side_name, r));
       end
 
-      // Two more prices merge levels: crosses still block
-      rest(SIDE_BUY, PRICE - 200 * (longint'(rungs) - 1), ladder);
-      rest(SIDE_BUY, PRICE - 200 * longint'(rungs), ladder);
-      for (int unsigned r = 0; r <= rungs; r++) begin
-        stp_probe(SIDE_SELL, PRICE - 200 * r + 100, $sformatf("sell above buy rung %0d", r));
-        if (r >= 1) stp_probe(SIDE_SELL, PRICE - 200 * r, $sformatf("sell at buy rung %0d", r));
+      // Two more prices merge levels, and crosses still block
+      rest(side, PRICE + direction * 200 * (longint'(rungs) - 1), ladder);
+      rest(side, PRICE + direction * 200 * longint'(rungs), ladder);
+      for (int unsigned r = 0; r <= rungs + 1; r++) begin
+        stp_probe(opposite, PRICE + direction * (200 * longint'(r) - 100),
+                  $sformatf("probe outside %s rung %0d, merged", side_name, r));
+        if (r >= 1)
+          stp_probe(opposite, PRICE + direction * 200 * longint'(r),
+                    $sformatf("probe at %s rung %0d, merged", side_name, r));
       end
 
       // Re-quotes before their acks put two versions of each order on the side
-      foreach (ladder[i]) re_quote(ladder[i], longint'(ladder[i].price()) - 100);
+      foreach (ladder[i]) re_quote(ladder[i], longint'(ladder[i].price()) + direction * 100);
       for (int unsigned r = 0; r <= 2 * rungs + 1; r++)
-        stp_probe(SIDE_SELL, PRICE - 100 * r + 50, $sformatf("sell between versions %0d", r));
+        stp_probe(opposite, PRICE + direction * (100 * longint'(r) - 50),
+                  $sformatf("probe between %s versions %0d", side_name, r));
       end_all(ladder);
 
-      // Empty again: the check is exact
-      stp_probe(SIDE_SELL, PRICE - 100, "sell after every buy ended");
+      // Empty again, so the check is exact
+      stp_probe(opposite, PRICE + direction * 100, $sformatf("probe after every %s ended", side_name));
+    endtask
 
-      // The mirror ladder of sells
-      for (int unsigned r = 1; r <= rungs; r++) rest(SIDE_SELL, PRICE + 200 * r, ladder);
-      for (int unsigned r = 0; r <= rungs + 1; r++) begin
-        stp_probe(SIDE_BUY, PRICE + 200 * r - 100, $sformatf("buy below sell rung %0d", r));
-        if (r >= 1) stp_probe(SIDE_BUY, PRICE + 200 * r, $sformatf("buy at sell rung %0d", r));
-      end
-      foreach (ladder[i]) re_quote(ladder[i], longint'(ladder[i].price()) + 100);
-      for (int unsigned r = 0; r <= 2 * rungs + 1; r++)
-        stp_probe(SIDE_BUY, PRICE + 100 * r - 50, $sformatf("buy between versions %0d", r));
-      end_all(ladder);
-      stp_probe(SIDE_BUY, PRICE + 100, "buy after every sell ended");
+    task scenario();
+      set_stp(1, 1);
+      env.wait_quiet(40);
+      ladder_off();
+      ladder_on(SIDE_BUY);
+      ladder_on(SIDE_SELL);
 
       env.wait_quiet(24);
       env.check_account(1);

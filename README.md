@@ -3,10 +3,11 @@
 Pittsboro-PTRC is an inline pre-trade risk gate for equities order flow. It
 sits between the strategy engines and the exchange order-entry engines of a
 gateway chip, checks every order against reference bands, static limits, the
-order book, throttles and per-account and per-pair exposure, makes one risk
-decision per clock, and forwards approved messages unchanged. It is written in
-SystemVerilog for one clock at 360 MHz in the ASAP7 reference flow. This is
-release 1.0 (the VERSION register reads 0x00010000).
+order book, throttles, per-account and per-pair exposure and self-trade
+prevention, makes one risk decision per clock, and forwards approved messages
+unchanged. It is written in SystemVerilog for one clock at 360 MHz in the
+ASAP7 reference flow. This is release 1.1 (the VERSION register reads
+0x00010001), which adds self-trade prevention to release 1.0.
 
 ## Block diagram
 
@@ -19,7 +20,8 @@ release 1.0 (the VERSION register reads 0x00010000).
             ingest         ^              |    (cuckoo + stash)    (reference,     |
   AXI4-Lite --> control ---+              |                         band, limits)  |
    kill_in      and kill   ctl ops        +--> commit group <-----------------------+
-                   |                           (order book, exposure, throttles)
+                   |                           (order book, exposure, throttles,
+                   |                            self-trade levels)
                    | table commits                 | verdict
                    +---> every unit                +--> response --> m_resp[N_PORTS]
                                                    +--> audit    --> m_audit
@@ -40,13 +42,20 @@ release 1.0 (the VERSION register reads 0x00010000).
 - Order book with versions for pending replaces, exchange-confirmed release,
   per-account reserved notional and per-pair worst-case positions, forwarded
   at every distance so that one account and one symbol run at full rate.
-- GCRA message and notional throttles per session and per account.
+- GCRA message and notional throttles per session and per account, with the
+  failed buckets named in the audit record.
+- Self-trade prevention across ports and sessions for accounts that enable it.
+  Live prices are kept per pair and side in STP_LEVELS levels (4 by default),
+  and the check is exact while a side holds at most STP_LEVELS distinct live
+  prices. Beyond that a merged level can reject an order of an STP-enabled
+  account that crosses no live order, and a cross is never missed. Accounts
+  with STP off see the decisions of release 1.0.
 - AXI4-Lite control with shadowed limit tables committed atomically, global,
   session and account kill and a kill pin, control reads of committed state,
   counters, and a 512-bit audit stream in which every kill pin edge is counted.
-- Four shipped builds (minimum, default, maximum and layout). Throttles, pair
-  limits and audit can each be left out, and a left-out option removes its
-  logic and storage.
+- Five shipped builds (minimum, min_stp, default, maximum and layout).
+  Throttles, pair limits, audit and self-trade prevention can each be left
+  out, and a left-out option removes its logic and storage.
 
 The specification is [doc/interface.rst](doc/interface.rst), the
 microarchitecture [doc/architecture.rst](doc/architecture.rst), the
@@ -61,7 +70,7 @@ The test command is `make ci`, which CI runs through `.ci/run`. It runs:
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the four builds, and on the default build with its tables on the register-file macros |
+| `make lint` | Verilator `-Wall` and slang on the five builds, and on the default build with its tables on the register-file macros |
 | `make test` | Every registered unit and top-level test under the simulator of record, from a random initial state, with assertions on |
 | `make elab` | The synthesis tool reads each build and refuses latches, loops, undriven and multiply driven nets |
 | `make coverage` | Line and branch coverage of the top-level tests under Verilator |
@@ -83,8 +92,8 @@ RTL with its routed netlist in place of its synthesized one. `make pnr
 UNIT="name ..."` lays out the named units only and skips the netlist
 simulations. The units and their port timing are described in the
 architecture document (Layout Units). File lists for the builds are
-`rtl/pbr_min.f`, `rtl/pbr_default.f`, `rtl/pbr_max.f` and `rtl/pbr_layout.f`,
-to be read from the repository root.
+`rtl/pbr_min.f`, `rtl/pbr_min_stp.f`, `rtl/pbr_default.f`, `rtl/pbr_max.f` and
+`rtl/pbr_layout.f`, to be read from the repository root.
 
 ## Measured results
 

@@ -586,10 +586,9 @@ Audit records               ``g_audit.u_audit.u_record_ram``                    
 =========================== =========================================================================== ====== ===== ========= =========
 
 Bits are given per instance. The tiling rule gives 19,592 macros at the
-default build. The self-trade level ways are the largest group, with 10,240
-macros, and the pair ways come next with 4,096. A synthesis run of ``make
-synth`` before the level ways were added placed exactly the 9,352 macros of the
-other tables.
+default build, and a synthesis run of ``make synth`` placed exactly that
+number. The self-trade level ways are the largest group, with 10,240 macros,
+and the pair ways come next with 4,096.
 
 The egress port buffers need two combinational read ports, which the
 register-file macros do not have, so they use ``pbr_ram_flops``. This wrapper

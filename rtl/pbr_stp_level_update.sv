@@ -18,8 +18,6 @@ module pbr_stp_level_update
     output logic                  hold_empty
 );
 
-  typedef logic signed [PRICE_W-1:0] price_t;
-
   // ---------------------------------------------------------------------------
   // Sides of the op
   // ---------------------------------------------------------------------------

@@ -1,7 +1,8 @@
 # Four orders, two buckets per bank, two ports, quantity and price of 4 bits,
 # two self-trade levels, other sizes as in the minimum build.
 # Reach a slot reused by a third order while a younger op on the freed
-# order is in the window, within the depth of the bounded proof.
+# order is in the window, and a removal four slots behind the new order whose
+# level it reports, within the depth of the bounded proof.
 
 [options]
 mode cover

@@ -445,6 +445,24 @@ module pbr_book_formal
         current_level[remove_slot] <= pending_level[remove_slot];
     end
 
+    // A removal four slots behind the new order whose level it names
+    logic [3:0]                  insert_history;
+    logic [3:0][ORDER_IDX_W-1:0] insert_slot_history;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) insert_history <= '0;
+      else insert_history <= {insert_history[2:0], do_insert};
+      insert_slot_history <= {insert_slot_history[2:0], insert_slot};
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        c_level_forwarded :
+        cover (commit_valid && stp8.remove_current && insert_history[3] &&
+               insert_slot_history[3] == remove_slot && current_level[remove_slot] != '0);
+      end
+    end
+
     always_comb begin
       if (rst_n && swept && commit_valid) begin
         p_remove_current :

@@ -35,7 +35,7 @@ module pbr_order_book
     // Self-trade level of the version added by the op in c8
     // Without the level table the level has no load
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [LEVEL_W-1:0] stp_level = '0,
+    input logic [LEVEL_W-1:0] stp_level,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Init sweep

@@ -230,8 +230,8 @@ name with its builds and what it covers.
        all outputs. Each account and pair is read back at the end, and every
        port and session must carry approved orders. random_options and
        random_layout run 6,000 orders with a finer notional cost (and
-       random_layout with a throttle on both sessions) and must see
-       MESSAGE_RATE, NOTIONAL_RATE, LONG_LIMIT and SHORT_LIMIT fail.
+       random_layout with a throttle on both sessions) and must see RATE,
+       LONG_LIMIT and SHORT_LIMIT fail.
    * - latency, latency_min, latency_max
      - default, min, max
      - Uncontended latency of each message type, approved and rejected, and

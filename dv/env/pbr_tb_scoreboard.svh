@@ -48,6 +48,11 @@ class pbr_tb_scoreboard;
   longint unsigned              copies_checked;
   longint unsigned              ambiguous_decisions;
   longint unsigned              stale_from_range;
+  longint unsigned              self_trade_tested;
+  longint unsigned              self_trade_crossed;
+
+  // Approved versions by how their level took them, indexed by level_add_e
+  longint unsigned              level_adds                                 [4];
 
   // Approvals by port and by session, and failed bits by check
   longint unsigned              port_approvals[int unsigned];
@@ -614,7 +619,11 @@ class pbr_tb_scoreboard;
     if (!frame.malformed() && (result.fail & 32'hE) == 0)
       sample_distances(frame.account(), pbr_tb_model::order_key(frame.port, frame.client_order_id()
                        ), seq);
-    if (result.stp_tested) coverage.sample_self_trade(frame.side() == SIDE_BUY, result.stp_cross);
+    if (result.stp_tested) begin
+      self_trade_tested++;
+      if (result.stp_cross) self_trade_crossed++;
+      coverage.sample_self_trade(frame.side() == SIDE_BUY, result.stp_cross);
+    end
     if (!frame.malformed() && (result.fail & 32'hE) == 0)
       pair_touched(frame.account(), frame.key(), seq, result.stp_tested);
 
@@ -629,7 +638,10 @@ class pbr_tb_scoreboard;
       match_copies(frame.session(), frame.port);
     end
     model.commit(frame, result, now);
-    if (model.last_add >= 0) coverage.sample_level_add(level_add_e'(model.last_add));
+    if (model.last_add >= 0) begin
+      level_adds[model.last_add]++;
+      coverage.sample_level_add(level_add_e'(model.last_add));
+    end
   endfunction
 
   function void check_decision_audit(pbr_tb_audit record, pbr_tb_frame frame,

@@ -121,6 +121,9 @@ levels.merged_in_use(s)       A level of the side in use holds a merge, so the
                               check of the other side may be conservative.
 levels.level_cross(side, p),  The model's result for an order at price p, and
 levels.exact_cross(side, p)   the result of the live prices themselves.
+scoreboard.self_trade_tested, Decisions whose crossing test was evaluated, and
+scoreboard.self_trade_crossed those that crossed.
+scoreboard.level_adds[k]      Approved versions added by rule k (level_add_e).
 ============================= ==================================================
 
 Kill Pin

@@ -121,6 +121,9 @@ levels.merged_in_use(s)       A level of the side in use holds a merge, so the
                               check of the other side may be conservative.
 levels.level_cross(side, p),  The model's result for an order at price p, and
 levels.exact_cross(side, p)   the result of the live prices themselves.
+scoreboard.self_trade_tested, Decisions whose crossing test was evaluated, and
+scoreboard.self_trade_crossed those that crossed.
+scoreboard.level_adds[k]      Approved versions added by rule k (level_add_e).
 ============================= ==================================================
 
 Kill Pin
@@ -230,8 +233,8 @@ name with its builds and what it covers.
        all outputs. Each account and pair is read back at the end, and every
        port and session must carry approved orders. random_options and
        random_layout run 6,000 orders with a finer notional cost (and
-       random_layout with a throttle on both sessions) and must see
-       MESSAGE_RATE, NOTIONAL_RATE, LONG_LIMIT and SHORT_LIMIT fail.
+       random_layout with a throttle on both sessions) and must see RATE,
+       LONG_LIMIT and SHORT_LIMIT fail.
    * - latency, latency_min, latency_max
      - default, min, max
      - Uncontended latency of each message type, approved and rejected, and

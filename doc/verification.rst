@@ -425,6 +425,21 @@ review finding that it answers.
        offsets that include 1 to 4 cycles after the free, on both sides. The
        order and a second one after it pass, and both pairs free.
      - DR-14
+   * - stp_report_race
+     - default, layout, min_stp
+     - A cancel confirm, a closing fill, a replace ack of the old version and
+       a replace reject of the pending version, each racing a crossing sell
+       from the other port at 17 offsets. The sell is blocked when it is
+       decided ahead of the report and passes after it, at 1 to 4 cycles
+       included.
+     - DR-13
+   * - stp_burst
+     - default, max, layout, min_stp
+     - Sixty rounds in which every port (at least four orders, two a port at
+       the layout build) sends one order of the pair within three cycles, at
+       two prices a side. The test replays each round in sequence order and
+       expects a reject exactly where an earlier approved order crosses.
+     - DR-15
    * - stp_ladder
      - default, max, layout, min_stp, min
      - Ladders of STP_LEVELS + 2 prices per side (4 without STP), with
@@ -455,9 +470,10 @@ stp_cross measures the issue distance of each pair from the response cycles,
 or from the audit time of day where the build has audit, and fails unless
 every distance from 1 to 12 occurred. With one port the second message
 follows the first on that port, so only distances of 9 and more occur and the
-check is not made. stp_reuse fails unless allocations 1 to 4 cycles after the
-freeing report occurred. The report's issue cycle is known only from its
-audit record, so that check is made at the default and layout builds only.
+check is not made. stp_reuse and stp_report_race fail unless orders 1 to 4
+cycles after the report occurred. The report's issue cycle is known only from
+its audit record, so that check is made at the default and layout builds
+only.
 
 The ladder's own count follows the specification's exactness rule. A side
 that has held more than STP_LEVELS distinct prices since it was last empty
@@ -465,7 +481,7 @@ may hold a merged level, and a probe against it that crosses nothing may be
 approved or rejected with SELF_TRADE alone. A probe that crosses must be
 rejected in either case.
 
-All 27 tests of the list passed under the simulator against the RTL with the
+All 34 tests of the list passed under the simulator against the RTL with the
 level table merged. stp_throughput measured 0.990 decisions per cycle at the
 default build, and stp_latency measured 10 cycles for every message at the
 default and min_stp builds, SELF_TRADE rejects included.
@@ -863,13 +879,13 @@ findings. The table gives the tests that cover each fix.
      - book_refill, book_full_default, book_random_default
    * - DR-13
      - Every version removed in the op that ends it
-     - stp_lifecycle, stp_release and their builds
+     - stp_lifecycle, stp_release, stp_report_race and their builds
    * - DR-14
      - An allocating op starts from free levels
      - stp_reuse, stp_reuse_layout, stp_reuse_min_stp
    * - DR-15
      - Both crossing outcomes computed, one select at the commit
-     - stp_cross, stp_throughput, stp_latency and their builds
+     - stp_cross, stp_burst, stp_throughput, stp_latency and their builds
    * - DR-16
      - Merge instead of reject, exact up to STP_LEVELS prices
      - stp_ladder and its builds

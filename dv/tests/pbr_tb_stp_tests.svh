@@ -724,6 +724,161 @@
   endclass
 
   // ---------------------------------------------------------------------------
+  // stp_burst: orders of one pair from every port within a few cycles
+  // ---------------------------------------------------------------------------
+  // Two prices a side keep the levels exact at every build, so each decision
+  // follows from the ones before it in sequence order.
+  class pbr_tb_test_stp_burst extends pbr_tb_stp_test;
+    localparam int unsigned ROUNDS = 60;
+    localparam int unsigned ORDERS = (N_PORTS < 4) ? 4 : N_PORTS;
+
+    function new(pbr_tb_env env);
+      super.new(env, "stp_burst");
+      min_decisions = ROUNDS * ORDERS;
+      min_expectations = ROUNDS * ORDERS;
+    endfunction
+
+    task scenario();
+      set_stp(1, 1);
+      env.wait_quiet(40);
+      for (int unsigned round = 0; round < ROUNDS; round++) begin
+        pbr_tb_frame frames[$];
+        longint buys[$];
+        longint sells[$];
+        for (int unsigned n = 0; n < ORDERS; n++) begin
+          logic [7:0] side = ($urandom_range(1) == 0) ? SIDE_BUY : SIDE_SELL;
+          pbr_tb_frame frame;
+          if (side == SIDE_SELL && $urandom_range(3) == 0) side = SIDE_SHORT;
+          frame = stp_order(n % N_PORTS, side, PRICE + longint'($urandom_range(1)), 10);
+          frame.idle_before = 1 + $urandom_range((round % 3 == 0) ? 0 : 3);
+          send(frame);
+          frames.push_back(frame);
+        end
+        env.wait_quiet(24);
+
+        // Replayed in sequence order against the orders approved before each
+        frames.sort() with (item.seq);
+        foreach (frames[i]) begin
+          bit buy = frames[i].side() == SIDE_BUY;
+          longint price = longint'(frames[i].price());
+          bit crosses = 0;
+          if (buy) begin
+            foreach (sells[k]) if (sells[k] <= price) crosses = 1;
+          end else begin
+            foreach (buys[k]) if (buys[k] >= price) crosses = 1;
+          end
+          expect_stp(frames[i], crosses, $sformatf("round %0d, order %0d of the burst", round, i));
+          if (!crosses || !STP_EN) begin
+            if (buy) buys.push_back(price);
+            else sells.push_back(price);
+          end
+        end
+        foreach (frames[i]) retire(frames[i]);
+        env.wait_quiet(24);
+      end
+      env.check_account(1);
+      expect_pair_free(1, key_of(0), "every burst ended");
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // stp_report_race: a report that ends a version racing a crossing order
+  // ---------------------------------------------------------------------------
+  class pbr_tb_test_stp_report_race extends pbr_tb_stp_test;
+    localparam int unsigned ENDINGS = 4;
+    int unsigned distances[longint];
+    int unsigned before_report;
+
+    function new(pbr_tb_env env);
+      super.new(env, "stp_report_race");
+      min_decisions = 150;
+      min_reports = 60;
+      min_expectations = 150;
+    endfunction
+
+    task scenario();
+      set_stp(1, 1);
+      env.wait_quiet(40);
+      for (int unsigned ending = 0; ending < ENDINGS; ending++) begin
+        for (int offset = -10; offset <= 6; offset++) begin
+          pbr_tb_frame base, change, taker;
+          pbr_tb_report ending_report;
+          longint distance;
+          bit after;
+          string what;
+
+          // A version at the crossing price, and the report that ends it
+          case (ending)
+            0: begin
+              base = stp_order(resting_port, SIDE_BUY, PRICE);
+              place(base, 0, "buy");
+              what = "cancel confirm";
+            end
+            1: begin
+              base = stp_order(resting_port, SIDE_BUY, PRICE);
+              place(base, 0, "buy");
+              what = "closing fill";
+            end
+            2: begin
+              base = stp_order(resting_port, SIDE_BUY, PRICE);
+              place(base, 0, "buy");
+              change = follow_up(base, MSG_REPLACE, 100, PRICE - 100);
+              place(change, 0, "replace down");
+              what = "replace ack of the old version";
+            end
+            default: begin
+              base = stp_order(resting_port, SIDE_BUY, PRICE - 100);
+              place(base, 0, "buy");
+              change = follow_up(base, MSG_REPLACE, 100, PRICE);
+              place(change, 0, "replace up");
+              what = "replace reject of the pending version";
+            end
+          endcase
+
+          // A report issues a few cycles sooner than an order sent with it,
+          // so the order is sent first at negative offsets
+          taker = stp_order(incoming_port, SIDE_SELL, PRICE, 10);
+          taker.idle_before = 1 + ((offset > 0) ? offset : 0);
+          send(taker);
+          if (offset < 0) env.cycles(-offset);
+          case (ending)
+            0: env.send_report(REPORT_CANCEL_CONFIRM, base.port, base.client_order_id());
+            1: env.send_report(REPORT_FILL, base.port, base.client_order_id(), 100);
+            2: env.send_report(REPORT_ACK_REPLACE, base.port, base.client_order_id());
+            default: env.send_report(REPORT_REJECT_REPLACE, base.port, base.client_order_id());
+          endcase
+          ending_report = env.report_driver.reports[$];
+          env.wait_quiet(30);
+
+          // Blocked when decided ahead of the report, free after it
+          after = ending_report.seq >= 0 && taker.seq > ending_report.seq;
+          if (!after) before_report++;
+          expect_stp(taker, !after, $sformatf("sell against the %s, offset %0d", what, offset));
+          distance = (ending_report.seq >= 0) ? tap.distance(ending_report.seq, taker.seq) : -1;
+          if (distance > 0) distances[distance]++;
+
+          retire(taker);
+          if (ending >= 2) retire(base);
+          env.wait_quiet(24);
+        end
+      end
+      begin
+        string line = "stp_report_race: issue distances from the report:";
+        foreach (distances[d]) line = {line, $sformatf(" %0d", d)};
+        $display("%s, %0d orders decided ahead of it", line, before_report);
+      end
+      env.check_account(1);
+      env.load_position(1, key_of(0), 0, 1);
+      expect_pair_free(1, key_of(0), "every order ended");
+      if (before_report == 0) env.control_error("stp_report_race: no order decided ahead of a report");
+      if (AUDIT_EN)
+        for (longint d = 1; d <= 4; d++)
+          if (!distances.exists(d))
+            env.control_error($sformatf("stp_report_race: no order %0d cycles after the report", d));
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
   // stp_ladder: STP_LEVELS + 2 prices per side
   // ---------------------------------------------------------------------------
   // Live versions are counted by the test itself. While a side has never held
@@ -1013,6 +1168,8 @@
     pbr_tb_test_stp_lifecycle test_stp_lifecycle;
     pbr_tb_test_stp_release test_stp_release;
     pbr_tb_test_stp_reuse test_stp_reuse;
+    pbr_tb_test_stp_burst test_stp_burst;
+    pbr_tb_test_stp_report_race test_stp_report_race;
     pbr_tb_test_stp_ladder test_stp_ladder;
     pbr_tb_test_stp_throughput test_stp_throughput;
     pbr_tb_test_stp_latency test_stp_latency;
@@ -1036,6 +1193,14 @@
       "stp_reuse": begin
         test_stp_reuse = new(env);
         return test_stp_reuse;
+      end
+      "stp_report_race": begin
+        test_stp_report_race = new(env);
+        return test_stp_report_race;
+      end
+      "stp_burst": begin
+        test_stp_burst = new(env);
+        return test_stp_burst;
       end
       "stp_ladder": begin
         test_stp_ladder = new(env);

@@ -440,6 +440,13 @@ review finding that it answers.
        two prices a side. The test replays each round in sequence order and
        expects a reject exactly where an earlier approved order crosses.
      - DR-15
+   * - stp_skip
+     - default, min_stp, min
+     - SELF_TRADE beside DUPLICATE_ID, ABOVE_BAND and CREDIT, which do not
+       skip it, and a crossing replace with UNKNOWN_ID, MISMATCH or PENDING,
+       which report their own bit alone. A cancel of the order is never
+       tested. Each bitmap is compared in full.
+     - None
    * - stp_ladder
      - default, max, layout, min_stp, min
      - Ladders of STP_LEVELS + 2 prices per side (4 without STP), with
@@ -481,7 +488,7 @@ may hold a merged level, and a probe against it that crosses nothing may be
 approved or rejected with SELF_TRADE alone. A probe that crosses must be
 rejected in either case.
 
-All 34 tests of the list passed under the simulator against the RTL with the
+All 37 tests of the list passed under the simulator against the RTL with the
 level table merged. stp_throughput measured 0.990 decisions per cycle at the
 default build, and stp_latency measured 10 cycles for every message at the
 default and min_stp builds, SELF_TRADE rejects included.

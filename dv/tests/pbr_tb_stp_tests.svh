@@ -879,6 +879,99 @@
   endclass
 
   // ---------------------------------------------------------------------------
+  // stp_skip: SELF_TRADE beside other failed checks, and where it is skipped
+  // ---------------------------------------------------------------------------
+  class pbr_tb_test_stp_skip extends pbr_tb_stp_test;
+    localparam int unsigned TIGHT_ACCOUNT = 5;
+
+    function new(pbr_tb_env env);
+      super.new(env, "stp_skip");
+      min_decisions = 12;
+      min_expectations = 12;
+    endfunction
+
+    // The bitmap must be exactly the other failed checks, with SELF_TRADE
+    // added where the build has STP and the message is blocked
+    function void expect_bits(pbr_tb_frame frame, logic [31:0] others, bit blocked, string what);
+      logic [31:0] expected = others | ((blocked && STP_EN) ? (32'h1 << CHK_SELF_TRADE) : 32'h0);
+      logic [31:0] seen = bitmap(frame);
+      expectations++;
+      if (seen !== expected)
+        env.control_error($sformatf("%s: %s: bitmap %08h, expected %08h (%s)", name, what, seen,
+                                    expected, frame.describe()));
+    endfunction
+
+    task scenario();
+      pbr_tb_frame resting, other, frame, cancel;
+      logic [31:0] bit_of[string];
+      bit_of["duplicate"] = 32'h1 << CHK_DUPLICATE_ID;
+      bit_of["unknown"]   = 32'h1 << CHK_UNKNOWN_ID;
+      bit_of["mismatch"]  = 32'h1 << CHK_MISMATCH;
+      bit_of["pending"]   = 32'h1 << CHK_PENDING;
+      bit_of["band"]      = 32'h1 << CHK_ABOVE_BAND;
+      bit_of["credit"]    = 32'h1 << CHK_CREDIT;
+      set_stp(1, 1);
+      env.set_account_risk(TIGHT_ACCOUNT, 15 * REFERENCE_PRICE, 64'd1 << 40, 64'd1 << 40, 1);
+      env.wait_quiet(40);
+
+      // A resting sell, and a buy below it on the other port
+      resting = stp_order(resting_port, SIDE_SELL, PRICE);
+      place(resting, 0, "resting sell");
+      other = stp_order(incoming_port, SIDE_BUY, PRICE - 100);
+      place(other, 0, "buy below the sell");
+
+      // A new order is tested whatever else fails
+      frame = order(incoming_port, incoming_port % N_SESSIONS, 1, 0, SIDE_BUY, 10, PRICE,
+                    other.client_order_id());
+      send_wait(frame);
+      expect_bits(frame, bit_of["duplicate"], 1, "crossing buy with a duplicate ID");
+      frame = stp_order(incoming_port, SIDE_BUY, PRICE + 60_000, 10);
+      send_wait(frame);
+      expect_bits(frame, bit_of["band"], 1, "crossing buy above the band");
+      frame = stp_order(incoming_port, SIDE_BUY, PRICE + 60_000, 10, 1, 1);
+      send_wait(frame);
+      expect_bits(frame, bit_of["band"], 0, "buy of another symbol above the band");
+
+      // A replace is tested at its new price unless the book checks fail
+      frame = follow_up(other, MSG_REPLACE, 100, PRICE);
+      send_wait(frame);
+      expect_bits(frame, 0, 1, "replace onto the sell price");
+      frame = follow_up(other, MSG_REPLACE, 100, PRICE);
+      frame.beats[1] = key_of(1);
+      send_wait(frame);
+
+      // Without STP the replace before was approved and is still pending
+      expect_bits(frame, bit_of["mismatch"] | (STP_EN ? 32'h0 : bit_of["pending"]), 0,
+                  "crossing replace with another symbol key");
+      frame = order(incoming_port, incoming_port % N_SESSIONS, 1, 0, SIDE_BUY, 10, PRICE,
+                    32'hFFFF_0001, MSG_REPLACE);
+      send_wait(frame);
+      expect_bits(frame, bit_of["unknown"], 0, "crossing replace of an unknown order");
+      cancel = follow_up(other, MSG_CANCEL, 0, 0);
+      place(cancel, 0, "cancel of the buy");
+      frame = follow_up(other, MSG_REPLACE, 100, PRICE);
+      send_wait(frame);
+      expect_bits(frame, bit_of["pending"], 0, "crossing replace of a cancel-pending order");
+      frame = follow_up(other, MSG_CANCEL, 0, 0);
+      send_wait(frame);
+      expect_bits(frame, 0, 0, "second cancel, never tested");
+
+      // CREDIT and SELF_TRADE together
+      frame = stp_order(resting_port, SIDE_SELL, PRICE, 10, TIGHT_ACCOUNT);
+      place(frame, 0, "resting sell of the tight account");
+      frame = stp_order(incoming_port, SIDE_BUY, PRICE, 10, TIGHT_ACCOUNT);
+      send_wait(frame);
+      expect_bits(frame, bit_of["credit"], 1, "crossing buy past the credit limit");
+      frame = stp_order(incoming_port, SIDE_BUY, PRICE - 100, 5, TIGHT_ACCOUNT);
+      send_wait(frame);
+      expect_bits(frame, 0, 0, "buy below the sell within the credit limit");
+      env.wait_quiet(24);
+      env.check_account(1);
+      env.check_account(TIGHT_ACCOUNT);
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
   // stp_ladder: STP_LEVELS + 2 prices per side
   // ---------------------------------------------------------------------------
   // Live versions are counted by the test itself. While a side has never held
@@ -1168,6 +1261,7 @@
     pbr_tb_test_stp_lifecycle test_stp_lifecycle;
     pbr_tb_test_stp_release test_stp_release;
     pbr_tb_test_stp_reuse test_stp_reuse;
+    pbr_tb_test_stp_skip test_stp_skip;
     pbr_tb_test_stp_burst test_stp_burst;
     pbr_tb_test_stp_report_race test_stp_report_race;
     pbr_tb_test_stp_ladder test_stp_ladder;
@@ -1201,6 +1295,10 @@
       "stp_burst": begin
         test_stp_burst = new(env);
         return test_stp_burst;
+      end
+      "stp_skip": begin
+        test_stp_skip = new(env);
+        return test_stp_skip;
       end
       "stp_ladder": begin
         test_stp_ladder = new(env);

@@ -453,7 +453,8 @@ review finding that it answers.
        replaces before their acks. With the enable clear every message is
        approved. With it set every cross is blocked, and while a side has held
        no more than STP_LEVELS prices since it was last empty every other
-       probe passes. The test counts the live versions itself.
+       probe passes. A price more aggressive than every level in use moves
+       that level to it. The test counts the live versions itself.
      - DR-16
    * - stp_throughput
      - default
@@ -466,11 +467,13 @@ review finding that it answers.
      - The latency test with the enable set and a resting sell, adding a
        SELF_TRADE reject and a non-crossing buy to the timed messages.
      - DR-15
-   * - random_stp, random_stp_max, random_stp_layout, random_stp_min_stp
+   * - random_stp, random_stp_max, random_stp_layout, random_stp_min_stp,
+       random_stp_dense_layout, random_stp_dense_min_stp
      - default, max, layout, min_stp
      - The random test with ``+STP``. The odd accounts have the enable set,
        one in four of their later risk writes clears it, and SELF_TRADE must
-       fail at least once.
+       fail at least once. The dense tests trade 6,000 orders on four symbols
+       (``+SYMBOLS=4``), so that the pairs hold more prices than two levels.
      - DR-17
 
 stp_cross measures the issue distance of each pair from the response cycles,
@@ -488,7 +491,7 @@ may hold a merged level, and a probe against it that crosses nothing may be
 approved or rejected with SELF_TRADE alone. A probe that crosses must be
 rejected in either case.
 
-All 37 tests of the list passed under the simulator against the RTL with the
+All 39 tests of the list passed under the simulator against the RTL with the
 level table merged. stp_throughput measured 0.990 decisions per cycle at the
 default build, and stp_latency measured 10 cycles for every message at the
 default and min_stp builds, SELF_TRADE rejects included.

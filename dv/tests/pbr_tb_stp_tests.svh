@@ -1133,6 +1133,12 @@
                     $sformatf("probe at %s rung %0d, merged", side_name, r));
       end
 
+      // A price more aggressive than every level moves the most aggressive
+      // level to it
+      rest(side, PRICE + direction * 100, ladder);
+      stp_probe(opposite, PRICE + direction * 100, $sformatf("probe at the moved %s level", side_name));
+      stp_probe(opposite, PRICE, $sformatf("probe beyond the moved %s level", side_name));
+
       // Re-quotes before their acks put two versions of each order on the side
       foreach (ladder[i]) re_quote(ladder[i], longint'(ladder[i].price()) + direction * 100);
       for (int unsigned r = 0; r <= 2 * rungs + 1; r++)

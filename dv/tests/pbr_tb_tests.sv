@@ -459,6 +459,7 @@ package pbr_tb_tests_pkg;
       void'($value$plusargs("NOTIONAL_SHIFT=%d", notional_shift));
       require_options = $test$plusargs("REQUIRE_OPTIONS");
       stp = $test$plusargs("STP");
+      void'($value$plusargs("SYMBOLS=%d", random_symbols));
     endfunction
 
     // Every port and session carried approved orders. With REQUIRE_OPTIONS

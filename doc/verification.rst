@@ -428,13 +428,36 @@ review finding that it answers.
        offsets that include 1 to 4 cycles after the free, on both sides. The
        order and a second one after it pass, and both pairs free.
      - DR-14
+   * - stp_report_race
+     - default, layout, min_stp
+     - A cancel confirm, a closing fill, a replace ack of the old version and
+       a replace reject of the pending version, each racing a crossing sell
+       from the other port at 17 offsets. The sell is blocked when it is
+       decided ahead of the report and passes after it, at 1 to 4 cycles
+       included.
+     - DR-13
+   * - stp_burst
+     - default, max, layout, min_stp
+     - Sixty rounds in which every port (at least four orders, two a port at
+       the layout build) sends one order of the pair within three cycles, at
+       two prices a side. The test replays each round in sequence order and
+       expects a reject exactly where an earlier approved order crosses.
+     - DR-15
+   * - stp_skip
+     - default, min_stp, min
+     - SELF_TRADE beside DUPLICATE_ID, ABOVE_BAND and CREDIT, which do not
+       skip it, and a crossing replace with UNKNOWN_ID, MISMATCH or PENDING,
+       which report their own bit alone. A cancel of the order is never
+       tested. Each bitmap is compared in full.
+     - None
    * - stp_ladder
      - default, max, layout, min_stp, min
      - Ladders of STP_LEVELS + 2 prices per side (4 without STP), with
        replaces before their acks. With the enable clear every message is
        approved. With it set every cross is blocked, and while a side has held
        no more than STP_LEVELS prices since it was last empty every other
-       probe passes. The test counts the live versions itself.
+       probe passes. A price more aggressive than every level in use moves
+       that level to it. The test counts the live versions itself.
      - DR-16
    * - stp_throughput
      - default
@@ -447,20 +470,23 @@ review finding that it answers.
      - The latency test with the enable set and a resting sell, adding a
        SELF_TRADE reject and a non-crossing buy to the timed messages.
      - DR-15
-   * - random_stp, random_stp_max, random_stp_layout, random_stp_min_stp
+   * - random_stp, random_stp_max, random_stp_layout, random_stp_min_stp,
+       random_stp_dense_layout, random_stp_dense_min_stp
      - default, max, layout, min_stp
      - The random test with ``+STP``. The odd accounts have the enable set,
        one in four of their later risk writes clears it, and SELF_TRADE must
-       fail at least once.
+       fail at least once. The dense tests trade 6,000 orders on four symbols
+       (``+SYMBOLS=4``), so that the pairs hold more prices than two levels.
      - DR-17
 
 stp_cross measures the issue distance of each pair from the response cycles,
 or from the audit time of day where the build has audit, and fails unless
 every distance from 1 to 12 occurred. With one port the second message
 follows the first on that port, so only distances of 9 and more occur and the
-check is not made. stp_reuse fails unless allocations 1 to 4 cycles after the
-freeing report occurred. The report's issue cycle is known only from its
-audit record, so that check is made at the default and layout builds only.
+check is not made. stp_reuse and stp_report_race fail unless orders 1 to 4
+cycles after the report occurred. The report's issue cycle is known only from
+its audit record, so that check is made at the default and layout builds
+only.
 
 The ladder's own count follows the specification's exactness rule. A side
 that has held more than STP_LEVELS distinct prices since it was last empty
@@ -468,7 +494,7 @@ may hold a merged level, and a probe against it that crosses nothing may be
 approved or rejected with SELF_TRADE alone. A probe that crosses must be
 rejected in either case.
 
-All 27 tests of the list passed under the simulator against the RTL with the
+All 39 tests of the list passed under the simulator against the RTL with the
 level table merged. stp_throughput measured 0.990 decisions per cycle at the
 default build, and stp_latency measured 10 cycles for every message at the
 default and min_stp builds, SELF_TRADE rejects included.
@@ -866,13 +892,13 @@ findings. The table gives the tests that cover each fix.
      - book_refill, book_full_default, book_random_default
    * - DR-13
      - Every version removed in the op that ends it
-     - stp_lifecycle, stp_release and their builds
+     - stp_lifecycle, stp_release, stp_report_race and their builds
    * - DR-14
      - An allocating op starts from free levels
      - stp_reuse, stp_reuse_layout, stp_reuse_min_stp
    * - DR-15
      - Both crossing outcomes computed, one select at the commit
-     - stp_cross, stp_throughput, stp_latency and their builds
+     - stp_cross, stp_burst, stp_throughput, stp_latency and their builds
    * - DR-16
      - Merge instead of reject, exact up to STP_LEVELS prices
      - stp_ladder and its builds

@@ -655,6 +655,127 @@ simulation. The jobs ``pbr_ram_1r1w_tiled_cover``,
 last word read back with every bit written (``c_read_back``) and a read in the
 cycle of a write that changes the word (``c_old_word``).
 
+Self-Trade Level Proof
+======================
+
+The level update of one pair slot (``pbr_stp_level_update``) is proved at two
+and at three levels, with two orders (four versions), a 32-bit price and the
+other sizes of the pair table proof. The harness
+(``formal/pbr_stp_levels_formal.sv``) holds one level record in flops and a
+table of the four versions, each with its liveness, side, price and the level
+index that the update gave it. The environment is abstract. In each cycle an
+op either adds a version at any positive price, with or without its commit,
+or removes one or two live versions of one side by their recorded indices, as
+the order book reports them, and its check input is free. The next record is
+the commit outcome under the commit and the hold outcome otherwise.
+
+The table lists the properties, the job that proves each and the concurrent
+assertion in ``pbr_stp_checker`` that checks it in every simulation of a
+build with STP_LEVELS above 0.
+
+.. list-table:: Self-trade level proof properties
+   :header-rows: 1
+   :widths: 22 44 14 20
+
+   * - Property
+     - Meaning
+     - Job
+     - Simulation
+   * - a_level_count
+     - Every level count equals the number of live versions that hold its
+       index.
+     - pbr_stp_levels, pbr_stp_levels_3
+     - a_level_count
+   * - a_level_price
+     - A level in use is priced at or above each buy it counts, and at or
+       below each sell.
+     - pbr_stp_levels, pbr_stp_levels_3
+     - a_level_price
+   * - a_add_counted
+     - A committed add is never refused: it takes a level in range and that
+       level's count rises by one.
+     - pbr_stp_levels, pbr_stp_levels_3
+     - a_add_range, a_level_count
+   * - a_add_level, a_add_price
+     - The add takes the level and price of the rule in the specification
+       (exact price, lowest free level, nearest level beyond the price, or
+       the outermost level moved to the price).
+     - pbr_stp_levels, pbr_stp_levels_3
+     - a_add_level, a_level_rule_price
+   * - a_price_kept
+     - Every other level in use keeps its price.
+     - pbr_stp_levels, pbr_stp_levels_3
+     - a_level_rule_price
+   * - a_cross_sound
+     - A checked add that crosses a live version on the other side is
+       flagged.
+     - pbr_stp_levels, pbr_stp_levels_3
+     - a_cross, a_level_price
+   * - a_cross_levels
+     - The flag is set exactly when the add is checked and a level in use on
+       the other side crosses its price.
+     - pbr_stp_levels, pbr_stp_levels_3
+     - a_cross
+   * - a_empty
+     - Each empty flag is set exactly when every count of its outcome is 0.
+     - pbr_stp_levels, pbr_stp_levels_3
+     - a_empty, a_free_levels
+
+The table lists the jobs and the results of the runs recorded with this
+section.
+
+.. list-table:: Self-trade level proof jobs
+   :header-rows: 1
+   :widths: 28 10 28 34
+
+   * - Job
+     - Levels
+     - Kind
+     - Result
+   * - pbr_stp_levels
+     - 2
+     - k-induction of length 2
+     - Proved, unbounded, in about 1 minute
+   * - pbr_stp_levels_3
+     - 3
+     - k-induction of length 2
+     - Proved, unbounded, in about 3 minutes
+   * - pbr_stp_levels_cover
+     - 2
+     - Cover to depth 8
+     - Every cover reached, the last at step 6
+
+The strengthening invariant ``h_used_positive`` states that every level in
+use holds a positive price, which the signed compares of the design need.
+The cover job shows a merge into a level beyond the price, a merge that moves
+the outermost level, two versions leaving one level, a cross, a record
+emptied, and a cross found only through a merged price. It also reaches such
+a false cross while the other side holds no more than STP_LEVELS distinct
+live prices (``c_cross_merged_few``), because a merged level keeps its price
+after the version that set it has ended. For example, buys at 100, 200 and
+then 99 at two levels put 99 in the level of 100. Once the versions at 100
+and 200 have ended, a sell at 99.50 fails SELF_TRADE although the only live
+buy is at 99.
+
+The two-level job was also run on copies of the update, each with one
+planted fault: a merge into a level beyond the price that sets the level's
+price, two removals from one level that take only one, and a buy that misses
+a sell level at its own price. The job failed on each, and a bounded run of
+depth 8 from reset reached the failure of ``a_add_price``, ``a_level_count``
+and ``a_cross_sound`` respectively. The checker assertions failed on the
+first and third faults in the commit group unit test ``cg_stp``.
+
+In simulation the checker is bound into the level table (``pbr_stp_levels``).
+It keeps a shadow of every pair slot's levels, applies each op at write-back
+in op order with the level index that the table gave, and compares every
+written record with it. Removals name a level and not a version, so each
+shadow level keeps the most aggressive price added since it was last free,
+which bounds the prices of the versions it still counts. The checker also
+asserts that an entry is freed only with every count at 0 (``a_free_levels``)
+and that a removal never takes a count below 0. The read-to-write forwarding
+of the level table, the start of an allocated slot from free levels and the
+level RAMs are checked by these assertions only, and are not proved.
+
 Corner Cases
 ============
 

@@ -1576,9 +1576,8 @@ module tb_commit_group;
     set_risk(15, wide_t'(1) << 60, 1 << 20, 1 << 20, 1);
   endtask
 
-  // A pair emptied by a report while a rejected op of the same pair follows
-  // 1 to 4 issue slots behind. The rejected op writes the pair without a
-  // commit and must leave it free.
+  // A pair emptied by a report 1 to 4 issue slots ahead of a rejected op of
+  // the same pair must end up free
   task automatic phase_empty_then_reject();
     if (!PAIR_LIMIT_EN) return;
     set_risk(0, wide_t'(1) << 60, 1 << 20, 1 << 20, STP_EN);

@@ -1246,6 +1246,9 @@ added a second draw of 10 rows (M34 to M43), made with ``--since e18ae17``
 feature added or changed. The level table and pair table files map to the
 commit group list and the book files to the order book list. The table gives
 the result of each row of the second draw in the run recorded with this plan.
+Because cg_random is a known failure (see Known Failures), that run had the
+order book checker's a_new_order_level corrected in each copy, so that every
+kill comes from the fault itself.
 
 .. list-table:: Rows drawn over the self-trade lines
    :header-rows: 1

@@ -440,6 +440,14 @@ review finding that it answers.
        two prices a side. The test replays each round in sequence order and
        expects a reject exactly where an earlier approved order crosses.
      - DR-15
+   * - stp_load, stp_load_layout, stp_load_min_stp, stp_load_max
+     - default, layout, min_stp, max
+     - Every port back to back for 20,000 cycles (10,000 at the maximum
+       build) on symbol 0 and four prices, with new orders and replaces of
+       accounts 1 and 2 (enable set) and 3 (clear), and a random report in
+       one cycle of three. Every decision is compared with the model, and
+       SELF_TRADE must fail.
+     - DR-13, DR-15
    * - stp_skip
      - default, min_stp, min
      - SELF_TRADE beside DUPLICATE_ID, ABOVE_BAND and CREDIT, which do not
@@ -491,7 +499,7 @@ may hold a merged level, and a probe against it that crosses nothing may be
 approved or rejected with SELF_TRADE alone. A probe that crosses must be
 rejected in either case.
 
-All 39 tests of the list passed under the simulator against the RTL with the
+All 43 tests of the list passed under the simulator against the RTL with the
 level table merged. stp_throughput measured 0.990 decisions per cycle at the
 default build, and stp_latency measured 10 cycles for every message at the
 default and min_stp builds, SELF_TRADE rejects included.

@@ -782,6 +782,82 @@
   endclass
 
   // ---------------------------------------------------------------------------
+  // stp_load: every port back to back on few prices, with reports
+  // ---------------------------------------------------------------------------
+  class pbr_tb_test_stp_load extends pbr_tb_stp_test;
+    int unsigned window = 20_000;
+    pbr_tb_frame by_port[N_PORTS][$];
+
+    function new(pbr_tb_env env);
+      super.new(env, "stp_load");
+      void'($value$plusargs("WINDOW=%d", window));
+      min_decisions = window / 16;
+      min_reports = window / 8;
+      min_expectations = 0;
+    endfunction
+
+    function pbr_tb_frame next_frame(int unsigned port);
+      int unsigned accounts[4] = '{1, 1, 2, 3};
+      logic [7:0] side = 8'($urandom_range(2));
+      longint price = PRICE + longint'($urandom_range(3)) - 2;
+      int unsigned symbol = ($urandom_range(7) == 0) ? 1 : 0;
+      if (by_port[port].size() > 0 && $urandom_range(4) == 0) begin
+        pbr_tb_frame original = by_port[port][$urandom_range(by_port[port].size() - 1)];
+        return follow_up(original, MSG_REPLACE, 10 * longint'($urandom_range(3, 1)), price);
+      end
+      return stp_order(port, side, price, 10, accounts[$urandom_range(3)], symbol);
+    endfunction
+
+    // Ends or fills a random order sent earlier, approved or not
+    function void random_report();
+      int unsigned port = $urandom_range(N_PORTS - 1);
+      int unsigned index;
+      pbr_tb_frame frame;
+      if (by_port[port].size() == 0) return;
+      index = $urandom_range(by_port[port].size() - 1);
+      frame = by_port[port][index];
+      case ($urandom_range(5))
+        0, 1: begin
+          env.send_report(REPORT_CANCEL_CONFIRM, port, frame.client_order_id());
+          by_port[port].delete(index);
+        end
+        2: env.send_report(REPORT_FILL, port, frame.client_order_id(), 32'($urandom_range(30, 1)));
+        3: env.send_report(REPORT_ACK_REPLACE, port, frame.client_order_id());
+        4: env.send_report(REPORT_REJECT_REPLACE, port, frame.client_order_id());
+        default: env.send_report(REPORT_REJECT_NEW, port, frame.client_order_id());
+      endcase
+    endfunction
+
+    task scenario();
+      longint start;
+      set_stp(1, 1);
+      set_stp(2, 1);
+      env.wait_quiet(40);
+      foreach (env.ports[p]) env.ports[p].back_to_back = 1;
+      start = env.sys.cycle;
+      while (env.sys.cycle < start + longint'(window)) begin
+        foreach (env.ports[p]) begin
+          if (env.ports[p].queue.size() < 2) begin
+            pbr_tb_frame frame = next_frame(p);
+            send(frame);
+            if (frame.message_type() == MSG_NEW) by_port[p].push_back(frame);
+          end
+        end
+        if ($urandom_range(2) == 0) random_report();
+        env.cycles(1);
+      end
+      foreach (env.ports[p]) env.ports[p].back_to_back = 0;
+      env.wait_quiet(64);
+      for (int unsigned a = 1; a <= 3; a++) begin
+        env.check_account(a);
+        env.check_pair(a, key_of(0));
+      end
+      $display("stp_load: %0d SELF_TRADE rejects in %0d cycles", tap.self_trades, window);
+      if (STP_EN && tap.self_trades == 0) env.control_error("stp_load: SELF_TRADE never failed");
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
   // stp_report_race: a report that ends a version racing a crossing order
   // ---------------------------------------------------------------------------
   class pbr_tb_test_stp_report_race extends pbr_tb_stp_test;
@@ -1267,6 +1343,7 @@
     pbr_tb_test_stp_lifecycle test_stp_lifecycle;
     pbr_tb_test_stp_release test_stp_release;
     pbr_tb_test_stp_reuse test_stp_reuse;
+    pbr_tb_test_stp_load test_stp_load;
     pbr_tb_test_stp_skip test_stp_skip;
     pbr_tb_test_stp_burst test_stp_burst;
     pbr_tb_test_stp_report_race test_stp_report_race;
@@ -1305,6 +1382,10 @@
       "stp_skip": begin
         test_stp_skip = new(env);
         return test_stp_skip;
+      end
+      "stp_load": begin
+        test_stp_load = new(env);
+        return test_stp_load;
       end
       "stp_ladder": begin
         test_stp_ladder = new(env);

@@ -448,6 +448,13 @@ review finding that it answers.
        one cycle of three. Every decision is compared with the model, and
        SELF_TRADE must fail.
      - DR-13, DR-15
+   * - stp_reset, stp_reset_layout, stp_reset_min_stp
+     - default, layout, min_stp
+     - A live buy blocks a sell, and crossing sells are in flight on every
+       port when reset is asserted at four points. After the reset and the
+       init sweep, with the enable set again, sells at and below the old buy
+       price pass and the pair reads as absent.
+     - None
    * - stp_skip
      - default, min_stp, min
      - SELF_TRADE beside DUPLICATE_ID, ABOVE_BAND and CREDIT, which do not
@@ -499,7 +506,7 @@ may hold a merged level, and a probe against it that crosses nothing may be
 approved or rejected with SELF_TRADE alone. A probe that crosses must be
 rejected in either case.
 
-All 43 tests of the list passed under the simulator against the RTL with the
+All 46 tests of the list passed under the simulator against the RTL with the
 level table merged. stp_throughput measured 0.990 decisions per cycle at the
 default build, and stp_latency measured 10 cycles for every message at the
 default and min_stp builds, SELF_TRADE rejects included.

@@ -1048,6 +1048,45 @@
   endclass
 
   // ---------------------------------------------------------------------------
+  // stp_reset: levels of live orders are gone after a reset in mid-traffic
+  // ---------------------------------------------------------------------------
+  class pbr_tb_test_stp_reset extends pbr_tb_stp_test;
+    function new(pbr_tb_env env);
+      super.new(env, "stp_reset");
+      min_decisions = 8;
+      min_expectations = 8;
+    endfunction
+
+    task scenario();
+      for (int unsigned round = 0; round < 4; round++) begin
+        pbr_tb_frame buy;
+        set_stp(1, 1);
+        env.wait_quiet(40);
+        buy = stp_order(resting_port, SIDE_BUY, PRICE);
+        place(buy, 0, "buy before the reset");
+        probe(SIDE_SELL, PRICE, 1, "sell before the reset");
+
+        // Crossing sells in flight on every port when reset is asserted
+        foreach (env.ports[p]) begin
+          env.ports[p].back_to_back = 1;
+          repeat (3) send(stp_order(p, SIDE_SELL, PRICE, 10));
+        end
+        env.cycles(8 + 5 * round);
+        setup();
+        foreach (env.ports[p]) env.ports[p].back_to_back = 0;
+        live.delete();
+
+        // The book and the levels were swept, so nothing crosses
+        set_stp(1, 1);
+        env.wait_quiet(40);
+        probe(SIDE_SELL, PRICE, 0, $sformatf("sell after reset %0d", round));
+        probe(SIDE_SELL, PRICE - 100, 0, $sformatf("lower sell after reset %0d", round));
+        env.check_pair(1, key_of(0));
+      end
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
   // stp_ladder: STP_LEVELS + 2 prices per side
   // ---------------------------------------------------------------------------
   // Live versions are counted by the test itself. While a side has never held
@@ -1343,6 +1382,7 @@
     pbr_tb_test_stp_lifecycle test_stp_lifecycle;
     pbr_tb_test_stp_release test_stp_release;
     pbr_tb_test_stp_reuse test_stp_reuse;
+    pbr_tb_test_stp_reset test_stp_reset;
     pbr_tb_test_stp_load test_stp_load;
     pbr_tb_test_stp_skip test_stp_skip;
     pbr_tb_test_stp_burst test_stp_burst;
@@ -1386,6 +1426,10 @@
       "stp_load": begin
         test_stp_load = new(env);
         return test_stp_load;
+      end
+      "stp_reset": begin
+        test_stp_reset = new(env);
+        return test_stp_reset;
       end
       "stp_ladder": begin
         test_stp_ladder = new(env);

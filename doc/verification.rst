@@ -395,10 +395,10 @@ review finding that it answers.
    * - stp_enable
      - default, min_stp
      - Every variant of stp_cross passes with the enable clear. A crossing buy
-       is then sent 40 times at each offset around the write response of an
-       enable write, alternately setting and clearing it. From 16 cycles after
-       the response the written value decides. Earlier orders may see either
-       value, which the model settles.
+       is then sent 0 to 39 cycles after the COMMIT write of an enable,
+       once for a write that sets it and once for one that clears it. From 16
+       cycles after the write response the written value decides. Earlier
+       orders may see either value, which the model settles.
      - DR-12
    * - stp_lifecycle
      - default, layout, min_stp, min
@@ -435,9 +435,9 @@ review finding that it answers.
      - DR-13
    * - stp_burst
      - default, max, layout, min_stp
-     - Sixty rounds in which every port (at least four orders, two a port at
-       the layout build) sends one order of the pair within three cycles, at
-       two prices a side. The test replays each round in sequence order and
+     - Sixty rounds of one order of the pair from every port (at least four
+       orders a round, spread over the ports) within three cycles, at two
+       prices a side. The test replays each round in sequence order and
        expects a reject exactly where an earlier approved order crosses.
      - DR-15
    * - stp_load, stp_load_layout, stp_load_min_stp, stp_load_max

@@ -399,7 +399,8 @@ review finding that it answers.
      - default, min_stp
      - Every variant of stp_cross passes with the enable clear. A crossing buy
        is then sent 0 to 39 cycles after the COMMIT write of an enable,
-       once for a write that sets it and once for one that clears it. From 16
+       once for a write that sets it and once for one that clears it, while
+       band rejects of another account keep the other ports busy. From 16
        cycles after the write response the written value decides. Earlier
        orders may see either value, which the model settles.
      - DR-12
@@ -510,9 +511,16 @@ approved or rejected with SELF_TRADE alone. A probe that crosses must be
 rejected in either case.
 
 All 46 tests of the list passed under the simulator against the RTL with the
-level table merged. stp_throughput measured 0.990 decisions per cycle at the
-default build, and stp_latency measured 10 cycles for every message at the
-default and min_stp builds, SELF_TRADE rejects included.
+level table and its checker merged. stp_throughput measured 0.990 decisions
+per cycle at the default build, and stp_latency measured 10 cycles for every
+message at the default and min_stp builds, SELF_TRADE rejects included. Under
+Verilator the directed tests other than stp_load, stp_reset and
+stp_throughput, and random with ``+STP``, passed at the default build, and
+stp_cross, stp_lifecycle, stp_ladder, stp_enable, stp_burst and
+stp_report_race passed at the minimum build. The random test with ``+STP``
+also passed at seeds 1001 to 1006 with 6,000 orders at the default, layout
+and min_stp builds, and stp_load at seeds 501 to 504 at the same builds.
+These extra seeds are not registered.
 
 Macro-Mapped Tests
 ------------------

@@ -402,6 +402,12 @@
         int offset;
         frame.idle_before = 1;
         env.write_shadow(data);
+
+        // Band rejects of another account keep the other ports busy
+        for (int unsigned p = 2; p < N_PORTS; p++) begin
+          env.ports[p].back_to_back = 1;
+          repeat (6) send(stp_order(p, SIDE_BUY, 2 * PRICE, 10, 4));
+        end
         fork
           begin
             pbr_tb_change change = new();
@@ -439,6 +445,7 @@
         env.wait_quiet(24);
       end
       retire(resting);
+      foreach (env.ports[p]) env.ports[p].back_to_back = 0;
       env.wait_quiet(24);
       begin
         string line = "stp_enable: first-beat offsets from the write response:";

@@ -515,7 +515,8 @@ level table and its checker merged. stp_throughput measured 0.990 decisions
 per cycle at the default build, and stp_latency measured 10 cycles for every
 message at the default and min_stp builds, SELF_TRADE rejects included. Under
 Verilator the directed tests other than stp_load, stp_reset and
-stp_throughput, and random with ``+STP``, passed at the default build, and
+stp_throughput (stp_enable before the busy ports were added), and random with
+``+STP``, passed at the default build, and
 stp_cross, stp_lifecycle, stp_ladder, stp_enable, stp_burst and
 stp_report_race passed at the minimum build. The random test with ``+STP``
 also passed at seeds 1001 to 1006 with 6,000 orders at the default, layout

@@ -256,15 +256,18 @@ module tb_order_book;
   // slots ahead, the distance over which its level was forwarded.
   function automatic void level_coverage(input op_t o, input expect_t e);
     order_t order;
+    int     way;
     order = model.orders[order_id(o.port, o.coid)];
+    way   = -1;
     case (o.rpt)
-      RPT_ACK_REPLACE: version_end[e.removed?END_ACK_REPLACE_REMOVED : END_ACK_REPLACE]++;
-      RPT_REJECT_REPLACE: version_end[END_REJECT_REPLACE]++;
-      RPT_REJECT_NEW: version_end[END_REJECT_NEW]++;
-      RPT_CANCEL_CONFIRM: version_end[END_CANCEL_CONFIRM]++;
-      RPT_FILL: version_end[(e.cost.outcome==RPT_OUT_OVERFILL)?END_OVERFILL : END_FILL]++;
-      default: ;
+      RPT_ACK_REPLACE:    way = e.removed ? END_ACK_REPLACE_REMOVED : END_ACK_REPLACE;
+      RPT_REJECT_REPLACE: way = END_REJECT_REPLACE;
+      RPT_REJECT_NEW:     way = END_REJECT_NEW;
+      RPT_CANCEL_CONFIRM: way = END_CANCEL_CONFIRM;
+      RPT_FILL:           way = (e.cost.outcome == RPT_OUT_OVERFILL) ? END_OVERFILL : END_FILL;
+      default:            ;
     endcase
+    if (way >= 0) version_end[way]++;
     if (e.cost.stp.remove_current && e.cost.stp.remove_pending) version_end[END_BOTH_VERSIONS]++;
     for (int d = 4; d <= 7; d++) begin
       if ((e.cost.stp.remove_current && int'(cycle) - order.current_added == d) ||
@@ -654,6 +657,8 @@ module tb_order_book;
         replace.qty   = QTY_W'((c == 7) ? 50 : 150);
         replace.price = PRICE_W'(2000 + c);
         push(first);
+
+        // Ending ops of each case
         case (c)
           0: push_after(d, report_op(RPT_CANCEL_CONFIRM, '0, coid, 0));
           1: push_after(d, report_op(RPT_REJECT_NEW, '0, coid, 0));

@@ -121,6 +121,9 @@ levels.merged_in_use(s)       A level of the side in use holds a merge, so the
                               check of the other side may be conservative.
 levels.level_cross(side, p),  The model's result for an order at price p, and
 levels.exact_cross(side, p)   the result of the live prices themselves.
+scoreboard.self_trade_tested, Decisions whose crossing test was evaluated, and
+scoreboard.self_trade_crossed those that crossed.
+scoreboard.level_adds[k]      Approved versions added by rule k (level_add_e).
 ============================= ==================================================
 
 Kill Pin
@@ -230,8 +233,8 @@ name with its builds and what it covers.
        all outputs. Each account and pair is read back at the end, and every
        port and session must carry approved orders. random_options and
        random_layout run 6,000 orders with a finer notional cost (and
-       random_layout with a throttle on both sessions) and must see
-       MESSAGE_RATE, NOTIONAL_RATE, LONG_LIMIT and SHORT_LIMIT fail.
+       random_layout with a throttle on both sessions) and must see RATE,
+       LONG_LIMIT and SHORT_LIMIT fail.
    * - latency, latency_min, latency_max
      - default, min, max
      - Uncontended latency of each message type, approved and rejected, and
@@ -425,13 +428,36 @@ review finding that it answers.
        offsets that include 1 to 4 cycles after the free, on both sides. The
        order and a second one after it pass, and both pairs free.
      - DR-14
+   * - stp_report_race
+     - default, layout, min_stp
+     - A cancel confirm, a closing fill, a replace ack of the old version and
+       a replace reject of the pending version, each racing a crossing sell
+       from the other port at 17 offsets. The sell is blocked when it is
+       decided ahead of the report and passes after it, at 1 to 4 cycles
+       included.
+     - DR-13
+   * - stp_burst
+     - default, max, layout, min_stp
+     - Sixty rounds in which every port (at least four orders, two a port at
+       the layout build) sends one order of the pair within three cycles, at
+       two prices a side. The test replays each round in sequence order and
+       expects a reject exactly where an earlier approved order crosses.
+     - DR-15
+   * - stp_skip
+     - default, min_stp, min
+     - SELF_TRADE beside DUPLICATE_ID, ABOVE_BAND and CREDIT, which do not
+       skip it, and a crossing replace with UNKNOWN_ID, MISMATCH or PENDING,
+       which report their own bit alone. A cancel of the order is never
+       tested. Each bitmap is compared in full.
+     - None
    * - stp_ladder
      - default, max, layout, min_stp, min
      - Ladders of STP_LEVELS + 2 prices per side (4 without STP), with
        replaces before their acks. With the enable clear every message is
        approved. With it set every cross is blocked, and while a side has held
        no more than STP_LEVELS prices since it was last empty every other
-       probe passes. The test counts the live versions itself.
+       probe passes. A price more aggressive than every level in use moves
+       that level to it. The test counts the live versions itself.
      - DR-16
    * - stp_throughput
      - default
@@ -444,20 +470,23 @@ review finding that it answers.
      - The latency test with the enable set and a resting sell, adding a
        SELF_TRADE reject and a non-crossing buy to the timed messages.
      - DR-15
-   * - random_stp, random_stp_max, random_stp_layout, random_stp_min_stp
+   * - random_stp, random_stp_max, random_stp_layout, random_stp_min_stp,
+       random_stp_dense_layout, random_stp_dense_min_stp
      - default, max, layout, min_stp
      - The random test with ``+STP``. The odd accounts have the enable set,
        one in four of their later risk writes clears it, and SELF_TRADE must
-       fail at least once.
+       fail at least once. The dense tests trade 6,000 orders on four symbols
+       (``+SYMBOLS=4``), so that the pairs hold more prices than two levels.
      - DR-17
 
 stp_cross measures the issue distance of each pair from the response cycles,
 or from the audit time of day where the build has audit, and fails unless
 every distance from 1 to 12 occurred. With one port the second message
 follows the first on that port, so only distances of 9 and more occur and the
-check is not made. stp_reuse fails unless allocations 1 to 4 cycles after the
-freeing report occurred. The report's issue cycle is known only from its
-audit record, so that check is made at the default and layout builds only.
+check is not made. stp_reuse and stp_report_race fail unless orders 1 to 4
+cycles after the report occurred. The report's issue cycle is known only from
+its audit record, so that check is made at the default and layout builds
+only.
 
 The ladder's own count follows the specification's exactness rule. A side
 that has held more than STP_LEVELS distinct prices since it was last empty
@@ -465,7 +494,7 @@ may hold a merged level, and a probe against it that crosses nothing may be
 approved or rejected with SELF_TRADE alone. A probe that crosses must be
 rejected in either case.
 
-All 27 tests of the list passed under the simulator against the RTL with the
+All 39 tests of the list passed under the simulator against the RTL with the
 level table merged. stp_throughput measured 0.990 decisions per cycle at the
 default build, and stp_latency measured 10 cycles for every message at the
 default and min_stp builds, SELF_TRADE rejects included.
@@ -768,6 +797,127 @@ simulation. The jobs ``pbr_ram_1r1w_tiled_cover``,
 last word read back with every bit written (``c_read_back``) and a read in the
 cycle of a write that changes the word (``c_old_word``).
 
+Self-Trade Level Proof
+======================
+
+The level update of one pair slot (``pbr_stp_level_update``) is proved at two
+and at three levels, with two orders (four versions), a 32-bit price and the
+other sizes of the pair table proof. The harness
+(``formal/pbr_stp_levels_formal.sv``) holds one level record in flops and a
+table of the four versions, each with its liveness, side, price and the level
+index that the update gave it. The environment is abstract. In each cycle an
+op either adds a version at any positive price, with or without its commit,
+or removes one or two live versions of one side by their recorded indices, as
+the order book reports them, and its check input is free. The next record is
+the commit outcome under the commit and the hold outcome otherwise.
+
+The table lists the properties, the job that proves each and the concurrent
+assertion in ``pbr_stp_checker`` that checks it in every simulation of a
+build with STP_LEVELS above 0.
+
+.. list-table:: Self-trade level proof properties
+   :header-rows: 1
+   :widths: 22 44 14 20
+
+   * - Property
+     - Meaning
+     - Job
+     - Simulation
+   * - a_level_count
+     - Every level count equals the number of live versions that hold its
+       index.
+     - pbr_stp_levels, pbr_stp_levels_3
+     - a_level_count
+   * - a_level_price
+     - A level in use is priced at or above each buy it counts, and at or
+       below each sell.
+     - pbr_stp_levels, pbr_stp_levels_3
+     - a_level_price
+   * - a_add_counted
+     - A committed add is never refused: it takes a level in range and that
+       level's count rises by one.
+     - pbr_stp_levels, pbr_stp_levels_3
+     - a_add_range, a_level_count
+   * - a_add_level, a_add_price
+     - The add takes the level and price of the rule in the specification
+       (exact price, lowest free level, nearest level beyond the price, or
+       the outermost level moved to the price).
+     - pbr_stp_levels, pbr_stp_levels_3
+     - a_add_level, a_level_rule_price
+   * - a_price_kept
+     - Every other level in use keeps its price.
+     - pbr_stp_levels, pbr_stp_levels_3
+     - a_level_rule_price
+   * - a_cross_sound
+     - A checked add that crosses a live version on the other side is
+       flagged.
+     - pbr_stp_levels, pbr_stp_levels_3
+     - a_cross, a_level_price
+   * - a_cross_levels
+     - The flag is set exactly when the add is checked and a level in use on
+       the other side crosses its price.
+     - pbr_stp_levels, pbr_stp_levels_3
+     - a_cross
+   * - a_empty
+     - Each empty flag is set exactly when every count of its outcome is 0.
+     - pbr_stp_levels, pbr_stp_levels_3
+     - a_empty, a_free_levels
+
+The table lists the jobs and the results of the runs recorded with this
+section.
+
+.. list-table:: Self-trade level proof jobs
+   :header-rows: 1
+   :widths: 28 10 28 34
+
+   * - Job
+     - Levels
+     - Kind
+     - Result
+   * - pbr_stp_levels
+     - 2
+     - k-induction of length 2
+     - Proved, unbounded, in about 1 minute
+   * - pbr_stp_levels_3
+     - 3
+     - k-induction of length 2
+     - Proved, unbounded, in about 3 minutes
+   * - pbr_stp_levels_cover
+     - 2
+     - Cover to depth 8
+     - Every cover reached, the last at step 6
+
+The strengthening invariant ``h_used_positive`` states that every level in
+use holds a positive price, which the signed compares of the design need.
+The cover job shows a merge into a level beyond the price, a merge that moves
+the outermost level, two versions leaving one level, a cross, a record
+emptied, and a cross found only through a merged price. It also reaches such
+a false cross while the other side holds no more than STP_LEVELS distinct
+live prices (``c_cross_merged_few``), because a merged level keeps its price
+after the version that set it has ended. For example, buys at 100, 200 and
+then 99 at two levels put 99 in the level of 100. Once the versions at 100
+and 200 have ended, a sell at 99.50 fails SELF_TRADE although the only live
+buy is at 99.
+
+The two-level job was also run on copies of the update, each with one
+planted fault: a merge into a level beyond the price that sets the level's
+price, two removals from one level that take only one, and a buy that misses
+a sell level at its own price. The job failed on each, and a bounded run of
+depth 8 from reset reached the failure of ``a_add_price``, ``a_level_count``
+and ``a_cross_sound`` respectively. The checker assertions failed on the
+first and third faults in the commit group unit test ``cg_stp``.
+
+In simulation the checker is bound into the level table (``pbr_stp_levels``).
+It keeps a shadow of every pair slot's levels, applies each op at write-back
+in op order with the level index that the table gave, and compares every
+written record with it. Removals name a level and not a version, so each
+shadow level keeps the most aggressive price added since it was last free,
+which bounds the prices of the versions it still counts. The checker also
+asserts that an entry is freed only with every count at 0 (``a_free_levels``)
+and that a removal never takes a count below 0. The read-to-write forwarding
+of the level table, the start of an allocated slot from free levels and the
+level RAMs are checked by these assertions only, and are not proved.
+
 Corner Cases
 ============
 
@@ -863,13 +1013,13 @@ findings. The table gives the tests that cover each fix.
      - book_refill, book_full_default, book_random_default
    * - DR-13
      - Every version removed in the op that ends it
-     - stp_lifecycle, stp_release and their builds
+     - stp_lifecycle, stp_release, stp_report_race and their builds
    * - DR-14
      - An allocating op starts from free levels
      - stp_reuse, stp_reuse_layout, stp_reuse_min_stp
    * - DR-15
      - Both crossing outcomes computed, one select at the commit
-     - stp_cross, stp_throughput, stp_latency and their builds
+     - stp_cross, stp_burst, stp_throughput, stp_latency and their builds
    * - DR-16
      - Merge instead of reject, exact up to STP_LEVELS prices
      - stp_ladder and its builds

@@ -269,9 +269,10 @@ run by ``make test``, and the proofs by ``make formal``.
        removed in the op that ends it, both versions when a replace ack or
        reject removes the order. Each version keeps the index of its level in
        the order entry, so a removal needs no price compare.
-     - Top-level ``stp_release`` (default, min_stp) and ``stp_lifecycle`` at
-       four builds, unit ``cg_stp`` at four builds, the level checker in every
-       test, proofs ``pbr_stp_levels`` and ``pbr_stp_levels_3``.
+     - Top-level ``stp_release`` (default, min_stp), ``stp_lifecycle`` at
+       four builds and ``stp_report_race`` at three, unit ``cg_stp`` at four
+       builds, the level checker in every test, proofs ``pbr_stp_levels`` and
+       ``pbr_stp_levels_3``.
    * - DR-14
      - A cancel confirm frees pair P1, whose level record holds a buy level,
        and a new sell of pair P2 allocates the same slot one to three slots
@@ -294,7 +295,8 @@ run by ``make test``, and the proofs by ``make formal``.
        registers.
      - ``make synth`` on the default build and ``make pnr`` of every unit
        (README), ``stp_latency`` and ``stp_throughput``, ``latency`` and
-       ``throughput`` with STP built.
+       ``throughput`` with STP built, and ``stp_cross``, ``stp_burst`` and
+       ``stp_load`` for the forwarding at every distance.
    * - DR-16
      - An account with STP off re-quotes three buy levels by replaces before
        their acks, so the side needs five prices, and the fifth was rejected

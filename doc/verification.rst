@@ -398,10 +398,11 @@ review finding that it answers.
    * - stp_enable
      - default, min_stp
      - Every variant of stp_cross passes with the enable clear. A crossing buy
-       is then sent 40 times at each offset around the write response of an
-       enable write, alternately setting and clearing it. From 16 cycles after
-       the response the written value decides. Earlier orders may see either
-       value, which the model settles.
+       is then sent 0 to 39 cycles after the COMMIT write of an enable,
+       once for a write that sets it and once for one that clears it, while
+       band rejects of another account keep the other ports busy. From 16
+       cycles after the write response the written value decides. Earlier
+       orders may see either value, which the model settles.
      - DR-12
    * - stp_lifecycle
      - default, layout, min_stp, min
@@ -438,11 +439,26 @@ review finding that it answers.
      - DR-13
    * - stp_burst
      - default, max, layout, min_stp
-     - Sixty rounds in which every port (at least four orders, two a port at
-       the layout build) sends one order of the pair within three cycles, at
-       two prices a side. The test replays each round in sequence order and
+     - Sixty rounds of one order of the pair from every port (at least four
+       orders a round, spread over the ports) within three cycles, at two
+       prices a side. The test replays each round in sequence order and
        expects a reject exactly where an earlier approved order crosses.
      - DR-15
+   * - stp_load, stp_load_layout, stp_load_min_stp, stp_load_max
+     - default, layout, min_stp, max
+     - Every port back to back for 20,000 cycles (10,000 at the maximum
+       build) on symbol 0 and four prices, with new orders and replaces of
+       accounts 1 and 2 (enable set) and 3 (clear), and a random report in
+       one cycle of three. Every decision is compared with the model, and
+       SELF_TRADE must fail.
+     - DR-13, DR-15
+   * - stp_reset, stp_reset_layout, stp_reset_min_stp
+     - default, layout, min_stp
+     - A live buy blocks a sell, and crossing sells are in flight on every
+       port when reset is asserted at four points. After the reset and the
+       init sweep, with the enable set again, sells at and below the old buy
+       price pass and the pair reads as absent.
+     - None
    * - stp_skip
      - default, min_stp, min
      - SELF_TRADE beside DUPLICATE_ID, ABOVE_BAND and CREDIT, which do not
@@ -494,10 +510,18 @@ may hold a merged level, and a probe against it that crosses nothing may be
 approved or rejected with SELF_TRADE alone. A probe that crosses must be
 rejected in either case.
 
-All 39 tests of the list passed under the simulator against the RTL with the
-level table merged. stp_throughput measured 0.990 decisions per cycle at the
-default build, and stp_latency measured 10 cycles for every message at the
-default and min_stp builds, SELF_TRADE rejects included.
+All 46 tests of the list passed under the simulator against the RTL with the
+level table and its checker merged. stp_throughput measured 0.990 decisions
+per cycle at the default build, and stp_latency measured 10 cycles for every
+message at the default and min_stp builds, SELF_TRADE rejects included. Under
+Verilator the directed tests other than stp_load, stp_reset and
+stp_throughput (stp_enable before the busy ports were added), and random with
+``+STP``, passed at the default build, and
+stp_cross, stp_lifecycle, stp_ladder, stp_enable, stp_burst and
+stp_report_race passed at the minimum build. The random test with ``+STP``
+also passed at seeds 1001 to 1006 with 6,000 orders at the default, layout
+and min_stp builds, and stp_load at seeds 501 to 504 at the same builds.
+These extra seeds are not registered.
 
 Macro-Mapped Tests
 ------------------

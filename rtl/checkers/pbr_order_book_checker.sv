@@ -296,14 +296,14 @@ module pbr_order_book_checker
 
     a_new_order_level :
     assert property (@(posedge clk) disable iff (!rst_n) $past(
-        do_insert
+        do_insert && rst_n
     ) |-> array_we && written_levels.current_level == $past(
         stp_level
     ));
 
     a_replace_level :
     assert property (@(posedge clk) disable iff (!rst_n) $past(
-        do_write && replace8
+        do_write && replace8 && rst_n
     ) |-> array_we && written_levels.pending_level == $past(
         stp_level
     ));

@@ -10,7 +10,7 @@ depth 12
 smtbmc yices
 
 [script]
-read_slang -DPBR_N_PORTS=1 -DPBR_N_SESSIONS=1 -DPBR_N_SYMBOLS=2 -DPBR_N_ACCOUNTS=2 -DPBR_N_ORDERS=2 -DPBR_N_PAIRS=8 -DPBR_PRICE_W=32 -DPBR_QTY_W=8 -DPBR_THROTTLE_EN=0 -DPBR_PAIR_LIMIT_EN=1 -DPBR_AUDIT_EN=0 pbr_hash_pkg.sv pbr_pkg.sv pbr_cfg_if.sv pbr_pair_if.sv pbr_ram_1r1w.sv pbr_prefix_adder.sv pbr_pair_pkg.sv pbr_pair_table.sv pbr_pair_table_formal.sv --top pbr_pair_table_formal
+read_slang -DPBR_N_PORTS=1 -DPBR_N_SESSIONS=1 -DPBR_N_SYMBOLS=2 -DPBR_N_ACCOUNTS=2 -DPBR_N_ORDERS=2 -DPBR_N_PAIRS=8 -DPBR_PRICE_W=32 -DPBR_QTY_W=8 -DPBR_THROTTLE_EN=0 -DPBR_PAIR_LIMIT_EN=1 -DPBR_AUDIT_EN=0 pbr_hash_pkg.sv pbr_pkg.sv pbr_cfg_if.sv pbr_pair_if.sv pbr_ram_1r1w.sv pbr_prefix_adder.sv pbr_pair_pkg.sv pbr_stp_level_update.sv pbr_stp_levels.sv pbr_pair_table.sv pbr_pair_table_formal.sv --top pbr_pair_table_formal
 prep -flatten -top pbr_pair_table_formal
 
 [files]
@@ -21,5 +21,7 @@ prep -flatten -top pbr_pair_table_formal
 ../rtl/pbr_ram_1r1w.sv
 ../rtl/pbr_prefix_adder.sv
 ../rtl/pbr_pair_pkg.sv
+../rtl/pbr_stp_level_update.sv
+../rtl/pbr_stp_levels.sv
 ../rtl/pbr_pair_table.sv
 pbr_pair_table_formal.sv

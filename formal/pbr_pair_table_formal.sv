@@ -155,11 +155,21 @@ module pbr_pair_table_formal
     bus.delta_short    = delta_short;
   end
 
+  // No op changes a self-trade level here, so the level table stays free
+  // and the entries behave as without it
+  cg_cost_t           cost;
+  logic [LEVEL_W-1:0] stp_level;
+
+  assign cost           = '0;
+  assign bus.stp_enable = 1'b0;
+
   pbr_pair_table dut (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .bus  (bus),
-      .cfg  (cfg)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .bus      (bus),
+      .cost     (cost),
+      .stp_level(stp_level),
+      .cfg      (cfg)
   );
 
   // ---------------------------------------------------------------------------

@@ -772,9 +772,54 @@ written record with it. Removals name a level and not a version, so each
 shadow level keeps the most aggressive price added since it was last free,
 which bounds the prices of the versions it still counts. The checker also
 asserts that an entry is freed only with every count at 0 (``a_free_levels``)
-and that a removal never takes a count below 0. The read-to-write forwarding
-of the level table, the start of an allocated slot from free levels and the
-level RAMs are checked by these assertions only, and are not proved.
+and that a removal never takes a count below 0.
+
+The level table in its pipeline (``pbr_stp_levels`` inside ``pbr_pair_table``,
+with the RAMs in flops) is checked by the bounded job ``pbr_stp_table`` at
+eight pairs, two levels and two orders. Its harness
+(``formal/pbr_stp_table_formal.sv``) issues one op per cycle on any pair: a
+new order, a replace, a replace ack that keeps or removes the order, a
+replace reject or an order removal, with ops on one order at least four
+slots apart. It keeps each order's versions with the level index that the
+table returned at c8. Quantities stay 0, so a pair entry is held only by its
+level counts. Reports always commit, and an order commits freely unless its
+pair table is full. The table lists the properties.
+
+.. list-table:: Self-trade level table pipeline properties
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Property
+     - Meaning
+     - Simulation
+   * - a_pair_found
+     - An op finds its pair entry while an order holds the pair.
+     - a_found of ``pbr_pair_table_checker``
+   * - a_cross_sound
+     - A checked add of an account with STP enabled that crosses a live
+       version of another order fails SELF_TRADE.
+     - a_cross
+   * - a_written_count
+     - The record written at c9 counts, per level, exactly the live versions
+       of the pair's orders that hold its index.
+     - a_level_count
+   * - a_written_price
+     - Each written level is at least as aggressive as every version it
+       counts.
+     - a_level_price
+   * - a_freed_empty
+     - An entry is freed only when no order holds its pair.
+     - a_free_levels
+
+The job is a bounded run of 16 cycles, in which the ops that enter c4 in the
+first eight cycles after the init sweep reach the write at c9. It passed in
+about 6 minutes. Three versions on two levels of one side, and a slot freed
+by one pair and taken by another in the next cycle, were both reached at
+step 14, each found by turning it into an assertion in a copy of the
+harness. Copies of the level table with one planted fault each (the op two
+ahead not forwarded, the op one ahead matched by account alone, and the
+SELF_TRADE result taken without the select by the commit of the op one
+ahead) failed at steps 9 and 10. No unbounded proof covers the pipeline.
 
 Corner Cases
 ============

@@ -881,7 +881,7 @@ section.
    * - pbr_stp_levels_3
      - 3
      - k-induction of length 2
-     - Proved, unbounded, in about 3 minutes
+     - Proved, unbounded, in 3 to 4 minutes
    * - pbr_stp_levels_cover
      - 2
      - Cover to depth 8
@@ -955,7 +955,7 @@ pair table is full. The table lists the properties.
 
 The job is a bounded run of 16 cycles, in which the ops that enter c4 in the
 first eight cycles after the init sweep reach the write at c9. It passed in
-about 6 minutes. Three versions on two levels of one side, and a slot freed
+6 to 8 minutes. Three versions on two levels of one side, and a slot freed
 by one pair and taken by another in the next cycle, were both reached at
 step 14, each found by turning it into an assertion in a copy of the
 harness. Copies of the level table with one planted fault each (the op two

@@ -946,11 +946,12 @@ crosses only. The table lists them.
      - Sequence distance, 1 to 12, from an STP-tested op back to the last
        order message or matched report on the same pair.
 
-The coverage run recorded with this plan (``make coverage``, every top-level
-test of the minimum and default builds under Verilator) reached all 181 bins
-of these covergroups, with the builds merged, and 96.5% of the RTL's lines
-and 94.6% of its branches. Tests that fail still run to their end in this
-run, so their coverage counts.
+The coverage run recorded with this plan (``make coverage``, every test of
+``dv/lists/top.list`` and ``dv/lists/stp.list`` at the minimum and default
+builds under Verilator, 68 tests) reached all 204 bins of these covergroups,
+with the builds merged, and 96.8% of the RTL's lines and 95.2% of its
+branches. No test failed in that run. Tests that fail still run to their end
+in this run, so their coverage counts.
 
 Measured Targets
 ================

@@ -398,10 +398,11 @@ review finding that it answers.
    * - stp_enable
      - default, min_stp
      - Every variant of stp_cross passes with the enable clear. A crossing buy
-       is then sent 40 times at each offset around the write response of an
-       enable write, alternately setting and clearing it. From 16 cycles after
-       the response the written value decides. Earlier orders may see either
-       value, which the model settles.
+       is then sent 0 to 39 cycles after the COMMIT write of an enable,
+       once for a write that sets it and once for one that clears it, while
+       band rejects of another account keep the other ports busy. From 16
+       cycles after the write response the written value decides. Earlier
+       orders may see either value, which the model settles.
      - DR-12
    * - stp_lifecycle
      - default, layout, min_stp, min
@@ -428,13 +429,51 @@ review finding that it answers.
        offsets that include 1 to 4 cycles after the free, on both sides. The
        order and a second one after it pass, and both pairs free.
      - DR-14
+   * - stp_report_race
+     - default, layout, min_stp
+     - A cancel confirm, a closing fill, a replace ack of the old version and
+       a replace reject of the pending version, each racing a crossing sell
+       from the other port at 17 offsets. The sell is blocked when it is
+       decided ahead of the report and passes after it, at 1 to 4 cycles
+       included.
+     - DR-13
+   * - stp_burst
+     - default, max, layout, min_stp
+     - Sixty rounds of one order of the pair from every port (at least four
+       orders a round, spread over the ports) within three cycles, at two
+       prices a side. The test replays each round in sequence order and
+       expects a reject exactly where an earlier approved order crosses.
+     - DR-15
+   * - stp_load, stp_load_layout, stp_load_min_stp, stp_load_max
+     - default, layout, min_stp, max
+     - Every port back to back for 20,000 cycles (10,000 at the maximum
+       build) on symbol 0 and four prices, with new orders and replaces of
+       accounts 1 and 2 (enable set) and 3 (clear), and a random report in
+       one cycle of three. Every decision is compared with the model, and
+       SELF_TRADE must fail.
+     - DR-13, DR-15
+   * - stp_reset, stp_reset_layout, stp_reset_min_stp
+     - default, layout, min_stp
+     - A live buy blocks a sell, and crossing sells are in flight on every
+       port when reset is asserted at four points. After the reset and the
+       init sweep, with the enable set again, sells at and below the old buy
+       price pass and the pair reads as absent.
+     - None
+   * - stp_skip
+     - default, min_stp, min
+     - SELF_TRADE beside DUPLICATE_ID, ABOVE_BAND and CREDIT, which do not
+       skip it, and a crossing replace with UNKNOWN_ID, MISMATCH or PENDING,
+       which report their own bit alone. A cancel of the order is never
+       tested. Each bitmap is compared in full.
+     - None
    * - stp_ladder
      - default, max, layout, min_stp, min
      - Ladders of STP_LEVELS + 2 prices per side (4 without STP), with
        replaces before their acks. With the enable clear every message is
        approved. With it set every cross is blocked, and while a side has held
        no more than STP_LEVELS prices since it was last empty every other
-       probe passes. The test counts the live versions itself.
+       probe passes. A price more aggressive than every level in use moves
+       that level to it. The test counts the live versions itself.
      - DR-16
    * - stp_throughput
      - default
@@ -447,20 +486,23 @@ review finding that it answers.
      - The latency test with the enable set and a resting sell, adding a
        SELF_TRADE reject and a non-crossing buy to the timed messages.
      - DR-15
-   * - random_stp, random_stp_max, random_stp_layout, random_stp_min_stp
+   * - random_stp, random_stp_max, random_stp_layout, random_stp_min_stp,
+       random_stp_dense_layout, random_stp_dense_min_stp
      - default, max, layout, min_stp
      - The random test with ``+STP``. The odd accounts have the enable set,
        one in four of their later risk writes clears it, and SELF_TRADE must
-       fail at least once.
+       fail at least once. The dense tests trade 6,000 orders on four symbols
+       (``+SYMBOLS=4``), so that the pairs hold more prices than two levels.
      - DR-17
 
 stp_cross measures the issue distance of each pair from the response cycles,
 or from the audit time of day where the build has audit, and fails unless
 every distance from 1 to 12 occurred. With one port the second message
 follows the first on that port, so only distances of 9 and more occur and the
-check is not made. stp_reuse fails unless allocations 1 to 4 cycles after the
-freeing report occurred. The report's issue cycle is known only from its
-audit record, so that check is made at the default and layout builds only.
+check is not made. stp_reuse and stp_report_race fail unless orders 1 to 4
+cycles after the report occurred. The report's issue cycle is known only from
+its audit record, so that check is made at the default and layout builds
+only.
 
 The ladder's own count follows the specification's exactness rule. A side
 that has held more than STP_LEVELS distinct prices since it was last empty
@@ -468,10 +510,18 @@ may hold a merged level, and a probe against it that crosses nothing may be
 approved or rejected with SELF_TRADE alone. A probe that crosses must be
 rejected in either case.
 
-All 27 tests of the list passed under the simulator against the RTL with the
-level table merged. stp_throughput measured 0.990 decisions per cycle at the
-default build, and stp_latency measured 10 cycles for every message at the
-default and min_stp builds, SELF_TRADE rejects included.
+All 46 tests of the list passed under the simulator against the RTL with the
+level table and its checker merged. stp_throughput measured 0.990 decisions
+per cycle at the default build, and stp_latency measured 10 cycles for every
+message at the default and min_stp builds, SELF_TRADE rejects included. Under
+Verilator the directed tests other than stp_load, stp_reset and
+stp_throughput (stp_enable before the busy ports were added), and random with
+``+STP``, passed at the default build, and
+stp_cross, stp_lifecycle, stp_ladder, stp_enable, stp_burst and
+stp_report_race passed at the minimum build. The random test with ``+STP``
+also passed at seeds 1001 to 1006 with 6,000 orders at the default, layout
+and min_stp builds, and stp_load at seeds 501 to 504 at the same builds.
+These extra seeds are not registered.
 
 Macro-Mapped Tests
 ------------------
@@ -605,11 +655,20 @@ of its unit. The table lists each registered name.
      - default
      - Book filled to N_ORDERS with the overflow store in use.
    * - cg_random, cg_random_s2, cg_random_min, cg_random_min_s2,
-       cg_random_max, cg_random_long, cg_random_short
-     - default, min, max
+       cg_random_max, cg_random_long, cg_random_short, cg_random_layout,
+       cg_random_min_stp, cg_random_no_stp
+     - default, min, max, layout, min_stp
      - Commit group phases: credit and position, replace against fill, bucket
        reuse in the forwarding window, pair table full, throttles,
-       saturation, interleaved ops, limits in flight, one hot pair and reset.
+       saturation, interleaved ops, limits and the STP enable in flight, one
+       hot pair, the self-trade phases and reset. A pair emptied by a report
+       1 to 4 issue slots ahead of a rejected op of the same pair must be
+       freed. cg_random_no_stp is the
+       default build with STP_LEVELS set to 0 by its file list, so that the
+       pair table is built without its level table.
+   * - cg_stp, cg_stp_layout, cg_stp_max, cg_stp_min_stp
+     - default, layout, max, min_stp
+     - The self-trade phases of the commit group testbench alone.
    * - control_min, control_min_s2, control_default, control_default_s3
      - min, default
      - Control unit registers, commits, kill and pin records, symbol commands,
@@ -618,6 +677,82 @@ of its unit. The table lists each registered name.
    * - regs_min, regs_default
      - min, default
      - Register header values against the running control unit.
+
+Commit Group Testbench
+----------------------
+
+The commit group testbench (``tb_commit_group``) drives ``pbr_commit_group``
+at its issue, static-result and configuration ports. Its model
+(``cg_model_pkg``) holds the book, the exposure and throttle state and the
+self-trade levels, and processes ops one at a time in sequence-number order.
+Each verdict is compared with the model, and so are the reservation and pair
+entry that the op leaves in the tables. The signals below are compared with
+the model for every op as well.
+
+.. list-table:: Commit group signals checked against the model
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Signal
+     - Stage
+     - Expected value
+   * - ``cost.stp``
+     - c7
+     - Add set for a new order or replace, with its side and price. The
+       versions that the op ends, with the level indices that the book
+       stored for them.
+   * - ``u_order_book.stp_level``
+     - c8
+     - For an approved new order or replace, the level that the model gives
+       its version.
+   * - ``pair_bus.self_trade_fail``
+     - c8
+     - Check, STP enable and cross, whether or not the op commits.
+   * - ``pair_bus.stp_enable``
+     - c8
+     - The account's STP enable, for every op with check set.
+   * - ``verdict.rate_fail``
+     - c9
+     - The failed rate buckets, 0 when bit 30 of the bitmap is clear.
+
+With STP_LEVELS = 0 the level change, the level and the self-trade fail must
+all be 0. After every reset the stage valids and the commit flag of the level
+table must read 0 in the first cycle.
+
+The self-trade phases run with STP enabled and are listed in the table. The
+directed cases also carry a SELF_TRADE result worked out by hand, which the
+model must reproduce. A run fails unless it has seen SELF_TRADE, every level
+index and a merge.
+
+.. list-table:: Self-trade phases of the commit group testbench
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Phase
+     - Cases
+   * - Versions
+     - On each side: a shrinking replace filled past its new total and then
+       acked (DR-13), the same with a replace reject, a fill, an overfill, an
+       exchange reject and a cancel confirm that remove both versions, a
+       cancel-pending order, an acked replace, and both versions on one
+       level. Opposite orders follow at the old and the new price, and the
+       pair must be freed once its position is loaded to 0.
+   * - Window
+     - The other ways of one bank 0 bucket are held by loaded positions. A
+       pair with one live order is freed by a cancel confirm, an exchange
+       reject or a fill, and a pair of the same or another STP-enabled
+       account takes the freed way 1 to 4 issue slots later (DR-14). Its
+       orders on the other side must not see the freed level, and both pairs
+       must be gone after the cleanup.
+   * - Ladder
+     - STP_LEVELS + 2 prices per side in ascending, descending and alternating
+       order, with replaces pending, for an account with STP off and one with
+       STP on (DR-16). Then STP_LEVELS prices with the best one removed, where
+       the check must be exact.
+   * - Random
+     - Random traffic on a few prices for two STP-enabled accounts, then on
+       every port with the enable of one account committed on and off under
+       traffic.
 
 Egress Proof
 ============
@@ -771,6 +906,127 @@ simulation. The jobs ``pbr_ram_1r1w_tiled_cover``,
 last word read back with every bit written (``c_read_back``) and a read in the
 cycle of a write that changes the word (``c_old_word``).
 
+Self-Trade Level Proof
+======================
+
+The level update of one pair slot (``pbr_stp_level_update``) is proved at two
+and at three levels, with two orders (four versions), a 32-bit price and the
+other sizes of the pair table proof. The harness
+(``formal/pbr_stp_levels_formal.sv``) holds one level record in flops and a
+table of the four versions, each with its liveness, side, price and the level
+index that the update gave it. The environment is abstract. In each cycle an
+op either adds a version at any positive price, with or without its commit,
+or removes one or two live versions of one side by their recorded indices, as
+the order book reports them, and its check input is free. The next record is
+the commit outcome under the commit and the hold outcome otherwise.
+
+The table lists the properties, the job that proves each and the concurrent
+assertion in ``pbr_stp_checker`` that checks it in every simulation of a
+build with STP_LEVELS above 0.
+
+.. list-table:: Self-trade level proof properties
+   :header-rows: 1
+   :widths: 22 44 14 20
+
+   * - Property
+     - Meaning
+     - Job
+     - Simulation
+   * - a_level_count
+     - Every level count equals the number of live versions that hold its
+       index.
+     - pbr_stp_levels, pbr_stp_levels_3
+     - a_level_count
+   * - a_level_price
+     - A level in use is priced at or above each buy it counts, and at or
+       below each sell.
+     - pbr_stp_levels, pbr_stp_levels_3
+     - a_level_price
+   * - a_add_counted
+     - A committed add is never refused: it takes a level in range and that
+       level's count rises by one.
+     - pbr_stp_levels, pbr_stp_levels_3
+     - a_add_range, a_level_count
+   * - a_add_level, a_add_price
+     - The add takes the level and price of the rule in the specification
+       (exact price, lowest free level, nearest level beyond the price, or
+       the outermost level moved to the price).
+     - pbr_stp_levels, pbr_stp_levels_3
+     - a_add_level, a_level_rule_price
+   * - a_price_kept
+     - Every other level in use keeps its price.
+     - pbr_stp_levels, pbr_stp_levels_3
+     - a_level_rule_price
+   * - a_cross_sound
+     - A checked add that crosses a live version on the other side is
+       flagged.
+     - pbr_stp_levels, pbr_stp_levels_3
+     - a_cross, a_level_price
+   * - a_cross_levels
+     - The flag is set exactly when the add is checked and a level in use on
+       the other side crosses its price.
+     - pbr_stp_levels, pbr_stp_levels_3
+     - a_cross
+   * - a_empty
+     - Each empty flag is set exactly when every count of its outcome is 0.
+     - pbr_stp_levels, pbr_stp_levels_3
+     - a_empty, a_free_levels
+
+The table lists the jobs and the results of the runs recorded with this
+section.
+
+.. list-table:: Self-trade level proof jobs
+   :header-rows: 1
+   :widths: 28 10 28 34
+
+   * - Job
+     - Levels
+     - Kind
+     - Result
+   * - pbr_stp_levels
+     - 2
+     - k-induction of length 2
+     - Proved, unbounded, in about 1 minute
+   * - pbr_stp_levels_3
+     - 3
+     - k-induction of length 2
+     - Proved, unbounded, in about 3 minutes
+   * - pbr_stp_levels_cover
+     - 2
+     - Cover to depth 8
+     - Every cover reached, the last at step 6
+
+The strengthening invariant ``h_used_positive`` states that every level in
+use holds a positive price, which the signed compares of the design need.
+The cover job shows a merge into a level beyond the price, a merge that moves
+the outermost level, two versions leaving one level, a cross, a record
+emptied, and a cross found only through a merged price. It also reaches such
+a false cross while the other side holds no more than STP_LEVELS distinct
+live prices (``c_cross_merged_few``), because a merged level keeps its price
+after the version that set it has ended. For example, buys at 100, 200 and
+then 99 at two levels put 99 in the level of 100. Once the versions at 100
+and 200 have ended, a sell at 99.50 fails SELF_TRADE although the only live
+buy is at 99.
+
+The two-level job was also run on copies of the update, each with one
+planted fault: a merge into a level beyond the price that sets the level's
+price, two removals from one level that take only one, and a buy that misses
+a sell level at its own price. The job failed on each, and a bounded run of
+depth 8 from reset reached the failure of ``a_add_price``, ``a_level_count``
+and ``a_cross_sound`` respectively. The checker assertions failed on the
+first and third faults in the commit group unit test ``cg_stp``.
+
+In simulation the checker is bound into the level table (``pbr_stp_levels``).
+It keeps a shadow of every pair slot's levels, applies each op at write-back
+in op order with the level index that the table gave, and compares every
+written record with it. Removals name a level and not a version, so each
+shadow level keeps the most aggressive price added since it was last free,
+which bounds the prices of the versions it still counts. The checker also
+asserts that an entry is freed only with every count at 0 (``a_free_levels``)
+and that a removal never takes a count below 0. The read-to-write forwarding
+of the level table, the start of an allocated slot from free levels and the
+level RAMs are checked by these assertions only, and are not proved.
+
 Corner Cases
 ============
 
@@ -866,13 +1122,13 @@ findings. The table gives the tests that cover each fix.
      - book_refill, book_full_default, book_random_default
    * - DR-13
      - Every version removed in the op that ends it
-     - stp_lifecycle, stp_release and their builds
+     - stp_lifecycle, stp_release, stp_report_race and their builds
    * - DR-14
      - An allocating op starts from free levels
      - stp_reuse, stp_reuse_layout, stp_reuse_min_stp
    * - DR-15
      - Both crossing outcomes computed, one select at the commit
-     - stp_cross, stp_throughput, stp_latency and their builds
+     - stp_cross, stp_burst, stp_throughput, stp_latency and their builds
    * - DR-16
      - Merge instead of reject, exact up to STP_LEVELS prices
      - stp_ladder and its builds
@@ -984,8 +1240,124 @@ recorded with this plan.
      - All orders at offsets of 16 to 25 cycles saw the new limit, and with
        audit the boundary named by the record held for all orders.
 
+Deliberate Test Bugs
+====================
+
+A deliberate test bug (mutant) changes one line of the RTL by one operator.
+It is applied to a copy of the RTL and run against the test list named in its
+row, and it is killed when a test of that list fails. The rows are kept in
+``dv/mutants/mutants.tsv``, each with its file, line, class (control or
+data), operator, old text, new text and test list. ``make mutants`` runs every
+row, and fails on a survivor that is not waived, on a row that does not build
+and on a row whose old text is not at its line. At most two rows may be
+waived, each with its reason in ``dv/mutants/waivers.tsv``.
+
+The rows are drawn by ``scripts/mutants_draw.py``. The candidates are the
+statements of the unit RTL files, without packages, interfaces, the top and
+lines that name the reset. They are shuffled by ``shuf`` from a fixed random
+source, and each drawn line takes the first operator of the script's fixed
+list that applies to it outside a bit select. Half the rows of a draw are
+control lines, which name a valid, ready, state, commit, count or similar
+signal, and half are data lines. A draw only appends rows. A row leaves the
+table only when it does not build or its line is gone, and is then kept as a
+comment (``#-``) with the reason in the table's header. After an RTL change,
+``--relocate`` moves every row whose old text stands at exactly one other
+line and lists the rest to be settled by hand.
+
+The rows of release 1.0 (M01 to M33) were drawn over its RTL, and 30 of them
+remain in the table. Self-trade prevention
+added a second draw of 10 rows (M34 to M43), made with ``--since e18ae17``
+(the last revision of release 1.0), which keeps only the lines that the
+feature added or changed. The level table and pair table files map to the
+commit group list and the book files to the order book list. The table gives
+the result of each row of the second draw in the run recorded with this plan.
+Because cg_random is a known failure (see Known Failures), that run had the
+order book checker's a_new_order_level corrected in each copy, so that every
+kill comes from the fault itself.
+
+.. list-table:: Rows drawn over the self-trade lines
+   :header-rows: 1
+   :widths: 8 30 16 10 36
+
+   * - Row
+     - File
+     - Operator
+     - Class
+     - Result
+   * - M34
+     - pbr_stp_level_update.sv
+     - bitand_to_or
+     - data
+     - Killed by cg_random
+   * - M35
+     - pbr_stp_level_update.sv
+     - eq_to_ne
+     - data
+     - Killed by cg_random
+   * - M36
+     - pbr_order_book.sv
+     - and_to_or
+     - control
+     - Killed by book_random_default
+   * - M37
+     - pbr_pair_table.sv
+     - zero_to_one
+     - data
+     - Killed by cg_random_no_stp
+   * - M38
+     - pbr_stp_levels.sv
+     - zero_to_one
+     - control
+     - Killed by cg_random (reset-state check)
+   * - M39
+     - pbr_order_book.sv
+     - eq_to_ne
+     - data
+     - Killed by book_random_default
+   * - M40
+     - pbr_stp_level_update.sv
+     - one_to_zero
+     - data
+     - Killed by cg_random
+   * - M41
+     - pbr_lifecycle.sv
+     - drop_not
+     - control
+     - Killed by book_random_default
+   * - M42
+     - pbr_pair_table.sv
+     - one_to_zero
+     - control
+     - Survived, judged equivalent (see below)
+   * - M43
+     - pbr_lifecycle.sv
+     - drop_not
+     - control
+     - Killed by book_random_default
+
+M37 and M42 lie in the branch of the pair table that is built without the
+level table. No shipped build has the pair table without levels, so both
+survived the first run, and cg_random_no_stp was added to build that branch.
+It kills M37. M42 clears the level-empty flag of an op that writes its pair
+without a commit, which can only keep an entry that is already empty. The pair
+table frees an entry in the op that empties it, and a younger op of the same
+pair then misses, so no op writes an empty entry without a commit. A probe of
+that condition stayed silent over cg_random and cg_random_no_stp, and the
+phase that empties a pair 1 to 4 slots ahead of a rejected op of the same
+pair does not kill M42 either. The row is judged equivalent by this reasoning
+and is not proved, and it is not waived.
+
+M38 changes the reset value of the level table's commit flag, which no
+decision can show because the pipeline holds no op for six cycles after a
+reset. It survived the first run and is killed by the check of the level
+table's state after reset.
+
 Known Failures
 ==============
 
-No registered test fails against the release RTL, and dv/known_failures.list
-is empty.
+cg_random fails and is listed in dv/known_failures.list. The order book
+checker's assertion a_new_order_level fails in the first cycle after a
+one-cycle reset that meets a new order at c8, because its antecedent takes
+do_insert from the reset cycle, in which the array write is held off. The
+test passes when the antecedent also requires rst_n in that cycle. No other
+registered test of the commit group list fails.

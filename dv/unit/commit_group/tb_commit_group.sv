@@ -184,6 +184,22 @@ module tb_commit_group;
 
   cfg_done_t cfg_done[$];
 
+  // No op is in the level table's stages after a reset, and none has committed
+  if (STP_EN) begin : g_level_reset
+    logic reset_edge;
+
+    always @(posedge clk) begin
+      if (reset_edge === 1'b1 && (dut.g_pair.u_pair_table.g_levels.u_levels.active_q[6] !== 1'b0 ||
+                                  dut.g_pair.u_pair_table.g_levels.u_levels.active_q[7] !== 1'b0 ||
+                                  dut.g_pair.u_pair_table.g_levels.u_levels.three_hit !== 1'b0 ||
+                                  dut.g_pair.u_pair_table.g_levels.u_levels.previous_commit !== 1'b0)) begin
+        $error("level table stage or commit state not cleared by reset");
+        errors++;
+      end
+      reset_edge <= !rst_n;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Driver, one op or idle slot per cycle
   // ---------------------------------------------------------------------------
@@ -308,15 +324,23 @@ module tb_commit_group;
         n++;
       end
     end
-    if (!STP_EN) return n;
-
     if (probe.self_trade !== (e.check & e.self_trade)) begin
       $error("seq %0d: self-trade fail %0b, expected %0b", seq, probe.self_trade, e.self_trade);
       n++;
     end
-    if (e.check && probe.stp_enable !== e.stp_enable) begin
+    // The pair bus is left undriven without the pair table
+    if (PAIR_LIMIT_EN && e.check && probe.stp_enable !== e.stp_enable) begin
       $error("seq %0d: STP enable %0b, expected %0b", seq, probe.stp_enable, e.stp_enable);
       n++;
+    end
+
+    // Without levels every port of the feature is constant 0
+    if (!STP_EN) begin
+      if (change !== '0 || probe.level !== '0) begin
+        $error("seq %0d: level change %h and level %0d without levels", seq, change, probe.level);
+        n++;
+      end
+      return n;
     end
     if (change.add !== e.add) begin
       $error("seq %0d: level add %0b, expected %0b", seq, change.add, e.add);
@@ -1552,6 +1576,43 @@ module tb_commit_group;
     set_risk(15, wide_t'(1) << 60, 1 << 20, 1 << 20, 1);
   endtask
 
+  // A pair emptied by a report 1 to 4 issue slots ahead of a rejected op of
+  // the same pair must end up free
+  task automatic phase_empty_then_reject();
+    if (!PAIR_LIMIT_EN) return;
+    set_risk(0, wide_t'(1) << 60, 1 << 20, 1 << 20, STP_EN);
+    for (int d = 1; d <= WINDOW; d++) begin
+      for (int how = 0; how < 4; how++) begin
+        bit [63:0] key;
+        bit [31:0] c;
+        cg_item it;
+        key = 64'h454D_5054_0000_0000 + 64'(d * 8 + how);
+        c   = coid_next++;
+        if (how == 3) push(make_control(CTL_LOAD_POSITION, 0, key, 0, 0, -10));
+        push(make_order(OP_NEW, 0, c, 0, 0, SIDE_E_BUY, key, 500, 10));
+        drain();
+        if (how == 3) push(make_report(RPT_FILL, 0, c, 10));
+        else push(make_report(RPT_CANCEL_CONFIRM, 0, c, 0));
+        idle(d - 1);
+        case (how)
+          0: begin
+            it = make_order(OP_NEW, 1 % N_PORTS, coid_next++, 0, 0, SIDE_E_SELL, key, 500, 10);
+            it.static_fail = 32'h1 << CHK_MAX_NOTIONAL;
+          end
+          1: it = make_order(OP_REPLACE, 1 % N_PORTS, coid_next++, 0, 0, SIDE_E_SELL, key, 500, 10);
+          2: it = make_order(OP_CANCEL, 1 % N_PORTS, coid_next++, 0, 0, SIDE_E_BUY, key, 0, 0);
+          default: begin
+            it = make_order(OP_NEW, 1 % N_PORTS, coid_next++, 0, 0, SIDE_E_BUY, key, 500, 10);
+            it.static_fail = 32'h1 << CHK_ABOVE_BAND;
+          end
+        endcase
+        push(it);
+        drain();
+        expect_pair_gone(0, key, $sformatf("pair emptied %0d slots ahead of a rejected op", d));
+      end
+    end
+  endtask
+
   // Cancel confirms for every live order, so the book stays far from full
   task automatic cleanup();
     bit [63:0] ids[$];
@@ -1596,6 +1657,7 @@ module tb_commit_group;
   initial begin
     string phases;
     int    interleave_ops;
+    int    stp_levels;
     model        = new();
     errors       = 0;
     checked      = 0;
@@ -1619,6 +1681,10 @@ module tb_commit_group;
     trace = $test$plusargs("trace");
     if (!$value$plusargs("phases=%s", phases)) phases = "all";
     if (!$value$plusargs("ops=%d", interleave_ops)) interleave_ops = 4000;
+    if ($value$plusargs("stp_levels=%d", stp_levels) && stp_levels != STP_LEVELS) begin
+      $error("built with %0d self-trade levels, the test asks for %0d", STP_LEVELS, stp_levels);
+      errors++;
+    end
 
     issue.valid    = 1'b0;
     issue.data     = '0;
@@ -1639,6 +1705,7 @@ module tb_commit_group;
     if (phases == "all") begin
       phase_replace_and_fill();
       phase_bucket();
+      phase_empty_then_reject();
       cleanup();
       phase_pair_full();
       phase_throttle();

@@ -1202,9 +1202,9 @@ crosses only. The table lists them.
      - Sequence distance, 1 to 12, from an STP-tested op back to the last
        order message or matched report on the same pair.
 
-The coverage run recorded with this plan (``make coverage``, every test of
-``dv/lists/top.list`` and ``dv/lists/stp.list`` at the minimum and default
-builds under Verilator, 68 tests) reached all 204 bins of these covergroups,
+The coverage run recorded with this plan (``make coverage``, the 68 tests
+then registered in ``dv/lists/top.list`` and ``dv/lists/stp.list`` at the
+minimum and default builds, under Verilator) reached all 204 bins of these covergroups,
 with the builds merged, and 96.8% of the RTL's lines and 95.2% of its
 branches. No test failed in that run. Tests that fail still run to their end
 in this run, so their coverage counts.

@@ -88,7 +88,6 @@ module pbr_stp_levels_formal
   levels_t               commit_record;
   levels_t               hold_record;
   logic                  commit_empty;
-  logic                  hold_empty;
   levels_t               next_record;
 
   pbr_stp_level_update dut (
@@ -99,8 +98,7 @@ module pbr_stp_levels_formal
       .level        (level),
       .commit_record(commit_record),
       .hold_record  (hold_record),
-      .commit_empty (commit_empty),
-      .hold_empty   (hold_empty)
+      .commit_empty (commit_empty)
   );
 
   assign next_record = op_commit ? commit_record : hold_record;
@@ -210,7 +208,6 @@ module pbr_stp_levels_formal
   logic                                     add_priced;
   logic                                     record_free;
   logic                                     commit_free;
-  logic                                     hold_free;
   logic                                     empty_right;
   logic                                     used_positive;
 
@@ -283,15 +280,13 @@ module pbr_stp_levels_formal
 
     record_free = 1'b1;
     commit_free = 1'b1;
-    hold_free = 1'b1;
     for (int s = 0; s < 2; s++) begin
       for (int l = 0; l < STP_LEVELS; l++) begin
         if (record[s][l].count != '0) record_free = 1'b0;
         if (commit_record[s][l].count != '0) commit_free = 1'b0;
-        if (hold_record[s][l].count != '0) hold_free = 1'b0;
       end
     end
-    empty_right   = (commit_empty == commit_free) && (hold_empty == hold_free);
+    empty_right   = commit_empty == commit_free;
 
     used_positive = 1'b1;
     for (int s = 0; s < 2; s++) begin
@@ -338,7 +333,7 @@ module pbr_stp_levels_formal
       c_cross_merged_few :
       cover (op_check && change.add && crossing && !cross_needed &&
              32'(other_prices) <= STP_LEVELS);
-      c_emptied : cover (op_valid && !change.add && hold_empty && !record_free);
+      c_emptied : cover (op_valid && op_commit && !change.add && commit_empty && !record_free);
     end
   end
 

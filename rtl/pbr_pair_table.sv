@@ -294,9 +294,7 @@ module pbr_pair_table
   wide_t              changed_long;
   wide_t              changed_short;
   logic               changed_empty;
-  logic               view_empty;
   logic               levels_commit_empty;
-  logic               levels_hold_empty;
   entry_t             updated;
   wide_t              updated_long;
   wide_t              updated_short;
@@ -400,10 +398,10 @@ module pbr_pair_table
 
   assign changed_empty = (changed.position == '0) & (changed.open_buys == '0) &
       (changed.open_sells == '0);
-  assign view_empty = (view.position == '0) & (view.open_buys == '0) & (view.open_sells == '0);
 
   // An entry is freed at write-back once it is empty and no level counts a
-  // live version
+  // live version. Without the commit only a hit is written back, unchanged,
+  // and a live entry is never empty because the op that empties it frees it.
   always_comb begin
     if (bus.commit) begin
       updated       = changed;
@@ -411,7 +409,7 @@ module pbr_pair_table
       updated_long  = changed_long;
       updated_short = changed_short;
     end else begin
-      updated.valid      = ~(view_empty & levels_hold_empty);
+      updated.valid      = 1'b1;
       updated.account    = bus.op_account;
       updated.sym_key    = bus.op_sym_key;
       updated.position   = view.position;
@@ -489,7 +487,6 @@ module pbr_pair_table
         .self_trade_fail (bus.self_trade_fail),
         .stp_level       (stp_level),
         .commit_empty    (levels_commit_empty),
-        .hold_empty      (levels_hold_empty),
         .write_we        (last_write.we),
         .write_bank      (last_write.bank),
         .write_way       (last_write.way),
@@ -499,7 +496,6 @@ module pbr_pair_table
     assign bus.self_trade_fail = 1'b0;
     assign stp_level           = '0;
     assign levels_commit_empty = 1'b1;
-    assign levels_hold_empty   = 1'b1;
   end
 
 endmodule

@@ -14,8 +14,7 @@ module pbr_stp_level_update
     output logic    [LEVEL_W-1:0] level,
     output levels_t               commit_record,
     output levels_t               hold_record,
-    output logic                  commit_empty,
-    output logic                  hold_empty
+    output logic                  commit_empty
 );
 
   // ---------------------------------------------------------------------------
@@ -226,6 +225,5 @@ module pbr_stp_level_update
   endfunction
 
   assign commit_empty = empty(commit_record);
-  assign hold_empty   = empty(hold_record);
 
 endmodule

@@ -44,7 +44,6 @@ module pbr_stp_levels
     output logic                 self_trade_fail,
     output logic [  LEVEL_W-1:0] stp_level,
     output logic                 commit_empty,
-    output logic                 hold_empty,
 
     // Pair way write at c9
     input logic                  write_we,
@@ -185,14 +184,12 @@ module pbr_stp_levels
   levels_t               commit_record  [2];
   levels_t               hold_record    [2];
   logic                  commit_is_empty[2];
-  logic                  hold_is_empty  [2];
 
   logic                  crosses_q      [2];
   logic    [LEVEL_W-1:0] level_q        [2];
   levels_t               commit_q       [2];
   levels_t               hold_q         [2];
   logic                  commit_empty_q [2];
-  logic                  hold_empty_q   [2];
 
   for (genvar c = 0; c < 2; c++) begin : g_candidate
     pbr_stp_level_update u_update (
@@ -203,8 +200,7 @@ module pbr_stp_levels
         .level        (level[c]),
         .commit_record(commit_record[c]),
         .hold_record  (hold_record[c]),
-        .commit_empty (commit_is_empty[c]),
-        .hold_empty   (hold_is_empty[c])
+        .commit_empty (commit_is_empty[c])
     );
   end
 
@@ -215,7 +211,6 @@ module pbr_stp_levels
       commit_q[c]       <= commit_record[c];
       hold_q[c]         <= hold_record[c];
       commit_empty_q[c] <= commit_is_empty[c];
-      hold_empty_q[c]   <= hold_is_empty[c];
     end
   end
 
@@ -237,7 +232,6 @@ module pbr_stp_levels
   assign outcome_commit  = previous_commit ? commit_q[1] : commit_q[0];
   assign outcome_hold    = previous_commit ? hold_q[1] : hold_q[0];
   assign commit_empty    = previous_commit ? commit_empty_q[1] : commit_empty_q[0];
-  assign hold_empty      = previous_commit ? hold_empty_q[1] : hold_empty_q[0];
 
   // ---------------------------------------------------------------------------
   // Write-back

@@ -251,6 +251,13 @@ module pbr_pair_table_checker
   a_free_view :
   assert property (@(posedge clk) disable iff (!rst_n) op_active && all_known |-> free_right);
 
+  // Without the commit only a live entry is written back, and it is never
+  // empty, because the op that empties an entry frees it
+  a_hold_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pair_write.we && !commit |-> view.hit &&
+      (view.position != '0 || view.open_buys != '0 || view.open_sells != '0));
+
 endmodule
 
 bind pbr_pair_table pbr_pair_table_checker u_pbr_pair_table_checker (

@@ -257,10 +257,10 @@ module pbr_stp_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       active_q && check_qq && change_qq.add |-> crossing_q == cross_expected);
 
-  // The empty flag of the outcome that is written
+  // The empty flag of the committed outcome that is written
   a_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-      active_q && write_we |-> empty_q == new_free);
+      active_q && commit_q && write_we |-> empty_q == new_free);
 
   // A pair entry is never freed while a level counts a version
   a_free_levels :
@@ -312,7 +312,7 @@ bind pbr_stp_levels pbr_stp_checker u_pbr_stp_checker (
     .commit      (commit),
     .crossing    (previous_commit ? crosses_q[1] : crosses_q[0]),
     .level       (stp_level),
-    .empty       (commit ? commit_empty : hold_empty),
+    .empty       (commit_empty),
     .write_we    (write_we),
     .write_bank  (write_bank),
     .write_way   (write_way),

@@ -304,8 +304,9 @@ run by ``make test``, and the proofs by ``make formal``.
      - High
      - No order is rejected for lack of a level. With every level in use a
        version joins the nearest more aggressive level, or the most
-       aggressive level takes its price. The check is exact up to STP_LEVELS
-       prices per side and conservative beyond, for STP-enabled accounts only.
+       aggressive level takes its price. The check is exact while a side has
+       taken at most STP_LEVELS prices since its levels were last all free,
+       and conservative beyond, for STP-enabled accounts only.
      - Top-level ``stp_ladder`` at five builds (STP_LEVELS + 2 prices per
        side with STP off and on), ``random_stp`` at four builds.
    * - DR-17

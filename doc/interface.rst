@@ -398,11 +398,15 @@ allocated, and an entry is freed only when every count is 0 as well as its
 position and open quantities.
 
 A level's price is never less aggressive than any version it counts, so a
-cross is never missed. While each side of a pair holds at most STP_LEVELS
-distinct live prices no merge happens and the check is exact. Beyond that a
-merged level stands for several prices at its most aggressive one, so an order
-of an STP-enabled account can be rejected as SELF_TRADE although it crosses no
-live order. The level state of a pair depends only on the sequence of
+cross is never missed. While a side of a pair has taken at most STP_LEVELS
+distinct prices since its levels were last all free, no merge happens and the
+check is exact. Beyond that a merged level stands for its members at its most
+aggressive price, and keeps that price until it is free even when the member
+that set it has ended, so an order of an STP-enabled account can be rejected
+as SELF_TRADE although it crosses no live order. For example, with two levels,
+buys at 100 and 200 and then a buy at 99 (merged into the level at 100) are
+live, and the buys at 100 and 200 end. A sell at 99.5 is then rejected,
+although the only live buy is at 99. The level state of a pair depends only on the sequence of
 decisions and reports on it, so the outcome is exact for a given sequence.
 Tracking runs for every account, so setting the enable takes effect for the
 orders already live. With STP enable clear the decisions of an account are

@@ -46,10 +46,11 @@ ASAP7 reference flow. This is release 1.1 (the VERSION register reads
   failed buckets named in the audit record.
 - Self-trade prevention across ports and sessions for accounts that enable it.
   Live prices are kept per pair and side in STP_LEVELS levels (4 by default),
-  and the check is exact while a side holds at most STP_LEVELS distinct live
-  prices. Beyond that a merged level can reject an order of an STP-enabled
-  account that crosses no live order, and a cross is never missed. Accounts
-  with STP off see the decisions of release 1.0.
+  and the check is exact while a side has taken at most STP_LEVELS distinct
+  prices since its levels were last all free. Beyond that a merged level can
+  reject an order of an STP-enabled account that crosses no live order, and a
+  cross is never missed. Accounts with STP off see the decisions of release
+  1.0.
 - AXI4-Lite control with shadowed limit tables committed atomically, global,
   session and account kill and a kill pin, control reads of committed state,
   counters, and a 512-bit audit stream in which every kill pin edge is counted.

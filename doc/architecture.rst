@@ -575,7 +575,7 @@ Account order limits        ``u_static_check.u_order_limits``                   
 Symbol attributes           ``u_static_check.u_attributes``                                             1,024  48    49,152    16
 Reference                   ``u_static_check.u_reference.u_table``                                      16,384 192   3,145,728 768
 Book index ways (8)         ``u_commit_group.u_order_book.g_bank[b].g_way[w].u_way``                    8,192  50    409,600   8 x 128
-Order array                 ``u_commit_group.u_order_book.u_orders``                                    16,384 363   5,947,392 1,536
+Order array                 ``u_commit_group.u_order_book.u_orders``                                    16,384 367   6,012,928 1,536
 Free slot ring              ``u_commit_group.u_order_book.u_free_list.u_ring``                          4,096  56    229,376   64
 Account risk limits         ``u_commit_group.u_exposure.u_limits``                                      1,024  192   196,608   48
 Reserved notional           ``u_commit_group.u_exposure.u_reserved``                                    1,024  96    98,304    32

@@ -1315,10 +1315,7 @@ added a second draw of 10 rows (M34 to M43), made with ``--since e18ae17``
 (the last revision of release 1.0), which keeps only the lines that the
 feature added or changed. The level table and pair table files map to the
 commit group list and the book files to the order book list. The table gives
-the result of each row of the second draw in the run recorded with this plan.
-Because cg_random is a known failure (see Known Failures), that run had the
-order book checker's a_new_order_level corrected in each copy, so that every
-kill comes from the fault itself.
+the result of each row of the second draw.
 
 .. list-table:: Rows drawn over the self-trade lines
    :header-rows: 1
@@ -1373,7 +1370,7 @@ kill comes from the fault itself.
      - pbr_pair_table.sv
      - one_to_zero
      - control
-     - Survived, judged equivalent (see below)
+     - Left the table, its line is gone (see below)
    * - M43
      - pbr_lifecycle.sv
      - drop_not
@@ -1383,14 +1380,16 @@ kill comes from the fault itself.
 M37 and M42 lie in the branch of the pair table that is built without the
 level table. No shipped build has the pair table without levels, so both
 survived the first run, and cg_random_no_stp was added to build that branch.
-It kills M37. M42 clears the level-empty flag of an op that writes its pair
-without a commit, which can only keep an entry that is already empty. The pair
-table frees an entry in the op that empties it, and a younger op of the same
-pair then misses, so no op writes an empty entry without a commit. A probe of
-that condition stayed silent over cg_random and cg_random_no_stp, and the
-phase that empties a pair 1 to 4 slots ahead of a rejected op of the same
-pair does not kill M42 either. The row is judged equivalent by this reasoning
-and is not proved, and it is not waived.
+It kills M37. M42 cleared the level-empty flag of an op that writes its pair
+without a commit, which could only keep an entry that is already empty. The
+pair table frees an entry in the op that empties it, and a younger op of the
+same pair then misses, so no op writes an empty entry without a commit, and
+M42 survived. That free test of the write-back without a commit, release
+1.0's view-empty term included, could never free an entry, so it was removed
+with the level flag that fed it. The write-back without a commit now keeps
+the entry live, and the pair table checker asserts (a_hold_live) that such
+an entry is a hit that is not empty. M42's line is gone, so the row left the
+table.
 
 M38 changes the reset value of the level table's commit flag, which no
 decision can show because the pipeline holds no op for six cycles after a
@@ -1400,9 +1399,7 @@ table's state after reset.
 Known Failures
 ==============
 
-cg_random fails and is listed in dv/known_failures.list. The order book
-checker's assertion a_new_order_level fails in the first cycle after a
-one-cycle reset that meets a new order at c8, because its antecedent takes
-do_insert from the reset cycle, in which the array write is held off. The
-test passes when the antecedent also requires rst_n in that cycle. No other
-registered test of the commit group list fails.
+No registered test is listed in dv/known_failures.list. cg_random was listed
+while the order book checker's a_new_order_level took its antecedent from a
+reset cycle, in which the array write is held off. The antecedents of that
+assertion and of a_replace_level now require a cycle out of reset.

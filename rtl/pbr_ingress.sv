@@ -245,8 +245,12 @@ module pbr_ingress
 
   assign req_in_valid = fire & s_tlast;
 
-  pbr_eb2 #(
-      .T(req_t)
+  // The request buffer is read through its head pointer, so a pop moves only
+  // the pointers and the count. The pop is the sequencer's grant, which comes
+  // late in the cycle and could not also reload every bit of a pbr_eb2.
+  pbr_fifo #(
+      .T    (req_t),
+      .DEPTH(2)
   ) u_req_buffer (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -255,7 +259,10 @@ module pbr_ingress
       .in_data  (req_in_data),
       .out_valid(req.valid),
       .out_ready(req.ready),
-      .out_data (req.data)
+      .out_data (req.data),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
 endmodule

@@ -109,7 +109,7 @@ Payload beats go straight to the port buffer in the egress switch. Beats past
 the eighth are accepted without waiting for buffer space and are not written,
 and the eighth beat is marked last even without ``tlast``. A malformed frame
 is buffered and then dropped by its reject verdict. The request is written at
-c0 into ``u_req_buffer`` (``pbr_eb2``). ``s_tready`` is high after
+c0 into ``u_req_buffer``, a two-entry ``pbr_fifo``. ``s_tready`` is high after
 ``init_done`` while the request buffer has a free slot and the payload buffer
 has room.
 
@@ -134,6 +134,15 @@ of the last three cycles. A request, report or read-order control op whose key
 matches one of them waits. Malformed frames and reports carry no key. From
 four cycles apart the order book forwards instead (section 3.6). The op leaves
 through ``u_issue_buffer`` with its sequence number and the time of day of c1.
+
+The grant of a port is the pop of its request buffer. It settles late in the
+cycle, after the hazard compare, the source pick and the round-robin, so each
+request buffer is a two-entry ``pbr_fifo`` read through its head pointer, and
+a pop loads only the pointers and the count. A ``pbr_eb2`` in that place
+reloads every data bit on a pop, and its buffer tree made the grant the
+slowest path of the default build. Both buffers give the same ready and valid
+in every cycle and the same data while valid, so the issue order does not
+depend on the choice.
 
 Symbol Resolver
 ---------------

@@ -19,7 +19,8 @@ the audit generator, the egress switch and the control unit.
 
 Unit boundaries are ready/valid channels (``pbr_chan_if``) built from two-slot
 elastic buffers (``pbr_eb2``), following "Router Designs for Elastic-Buffer
-On-Chip Networks". Inside the pipeline the channels keep their ready signals,
+On-Chip Networks". The request channel of each ingress adapter holds its two
+slots in a two-entry ``pbr_fifo`` instead (Sequencer). Inside the pipeline the channels keep their ready signals,
 but no consumer refuses a transfer, and the bound checkers assert that ready
 is high while valid is high. Backpressure from the session, response and audit
 streams reaches the strategy ports only through the egress payload buffers and

@@ -5,7 +5,8 @@
 # Reads rtl/pbr_BUILD.f with the RAM wrapper mapped to register-file macros,
 # times it at the slow corner of the PDK and writes the netlist and reports.
 # With SYNTH_STAGES set, the inner stages for the equivalence check go to
-# OUTDIR/stages. SYNTH_UNITS replaces the list of kept units for layout.
+# OUTDIR/stages. SYNTH_UNITS replaces the list of kept units for layout, and
+# SYNTH_BORDERS names the border list whose crossing times are written.
 
 set build    [lindex $argv 0]
 set out      [lindex $argv 1]
@@ -88,6 +89,15 @@ read_rtl -top $top {*}$rtl_args {*}$files
 set_design_rules -same_polarity
 read_sdc syn/constraints.sdc
 
+# Border list of the layout build, with the unit instances found before the
+# kept modules are flattened
+set borders {}
+if {[info exists ::env(SYNTH_BORDERS)] && $::env(SYNTH_BORDERS) ne ""} {
+  source tools/border_times.tcl
+  set borders   [border_read $::env(SYNTH_BORDERS)]
+  set instances [border_instances $borders]
+}
+
 # Nets that reach four or more data pins of registers and macros get their
 # buffer trees here rather than in layout. Left to layout, the write data of
 # the pair table's register files, driven through the init sweep's gates,
@@ -108,3 +118,37 @@ report_design_area > $out/area.rpt
 report_cell_usage > $out/cells.rpt
 report_memories > $out/memories.rpt
 write_verilog $out/${top}_$build.v
+
+# Size and slack as one row of the size table
+set options [expr {[info exists ::env(SYNTH_DEFINES)] && $::env(SYNTH_DEFINES) ne "" ? \
+    $::env(SYNTH_DEFINES) : "-"}]
+set macros [dict create]
+foreach cell [get_cells -quiet -hierarchical -filter {is_macro == true} *] {
+  dict incr macros [get_property $cell ref_name]
+}
+
+# The register query also returns the macros
+set registers 0
+foreach cell [all_registers -cells] {
+  if {![string is true -strict [get_property $cell is_macro]]} {
+    incr registers
+  }
+}
+set macro_count 0
+set macro_kinds {}
+dict for {kind count} $macros {
+  incr macro_count $count
+  lappend macro_kinds "$kind $count"
+}
+set size [open $out/size.rpt w]
+puts $size [format "%-10s %-28s %9s %10s %7s %12s %9s  %s" Build Options Cells Registers Macros \
+    "Slack (ps)" "TNS (ps)" "Macro kinds"]
+puts $size [format "%-10s %-28s %9d %10d %7d %+12.1f %9.1f  %s" $build $options \
+    [llength [get_cells -hierarchical *]] $registers $macro_count \
+    [worst_slack -max] [total_negative_slack -max] \
+    [expr {[llength $macro_kinds] > 0 ? [join $macro_kinds ", "] : "-"}]]
+close $size
+
+if {[llength $borders] > 0} {
+  border_times $borders $instances $out
+}

@@ -17,9 +17,10 @@ PNR_TOOLS    := laypnr eqcheck
 # options overridden by a list of NAME=VALUE
 SYNTH_RUN     = SYNTH_DEFINES='$(3)' gatesyn tools/synth.tcl $(1) $(2)
 
-# Synthesis for layout: BUILD OUTDIR UNITS. Each unit keeps the ports of its
-# text, and the inner stages guide the equivalence check.
-PNR_SYNTH_RUN = SYNTH_STAGES=1 SYNTH_UNITS='$(3)' gatesyn tools/synth.tcl $(1) $(2)
+# Synthesis for layout: BUILD OUTDIR UNITS BORDERS. Each unit keeps the
+# ports of its text, the inner stages guide the equivalence check, and the
+# worst path through each border of the list gives its crossing time.
+PNR_SYNTH_RUN = SYNTH_STAGES=1 SYNTH_UNITS='$(3)' SYNTH_BORDERS='$(4)' gatesyn tools/synth.tcl $(1) $(2)
 
 # Stock place and route flow of one unit, with the router standing in for
 # OpenROAD: WORKDIR NETLIST UNIT CORES. The flow's make runs without the

@@ -116,7 +116,7 @@ synth: tools-check
 	@mkdir -p $(SYNTH_OUT)
 	$(call SYNTH_RUN,$(SYNTH_BUILD),$(SYNTH_OUT),$(SYNTH_OPTIONS)) > $(SYNTH_OUT)/synth.log 2>&1 \
 	  || { tail -20 $(SYNTH_OUT)/synth.log; exit 1; }
-	@cat $(SYNTH_OUT)/worst_slack.rpt
+	@cat $(SYNTH_OUT)/size.rpt
 
 # -----------------------------------------------------------------------------
 # Place and route of the layout build, unit by unit
@@ -135,9 +135,10 @@ PNR_OUT   := $(OUT)/pnr/$(PNR_BUILD)
 PNR_NET   := $(PNR_OUT)/synth/pbr_top_$(PNR_BUILD).v
 PNR_LIST  := $(PNR_OUT)/synth/units.txt
 PNR_FLOW  := $(PNR_OUT)/flow
-PNR_SRC   := $(wildcard rtl/*.sv) rtl/pbr_files.f rtl/pbr_$(PNR_BUILD).f tools/synth.tcl
+PNR_SRC   := $(wildcard rtl/*.sv) rtl/pbr_files.f rtl/pbr_$(PNR_BUILD).f tools/synth.tcl \
+             tools/border_times.tcl syn/port_borders.txt
 
-.PHONY: pnr pnr-synth pnr-gate pnr-units
+.PHONY: pnr pnr-synth pnr-gate pnr-units pnr-budgets
 
 pnr: $(if $(UNIT),,pnr-gate) pnr-units
 
@@ -145,10 +146,21 @@ pnr-synth: $(PNR_NET)
 
 $(PNR_NET): $(PNR_SRC) | tools-check
 	@for t in $(PNR_TOOLS); do command -v $$t >/dev/null || { echo "missing tool: $$t"; exit 1; }; done
-	@rm -rf $(PNR_OUT) && mkdir -p $(PNR_OUT)/synth
-	$(call PNR_SYNTH_RUN,$(PNR_BUILD),$(PNR_OUT)/synth,$(PNR_UNITS)) > $(PNR_OUT)/synth/synth.log 2>&1 \
+	@rm -rf $(PNR_OUT)/synth && mkdir -p $(PNR_OUT)/synth
+	$(call PNR_SYNTH_RUN,$(PNR_BUILD),$(PNR_OUT)/synth,$(PNR_UNITS),syn/port_borders.txt) > $(PNR_OUT)/synth/synth.log 2>&1 \
 	  || { tail -20 $(PNR_OUT)/synth/synth.log; exit 1; }
 	python3 scripts/unit_netlist.py $@ --list "$(PNR_UNITS)" > $(PNR_LIST)
+	@cat $(PNR_OUT)/synth/size.rpt
+
+# The commit group port arrivals, from the crossing times of the synthesis
+# above and the routed units that the last make pnr left in the flow folder.
+# Synthesis keeps the flow folder, so the routed units of the previous RTL
+# correct the budgets of the next.
+PNR_PERIOD := $(shell sed -n 's/^set clk_period *\([0-9.]*\).*/\1/p' syn/layout.sdc)
+
+pnr-budgets: $(PNR_NET)
+	python3 scripts/port_budgets.py syn/port_borders.txt $(PNR_OUT)/synth/border_times.txt $(PNR_PERIOD) \
+	  syn/port_budgets.txt $(PNR_FLOW)
 
 pnr-gate: $(PNR_NET)
 	$(call GATE_SIM_RUN,$(PNR_BUILD),$(PNR_NET),dv/tb/gate_reset.f,pbr_tb_gate_reset,1,$(PNR_OUT)/gate/reset_x)

@@ -19,6 +19,11 @@ export FLOW_VARIANT        = $(UNIT)
 export SYNTH_NETLIST_FILES ?= $(error SYNTH_NETLIST_FILES must name the unit netlist)
 export SDC_FILE            = $(SYN_DIR)layout.sdc
 
+# Commit group borders and their generated arrivals, which the constraints
+# read by these names because the flow runs a copy of them
+export PORT_BORDERS        = $(SYN_DIR)port_borders.txt
+export PORT_BUDGETS        = $(SYN_DIR)port_budgets.txt
+
 # -----------------------------------------------------------------------------
 # Macros
 # -----------------------------------------------------------------------------

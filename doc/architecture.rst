@@ -255,6 +255,30 @@ and pair hashes come from the order record at c4. At the commit the overflow
 store and the live count are written, and the index way and the order array
 are written at c9 from registers.
 
+When the self-trade level table is built (STP_LEVELS above 0), each order
+also keeps the level index of its current and pending version
+(``book_levels_t``, LEVEL_W bits each). The indices are stored above the
+entry in the same order array word, which grows by two to six bits and keeps
+its number of macro columns at every shipped build (367 bits at the default
+build). The pair table gives the level of a version on ``stp_level`` while
+the op that adds it is in c8, as if the op commits. The book puts it into the
+entry of a new order (current level) or of a replace that passed its book
+checks (pending level) before the c9 write and the stage registers of c9 to
+c11. A younger op four slots behind reads the same input through one select
+after the forwarding multiplexer, and the select is decoded from registers,
+so the commit never reaches the forwarding path. A replace ack moves the
+pending level into the current one. Without the level table neither the
+fields nor their stages are built, and the order array word keeps its
+release 1.0 width.
+
+At c6 ``pbr_lifecycle`` fills the level change of the cost record
+(``cost.stp``) from the forwarded record and the outcome of the op. It marks
+a new order or replace as an add at the message price, and marks each
+version that an applied report ends with its level index, which is zero
+where the version is not removed. The side is that of the message, or of the
+matched order for a report. An unmatched or malformed report removes nothing,
+and so does every other op.
+
 Exposure Engine
 ---------------
 
@@ -264,7 +288,8 @@ stage bus ``pbr_pair_if``. Both sit in the commit group. The pair table is two
 banks of four ways of
 ``PAIR_BUCKETS`` = N_PAIRS/4 entries of account, symbol key, position, open
 buys and open sells. All are read at c4 with the key from the book, and pair
-tags are compared at c5.
+tags are compared at c5. The pair table also contains the self-trade level
+table (``pbr_stp_levels``), which keeps one level record per pair slot.
 
 Each stage from c5 to c8 holds a view of the reserved notional and the pair,
 and merges the write of the op that committed in the previous cycle when the
@@ -274,10 +299,21 @@ and the last write are both compared and advanced, and the forwarding select
 comes last. The reserved notional is written at c8. The pair ways are written
 at c9 from the last-write registers, because each data bit fans out to every
 macro row, and a read in that cycle takes the write through a bypass. A pair
-hit is written back in place and freed when its position, open buys and open
-sells are all zero. A new order or position load that misses takes the lowest
+hit is written back in place. It is freed when its position, open buys and
+open sells are all zero and every level count of its slot is 0, because a
+counted version is still live. A new order or position load that misses takes the lowest
 free way of bank 0, then of bank 1. If neither bucket has one, the order fails
 as PAIR_FULL and the load fails.
+
+The STP enable of each account (ACCOUNT_RISK word 3 bit 0) is kept in its own
+one-bit ``pbr_ram_1r1w`` (``g_pair.g_stp.u_stp_enable``), which stays in flops
+at every build. At the default and maximum builds the credit, long and short
+limits fill three columns of macros exactly, and the bit would add a fourth
+column to ``u_limits``. It is written by the same commits and sweep as the
+limits and read at c4 with them, and the bit is carried to c8, where it drives
+``stp_enable`` on the pair bus beside ``check``. The pair table forms
+SELF_TRADE from it. With STP_LEVELS = 0 the array is left out and
+``stp_enable`` is 0.
 
 Throttles
 ---------
@@ -290,10 +326,81 @@ of the bits at 32 + S and above flags a cost beyond the 32-bit tolerance. The
 saturation to 2^64 - 1 never reaches the arithmetic. At c8 the test and
 max(TAT, now) + cost run on both the stage TAT and the last write. The test is
 the sign of the bound minus the TAT on a prefix adder, and the compare of the
-TAT with now is split into 16-bit parts. The account TAT RAM is written one
+TAT with now is split into 16-bit parts. Besides the message and notional
+fails that feed the commit, the unit gives the fail of each bucket at c8 as
+``rate_fail`` (``rate_map_t``, in the bucket order of the audit record), gated
+by the same op and check bits. The account TAT RAM is written one
 cycle after the commit from the last-write registers, to keep the commit off
 the macro data pins, and a read in that cycle takes the written word through a
 bypass.
+
+Self-Trade Levels
+-----------------
+
+``pbr_stp_levels`` (``g_levels.u_levels`` in the pair table) keeps the
+self-trade levels of every pair slot in eight RAMs, ``g_bank[b].g_way[w].u_way``,
+which match the pair ways in bank, bucket and way. A word is the record of one
+slot. It holds STP_LEVELS levels for the buy side (index 0) and then for the
+sell side, and each level is a price of PRICE_W bits above a count of
+LEVEL_COUNT_W bits. A count of 0 marks a free level, whose price is not used.
+The rules for adding and removing versions and the cross test are those of
+the interface specification (Self-Trade Prevention). The order book stores
+the level index of each live version in its order entry and names the versions
+that an op ends in ``cost.stp``, so a removal decrements by index and never
+compares prices.
+
+The table gives the work done in each stage.
+
+===== =========================================================================
+Cycle Work
+===== =========================================================================
+c4    Pair buckets taken from the lookup.
+c5    Pair tag compare and forwarding of the pair ways find the slot of the
+      op's pair.
+c6    Only the RAM of that slot is read, at the op's bucket of its bank. The
+      last write is held for c7.
+c7    Read word selected, or every level free when c5 found no slot. Records
+      of older ops merged. Cross test, level index and two outcome records
+      formed for each of the two candidates, all registered.
+c8    The commit of the op one ahead picks a candidate. ``self_trade_fail``
+      and ``stp_level`` are driven, and the op's own commit picks the record
+      for the last-write register.
+c9    Record written with the pair way, from the last-write registers.
+===== =========================================================================
+
+The c6 read misses the records of the three ops ahead. They are merged at c7
+by pair (account and symbol key), in the order of the table, and a later row
+replaces an earlier one.
+
+=============== ================================================== ===========================
+Source          Record                                             Taken when
+=============== ================================================== ===========================
+RAM             Word of the slot found at c5, else all free        Always
+Three ahead     Last write, registered at c6                       ``same_pair`` at c6
+Two ahead       Last write at c7                                   ``same_pair`` at c7
+One ahead       Its outcome with its commit (candidate 1) and      Key compare at c7, and its
+                without (candidate 0)                              pair way write in that case
+=============== ================================================== ===========================
+
+The RAM word is used only when the c5 compare found the pair. An op that
+allocates a slot therefore starts from a free record even when the slot's
+previous pair was freed by an op in the window. A freed entry has every count
+at 0, so a forwarded write of a freed entry also reads as all free.
+
+``pbr_stp_level_update`` is combinational and serves one candidate. It
+compares the op price with every level of both sides and the levels of the
+op's side with each other, picks the level that an add takes and forms the
+record after the op with its add (commit) and without it (hold). Removals
+apply to both records, and a level that counts both versions of an order
+drops by two. The compares are the sign of a difference on
+``pbr_prefix_adder``, because they follow the forwarding selects. The cross
+result is gated at c7 by ``cost.check`` and the add, and at c8 by the
+account's ``stp_enable``, so ``self_trade_fail`` leaves registers through
+one 2:1 select and one AND gate. No comparator follows the commit of the op one
+ahead.
+
+With STP_LEVELS = 0 the module is not built, ``self_trade_fail`` and
+``stp_level`` are 0 and the free rule ignores the levels.
 
 Commit Group
 ------------
@@ -304,19 +411,28 @@ exposure engine, the pair table (``g_pair.u_pair_table``), the throttles
 instantiates and wires them, so that each unit can be laid out on its own from
 a netlist that keeps its borders. The units are joined by a lockstep stage
 bus. The book passes the key (``cg_key_t``) at c4 and the cost record at c7,
-and the commit returns to every unit at c8. A build without the pair table or
-the throttles ties their results to zero.
+and the commit returns to every unit at c8. The pair table also takes the cost
+record for its level change, and returns the level index of the version that
+the op in c8 adds (``stp_level``) to the book. ``self_trade_fail`` from the
+pair table and the four bucket results ``rate_fail`` from the throttles go to
+``pbr_verdict`` with the other c8 results. A build without the pair table or
+the throttles ties their results to zero, and so does a build with
+STP_LEVELS = 0 for ``stp_level`` and ``self_trade_fail``.
 
 ``pbr_verdict`` carries each op from c3 to c8. The book marks only order and
 report ops active in the key, so ``pbr_verdict`` decodes its own c4 op into
 ``key_control`` for control ops that read or load risk state. The exposure
 engine and the throttles take an op as active when either the key or
 ``key_control`` says so. At c8 the static bits (0 to 20), the book bits (21 to
-25) and the pair and state bits are merged. The credit, position and rate bits
-count only when the cost record asks for a check, which carries rule 5 of the
-skipped checks. The bitmap is masked by op type and gated for malformed frames
+25) and the pair and state bits are merged. The credit, position, RATE and
+SELF_TRADE bits count only when the cost record asks for a check, which
+carries rule 5 of the skipped checks. RATE is the OR of the message and
+notional fails, and SELF_TRADE is the pair table's ``self_trade_fail``, which
+adds one input to the commit AND. The bitmap is masked by op type and gated for malformed frames
 and field errors. An order commits when its bitmap is zero, and reports and
-control ops always commit. The verdict is registered for c9.
+control ops always commit. The verdict is registered for c9, with the
+throttles' ``rate_fail`` in ``verdict_t.rate_fail`` when the final bitmap has
+RATE set and 0 otherwise.
 
 Two paths cross the unit borders without a register. The commit starts at the
 c8 results of the book, the exposure engine, the pair table and the throttles,
@@ -337,7 +453,8 @@ second beat leaves. ``pbr_audit`` (``g_audit.u_audit``) writes the records of
 order and report verdicts into its record RAM in the verdict cycle, and a
 two-record prefetch FIFO reads ahead to hide the registered read. Limit-write,
 kill and symbol records from control use a separate two-entry event buffer
-outside the credit pool. The output register takes events first, because they
+outside the credit pool. A decision record takes ``verdict_t.rate_fail`` into
+lane 7 bits 51:48, and a report record leaves those bits 0. The output register takes events first, because they
 are rare and a credited record that waits behind one only lengthens the credit
 loop.
 
@@ -448,29 +565,32 @@ each takes through its own enable gate to keep the address nets of the two
 tables apart. The table lists the wrapper tables at the default build, each of
 which is above 4,096 bits and maps to macros.
 
-=========================== ==================================================================== ====== ===== ========= =======
-Table                       Instance below ``pbr_top``                                           Depth  Width Bits      Macros
-=========================== ==================================================================== ====== ===== ========= =======
-Cuckoo ways (2)             ``u_symbol_resolver.u_way0``, ``u_way1``                             16,384 87    1,425,408 2 x 512
-Slot owners (2)             ``u_symbol_resolver.u_inserter.g_owner[w].u_owner``                  4,096  60    245,760   2 x 64
-Key directory               ``u_symbol_resolver.u_inserter.u_directory``                         16,384 73    1,196,032 512
-Account order limits        ``u_static_check.u_order_limits``                                    1,024  128   131,072   32
-Symbol attributes           ``u_static_check.u_attributes``                                      1,024  48    49,152    16
-Reference                   ``u_static_check.u_reference.u_table``                               16,384 192   3,145,728 768
-Book index ways (8)         ``u_commit_group.u_order_book.g_bank[b].g_way[w].u_way``             8,192  50    409,600   8 x 128
-Order array                 ``u_commit_group.u_order_book.u_orders``                             16,384 363   5,947,392 1,536
-Free slot ring              ``u_commit_group.u_order_book.u_free_list.u_ring``                   4,096  56    229,376   64
-Account risk limits         ``u_commit_group.u_exposure.u_limits``                               1,024  192   196,608   48
-Reserved notional           ``u_commit_group.u_exposure.u_reserved``                             1,024  96    98,304    32
-Pair ways (8)               ``u_commit_group.g_pair.u_pair_table.g_bank[b].g_way[w]``            8,192  219   1,794,048 8 x 512
-Account throttle parameters ``u_commit_group.g_throttle.u_throttle.u_account_params``            1,024  105   107,520   32
-Account throttle times      ``u_commit_group.g_throttle.u_throttle.u_account_tat``               1,024  128   131,072   32
-Audit records               ``g_audit.u_audit.u_record_ram``                                     16     512   8,192     8
-=========================== ==================================================================== ====== ===== ========= =======
+=========================== =========================================================================== ====== ===== ========= =========
+Table                       Instance below ``pbr_top``                                                  Depth  Width Bits      Macros
+=========================== =========================================================================== ====== ===== ========= =========
+Cuckoo ways (2)             ``u_symbol_resolver.u_way0``, ``u_way1``                                    16,384 87    1,425,408 2 x 512
+Slot owners (2)             ``u_symbol_resolver.u_inserter.g_owner[w].u_owner``                         4,096  60    245,760   2 x 64
+Key directory               ``u_symbol_resolver.u_inserter.u_directory``                                16,384 73    1,196,032 512
+Account order limits        ``u_static_check.u_order_limits``                                           1,024  128   131,072   32
+Symbol attributes           ``u_static_check.u_attributes``                                             1,024  48    49,152    16
+Reference                   ``u_static_check.u_reference.u_table``                                      16,384 192   3,145,728 768
+Book index ways (8)         ``u_commit_group.u_order_book.g_bank[b].g_way[w].u_way``                    8,192  50    409,600   8 x 128
+Order array                 ``u_commit_group.u_order_book.u_orders``                                    16,384 363   5,947,392 1,536
+Free slot ring              ``u_commit_group.u_order_book.u_free_list.u_ring``                          4,096  56    229,376   64
+Account risk limits         ``u_commit_group.u_exposure.u_limits``                                      1,024  192   196,608   48
+Reserved notional           ``u_commit_group.u_exposure.u_reserved``                                    1,024  96    98,304    32
+Pair ways (8)               ``u_commit_group.g_pair.u_pair_table.g_bank[b].g_way[w]``                   8,192  219   1,794,048 8 x 512
+Self-trade level ways (8)   ``u_commit_group.g_pair.u_pair_table.g_levels.u_levels.g_bank[b].g_way[w]`` 8,192  640   5,242,880 8 x 1,280
+Account throttle parameters ``u_commit_group.g_throttle.u_throttle.u_account_params``                   1,024  105   107,520   32
+Account throttle times      ``u_commit_group.g_throttle.u_throttle.u_account_tat``                      1,024  128   131,072   32
+Audit records               ``g_audit.u_audit.u_record_ram``                                            16     512   8,192     8
+=========================== =========================================================================== ====== ===== ========= =========
 
-Bits are given per instance. The tiling rule gives 9,352 macros at the default
-build, and a synthesis run of ``make synth`` placed exactly that number. The
-pair ways are the largest group, with 4,096 macros.
+Bits are given per instance. The tiling rule gives 19,592 macros at the
+default build. The self-trade level ways are the largest group, with 10,240
+macros, and the pair ways come next with 4,096. A synthesis run of ``make
+synth`` before the level ways were added placed exactly the 9,352 macros of the
+other tables.
 
 The egress port buffers need two combinational read ports, which the
 register-file macros do not have, so they use ``pbr_ram_flops``. This wrapper
@@ -501,19 +621,21 @@ Parameters and Options
 ======================
 
 The sizes and options are set by the ``PBR_*`` defines of the build file lists
-(``pbr_min.f``, ``pbr_default.f``, ``pbr_max.f`` and ``pbr_layout.f``) and read into
-``pbr_pkg``. The tables scale with them, and at the minimum build the slot
-owners, the account order limits, the symbol attributes, the account risk
-limits and the reserved notional fall to 4,096 bits or fewer and stay in
-flops. The three options remove the logic listed below.
+(``pbr_min.f``, ``pbr_min_stp.f``, ``pbr_default.f``, ``pbr_max.f`` and
+``pbr_layout.f``) and read into ``pbr_pkg``. The tables scale with them, and
+at the minimum build the slot owners, the account order limits, the symbol
+attributes, the account risk limits and the reserved notional fall to 4,096
+bits or fewer and stay in flops. ``pbr_top`` stops elaboration when STP_LEVELS
+is 1 or above 8, or is above 0 with PAIR_LIMIT_EN = 0. The options remove the
+logic listed below.
 
 ============== ================================================================
 Option         Left out when 0
 ============== ================================================================
-THROTTLE_EN    ``pbr_throttle`` with its four throttle arrays. The rate bits
-               are tied to 0, and a read-throttle control op returns zero
-               times. Throttle commits are still answered and audited, and
-               have no effect.
+THROTTLE_EN    ``pbr_throttle`` with its four throttle arrays. RATE and the
+               rate bucket fails are tied to 0, and a read-throttle control op
+               returns zero times. Throttle commits are still answered and
+               audited, and have no effect.
 PAIR_LIMIT_EN  ``pbr_pair_table`` with its eight pair ways and forwarding, the
                long and short limits in ``u_limits`` and the pair hashes of
                the ingress adapters. PAIR_FULL, LONG_LIMIT and SHORT_LIMIT are
@@ -521,6 +643,10 @@ PAIR_LIMIT_EN  ``pbr_pair_table`` with its eight pair ways and forwarding, the
 AUDIT_EN       ``pbr_audit`` with its record RAM. The audit stream is tied
                idle, the event channel from control is always ready and the
                sequencer stops counting audit credits.
+STP_LEVELS     The STP level table, the level fields of the order array, the
+               crossing test and the enable bits in ``pbr_exposure``.
+               SELF_TRADE is tied to 0, and the enable bit of ACCOUNT_RISK
+               commits is dropped.
 ============== ================================================================
 
 Reset and Init Sweep

@@ -40,8 +40,8 @@ pbr_tb_audit_monitor   Collects audit records and notes whether each was
 pbr_tb_axil_master     AXI4-Lite reads and writes, with a shadow copy of the
                        shadow words.
 pbr_tb_model           Transaction-level model: configuration tables, symbol
-                       directory, live orders, reserved notional, pairs,
-                       throttle buckets and counters.
+                       directory, live orders, reserved notional, pairs with
+                       their self-trade levels, throttle buckets and counters.
 pbr_tb_scoreboard      Puts responses, audit records, reports and control
                        operations into sequence-number order and checks each
                        against the model.
@@ -79,6 +79,49 @@ entry, and a change made after the response was presented is never seen. A subse
 stamped later than its own time of day. A REF_INVALIDATE that is in force
 discards the updates of its index that was accepted before the COMMIT write
 began.
+
+Self-Trade Levels
+-----------------
+
+Each model pair holds a level record (``pbr_tb_levels``) with STP_LEVELS
+levels per side, and each model order holds the level index of its current
+and pending version. An approved new order or replace adds its version by the
+exact-price, lowest-free and merge rules of the specification, and each
+report removes the versions it ends by their indices, so the record is the
+one the specification defines for the same sequence of decisions and
+reports, merges included. SELF_TRADE is evaluated wherever CREDIT is, from
+the account's STP enable (ACCOUNT_RISK word 3 bit 0) as the pending-change
+rules above give it. With STP_LEVELS = 0 no record exists and bit 31 is
+never expected.
+
+Beside the levels the record counts the live versions by price, so the model
+checks itself on every STP-tested decision. A cross of a live version must
+never be missed, and the levels must give exactly the result of the live
+prices unless a level in use on the other side has taken a version of another
+price. A pair must not be freed while a level count is nonzero, and a removal
+must find its level in use. Any failure of these is reported as a scoreboard
+error.
+
+The table lists what the environment gives the tests for self-trade
+prevention.
+
+============================= ==================================================
+Call                          Use
+============================= ==================================================
+env.set_stp_enable(a, e)      Commits the account's risk entry with the STP
+                              enable set to e and the latest limits kept.
+env.set_account_risk(..., e)  Sets the enable with the limits (0 by default).
+model.stp_enable(a)           The enable in force in the model.
+model.levels_of(a, key)       The pair's level record, or null without an
+                              entry.
+levels.level_price(s, l),     Price and count of level l of side s
+levels.level_count(s, l)      (LEVEL_SIDE_BUY or LEVEL_SIDE_SELL).
+levels.distinct_prices(s)     Distinct live version prices on the side.
+levels.merged_in_use(s)       A level of the side in use holds a merge, so the
+                              check of the other side may be conservative.
+levels.level_cross(side, p),  The model's result for an order at price p, and
+levels.exact_cross(side, p)   the result of the live prices themselves.
+============================= ==================================================
 
 Kill Pin
 --------
@@ -122,9 +165,10 @@ The scoreboard checks the items below in all runs.
   unchanged, ``tkeep`` 0xFF and ``tid`` equal to its port, in port order per
   session. No other message appears.
 * With AUDIT_EN = 1, each decision and report has its audit record with the
-  model's fields, each limit write and kill record names the first sequence
-  number that sees the change, and any kill or limit-write record that matches
-  no write is an error. No decision whose first beat arrived 16 or more cycles
+  model's fields, the failed rate buckets (lane 7 bits 51:48) included, which
+  must be 0 when RATE is clear. Each limit write and kill record names the
+  first sequence number that sees the change, and any kill or limit-write
+  record that matches no write is an error. No decision whose first beat arrived 16 or more cycles
   after a write may precede the sequence number its record names, and no
   decision answered before the write began may follow it.
 * With AUDIT_EN = 1, every pin record has a count of at least 1 and lane 3
@@ -312,6 +356,119 @@ name with its builds and what it covers.
        with a reference per index and pass that a neighbour's orders fail,
        attributes and classes that are not inherited, orders on deleted keys
        and a resting order replaced and cancelled after its key was deleted.
+
+Self-Trade Prevention Tests
+---------------------------
+
+The self-trade prevention tests are registered in ``dv/lists/stp.list`` and
+are written in ``dv/tests/pbr_tb_stp_tests.svh``. Besides the scoreboard's
+comparison of every decision with the model, each test checks expectations
+of its own. A tap on the response streams keeps the bitmap of every decision
+by sequence number, and the test states for each of its messages whether it
+must be approved or rejected with SELF_TRADE alone. These expectations are
+worked out in the test from the rule of the specification and never read from
+the model. The STP enable is written as bit 0 of ACCOUNT_RISK word 3. At the
+minimum build, which leaves STP out, every expectation is an approval, and a
+SELF_TRADE bit in any response fails the test.
+
+The table lists the tests, their builds, what each covers and the design
+review finding that it answers.
+
+.. list-table:: Self-trade prevention tests (dv/lists/stp.list)
+   :header-rows: 1
+   :widths: 22 16 50 12
+
+   * - Test
+     - Builds
+     - Covers
+     - Finding
+   * - stp_cross
+     - default, layout, min_stp, min
+     - One order of account 1 and one crossing or non-crossing order from a
+       second port, with last beats 0 to 12 cycles apart. A sell at the buy
+       price, a buy at the sell price and a sell short on either side are
+       blocked, and one tick apart, another account or another symbol
+       passes. Two variants let a replace create the crossing version, as the
+       older or the younger message. In the same cycle the later decision is
+       the one blocked.
+     - DR-15
+   * - stp_enable
+     - default, min_stp
+     - Every variant of stp_cross passes with the enable clear. A crossing buy
+       is then sent 40 times at each offset around the write response of an
+       enable write, alternately setting and clearing it. From 16 cycles after
+       the response the written value decides. Earlier orders may see either
+       value, which the model settles.
+     - DR-12
+   * - stp_lifecycle
+     - default, layout, min_stp, min
+     - Each way a version ends (replace ack, replace reject, exchange reject,
+       cancel confirm, partial and closing fill, overfill), and the closing
+       fill, overfill, exchange reject and cancel confirm of an order with a
+       replace pending. After each the formerly crossing price passes and
+       versions still live block. A cancel-pending order and one whose
+       cancel was rejected block. The pair is free at the end.
+     - DR-13
+   * - stp_release
+     - default, min_stp
+     - A fill of 60 and a replace from 100 to 50 at a new price meet at nine
+       offsets, followed by the replace ack that removes the order, or by the
+       replace reject and a closing fill. Sells at the old and new prices
+       then pass, and the pair is free once a filled sell returns the
+       position to zero.
+     - DR-13
+   * - stp_reuse
+     - default, layout, min_stp
+     - A cancel confirm frees the pair of symbol 0, and a pair of another key
+       whose bank 0 bucket is the same (found with ``pbr_pkg::hash_pair``)
+       allocates the slot with an opposite order at the same price, at
+       offsets that include 1 to 4 cycles after the free, on both sides. The
+       order and a second one after it pass, and both pairs free.
+     - DR-14
+   * - stp_ladder
+     - default, max, layout, min_stp, min
+     - Ladders of STP_LEVELS + 2 prices per side (4 without STP), with
+       replaces before their acks. With the enable clear every message is
+       approved. With it set every cross is blocked, and while a side has held
+       no more than STP_LEVELS prices since it was last empty every other
+       probe passes. The test counts the live versions itself.
+     - DR-16
+   * - stp_throughput
+     - default
+     - The throughput test with the enable set, even ports buying and odd
+       ports selling at two prices each that do not cross. At least 0.95
+       decisions per cycle over 100,000 cycles and no SELF_TRADE.
+     - DR-15
+   * - stp_latency, stp_latency_min_stp
+     - default, min_stp
+     - The latency test with the enable set and a resting sell, adding a
+       SELF_TRADE reject and a non-crossing buy to the timed messages.
+     - DR-15
+   * - random_stp, random_stp_max, random_stp_layout, random_stp_min_stp
+     - default, max, layout, min_stp
+     - The random test with ``+STP``. The odd accounts have the enable set,
+       one in four of their later risk writes clears it, and SELF_TRADE must
+       fail at least once.
+     - DR-17
+
+stp_cross measures the issue distance of each pair from the response cycles,
+or from the audit time of day where the build has audit, and fails unless
+every distance from 1 to 12 occurred. With one port the second message
+follows the first on that port, so only distances of 9 and more occur and the
+check is not made. stp_reuse fails unless allocations 1 to 4 cycles after the
+freeing report occurred. The report's issue cycle is known only from its
+audit record, so that check is made at the default and layout builds only.
+
+The ladder's own count follows the specification's exactness rule. A side
+that has held more than STP_LEVELS distinct prices since it was last empty
+may hold a merged level, and a probe against it that crosses nothing may be
+approved or rejected with SELF_TRADE alone. A probe that crosses must be
+rejected in either case.
+
+All 27 tests of the list passed under the simulator against the RTL with the
+level table merged. stp_throughput measured 0.990 decisions per cycle at the
+default build, and stp_latency measured 10 cycles for every message at the
+default and min_stp builds, SELF_TRADE rejects included.
 
 Macro-Mapped Tests
 ------------------
@@ -646,7 +803,7 @@ and by the reset modes of the unit testbenches.
 Design Review Findings
 ======================
 
-The design review (Pittsboro-PTRC Design Review Findings) lists sixteen
+The design review (Pittsboro-PTRC Design Review Findings) lists twenty-one
 findings. The table gives the tests that cover each fix.
 
 .. list-table:: Design review findings and their tests
@@ -704,6 +861,21 @@ findings. The table gives the tests that cover each fix.
    * - R2-4
      - Two banks of N_ORDERS/2 buckets and an overflow store
      - book_refill, book_full_default, book_random_default
+   * - DR-13
+     - Every version removed in the op that ends it
+     - stp_lifecycle, stp_release and their builds
+   * - DR-14
+     - An allocating op starts from free levels
+     - stp_reuse, stp_reuse_layout, stp_reuse_min_stp
+   * - DR-15
+     - Both crossing outcomes computed, one select at the commit
+     - stp_cross, stp_throughput, stp_latency and their builds
+   * - DR-16
+     - Merge instead of reject, exact up to STP_LEVELS prices
+     - stp_ladder and its builds
+   * - DR-17
+     - A tested build with 32-bit price and two levels
+     - every test at min_stp, random_stp_min_stp
 
 Cover Points
 ============
@@ -753,6 +925,23 @@ crosses only. The table lists them.
      - 6
      - Order, reference, report, response, session and audit streams caught
        in mid-frame (or with valid high) when reset is asserted.
+   * - self_trade_cg.self_trade
+     - 4
+     - Crossing test of each STP-tested new order or replace, buy or sell,
+       crossing or clear.
+   * - level_add_cg.level_add
+     - 4
+     - How an approved version took its level: same price, free level, merge
+       into a more aggressive level, or merge that moves the most aggressive
+       level to its price.
+   * - level_removal_cg.level_removal
+     - 3
+     - Versions ended by one report: one, two on different levels, or two on
+       one level (a count falls by 2).
+   * - pair_distance_cg.pair_distance
+     - 12
+     - Sequence distance, 1 to 12, from an STP-tested op back to the last
+       order message or matched report on the same pair.
 
 The coverage run recorded with this plan (``make coverage``, every top-level
 test of the minimum and default builds under Verilator) reached all 181 bins

@@ -57,6 +57,19 @@ proc border_nets {instance port} {
   return $nets
 }
 
+# Pins of the given units on the port nets
+proc border_loads {nets readers} {
+  set loads {}
+  foreach net $nets {
+    foreach pin [get_pins -quiet -of_objects $net] {
+      if {[border_owner [get_full_name $pin] $readers] ne ""} {
+        lappend loads $pin
+      }
+    }
+  }
+  return $loads
+}
+
 proc border_owner {pin instances} {
   foreach instance $instances {
     if {[string first "$instance/" $pin] == 0} {
@@ -66,11 +79,56 @@ proc border_owner {pin instances} {
   return ""
 }
 
+# Paths read per border before one that crosses it must be found
+set border_paths 200
+
+# Crossing of one path in full format, or nothing when it does not pass from
+# the driving unit into a load pin of the border. Path lines: delay time edge
+# fanout load slew pin -> pin.
+proc border_crossing {block driver loads instances} {
+  set crossing   ""
+  set arrival    ""
+  set slack      ""
+  set startpoint ""
+  set endpoint   ""
+  set last_unit  ""
+  set last_time  ""
+  foreach line [split $block "\n"] {
+    if {[regexp {^Startpoint ([^,\s]+)} $line -> name]} {
+      set startpoint $name
+    } elseif {[regexp {^Endpoint ([^,\s]+)} $line -> name]} {
+      set endpoint $name
+    } elseif {[regexp {^\s*(-?[0-9.]+)\s+arrival at } $line -> value]} {
+      set arrival $value
+    } elseif {[regexp {^\s*(-?[0-9.]+)\s+slack } $line -> value]} {
+      set slack $value
+    } elseif {[regexp {^\s*-?[0-9.]+\s+(-?[0-9.]+)\s+[v^]\s+\d+\s+\S+\s+\S+\s+(\S+) -> } $line -> time pin]} {
+      set unit [border_owner $pin $instances]
+      if {$unit eq ""} {
+        continue
+      }
+      if {$crossing eq "" && $last_unit eq $driver && [dict exists $loads $pin]} {
+        set crossing $last_time
+      }
+      set last_unit $unit
+      set last_time $time
+    }
+  }
+  if {$arrival eq "" || $slack eq ""} {
+    error "unparsed path through a border: [string range $block 0 200]"
+  }
+  if {$crossing eq ""} {
+    return {}
+  }
+  return [list $crossing $arrival $slack $startpoint $endpoint]
+}
+
 # -----------------------------------------------------------------------------
 # Worst path through each border
 # -----------------------------------------------------------------------------
 # The crossing is the time at the last cell of the driving unit before the
-# path first enters a reading unit. Times count from the launching edge.
+# path enters a reading unit by the border. Times count from the launching
+# edge.
 proc border_times {rows instances out} {
   set borders {}
   foreach row $rows {
@@ -108,6 +166,7 @@ proc border_times {rows instances out} {
         }
         via {
           lappend via {*}[border_nets $instance $port]
+          set via_unit $instance
         }
       }
     }
@@ -115,54 +174,60 @@ proc border_times {rows instances out} {
       error "border $border needs a driving and a reading unit"
     }
 
+    # Paths are taken through the reading units' pins on the port nets,
+    # because the nets also feed the driving unit and other units
+    set loads [border_loads $through $readers]
+    if {[llength $loads] == 0} {
+      error "border $border: no reading unit pin on the nets of [lindex $through 0]"
+    }
     if {[llength $via] > 0} {
-      report_checks -through $through -through $via -format full > $scratch
+      set others [lsearch -all -inline -not -exact [dict values $instances] $via_unit]
+      set via_loads [border_loads $via $others]
+      if {[llength $via_loads] == 0} {
+        error "border $border: no pin of another unit on the nets of [lindex $via 0]"
+      }
+      report_checks -through $loads -through $via_loads -path_count $::border_paths -format full \
+        > $scratch
     } else {
-      report_checks -through $through -format full > $scratch
+      report_checks -through $loads -path_count $::border_paths -format full > $scratch
     }
     set fh [open $scratch]
     set text [read $fh]
     close $fh
     file delete $scratch
-    set fh [open $detail a]
-    puts $fh "Border $border\n$text"
-    close $fh
 
-    # Path lines: delay time edge fanout load slew pin -> pin (cell) net
-    set crossing   ""
-    set arrival    ""
-    set slack      ""
-    set startpoint ""
-    set endpoint   ""
-    set last_unit  ""
-    set last_time  ""
+    set blocks {}
     foreach line [split $text "\n"] {
-      if {[regexp {^Startpoint ([^,\s]+)} $line -> name]} {
-        set startpoint $name
-      } elseif {[regexp {^Endpoint (\S+),} $line -> name]} {
-        set endpoint $name
-      } elseif {[regexp {^\s*(-?[0-9.]+)\s+arrival at } $line -> value]} {
-        set arrival $value
-      } elseif {[regexp {^\s*(-?[0-9.]+)\s+slack } $line -> value]} {
-        set slack $value
-      } elseif {[regexp {^\s*-?[0-9.]+\s+(-?[0-9.]+)\s+[v^]\s+\d+\s+\S+\s+\S+\s+(\S+) -> } $line -> time pin]} {
-        set unit [border_owner $pin [dict values $instances]]
-        if {$unit eq ""} {
-          continue
-        }
-        if {$crossing eq "" && $last_unit eq $driver && $unit in $readers} {
-          set crossing $last_time
-        }
-        set last_unit $unit
-        set last_time $time
+      if {[string match "Endpoint *" $line]} {
+        lappend blocks $line
+      } elseif {[llength $blocks] > 0} {
+        lset blocks end "[lindex $blocks end]\n$line"
       }
     }
-    if {$arrival eq "" || $slack eq ""} {
+    set load_names [dict create]
+    foreach pin $loads {
+      dict set load_names [get_full_name $pin] 1
+    }
+    set found 0
+    set paths 0
+    foreach block $blocks {
+      incr paths
+      set result [border_crossing $block $driver $load_names [dict values $instances]]
+      if {[llength $result] > 0} {
+        set found 1
+        break
+      }
+    }
+    if {$paths == 0} {
       error "border $border: no timed path through [lindex $through 0]"
     }
-    if {$crossing eq ""} {
-      error "border $border: the worst path does not pass from $driver into a reading unit"
+    if {!$found} {
+      error "border $border: none of the $paths worst paths passes from $driver into a reading unit"
     }
+    lassign $result crossing arrival slack startpoint endpoint
+    set fh [open $detail a]
+    puts $fh "Border $border, path $paths of those through its driving ports\n$block"
+    close $fh
     puts $table [format "%-18s %9.1f %9.1f %9.1f  %s -> %s" $border $crossing $arrival $slack \
       $startpoint $endpoint]
   }

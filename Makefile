@@ -155,12 +155,13 @@ $(PNR_NET): $(PNR_SRC) | tools-check
 # The commit group port arrivals, from the crossing times of the synthesis
 # above and the routed units that the last make pnr left in the flow folder.
 # Synthesis keeps the flow folder, so the routed units of the previous RTL
-# correct the budgets of the next.
+# correct the budgets of the next. Each unit keeps the crossing times of the
+# synthesis that it was cut from.
 PNR_PERIOD := $(shell sed -n 's/^set clk_period *\([0-9.]*\).*/\1/p' syn/layout.sdc)
 
 pnr-budgets: $(PNR_NET)
 	python3 scripts/port_budgets.py syn/port_borders.txt $(PNR_OUT)/synth/border_times.txt $(PNR_PERIOD) \
-	  syn/port_budgets.txt $(PNR_FLOW)
+	  syn/port_budgets.txt $(PNR_FLOW) $(PNR_OUT)/units
 
 pnr-gate: $(PNR_NET)
 	$(call GATE_SIM_RUN,$(PNR_BUILD),$(PNR_NET),dv/tb/gate_reset.f,pbr_tb_gate_reset,1,$(PNR_OUT)/gate/reset_x)
@@ -182,6 +183,7 @@ pnr-unit-%: $(PNR_NET)
 	@rm -rf $(PNR_OUT)/units/$* $(PNR_OUT)/eq/$* $(foreach dir,logs objects reports results,$(PNR_FLOW)/$(dir)/asap7/pbr_layout/$*)
 	@mkdir -p $(PNR_OUT)/units/$* $(PNR_FLOW)
 	python3 scripts/unit_netlist.py $(PNR_NET) $* $(PNR_OUT)/units/$*/$*.v
+	cp $(PNR_OUT)/synth/border_times.txt $(PNR_OUT)/units/$*/
 	$(call PNR_FLOW_RUN,$(PNR_FLOW),$(PNR_OUT)/units/$*/$*.v,$*,$(PNR_UNIT_CORES)) > $(PNR_OUT)/units/$*/flow.log 2>&1 \
 	  || { tail -20 $(PNR_OUT)/units/$*/flow.log; exit 1; }
 	@boxes=$$(python3 scripts/unit_netlist.py $(PNR_NET) --context $* \

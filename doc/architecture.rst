@@ -697,7 +697,7 @@ Unit                      Instance below ``pbr_top``                Register-fil
 ``pbr_static_check``      ``u_static_check``                        12
 ``pbr_order_book``        ``u_commit_group.u_order_book``           164
 ``pbr_exposure``          ``u_commit_group.u_exposure``             0
-``pbr_pair_table``        ``u_commit_group.g_pair.u_pair_table``    256
+``pbr_pair_table``        ``u_commit_group.g_pair.u_pair_table``    576
 ``pbr_throttle``          ``u_commit_group.g_throttle.u_throttle``  0
 ``pbr_verdict``           ``u_commit_group.u_verdict``              0
 ``pbr_response``          ``u_response``                            0
@@ -705,6 +705,10 @@ Unit                      Instance below ``pbr_top``                Register-fil
 ``pbr_egress``            ``u_egress``                              0
 ``pbr_control``           ``u_control``                             0
 ========================= ========================================= ============================
+
+The pair table holds 256 macros for the pair ways and 320 for the self-trade
+level ways, which at two levels are eight tables of 512 words by 304 bits,
+each tiled as 8 rows by 5 columns.
 
 Every unit takes the same flow settings and constraints. A port of a unit
 faces a register of a neighbouring unit on the same clock tree, so ports are
@@ -759,56 +763,67 @@ parts:
    The corrected arrival lies halfway between the two, so the routed slack is
    shared equally across the border. Where both sides ran with the same
    arrival, this moves it by half the difference between the reader's and
-   the driver's worst routed slack.
+   the driver's worst routed slack. Where the readers need a border before
+   the driver can deliver it, the arrival stops at the synthesis crossing
+   time, so that the shortfall stays with the readers that hold the logic.
 
 The arrival that each routed unit ran with is read back from its routed
 constraints, so a unit that was laid out with older budgets, or with the
 quarter period on a port that has since joined a border, still gives the
 right correction. A path through a unit from one border to another counts
 against both borders. ``make pnr-synth`` keeps the routed units, so after an
-RTL change the new crossings are corrected by the routed slack of the
-previous layout. A border that no routed unit has yet gets no correction
-until the next ``make pnr``.
+RTL change the routed slack of the previous layout still corrects the new
+crossings. Each routed unit keeps the crossing times of the synthesis that it
+was cut from, and the delivery time moves by the change of the crossing and
+the acceptance time by the change of the rest of the path, so that a change
+of the logic is not lost in the correction. A border that no routed unit has
+yet gets no correction until the next ``make pnr``, and the arrivals settle
+over repeated runs.
 
 The table lists the budgets as generated. Crossing and path are measured at
 the slow corner, and the arrival is the crossing scaled to the 2,777 ps period
 plus the correction. Each row applies to every bit of its ports.
 
-==================== ====================================== ====================================== ======== ====== ========== =======
-Border               Driving port                           Reading port                           Crossing Path   Correction Arrival
-                                                                                                   (ps)     (ps)   (ps)       (ps)
-==================== ====================================== ====================================== ======== ====== ========== =======
-Book checks          ``pbr_order_book`` ``book_fail``       ``pbr_verdict`` ``book_fail``          414.6    1601.2 311        1030
-Credit               ``pbr_exposure`` ``credit_fail``       ``pbr_verdict`` ``credit_fail``        775.5    1889.9 1          1141
-Long limit           ``pbr_pair_table`` ``bus.long_fail``   ``pbr_verdict`` ``long_fail``          619.0    1805.7 287        1239
-Short limit          ``pbr_pair_table`` ``bus.short_fail``  ``pbr_verdict`` ``short_fail``         595.3    1788.7 320        1244
-Pair bucket full     ``pbr_pair_table`` ``bus.full``        ``pbr_verdict`` ``pair_full``          896.5    2032.1 120        1345
-Pair found           ``pbr_pair_table`` ``bus.found``       ``pbr_verdict`` ``pair_found``         660.0    1795.6 774        1795
-Message rate         ``pbr_throttle`` ``message_fail``      ``pbr_verdict`` ``message_fail``       850.7    1937.7 -141       1078
-Notional rate        ``pbr_throttle`` ``notional_fail``     ``pbr_verdict`` ``notional_fail``      873.9    1960.6 -155       1083
-Commit               ``pbr_verdict`` ``commit``             ``commit`` of book, exposure, throttle 1081.1   2032.1 236        1713
-Pair commit          ``pbr_exposure`` ``pair.commit``       ``pbr_pair_table`` ``bus.commit``      1125.5   1534.4 -258       1779
-Key                  ``pbr_order_book`` ``key``             ``key`` of exposure, throttle          729.7    1445.9 -363       1038
-Bucket read          ``pbr_exposure`` ``pair.lookup``       ``pbr_pair_table`` ``bus.lookup``      886.5    1445.9 -328       1375
-Bucket addresses     ``pair.lookup_bucket0`` and ``1``      ``bus.lookup_bucket0`` and ``1``       935.1    1542.1 -309       1375
-Lookup account       ``pair.lookup_account``                ``bus.lookup_account``                 1091.6   1237.1 -699       1751
-Lookup symbol        ``pair.lookup_sym_key``                ``bus.lookup_sym_key``                 971.9    1457.7 -285       1567
-Pair match           ``pair.same_pair``                     ``bus.same_pair``                      95.5     1664.9 164        323
-Bucket match         ``pair.same_bucket``                   ``bus.same_bucket``                    92.9     1599.2 358        519
-Pair needed          ``pair.need_pair``                     ``bus.need_pair``                      97.8     1290.0 522        733
-Quantity nonzero     ``pair.quantity_any``                  ``bus.quantity_any``                   98.2     1384.6 410        607
-Check                ``pair.check``                         ``bus.check``                          104.6    1392.2 400        609
-Buy side             ``pair.op_buy``                        ``bus.op_buy``                         98.3     1401.1 401        596
-Op active            ``pair.op_active``                     ``bus.op_active``                      187.5    1392.6 408        782
-Short bound          ``pair.short_bound``                   ``bus.short_bound``                    104.5    1776.8 270        433
-Long bound           ``pair.long_bound``                    ``bus.long_bound``                     104.5    1802.4 201        362
-Tag account          ``pair.tag_account``                   ``bus.tag_account``                    145.5    1656.0 136        380
-Tag symbol           ``pair.tag_sym_key``                   ``bus.tag_sym_key``                    145.6    1769.4 161        390
-==================== ====================================== ====================================== ======== ====== ========== =======
+==================== ========================================== ====================================== ======== ====== ========== =======
+Border               Driving port                               Reading port                           Crossing Path   Correction Arrival
+                                                                                                       (ps)     (ps)   (ps)       (ps)
+==================== ========================================== ====================================== ======== ====== ========== =======
+Book checks          ``pbr_order_book`` ``book_fail``           ``pbr_verdict`` ``book_fail``          492.1    1590.3 265        1124
+Credit               ``pbr_exposure`` ``credit_fail``           ``pbr_verdict`` ``credit_fail``        612.1    1784.7 41         993
+Long limit           ``pbr_pair_table`` ``bus.long_fail``       ``pbr_verdict`` ``long_fail``          626.4    1826.5 314        1266
+Short limit          ``pbr_pair_table`` ``bus.short_fail``      ``pbr_verdict`` ``short_fail``         547.4    1720.7 398        1281
+Pair bucket full     ``pbr_pair_table`` ``bus.full``            ``pbr_verdict`` ``pair_full``          650.1    1817.0 243        1237
+Pair found           ``pbr_pair_table`` ``bus.found``           ``pbr_verdict`` ``pair_found``         420.9    514.4  -363       1909
+Message rate         ``pbr_throttle`` ``message_fail``          ``pbr_verdict`` ``message_fail``       811.5    2027.4 -121       991
+Notional rate        ``pbr_throttle`` ``notional_fail``         ``pbr_verdict`` ``notional_fail``      800.6    2016.0 -122       981
+Self-trade           ``pbr_pair_table`` ``bus.self_trade_fail`` ``pbr_verdict`` ``self_trade_fail``    365.8    1530.4 -          664
+Commit               ``pbr_verdict`` ``commit``                 ``commit`` of book, exposure, throttle 1159.2   2027.4 132        1720
+Pair commit          ``pbr_exposure`` ``pair.commit``           ``pbr_pair_table`` ``bus.commit``      1225.8   1631.0 -310       1777
+Key                  ``pbr_order_book`` ``key``                 ``key`` of exposure, throttle          1105.5   1757.1 -545       1202
+Bucket read          ``pbr_exposure`` ``pair.lookup``           ``pbr_pair_table`` ``bus.lookup``      1264.0   1757.1 -343       1655
+Bucket addresses     ``pair.lookup_bucket0`` and ``1``          ``bus.lookup_bucket0`` and ``1``       1195.6   1758.1 -412       1477
+Lookup account       ``pair.lookup_account``                    ``bus.lookup_account``                 1331.3   1524.2 -651       1775
+Lookup symbol        ``pair.lookup_sym_key``                    ``bus.lookup_sym_key``                 1199.9   1546.9 -472       1682
+Pair match           ``pair.same_pair``                         ``bus.same_pair``                      93.3     2452.7 -12        94
+Bucket match         ``pair.same_bucket``                       ``bus.same_bucket``                    97.6     2538.1 -9         98
+Pair needed          ``pair.need_pair``                         ``bus.need_pair``                      96.4     2188.2 93         215
+Quantity nonzero     ``pair.quantity_any``                      ``bus.quantity_any``                   94.8     1329.3 400        598
+Check                ``pair.check``                             ``bus.check``                          98.0     1334.5 397        601
+Buy side             ``pair.op_buy``                            ``bus.op_buy``                         99.2     1353.7 386        590
+Op active            ``pair.op_active``                         ``bus.op_active``                      174.6    2283.0 53         265
+Short bound          ``pair.short_bound``                       ``bus.short_bound``                    107.9    1713.2 214        389
+Long bound           ``pair.long_bound``                        ``bus.long_bound``                     103.4    1756.7 266        429
+Tag account          ``pair.tag_account``                       ``bus.tag_account``                    140.9    1429.0 332        606
+Tag symbol           ``pair.tag_sym_key``                       ``bus.tag_sym_key``                    149.5    1635.0 283        537
+Self-trade enable    ``pair.stp_enable``                        ``bus.stp_enable``                     90.6     1289.6 -          195
+==================== ========================================== ====================================== ======== ====== ========== =======
 
 The two bucket address ports share one worst path, which decides their
 figures. The key takes the figures of its worst path through ``pair.lookup``,
 which leaves the book the least time. Its longest path, into the throttles,
 would place the key after the time at which the exposure engine must drive its
-lookup ports. A unit port that the table does not name, including the other
-ports of the commit group units, keeps the quarter period.
+lookup ports. The rate bucket fails, the level index and the cost record keep
+the quarter period, because each of their paths leaves a register just before
+the driving port or ends at one just behind the reading port. A unit port that
+the table does not name, including the other ports of the commit group units,
+keeps the quarter period.

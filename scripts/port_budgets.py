@@ -4,12 +4,13 @@
 # =============================================================================
 """Writes the arrival of each commit group border for the layout constraints.
 
-  port_budgets.py BORDERS TIMES PERIOD OUT [FLOW_DIR]
+  port_budgets.py BORDERS TIMES PERIOD OUT [FLOW_DIR UNITS_DIR]
 
 BORDERS is the border list, TIMES the crossing times that the synthesis of
 the layout build wrote, PERIOD the clock period in ps. With FLOW_DIR, the
-routed units there correct each arrival. Exit 0 when the table is written,
-1 on a missing or unparsed input.
+routed units there correct each arrival, and UNITS_DIR holds for each unit
+the crossing times of the synthesis that it was cut from. Exit 0 when the
+table is written, 1 on a missing or unparsed input.
 """
 import pathlib
 import re
@@ -98,23 +99,29 @@ def read_port_delays(path):
 
 
 class RoutedUnits:
-    def __init__(self, flow):
+    def __init__(self, flow, units):
         self.flow = flow
+        self.units_dir = units
         self.units = {}
+        self.notes = set()
 
     def unit(self, name):
         if name not in self.units:
             ports = self.flow / "reports" / PLATFORM / NICKNAME / name / "6_signoff_ports.rpt"
             constraints = self.flow / "results" / PLATFORM / NICKNAME / name / "6_final.sdc"
+            times = self.units_dir / name / "border_times.txt"
             if ports.is_file() and constraints.is_file():
-                self.units[name] = (read_port_slack(ports), read_port_delays(constraints))
+                self.units[name] = (read_port_slack(ports), read_port_delays(constraints),
+                                    read_times(times) if times.is_file() else {})
             else:
                 self.units[name] = None
         return self.units[name]
 
     # Time at which the driver delivers (arrival used less its slack) and
-    # the latest time that the readers accept (arrival used plus slack)
-    def side(self, rows, role, period):
+    # the latest time that the readers accept (arrival used plus slack). The
+    # delivery moves with the crossing, and the acceptance with the rest of
+    # the path, by what synthesis gives now against what it gave the unit.
+    def side(self, border, rows, role, period, crossing, path):
         times = []
         for row_role, name, port in rows:
             if row_role != role:
@@ -122,16 +129,20 @@ class RoutedUnits:
             unit = self.unit(name)
             if unit is None:
                 return None, f"{name} is not routed"
-            slack, delays = unit
+            slack, delays, cut = unit
             if port not in slack or port not in delays:
                 return None, f"{name} has no timed port {port}"
             direction, delay = delays[port]
             if (direction == "output") != (role == "drives"):
                 raise ValueError(f"{name} port {port} is an {direction}, listed as {role}")
+            old_crossing, old_path = cut.get(border, (crossing, path))
+            if border not in cut:
+                self.notes.add(f"{name} has no synthesis record of border {border}, "
+                               "taken as unchanged")
             if role == "drives":
-                times.append(period - delay - slack[port])
+                times.append(period - delay - slack[port] + crossing - old_crossing)
             else:
-                times.append(delay + slack[port])
+                times.append(delay + slack[port] - (path - crossing) + (old_path - old_crossing))
         return (max(times) if role == "drives" else min(times)), None
 
 
@@ -141,7 +152,10 @@ class RoutedUnits:
 # The balanced arrival lies halfway between the time at which the driver
 # delivers and the latest time that the readers accept, so both sides end
 # with the same routed slack. The correction is its distance from the share
-# that synthesis gives.
+# that synthesis gives. A border whose readers need it before the driver can
+# deliver it would be placed before its own synthesis crossing, or before
+# the clock edge, so the arrival stops at the crossing and the shortfall
+# stays with the readers.
 def budgets(borders, times, period, routed):
     rows = []
     notes = []
@@ -154,12 +168,12 @@ def budgets(borders, times, period, routed):
         share = period * crossing / path
         correction = None
         if routed is not None:
-            delivered, why = routed.side(ports, "drives", period)
-            accepted, why_read = routed.side(ports, "reads", period)
+            delivered, why = routed.side(border, ports, "drives", period, crossing, path)
+            accepted, why_read = routed.side(border, ports, "reads", period, crossing, path)
             if why or why_read:
                 notes.append(f"border {border}: no routed correction, {why or why_read}")
             else:
-                correction = round((delivered + accepted) / 2 - share)
+                correction = round(max((delivered + accepted) / 2, crossing) - share)
         arrival = round(share + (correction or 0))
         rows.append((border, crossing, path, correction, arrival))
     return rows, notes
@@ -174,7 +188,7 @@ def format_rows(rows):
 
 
 def main():
-    if len(sys.argv) not in (5, 6):
+    if len(sys.argv) not in (5, 7):
         print(__doc__.strip(), file=sys.stderr)
         return 1
     borders_path, times_path = pathlib.Path(sys.argv[1]), pathlib.Path(sys.argv[2])
@@ -183,8 +197,12 @@ def main():
         period = float(sys.argv[3])
         borders = read_borders(borders_path)
         times = read_times(times_path)
-        routed = RoutedUnits(pathlib.Path(sys.argv[5])) if len(sys.argv) == 6 else None
+        routed = None
+        if len(sys.argv) == 7:
+            routed = RoutedUnits(pathlib.Path(sys.argv[5]), pathlib.Path(sys.argv[6]))
         rows, notes = budgets(borders, times, period, routed)
+        if routed is not None:
+            notes = sorted(routed.notes) + notes
     except (OSError, ValueError) as error:
         print(f"FAIL: {error}", file=sys.stderr)
         return 1

@@ -706,7 +706,7 @@ Unit                      Instance below ``pbr_top``                Register-fil
 ``pbr_static_check``      ``u_static_check``                        12
 ``pbr_order_book``        ``u_commit_group.u_order_book``           164
 ``pbr_exposure``          ``u_commit_group.u_exposure``             0
-``pbr_pair_table``        ``u_commit_group.g_pair.u_pair_table``    256
+``pbr_pair_table``        ``u_commit_group.g_pair.u_pair_table``    576
 ``pbr_throttle``          ``u_commit_group.g_throttle.u_throttle``  0
 ``pbr_verdict``           ``u_commit_group.u_verdict``              0
 ``pbr_response``          ``u_response``                            0
@@ -714,6 +714,10 @@ Unit                      Instance below ``pbr_top``                Register-fil
 ``pbr_egress``            ``u_egress``                              0
 ``pbr_control``           ``u_control``                             0
 ========================= ========================================= ============================
+
+The pair table holds 256 macros for the pair ways and 320 for the self-trade
+level ways, which at two levels are eight tables of 512 words by 304 bits,
+each tiled as 8 rows by 5 columns.
 
 Every unit takes the same flow settings and constraints. A port of a unit
 faces a register of a neighbouring unit on the same clock tree, so ports are
@@ -739,67 +743,96 @@ of the hold slack that repair leaves (8 ps in the pair table).
 The commit and the c4 key cross two to four units of the commit group without
 a register (see Commit Group), so a quarter period on each side of a port
 would not bound them. Each port on these paths is given instead the time at
-which the path crosses it. The reading unit sees that time as its input delay
-and the driving unit gets the rest of the period as its output delay, so the
-units along one path add up to exactly one period. A unit that lacks a port
-of its border list stops the layout run. The registered outputs of the
-exposure engine that enter the pair table results or its bucket view in the
-same cycle are budgeted the same way, because the quarter period at those
-pair table inputs would leave too little for the logic behind them. The whole
-of each path is also timed by the synthesis of the layout build.
+which the path crosses it, the arrival of its border. The reading unit sees
+the arrival as its input delay and the driving unit gets the rest of the
+period as its output delay, so the units along one path add up to exactly one
+period. The registered outputs of the exposure engine that enter the pair
+table results or its bucket view in the same cycle are budgeted the same way,
+because the quarter period at those pair table inputs would leave too little
+for the logic behind them. A unit that lacks a port of its border list stops
+the layout run. The whole of each path is also timed by the synthesis of the
+layout build.
 
-The crossing time starts as the same share of the period as the crossing
-takes of the worst path through that port in the synthesis of the whole
-layout build before placement (``make pnr-synth``). That estimate leaves out
-the wire of the large units, and the order book and pair table took several
-hundred ps more after route than their neighbours did. Each arrival is
-therefore moved by a routed correction of half the difference between the
-reader's and the driver's worst routed slack on the border (``make pnr``), so
-that the routed slack is shared equally between the two units. A path through
-a unit from one border to another counts against both borders, and a port
-read by several units takes its worst reader. The corrections were iterated
-until the arrivals settled.
+The border list (``syn/port_borders.txt``) names the driving and reading
+ports of each border and is kept by hand. The arrivals are generated into
+``syn/port_budgets.txt`` by ``make pnr-budgets``, which measures them in two
+parts:
 
-The table lists the budgets. Crossing and path are measured at the slow
-corner, and the arrival is the crossing scaled to the 2,777 ps period plus
-the correction. Each row applies to every bit of its ports.
+1. The synthesis of the whole layout build (``make pnr-synth``) reports the
+   worst path through the driving ports of each border at the slow corner.
+   The crossing is the time at the last cell of the driving unit before the
+   path enters a reading unit, and the path is the arrival at its endpoint.
+   The arrival starts as the same share of the period.
+2. That estimate leaves out the wire of the large units, and the order book
+   and pair table took several hundred ps more after route than their
+   neighbours did. Each arrival is therefore corrected from the routed units
+   that the last ``make pnr`` left. The driving unit delivers at its arrival
+   less its worst routed slack on the border, and the readers accept up to
+   their arrival plus their worst routed slack, the worst reader counting.
+   The corrected arrival lies halfway between the two, so the routed slack is
+   shared equally across the border. Where both sides ran with the same
+   arrival, this moves it by half the difference between the reader's and
+   the driver's worst routed slack. Where the readers need a border before
+   the driver can deliver it, the arrival stops at the synthesis crossing
+   time, so that the shortfall stays with the readers that hold the logic.
 
-==================== ====================================== ====================================== ======== ====== ========== =======
-Border               Driving port                           Reading port                           Crossing Path   Correction Arrival
-                                                                                                   (ps)     (ps)   (ps)       (ps)
-==================== ====================================== ====================================== ======== ====== ========== =======
-Book checks          ``pbr_order_book`` ``book_fail``       ``pbr_verdict`` ``book_fail``          348.9    1552.3 361        985
-Credit               ``pbr_exposure`` ``credit_fail``       ``pbr_verdict`` ``credit_fail``        784.4    1947.7 -48        1070
-Long limit           ``pbr_pair_table`` ``bus.long_fail``   ``pbr_verdict`` ``long_fail``          615.3    1786.1 376        1333
-Short limit          ``pbr_pair_table`` ``bus.short_fail``  ``pbr_verdict`` ``short_fail``         590.2    1761.7 399        1329
-Pair bucket full     ``pbr_pair_table`` ``bus.full``        ``pbr_verdict`` ``pair_full``          810.9    1949.2 345        1500
-Pair found           ``pbr_pair_table`` ``bus.found``       ``pbr_verdict`` ``pair_found``         518.8    1763.3 1098       1915
-Message rate         ``pbr_throttle`` ``message_fail``      ``pbr_verdict`` ``message_fail``       835.8    1893.6 -146       1080
-Notional rate        ``pbr_throttle`` ``notional_fail``     ``pbr_verdict`` ``notional_fail``      939.9    1977.4 -181       1139
-Commit               ``pbr_verdict`` ``commit``             ``commit`` of book, exposure, throttle 1057.0   1977.4 217        1701
-Pair commit          ``pbr_exposure`` ``pair.commit``       ``pbr_pair_table`` ``bus.commit``      1103.4   1668.7 13         1849
-Key                  ``pbr_order_book`` ``key``             ``key`` of exposure, throttle          804.9    1532.8 -343       1115
-Bucket read          ``pbr_exposure`` ``pair.lookup``       ``pbr_pair_table`` ``bus.lookup``      971.1    1532.8 -405       1354
-Bucket addresses     ``pair.lookup_bucket0`` and ``1``      ``bus.lookup_bucket0`` and ``1``       1150.5   1717.9 -606       1254
-Lookup account       ``pair.lookup_account``                ``bus.lookup_account``                 1284.5   1500.0 -699       1679
-Lookup symbol        ``pair.lookup_sym_key``                ``bus.lookup_sym_key``                 1140.5   1495.1 -623       1495
-Pair match           ``pair.same_pair``                     ``bus.same_pair``                      92.6     1619.6 46         205
-Bucket match         ``pair.same_bucket``                   ``bus.same_bucket``                    92.9     1571.3 246        410
-Pair needed          ``pair.need_pair``                     ``bus.need_pair``                      94.6     1267.5 538        745
-Quantity nonzero     ``pair.quantity_any``                  ``bus.quantity_any``                   94.8     1358.9 473        667
-Check                ``pair.check``                         ``bus.check``                          100.6    1366.3 462        666
-Buy side             ``pair.op_buy``                        ``bus.op_buy``                         98.3     1379.2 460        658
-Op active            ``pair.op_active``                     ``bus.op_active``                      183.8    1372.2 413        785
-Short bound          ``pair.short_bound``                   ``bus.short_bound``                    108.7    1761.7 164        335
-Long bound           ``pair.long_bound``                    ``bus.long_bound``                     113.1    1786.1 53         229
-Tag account          ``pair.tag_account``                   ``bus.tag_account``                    139.5    1510.1 6          263
-Tag symbol           ``pair.tag_sym_key``                   ``bus.tag_sym_key``                    146.5    1625.5 19         269
-==================== ====================================== ====================================== ======== ====== ========== =======
+The arrival that each routed unit ran with is read back from its routed
+constraints, so a unit that was laid out with older budgets, or with the
+quarter period on a port that has since joined a border, still gives the
+right correction. A path through a unit from one border to another counts
+against both borders. ``make pnr-synth`` keeps the routed units, so after an
+RTL change the routed slack of the previous layout still corrects the new
+crossings. Each routed unit keeps the crossing times of the synthesis that it
+was cut from, and the delivery time moves by the change of the crossing and
+the acceptance time by the change of the rest of the path, so that a change
+of the logic is not lost in the correction. A border that no routed unit has
+yet gets no correction until the next ``make pnr``, and the arrivals settle
+over repeated runs.
 
-The two bucket address ports share the figures of ``lookup_bucket1``, whose
-path is the longer. The key takes the figures of its path through
-``pair.lookup``, which leaves the book the least time. Its longest path, into
-the throttles (1708.1 of 2425.1 ps), would place the key after the time at
-which the exposure engine must drive its lookup ports. A unit port that the
-table does not name, including the other ports of the commit group units,
+The table lists the budgets as generated. Crossing and path are measured at
+the slow corner, and the arrival is the crossing scaled to the 2,777 ps period
+plus the correction. Each row applies to every bit of its ports.
+
+==================== ========================================== ====================================== ======== ====== ========== =======
+Border               Driving port                               Reading port                           Crossing Path   Correction Arrival
+                                                                                                       (ps)     (ps)   (ps)       (ps)
+==================== ========================================== ====================================== ======== ====== ========== =======
+Book checks          ``pbr_order_book`` ``book_fail``           ``pbr_verdict`` ``book_fail``          492.1    1590.3 265        1124
+Credit               ``pbr_exposure`` ``credit_fail``           ``pbr_verdict`` ``credit_fail``        612.1    1784.7 41         993
+Long limit           ``pbr_pair_table`` ``bus.long_fail``       ``pbr_verdict`` ``long_fail``          626.4    1826.5 314        1266
+Short limit          ``pbr_pair_table`` ``bus.short_fail``      ``pbr_verdict`` ``short_fail``         547.4    1720.7 398        1281
+Pair bucket full     ``pbr_pair_table`` ``bus.full``            ``pbr_verdict`` ``pair_full``          650.1    1817.0 243        1237
+Pair found           ``pbr_pair_table`` ``bus.found``           ``pbr_verdict`` ``pair_found``         420.9    514.4  -363       1909
+Message rate         ``pbr_throttle`` ``message_fail``          ``pbr_verdict`` ``message_fail``       811.5    2027.4 -121       991
+Notional rate        ``pbr_throttle`` ``notional_fail``         ``pbr_verdict`` ``notional_fail``      800.6    2016.0 -122       981
+Self-trade           ``pbr_pair_table`` ``bus.self_trade_fail`` ``pbr_verdict`` ``self_trade_fail``    365.8    1530.4 -          664
+Commit               ``pbr_verdict`` ``commit``                 ``commit`` of book, exposure, throttle 1159.2   2027.4 132        1720
+Pair commit          ``pbr_exposure`` ``pair.commit``           ``pbr_pair_table`` ``bus.commit``      1225.8   1631.0 -310       1777
+Key                  ``pbr_order_book`` ``key``                 ``key`` of exposure, throttle          1105.5   1757.1 -545       1202
+Bucket read          ``pbr_exposure`` ``pair.lookup``           ``pbr_pair_table`` ``bus.lookup``      1264.0   1757.1 -343       1655
+Bucket addresses     ``pair.lookup_bucket0`` and ``1``          ``bus.lookup_bucket0`` and ``1``       1195.6   1758.1 -412       1477
+Lookup account       ``pair.lookup_account``                    ``bus.lookup_account``                 1331.3   1524.2 -651       1775
+Lookup symbol        ``pair.lookup_sym_key``                    ``bus.lookup_sym_key``                 1199.9   1546.9 -472       1682
+Pair match           ``pair.same_pair``                         ``bus.same_pair``                      93.3     2452.7 -12        94
+Bucket match         ``pair.same_bucket``                       ``bus.same_bucket``                    97.6     2538.1 -9         98
+Pair needed          ``pair.need_pair``                         ``bus.need_pair``                      96.4     2188.2 93         215
+Quantity nonzero     ``pair.quantity_any``                      ``bus.quantity_any``                   94.8     1329.3 400        598
+Check                ``pair.check``                             ``bus.check``                          98.0     1334.5 397        601
+Buy side             ``pair.op_buy``                            ``bus.op_buy``                         99.2     1353.7 386        590
+Op active            ``pair.op_active``                         ``bus.op_active``                      174.6    2283.0 53         265
+Short bound          ``pair.short_bound``                       ``bus.short_bound``                    107.9    1713.2 214        389
+Long bound           ``pair.long_bound``                        ``bus.long_bound``                     103.4    1756.7 266        429
+Tag account          ``pair.tag_account``                       ``bus.tag_account``                    140.9    1429.0 332        606
+Tag symbol           ``pair.tag_sym_key``                       ``bus.tag_sym_key``                    149.5    1635.0 283        537
+Self-trade enable    ``pair.stp_enable``                        ``bus.stp_enable``                     90.6     1289.6 -          195
+==================== ========================================== ====================================== ======== ====== ========== =======
+
+The two bucket address ports share one worst path, which decides their
+figures. The key takes the figures of its worst path through ``pair.lookup``,
+which leaves the book the least time. Its longest path, into the throttles,
+would place the key after the time at which the exposure engine must drive its
+lookup ports. The rate bucket fails, the level index and the cost record keep
+the quarter period, because each of their paths leaves a register just before
+the driving port or ends at one just behind the reading port. A unit port that
+the table does not name, including the other ports of the commit group units,
 keeps the quarter period.

@@ -158,6 +158,31 @@ words now take about twice the macros (architecture document, Memories).
 
 Each line is a known issue with its reason. None of them fails CI.
 
+- Self-trade prevention is exact only while a side of a pair has taken at
+  most STP_LEVELS distinct prices since its levels were last all free. Beyond
+  that a merged level keeps its most aggressive price until it is free, so an
+  order of an STP-enabled account can be rejected as SELF_TRADE although it
+  crosses no live order (interface specification, Self-Trade Prevention). A
+  cross is never missed, and accounts with STP off are not affected.
+- The level table holds 2 x N_PAIRS records, one for each pair way, so it
+  takes about 42 Mbit and 10,240 register-file macros at the default build,
+  more than the pair ways and the order array together.
+- The level update is proved without a depth bound at two and three levels,
+  but the level table pipeline with its forwarding is proved only to 16
+  cycles of reset (8 ops). Its forwarding at every distance is otherwise
+  covered in simulation. The order book's bounded proof cannot reach the move
+  of the pending level on a replace ack, which simulation covers.
+- The maximum build (eight levels, 28 price compares for each candidate in
+  the level choice) is simulated but not synthesized.
+- With one port, the min_stp build reaches issue distances of 9 and more
+  only in `stp_cross`. The reset value of the STP enable cannot be seen at
+  the ports, because no order can be approved to cross while every limit is
+  0 after reset.
+- The ingress request buffers became two-entry FIFOs in this release. That
+  they give the same ready, valid and data as the elastic buffer they replace
+  was checked by a proof that is not kept in the project, and the tests run
+  the new buffer.
+
 - The commit group's port budgets add up to exactly one period on each path
   that crosses units without a register, and leave nothing for the wire
   between units, which are never laid out together. Each budget is the

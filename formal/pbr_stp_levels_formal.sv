@@ -85,6 +85,8 @@ module pbr_stp_levels_formal
   // ---------------------------------------------------------------------------
   logic                  crossing;
   logic    [LEVEL_W-1:0] level;
+  // Its effect is checked through the committed record
+  logic                  set_price;
   levels_t               commit_record;
   levels_t               hold_record;
   logic                  commit_empty;
@@ -96,6 +98,7 @@ module pbr_stp_levels_formal
       .check        (op_check),
       .crosses      (crossing),
       .level        (level),
+      .set_price    (set_price),
       .commit_record(commit_record),
       .hold_record  (hold_record),
       .commit_empty (commit_empty)

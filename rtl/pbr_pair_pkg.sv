@@ -67,4 +67,20 @@ package pbr_pair_pkg;
 
   localparam int unsigned LEVELS_W = $bits(levels_t);
 
+  // One more version at a level of its side, which takes the price when the
+  // add sets it
+  function automatic levels_t add_version(input levels_t record, input logic sell,
+                                          input logic [LEVEL_W-1:0] level, input logic set_price,
+                                          input logic [PRICE_W-1:0] price);
+    levels_t result;
+    result = record;
+    for (int i = 0; i < LEVELS; i++) begin
+      if (level == LEVEL_W'(i)) begin
+        result[sell][i].count = record[sell][i].count + 1'b1;
+        if (set_price) result[sell][i].price = price;
+      end
+    end
+    return result;
+  endfunction
+
 endpackage

@@ -12,6 +12,7 @@ module pbr_stp_level_update
 
     output logic                  crosses,
     output logic    [LEVEL_W-1:0] level,
+    output logic                  set_price,
     output levels_t               commit_record,
     output levels_t               hold_record,
     output logic                  commit_empty
@@ -129,7 +130,6 @@ module pbr_stp_level_update
   logic [LEVELS-1:0] nearest;
   logic [LEVELS-1:0] outermost;
   logic [LEVELS-1:0] take;
-  logic              set_price;
 
   assign exact        = own_used & own_equal;
   assign at_or_beyond = change.sell ? own_below | own_equal : ~own_below;
@@ -189,29 +189,26 @@ module pbr_stp_level_update
   // Records after the op
   // ---------------------------------------------------------------------------
   // Both versions of one order can share a level, so a removal takes up to two
-  side_levels_t own_commit;
   side_levels_t own_hold;
 
   always_comb begin
     for (int i = 0; i < LEVELS; i++) begin
       logic [LEVEL_COUNT_W-1:0] removed;
-      logic [LEVEL_COUNT_W-1:0] added;
       removed = LEVEL_COUNT_W'(change.remove_current && change.current_level == LEVEL_W'(i)) +
           LEVEL_COUNT_W'(change.remove_pending && change.pending_level == LEVEL_W'(i));
-      added = LEVEL_COUNT_W'(change.add & take[i]);
       own_hold[i].price = own[i].price;
       own_hold[i].count = own[i].count - removed;
-      own_commit[i].price = (change.add && take[i] && set_price) ? change.price : own[i].price;
-      own_commit[i].count = own[i].count - removed + added;
     end
   end
 
   always_comb begin
-    commit_record = record;
     hold_record = record;
-    commit_record[change.sell] = own_commit;
     hold_record[change.sell] = own_hold;
   end
+
+  // The level table applies the add a cycle later from the same function
+  assign commit_record = change.add ?
+      add_version(hold_record, change.sell, level, set_price, change.price) : hold_record;
 
   function automatic logic empty(input levels_t levels);
     logic result;
@@ -224,6 +221,7 @@ module pbr_stp_level_update
     return result;
   endfunction
 
-  assign commit_empty = empty(commit_record);
+  // An add always leaves a version counted
+  assign commit_empty = ~change.add & empty(hold_record);
 
 endmodule

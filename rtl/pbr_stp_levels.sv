@@ -181,15 +181,23 @@ module pbr_stp_levels
   // ---------------------------------------------------------------------------
   logic                  crosses        [2];
   logic    [LEVEL_W-1:0] level          [2];
+  logic                  set_price      [2];
+  // The add is applied at c8 from the registered outcome, to keep the price
+  // select of the taken level out of the c7 compares
+  /* verilator lint_off UNUSEDSIGNAL */
   levels_t               commit_record  [2];
+  /* verilator lint_on UNUSEDSIGNAL */
   levels_t               hold_record    [2];
   logic                  commit_is_empty[2];
 
   logic                  crosses_q      [2];
   logic    [LEVEL_W-1:0] level_q        [2];
-  levels_t               commit_q       [2];
+  logic                  set_price_q    [2];
   levels_t               hold_q         [2];
   logic                  commit_empty_q [2];
+  logic                  add_q;
+  logic                  sell_q;
+  logic    [PRICE_W-1:0] price_q;
 
   for (genvar c = 0; c < 2; c++) begin : g_candidate
     pbr_stp_level_update u_update (
@@ -198,6 +206,7 @@ module pbr_stp_levels
         .check        (check),
         .crosses      (crosses[c]),
         .level        (level[c]),
+        .set_price    (set_price[c]),
         .commit_record(commit_record[c]),
         .hold_record  (hold_record[c]),
         .commit_empty (commit_is_empty[c])
@@ -208,10 +217,13 @@ module pbr_stp_levels
     for (int c = 0; c < 2; c++) begin
       crosses_q[c]      <= crosses[c];
       level_q[c]        <= level[c];
-      commit_q[c]       <= commit_record[c];
+      set_price_q[c]    <= set_price[c];
       hold_q[c]         <= hold_record[c];
       commit_empty_q[c] <= commit_is_empty[c];
     end
+    add_q   <= change.add;
+    sell_q  <= change.sell;
+    price_q <= change.price;
   end
 
   // ---------------------------------------------------------------------------
@@ -229,8 +241,10 @@ module pbr_stp_levels
 
   assign self_trade_fail = stp_enable & (previous_commit ? crosses_q[1] : crosses_q[0]);
   assign stp_level       = previous_commit ? level_q[1] : level_q[0];
-  assign outcome_commit  = previous_commit ? commit_q[1] : commit_q[0];
   assign outcome_hold    = previous_commit ? hold_q[1] : hold_q[0];
+  assign outcome_commit  = add_q ? add_version(
+      outcome_hold, sell_q, stp_level, previous_commit ? set_price_q[1] : set_price_q[0], price_q
+  ) : outcome_hold;
   assign commit_empty    = previous_commit ? commit_empty_q[1] : commit_empty_q[0];
 
   // ---------------------------------------------------------------------------

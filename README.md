@@ -103,13 +103,13 @@ with each. Targets are the requirements'.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Decisions per cycle, 8 ports sending back-to-back 64-byte orders for one account and one symbol, 100,000 cycles | 0.95 | 0.990 (default build), 0.999 (16 ports, maximum build) | `make test`, tests `throughput`, `throughput_max` |
-| Cycles from the last ingress beat to the first response or session beat, uncontended | at most 10, equal per length | 10 for every new, replace and cancel, approved or rejected, at all three builds | `make test`, tests `latency`, `latency_min`, `latency_max` |
+| Decisions per cycle, 8 ports sending back-to-back 64-byte orders for one account and one symbol, 100,000 cycles | 0.95 | 0.990 (default build), 0.999 (16 ports, maximum build), 0.990 with STP on and both sides quoted (default build) | `make test`, tests `throughput`, `throughput_max`, `stp_throughput` |
+| Cycles from the last ingress beat to the first response or session beat, uncontended | at most 10, equal per length | 10 for every new, replace and cancel, approved or rejected, at the minimum, default and maximum builds, and with STP on at the default and min_stp builds, SELF_TRADE rejects included | `make test`, tests `latency`, `latency_min`, `latency_max`, `stp_latency`, `stp_latency_min_stp` |
 | Limit write governs orders whose first beat arrives 16 or more cycles after the write response | 16 cycles, no stall | holds at offsets -4 to +25 cycles, boundary matched to the audit record | `make test`, tests `limit_update*` |
 | Longest wait of a report under full order load, transfer to audit record | bounded | 30 cycles | `make test`, test `throughput` |
-| RTL line and branch coverage of the top-level tests, minimum and default builds | 90%, every cover point | 96.5% of lines (635 of 658), 94.8% of branches (798 of 842), 181 of 181 cover-point bins | `make coverage` |
-| Deliberate test bugs | 30, at most 2 waived | 28 killed, 2 waived (M17, M18), none surviving | `make mutants` |
-| Formal proofs | | 27 jobs pass: elastic buffer, FIFO, sequencer order, credits and report age bound, response records, egress order, framing and contents (unbounded, 2 ports, 2 sessions, 8-beat buffers), order book free slots and index ways (unbounded), whole order book (22 cycles) and pair table ownership (12 cycles), and the RAM wrapper against its contract in flops and on both register files (unbounded), each with its covers | `make formal` |
+| RTL line and branch coverage of the top-level and self-trade tests, minimum and default builds | 90%, every cover point | 96.8% of lines (685 of 708), 95.2% of branches (878 of 922), 204 of 204 cover-point bins | `make coverage` |
+| Deliberate test bugs | 30, at most 2 waived | 39 rows (30 of release 1.0 and 9 over the self-trade lines): 37 killed, 2 waived (M17, M18), none surviving | `make mutants` |
+| Formal proofs | | 31 jobs pass: elastic buffer, FIFO, sequencer order, credits and report age bound, response records, egress order, framing and contents (unbounded, 2 ports, 2 sessions, 8-beat buffers), order book free slots and index ways (unbounded), whole order book with its level removals (22 cycles) and pair table ownership (12 cycles), the self-trade level update at two and three levels (unbounded) and the level table pipeline (16 cycles), and the RAM wrapper against its contract in flops and on both register files (unbounded), each with its covers | `make formal` |
 | Worst setup slack of the default build at the ASAP7 slow corner, 360 MHz, before layout | 0 or more | +93.0 ps, TNS 0 | `make synth` |
 | Layout of the layout build unit by unit at 360 MHz: every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, each routed unit equal to the RTL | every unit | met by all 15 units (table below) | `make pnr` |
 | Worst setup slack of the layout build at the slow corner before placement, units kept with their ports, 360 MHz | 0 or more | +103.3 ps, TNS 0 | `make pnr` |

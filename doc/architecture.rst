@@ -729,7 +729,9 @@ edge, and then moved by at most half a track, so that an M5 track runs on the
 outer edge of its pin column. Where a track fell between the pins and the
 power pins of the macro, the router left shorts against the power pins.
 Every unit repairs hold to a 20 ps margin, because detailed route takes some
-of the hold slack that repair leaves (8 ps in the pair table).
+of the hold slack that repair leaves (8 ps in the pair table). The static
+checks repair to 40 ps, because a registered output of theirs ended 3.6 ps
+short at BC with 20 ps.
 
 The commit and the c4 key cross two to four units of the commit group without
 a register (see Commit Group), so a quarter period on each side of a port

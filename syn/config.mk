@@ -67,6 +67,12 @@ export PLACE_DENSITY       ?= 0.50
 # audit unit ended at -1.1 ps at BC with no margin.
 export HOLD_SLACK_MARGIN   = 20
 
+# pbr_static_check ended at -3.6 ps of hold at BC on a registered output
+# (result.data) with the 20 ps margin, so it repairs to 40 ps
+ifeq ($(UNIT),pbr_static_check)
+export HOLD_SLACK_MARGIN   = 40
+endif
+
 # pbr_verdict passes the op and verdict records through 2,852 ports, which
 # need a longer die edge than its 6,000 cells give at 30% utilization
 ifeq ($(UNIT),pbr_verdict)

@@ -73,6 +73,13 @@ ifeq ($(UNIT),pbr_static_check)
 export HOLD_SLACK_MARGIN   = 40
 endif
 
+# The pair table's 576 macros spread its 62,000 cells over a 684 um core, and
+# paths from the macro rows to the bucket view crossed it in buffer chains
+# (-453 ps after global route at 0.50), so its cells are placed denser
+ifeq ($(UNIT),pbr_pair_table)
+export PLACE_DENSITY       = 0.65
+endif
+
 # pbr_verdict passes the op and verdict records through 2,852 ports, which
 # need a longer die edge than its 6,000 cells give at 30% utilization
 ifeq ($(UNIT),pbr_verdict)

@@ -790,42 +790,45 @@ plus the correction. Each row applies to every bit of its ports.
 Border               Driving port                               Reading port                           Crossing Path   Correction Arrival
                                                                                                        (ps)     (ps)   (ps)       (ps)
 ==================== ========================================== ====================================== ======== ====== ========== =======
-Book checks          ``pbr_order_book`` ``book_fail``           ``pbr_verdict`` ``book_fail``          492.1    1590.3 265        1124
-Credit               ``pbr_exposure`` ``credit_fail``           ``pbr_verdict`` ``credit_fail``        612.1    1784.7 41         993
-Long limit           ``pbr_pair_table`` ``bus.long_fail``       ``pbr_verdict`` ``long_fail``          626.4    1826.5 314        1266
-Short limit          ``pbr_pair_table`` ``bus.short_fail``      ``pbr_verdict`` ``short_fail``         547.4    1720.7 398        1281
-Pair bucket full     ``pbr_pair_table`` ``bus.full``            ``pbr_verdict`` ``pair_full``          650.1    1817.0 243        1237
-Pair found           ``pbr_pair_table`` ``bus.found``           ``pbr_verdict`` ``pair_found``         420.9    514.4  -363       1909
-Message rate         ``pbr_throttle`` ``message_fail``          ``pbr_verdict`` ``message_fail``       811.5    2027.4 -121       991
-Notional rate        ``pbr_throttle`` ``notional_fail``         ``pbr_verdict`` ``notional_fail``      800.6    2016.0 -122       981
-Self-trade           ``pbr_pair_table`` ``bus.self_trade_fail`` ``pbr_verdict`` ``self_trade_fail``    365.8    1530.4 -          664
-Commit               ``pbr_verdict`` ``commit``                 ``commit`` of book, exposure, throttle 1159.2   2027.4 132        1720
-Pair commit          ``pbr_exposure`` ``pair.commit``           ``pbr_pair_table`` ``bus.commit``      1225.8   1631.0 -310       1777
-Key                  ``pbr_order_book`` ``key``                 ``key`` of exposure, throttle          1105.5   1757.1 -545       1202
-Bucket read          ``pbr_exposure`` ``pair.lookup``           ``pbr_pair_table`` ``bus.lookup``      1264.0   1757.1 -343       1655
-Bucket addresses     ``pair.lookup_bucket0`` and ``1``          ``bus.lookup_bucket0`` and ``1``       1195.6   1758.1 -412       1477
-Lookup account       ``pair.lookup_account``                    ``bus.lookup_account``                 1331.3   1524.2 -651       1775
-Lookup symbol        ``pair.lookup_sym_key``                    ``bus.lookup_sym_key``                 1199.9   1546.9 -472       1682
+Book checks          ``pbr_order_book`` ``book_fail``           ``pbr_verdict`` ``book_fail``          492.1    1590.3 256        1115
+Credit               ``pbr_exposure`` ``credit_fail``           ``pbr_verdict`` ``credit_fail``        612.1    1784.7 126        1078
+Long limit           ``pbr_pair_table`` ``bus.long_fail``       ``pbr_verdict`` ``long_fail``          626.4    1826.5 494        1446
+Short limit          ``pbr_pair_table`` ``bus.short_fail``      ``pbr_verdict`` ``short_fail``         547.4    1720.7 533        1416
+Pair bucket full     ``pbr_pair_table`` ``bus.full``            ``pbr_verdict`` ``pair_full``          650.1    1817.0 362        1356
+Pair found           ``pbr_pair_table`` ``bus.found``           ``pbr_verdict`` ``pair_found``         420.9    514.4  -366       1906
+Message rate         ``pbr_throttle`` ``message_fail``          ``pbr_verdict`` ``message_fail``       811.5    2027.4 -114       998
+Notional rate        ``pbr_throttle`` ``notional_fail``         ``pbr_verdict`` ``notional_fail``      800.6    2016.0 -108       995
+Self-trade           ``pbr_pair_table`` ``bus.self_trade_fail`` ``pbr_verdict`` ``self_trade_fail``    365.8    1530.4 564        1228
+Commit               ``pbr_verdict`` ``commit``                 ``commit`` of book, exposure, throttle 1159.2   2027.4 42         1630
+Pair commit          ``pbr_exposure`` ``pair.commit``           ``pbr_pair_table`` ``bus.commit``      1225.8   1631.0 -382       1705
+Key                  ``pbr_order_book`` ``key``                 ``key`` of exposure, throttle          1105.5   1757.1 -565       1182
+Bucket read          ``pbr_exposure`` ``pair.lookup``           ``pbr_pair_table`` ``bus.lookup``      1264.0   1757.1 -505       1493
+Bucket addresses     ``pair.lookup_bucket0`` and ``1``          ``bus.lookup_bucket0`` and ``1``       1195.6   1758.1 -546       1343
+Lookup account       ``pair.lookup_account``                    ``bus.lookup_account``                 1331.3   1524.2 -708       1718
+Lookup symbol        ``pair.lookup_sym_key``                    ``bus.lookup_sym_key``                 1199.9   1546.9 -639       1515
 Pair match           ``pair.same_pair``                         ``bus.same_pair``                      93.3     2452.7 -12        94
-Bucket match         ``pair.same_bucket``                       ``bus.same_bucket``                    97.6     2538.1 -9         98
-Pair needed          ``pair.need_pair``                         ``bus.need_pair``                      96.4     2188.2 93         215
-Quantity nonzero     ``pair.quantity_any``                      ``bus.quantity_any``                   94.8     1329.3 400        598
-Check                ``pair.check``                             ``bus.check``                          98.0     1334.5 397        601
-Buy side             ``pair.op_buy``                            ``bus.op_buy``                         99.2     1353.7 386        590
-Op active            ``pair.op_active``                         ``bus.op_active``                      174.6    2283.0 53         265
-Short bound          ``pair.short_bound``                       ``bus.short_bound``                    107.9    1713.2 214        389
-Long bound           ``pair.long_bound``                        ``bus.long_bound``                     103.4    1756.7 266        429
-Tag account          ``pair.tag_account``                       ``bus.tag_account``                    140.9    1429.0 332        606
-Tag symbol           ``pair.tag_sym_key``                       ``bus.tag_sym_key``                    149.5    1635.0 283        537
-Self-trade enable    ``pair.stp_enable``                        ``bus.stp_enable``                     90.6     1289.6 -          195
+Bucket match         ``pair.same_bucket``                       ``bus.same_bucket``                    97.6     2538.1 111        218
+Pair needed          ``pair.need_pair``                         ``bus.need_pair``                      96.4     2188.2 235        357
+Quantity nonzero     ``pair.quantity_any``                      ``bus.quantity_any``                   94.8     1329.3 425        623
+Check                ``pair.check``                             ``bus.check``                          98.0     1334.5 422        626
+Buy side             ``pair.op_buy``                            ``bus.op_buy``                         99.2     1353.7 420        624
+Op active            ``pair.op_active``                         ``bus.op_active``                      174.6    2283.0 18         230
+Short bound          ``pair.short_bound``                       ``bus.short_bound``                    107.9    1713.2 141        316
+Long bound           ``pair.long_bound``                        ``bus.long_bound``                     103.4    1756.7 53         216
+Tag account          ``pair.tag_account``                       ``bus.tag_account``                    140.9    1429.0 31         305
+Tag symbol           ``pair.tag_sym_key``                       ``bus.tag_sym_key``                    149.5    1635.0 40         294
+Self-trade enable    ``pair.stp_enable``                        ``bus.stp_enable``                     90.6     1289.6 135        330
+Cost record          ``pbr_order_book`` ``cost``                ``cost`` of the other four units       103.8    2265.8 447        574
 ==================== ========================================== ====================================== ======== ====== ========== =======
 
 The two bucket address ports share one worst path, which decides their
 figures. The key takes the figures of its worst path through ``pair.lookup``,
 which leaves the book the least time. Its longest path, into the throttles,
 would place the key after the time at which the exposure engine must drive its
-lookup ports. The rate bucket fails, the level index and the cost record keep
-the quarter period, because each of their paths leaves a register just before
-the driving port or ends at one just behind the reading port. A unit port that
-the table does not name, including the other ports of the commit group units,
-keeps the quarter period.
+lookup ports. The cost record leaves a register of the book and enters the
+level update of the pair table, where the quarter period left 130 ps too
+little, so it is budgeted like the registered exposure outputs. The rate
+bucket fails and the level index end at a register just behind the reading
+port and keep the quarter period. A unit port that the table does not name,
+including the other ports of the commit group units, keeps the quarter
+period.

@@ -731,7 +731,9 @@ power pins of the macro, the router left shorts against the power pins.
 Every unit repairs hold to a 20 ps margin, because detailed route takes some
 of the hold slack that repair leaves (8 ps in the pair table). The static
 checks repair to 40 ps, because a registered output of theirs ended 3.6 ps
-short at BC with 20 ps.
+short at BC with 20 ps. The pair table places its cells at a density of 0.65
+instead of 0.50, because its 576 macros spread them over a 684 um core, where
+paths from the macro rows to the bucket view crossed in buffer chains.
 
 The commit and the c4 key cross two to four units of the commit group without
 a register (see Commit Group), so a quarter period on each side of a port

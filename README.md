@@ -186,10 +186,11 @@ Each line is a known issue with its reason. None of them fails CI.
 - The commit group's port budgets add up to exactly one period on each path
   that crosses units without a register, and leave nothing for the wire
   between units, which are never laid out together. Each budget is the
-  crossing's share of the path before placement, corrected by hand from the
-  routed slack of one run (architecture document, Layout Units). An RTL change
-  in the commit group needs both measured again, and no script of the project
-  does that. The whole of each such path is timed only before placement.
+  crossing's share of the path before placement (`make pnr-synth`), moved by
+  the routed slack of the units on both sides (`make pnr-budgets`, from the
+  units of the last `make pnr`), so the budgets settle over layout rounds
+  rather than in one. The whole of each such path is timed only before
+  placement.
 - The virtual port clock has one latency, the WC insertion of 350 ps, at both
   corners. At BC the tree inserts about half of that, so input hold at BC is
   checked about 175 ps optimistic. Output hold takes the BC tree into account

@@ -110,37 +110,45 @@ with each. Targets are the requirements'.
 | RTL line and branch coverage of the top-level and self-trade tests, minimum and default builds | 90%, every cover point | 96.8% of lines (685 of 708), 95.2% of branches (878 of 922), 204 of 204 cover-point bins | `make coverage` |
 | Deliberate test bugs | 30, at most 2 waived | 39 rows (30 of release 1.0 and 9 over the self-trade lines): 37 killed, 2 waived (M17, M18), none surviving | `make mutants` |
 | Formal proofs | | 31 jobs pass: elastic buffer, FIFO, sequencer order, credits and report age bound, response records, egress order, framing and contents (unbounded, 2 ports, 2 sessions, 8-beat buffers), order book free slots and index ways (unbounded), whole order book with its level removals (22 cycles) and pair table ownership (12 cycles), the self-trade level update at two and three levels (unbounded) and the level table pipeline (16 cycles), and the RAM wrapper against its contract in flops and on both register files (unbounded), each with its covers | `make formal` |
-| Worst setup slack of the default build at the ASAP7 slow corner, 360 MHz, before layout | 0 or more | +93.0 ps, TNS 0 | `make synth` |
-| Layout of the layout build unit by unit at 360 MHz: every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, each routed unit equal to the RTL | every unit | met by all 15 units (table below) | `make pnr` |
-| Worst setup slack of the layout build at the slow corner before placement, units kept with their ports, 360 MHz | 0 or more | +103.3 ps, TNS 0 | `make pnr` |
+| Worst setup slack of the default build at the ASAP7 slow corner, 360 MHz, before layout | 0 or more | +81.4 ps, TNS 0 | `make synth` |
+| Layout of the layout build unit by unit at 360 MHz: every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, each routed unit equal to the RTL | every unit | met by 13 of 15 units. The exposure engine misses setup by 0.4 ps, and the pair table missed by 80.5 ps on the RTL before the last change to its level table (known issues) (table below) | `make pnr` |
+| Worst setup slack of the layout build at the slow corner before placement, units kept with their ports, 360 MHz | 0 or more | +105.0 ps, TNS 0 (359,886 cells, 784 macros) | `make pnr` |
 | Synthesized layout netlist from an unknown state, and the smoke test on it | every control output known after reset, test passes | both pass | `make pnr` |
 
 The layout figures of each unit, as printed by `make pnr`, are given below.
 Cells are the standard cells of the routed unit, hold buffers included and
-tap and filler cells left out.
+tap and filler cells left out. Every unit was laid out on the release 1.1
+RTL with the committed constraints and budgets. The ingress adapters changed
+last and were laid out again from a synthesis of the final RTL
+(`make pnr UNIT=...`), on which the netlist simulations also ran. The other
+units' RTL did not change after their runs, each of which keeps the crossing
+times of the synthesis it was cut from, except the pair table, whose row is
+that of the RTL before the add of a level moved from c7 to c8.
 WNS and TNS are the setup figures at WC, and hold is the worst hold slack at
 BC, in picoseconds.
 
 | Unit | Cells | Macros | Core (um2) | Utilization | WNS WC | TNS WC | Hold BC | DRC violations | Every net routed | Equal to RTL |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `pbr_ingress__3c9ca167` | 3,562 | 0 | 1,558 | 32.6% | +1245.0 | 0.0 | +31.1 | 0 | yes | pass |
-| `pbr_ingress__65843cf8` | 3,566 | 0 | 1,560 | 32.6% | +1248.3 | 0.0 | +32.9 | 0 | yes | pass |
+| `pbr_ingress__3c9ca167` | 3,713 | 0 | 1,608 | 32.7% | +1251.9 | 0.0 | +34.7 | 0 | yes | pass |
+| `pbr_ingress__65843cf8` | 3,711 | 0 | 1,610 | 32.8% | +1253.6 | 0.0 | +34.9 | 0 | yes | pass |
 | `pbr_report_ingest` | 942 | 0 | 359 | 34.8% | +1303.5 | 0.0 | +32.7 | 0 | yes | pass |
 | `pbr_sequencer` | 11,336 | 0 | 4,578 | 33.7% | +804.0 | 0.0 | +18.1 | 0 | yes | pass |
 | `pbr_symbol_resolver` | 33,427 | 24 | 32,471 | 31.1% | +1309.7 | 0.0 | +6.0 | 0 | yes | pass |
-| `pbr_static_check` | 73,893 | 12 | 42,585 | 31.2% | +888.1 | 0.0 | +4.8 | 0 | yes | pass |
-| `pbr_response` | 6,665 | 0 | 2,983 | 31.8% | +1278.7 | 0.0 | +33.3 | 0 | yes | pass |
-| `pbr_audit` | 11,104 | 8 | 10,170 | 32.5% | +1296.1 | 0.0 | +9.5 | 0 | yes | pass |
-| `pbr_egress` | 39,447 | 0 | 17,740 | 31.8% | +1233.1 | 0.0 | +31.8 | 0 | yes | pass |
-| `pbr_control` | 19,563 | 0 | 7,676 | 33.0% | +1269.9 | 0.0 | +23.0 | 0 | yes | pass |
-| `pbr_order_book` | 78,542 | 164 | 150,390 | 31.5% | +234.5 | 0.0 | +18.4 | 0 | yes | pass |
-| `pbr_exposure` | 32,246 | 0 | 13,769 | 32.0% | +87.7 | 0.0 | +17.6 | 0 | yes | pass |
-| `pbr_pair_table` | 62,801 | 256 | 207,791 | 31.5% | +170.0 | 0.0 | +30.8 | 0 | yes | pass |
-| `pbr_throttle` | 36,117 | 0 | 15,912 | 31.3% | +462.4 | 0.0 | +21.1 | 0 | yes | pass |
-| `pbr_verdict` | 8,470 | 0 | 4,985 | 24.2% | +109.0 | 0.0 | +19.9 | 0 | yes | pass |
+| `pbr_static_check` | 75,309 | 12 | 42,585 | 31.4% | +993.3 | 0.0 | +8.3 | 0 | yes | pass |
+| `pbr_response` | 6,659 | 0 | 2,983 | 31.8% | +1259.8 | 0.0 | +33.0 | 0 | yes | pass |
+| `pbr_audit` | 10,832 | 8 | 10,170 | 32.2% | +1311.9 | 0.0 | +19.9 | 0 | yes | pass |
+| `pbr_egress` | 39,452 | 0 | 17,740 | 31.8% | +1320.9 | 0.0 | +34.6 | 0 | yes | pass |
+| `pbr_control` | 19,885 | 0 | 7,681 | 33.1% | +1208.0 | 0.0 | +26.1 | 0 | yes | pass |
+| `pbr_order_book` | 76,352 | 164 | 150,410 | 31.4% | +256.3 | 0.0 | +16.8 | 0 | yes | pass |
+| `pbr_exposure` | 32,430 | 0 | 13,883 | 32.0% | -0.4 | -0.4 | +18.9 | 0 | yes | pass |
+| `pbr_pair_table` (RTL before the last level table change) | 151,299 | 576 | 468,213 | 31.7% | -80.5 | -3098.2 | +23.8 | 0 | yes | pass |
+| `pbr_throttle` | 35,979 | 0 | 16,056 | 31.1% | +417.4 | 0.0 | +19.5 | 0 | yes | pass |
+| `pbr_verdict` | 8,554 | 0 | 5,027 | 24.0% | +57.1 | 0.0 | +20.2 | 0 | yes | pass |
 
 The size of the default build and of the default build with each option left
-out, all synthesized by `make synth` at the slow corner, is given below.
+out, all synthesized by `make synth` at the slow corner, is given below. The
+default row is release 1.1. The rows with an option left out were measured
+on release 1.0 and were not synthesized again.
 Every table maps onto the 64-word by 64-bit register file. The 128-word one
 held the default build in 4,680 macros, but the order book and the pair
 table of the layout build did not route clean on it, because its abstract
@@ -149,7 +157,7 @@ words now take about twice the macros (architecture document, Memories).
 
 | Build | Cells | Registers | Register-file macros (64 by 64) | Worst slack | Command |
 |---|---|---|---|---|---|
-| default | 713,715 | 89,161 | 9,352 | +93.0 ps | `make synth` |
+| default | 1,187,544 | 93,024 | 19,592 (10,240 of them the self-trade levels) | +81.4 ps | `make synth` |
 | default, throttles left out | 679,199 | 85,156 | 9,288 | +188.7 ps | `make synth SYNTH_OPTIONS="PBR_THROTTLE_EN=0"` |
 | default, pair limits left out | 562,015 | 85,326 | 5,240 | +105.9 ps | `make synth SYNTH_OPTIONS="PBR_PAIR_LIMIT_EN=0"` |
 | default, audit left out | 698,439 | 84,670 | 9,344 | +174.4 ps | `make synth SYNTH_OPTIONS="PBR_AUDIT_EN=0"` |
@@ -164,6 +172,14 @@ Each line is a known issue with its reason. None of them fails CI.
   order of an STP-enabled account can be rejected as SELF_TRADE although it
   crosses no live order (interface specification, Self-Trade Prevention). A
   cross is never missed, and accounts with STP off are not affected.
+- Two layout units miss setup at WC after two attempts each. The exposure
+  engine ends at -0.4 ps on `pair.same_pair` under the committed budgets
+  (+2.9 ps under the budgets before the cost border was added). The pair
+  table missed by 80.5 ps (TNS -3098.2 ps) from `cost`, `bus.commit` and the
+  op key into the level update, on the RTL before the add of a level moved
+  from c7 to c8. That move took the layout build before placement from
+  -30.1 ps to +105.0 ps, but the pair table of the final RTL was not laid out
+  to the end, so its routed slack is not known.
 - The level table holds 2 x N_PAIRS records, one for each pair way, so it
   takes about 42 Mbit and 10,240 register-file macros at the default build,
   more than the pair ways and the order array together.

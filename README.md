@@ -111,19 +111,18 @@ with each. Targets are the requirements'.
 | Deliberate test bugs | 30, at most 2 waived | 39 rows (30 of release 1.0 and 9 over the self-trade lines): 37 killed, 2 waived (M17, M18), none surviving | `make mutants` |
 | Formal proofs | | 31 jobs pass: elastic buffer, FIFO, sequencer order, credits and report age bound, response records, egress order, framing and contents (unbounded, 2 ports, 2 sessions, 8-beat buffers), order book free slots and index ways (unbounded), whole order book with its level removals (22 cycles) and pair table ownership (12 cycles), the self-trade level update at two and three levels (unbounded) and the level table pipeline (16 cycles), and the RAM wrapper against its contract in flops and on both register files (unbounded), each with its covers | `make formal` |
 | Worst setup slack of the default build at the ASAP7 slow corner, 360 MHz, before layout | 0 or more | +81.4 ps, TNS 0 | `make synth` |
-| Layout of the layout build unit by unit at 360 MHz: every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, each routed unit equal to the RTL | every unit | met by 13 of 15 units. The exposure engine misses setup by 0.4 ps, and the pair table missed by 80.5 ps on the RTL before the last change to its level table (known issues) (table below) | `make pnr` |
+| Layout of the layout build unit by unit at 360 MHz: every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, each routed unit equal to the RTL | every unit | met by 14 of 15 units. The exposure engine misses setup at WC by 0.4 ps (known issues) (table below) | `make pnr` |
 | Worst setup slack of the layout build at the slow corner before placement, units kept with their ports, 360 MHz | 0 or more | +105.0 ps, TNS 0 (359,886 cells, 784 macros) | `make pnr` |
 | Synthesized layout netlist from an unknown state, and the smoke test on it | every control output known after reset, test passes | both pass | `make pnr` |
 
 The layout figures of each unit, as printed by `make pnr`, are given below.
 Cells are the standard cells of the routed unit, hold buffers included and
 tap and filler cells left out. Every unit was laid out on the release 1.1
-RTL with the committed constraints and budgets. The ingress adapters changed
-last and were laid out again from a synthesis of the final RTL
-(`make pnr UNIT=...`), on which the netlist simulations also ran. The other
-units' RTL did not change after their runs, each of which keeps the crossing
-times of the synthesis it was cut from, except the pair table, whose row is
-that of the RTL before the add of a level moved from c7 to c8.
+RTL with the committed constraints and budgets. The ingress adapters and the
+pair table changed last and were laid out again from a synthesis of the
+final RTL (`make pnr UNIT=...`), on which the netlist simulations also ran.
+The other units' RTL did not change after their runs, each of which keeps
+the crossing times of the synthesis it was cut from.
 WNS and TNS are the setup figures at WC, and hold is the worst hold slack at
 BC, in picoseconds.
 
@@ -141,7 +140,7 @@ BC, in picoseconds.
 | `pbr_control` | 19,885 | 0 | 7,681 | 33.1% | +1208.0 | 0.0 | +26.1 | 0 | yes | pass |
 | `pbr_order_book` | 76,352 | 164 | 150,410 | 31.4% | +256.3 | 0.0 | +16.8 | 0 | yes | pass |
 | `pbr_exposure` | 32,430 | 0 | 13,883 | 32.0% | -0.4 | -0.4 | +18.9 | 0 | yes | pass |
-| `pbr_pair_table` (RTL before the last level table change) | 151,299 | 576 | 468,213 | 31.7% | -80.5 | -3098.2 | +23.8 | 0 | yes | pass |
+| `pbr_pair_table` | 136,947 | 576 | 467,068 | 31.5% | +25.7 | 0.0 | +22.7 | 0 | yes | pass |
 | `pbr_throttle` | 35,979 | 0 | 16,056 | 31.1% | +417.4 | 0.0 | +19.5 | 0 | yes | pass |
 | `pbr_verdict` | 8,554 | 0 | 5,027 | 24.0% | +57.1 | 0.0 | +20.2 | 0 | yes | pass |
 
@@ -172,14 +171,11 @@ Each line is a known issue with its reason. None of them fails CI.
   order of an STP-enabled account can be rejected as SELF_TRADE although it
   crosses no live order (interface specification, Self-Trade Prevention). A
   cross is never missed, and accounts with STP off are not affected.
-- Two layout units miss setup at WC after two attempts each. The exposure
-  engine ends at -0.4 ps on `pair.same_pair` under the committed budgets
-  (+2.9 ps under the budgets before the cost border was added). The pair
-  table missed by 80.5 ps (TNS -3098.2 ps) from `cost`, `bus.commit` and the
-  op key into the level update, on the RTL before the add of a level moved
-  from c7 to c8. That move took the layout build before placement from
-  -30.1 ps to +105.0 ps, but the pair table of the final RTL was not laid out
-  to the end, so its routed slack is not known.
+- The exposure engine misses setup at WC by 0.4 ps (TNS -0.4 ps) on its
+  `pair.same_pair` output after two layout attempts. The border's arrival
+  sits at its synthesis crossing time, because the pair table needs the
+  match earlier than the exposure engine delivers it. The best figure was
+  +2.9 ps, under the budgets before the cost record border was added.
 - The level table holds 2 x N_PAIRS records, one for each pair way, so it
   takes about 42 Mbit and 10,240 register-file macros at the default build,
   more than the pair ways and the order array together.

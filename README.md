@@ -234,7 +234,7 @@ Each line is a known issue with its reason. None of them fails CI.
   of a new symbol should follow the insert's done status.
 - Two deliberate test bugs (M17, M18) survive and are waived as equivalent by
   reading, without a proof.
-- The test `random_max` reaches neither NOTIONAL_RATE nor the position limits.
+- The test `random_max` reaches neither a notional bucket fail (RATE) nor the position limits.
   The tests `random_options` and `random_layout` reach them at the default and
   layout builds.
 - The saturation of a pin record's edge count at 0xFFFFFFFF is not reached in

@@ -127,6 +127,7 @@ module pbr_ingress
   logic        [    ACCOUNT_W-1:0] account_q;
   side_e                           side_q;
   logic                            locate_q;
+  logic                            short_exempt_q;
   logic        [        KEY_W-1:0] key_q;
   logic        [       COID_W-1:0] coid_q;
   logic        [        QTY_W-1:0] qty_q;
@@ -163,6 +164,7 @@ module pbr_ingress
           account_q     <= raw_account[ACCOUNT_W-1:0];
           side_q        <= side_e'(raw_side[1:0]);
           locate_q      <= s_tdata[B0_FLAGS_LSB+FLAG_LOCATE];
+          short_exempt_q <= s_tdata[B0_FLAGS_LSB+FLAG_SHORT_EXEMPT];
           bad_session_q <= (raw_session >= 8'(N_SESSIONS));
           bad_account_q <= (raw_account >= RAW_ACCOUNT_W'(N_ACCOUNTS));
           bad_side_q    <= (raw_side > SIDE_SHORT);
@@ -220,6 +222,7 @@ module pbr_ingress
       req_in_data.account               = account_q;
       req_in_data.side                  = side_q;
       req_in_data.locate                = locate_q;
+      req_in_data.short_exempt          = short_exempt_q;
       req_in_data.sym_key               = key_q;
       req_in_data.coid                  = coid_q;
       req_in_data.qty                   = qty_q;

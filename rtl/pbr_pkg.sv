@@ -133,6 +133,13 @@ package pbr_pkg;
   localparam int unsigned TID_W         = 4;
   localparam int unsigned REF_W         = 128;
   localparam int unsigned RPT_W         = 128;
+
+  // Reference record kinds and quote fields
+  localparam int unsigned REF_KIND_LSB     = 48;
+  localparam int unsigned REF_KIND_W       = 4;
+  localparam int unsigned REF_RESTRICT_BIT = 56;
+  localparam logic [REF_KIND_W-1:0] REF_KIND_LAST_SALE = 4'd0;
+  localparam logic [REF_KIND_W-1:0] REF_KIND_QUOTE     = 4'd1;
   localparam int unsigned AUDIT_W       = 512;
   localparam int unsigned AXIL_ADDR_W   = 16;
   localparam int unsigned AXIL_DATA_W   = 32;
@@ -164,6 +171,7 @@ package pbr_pkg;
   localparam logic [7:0] SIDE_SELL      = 8'd1;
   localparam logic [7:0] SIDE_SHORT     = 8'd2;
   localparam int unsigned FLAG_LOCATE   = 0;
+  localparam int unsigned FLAG_SHORT_EXEMPT = 1;
 
   typedef enum logic [1:0] {
     SIDE_E_BUY   = 2'd0,
@@ -187,7 +195,7 @@ package pbr_pkg;
     CHK_UNKNOWN_SYMBOL = 5'd9,
     CHK_HALTED         = 5'd10,
     CHK_RESTRICTED     = 5'd11,
-    CHK_LOCATE         = 5'd12,
+    CHK_SHORT_SALE     = 5'd12,
     CHK_NO_REFERENCE   = 5'd13,
     CHK_STALE          = 5'd14,
     CHK_ABOVE_BAND     = 5'd15,
@@ -218,6 +226,13 @@ package pbr_pkg;
   localparam int unsigned RATE_ACCOUNT_NOTIONAL = 3;
 
   typedef logic [3:0] rate_map_t;
+
+  // Parts of SHORT_SALE, as named in the audit record
+  localparam int unsigned SHORT_LOCATE = 0;
+  localparam int unsigned SHORT_AT_BID = 1;
+  localparam int unsigned SHORT_NO_BID = 2;
+
+  typedef logic [2:0] short_map_t;
 
   // Field bits gate every later check
   localparam check_map_t FIELD_MASK    = 32'h0000_003E;
@@ -289,6 +304,7 @@ package pbr_pkg;
     logic [ACCOUNT_W-1:0]      account;
     side_e                     side;
     logic                      locate;
+    logic                      short_exempt;
     logic [KEY_W-1:0]          sym_key;
     logic [COID_W-1:0]         coid;
     logic [QTY_W-1:0]          qty;
@@ -334,6 +350,7 @@ package pbr_pkg;
     logic [ACCOUNT_W-1:0]      account;
     side_e                     side;
     logic                      locate;
+    logic                      short_exempt;
     logic [KEY_W-1:0]          sym_key;
     logic [COID_W-1:0]         coid;
     logic [QTY_W-1:0]          qty;
@@ -362,6 +379,7 @@ package pbr_pkg;
   typedef struct packed {
     logic [SEQ_W-1:0]      seq;
     check_map_t            fail;
+    short_map_t            short_fail;
     logic [NOTIONAL_W-1:0] notional;
     logic [SYM_IDX_W-1:0]  sym_idx;
   } static_res_t;
@@ -376,6 +394,7 @@ package pbr_pkg;
     logic                      approve;
     check_map_t                fail;
     rate_map_t                 rate_fail;
+    short_map_t                short_fail;
     logic [PORT_W-1:0]         port;
     logic [SESSION_W-1:0]      session;
     logic [ACCOUNT_W-1:0]      account;
@@ -450,13 +469,16 @@ package pbr_pkg;
     CFG_LOT_CLASS        = 4'h7,
     CFG_STALE_LIMIT      = 4'h8,
     CFG_REF_INVALIDATE   = 4'h9,
-    CFG_ACCOUNT_KILL     = 4'hA
+    CFG_ACCOUNT_KILL     = 4'hA,
+    // Launched by a symbol insert only, never by a COMMIT write
+    CFG_SYMBOL_CLEAR     = 4'hB
   } cfg_table_e;
 
   localparam int unsigned CFG_DATA_W = 512;
 
   // Entry layouts inside the 512-bit shadow, word 0 in bits 31:0
   typedef struct packed {
+    logic                  short_exempt;
     logic [NOTIONAL_W-1:0] max_notional;
     logic [QTY_W-1:0]      max_qty;
   } cfg_account_order_t;

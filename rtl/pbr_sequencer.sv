@@ -313,6 +313,7 @@ module pbr_sequencer
       op.account = granted.account;
       op.side    = granted.side;
       op.locate  = granted.locate;
+      op.short_exempt = granted.short_exempt;
       op.sym_key = granted.sym_key;
       op.coid    = granted.coid;
       op.qty     = granted.qty;

@@ -483,7 +483,7 @@ module pbr_static_check
         if (last.hit) begin
           fail[CHK_HALTED]       = last.halted;
           fail[CHK_RESTRICTED]   = last.restricted;
-          fail[CHK_LOCATE]       = last.locate;
+          fail[CHK_SHORT_SALE]       = last.locate;
           fail[CHK_NO_REFERENCE] = last.no_reference;
           if (!last.no_reference) begin
             fail[CHK_STALE]      = stale;

@@ -754,7 +754,7 @@ class pbr_tb_model;
       logic [63:0] stale_limit = {word(TABLE_STALE_LIMIT, 0, 1), word(TABLE_STALE_LIMIT, 0, 0)};
       if (attributes[2]) fail[CHK_HALTED] = 1;
       if (attributes[0]) fail[CHK_RESTRICTED] = 1;
-      if (side == SIDE_SHORT && attributes[1] && !frame.locate()) fail[CHK_LOCATE] = 1;
+      if (side == SIDE_SHORT && attributes[1] && !frame.locate()) fail[CHK_SHORT_SALE] = 1;
       if (!reference[0]) begin
         fail[CHK_NO_REFERENCE] = 1;
       end else begin

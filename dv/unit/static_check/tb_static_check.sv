@@ -163,7 +163,7 @@ module tb_static_check;
       attribute = value_at(CFG_SYMBOL_ATTR, r.sym.sym_idx, at4, 0);
       fail[CHK_HALTED] = attribute[2];
       fail[CHK_RESTRICTED] = attribute[0];
-      fail[CHK_LOCATE] = attribute[1] && (op.side == SIDE_E_SHORT) && !op.locate;
+      fail[CHK_SHORT_SALE] = attribute[1] && (op.side == SIDE_E_SHORT) && !op.locate;
       reference_valid =
           value_at(CFG_REF_INVALIDATE, r.sym.sym_idx, seen_by(r.issued, SAMPLE_REFERENCE), 0) != 0;
       fail[CHK_NO_REFERENCE] = !reference_valid;

@@ -374,6 +374,19 @@ package pbr_pkg;
   } sym_res_t;
 
   // ---------------------------------------------------------------------------
+  // Quote table word, one per symbol index
+  // ---------------------------------------------------------------------------
+  // A cleared word has seen = 0, which the price test takes as restricted
+  // with no usable bid.
+  typedef struct packed {
+    logic               seen;
+    logic               restricted;
+    logic               bid_valid;
+    logic [PRICE_W-1:0] bid;
+    logic [TIME_W-1:0]  written;
+  } quote_t;
+
+  // ---------------------------------------------------------------------------
   // Static result, valid at c8
   // ---------------------------------------------------------------------------
   typedef struct packed {

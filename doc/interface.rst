@@ -21,10 +21,12 @@ number.
 The block has one clock (``clk``) and one synchronous active-low reset
 (``rst_n``). The kill pin is the only asynchronous input.
 
-This specification describes version 1.1 of the block, whose VERSION register
-reads 0x00010001 (major version in bits 31:16, minor in bits 15:0). Version 1.1
-adds self-trade prevention (section 6.5) to version 1.0 and renumbers check
-bits 30 and 31 (section 5.1).
+This specification describes version 1.2 of the block, whose VERSION register
+reads 0x00010002 (major version in bits 31:16, minor in bits 15:0). Version 1.1
+added self-trade prevention (section 6.5) to version 1.0 and renumbered check
+bits 30 and 31 (section 5.1). Version 1.2 adds the short-sale price test
+(section 7.3), which widens check bit 12 from LOCATE to SHORT_SALE and adds
+quote records to the reference stream (section 7.2).
 
 Parameters and Builds
 =====================
@@ -92,7 +94,7 @@ clk, rst_n          in     1                     Clock, synchronous active-low r
 s_order_*           in     N_PORTS x 64          Strategy ports: tdata, tkeep (8), tlast
 m_resp_*            out    N_PORTS x 64          Responses: tdata, tkeep (8), tlast
 m_sess_*            out    N_SESSIONS x 64       Sessions: tdata, tkeep (8), tlast, tid (4)
-s_ref_*             in     128                   Reference prices: tdata
+s_ref_*             in     128                   Reference prices and quotes: tdata
 s_rpt_*             in     128                   Execution reports: tdata
 m_audit_*           out    512                   Audit records: tdata
 tod                 in     64                    Time of day in nanoseconds
@@ -130,7 +132,8 @@ Beat   Bits     Field
 0      7:0      Type
 0      15:8     Session
 0      23:16    Side: 0 buy, 1 sell, 2 sell short
-0      31:24    Flags: bit 0 locate obtained, other bits ignored
+0      31:24    Flags: bit 0 locate obtained, bit 1 short exempt, other
+                bits ignored
 0      47:32    Account
 0      63:48    Ignored
 1      63:0     Symbol key, eight ASCII bytes, compared as one 64-bit value
@@ -180,8 +183,8 @@ Bit Name             Types Fails when
 9   UNKNOWN_SYMBOL   NR    The symbol key is not in the symbol table
 10  HALTED           NR    The symbol is halted
 11  RESTRICTED       NR    The symbol is restricted
-12  LOCATE           NR    Side is sell short, the symbol requires a locate and
-                           the locate-obtained flag is clear
+12  SHORT_SALE       NR    Side is sell short and the locate test or the
+                           short-sale price test fails (section 7.3)
 13  NO_REFERENCE     NR    The symbol has no valid reference price
 14  STALE            NR    now - update time > stale limit
 15  ABOVE_BAND       NR    Price > upper bound
@@ -416,31 +419,121 @@ rejected for lack of a free level.
 Reference Prices
 ================
 
-The reference stream carries one 128-bit record per transfer.
+Last Sales
+----------
+
+The reference stream carries one 128-bit record per transfer. Bits 51:48 of a
+record give its kind: 0 for a last sale and 1 for a quote (section 7.2). A
+record of any other kind is dropped and counted in REF_DROPPED. The stream
+accepts one record of either kind per cycle. A last sale has the fields below.
 
 ======== ====================================================
 Bits     Field
 ======== ====================================================
 31:0     Symbol index
 47:32    Band width in basis points
-63:48    Ignored
+51:48    Kind, 0
+63:52    Ignored
 127:64   Last sale price (signed)
 ======== ====================================================
 
-An update stores, for its symbol index, the bounds
+A last sale stores, for its symbol index, the bounds
 
 * d = floor(price x bps / 10,000), with bps above 10,000 taken as 10,000
 * upper = price + d, lower = price - d
 
 and the time of day at which its transfer is accepted, and marks the reference
 valid. Because the update is stored a few cycles after it is accepted, every
-decision that reads it has a time of day no earlier than its update time. An
-update whose index is N_SYMBOLS or more, or whose price is 0, negative or not
-representable in PRICE_W bits, is dropped and counted. A REF_INVALIDATE commit
-also discards every update of its index whose transfer was accepted in or
-before the cycle of the commit, so no earlier update can mark the reference
-valid again. The stream names a
-symbol by the gate's own symbol index, which the market-data handler shares.
+decision that reads it has a time of day no earlier than its update time. A
+last sale whose index is N_SYMBOLS or more, or whose price is 0, negative or
+not representable in PRICE_W bits, is dropped and counted. A REF_INVALIDATE
+commit also discards every last sale of its index whose transfer was accepted
+in or before the cycle of the commit, so no earlier last sale can mark the
+reference valid again. REF_INVALIDATE changes nothing of the index's quote.
+The stream names a symbol by the gate's own symbol index, which the
+market-data handler shares.
+
+Quotes
+------
+
+The market-data handler sends each symbol's short-sale restriction and
+national best bid as quote records. The gate applies the price test of
+section 7.3 and never sets or clears a restriction itself. A quote has the
+fields below.
+
+======== ====================================================
+Bits     Field
+======== ====================================================
+31:0     Symbol index
+47:32    Ignored
+51:48    Kind, 1
+55:52    Ignored
+56       Restriction in effect
+63:57    Ignored
+127:64   Best bid (signed)
+======== ====================================================
+
+A quote replaces, for its symbol index, the stored quote with the values
+below, and the stored quote of an index keeps nothing of earlier quotes.
+
+============ ==================================================================
+Stored field Value
+============ ==================================================================
+Seen         1
+Restricted   Bit 56 of the quote
+Bid valid    1 when the bid is above 0, else 0
+Bid          0 when the bid is 0 or negative, 2^(PRICE_W-1) - 1 when the bid
+             is above that, else the bid
+Bid time     Time of day at which the transfer of the quote is accepted
+============ ==================================================================
+
+A bid of 0 or below is stored as no bid, with the restriction of the quote. A
+bid above the price range is stored as the largest price with bid valid set,
+so every price that a message can carry is at or below it. A quote whose
+index is N_SYMBOLS or more is dropped and counted in REF_DROPPED, and no other
+quote is dropped. Quotes of one index take effect in arrival order. Quotes and
+last sales are stored apart, so a quote never changes the bounds, the
+reference time or the reference valid bit, and a last sale never changes the
+quote.
+
+The init sweep and every symbol insert that passes its checks clear the stored
+quote of their index, which then reads as restricted with no usable bid until
+the index's next quote. The market-data handler must therefore send a quote
+for every symbol after reset and after each insert. An insert also discards
+every quote of its index whose transfer was accepted before its clear, and
+the clear holds ``s_ref_tready`` low for at most one cycle. The key becomes
+visible only after the clear, so a decision never sees the quote of an
+earlier symbol at the same index.
+
+Short-Sale Price Test
+---------------------
+
+Check bit 12, SHORT_SALE, tests new orders and replaces whose side is sell
+short. It fails when either of the two parts below fails.
+
+* Locate: the symbol requires a locate and the locate-obtained flag of the
+  message is clear.
+* Price: the symbol's restriction is in effect, the message is not exempt,
+  and the bid is not usable or the price is at or below the bid.
+
+The restriction is in effect when the stored quote has restricted set, and
+also when no quote has been stored since the index was last cleared. The bid
+is usable when a quote has been stored since the clear, its bid valid is set
+and now - bid time <= stale limit, with the stale limit of section 12.1 and
+the subtraction of the STALE check. A replace is tested at its new price.
+Buys and sells are never tested, and cancels pass as for every other check.
+
+A message is exempt when its short-exempt flag (flags bit 1) is set and its
+account's ACCOUNT_ORDER entry grants the short-exempt permission (shadow word
+4 bit 0, 0 after reset). Without the permission the flag is ignored. An
+exempt message skips the price part and is still tested for the locate.
+
+The audit record of every decision names the parts that failed in lane 7
+bits 54:52 (section 9.3). Bit 52 is the locate part. Bit 53 is the price part
+with a usable bid, so the price was at or below it. Bit 54 is the price part
+with no usable bid. Bits 53 and 54 are never set together, and all three are
+0 whenever bit 12 of the decision's bitmap is 0. The skip rules of section
+5.2 hold unchanged, so UNKNOWN_SYMBOL skips bit 12, and NO_REFERENCE does not.
 
 Throttles
 =========
@@ -532,6 +625,8 @@ Lane   Bits     Field
 7      41:40    Report outcome: 0 applied, 1 unmatched, 2 overfill, 3 malformed
 7      51:48    Failed rate buckets (decision): [48] session message, [49]
                 session notional, [50] account message, [51] account notional
+7      54:52    Failed short-sale parts (decision): [52] locate, [53] price
+                at or below the bid, [54] no usable bid
 ====== ======== ==============================================================
 
 A limit-write record carries shadow words 0 to 7 in lanes 3 to 6. A symbol
@@ -542,7 +637,8 @@ after the status became final. The commits that precede an insert produce no
 records of their own. In a decision record the notional is price times
 quantity of the message (0 for a cancel and a malformed frame), and in a
 report record lanes 6 and 7 carry the released notional. The failed rate
-buckets are 0 whenever RATE (bit 30) of the decision's bitmap is 0. The time of day of a
+buckets are 0 whenever RATE (bit 30) of the decision's bitmap is 0, and the
+failed short-sale parts whenever SHORT_SALE (bit 12) is 0. The time of day of a
 decision or report record is that of its issue cycle. A malformed report has
 report type 0. In the record of a message with a field error the session,
 account and side fields are not defined. Unused bits are 0.
@@ -593,12 +689,19 @@ Reports under a full order load             A report is issued in any cycle with
                                             report queue is more than half full, and in the
                                             next cycle once the head report has waited 16
                                             cycles.
-Limit write, kill, attribute write or       Governs every order whose first beat arrives 16 or
-reference update against an order           more cycles after the write response (the update's
+Limit write, kill, attribute write, last     Governs every order whose first beat arrives 16 or
+sale or quote against an order              more cycles after the write response (the record's
                                             transfer, or the kill pin's assertion). An earlier
                                             order may see either value. With AUDIT_EN the
-                                            record of the write names the first sequence
+                                            record of a write names the first sequence
                                             number that sees the new value, which is exact.
+Quote and short sale of the same symbol     A short sale whose first beat arrives 16 or more
+                                            cycles after the quote's transfer is tested
+                                            against that quote (restriction, bid and bid
+                                            time). An earlier one may be tested against the
+                                            quote or the one before it.
+Symbol insert and quotes of its index       A quote accepted before the insert's clear is
+                                            discarded. A quote accepted after it is stored.
 Kill asserted while a message is arriving   The whole message is decided one way.
 One client order ID on two ports            Two orders. Reports name the port, so each
                                             releases only its own order.
@@ -624,7 +727,7 @@ lists the registers.
 Offset     Name             Type Content
 ========== ================ ==== ==============================================
 0x0000     ID               RO   0x50425452
-0x0004     VERSION          RO   0x00010001
+0x0004     VERSION          RO   0x00010002
 0x0008     BUILD0           RO   [7:0] N_PORTS, [15:8] N_SESSIONS,
                                  [23:16] PRICE_W, [31:24] QTY_W
 0x000C     BUILD1           RO   [0] THROTTLE_EN, [1] PAIR_LIMIT_EN,
@@ -652,7 +755,7 @@ Offset     Name             Type Content
 0x0284     RPT_UNMATCHED    RO   Reports unmatched
 0x0288     RPT_OVERFILL     RO   Reports with overfill
 0x028C     RPT_MALFORMED    RO   Malformed reports
-0x0290     REF_DROPPED      RO   Reference updates dropped
+0x0290     REF_DROPPED      RO   Reference records dropped, of both kinds
 ========== ================ ==== ==============================================
 
 All registers reset to 0 except ID, VERSION and the build registers. Counters
@@ -693,7 +796,8 @@ gives the entry layouts by shadow word.
 ID   Table             Index    Shadow words
 ==== ================= ======== ================================================
 0x1  ACCOUNT_ORDER     account  w0 maximum order quantity, w1-w3 maximum order
-                                notional (96 bits)
+                                notional (96 bits), w4[0] short-exempt
+                                permission
 0x2  ACCOUNT_RISK      account  w0-w2 credit limit (96 bits), w3[0] STP
                                 enable, w4-w5 long limit, w6-w7 short limit
                                 (64 bits each)
@@ -705,7 +809,8 @@ ID   Table             Index    Shadow words
 0x6  TICK_CLASS        0-15     w0-w1 tick size (64 bits)
 0x7  LOT_CLASS         0-15     w0 lot size (32 bits)
 0x8  STALE_LIMIT       0        w0-w1 stale limit in ns (64 bits)
-0x9  REF_INVALIDATE    symbol   None; marks the reference invalid
+0x9  REF_INVALIDATE    symbol   None; marks the reference invalid and leaves
+                                the quote unchanged
 ==== ================= ======== ================================================
 
 A limit wider than its field saturates to the field's maximum. After reset
@@ -781,13 +886,14 @@ The effect of a command is seen by every decision issued once SYM_STATUS shows
 its final value. A decision already in the pipeline may see either state.
 
 An insert that passes its index and key checks invalidates the reference and
-clears the attributes of its index before the key becomes visible, so a
-reused index inherits nothing. An insert that fails on its index or key
-changes nothing, the state of another symbol at that index included. The
-clear happens a few cycles after SYM_CMD is answered. A SYMBOL_ATTR commit
-written in that time waits until the clear is done, and a reference update
-for the index accepted before the clear is discarded, so the first reference
-of a new symbol should be sent once SYM_STATUS shows the insert done. Live
+clears the quote and the attributes of its index before the key becomes
+visible, so a reused index inherits nothing. An insert that fails on its index
+or key changes nothing, the state of another symbol at that index included.
+The clear happens a few cycles after SYM_CMD is answered. A SYMBOL_ATTR commit
+written in that time waits until the clear is done, and a last sale or quote
+for the index accepted before the clear is discarded (section 7.2), so the
+first last sale and quote of a new symbol should be sent once SYM_STATUS shows
+the insert done. Live
 orders keep their symbol key, so a cancel never depends on the symbol table
 and a pair, keyed by account and symbol key, survives a delete.
 
@@ -828,7 +934,9 @@ sweep completes, ``init_done`` is low and every stream input holds ``tready``
 low, so no frame, update or report is accepted. The AXI4-Lite port answers
 from the first cycle after reset. A COMMIT written during the sweep takes
 effect after it, and its write response waits. Messages already inside the
-block when reset is asserted are lost with their responses.
+block when reset is asserted are lost with their responses. After the sweep
+every symbol's quote is cleared, so every symbol is restricted with no usable
+bid until its first quote (section 7.2).
 
 Latency and Throughput
 ======================

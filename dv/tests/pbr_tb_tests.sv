@@ -449,6 +449,11 @@ package pbr_tb_tests_pkg;
     bit          require_options;
     bit          writing;
     bit          stp;
+    bit          quotes;
+    longint unsigned short_parts[3];
+    longint unsigned exempt_ignored;
+    pbr_tb_frame flagged[$];
+    logic [2:0]  parts_of[longint];
 
     function new(pbr_tb_env env);
       super.new(env, "random");
@@ -459,6 +464,7 @@ package pbr_tb_tests_pkg;
       void'($value$plusargs("NOTIONAL_SHIFT=%d", notional_shift));
       require_options = $test$plusargs("REQUIRE_OPTIONS");
       stp = $test$plusargs("STP");
+      quotes = $test$plusargs("QUOTES");
       void'($value$plusargs("SYMBOLS=%d", random_symbols));
     endfunction
 
@@ -484,6 +490,10 @@ package pbr_tb_tests_pkg;
         needed.push_back(32'(CHK_SHORT_LIMIT));
       end
       if (STP_EN && stp) needed.push_back(32'(CHK_SELF_TRADE));
+      if (quotes) begin
+        needed.push_back(32'(CHK_SHORT_SALE));
+        short_reach();
+      end
       foreach (needed[i])
       if (!env.scoreboard.check_failures.exists(needed[i]))
         env.control_error($sformatf("random: check bit %0d never failed", needed[i]));
@@ -599,7 +609,9 @@ package pbr_tb_tests_pkg;
       logic [7:0] mask = ($urandom_range(1) == 0) ? 8'h00 : 8'(1 << $urandom_range(7));
       wide_t credit = wide_t'($urandom_range(30_000, 5_000)) * REFERENCE_PRICE;
       case (choice)
-        0: env.set_account_order(account, wide_t'($urandom_range(250, 100)), wide_t'(1) << 80);
+        0:
+        env.set_account_order(account, wide_t'($urandom_range(250, 100)), wide_t'(1) << 80,
+                              quotes && account % 2 == 0);
         1: env.set_account_kill(account, $urandom_range(3) == 0);
         2: account_risk(account, credit, 64'($urandom_range(2000, 500)), 1500);
         3: env.send_reference(symbol % 3, bps, REFERENCE_PRICE);
@@ -607,6 +619,98 @@ package pbr_tb_tests_pkg;
         default: env.set_session_kill(mask);
       endcase
     endtask
+
+    // -------------------------------------------------------------------------
+    // Quotes, restriction and exempt traffic (+QUOTES)
+    // -------------------------------------------------------------------------
+    // Bids sit in the price range of the orders, so sells short fall on both
+    // sides of them. A few are no bid or past the price range.
+    function void random_quote(int unsigned symbol);
+      logic [63:0] bid;
+      case ($urandom_range(9))
+        0: bid = 0;
+        1: bid = -64'sd1000;
+        2: bid = 64'h7FFF_FFFF_FFFF_FFFF;
+        default: bid = 64'(REFERENCE_PRICE + longint'($urandom_range(80_000)) - 40_000);
+      endcase
+      env.send_quote(symbol, 1'($urandom_range(1)), bid);
+    endfunction
+
+    // Records of an unknown kind, or of an index past the table
+    function void dropped_record();
+      logic [127:0] data = '0;
+      data[127:64] = 64'(REFERENCE_PRICE);
+      data[REF_RESTRICT_BIT] = 1'b1;
+      if ($urandom_range(1) == 0) begin
+        data[31:0] = $urandom_range(random_symbols - 1);
+        data[REF_KIND_LSB+:REF_KIND_W] = 4'($urandom_range(15, 2));
+      end else begin
+        data[31:0] = N_SYMBOLS + $urandom_range(100);
+        data[REF_KIND_LSB+:REF_KIND_W] = 4'($urandom_range(1));
+      end
+      env.send_reference_record(data);
+    endfunction
+
+    task quote_write();
+      int unsigned account = $urandom_range(accounts_used - 1);
+      case ($urandom_range(4))
+        0, 1: random_quote($urandom_range(random_symbols - 1));
+        2: env.set_account_order(account, 100_000, wide_t'(1) << 80, 1'($urandom_range(1)));
+        3: env.set_symbol_attr($urandom_range(random_symbols - 1, 1), 0, 1'($urandom_range(1)), 0);
+        default: dropped_record();
+      endcase
+    endtask
+
+    // Even accounts may sell short exempt, symbol 1 needs a locate
+    task quote_setup();
+      for (int a = 0; a < accounts_used; a++)
+        env.set_account_order(a, 100_000, wide_t'(1) << 80, a % 2 == 0);
+      env.set_symbol_attr(1, 0, 1, 0);
+      for (int s = 0; s < random_symbols; s++) random_quote(s);
+      if (AUDIT_EN) begin
+        fork
+          watch_short_parts();
+        join_none
+      end
+    endtask
+
+    // Locate and exempt flags on new orders and replaces
+    function pbr_tb_frame with_flags(pbr_tb_frame frame);
+      if (frame.malformed() || frame.message_type() == MSG_CANCEL) return frame;
+      frame.beats[0][24+FLAG_LOCATE] = 1'($urandom_range(1));
+      frame.beats[0][24+FLAG_SHORT_EXEMPT] = $urandom_range(2) == 0;
+      if (frame.side() == SIDE_SHORT && frame.beats[0][24+FLAG_SHORT_EXEMPT])
+        flagged.push_back(frame);
+      return frame;
+    endfunction
+
+    task watch_short_parts();
+      virtual pbr_tb_record_if vif = env.audit_monitor.vif;
+      forever begin
+        @(posedge vif.clk);
+        if (env.sys.rst_n === 1'b1 && vif.valid === 1'b1 && vif.ready === 1'b1 &&
+            vif.data[7:0] == AUD_DECISION) begin
+          logic [2:0] parts = vif.data[448+52+:3];
+          parts_of[longint'(vif.data[63:32])] = parts;
+          for (int k = 0; k < 3; k++) if (parts[k]) short_parts[k]++;
+        end
+      end
+    endtask
+
+    // Each failed part, and the exempt flag ignored, were seen
+    function void short_reach();
+      string names[3] = '{"locate", "price at or below the bid", "price with no usable bid"};
+      if (!AUDIT_EN) return;
+      foreach (flagged[k])
+        if (flagged[k].seq >= 0 && parts_of.exists(flagged[k].seq) &&
+            parts_of[flagged[k].seq][2:1] != 0)
+          exempt_ignored++;
+      $display("random: short-sale parts locate %0d, at or below the bid %0d, no usable bid %0d, %0d of %0d flagged sells short tested for price",
+               short_parts[0], short_parts[1], short_parts[2], exempt_ignored, flagged.size());
+      foreach (names[k])
+        if (short_parts[k] == 0) env.control_error($sformatf("random: short-sale part %s never failed", names[k]));
+      if (exempt_ignored == 0) env.control_error("random: the exempt flag was never ignored");
+    endfunction
 
     task body();
       int unsigned sent = 0;
@@ -620,6 +724,7 @@ package pbr_tb_tests_pkg;
       end
       for (int s = 0; s < session_throttles && s < N_SESSIONS; s++)
         env.set_throttle(1, s, 100, 2000, 23, 3000, 1, 1);
+      if (quotes) quote_setup();
       env.wait_quiet(40);
       set_sinks();
       fork
@@ -628,7 +733,8 @@ package pbr_tb_tests_pkg;
           forever begin
             env.cycles($urandom_range(900, 300));
             if (sent >= orders) break;
-            random_write();
+            if (quotes && $urandom_range(2) == 0) quote_write();
+            else random_write();
           end
           writing = 0;
         end
@@ -636,11 +742,12 @@ package pbr_tb_tests_pkg;
       while (sent < orders) begin
         for (int p = 0; p < N_PORTS; p++) begin
           if (env.ports[p].queue.size() < 2 && sent < orders) begin
-            send(random_frame(p));
+            send(quotes ? with_flags(random_frame(p)) : random_frame(p));
             sent++;
           end
         end
         if ($urandom_range(3) == 0) random_report();
+        if (quotes && $urandom_range(31) == 0) random_quote($urandom_range(random_symbols - 1));
         if ($urandom_range(999) == 0) set_sinks();
         env.cycles(1);
       end
@@ -2740,6 +2847,7 @@ package pbr_tb_tests_pkg;
   endclass
 
   `include "dv/tests/pbr_tb_stp_tests.svh"
+  `include "dv/tests/pbr_tb_ssr_tests.svh"
 
   // ---------------------------------------------------------------------------
   // Selection by name
@@ -2869,6 +2977,7 @@ package pbr_tb_tests_pkg;
       test = test_symbol_reuse;
     end else begin
       test = stp_test(name, env);
+      if (test == null) test = ssr_test(name, env);
       if (test == null) $fatal(1, "unknown test '%s'", name);
     end
     test.run();

@@ -20,6 +20,10 @@ class pbr_tb_coverage;
   level_add_e       level_add;
   int unsigned      removal;
   int unsigned      pair_distance;
+  int unsigned      short_parts;
+  bit               exempt_honoured;
+  bit               bid_usable;
+  int unsigned      quote_kind;
 
   // ---------------------------------------------------------------------------
   // Decisions
@@ -38,7 +42,7 @@ class pbr_tb_coverage;
       bins unknown_symbol = {CHK_UNKNOWN_SYMBOL};
       bins halted = {CHK_HALTED};
       bins restricted = {CHK_RESTRICTED};
-      bins locate = {CHK_SHORT_SALE};
+      bins short_sale = {CHK_SHORT_SALE};
       bins no_reference = {CHK_NO_REFERENCE};
       bins stale = {CHK_STALE};
       bins above_band = {CHK_ABOVE_BAND};
@@ -75,7 +79,7 @@ class pbr_tb_coverage;
       bins unknown_symbol = {CHK_UNKNOWN_SYMBOL};
       bins halted = {CHK_HALTED};
       bins restricted = {CHK_RESTRICTED};
-      bins locate = {CHK_SHORT_SALE};
+      bins short_sale = {CHK_SHORT_SALE};
       bins no_reference = {CHK_NO_REFERENCE};
       bins stale = {CHK_STALE};
       bins above_band = {CHK_ABOVE_BAND};
@@ -194,6 +198,44 @@ class pbr_tb_coverage;
   endgroup
 
   // ---------------------------------------------------------------------------
+  // Short-sale price test
+  // ---------------------------------------------------------------------------
+  // Failed parts of a SHORT_SALE reject as the audit record names them
+  covergroup short_sale_parts_cg;
+    short_sale_parts: coverpoint short_parts {
+      bins locate = {3'b001};
+      bins at_bid = {3'b010};
+      bins no_bid = {3'b100};
+      bins locate_at_bid = {3'b011};
+      bins locate_no_bid = {3'b101};
+    }
+  endgroup
+
+  // A sell short with the exempt flag while the restriction is in effect
+  covergroup short_exempt_cg;
+    short_exempt: coverpoint exempt_honoured {bins ignored = {0}; bins honoured = {1};}
+  endgroup
+
+  // A sell short that meets the price part
+  covergroup short_bid_cg;
+    short_bid: coverpoint bid_usable {bins not_usable = {0}; bins usable = {1};}
+  endgroup
+
+  localparam int unsigned QUOTE_KIND_UNRESTRICTED = 0;
+  localparam int unsigned QUOTE_KIND_RESTRICTED = 1;
+  localparam int unsigned QUOTE_KIND_NO_BID = 2;
+  localparam int unsigned QUOTE_KIND_CLAMPED = 3;
+
+  covergroup quote_kind_cg;
+    quote_kind: coverpoint quote_kind {
+      bins unrestricted = {QUOTE_KIND_UNRESTRICTED};
+      bins restricted = {QUOTE_KIND_RESTRICTED};
+      bins no_bid = {QUOTE_KIND_NO_BID};
+      bins clamped_bid = {QUOTE_KIND_CLAMPED};
+    }
+  endgroup
+
+  // ---------------------------------------------------------------------------
   // Routing and flow control
   // ---------------------------------------------------------------------------
   covergroup route_cg;
@@ -250,6 +292,10 @@ class pbr_tb_coverage;
     level_add_cg = new();
     level_removal_cg = new();
     pair_distance_cg = new();
+    short_sale_parts_cg = new();
+    short_exempt_cg = new();
+    short_bid_cg = new();
+    quote_kind_cg = new();
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -315,6 +361,32 @@ class pbr_tb_coverage;
     if (distance < 1 || distance > 12) return;
     pair_distance = 32'(distance);
     pair_distance_cg.sample();
+  endfunction
+
+  function void sample_short_sale(short_map_t parts, bit restricted, bit flag, bit permitted,
+                                 bit usable);
+    if (parts != 0) begin
+      short_parts = 32'(parts);
+      short_sale_parts_cg.sample();
+    end
+    if (!restricted) return;
+    if (flag) begin
+      exempt_honoured = permitted;
+      short_exempt_cg.sample();
+    end
+    if (!(flag && permitted)) begin
+      bid_usable = usable;
+      short_bid_cg.sample();
+    end
+  endfunction
+
+  function void sample_quote(bit restricted, bit bid_valid, bit clamped);
+    quote_kind = restricted ? QUOTE_KIND_RESTRICTED : QUOTE_KIND_UNRESTRICTED;
+    quote_kind_cg.sample();
+    if (!bid_valid || clamped) begin
+      quote_kind = bid_valid ? QUOTE_KIND_CLAMPED : QUOTE_KIND_NO_BID;
+      quote_kind_cg.sample();
+    end
   endfunction
 
   function void sample_route(int unsigned source, int unsigned target);

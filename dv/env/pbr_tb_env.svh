@@ -246,10 +246,12 @@ class pbr_tb_env;
   // ---------------------------------------------------------------------------
   // Tables by name
   // ---------------------------------------------------------------------------
-  task set_account_order(int unsigned account, wide_t max_quantity, wide_t max_notional);
+  task set_account_order(int unsigned account, wide_t max_quantity, wide_t max_notional,
+                         bit short_exempt = 0);
     logic [511:0] data = '0;
     data[0+:32]  = max_quantity[31:0];
     data[32+:96] = max_notional[95:0];
+    data[128]    = short_exempt;
     commit_entry(TABLE_ACCOUNT_ORDER, account, data);
   endtask
 
@@ -353,6 +355,36 @@ class pbr_tb_env;
     update.price = price;
     reference_driver.updates.push_back(update);
   endfunction
+
+  // Quotes share the reference stream, so they keep their order with last sales
+  function void send_quote(int unsigned index, bit restricted, logic [63:0] bid);
+    pbr_tb_ref_update update = new();
+    update.index      = index;
+    update.kind       = REF_KIND_QUOTE;
+    update.restricted = restricted;
+    update.price      = bid;
+    reference_driver.updates.push_back(update);
+  endfunction
+
+  function void send_reference_record(logic [127:0] record);
+    pbr_tb_ref_update update = new();
+    update.raw    = 1;
+    update.record = record;
+    reference_driver.updates.push_back(update);
+  endfunction
+
+  // A cleared quote reads as restricted with no bid, so the handler quotes
+  // every symbol after reset and after each insert. The wait lets the
+  // quotes govern every later order by the 16-cycle rule.
+  task quote_all_symbols(bit restricted = 0, logic [63:0] bid = 0, bit wait_in_force = 1);
+    foreach (model.symbol_key_of[index]) send_quote(index, restricted, bid);
+    if (wait_in_force) wait_references();
+  endtask
+
+  task wait_references();
+    while (reference_driver.busy || reference_driver.pending_count() > 0) @(posedge sys.clk);
+    cycles(17);
+  endtask
 
   function void send_report(int unsigned kind, int unsigned port, logic [31:0] client_order_id,
                             logic [31:0] quantity = 0);

@@ -62,6 +62,12 @@ class pbr_tb_frame;
   function bit locate();
     return beats[0][24];
   endfunction
+  function bit short_exempt();
+    return beats[0][24+FLAG_SHORT_EXEMPT];
+  endfunction
+  function void set_short_exempt(bit exempt);
+    beats[0][24+FLAG_SHORT_EXEMPT] = exempt;
+  endfunction
   function int unsigned account();
     return 32'(beats[0][47:32]);
   endfunction
@@ -197,14 +203,32 @@ class pbr_tb_report;
 endclass
 
 class pbr_tb_ref_update;
-  int unsigned        index;
-  int unsigned        bps;
-  logic        [63:0] price;
-  longint             accept_cycle;
-  logic        [63:0] accept_tod;
+  int unsigned         index;
+  int unsigned         bps;
+  logic        [ 63:0] price;
+  logic        [  3:0] kind;
+  bit                  restricted;
+  longint              accept_cycle;
+  logic        [ 63:0] accept_tod;
+
+  // Record sent as given, for kinds and fields the builders do not make
+  bit                  raw;
+  logic        [127:0] record;
 
   function logic [127:0] pack();
-    return {price, 16'h0, 16'(bps), 32'(index)};
+    logic [127:0] value;
+    if (raw) return record;
+    value = {price, 64'(index)};
+    value[32+:16] = 16'(bps);
+    value[REF_KIND_LSB+:REF_KIND_W] = kind;
+    value[REF_RESTRICT_BIT] = restricted;
+    return value;
+  endfunction
+
+  function string describe();
+    logic [127:0] value = pack();
+    return $sformatf("reference record kind %0d index %0d word %h", value[REF_KIND_LSB+:REF_KIND_W],
+                     value[31:0], value[127:64]);
   endfunction
 endclass
 
@@ -291,6 +315,9 @@ class pbr_tb_audit;
   endfunction
   function rate_map_t rate_fail();
     return raw[448+48+:4];
+  endfunction
+  function short_map_t short_fail();
+    return raw[448+52+:3];
   endfunction
   function logic [7:0] session();
     return raw[31:24];

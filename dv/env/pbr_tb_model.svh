@@ -9,6 +9,14 @@ localparam int unsigned TABLE_GLOBAL_KILL = 'h10;
 localparam int unsigned TABLE_SESSION_KILL = 'h11;
 localparam int unsigned TABLE_KILL_PIN = 'h12;
 localparam int unsigned TABLE_REFERENCE = 'h13;
+localparam int unsigned TABLE_QUOTE = 'h14;
+
+// Stored quote: [0] seen, [1] restricted, [2] bid valid, bid and bid time
+localparam int unsigned QUOTE_SEEN = 0;
+localparam int unsigned QUOTE_RESTRICTED = 1;
+localparam int unsigned QUOTE_BID_VALID = 2;
+localparam int unsigned QUOTE_BID_LSB = 64;
+localparam int unsigned QUOTE_TIME_LSB = 128;
 
 localparam logic [7:0] AUDIT_SCOPE_GLOBAL = 8'd0;
 localparam logic [7:0] AUDIT_SCOPE_SESSION = 8'd1;
@@ -301,19 +309,34 @@ class pbr_tb_evaluation;
   bit               stp_tested;
   bit               stp_cross;
 
+  // Short-sale test of a sell short, when it was evaluated
+  bit               short_tested;
+  short_map_t       short_fail;
+  bit               short_restricted;
+  bit               short_flag;
+  bit               short_permitted;
+  bit               short_usable;
+
   // Buckets named by the decision record, which is zero without RATE
   function rate_map_t audit_rate();
     return fail[CHK_RATE] ? rate_fail : '0;
+  endfunction
+
+  function short_map_t audit_short();
+    return fail[CHK_SHORT_SALE] ? short_fail : '0;
   endfunction
 
   function bit approve();
     return fail == 0;
   endfunction
 
-  // Bits that the model leaves free take the observed value
-  function bit accept(logic [31:0] observed);
+  // Bits that the model leaves free take the observed value. The short-sale
+  // parts are compared too when the audit record gives them.
+  function bit accept(logic [31:0] observed, short_map_t observed_short = '0,
+                      bit short_known = 0);
     if (impossible) return 0;
     if (((fail ^ observed) & ~free) != 0) return 0;
+    if (short_known && !free[CHK_SHORT_SALE] && audit_short() != observed_short) return 0;
     fail = observed;
     return 1;
   endfunction
@@ -532,6 +555,7 @@ class pbr_tb_model;
     symbol_key_of[index] = key;
     write_entry(TABLE_REFERENCE, index, '0);
     write_entry(TABLE_SYMBOL_ATTR, index, '0);
+    write_entry(TABLE_QUOTE, index, '0);
   endfunction
 
   function void set_classes(logic [63:0] key, int unsigned tick_class, int unsigned lot_class);
@@ -548,22 +572,33 @@ class pbr_tb_model;
     symbol_lot_class.delete(key);
   endfunction
 
-  // Reference update as a change, or null when it is dropped
+  // Reference record as a change by its kind, or null when it is dropped
   function pbr_tb_change reference_change(pbr_tb_ref_update update);
+    logic [127:0] record = update.pack();
+    logic [REF_KIND_W-1:0] kind = record[REF_KIND_LSB+:REF_KIND_W];
+    if (kind == REF_KIND_QUOTE) return quote_change(record, update);
+    if (kind != REF_KIND_LAST_SALE) begin
+      references_dropped++;
+      return null;
+    end
+    return last_sale_change(record, update);
+  endfunction
+
+  function pbr_tb_change last_sale_change(logic [127:0] record, pbr_tb_ref_update update);
     pbr_tb_change change;
     wide_t price, bps, delta;
-    logic signed [63:0] signed_price = update.price;
-    if (update.index >= N_SYMBOLS || signed_price <= 0 ||
+    logic signed [63:0] signed_price = record[127:64];
+    if (record[31:0] >= N_SYMBOLS || signed_price <= 0 ||
         (PRICE_W < 64 && signed_price > (64'sd1 <<< (PRICE_W - 1)) - 1)) begin
       references_dropped++;
       return null;
     end
-    price = wide_t'(update.price);
-    bps = (update.bps > 10000) ? 10000 : wide_t'(update.bps);
+    price = wide_t'(record[127:64]);
+    bps = (record[47:32] > 10000) ? 10000 : wide_t'(record[47:32]);
     delta = (price * bps) / 10000;
     change = new();
     change.table_id = TABLE_REFERENCE;
-    change.index = update.index;
+    change.index = record[31:0];
     change.data = '0;
     change.data[0] = 1'b1;
     change.data[64+:128] = price + delta;
@@ -572,6 +607,85 @@ class pbr_tb_model;
     change.issue_cycle = update.accept_cycle;
     change.response_cycle = update.accept_cycle;
     return change;
+  endfunction
+
+  // A quote replaces the stored quote of its index, with the bid clamped
+  // into the price range
+  static function logic [63:0] clamp_bid(logic signed [63:0] bid);
+    logic signed [63:0] top = (PRICE_W < 64) ? (64'sd1 <<< (PRICE_W - 1)) - 1 : 64'h7FFF_FFFF_FFFF_FFFF;
+    if (bid <= 0) return '0;
+    if (bid > top) return top;
+    return bid;
+  endfunction
+
+  static function bit bid_clamped(logic signed [63:0] bid);
+    return bid > 0 && clamp_bid(bid) != bid;
+  endfunction
+
+  function pbr_tb_change quote_change(logic [127:0] record, pbr_tb_ref_update update);
+    pbr_tb_change change;
+    logic signed [63:0] bid = record[127:64];
+    if (record[31:0] >= N_SYMBOLS) begin
+      references_dropped++;
+      return null;
+    end
+    change = new();
+    change.table_id = TABLE_QUOTE;
+    change.index = record[31:0];
+    change.data = '0;
+    change.data[QUOTE_SEEN] = 1'b1;
+    change.data[QUOTE_RESTRICTED] = record[REF_RESTRICT_BIT];
+    change.data[QUOTE_BID_VALID] = bid > 0;
+    change.data[QUOTE_BID_LSB+:64] = clamp_bid(bid);
+    change.data[QUOTE_TIME_LSB+:64] = update.accept_tod;
+    change.issue_cycle = update.accept_cycle;
+    change.response_cycle = update.accept_cycle;
+    return change;
+  endfunction
+
+  // Stored quote of an index, as the price test reads it
+  function logic [511:0] quote_of(int unsigned index);
+    return entry(TABLE_QUOTE, index);
+  endfunction
+
+  function bit short_exempt_permission(int unsigned account);
+    logic [31:0] permission = word(TABLE_ACCOUNT_ORDER, account, 4);
+    return permission[0];
+  endfunction
+
+  // Locate and price parts of SHORT_SALE for a sell short. A bid whose use
+  // depends on where in a contended window the op was issued leaves the bit
+  // free.
+  function bit short_sale(pbr_tb_frame frame, int unsigned index, logic [31:0] attributes,
+                           logic [63:0] now, logic [63:0] stale_limit,
+                           pbr_tb_evaluation result);
+    logic [511:0] quote = quote_of(index);
+    logic signed [63:0] price = frame.price();
+    logic signed [63:0] bid = quote[QUOTE_BID_LSB+:64];
+    logic [63:0] bid_time = quote[QUOTE_TIME_LSB+:64];
+    bit price_fail, other_fail;
+    result.short_tested = 1;
+    result.short_fail = '0;
+    result.short_flag = frame.short_exempt();
+    result.short_permitted = short_exempt_permission(frame.account());
+    result.short_restricted = !quote[QUOTE_SEEN] || quote[QUOTE_RESTRICTED];
+    result.short_usable = quote[QUOTE_SEEN] && quote[QUOTE_BID_VALID] && (now - bid_time) <= stale_limit;
+    result.short_fail[SHORT_LOCATE] = attributes[1] && !frame.locate();
+    price_fail = result.short_restricted && !(result.short_flag && result.short_permitted) &&
+        (!result.short_usable || price <= bid);
+    if (price_fail) begin
+      if (result.short_usable) result.short_fail[SHORT_AT_BID] = 1;
+      else result.short_fail[SHORT_NO_BID] = 1;
+    end
+    foreach (other_issue_times[t]) begin
+      bit usable = quote[QUOTE_SEEN] && quote[QUOTE_BID_VALID] &&
+          (other_issue_times[t] - bid_time) <= stale_limit;
+      other_fail = result.short_restricted && !(result.short_flag && result.short_permitted) &&
+          (!usable || price <= bid);
+      if (other_fail != price_fail && !result.short_fail[SHORT_LOCATE])
+        result.free[CHK_SHORT_SALE] = 1;
+    end
+    return result.short_fail != 0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -754,7 +868,8 @@ class pbr_tb_model;
       logic [63:0] stale_limit = {word(TABLE_STALE_LIMIT, 0, 1), word(TABLE_STALE_LIMIT, 0, 0)};
       if (attributes[2]) fail[CHK_HALTED] = 1;
       if (attributes[0]) fail[CHK_RESTRICTED] = 1;
-      if (side == SIDE_SHORT && attributes[1] && !frame.locate()) fail[CHK_SHORT_SALE] = 1;
+      if (side == SIDE_SHORT && short_sale(frame, index, attributes, now, stale_limit, result))
+        fail[CHK_SHORT_SALE] = 1;
       if (!reference[0]) begin
         fail[CHK_NO_REFERENCE] = 1;
       end else begin
@@ -994,7 +1109,8 @@ class pbr_tb_model;
   // each entry contributes a prefix of its open writes.
   function pbr_tb_evaluation decide(pbr_tb_frame frame, longint seq, longint latest_cycle,
                                     logic [63:0] now, logic [31:0] observed_fail,
-                                    output bit ambiguous);
+                                    output bit ambiguous, input short_map_t observed_short = '0,
+                                    input bit short_known = 0);
     pbr_tb_change open_changes[$];
     int unsigned group_of[$];
     int unsigned rank[$];
@@ -1006,7 +1122,7 @@ class pbr_tb_model;
     ambiguous = open_changes.size() > 0;
     if (!ambiguous) begin
       result = evaluate(frame, now);
-      void'(result.accept(observed_fail));
+      void'(result.accept(observed_fail, observed_short, short_known));
       return result;
     end
 
@@ -1037,7 +1153,7 @@ class pbr_tb_model;
       foreach (open_changes[i]) if (rank[i] < choice[group_of[i]]) apply_change(open_changes[i]);
       result = evaluate(frame, now);
       if (step == 0) first = result;
-      if (result.accept(observed_fail)) begin
+      if (result.accept(observed_fail, observed_short, short_known)) begin
         foreach (open_changes[i])
         if (rank[i] < choice[group_of[i]]) begin
           drop_change(open_changes[i]);

@@ -50,6 +50,8 @@ class pbr_tb_scoreboard;
   longint unsigned              stale_from_range;
   longint unsigned              self_trade_tested;
   longint unsigned              self_trade_crossed;
+  longint unsigned              quotes_stored;
+  longint unsigned              short_sales_tested;
 
   // Approved versions by how their level took them, indexed by level_add_e
   longint unsigned              level_adds                                 [4];
@@ -160,7 +162,14 @@ class pbr_tb_scoreboard;
 
   function void reference_sent(pbr_tb_ref_update update);
     pbr_tb_change change = model.reference_change(update);
-    if (change != null) model.add_change(change);
+    if (change == null) return;
+    model.add_change(change);
+    if (change.table_id == TABLE_QUOTE) begin
+      logic [127:0] record = update.pack();
+      quotes_stored++;
+      coverage.sample_quote(change.data[QUOTE_RESTRICTED], change.data[QUOTE_BID_VALID],
+                            pbr_tb_model::bid_clamped(record[127:64]));
+    end
   endfunction
 
   function void control_issued(pbr_tb_control op = null);
@@ -586,7 +595,10 @@ class pbr_tb_scoreboard;
       model.other_issue_times.push_back(tod_at(c));
     end
 
-    result = model.decide(frame, seq, response.valid_cycle, now, response.fail, ambiguous);
+    if (AUDIT_EN)
+      result = model.decide(frame, seq, response.valid_cycle, now, response.fail, ambiguous,
+                            audits[seq].short_fail(), 1);
+    else result = model.decide(frame, seq, response.valid_cycle, now, response.fail, ambiguous);
     report_violations();
     if (ambiguous) ambiguous_decisions++;
     if (result.free[CHK_STALE]) stale_from_range++;
@@ -619,6 +631,11 @@ class pbr_tb_scoreboard;
     if (!frame.malformed() && (result.fail & 32'hE) == 0)
       sample_distances(frame.account(), pbr_tb_model::order_key(frame.port, frame.client_order_id()
                        ), seq);
+    if (result.short_tested) begin
+      short_sales_tested++;
+      coverage.sample_short_sale(result.audit_short(), result.short_restricted, result.short_flag,
+                                 result.short_permitted, result.short_usable);
+    end
     if (result.stp_tested) begin
       self_trade_tested++;
       if (result.stp_cross) self_trade_crossed++;
@@ -689,6 +706,13 @@ class pbr_tb_scoreboard;
            seq,
            record.rate_fail(),
            result.audit_rate()
+           ));
+    if (record.short_fail() !== result.audit_short())
+      fail($sformatf(
+           "seq %0d: audit short-sale parts %03b, expected %03b",
+           seq,
+           record.short_fail(),
+           result.audit_short()
            ));
     if ((frame.malformed() || frame.message_type() == MSG_CANCEL) && record.notional() !== 0)
       fail($sformatf(

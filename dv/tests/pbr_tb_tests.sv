@@ -119,6 +119,7 @@ package pbr_tb_tests_pkg;
         env.insert_symbol(key_of(s), s, (s == 2) ? 1 : 0, (s == 2) ? 1 : 0);
       for (int s = 0; s < symbols_used; s++)
         if (s != 3) env.send_reference(s, REFERENCE_BPS, REFERENCE_PRICE);
+      env.quote_all_symbols();
       for (int a = 0; a < accounts_used; a++) begin
         env.set_account_order(a, 100_000, wide_t'(1) << 80);
         env.set_account_risk(a, wide_t'(1) << 80, 64'd1 << 40, 64'd1 << 40);

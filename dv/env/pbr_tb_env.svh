@@ -319,6 +319,9 @@ class pbr_tb_env;
   // ---------------------------------------------------------------------------
   // Symbols
   // ---------------------------------------------------------------------------
+  // Write response of the last SYM_CMD
+  longint command_cycle = -1;
+
   task symbol_command(logic [1:0] command, logic [63:0] key, int unsigned index,
                       int unsigned tick_class, int unsigned lot_class, output logic [2:0] status);
     logic [31:0] data;
@@ -328,6 +331,7 @@ class pbr_tb_env;
     write(REG_SHADOW0 + 8, index);
     write(REG_SHADOW0 + 12, {24'h0, 4'(lot_class), 4'(tick_class)});
     write(REG_SYM_CMD, 32'(command));
+    command_cycle = axil.last_resp_cycle;
     do begin
       read(REG_SYM_STATUS, data);
       if (++polls > 5000) $fatal(1, "symbol command %0d on %016h never finished", command, key);
@@ -340,7 +344,7 @@ class pbr_tb_env;
                      int unsigned lot_class = 0, bit full_allowed = 0);
     logic [2:0] status;
     symbol_command(SYM_INSERT, key, index, tick_class, lot_class, status);
-    if (status === SYM_DONE) model.insert_symbol(key, index, tick_class, lot_class);
+    if (status === SYM_DONE) model.insert_symbol(key, index, tick_class, lot_class, command_cycle);
     else if (!(full_allowed && status === SYM_FULL))
       control_error($sformatf("insert of symbol %016h at %0d: status %0d", key, index, status));
   endtask

@@ -51,6 +51,9 @@ class pbr_tb_change;
   // Not seen by ops before this sequence number
   longint              seq_not_before  = -1;
 
+  // May be seen or not at any distance, as a quote that raced an insert's clear
+  bit                  optional;
+
   longint              issue_cycle;
   longint              response_cycle  = -1;
 
@@ -540,14 +543,26 @@ class pbr_tb_model;
   function void commit_answered();
     pbr_tb_change keep[$];
     foreach (pending[i]) begin
-      if (pending[i].response_cycle >= 0) apply_change(pending[i]);
+      if (pending[i].response_cycle >= 0 && !pending[i].optional) apply_change(pending[i]);
       else keep.push_back(pending[i]);
     end
     pending = keep;
   endfunction
 
+  // The clear of an insert falls between the SYM_CMD response (command_cycle)
+  // and the done status. A quote of the index accepted before the response is
+  // discarded, and one accepted after it may have been discarded or stored.
+  // Last sales accepted before the done status are discarded.
   function void insert_symbol(logic [63:0] key, int unsigned index, int unsigned tick_class,
-                              int unsigned lot_class);
+                              int unsigned lot_class, longint command_cycle = -1);
+    pbr_tb_change keep[$];
+    foreach (pending[i])
+    if (pending[i].table_id == TABLE_QUOTE && pending[i].index == index)
+      pending[i].optional = command_cycle >= 0 && pending[i].issue_cycle > command_cycle;
+    foreach (pending[i])
+    if (!(pending[i].table_id == TABLE_QUOTE && pending[i].index == index && !pending[i].optional))
+      keep.push_back(pending[i]);
+    pending = keep;
     commit_answered();
     symbol_index[key] = index;
     symbol_tick_class[key] = tick_class;
@@ -1074,7 +1089,7 @@ class pbr_tb_model;
               $sformatf("seq %0d answered before %s was made but sees it", seq, change.describe()));
       end else if (seq < change.seq_not_before) begin
         must_not = 1;
-      end else if (late) begin
+      end else if (late && !change.optional) begin
         must_see = 1;
       end else if (latest_cycle >= 0 && change.issue_cycle >= latest_cycle) begin
         must_not = 1;

@@ -676,6 +676,7 @@
                hash_pair(1'b0, ACCOUNT_W'(1), key_of(0)));
       env.insert_symbol(other_key, OTHER_INDEX);
       env.send_reference(OTHER_INDEX, REFERENCE_BPS, REFERENCE_PRICE);
+      env.send_quote(OTHER_INDEX, 0, 0);
       set_stp(1, 1);
       env.wait_quiet(40);
 

@@ -75,7 +75,7 @@ package pbr_tb_tests_pkg;
 
     function pbr_tb_frame follow_up(pbr_tb_frame original, logic [7:0] message_type,
                                     longint quantity, longint price);
-      return pbr_tb_frame::order(
+      pbr_tb_frame frame = pbr_tb_frame::order(
           original.port,
           message_type,
           original.session(),
@@ -87,6 +87,8 @@ package pbr_tb_tests_pkg;
           32'(quantity),
           64'(price)
       );
+      frame.set_short_exempt(original.short_exempt());
+      return frame;
     endfunction
 
     function void send(pbr_tb_frame frame);
@@ -386,6 +388,7 @@ package pbr_tb_tests_pkg;
       env.insert_symbol(key_of(1), 1);
       send_wait(order(0, 0, 1, 1, SIDE_BUY, 10, REFERENCE_PRICE));
       env.send_reference(1, REFERENCE_BPS, REFERENCE_PRICE);
+      env.send_quote(1, 0, 0);
       env.cycles(30);
       send_wait(order(0, 0, 1, 1, SIDE_BUY, 10, REFERENCE_PRICE));
 
@@ -614,6 +617,7 @@ package pbr_tb_tests_pkg;
       for (int s = symbols_used; s < random_symbols; s++) begin
         env.insert_symbol(key_of(s), s);
         env.send_reference(s, REFERENCE_BPS, REFERENCE_PRICE);
+        env.send_quote(s, 0, 0);
       end
       for (int a = 0; a < accounts_used; a++) begin
         account_risk(a, 20_000 * REFERENCE_PRICE, 1500, 1500);
@@ -887,6 +891,7 @@ package pbr_tb_tests_pkg;
       env.set_stale_limit(64'h4000_0000_0000_0000);
       env.insert_symbol(key_of(0), 0);
       env.send_reference(0, REFERENCE_BPS, REFERENCE_PRICE);
+      env.send_quote(0, 0, 0);
       env.set_account_risk(1, wide_t'(1) << 80, 64'd1 << 40, 64'd1 << 40);
       env.wait_quiet(40);
     endtask
@@ -1261,6 +1266,7 @@ package pbr_tb_tests_pkg;
         logic [63:0] key = {$urandom(), $urandom()};
         env.insert_symbol(key, s, 0, 0, 1);
         if (!env.model.symbol_index.exists(key)) break;
+        env.send_quote(s, 0, 0);
         present.push_back(key);
         inserted++;
       end
@@ -1420,6 +1426,7 @@ package pbr_tb_tests_pkg;
           if (index >= N_SYMBOLS) break;
           env.insert_symbol(key, index, 0, 0, 1);
           if (env.model.symbol_index.exists(key)) begin
+            env.send_quote(index, 0, 0);
             present.push_back(key);
             index++;
             inserted++;
@@ -1444,7 +1451,10 @@ package pbr_tb_tests_pkg;
       join_none
       foreach (removed[k]) begin
         env.insert_symbol(removed[k], removed_index[k], 0, 0, 1);
-        if (env.model.symbol_index.exists(removed[k])) present.push_back(removed[k]);
+        if (env.model.symbol_index.exists(removed[k])) begin
+          env.send_quote(removed_index[k], 0, 0);
+          present.push_back(removed[k]);
+        end
       end
       env.cycles(500);
       running = 0;
@@ -1488,10 +1498,12 @@ package pbr_tb_tests_pkg;
       for (int k = 0; k < 4 && k < refused.size(); k++) begin
         env.insert_symbol(refused[k], 20 + k);
         env.send_reference(20 + k, REFERENCE_BPS, REFERENCE_PRICE);
+        env.send_quote(20 + k, 0, 0);
       end
       for (int k = 0; k < 4 && k < loaded.size(); k++) begin
         env.insert_symbol(loaded[k], 30 + k);
         env.send_reference(30 + k, REFERENCE_BPS, REFERENCE_PRICE);
+        env.send_quote(30 + k, 0, 0);
       end
       env.wait_quiet(40);
 
@@ -1742,6 +1754,8 @@ package pbr_tb_tests_pkg;
       env.insert_symbol(restricted, 6);
       env.send_reference(5, REFERENCE_BPS, REFERENCE_PRICE);
       env.send_reference(6, REFERENCE_BPS, 2 * REFERENCE_PRICE);
+      env.send_quote(5, 0, 0);
+      env.send_quote(6, 0, 0);
       env.set_symbol_attr(5, 0, 0, 1);
       env.set_symbol_attr(6, 1, 0, 0);
       env.wait_quiet(40);
@@ -1774,6 +1788,7 @@ package pbr_tb_tests_pkg;
       env.insert_symbol(newcomer, 8);
       probe(newcomer, REFERENCE_PRICE);
       env.send_reference(8, REFERENCE_BPS, REFERENCE_PRICE);
+      env.send_quote(8, 0, 0);
       env.wait_quiet(40);
       probe(newcomer, REFERENCE_PRICE);
       env.check_account(1);
@@ -1875,6 +1890,7 @@ package pbr_tb_tests_pkg;
       for (int s = 0; s < 2; s++) begin
         env.insert_symbol(key_of(s), s);
         env.send_reference(s, REFERENCE_BPS, REFERENCE_PRICE);
+        env.send_quote(s, 0, 0);
       end
       env.set_account_order(1, 100_000, wide_t'(1) << 80);
       env.set_account_risk(1, wide_t'(1) << 80, 64'd1 << 40, 64'd1 << 40);
@@ -2698,7 +2714,10 @@ package pbr_tb_tests_pkg;
       send(on_key(key_at[first], first, price_of(first, pass)));
       send(on_key(key_at[last-1], last - 1, price_of(last - 1, pass)));
       env.wait_quiet(24);
-      for (int unsigned i = first; i < last; i++) env.send_reference(i, BAND_BPS, price_of(i, pass));
+      for (int unsigned i = first; i < last; i++) begin
+        env.send_reference(i, BAND_BPS, price_of(i, pass));
+        env.send_quote(i, 0, 0);
+      end
       env.set_symbol_attr(first, 1, 1, 1);
       for (int unsigned i = first + 5; i < last; i += 5)
         env.set_symbol_attr(i, (i / 5 + pass) % 2 == 0, 0, (i / 5 + pass) % 3 == 0);

@@ -1002,12 +1002,16 @@
       end
     endtask
 
-    // Sells short at the bid on the stream's symbols, decided by the model
+    // Sells short at the bid on the stream's symbols, decided by the model.
+    // They stop after 100, so the book of the minimum build never fills.
     task orders();
+      int unsigned sent = 0;
       while (running) begin
         foreach (env.ports[p])
-          if (env.ports[p].queue.size() < 2)
+          if (env.ports[p].queue.size() < 2 && sent < 100) begin
             send(short_sale(BID, 1, $urandom_range(STREAM_SYMBOLS - 1), 1, 0, p));
+            sent++;
+          end
         env.cycles(1);
       end
     endtask

@@ -454,7 +454,7 @@ package pbr_tb_tests_pkg;
     bit          writing;
     bit          stp;
     bit          quotes;
-    longint unsigned short_parts[3];
+    longint unsigned short_parts[8];
     longint unsigned exempt_ignored;
     pbr_tb_frame flagged[$];
     logic [2:0]  parts_of[longint];
@@ -696,23 +696,30 @@ package pbr_tb_tests_pkg;
             vif.data[7:0] == AUD_DECISION) begin
           logic [2:0] parts = vif.data[448+52+:3];
           parts_of[longint'(vif.data[63:32])] = parts;
-          for (int k = 0; k < 3; k++) if (parts[k]) short_parts[k]++;
+          short_parts[parts]++;
         end
       end
     endtask
 
-    // Each failed part, and the exempt flag ignored, were seen
+    // Each combination of failed parts, and the exempt flag ignored, were
+    // seen in the audit records
     function void short_reach();
-      string names[3] = '{"locate", "price at or below the bid", "price with no usable bid"};
+      int unsigned combinations[5] = '{1, 2, 4, 3, 5};
       if (!AUDIT_EN) return;
       foreach (flagged[k])
         if (flagged[k].seq >= 0 && parts_of.exists(flagged[k].seq) &&
             parts_of[flagged[k].seq][2:1] != 0)
           exempt_ignored++;
-      $display("random: short-sale parts locate %0d, at or below the bid %0d, no usable bid %0d, %0d of %0d flagged sells short tested for price",
-               short_parts[0], short_parts[1], short_parts[2], exempt_ignored, flagged.size());
-      foreach (names[k])
-        if (short_parts[k] == 0) env.control_error($sformatf("random: short-sale part %s never failed", names[k]));
+      $display("random: short-sale parts locate %0d, at bid %0d, no bid %0d, locate and at bid %0d, locate and no bid %0d",
+               short_parts[1], short_parts[2], short_parts[4], short_parts[3], short_parts[5]);
+      $display("random: %0d of %0d sells short with the exempt flag failed the price part",
+               exempt_ignored, flagged.size());
+      foreach (combinations[k])
+        if (short_parts[combinations[k]] == 0)
+          env.control_error($sformatf("random: short-sale parts %03b never failed together",
+                                      3'(combinations[k])));
+      if (short_parts[6] != 0 || short_parts[7] != 0)
+        env.control_error("random: both price parts failed in one decision");
       if (exempt_ignored == 0) env.control_error("random: the exempt flag was never ignored");
     endfunction
 

@@ -12,25 +12,27 @@ module pbr_reference
     // Reference stream
     input  logic             s_ref_tvalid,
     output logic             s_ref_tready,
-    // Bits 63:48 of a record are ignored
+    // Bits 63:57 and 55:52 of a record are never read
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [REF_W-1:0] s_ref_tdata,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic             ref_dropped,
 
-    // Invalidate and init sweep
+    // Invalidate, insert clear and init sweep
     input logic                 invalidate,
+    input logic                 clear_quote,
     input logic [SYM_IDX_W-1:0] invalidate_index,
     input logic                 sweep,
     input logic [  SWEEP_W-1:0] sweep_addr,
 
     // Lookup, entry one cycle later
-    input  logic                 lookup,
-    input  logic [SYM_IDX_W-1:0] lookup_index,
-    output logic                 entry_valid,
-    output logic [  PRICE_W-1:0] entry_upper,
-    output logic [  PRICE_W-1:0] entry_lower,
-    output logic [   TIME_W-1:0] entry_time
+    input  logic                   lookup,
+    input  logic   [SYM_IDX_W-1:0] lookup_index,
+    output logic                   entry_valid,
+    output logic   [  PRICE_W-1:0] entry_upper,
+    output logic   [  PRICE_W-1:0] entry_lower,
+    output logic   [   TIME_W-1:0] entry_time,
+    output quote_t                 entry_quote
 );
 
   // ---------------------------------------------------------------------------
@@ -71,36 +73,46 @@ module pbr_reference
   // ---------------------------------------------------------------------------
   // Input slots
   // ---------------------------------------------------------------------------
-  // An invalidate must clear every update of its index that was accepted in
-  // or before its cycle. pbr_eb2 cannot drop a held record, so the two input
-  // slots are kept here, where an invalidate can clear them.
+  // An invalidate must clear every last sale of its index that was accepted
+  // in or before its cycle, and an insert clear every quote as well.
+  // pbr_eb2 cannot drop a held record, so the two input slots are kept here,
+  // where both can clear them. A quote carries its clamped bid in the price
+  // field, which it never needs for bounds.
   typedef struct packed {
     logic [TIME_W-1:0]      accepted;
     logic                   drop;
+    logic                   quote;
     logic [SYM_IDX_W-1:0]   index;
     logic [REF_PRICE_W-1:0] price;
     logic [BPS_CLAMP_W-1:0] bps;
+    logic                   restricted;
+    logic                   bid_valid;
   } slot_t;
 
-  logic  [     31:0] raw_index;
-  logic  [BPS_W-1:0] raw_bps;
-  logic  [     63:0] raw_price;
-  slot_t             incoming;
-  slot_t             head;
-  slot_t             spare;
-  logic              head_valid;
-  logic              spare_valid;
-  logic              accept;
-  logic              advance;
-  logic              pop;
-  logic              kill_incoming;
-  logic              kill_head;
-  logic              kill_spare;
-  logic              head_stays;
-  logic              spare_stays;
-  logic              incoming_stays;
-  logic              sweep_done;
-  logic              sweep_seen;
+  logic  [          31:0] raw_index;
+  logic  [     BPS_W-1:0] raw_bps;
+  logic  [          63:0] raw_price;
+  logic  [REF_KIND_W-1:0] raw_kind;
+  logic                   raw_last_sale;
+  logic                   raw_quote;
+  logic                   price_positive;
+  logic                   price_in_range;
+  slot_t                  incoming;
+  slot_t                  head;
+  slot_t                  spare;
+  logic                   head_valid;
+  logic                   spare_valid;
+  logic                   accept;
+  logic                   advance;
+  logic                   pop;
+  logic                   kill_incoming;
+  logic                   kill_head;
+  logic                   kill_spare;
+  logic                   head_stays;
+  logic                   spare_stays;
+  logic                   incoming_stays;
+  logic                   sweep_done;
+  logic                   sweep_seen;
 
   // Nothing is accepted before the sweep has run once
   always_ff @(posedge clk) begin
@@ -116,8 +128,9 @@ module pbr_reference
   assign s_ref_tready = sweep_done & ~spare_valid;
   assign accept = s_ref_tvalid & s_ref_tready;
 
-  // The write port belongs to the sweep and to invalidates in their cycle, so
-  // the whole ingest pipeline holds while either is active.
+  // The reference table's write port belongs to the sweep and to
+  // invalidates in their cycle, so the whole ingest pipeline holds while
+  // either is active. An insert clear always comes with an invalidate.
   assign advance = ~(sweep | invalidate);
   assign pop = head_valid & advance;
 
@@ -125,20 +138,39 @@ module pbr_reference
   assign raw_index = s_ref_tdata[31:0];
   assign raw_bps = s_ref_tdata[47:32];
   assign raw_price = s_ref_tdata[127:64];
+  assign raw_kind = s_ref_tdata[REF_KIND_LSB+:REF_KIND_W];
+  assign raw_last_sale = (raw_kind == REF_KIND_LAST_SALE);
+  assign raw_quote = (raw_kind == REF_KIND_QUOTE);
+  assign price_positive = !raw_price[63] && (raw_price != '0);
+  assign price_in_range = (raw_price[63:REF_PRICE_W] == '0);
 
   always_comb begin
     incoming.accepted = tod;
-    incoming.drop = (raw_index >= N_SYMBOLS) || (raw_price == '0)
-        || (raw_price[63:REF_PRICE_W] != '0);
+    incoming.drop = (raw_index >= N_SYMBOLS) || !(raw_quote
+        || (raw_last_sale && price_positive && price_in_range));
+    incoming.quote = raw_quote;
     incoming.index = SYM_IDX_W'(raw_index);
     incoming.price = REF_PRICE_W'(raw_price);
     incoming.bps = (raw_bps > BPS_W'(BPS_MAX)) ? BPS_MAX : BPS_CLAMP_W'(raw_bps);
+    incoming.restricted = s_ref_tdata[REF_RESTRICT_BIT];
+    incoming.bid_valid = price_positive;
+
+    // A bid above the price range is kept as the largest price, so it still
+    // blocks every short sale at or below it
+    if (raw_quote) begin
+      if (!price_positive) incoming.price = '0;
+      else if (!price_in_range) incoming.price = '1;
+    end
   end
 
-  // Dropped records are kept to be counted
-  assign kill_incoming = invalidate && !incoming.drop && (incoming.index == invalidate_index);
-  assign kill_head = invalidate && !head.drop && (head.index == invalidate_index);
-  assign kill_spare = invalidate && !spare.drop && (spare.index == invalidate_index);
+  // Dropped records are kept to be counted. Only an insert clear kills quotes.
+  function automatic logic killed(logic drop, logic quote, logic [SYM_IDX_W-1:0] index);
+    return invalidate && !drop && (index == invalidate_index) && (clear_quote || !quote);
+  endfunction
+
+  assign kill_incoming = killed(incoming.drop, incoming.quote, incoming.index);
+  assign kill_head = killed(head.drop, head.quote, head.index);
+  assign kill_spare = killed(spare.drop, spare.quote, spare.index);
 
   assign head_stays = head_valid & ~pop & ~kill_head;
   assign spare_stays = spare_valid & ~kill_spare;
@@ -199,7 +231,7 @@ module pbr_reference
     if (!rst_n) begin
       stage_valid <= '0;
     end else if (advance) begin
-      stage_valid <= {stage_valid[STAGES-1:1], pop & ~head.drop};
+      stage_valid <= {stage_valid[STAGES-1:1], pop & ~head.drop & ~head.quote};
     end else begin
       stage_valid <= stage_valid & ~stage_kill;
     end
@@ -325,5 +357,80 @@ module pbr_reference
   assign entry_upper = read_entry.upper;
   assign entry_lower = PRICE_W'(read_entry.lower);
   assign entry_time  = read_entry.written;
+
+  // ---------------------------------------------------------------------------
+  // Quote write stage
+  // ---------------------------------------------------------------------------
+  // A quote is written one cycle after it leaves the head slot, so its time
+  // of day is never later than the now of an op that reads it. The stage
+  // holds while the sweep or an insert clear owns the quote table.
+  logic                   quote_advance;
+  logic                   quote_valid;
+  logic                   kill_quote;
+  logic   [SYM_IDX_W-1:0] quote_index;
+  quote_t                 quote_word;
+
+  assign quote_advance = ~(sweep | clear_quote);
+  assign kill_quote = clear_quote && (quote_index == invalidate_index);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      quote_valid <= 1'b0;
+    end else if (quote_advance) begin
+      quote_valid <= pop & ~head.drop & head.quote;
+    end else begin
+      quote_valid <= quote_valid & ~kill_quote;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (quote_advance) begin
+      quote_index <= head.index;
+      quote_word <= '{
+          seen: 1'b1,
+          restricted: head.restricted,
+          bid_valid: head.bid_valid,
+          bid: PRICE_W'(head.price),
+          written: head.accepted
+      };
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Quote table
+  // ---------------------------------------------------------------------------
+  logic                   quote_we;
+  logic   [SYM_IDX_W-1:0] quote_waddr;
+  quote_t                 quote_wdata;
+
+  always_comb begin
+    quote_we    = 1'b0;
+    quote_waddr = quote_index;
+    quote_wdata = quote_word;
+    if (sweep) begin
+      quote_we    = (32'(sweep_addr) < N_SYMBOLS);
+      quote_waddr = sweep_addr[SYM_IDX_W-1:0];
+      quote_wdata = '0;
+    end else if (clear_quote) begin
+      quote_we    = 1'b1;
+      quote_waddr = invalidate_index;
+      quote_wdata = '0;
+    end else begin
+      quote_we = quote_valid;
+    end
+  end
+
+  pbr_ram_1r1w #(
+      .DEPTH(N_SYMBOLS),
+      .WIDTH($bits(quote_t))
+  ) u_quotes (
+      .clk  (clk),
+      .we   (quote_we),
+      .waddr(quote_waddr),
+      .wdata(quote_wdata),
+      .re   (lookup),
+      .raddr(lookup_index),
+      .rdata(entry_quote)
+  );
 
 endmodule

@@ -45,6 +45,7 @@ module pbr_static_check
   logic commit_lot;
   logic commit_stale;
   logic commit_invalidate;
+  logic commit_symbol_clear;
   logic commit_account_kill;
 
   always_comb begin
@@ -54,6 +55,7 @@ module pbr_static_check
     commit_lot           = 1'b0;
     commit_stale         = 1'b0;
     commit_invalidate    = 1'b0;
+    commit_symbol_clear  = 1'b0;
     commit_account_kill  = 1'b0;
     if (cfg.valid) begin
       case (cfg.table_id)
@@ -64,6 +66,7 @@ module pbr_static_check
         CFG_STALE_LIMIT:    commit_stale = (cfg.index == '0);
         CFG_REF_INVALIDATE: commit_invalidate = (cfg.index < N_SYMBOLS);
         CFG_ACCOUNT_KILL:   commit_account_kill = (cfg.index < N_ACCOUNTS);
+        CFG_SYMBOL_CLEAR:   commit_symbol_clear = (cfg.index < N_SYMBOLS);
         default:            ;
       endcase
     end
@@ -109,6 +112,7 @@ module pbr_static_check
     if (NOTIONAL_W < RAW_NOTIONAL_W && (raw_max_notional >> NOTIONAL_W) != '0) begin
       order_limit_written.max_notional = '1;
     end
+    order_limit_written.short_exempt = cfg.data[128];
   end
 
   always_comb begin
@@ -166,6 +170,7 @@ module pbr_static_check
     logic [5:1]            field;
     logic                  short_sale;
     logic                  locate_flag;
+    logic                  short_exempt;
     logic [PRICE_W-1:0]    price;
     logic [QTY_W-1:0]      qty;
     logic [TIME_W-1:0]     now;
@@ -189,6 +194,11 @@ module pbr_static_check
     logic                  below_band;
     logic [TIME_HALF_W:0]  age_low;
     logic [TIME_W-1:0]     stale_limit;
+    quote_t                quote;
+    logic                  price_tested;
+    logic                  bid_present;
+    logic                  above_bid;
+    logic [TIME_HALF_W:0]  bid_age_low;
   } stage_t;
 
   // Each stage reads only the fields it needs
@@ -235,6 +245,7 @@ module pbr_static_check
     entry.field        = op.fail[5:1];
     entry.short_sale   = (op.side == SIDE_E_SHORT);
     entry.locate_flag  = op.locate;
+    entry.short_exempt = op.short_exempt;
     entry.price        = op.price;
     entry.qty          = op.qty;
     entry.now          = op.now;
@@ -282,6 +293,7 @@ module pbr_static_check
     stage[4]              <= stage[3];
     stage[4].max_quantity <= (stage[3].qty > order_limit_read.max_qty);
     stage[4].max_notional <= order_limit_read.max_notional;
+    stage[4].short_exempt <= stage[3].short_exempt && order_limit_read.short_exempt;
   end
 
   // ---------------------------------------------------------------------------
@@ -370,10 +382,11 @@ module pbr_static_check
   // ---------------------------------------------------------------------------
   // Reference table
   // ---------------------------------------------------------------------------
-  logic               reference_valid;
-  logic [PRICE_W-1:0] upper;
-  logic [PRICE_W-1:0] lower;
-  logic [ TIME_W-1:0] written;
+  logic                 reference_valid;
+  logic   [PRICE_W-1:0] upper;
+  logic   [PRICE_W-1:0] lower;
+  logic   [ TIME_W-1:0] written;
+  quote_t               quote;
 
   pbr_reference u_reference (
       .clk             (clk),
@@ -383,7 +396,8 @@ module pbr_static_check
       .s_ref_tready    (s_ref_tready),
       .s_ref_tdata     (s_ref_tdata),
       .ref_dropped     (ref_dropped),
-      .invalidate      (commit_invalidate),
+      .invalidate      (commit_invalidate | commit_symbol_clear),
+      .clear_quote     (commit_symbol_clear),
       .invalidate_index(SYM_IDX_W'(cfg.index)),
       .sweep           (cfg.sweep),
       .sweep_addr      (cfg.sweep_addr),
@@ -392,7 +406,8 @@ module pbr_static_check
       .entry_valid     (reference_valid),
       .entry_upper     (upper),
       .entry_lower     (lower),
-      .entry_time      (written)
+      .entry_time      (written),
+      .entry_quote     (quote)
   );
 
   // ---------------------------------------------------------------------------
@@ -409,11 +424,13 @@ module pbr_static_check
     stage[6].upper           <= upper;
     stage[6].lower           <= lower;
     stage[6].written         <= written;
+    stage[6].quote           <= quote;
   end
 
   // ---------------------------------------------------------------------------
-  // c6: locate, band and age
+  // c6: locate, band, bid and ages
   // ---------------------------------------------------------------------------
+  // A cleared quote word reads as restricted with no usable bid
   always_ff @(posedge clk) begin
     stage[7] <= stage[6];
     stage[7].locate <= stage[6].short_sale && stage[6].locate_required && !stage[6].locate_flag;
@@ -422,14 +439,24 @@ module pbr_static_check
     stage[7].below_band <= (stage[6].price < stage[6].lower);
     stage[7].age_low <= {1'b0, stage[6].now[TIME_HALF_W-1:0]}
         - {1'b0, stage[6].written[TIME_HALF_W-1:0]};
+    stage[7].price_tested <= stage[6].short_sale && !stage[6].short_exempt
+        && (!stage[6].quote.seen || stage[6].quote.restricted);
+    stage[7].bid_present <= stage[6].quote.seen && stage[6].quote.bid_valid;
+    stage[7].above_bid <= (stage[6].price > stage[6].quote.bid);
+    stage[7].bid_age_low <= {1'b0, stage[6].now[TIME_HALF_W-1:0]}
+        - {1'b0, stage[6].quote.written[TIME_HALF_W-1:0]};
   end
 
   // ---------------------------------------------------------------------------
   // c7: staleness, notional and bitmap with skipped checks
   // ---------------------------------------------------------------------------
   check_map_t                  fail;
+  short_map_t                  short_fail;
   logic       [    TIME_W-1:0] age;
   logic                        stale;
+  logic       [    TIME_W-1:0] bid_age;
+  logic                        bid_usable;
+  short_map_t                  short_parts;
   logic                        over_notional;
   logic       [NOTIONAL_W-1:0] notional;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -445,6 +472,20 @@ module pbr_static_check
     last.age_low[TIME_HALF_W-1:0]
   };
   assign stale = (age > last.stale_limit);
+
+  assign bid_age = {
+    last.now[TIME_W-1:TIME_HALF_W] - last.quote.written[TIME_W-1:TIME_HALF_W]
+        - (TIME_W - TIME_HALF_W)'(last.bid_age_low[TIME_HALF_W]),
+    last.bid_age_low[TIME_HALF_W-1:0]
+  };
+  assign bid_usable = last.bid_present && (bid_age <= last.stale_limit);
+
+  always_comb begin
+    short_parts               = '0;
+    short_parts[SHORT_LOCATE] = last.locate;
+    short_parts[SHORT_AT_BID] = last.price_tested && bid_usable && !last.above_bid;
+    short_parts[SHORT_NO_BID] = last.price_tested && !bid_usable;
+  end
 
   // Limit minus notional on a prefix adder, with the carry in through a low
   // bit set in both operands. The sign bit flags a notional above the limit.
@@ -467,7 +508,8 @@ module pbr_static_check
   assign notional = (last.order && !last.price[PRICE_W-1]) ? NOTIONAL_W'(product) : '0;
 
   always_comb begin
-    fail = '0;
+    fail       = '0;
+    short_fail = '0;
     if (last.malformed) begin
       fail[CHK_MALFORMED] = 1'b1;
     end else if (last.cancel) begin
@@ -483,7 +525,8 @@ module pbr_static_check
         if (last.hit) begin
           fail[CHK_HALTED]       = last.halted;
           fail[CHK_RESTRICTED]   = last.restricted;
-          fail[CHK_SHORT_SALE]       = last.locate;
+          short_fail             = short_parts;
+          fail[CHK_SHORT_SALE]   = (short_parts != '0);
           fail[CHK_NO_REFERENCE] = last.no_reference;
           if (!last.no_reference) begin
             fail[CHK_STALE]      = stale;
@@ -500,10 +543,11 @@ module pbr_static_check
   end
 
   always_ff @(posedge clk) begin
-    result_data.seq      <= last.seq;
-    result_data.fail     <= fail;
-    result_data.notional <= notional;
-    result_data.sym_idx  <= last.sym_idx;
+    result_data.seq        <= last.seq;
+    result_data.fail       <= fail;
+    result_data.short_fail <= short_fail;
+    result_data.notional   <= notional;
+    result_data.sym_idx    <= last.sym_idx;
   end
 
   assign result.valid = result_valid;

@@ -10,6 +10,8 @@ module pbr_static_check_checker
     input logic                    issue_valid,
     input logic                    issue_ready,
     input logic       [ SEQ_W-1:0] issue_seq,
+    input op_kind_e                issue_kind,
+    input side_e                   issue_side,
     input logic                    sym_valid,
     input logic                    sym_ready,
     input logic       [ SEQ_W-1:0] sym_seq,
@@ -17,6 +19,7 @@ module pbr_static_check_checker
     input logic                    result_ready,
     input logic       [ SEQ_W-1:0] result_seq,
     input check_map_t              result_fail,
+    input short_map_t              result_short_fail,
     input logic                    cfg_valid,
     input cfg_table_e              cfg_table_id,
     input logic                    cfg_sweep,
@@ -25,7 +28,9 @@ module pbr_static_check_checker
     input logic       [TIME_W-1:0] tod,
     input logic                    read_valid,
     input logic                    read_reference,
-    input logic       [TIME_W-1:0] read_time
+    input logic       [TIME_W-1:0] read_time,
+    input logic                    read_quote,
+    input logic       [TIME_W-1:0] read_quote_time
 );
 
   // Derivation of the widest class constants, with margin
@@ -106,6 +111,31 @@ module pbr_static_check_checker
   assert property (p_result_bits);
 
   // ---------------------------------------------------------------------------
+  // Short-sale detail
+  // ---------------------------------------------------------------------------
+  property p_short_detail_with_bit;
+    @(posedge clk) disable iff (!rst_n)
+        result_valid |-> ((result_short_fail != '0) == result_fail[CHK_SHORT_SALE]);
+  endproperty
+  a_short_detail_with_bit :
+  assert property (p_short_detail_with_bit);
+
+  property p_short_one_bid_part;
+    @(posedge clk) disable iff (!rst_n)
+        result_valid |-> !(result_short_fail[SHORT_AT_BID] && result_short_fail[SHORT_NO_BID]);
+  endproperty
+  a_short_one_bid_part :
+  assert property (p_short_one_bid_part);
+
+  property p_short_sale_only;
+    @(posedge clk) disable iff (!rst_n) ##6 result_valid && result_fail[CHK_SHORT_SALE] |-> $past(
+        (issue_kind == OP_NEW || issue_kind == OP_REPLACE) && issue_side == SIDE_E_SHORT, 6
+    );
+  endproperty
+  a_short_sale_only :
+  assert property (p_short_sale_only);
+
+  // ---------------------------------------------------------------------------
   // Configuration
   // ---------------------------------------------------------------------------
   property p_class_commit_idle;
@@ -141,28 +171,41 @@ module pbr_static_check_checker
   a_reference_not_late :
   assert property (p_reference_not_late);
 
+  property p_quote_not_late;
+    @(posedge clk) disable iff (!rst_n) read_valid && read_quote |-> read_quote_time <= $past(
+        tod, 5
+    );
+  endproperty
+  a_quote_not_late :
+  assert property (p_quote_not_late);
+
 endmodule
 
 bind pbr_static_check pbr_static_check_checker u_pbr_static_check_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .issue_valid   (issue.valid),
-    .issue_ready   (issue.ready),
-    .issue_seq     (issue.data.seq),
-    .sym_valid     (sym.valid),
-    .sym_ready     (sym.ready),
-    .sym_seq       (sym.data.seq),
-    .result_valid  (result.valid),
-    .result_ready  (result.ready),
-    .result_seq    (result.data.seq),
-    .result_fail   (result.data.fail),
-    .cfg_valid     (cfg.valid),
-    .cfg_table_id  (cfg.table_id),
-    .cfg_sweep     (cfg.sweep),
-    .cfg_busy      (cfg_busy),
-    .s_ref_tready  (s_ref_tready),
-    .tod           (tod),
-    .read_valid    (valid[6]),
-    .read_reference(stage[6].reference_valid),
-    .read_time     (stage[6].written)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .issue_valid      (issue.valid),
+    .issue_ready      (issue.ready),
+    .issue_seq        (issue.data.seq),
+    .issue_kind       (issue.data.kind),
+    .issue_side       (issue.data.side),
+    .sym_valid        (sym.valid),
+    .sym_ready        (sym.ready),
+    .sym_seq          (sym.data.seq),
+    .result_valid     (result.valid),
+    .result_ready     (result.ready),
+    .result_seq       (result.data.seq),
+    .result_fail      (result.data.fail),
+    .result_short_fail(result.data.short_fail),
+    .cfg_valid        (cfg.valid),
+    .cfg_table_id     (cfg.table_id),
+    .cfg_sweep        (cfg.sweep),
+    .cfg_busy         (cfg_busy),
+    .s_ref_tready     (s_ref_tready),
+    .tod              (tod),
+    .read_valid       (valid[6]),
+    .read_reference   (stage[6].reference_valid),
+    .read_time        (stage[6].written),
+    .read_quote       (stage[6].quote.seen),
+    .read_quote_time  (stage[6].quote.written)
 );

@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_band.sv : reference ingest and band bounds against wide arithmetic
+// tb_band.sv : reference ingest, bounds and quotes against wide arithmetic
 // =============================================================================
 
 module tb_band;
@@ -16,6 +16,9 @@ module tb_band;
   localparam int RACE_FIRST = -3;
   localparam int RACE_LAST = 12;
   localparam int unsigned RACE_SETTLE = 32;
+  localparam int unsigned QUOTE_RACE_BASE = 52;
+  localparam int unsigned BURST_INDEX = 60;
+  localparam int unsigned BURST_LENGTH = 8;
 
   typedef logic [127:0] wide_t;
 
@@ -27,28 +30,33 @@ module tb_band;
   } model_t;
 
   typedef struct {
+    logic [3:0]  kind;
     logic [31:0] index;
     logic [15:0] bps;
     logic [63:0] price;
+    logic        restricted;
+    logic [10:0] ignored;
   } update_t;
 
-  logic                 clk = 1'b0;
-  logic                 rst_n;
-  logic [   TIME_W-1:0] tod;
-  logic                 s_ref_tvalid;
-  logic                 s_ref_tready;
-  logic [    REF_W-1:0] s_ref_tdata;
-  logic                 ref_dropped;
-  logic                 invalidate;
-  logic [SYM_IDX_W-1:0] invalidate_index;
-  logic                 sweep;
-  logic [  SWEEP_W-1:0] sweep_addr;
-  logic                 lookup;
-  logic [SYM_IDX_W-1:0] lookup_index;
-  logic                 entry_valid;
-  logic [  PRICE_W-1:0] entry_upper;
-  logic [  PRICE_W-1:0] entry_lower;
-  logic [   TIME_W-1:0] entry_time;
+  logic                   clk = 1'b0;
+  logic                   rst_n;
+  logic   [   TIME_W-1:0] tod;
+  logic                   s_ref_tvalid;
+  logic                   s_ref_tready;
+  logic   [    REF_W-1:0] s_ref_tdata;
+  logic                   ref_dropped;
+  logic                   invalidate;
+  logic                   clear_quote;
+  logic   [SYM_IDX_W-1:0] invalidate_index;
+  logic                   sweep;
+  logic   [  SWEEP_W-1:0] sweep_addr;
+  logic                   lookup;
+  logic   [SYM_IDX_W-1:0] lookup_index;
+  logic                   entry_valid;
+  logic   [  PRICE_W-1:0] entry_upper;
+  logic   [  PRICE_W-1:0] entry_lower;
+  logic   [   TIME_W-1:0] entry_time;
+  quote_t                 entry_quote;
 
   pbr_reference dut (
       .clk             (clk),
@@ -59,6 +67,7 @@ module tb_band;
       .s_ref_tdata     (s_ref_tdata),
       .ref_dropped     (ref_dropped),
       .invalidate      (invalidate),
+      .clear_quote     (clear_quote),
       .invalidate_index(invalidate_index),
       .sweep           (sweep),
       .sweep_addr      (sweep_addr),
@@ -67,18 +76,22 @@ module tb_band;
       .entry_valid     (entry_valid),
       .entry_upper     (entry_upper),
       .entry_lower     (entry_lower),
-      .entry_time      (entry_time)
+      .entry_time      (entry_time),
+      .entry_quote     (entry_quote)
   );
 
   always #5 clk = ~clk;
 
   // ---------------------------------------------------------------------------
-  // Cycle count, acceptances and drops
+  // Cycle count, acceptances, drops and held cycles
   // ---------------------------------------------------------------------------
   longint unsigned cycle;
   int unsigned     accepted;
   int unsigned     dropped_seen;
   int unsigned     errors;
+  int unsigned     held_cycles;
+  logic            ready_expected;
+  logic            invalidate_q;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -86,11 +99,23 @@ module tb_band;
       tod          <= '0;
       accepted     <= 0;
       dropped_seen <= 0;
+      held_cycles  <= 0;
+      invalidate_q <= 1'b0;
     end else begin
-      cycle <= cycle + 1;
-      tod   <= TIME_W'(cycle + 1);
+      cycle        <= cycle + 1;
+      tod          <= TIME_W'(cycle + 1);
+      invalidate_q <= invalidate;
       if (s_ref_tvalid && s_ref_tready) accepted <= accepted + 1;
       if (ref_dropped) dropped_seen <= dropped_seen + 1;
+
+      // Only the cycle after an invalidate or clear may hold the stream
+      if (ready_expected && !s_ref_tready) begin
+        held_cycles <= held_cycles + 1;
+        if (!invalidate_q) begin
+          $error("cycle %0d: tready low with no invalidate in the cycle before", cycle);
+          errors++;
+        end
+      end
     end
   end
 
@@ -98,12 +123,16 @@ module tb_band;
   // Reference model
   // ---------------------------------------------------------------------------
   model_t      model            [int unsigned];
+  quote_t      quote_model      [int unsigned];
   int unsigned dropped_expected;
 
   function automatic logic is_dropped(update_t u);
     logic signed [63:0] price;
     price = u.price;
-    return (u.index >= N_SYMBOLS) || (price <= 0) || (price > ((64'sd1 <<< (PRICE_W - 1)) - 1));
+    if (u.index >= N_SYMBOLS) return 1'b1;
+    if (u.kind == 4'd1) return 1'b0;
+    if (u.kind != 4'd0) return 1'b1;
+    return (price <= 0) || (price > ((64'sd1 <<< (PRICE_W - 1)) - 1));
   endfunction
 
   function automatic model_t expected_entry(update_t u, longint unsigned accepted_at);
@@ -119,6 +148,29 @@ module tb_band;
     return m;
   endfunction
 
+  function automatic quote_t expected_quote(update_t u, longint unsigned accepted_at);
+    quote_t             q;
+    logic signed [63:0] bid;
+    logic signed [63:0] top;
+    bid          = u.price;
+    top          = (64'sd1 <<< (PRICE_W - 1)) - 1;
+    q.seen       = 1'b1;
+    q.restricted = u.restricted;
+    q.bid_valid  = (bid > 0);
+    if (bid <= 0) q.bid = '0;
+    else if (bid > top) q.bid = PRICE_W'(top);
+    else q.bid = PRICE_W'(bid);
+    q.written = TIME_W'(accepted_at);
+    return q;
+  endfunction
+
+  // Applies an accepted record to the model
+  task automatic accept_record(update_t u, longint unsigned accepted_at);
+    if (is_dropped(u)) dropped_expected++;
+    else if (u.kind == 4'd1) quote_model[u.index] = expected_quote(u, accepted_at);
+    else model[u.index] = expected_entry(u, accepted_at);
+  endtask
+
   function automatic logic [63:0] random_price();
     logic [63:0] top;
     top = (64'd1 << (PRICE_W - 1)) - 1;
@@ -131,6 +183,23 @@ module tb_band;
       3: return 64'($urandom_range(1, 10000));
       4: return (({$urandom, $urandom} & top) >> $urandom_range(PRICE_W - 2)) | 64'd1;
       default: return ({$urandom, $urandom} & top) | 64'd1;
+    endcase
+  endfunction
+
+  function automatic logic [63:0] random_bid();
+    logic [63:0] top;
+    top = (64'd1 << (PRICE_W - 1)) - 1;
+    case ($urandom_range(
+        9
+    ))
+      0: return 0;
+      1: return 64'hFFFF_FFFF_FFFF_FFFF;
+      2: return 64'h8000_0000_0000_0000;
+      3: return top;
+      4: return top + 1;
+      5: return {$urandom, $urandom};
+      6: return 64'd1;
+      default: return random_price();
     endcase
   endfunction
 
@@ -149,22 +218,65 @@ module tb_band;
     endcase
   endfunction
 
+  function automatic update_t last_sale(int unsigned index);
+    update_t u;
+    u.kind       = 4'd0;
+    u.index      = index;
+    u.bps        = random_bps();
+    u.price      = random_price();
+    u.restricted = 1'($urandom_range(1));
+    u.ignored    = 11'($urandom);
+    return u;
+  endfunction
+
+  function automatic update_t quote(int unsigned index);
+    update_t u;
+    u.kind       = 4'd1;
+    u.index      = index;
+    u.bps        = 16'($urandom);
+    u.price      = random_bid();
+    u.restricted = 1'($urandom_range(1));
+    u.ignored    = 11'($urandom);
+    return u;
+  endfunction
+
   function automatic update_t bad_update(int unsigned index);
     update_t u;
-    u.index = index;
-    u.bps   = random_bps();
-    u.price = random_price();
+    u = last_sale(index);
     case ($urandom_range(
-        5
+        8
     ))
-      0: u.index = N_SYMBOLS;
-      1: u.index = 32'hFFFF_FFFF;
-      2: u.price = 0;
-      3: u.price = 64'hFFFF_FFFF_FFFF_FFFF;
-      4: u.price = 64'h8000_0000_0000_0000;
+      0:       u.index = N_SYMBOLS;
+      1:       u.index = 32'hFFFF_FFFF;
+      2:       u.price = 0;
+      3:       u.price = 64'hFFFF_FFFF_FFFF_FFFF;
+      4:       u.price = 64'h8000_0000_0000_0000;
+      5: begin
+        u       = quote(index);
+        u.index = N_SYMBOLS + $urandom_range(3);
+      end
+      6:       u.kind = 4'($urandom_range(2, 15));
+      7: begin
+        u      = quote(index);
+        u.kind = 4'($urandom_range(2, 15));
+      end
       default: u.price = 64'd1 << (PRICE_W - 1);
     endcase
     return u;
+  endfunction
+
+  function automatic update_t random_update(int unsigned index);
+    case ($urandom_range(
+        9
+    ))
+      0: return bad_update(index);
+      1, 2, 3, 4: return quote(index);
+      default: return last_sale(index);
+    endcase
+  endfunction
+
+  function automatic wide_t encode(update_t u);
+    return {u.price, u.ignored[10:4], u.restricted, u.ignored[3:0], u.kind, u.bps, u.index};
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -172,14 +284,15 @@ module tb_band;
   // ---------------------------------------------------------------------------
   task automatic send(update_t u, output longint unsigned accepted_at);
     s_ref_tvalid <= 1'b1;
-    s_ref_tdata  <= {u.price, 16'h0, u.bps, u.index};
+    s_ref_tdata  <= encode(u);
     do @(posedge clk); while (!s_ref_tready);
     accepted_at = cycle;
     s_ref_tvalid <= 1'b0;
   endtask
 
   task automatic read_entry(int unsigned index, output logic valid, output wide_t upper,
-                            output wide_t lower, output longint unsigned written);
+                            output wide_t lower, output longint unsigned written,
+                            output quote_t stored);
     lookup       <= 1'b1;
     lookup_index <= SYM_IDX_W'(index);
     @(posedge clk);
@@ -189,6 +302,7 @@ module tb_band;
     upper   = wide_t'(entry_upper);
     lower   = wide_t'(entry_lower);
     written = longint'(entry_time);
+    stored  = entry_quote;
     @(posedge clk);
   endtask
 
@@ -197,7 +311,9 @@ module tb_band;
     wide_t           upper;
     wide_t           lower;
     longint unsigned written;
-    read_entry(index, valid, upper, lower, written);
+    quote_t          stored;
+    quote_t          want;
+    read_entry(index, valid, upper, lower, written, stored);
     if (!model.exists(index)) begin
       if (valid) begin
         $error("index %0d valid without an update", index);
@@ -217,26 +333,40 @@ module tb_band;
         errors++;
       end
     end
+    want = quote_model.exists(index) ? quote_model[index] : '0;
+    if (stored !== want) begin
+      $error("index %0d quote %b/%b/%b bid %0d at %0d, expected %b/%b/%b bid %0d at %0d", index,
+             stored.seen, stored.restricted, stored.bid_valid, stored.bid, stored.written,
+             want.seen, want.restricted, want.bid_valid, want.bid, want.written);
+      errors++;
+    end
   endtask
 
-  // Invalidates at random while the stream runs, or at scheduled cycles
+  // Invalidates and clears at random while the stream runs, or at scheduled
+  // cycles
   logic            invalidating;
   longint unsigned scheduled_cycle[2];
   int unsigned     scheduled_index[2];
+  logic            scheduled_clear[2];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       invalidate       <= 1'b0;
+      clear_quote      <= 1'b0;
       invalidate_index <= '0;
     end else if (invalidating) begin
       automatic int unsigned index = INVALIDATE_BASE + $urandom_range(INVALIDATE_SET - 1);
-      invalidate       <= ($urandom_range(3) == 0);
+      automatic logic any = ($urandom_range(3) == 0);
+      invalidate       <= any;
+      clear_quote      <= any && ($urandom_range(1) == 0);
       invalidate_index <= SYM_IDX_W'(index);
     end else begin
-      invalidate <= 1'b0;
+      invalidate  <= 1'b0;
+      clear_quote <= 1'b0;
       for (int k = 0; k < 2; k++) begin
         if (cycle + 1 == scheduled_cycle[k]) begin
           invalidate       <= 1'b1;
+          clear_quote      <= scheduled_clear[k];
           invalidate_index <= SYM_IDX_W'(scheduled_index[k]);
         end
       end
@@ -244,23 +374,23 @@ module tb_band;
     if (rst_n && invalidate && model.exists(int'(invalidate_index))) begin
       model[int'(invalidate_index)].valid = 1'b0;
     end
+    if (rst_n && clear_quote) quote_model[int'(invalidate_index)] = '0;
   end
 
-  // An update accepted in cycle a and an invalidate of its index in cycle
+  // A last sale accepted in cycle a and an invalidate of its index in cycle
   // a + offset. The update must survive only an earlier invalidate.
   task automatic race(int offset);
     update_t         u;
     longint unsigned at;
     longint unsigned start;
     int unsigned     index;
-    index   = RACE_BASE + $urandom_range(7);
-    u.index = index;
-    u.bps   = random_bps();
-    u.price = random_price();
+    index = RACE_BASE + $urandom_range(7);
+    u     = last_sale(index);
     @(posedge clk);
     start              = cycle + 3;
     scheduled_cycle[0] = start + longint'(offset);
     scheduled_index[0] = index;
+    scheduled_clear[0] = 1'($urandom_range(1));
     repeat (2) @(posedge clk);
     send(u, at);
     if (at != start) begin
@@ -281,18 +411,16 @@ module tb_band;
     update_t         second;
     longint unsigned at;
     longint unsigned start;
-    first.index  = RACE_BASE + 8;
-    first.bps    = random_bps();
-    first.price  = random_price();
-    second.index = RACE_BASE + 9;
-    second.bps   = random_bps();
-    second.price = random_price();
+    first  = last_sale(RACE_BASE + 8);
+    second = last_sale(RACE_BASE + 9);
     @(posedge clk);
     start              = cycle + 3;
     scheduled_cycle[0] = start + 1;
     scheduled_index[0] = kill_first ? first.index : RACE_BASE + 10;
+    scheduled_clear[0] = 1'b0;
     scheduled_cycle[1] = start + 2;
     scheduled_index[1] = second.index;
+    scheduled_clear[1] = 1'b0;
     repeat (2) @(posedge clk);
     send(first, at);
     if (at != start) begin
@@ -315,6 +443,73 @@ module tb_band;
     scheduled_cycle[1] = 0;
   endtask
 
+  // A quote accepted in cycle a and an invalidate or insert clear of its
+  // index in cycle a + offset. An invalidate never touches the quote, and a
+  // clear discards it unless the clear came first.
+  task automatic race_quote(int offset, logic clear);
+    update_t         u;
+    longint unsigned at;
+    longint unsigned start;
+    int unsigned     index;
+    index = QUOTE_RACE_BASE + $urandom_range(7);
+    u     = quote(index);
+    @(posedge clk);
+    start              = cycle + 3;
+    scheduled_cycle[0] = start + longint'(offset);
+    scheduled_index[0] = index;
+    scheduled_clear[0] = clear;
+    repeat (2) @(posedge clk);
+    send(u, at);
+    if (at != start) begin
+      $error("race quote accepted at %0d, planned for %0d", at, start);
+      errors++;
+    end
+    repeat (RACE_SETTLE) @(posedge clk);
+    quote_model[index] = (clear && offset >= 0) ? '0 : expected_quote(u, at);
+    compare(index);
+    scheduled_cycle[0] = 0;
+  endtask
+
+  // Quotes of two indices on every cycle with a clear of the first among
+  // them. Quotes of the cleared index accepted up to the clear's cycle are
+  // discarded, and every other quote is stored in order.
+  task automatic quote_burst(longint unsigned clear_after);
+    update_t         u;
+    longint unsigned at;
+    longint unsigned start;
+    int unsigned     held_before;
+    @(posedge clk);
+    start              = cycle + 3;
+    scheduled_cycle[0] = start + clear_after;
+    scheduled_index[0] = BURST_INDEX;
+    scheduled_clear[0] = 1'b1;
+    held_before        = held_cycles;
+    repeat (2) @(posedge clk);
+    for (int n = 0; n < BURST_LENGTH; n++) begin
+      u = quote(BURST_INDEX + $urandom_range(1));
+      s_ref_tvalid <= 1'b1;
+      s_ref_tdata  <= encode(u);
+      do @(posedge clk); while (!s_ref_tready);
+      at = cycle;
+      if (u.index != BURST_INDEX || at > start + clear_after) begin
+        quote_model[u.index] = expected_quote(u, at);
+      end
+    end
+    s_ref_tvalid <= 1'b0;
+    if (at > start + longint'(BURST_LENGTH)) begin
+      $error("burst of %0d quotes ended at %0d, started at %0d", BURST_LENGTH, at, start);
+      errors++;
+    end
+    repeat (RACE_SETTLE) @(posedge clk);
+    if (held_cycles > held_before + 1) begin
+      $error("one clear held the stream %0d cycles", held_cycles - held_before);
+      errors++;
+    end
+    compare(BURST_INDEX);
+    compare(BURST_INDEX + 1);
+    scheduled_cycle[0] = 0;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -331,8 +526,11 @@ module tb_band;
     errors             = 0;
     scheduled_cycle[0] = 0;
     scheduled_cycle[1] = 0;
+    scheduled_clear[0] = 1'b0;
+    scheduled_clear[1] = 1'b0;
     dropped_expected   = 0;
     invalidating       = 1'b0;
+    ready_expected     = 1'b0;
     rst_n              = 1'b0;
     s_ref_tvalid       = 1'b0;
     s_ref_tdata        = '0;
@@ -359,46 +557,39 @@ module tb_band;
       $error("%0d updates accepted before the sweep ended", accepted);
       errors++;
     end
+    @(posedge clk);
+    ready_expected = 1'b1;
     for (int k = 0; k < 64; k++) compare($urandom_range(N_SYMBOLS - 1));
 
-    // One update at a time, visible 16 cycles after its transfer
+    // One record at a time, visible 16 cycles after its transfer
     for (int n = 0; n < SERIAL_UPDATES; n++) begin
       index = (n < 2 * INVALIDATE_SET) ? n % INVALIDATE_SET : $urandom_range(N_SYMBOLS - 1);
-      if ($urandom_range(7) == 0) begin
-        u = bad_update(index);
-      end else begin
-        u.index = index;
-        u.bps   = random_bps();
-        u.price = random_price();
-      end
+      u = random_update(index);
       send(u, at);
-      if (is_dropped(u)) begin
-        dropped_expected++;
-      end else begin
-        model[index] = expected_entry(u, at);
-      end
+      accept_record(u, at);
       repeat (VISIBLE_AFTER) @(posedge clk);
-      if (!is_dropped(u)) compare(index);
-      else if (u.index < N_SYMBOLS) compare(u.index);
+      if (u.index < N_SYMBOLS) compare(u.index);
     end
 
-    // Updates racing invalidates of their own index
+    // Records racing invalidates and clears of their own index
     for (int offset = RACE_FIRST; offset <= RACE_LAST; offset++) race(offset);
     race_buffered(1'b0);
     race_buffered(1'b1);
+    for (int offset = RACE_FIRST; offset <= RACE_LAST; offset++) begin
+      race_quote(offset, 1'b0);
+      race_quote(offset, 1'b1);
+    end
+    for (int k = 0; k < BURST_LENGTH; k++) quote_burst(k);
 
-    // Back to back, one distinct index each, with invalidates taking the port
+    // Back to back, one distinct index each, with invalidates and clears
+    // taking the port
     invalidating = 1'b1;
     for (int n = STREAM_BASE; n < N_SYMBOLS; n++) begin
-      u.index = n;
-      u.bps   = random_bps();
-      u.price = random_price();
-      if ($urandom_range(9) == 0) u = bad_update(n);
+      u = random_update(n);
       s_ref_tvalid <= 1'b1;
-      s_ref_tdata  <= {u.price, 16'h0, u.bps, u.index};
+      s_ref_tdata  <= encode(u);
       do @(posedge clk); while (!s_ref_tready);
-      if (is_dropped(u)) dropped_expected++;
-      else model[n] = expected_entry(u, cycle);
+      accept_record(u, cycle);
     end
     s_ref_tvalid <= 1'b0;
 
@@ -406,15 +597,11 @@ module tb_band;
     for (int n = 0; n < 4000; n++) begin
       s_ref_tvalid <= 1'b0;
       repeat ($urandom_range(2) == 0 ? $urandom_range(1, 3) : 0) @(posedge clk);
-      index   = STREAM_BASE + $urandom_range(31);
-      u.index = index;
-      u.bps   = random_bps();
-      u.price = random_price();
+      u = random_update(STREAM_BASE + $urandom_range(31));
       s_ref_tvalid <= 1'b1;
-      s_ref_tdata  <= {u.price, 16'h0, u.bps, u.index};
+      s_ref_tdata  <= encode(u);
       do @(posedge clk); while (!s_ref_tready);
-      if (is_dropped(u)) dropped_expected++;
-      else model[index] = expected_entry(u, cycle);
+      accept_record(u, cycle);
     end
     s_ref_tvalid <= 1'b0;
     repeat (4) @(posedge clk);
@@ -427,7 +614,12 @@ module tb_band;
       $error("%0d drops reported, %0d expected", dropped_seen, dropped_expected);
       errors++;
     end
-    $display("%0d updates accepted, %0d dropped, %0d errors", accepted, dropped_seen, errors);
+    if (held_cycles == 0) begin
+      $error("the stream was never held");
+      errors++;
+    end
+    $display("%0d records accepted, %0d dropped, %0d held cycles, %0d errors", accepted,
+             dropped_seen, held_cycles, errors);
     if (errors == 0 && dropped_expected > 0) $display("TEST PASSED");
     $finish;
   end

@@ -13,16 +13,30 @@ module tb_static_check;
   localparam int unsigned NEIGHBOURS = 8;
   localparam int unsigned REFERENCED = 18;
   localparam int unsigned ACCOUNTS_USED = 6;
-  localparam logic [TIME_W-1:0] REFERENCE_TIME = 64'h0000_1000_0000_0000;
+  localparam logic [TIME_W-1:0] REFERENCE_TIME = 64'h0000_1000_FFFF_8000;
   localparam int unsigned RESULT_DELAY = STAGE_STATIC - STAGE_ISSUE;
   localparam int unsigned SYMBOL_DELAY = STAGE_SYMBOL - STAGE_ISSUE;
+  localparam int unsigned QUOTE_SETTLE = 16;
+  localparam int unsigned QUOTE_RATE = 30;
 
-  typedef logic [127:0] wide_t;
+  // Account order limits reach bit 128
+  typedef logic [159:0] wide_t;
 
   typedef struct {
     longint unsigned cycle;
     wide_t           value;
   } change_t;
+
+  typedef struct {
+    longint unsigned cycle;
+    logic            clear;
+    quote_t          word;
+  } quote_event_t;
+
+  typedef struct packed {
+    check_map_t fail;
+    short_map_t short_fail;
+  } outcome_t;
 
   typedef struct {
     op_t             op;
@@ -87,6 +101,11 @@ module tb_static_check;
   int unsigned     errors;
   int unsigned     results;
   int unsigned     fail_counts    [           21];
+  int unsigned     short_counts   [            3];
+  quote_event_t    quote_events   [int unsigned]    [$];
+  int unsigned     drops_expected;
+  int unsigned     drops_seen;
+  logic            running;
 
   function automatic longint unsigned key_of(cfg_table_e table_id, int unsigned index);
     return (longint'(table_id) << 32) | index;
@@ -118,7 +137,55 @@ module tb_static_check;
     return (value > top) ? top : value;
   endfunction
 
-  function automatic check_map_t expected_fail(record_t r);
+  // Quote words that an op issued in the given cycle may read. A clear is
+  // exact, like any commit. A quote may be seen once it is accepted and must
+  // be seen QUOTE_SETTLE cycles later. A quote accepted in the cycle of a
+  // clear is discarded, so it is ordered before the clear.
+  task automatic insert_quote_event(int unsigned index, quote_event_t event_new);
+    int position;
+    if (!quote_events.exists(index)) begin
+      quote_events[index].push_back(event_new);
+      return;
+    end
+    position = quote_events[index].size();
+    while (position > 0 && (quote_events[index][position-1].cycle > event_new.cycle
+        || (quote_events[index][position-1].cycle == event_new.cycle
+        && quote_events[index][position-1].clear && !event_new.clear))) begin
+      position--;
+    end
+    quote_events[index].insert(position, event_new);
+  endtask
+
+  function automatic void possible_quotes(int unsigned index, longint unsigned issued,
+                                          ref quote_t words[$]);
+    longint signed clear_limit;
+    longint signed certain_limit;
+    longint signed accept_limit;
+    words         = {};
+    clear_limit   = seen_by(issued, SAMPLE_REFERENCE);
+    certain_limit = longint'(issued) - QUOTE_SETTLE;
+    accept_limit  = longint'(issued) + 2;
+    if (quote_events.exists(index)) begin
+      for (int k = quote_events[index].size() - 1; k >= 0; k--) begin
+        automatic quote_event_t e = quote_events[index][k];
+        if (e.clear) begin
+          if (longint'(e.cycle) <= clear_limit) begin
+            words.push_back('0);
+            return;
+          end
+        end else if (longint'(e.cycle) <= certain_limit) begin
+          words.push_back(e.word);
+          return;
+        end else if (longint'(e.cycle) <= accept_limit) begin
+          words.push_back(e.word);
+        end
+      end
+    end
+    words.push_back('0);
+  endfunction
+
+  function automatic outcome_t expected_outcome(record_t r, quote_t quote);
+    outcome_t             out;
     check_map_t           fail;
     op_t                  op;
     wide_t                price;
@@ -129,27 +196,38 @@ module tb_static_check;
     wide_t                lot;
     wide_t                stale_limit;
     logic                 reference_valid;
+    logic                 exempt;
+    logic                 bid_usable;
+    logic                 price_part;
     longint signed        at2;
     longint signed        at4;
     logic          [63:0] age;
+    logic          [63:0] bid_age;
     logic          [ 5:1] field;
-    op    = r.op;
-    fail  = '0;
-    at2   = seen_by(r.issued, SAMPLE_KILL);
-    at4   = seen_by(r.issued, SAMPLE_SYMBOL_ATTR);
+    op = r.op;
+    fail = '0;
+    out.fail = '0;
+    out.short_fail = '0;
+    at2 = seen_by(r.issued, SAMPLE_KILL);
+    at4 = seen_by(r.issued, SAMPLE_SYMBOL_ATTR);
     price = wide_t'(op.price);
-    qty   = wide_t'(op.qty);
+    qty = wide_t'(op.qty);
     field = op.fail[5:1];
+    limits = value_at(CFG_ACCOUNT_ORDER, op.account, seen_by(r.issued, SAMPLE_ACCOUNT_ORDER), 0);
+    stale_limit = value_at(CFG_STALE_LIMIT, 0, seen_by(r.issued, SAMPLE_STALE), 0);
 
-    if (op.kind == OP_REPORT || op.kind == OP_CONTROL || op.kind == OP_NONE) return '0;
-    if (op.kind == OP_MALFORMED || op.fail[0]) return 32'h1;
+    if (op.kind == OP_REPORT || op.kind == OP_CONTROL || op.kind == OP_NONE) return out;
+    if (op.kind == OP_MALFORMED || op.fail[0]) begin
+      out.fail = 32'h1;
+      return out;
+    end
     if (op.kind == OP_CANCEL) begin
-      fail[3:1] = field[3:1];
-      return fail;
+      out.fail[3:1] = field[3:1];
+      return out;
     end
     if (field != 0) begin
-      fail[5:1] = field;
-      return fail;
+      out.fail[5:1] = field;
+      return out;
     end
 
     // Kill
@@ -163,12 +241,10 @@ module tb_static_check;
       attribute = value_at(CFG_SYMBOL_ATTR, r.sym.sym_idx, at4, 0);
       fail[CHK_HALTED] = attribute[2];
       fail[CHK_RESTRICTED] = attribute[0];
-      fail[CHK_SHORT_SALE] = attribute[1] && (op.side == SIDE_E_SHORT) && !op.locate;
       reference_valid =
           value_at(CFG_REF_INVALIDATE, r.sym.sym_idx, seen_by(r.issued, SAMPLE_REFERENCE), 0) != 0;
       fail[CHK_NO_REFERENCE] = !reference_valid;
       if (reference_valid) begin
-        stale_limit = value_at(CFG_STALE_LIMIT, 0, seen_by(r.issued, SAMPLE_STALE), 0);
         age = op.now - REFERENCE_TIME;
         fail[CHK_STALE] = wide_t'(age) > stale_limit;
         fail[CHK_ABOVE_BAND] = price > reference_upper[r.sym.sym_idx];
@@ -180,13 +256,26 @@ module tb_static_check;
       if (lot == 0) lot = 1;
       fail[CHK_TICK] = (price % tick) != 0;
       fail[CHK_LOT]  = (qty % lot) != 0;
+
+      // Short sale: locate, then the price test under a restriction
+      if (op.side == SIDE_E_SHORT) begin
+        exempt = op.short_exempt && limits[128];
+        bid_age = op.now - quote.written;
+        bid_usable = quote.seen && quote.bid_valid && (wide_t'(bid_age) <= stale_limit);
+        price_part = (!quote.seen || quote.restricted) && !exempt
+            && !(bid_usable && price > wide_t'(quote.bid));
+        out.short_fail[SHORT_LOCATE] = attribute[1] && !op.locate;
+        out.short_fail[SHORT_AT_BID] = price_part && bid_usable;
+        out.short_fail[SHORT_NO_BID] = price_part && !bid_usable;
+        fail[CHK_SHORT_SALE] = (out.short_fail != 0);
+      end
     end
 
     // Account order limits
-    limits = value_at(CFG_ACCOUNT_ORDER, op.account, seen_by(r.issued, SAMPLE_ACCOUNT_ORDER), 0);
     fail[CHK_MAX_QUANTITY] = qty > saturate(limits[31:0], QTY_W);
     fail[CHK_MAX_NOTIONAL] = price * qty > saturate(limits[127:32], NOTIONAL_W);
-    return fail;
+    out.fail = fail;
+    return out;
   endfunction
 
   function automatic wide_t expected_notional(op_t op);
@@ -235,7 +324,12 @@ module tb_static_check;
     end else begin
       @(posedge clk);
     end
-    changes[key_of(table_id, index)].push_back('{cycle: effective, value: data});
+    if (table_id == CFG_SYMBOL_CLEAR) begin
+      changes[key_of(CFG_REF_INVALIDATE, index)].push_back('{cycle: effective, value: 0});
+      insert_quote_event(index, '{cycle: effective, clear: 1'b1, word: '0});
+    end else begin
+      changes[key_of(table_id, index)].push_back('{cycle: effective, value: data});
+    end
     cfg_claimed = 1'b0;
   endtask
 
@@ -260,7 +354,7 @@ module tb_static_check;
       1: max_notional = 0;
       default: max_notional = random_wide() >> (128 - $urandom_range(20, NOTIONAL_W - 4));
     endcase
-    return (max_notional << 32) | max_qty;
+    return (wide_t'($urandom_range(1)) << 128) | (max_notional << 32) | max_qty;
   endfunction
 
   function automatic wide_t random_tick();
@@ -327,14 +421,112 @@ module tb_static_check;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Quotes and dropped records
+  // ---------------------------------------------------------------------------
+  function automatic logic [63:0] random_bid(int unsigned index);
+    logic [63:0] near;
+    near = reference_price.exists(index) ? reference_price[index] : 64'($urandom_range(1, 5000));
+    case ($urandom_range(
+        9
+    ))
+      0: return 0;
+      1: return -64'($urandom_range(1, 1000));
+      2: return 64'hFFFF_FFFF_FFFF_FFFF >> 1;
+      3: return (64'd1 << (PRICE_W - 1)) + 64'($urandom);
+      default: return near + 64'($urandom_range(0, 10)) - 64'd5;
+    endcase
+  endfunction
+
+  function automatic logic [REF_W-1:0] quote_record(int unsigned index);
+    logic [REF_W-1:0] data;
+    data = {random_bid(index), $urandom, $urandom};
+    data[31:0] = index;
+    data[REF_KIND_LSB+:REF_KIND_W] = REF_KIND_QUOTE;
+    data[REF_RESTRICT_BIT] = ($urandom_range(3) != 0);
+    return data;
+  endfunction
+
+  // Every record here is a quote or is dropped, so the references stay put
+  function automatic logic [REF_W-1:0] stream_record();
+    logic [REF_W-1:0] data;
+    data = quote_record(symbols[$urandom_range(SYMBOLS_USED-1)]);
+    case ($urandom_range(
+        19
+    ))
+      0: data[REF_KIND_LSB+:REF_KIND_W] = REF_KIND_W'($urandom_range(2, 15));
+      1: data[31:0] = N_SYMBOLS + $urandom_range(1000);
+      2: begin
+        data[REF_KIND_LSB+:REF_KIND_W] = REF_KIND_LAST_SALE;
+        data[127:64] = ($urandom_range(1) == 0) ? 64'd0 : -64'($urandom_range(1, 99));
+      end
+      3: begin
+        data[REF_KIND_LSB+:REF_KIND_W] = REF_KIND_LAST_SALE;
+        data[31:0] = 32'hFFFF_FFFF - $urandom_range(9);
+      end
+      default: ;
+    endcase
+    return data;
+  endfunction
+
+  // Model of the stream's decode, on every accepted record
+  task automatic record_accepted(logic [REF_W-1:0] data, longint unsigned at,
+                                 logic [TIME_W-1:0] time_of_day);
+    logic        [          31:0] index;
+    logic signed [          63:0] price;
+    logic signed [          63:0] top;
+    logic        [REF_KIND_W-1:0] kind;
+    quote_t                       word;
+    index = data[31:0];
+    price = data[127:64];
+    kind  = data[REF_KIND_LSB+:REF_KIND_W];
+    top   = (64'sd1 <<< (PRICE_W - 1)) - 1;
+    if (index >= N_SYMBOLS || (kind != REF_KIND_LAST_SALE && kind != REF_KIND_QUOTE)) begin
+      drops_expected++;
+    end else if (kind == REF_KIND_LAST_SALE) begin
+      if (price <= 0 || price > top) drops_expected++;
+    end else begin
+      word.seen       = 1'b1;
+      word.restricted = data[REF_RESTRICT_BIT];
+      word.bid_valid  = (price > 0);
+      word.bid        = (price <= 0) ? '0 : (price > top) ? PRICE_W'(top) : PRICE_W'(price);
+      word.written    = time_of_day;
+      insert_quote_event(index, '{cycle: at, clear: 1'b0, word: word});
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && s_ref_tvalid && s_ref_tready) record_accepted(s_ref_tdata, cycle, tod);
+    if (rst_n && ref_dropped) drops_seen++;
+  end
+
+  // Quotes at random while ops run, some on consecutive cycles
+  task automatic stream_quotes();
+    while (running) begin
+      if ($urandom_range(99) < QUOTE_RATE) begin
+        s_ref_tvalid <= 1'b1;
+        s_ref_tdata  <= stream_record();
+        do @(posedge clk); while (!s_ref_tready);
+      end else begin
+        s_ref_tvalid <= 1'b0;
+        @(posedge clk);
+      end
+    end
+    s_ref_tvalid <= 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Ops
   // ---------------------------------------------------------------------------
-  logic               running;
   record_t            in_flight   [           $];
   record_t            symbol_pipe [SYMBOL_DELAY];
   logic               symbol_valid[SYMBOL_DELAY];
   int unsigned        issued;
   logic        [31:0] next_seq;
+
+  function automatic quote_t latest_quote(int unsigned index);
+    if (!quote_events.exists(index) || quote_events[index].size() == 0) return '0;
+    return quote_events[index][quote_events[index].size()-1].word;
+  endfunction
 
   function automatic op_kind_e random_kind();
     int unsigned pick;
@@ -360,6 +552,7 @@ module tb_static_check;
     wide_t                         top_price;
     logic        [     TIME_W-1:0] stale_limit;
     logic        [$bits(op_t)-1:0] raw;
+    quote_t                        quote;
 
     for (int b = 0; b < $bits(op_t); b++) raw[b] = 1'($urandom_range(1));
     op = raw;
@@ -368,6 +561,7 @@ module tb_static_check;
     op.fail = '0;
     op.side = side_e'($urandom_range(2));
     op.locate = $urandom_range(1);
+    op.short_exempt = $urandom_range(1);
     op.account = ACCOUNT_W'(($urandom_range(7) == 0) ? $urandom_range(N_ACCOUNTS - 1) :
                             accounts[$urandom_range(ACCOUNTS_USED-1)]);
     op.session = SESSION_W'($urandom_range((1 << SESSION_W) - 1));
@@ -386,9 +580,13 @@ module tb_static_check;
     tick           = value_at(CFG_TICK_CLASS, sym.tick_class, longint'(cycle), 1);
     if (tick == 0) tick = 1;
     price = reference_price.exists(symbol) ? reference_price[symbol] : $urandom_range(1, 5000);
+    quote = latest_quote(symbol);
     case ($urandom_range(
-        9
+        12
     ))
+      10: price = wide_t'(quote.bid);
+      11: price = wide_t'(quote.bid) + 1;
+      12: price = wide_t'(quote.bid) - 1;
       0: if (reference_upper.exists(symbol)) price = reference_upper[symbol];
       1: if (reference_upper.exists(symbol)) price = reference_upper[symbol] + 1;
       2: if (reference_lower.exists(symbol)) price = reference_lower[symbol];
@@ -422,12 +620,16 @@ module tb_static_check;
     // Time about the stale limit
     stale_limit = TIME_W'(value_at(CFG_STALE_LIMIT, 0, longint'(cycle), 0));
     case ($urandom_range(
-        5
+        9
     ))
       0: op.now = REFERENCE_TIME + stale_limit;
       1: op.now = REFERENCE_TIME + stale_limit + 1;
       2: op.now = REFERENCE_TIME - 1;
       3: op.now = {$urandom, $urandom};
+      4: op.now = quote.written + stale_limit;
+      5: op.now = quote.written + stale_limit + 1;
+      6: op.now = quote.written - 1;
+      7: op.now = tod + TIME_W'($urandom_range(0, 2000)) - 1000;
       default: op.now = REFERENCE_TIME + TIME_W'($urandom_range(0, 200000));
     endcase
 
@@ -493,9 +695,22 @@ module tb_static_check;
           $error("result seq %0h with no op in flight", result_c.data.seq);
           errors++;
         end else begin
-          automatic record_t    old = in_flight.pop_front();
-          automatic check_map_t want = expected_fail(old);
-          automatic wide_t      notional = expected_notional(old.op);
+          automatic record_t old = in_flight.pop_front();
+          automatic quote_t candidates[$];
+          automatic outcome_t want;
+          automatic outcome_t got;
+          automatic logic matched = 1'b0;
+          automatic wide_t notional = expected_notional(old.op);
+          possible_quotes(old.sym.sym_idx, old.issued, candidates);
+          got  = '{fail: result_c.data.fail, short_fail: result_c.data.short_fail};
+          want = expected_outcome(old, candidates[0]);
+          foreach (candidates[k]) begin
+            automatic outcome_t option = expected_outcome(old, candidates[k]);
+            if (got === option) begin
+              matched = 1'b1;
+              want    = option;
+            end
+          end
           if (cycle != old.issued + RESULT_DELAY) begin
             $error("seq %0h issued in %0d, result in %0d", old.op.seq, old.issued, cycle);
             errors++;
@@ -504,9 +719,10 @@ module tb_static_check;
             $error("result seq %0h expected %0h", result_c.data.seq, old.op.seq);
             errors++;
           end
-          if (result_c.data.fail !== want) begin
-            $error("seq %0h kind %s symbol %0d hit %b: fail %08h expected %08h", old.op.seq,
-                   old.op.kind.name(), old.sym.sym_idx, old.sym.hit, result_c.data.fail, want);
+          if (!matched) begin
+            $error("seq %0h kind %s symbol %0d hit %b: fail %08h short %03b expected %08h %03b",
+                   old.op.seq, old.op.kind.name(), old.sym.sym_idx, old.sym.hit,
+                   result_c.data.fail, result_c.data.short_fail, want.fail, want.short_fail);
             errors++;
           end
           if (wide_t'(result_c.data.notional) !== notional) begin
@@ -519,7 +735,8 @@ module tb_static_check;
                    old.sym.sym_idx);
             errors++;
           end
-          for (int b = 0; b <= 20; b++) if (want[b]) fail_counts[b]++;
+          for (int b = 0; b <= 20; b++) if (want.fail[b]) fail_counts[b]++;
+          for (int b = 0; b < 3; b++) if (want.short_fail[b]) short_counts[b]++;
         end
       end
     end
@@ -548,7 +765,13 @@ module tb_static_check;
       4: commit(CFG_TICK_CLASS, $urandom_range(CLASSES - 1), random_tick());
       5: commit(CFG_LOT_CLASS, $urandom_range(CLASSES - 1), random_lot());
       default: begin
-        if ($urandom_range(3) == 0) commit(CFG_REF_INVALIDATE, symbol, 0);
+        case ($urandom_range(
+            7
+        ))
+          0: commit(CFG_REF_INVALIDATE, symbol, 0);
+          1: commit(CFG_SYMBOL_CLEAR, symbol, 0);
+          default: ;
+        endcase
       end
     endcase
   endtask
@@ -568,6 +791,9 @@ module tb_static_check;
     cfg_c.sweep      = 1'b0;
     cfg_c.sweep_addr = '0;
     for (int b = 0; b <= 20; b++) fail_counts[b] = 0;
+    for (int b = 0; b < 3; b++) short_counts[b] = 0;
+    drops_expected = 0;
+    drops_seen     = 0;
     // Ends of the range, then a run of neighbours that share attribute words
     neighbour_base = $urandom_range(N_SYMBOLS - NEIGHBOURS);
     for (int s = 0; s < SYMBOLS_USED; s++) begin
@@ -595,6 +821,11 @@ module tb_static_check;
     for (int s = 0; s < REFERENCED; s++) begin
       if (!reference_price.exists(symbols[s])) send_reference(symbols[s]);
     end
+    for (int s = 0; s < SYMBOLS_USED; s++) begin
+      s_ref_tvalid <= 1'b1;
+      s_ref_tdata  <= quote_record(symbols[s]);
+      do @(posedge clk); while (!s_ref_tready);
+    end
     s_ref_tvalid <= 1'b0;
     repeat (20) @(posedge clk);
     freeze_time = 1'b0;
@@ -612,6 +843,9 @@ module tb_static_check;
 
     // Ops, with commits landing among them
     running = 1'b1;
+    fork
+      stream_quotes();
+    join_none
     while (issued < OPS) begin
       repeat ($urandom_range(1, 40)) @(posedge clk);
       random_commit();
@@ -630,6 +864,17 @@ module tb_static_check;
         $error("bit %0d never varied", b);
         errors++;
       end
+    end
+    for (int b = 0; b < 3; b++) begin
+      $display("short-sale part %0d expected set %0d times", b, short_counts[b]);
+      if (short_counts[b] == 0) begin
+        $error("short-sale part %0d never failed", b);
+        errors++;
+      end
+    end
+    if (drops_seen != drops_expected || drops_expected == 0) begin
+      $error("%0d reference records dropped, %0d expected", drops_seen, drops_expected);
+      errors++;
     end
     if (errors == 0 && results == OPS) $display("TEST PASSED");
     $finish;

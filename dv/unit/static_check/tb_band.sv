@@ -9,6 +9,7 @@ module tb_band;
   localparam longint unsigned WATCHDOG_CYCLES = 400_000;
   localparam int unsigned SERIAL_UPDATES = 3000;
   localparam int unsigned VISIBLE_AFTER = 16;
+  localparam int unsigned QUOTE_VISIBLE_AFTER = 3;
   localparam int unsigned INVALIDATE_BASE = 0;
   localparam int unsigned INVALIDATE_SET = 32;
   localparam int unsigned STREAM_BASE = 64;
@@ -561,12 +562,17 @@ module tb_band;
     ready_expected = 1'b1;
     for (int k = 0; k < 64; k++) compare($urandom_range(N_SYMBOLS - 1));
 
-    // One record at a time, visible 16 cycles after its transfer
+    // One record at a time, visible 16 cycles after its transfer. A quote
+    // must also be read back by a lookup three cycles after its transfer.
     for (int n = 0; n < SERIAL_UPDATES; n++) begin
       index = (n < 2 * INVALIDATE_SET) ? n % INVALIDATE_SET : $urandom_range(N_SYMBOLS - 1);
       u = random_update(index);
       send(u, at);
       accept_record(u, at);
+      if (u.kind == 4'd1 && !is_dropped(u)) begin
+        repeat (QUOTE_VISIBLE_AFTER - 1) @(posedge clk);
+        compare(u.index);
+      end
       repeat (VISIBLE_AFTER) @(posedge clk);
       if (u.index < N_SYMBOLS) compare(u.index);
     end

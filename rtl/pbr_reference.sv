@@ -1,5 +1,5 @@
 // =============================================================================
-// pbr_reference.sv : reference ingest, band bounds and reference table
+// pbr_reference.sv : reference ingest, band bounds, reference and quote tables
 // =============================================================================
 
 module pbr_reference

@@ -448,7 +448,7 @@ module pbr_static_check
   end
 
   // ---------------------------------------------------------------------------
-  // c7: staleness, notional and bitmap with skipped checks
+  // c7: staleness, bid age, notional and bitmap with skipped checks
   // ---------------------------------------------------------------------------
   check_map_t                  fail;
   short_map_t                  short_fail;
@@ -465,7 +465,7 @@ module pbr_static_check
 
   assign last = stage[7];
 
-  // The age subtract is split over c6 and c7 with the borrow registered
+  // Both age subtracts are split over c6 and c7 with the borrow registered
   assign age = {
     last.now[TIME_W-1:TIME_HALF_W] - last.written[TIME_W-1:TIME_HALF_W]
         - (TIME_W - TIME_HALF_W)'(last.age_low[TIME_HALF_W]),
@@ -473,6 +473,7 @@ module pbr_static_check
   };
   assign stale = (age > last.stale_limit);
 
+  // Short-sale parts
   assign bid_age = {
     last.now[TIME_W-1:TIME_HALF_W] - last.quote.written[TIME_W-1:TIME_HALF_W]
         - (TIME_W - TIME_HALF_W)'(last.bid_age_low[TIME_HALF_W]),

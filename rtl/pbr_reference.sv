@@ -164,13 +164,12 @@ module pbr_reference
   end
 
   // Dropped records are kept to be counted. Only an insert clear kills quotes.
-  function automatic logic killed(logic drop, logic quote, logic [SYM_IDX_W-1:0] index);
-    return invalidate && !drop && (index == invalidate_index) && (clear_quote || !quote);
-  endfunction
-
-  assign kill_incoming = killed(incoming.drop, incoming.quote, incoming.index);
-  assign kill_head = killed(head.drop, head.quote, head.index);
-  assign kill_spare = killed(spare.drop, spare.quote, spare.index);
+  assign kill_incoming = invalidate && !incoming.drop && (incoming.index == invalidate_index)
+      && (clear_quote || !incoming.quote);
+  assign kill_head = invalidate && !head.drop && (head.index == invalidate_index)
+      && (clear_quote || !head.quote);
+  assign kill_spare = invalidate && !spare.drop && (spare.index == invalidate_index)
+      && (clear_quote || !spare.quote);
 
   assign head_stays = head_valid & ~pop & ~kill_head;
   assign spare_stays = spare_valid & ~kill_spare;

@@ -20,6 +20,7 @@ module tb_band;
   localparam int unsigned QUOTE_RACE_BASE = 52;
   localparam int unsigned BURST_INDEX = 60;
   localparam int unsigned BURST_LENGTH = 8;
+  localparam int unsigned BUFFERED_BASE = 62;
 
   typedef logic [127:0] wide_t;
 
@@ -471,6 +472,44 @@ module tb_band;
     scheduled_cycle[0] = 0;
   endtask
 
+  // Two quotes back to back while the first one's invalidate or clear holds
+  // the pipeline, so the second waits in the spare slot when its own
+  // invalidate or clear arrives
+  task automatic race_quote_buffered(logic clear_first, logic clear_second);
+    update_t         first;
+    update_t         second;
+    longint unsigned at;
+    longint unsigned start;
+    first  = quote(BUFFERED_BASE);
+    second = quote(BUFFERED_BASE + 1);
+    @(posedge clk);
+    start              = cycle + 3;
+    scheduled_cycle[0] = start + 1;
+    scheduled_index[0] = first.index;
+    scheduled_clear[0] = clear_first;
+    scheduled_cycle[1] = start + 2;
+    scheduled_index[1] = second.index;
+    scheduled_clear[1] = clear_second;
+    repeat (2) @(posedge clk);
+    send(first, at);
+    if (at != start) begin
+      $error("first quote accepted at %0d, planned for %0d", at, start);
+      errors++;
+    end
+    quote_model[first.index] = clear_first ? '0 : expected_quote(first, at);
+    send(second, at);
+    if (at != start + 1) begin
+      $error("second quote accepted at %0d, planned for %0d", at, start + 1);
+      errors++;
+    end
+    repeat (RACE_SETTLE) @(posedge clk);
+    quote_model[second.index] = clear_second ? '0 : expected_quote(second, at);
+    compare(first.index);
+    compare(second.index);
+    scheduled_cycle[0] = 0;
+    scheduled_cycle[1] = 0;
+  endtask
+
   // Quotes of two indices on every cycle with a clear of the first among
   // them. Quotes of the cleared index accepted up to the clear's cycle are
   // discarded, and every other quote is stored in order.
@@ -585,6 +624,7 @@ module tb_band;
       race_quote(offset, 1'b0);
       race_quote(offset, 1'b1);
     end
+    for (int k = 0; k < 4; k++) race_quote_buffered(k[1], k[0]);
     for (int k = 0; k < BURST_LENGTH; k++) quote_burst(k);
 
     // Back to back, one distinct index each, with invalidates and clears

@@ -37,7 +37,7 @@ module pbr_control_commands
 
   typedef enum logic [1:0] {
     CLEAR_IDLE,
-    CLEAR_INVALIDATE,
+    CLEAR_SYMBOL,
     CLEAR_ATTRIBUTE,
     CLEAR_DONE
   } clear_state_e;
@@ -168,7 +168,7 @@ module pbr_control_commands
   // until the clear is done or the insert has failed. Otherwise attributes
   // set for the new symbol right after the response could be wiped.
   assign commands.commit_held = clear_owed && write.table_id == CFG_SYMBOL_ATTR;
-  assign clear_launch = (clear_state inside {CLEAR_INVALIDATE, CLEAR_ATTRIBUTE}) && write.launch_ok &&
+  assign clear_launch = (clear_state inside {CLEAR_SYMBOL, CLEAR_ATTRIBUTE}) && write.launch_ok &&
                         !write.commit_launch;
   assign clear_done = clear_state == CLEAR_DONE;
 
@@ -176,19 +176,19 @@ module pbr_control_commands
     if (!rst_n) begin
       clear_state  <= CLEAR_IDLE;
       clear_commit <= 1'b0;
-      clear_table  <= CFG_REF_INVALIDATE;
+      clear_table  <= CFG_SYMBOL_CLEAR;
       clear_owed   <= 1'b0;
     end else begin
       clear_commit <= clear_launch;
 
       case (clear_state)
         CLEAR_IDLE: begin
-          if (clear_valid) clear_state <= CLEAR_INVALIDATE;
+          if (clear_valid) clear_state <= CLEAR_SYMBOL;
         end
 
-        CLEAR_INVALIDATE: begin
+        CLEAR_SYMBOL: begin
           if (clear_launch) begin
-            clear_table <= CFG_REF_INVALIDATE;
+            clear_table <= CFG_SYMBOL_CLEAR;
             clear_state <= CLEAR_ATTRIBUTE;
           end
         end

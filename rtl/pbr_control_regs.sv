@@ -76,7 +76,7 @@ module pbr_control_regs
   localparam logic [AXIL_ADDR_W-1:0] ADDR_DROPPED_COUNT = 16'h0290;
 
   localparam logic [AXIL_DATA_W-1:0] ID_VALUE = 32'h5042_5452;
-  localparam logic [AXIL_DATA_W-1:0] VERSION_VALUE = 32'h0001_0001;
+  localparam logic [AXIL_DATA_W-1:0] VERSION_VALUE = 32'h0001_0002;
 
   localparam int unsigned SHADOW_WORDS = 16;
   localparam int unsigned RESULT_WORDS = 8;

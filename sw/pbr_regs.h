@@ -20,7 +20,7 @@
 #define PBR_REG_N_PAIRS               0x001Cu
 
 #define PBR_ID_VALUE                  0x50425452u
-#define PBR_VERSION_VALUE             0x00010001u /* release 1.1 */
+#define PBR_VERSION_VALUE             0x00010002u /* release 1.2 */
 
 #define PBR_BUILD0_N_PORTS_SHIFT      0u
 #define PBR_BUILD0_N_PORTS_MASK       0x000000FFu
@@ -78,6 +78,10 @@
 #define PBR_TABLE_STALE_LIMIT         0x8u
 #define PBR_TABLE_REF_INVALIDATE      0x9u
 #define PBR_TABLE_ACCOUNT_KILL        0xAu
+
+/* Short-exempt permission in an ACCOUNT_ORDER entry */
+#define PBR_ACCOUNT_ORDER_EXEMPT_WORD 4u
+#define PBR_ACCOUNT_ORDER_EXEMPT      0x00000001u
 
 /* Self-trade prevention enable in an ACCOUNT_RISK entry */
 #define PBR_ACCOUNT_RISK_STP_WORD     3u
@@ -152,7 +156,7 @@
 #define PBR_CHECK_UNKNOWN_SYMBOL      9u
 #define PBR_CHECK_HALTED              10u
 #define PBR_CHECK_RESTRICTED          11u
-#define PBR_CHECK_LOCATE              12u
+#define PBR_CHECK_SHORT_SALE          12u
 #define PBR_CHECK_NO_REFERENCE        13u
 #define PBR_CHECK_STALE               14u
 #define PBR_CHECK_ABOVE_BAND          15u
@@ -184,6 +188,39 @@
 #define PBR_RATE_SESSION_NOTIONAL     0x2u
 #define PBR_RATE_ACCOUNT_MESSAGE      0x4u
 #define PBR_RATE_ACCOUNT_NOTIONAL     0x8u
+
+/* -----------------------------------------------------------------------------
+ * Audit decision record, short-sale parts behind SHORT_SALE
+ * -----------------------------------------------------------------------------
+ */
+#define PBR_AUDIT_SHORT_LANE          7u
+#define PBR_AUDIT_SHORT_SHIFT         52u
+#define PBR_AUDIT_SHORT_MASK          0x0070000000000000ull
+#define PBR_SHORT_LOCATE              0x1u
+#define PBR_SHORT_AT_BID              0x2u
+#define PBR_SHORT_NO_BID              0x4u
+
+/* -----------------------------------------------------------------------------
+ * Order message flags, beat 0 bits 31:24
+ * -----------------------------------------------------------------------------
+ */
+#define PBR_ORDER_FLAGS_SHIFT         24u
+#define PBR_ORDER_FLAG_LOCATE         0x01u
+#define PBR_ORDER_FLAG_SHORT_EXEMPT   0x02u
+
+/* -----------------------------------------------------------------------------
+ * Reference stream record, 128 bits, word 0 in bits 63:0
+ * -----------------------------------------------------------------------------
+ */
+#define PBR_REF_INDEX_MASK            0x00000000FFFFFFFFull
+#define PBR_REF_KIND_SHIFT            48u
+#define PBR_REF_KIND_MASK             0x000F000000000000ull
+#define PBR_REF_KIND_LAST_SALE        0u
+#define PBR_REF_KIND_QUOTE            1u
+
+/* Quote restriction, and the signed best bid in word 1 */
+#define PBR_REF_QUOTE_RESTRICTED      0x0100000000000000ull
+#define PBR_REF_QUOTE_BID_WORD        1u
 
 /* -----------------------------------------------------------------------------
  * Responses

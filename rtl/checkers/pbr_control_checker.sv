@@ -33,6 +33,7 @@ module pbr_control_checker
     input cfg_table_e                  cfg_table,
     input logic       [          31:0] cfg_index,
     input logic       [CFG_DATA_W-1:0] cfg_data,
+    input logic       [CFG_DATA_W-1:0] shadow,
 
     // Index clear of an insert
     input logic                 clear_valid,
@@ -67,7 +68,7 @@ module pbr_control_checker
   logic                     commit_open;
   logic                     committed;
   logic [SWEEP_COUNT_W-1:0] cycles;
-  logic                     invalidated;
+  logic                     symbol_cleared;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -96,12 +97,12 @@ module pbr_control_checker
     end
   end
 
-  // Reference invalidated for the clear in progress
+  // Symbol cleared for the clear in progress
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      invalidated <= 1'b0;
+      symbol_cleared <= 1'b0;
     end else if (clear_commit) begin
-      invalidated <= cfg_table == CFG_REF_INVALIDATE;
+      symbol_cleared <= cfg_table == CFG_SYMBOL_CLEAR;
     end
   end
 
@@ -161,6 +162,18 @@ module pbr_control_checker
   a_commit_not_busy :
   assert property (@(posedge clk) disable iff (!rst_n) cfg_valid |-> !$past(cfg_busy));
 
+  // The symbol clear comes only from an insert, never from a COMMIT write
+  a_register_commit_table :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_valid && !clear_commit |-> cfg_table inside {CFG_ACCOUNT_ORDER, CFG_ACCOUNT_RISK,
+      CFG_ACCOUNT_THROTTLE, CFG_SESSION_THROTTLE, CFG_SYMBOL_ATTR, CFG_TICK_CLASS, CFG_LOT_CLASS,
+      CFG_STALE_LIMIT, CFG_REF_INVALIDATE, CFG_ACCOUNT_KILL});
+
+  // Every shadow word goes out, so a table may take fields above word 3
+  a_commit_whole_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_valid && !clear_commit && cfg_table != CFG_ACCOUNT_KILL |-> cfg_data == shadow);
+
   a_response_after_commit :
   assert property (@(posedge clk) disable iff (!rst_n)
       bvalid && commit_open && bresp == RESP_OKAY |-> committed && !cfg_busy);
@@ -172,14 +185,17 @@ module pbr_control_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       clear_commit |-> clear_valid && cfg_valid && cfg_index == 32'(clear_index));
 
-  a_clear_invalidate_first :
+  a_clear_data :
+  assert property (@(posedge clk) disable iff (!rst_n) clear_commit |-> cfg_data == '0);
+
+  a_clear_symbol_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      clear_commit && cfg_table == CFG_REF_INVALIDATE |-> !invalidated);
+      clear_commit && cfg_table == CFG_SYMBOL_CLEAR |-> !symbol_cleared);
 
   a_clear_attr_second :
   assert property (@(posedge clk) disable iff (!rst_n)
-      clear_commit && cfg_table != CFG_REF_INVALIDATE |->
-      invalidated && cfg_table == CFG_SYMBOL_ATTR && cfg_data == '0);
+      clear_commit && cfg_table != CFG_SYMBOL_CLEAR |->
+      symbol_cleared && cfg_table == CFG_SYMBOL_ATTR);
 
   // The acknowledge comes with the attribute commit
   a_clear_done_after_commits :
@@ -239,6 +255,7 @@ bind pbr_control pbr_control_checker u_pbr_control_checker (
     .cfg_table     (cfg.table_id),
     .cfg_index     (cfg.index),
     .cfg_data      (cfg.data),
+    .shadow        (write.shadow),
     .clear_valid   (clear_valid),
     .clear_index   (clear_index),
     .clear_done    (clear_done),

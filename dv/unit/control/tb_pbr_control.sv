@@ -670,7 +670,7 @@ module tb_pbr_control;
   // ---------------------------------------------------------------------------
   task automatic test_reset_values();
     check_read(R_ID, 32'h5042_5452);
-    check_read(R_VERSION, 32'h0001_0001);
+    check_read(R_VERSION, 32'h0001_0002);
     check_read(R_BUILD0, {8'(QTY_W), 8'(PRICE_W), 8'(N_SESSIONS), 8'(N_PORTS)});
     check_read(R_BUILD1, {24'd0, 4'(STP_LEVELS), 4'({AUDIT_EN, PAIR_LIMIT_EN, THROTTLE_EN})});
     check_read(R_N_SYMBOLS, N_SYMBOLS);
@@ -768,7 +768,8 @@ module tb_pbr_control;
   // ---------------------------------------------------------------------------
   // COMMIT of every table against the busy stand-in and a slow audit channel
   // ---------------------------------------------------------------------------
-  task automatic one_commit(input cfg_table_e table_id, input logic [23:0] index);
+  task automatic one_commit(input cfg_table_e table_id, input logic [23:0] index,
+                            input bit keep_shadow = 1'b0);
     commit_t commit;
     record_t item;
     audit_evt_t expected;
@@ -779,7 +780,7 @@ module tb_pbr_control;
     logic [CFG_DATA_W-1:0] flat;
 
     for (int k = 0; k < 16; k++) begin
-      if ($urandom_range(3) == 0) write_shadow(k, $urandom);
+      if (!keep_shadow && $urandom_range(3) == 0) write_shadow(k, $urandom);
       flat[32*k+:32] = shadow_model[k];
     end
     check_write(R_COMMIT, {index, 4'd0, 4'(table_id)});
@@ -862,9 +863,13 @@ module tb_pbr_control;
     busy_all_tables = 1'b0;
     event_percent   = 100;
 
-    // Undefined tables and indexes past the end commit nothing
+    // Undefined tables and indexes past the end commit nothing. The symbol
+    // clear ID belongs to inserts, so a COMMIT with it is refused at every index.
     check_write(R_COMMIT, 32'h0000_0000, SLVERR);
     check_write(R_COMMIT, 32'h0000_000B, SLVERR);
+    check_write(R_COMMIT, (32'($urandom_range(N_SYMBOLS - 1)) << 8) | 32'(CFG_SYMBOL_CLEAR),
+                SLVERR);
+    check_write(R_COMMIT, (32'(N_SYMBOLS - 1) << 8) | 32'(CFG_SYMBOL_CLEAR), SLVERR);
     check_write(R_COMMIT, 32'h0000_000F, SLVERR);
     check_write(R_COMMIT, (32'(N_ACCOUNTS) << 8) | 32'(CFG_ACCOUNT_ORDER), SLVERR);
     check_write(R_COMMIT, (32'(N_SESSIONS) << 8) | 32'(CFG_SESSION_THROTTLE), SLVERR);
@@ -873,6 +878,19 @@ module tb_pbr_control;
     check_write(R_COMMIT, (32'd1 << 8) | 32'(CFG_STALE_LIMIT), SLVERR);
     settle();
     if (commit_queue.size() != 0 || record_queue.size() != 0) fail("rejected COMMIT had effect");
+    for (int k = 0; k < 16; k++) check_read(R_SHADOW0 + 16'(4 * k), shadow_model[k]);
+  endtask
+
+  // Word 4 of an ACCOUNT_ORDER entry (short-exempt permission in bit 0)
+  // travels on the commit and in the record like every other word
+  task automatic test_order_exempt();
+    logic [31:0] words[4];
+    words = '{32'h0000_0001, 32'hFFFF_FFFE, 32'h8000_0001, 32'h0000_0000};
+    foreach (words[w]) begin
+      for (int k = 0; k < 16; k++) write_shadow(k, $urandom);
+      write_shadow(4, words[w]);
+      one_commit(CFG_ACCOUNT_ORDER, 24'($urandom_range(N_ACCOUNTS - 1)), 1'b1);
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1320,7 +1338,7 @@ module tb_pbr_control;
     logic clear_expected;
     longint request;
     longint done;
-    longint invalidate;
+    longint symbol_clear;
 
     // Only an insert names an index; delete and set class ignore SHADOW2
     bad_index = cmd == SYM_CMD_INSERT && index >= N_SYMBOLS;
@@ -1356,7 +1374,7 @@ module tb_pbr_control;
       end
     end
 
-    // Only an insert that passed its checks clears its index: the invalidate
+    // Only an insert that passed its checks clears its index: the symbol clear
     // after the request, then the attribute clear, then the acknowledge
     if (clear_expected) begin
       if (commit_queue.size() != 2 || clear_request_queue.size() != 1 ||
@@ -1371,14 +1389,16 @@ module tb_pbr_control;
         request = clear_request_queue.pop_front();
         done = clear_done_queue.pop_front();
         commit = commit_queue.pop_front();
-        invalidate = commit.cycle;
-        if (commit.table_id != CFG_REF_INVALIDATE || commit.index != index) fail("invalidate");
-        if (invalidate <= request) fail("invalidate before the clear request");
+        symbol_clear = commit.cycle;
+        if (commit.table_id != CFG_SYMBOL_CLEAR || commit.index != index || commit.data != '0) begin
+          fail("symbol clear");
+        end
+        if (symbol_clear <= request) fail("symbol clear before the clear request");
         commit = commit_queue.pop_front();
         if (commit.table_id != CFG_SYMBOL_ATTR || commit.index != index || commit.data != '0) begin
           fail("attribute clear");
         end
-        if (commit.cycle <= invalidate) fail("attribute clear before the invalidate");
+        if (commit.cycle <= symbol_clear) fail("attribute clear before the symbol clear");
         if (done < commit.cycle) fail("clear acknowledged before the attribute clear");
       end
     end else if (commit_queue.size() != 0 || clear_request_queue.size() != 0 ||
@@ -1456,7 +1476,9 @@ module tb_pbr_control;
       end else begin
         if (passes) begin
           commit = commit_queue.pop_front();
-          if (commit.table_id != CFG_REF_INVALIDATE) fail("held write: invalidate not first");
+          if (commit.table_id != CFG_SYMBOL_CLEAR || commit.index != index || commit.data != '0) begin
+            fail("held write: symbol clear not first");
+          end
           commit = commit_queue.pop_front();
           if (commit.table_id != CFG_SYMBOL_ATTR || commit.data != '0) begin
             fail("held write: attribute clear not second");
@@ -1723,6 +1745,7 @@ module tb_pbr_control;
     bus.max_gap = 3;
     bus.ready_percent = 60;
     test_commits();
+    test_order_exempt();
     test_kills();
     test_pin();
     test_pin_stall();

@@ -25,6 +25,11 @@ struct constant_entry {
   uint32_t value;
 };
 
+struct wide_entry {
+  const char *name;
+  uint64_t value;
+};
+
 #define REG(name, access) {#name, PBR_REG_##name, access}
 #define CONSTANT(name) {#name, PBR_##name}
 
@@ -110,6 +115,8 @@ static const struct constant_entry constants[] = {
     CONSTANT(TABLE_STALE_LIMIT),
     CONSTANT(TABLE_REF_INVALIDATE),
     CONSTANT(TABLE_ACCOUNT_KILL),
+    CONSTANT(ACCOUNT_ORDER_EXEMPT_WORD),
+    CONSTANT(ACCOUNT_ORDER_EXEMPT),
     CONSTANT(ACCOUNT_RISK_STP_WORD),
     CONSTANT(ACCOUNT_RISK_STP_ENABLE),
     CONSTANT(SYM_CMD_MASK),
@@ -146,7 +153,7 @@ static const struct constant_entry constants[] = {
     CONSTANT(CHECK_UNKNOWN_SYMBOL),
     CONSTANT(CHECK_HALTED),
     CONSTANT(CHECK_RESTRICTED),
-    CONSTANT(CHECK_LOCATE),
+    CONSTANT(CHECK_SHORT_SALE),
     CONSTANT(CHECK_NO_REFERENCE),
     CONSTANT(CHECK_STALE),
     CONSTANT(CHECK_ABOVE_BAND),
@@ -172,8 +179,29 @@ static const struct constant_entry constants[] = {
     CONSTANT(RATE_SESSION_NOTIONAL),
     CONSTANT(RATE_ACCOUNT_MESSAGE),
     CONSTANT(RATE_ACCOUNT_NOTIONAL),
+    CONSTANT(AUDIT_SHORT_LANE),
+    CONSTANT(AUDIT_SHORT_SHIFT),
+    CONSTANT(SHORT_LOCATE),
+    CONSTANT(SHORT_AT_BID),
+    CONSTANT(SHORT_NO_BID),
+    CONSTANT(ORDER_FLAGS_SHIFT),
+    CONSTANT(ORDER_FLAG_LOCATE),
+    CONSTANT(ORDER_FLAG_SHORT_EXEMPT),
+    CONSTANT(REF_KIND_SHIFT),
+    CONSTANT(REF_KIND_LAST_SALE),
+    CONSTANT(REF_KIND_QUOTE),
+    CONSTANT(REF_QUOTE_BID_WORD),
     CONSTANT(RESP_OKAY),
     CONSTANT(RESP_SLVERR),
+};
+
+/* Masks of 64-bit record lanes and words */
+static const struct wide_entry wide_constants[] = {
+    CONSTANT(AUDIT_RATE_MASK),
+    CONSTANT(AUDIT_SHORT_MASK),
+    CONSTANT(REF_INDEX_MASK),
+    CONSTANT(REF_KIND_MASK),
+    CONSTANT(REF_QUOTE_RESTRICTED),
 };
 
 int pbr_regs_count(void) { return (int)(sizeof registers / sizeof registers[0]); }
@@ -185,11 +213,14 @@ int pbr_constants_count(void) { return (int)(sizeof constants / sizeof constants
 const char *pbr_constants_name(int i) { return constants[i].name; }
 int pbr_constants_value(int i) { return (int)constants[i].value; }
 
+int pbr_wide_count(void) { return (int)(sizeof wide_constants / sizeof wide_constants[0]); }
+const char *pbr_wide_name(int i) { return wide_constants[i].name; }
+int64_t pbr_wide_value(int i) { return (int64_t)wide_constants[i].value; }
+
 int pbr_regs_port_approved(int port) { return (int)PBR_REG_PORT_APPROVED(port); }
 int pbr_regs_port_rejected(int port) { return (int)PBR_REG_PORT_REJECTED(port); }
 int pbr_regs_reason_rejected(int reason) { return (int)PBR_REG_REASON_REJECTED(reason); }
 int pbr_regs_ctl_result(int word) { return (int)PBR_REG_CTL_RESULT(word); }
-int64_t pbr_regs_audit_rate_mask(void) { return (int64_t)PBR_AUDIT_RATE_MASK; }
 
 #ifdef __cplusplus
 }

@@ -17,7 +17,9 @@ module tb_pbr_regs;
   import "DPI-C" function int pbr_regs_port_rejected(input int port);
   import "DPI-C" function int pbr_regs_reason_rejected(input int reason);
   import "DPI-C" function int pbr_regs_ctl_result(input int word);
-  import "DPI-C" function longint pbr_regs_audit_rate_mask();
+  import "DPI-C" function int pbr_wide_count();
+  import "DPI-C" function string pbr_wide_name(input int i);
+  import "DPI-C" function longint pbr_wide_value(input int i);
 
   localparam int ACCESS_RO = 0;
   localparam int ACCESS_RW = 1;
@@ -120,6 +122,7 @@ module tb_pbr_regs;
   int reg_offset[string];
   int reg_access[string];
   int header[string];
+  longint unsigned header_wide[string];
   bit checked[string];
 
   task automatic fail(input string message);
@@ -137,6 +140,16 @@ module tb_pbr_regs;
     return header[name];
   endfunction
 
+  function automatic longint unsigned wide_of(input string name);
+    if (!header_wide.exists(name)) begin
+      $error("header has no %s", name);
+      errors++;
+      return 0;
+    end
+    checked[name] = 1'b1;
+    return header_wide[name];
+  endfunction
+
   function automatic logic [15:0] offset_of(input string name);
     if (!reg_offset.exists(name)) begin
       $error("header has no register %s", name);
@@ -148,6 +161,12 @@ module tb_pbr_regs;
 
   task automatic expect_equal(input string what, input logic [31:0] got, input logic [31:0] want);
     if (got !== want) fail($sformatf("%s: %08h, expected %08h", what, got, want));
+  endtask
+
+  task automatic expect_wide(input string name, input longint unsigned want);
+    longint unsigned got;
+    got = wide_of(name);
+    if (got != want) fail($sformatf("%s: %016h, expected %016h", name, got, want));
   endtask
 
   task automatic read_reg(input logic [15:0] addr, output logic [31:0] data);
@@ -327,11 +346,55 @@ module tb_pbr_regs;
     end
   endtask
 
+  // Short-exempt permission in word 4 bit 0 of an ACCOUNT_ORDER entry reaches
+  // the table commit, with the rest of the word beside it
+  localparam int unsigned EXEMPT_BIT = 32 * 4;
+
+  task automatic check_order_exempt();
+    logic [15:0] shadow;
+    logic [31:0] exempt;
+    logic [31:0] commit;
+    logic [31:0] word;
+    shadow = offset_of($sformatf("SHADOW%0d", value_of("ACCOUNT_ORDER_EXEMPT_WORD")));
+    exempt = value_of("ACCOUNT_ORDER_EXEMPT");
+    commit = (value_of("TABLE_ACCOUNT_ORDER") << value_of("COMMIT_TABLE_SHIFT")) |
+        (((N_ACCOUNTS - 1) << value_of("COMMIT_INDEX_SHIFT")) & value_of("COMMIT_INDEX_MASK"));
+    expect_equal("ACCOUNT_ORDER_EXEMPT_WORD", 32'(shadow), 32'(offset_of("SHADOW4")));
+    expect_equal("ACCOUNT_ORDER_EXEMPT", exempt, 1);
+    for (int round = 0; round < 2; round++) begin
+      word = (round == 0) ? exempt : ~exempt;
+      write_reg(shadow, word);
+      write_reg(offset_of("COMMIT"), commit);
+      if (last_table != CFG_ACCOUNT_ORDER || last_data[EXEMPT_BIT+:32] != word) begin
+        fail($sformatf(
+             "ACCOUNT_ORDER word 4 committed as %08h, written %08h", last_data[EXEMPT_BIT+:32], word
+             ));
+      end
+    end
+    write_reg(shadow, 0);
+  endtask
+
+  // Order flags and reference record fields against the package
+  task automatic check_formats();
+    expect_equal("ORDER_FLAGS_SHIFT", value_of("ORDER_FLAGS_SHIFT"), B0_FLAGS_LSB);
+    expect_equal("ORDER_FLAG_LOCATE", value_of("ORDER_FLAG_LOCATE"), 32'd1 << FLAG_LOCATE);
+    expect_equal("ORDER_FLAG_SHORT_EXEMPT", value_of("ORDER_FLAG_SHORT_EXEMPT"),
+                 32'd1 << FLAG_SHORT_EXEMPT);
+
+    // Index in bits 31:0 and the bid in bits 127:64, as the record is specified
+    expect_wide("REF_INDEX_MASK", 64'h0000_0000_FFFF_FFFF);
+    expect_equal("REF_QUOTE_BID_WORD", value_of("REF_QUOTE_BID_WORD"), 1);
+    expect_equal("REF_KIND_SHIFT", value_of("REF_KIND_SHIFT"), REF_KIND_LSB);
+    expect_wide("REF_KIND_MASK", ((64'd1 << REF_KIND_W) - 1) << REF_KIND_LSB);
+    expect_equal("REF_KIND_LAST_SALE", value_of("REF_KIND_LAST_SALE"), 32'(REF_KIND_LAST_SALE));
+    expect_equal("REF_KIND_QUOTE", value_of("REF_KIND_QUOTE"), 32'(REF_KIND_QUOTE));
+    expect_wide("REF_QUOTE_RESTRICTED", 64'd1 << REF_RESTRICT_BIT);
+  endtask
+
   // Check bit names, rate buckets and the audit field against the package
   task automatic check_names();
-    check_e          check;
-    string           name;
-    longint unsigned mask;
+    check_e check;
+    string  name;
     check = check.first();
     forever begin
       name = check.name();
@@ -352,8 +415,15 @@ module tb_pbr_regs;
     // Decision record lane 7 bits 51:48
     expect_equal("AUDIT_RATE_LANE", value_of("AUDIT_RATE_LANE"), 7);
     expect_equal("AUDIT_RATE_SHIFT", value_of("AUDIT_RATE_SHIFT"), 48);
-    mask = pbr_regs_audit_rate_mask();
-    if (mask != 64'h000F_0000_0000_0000) fail($sformatf("AUDIT_RATE_MASK %016h", mask));
+    expect_wide("AUDIT_RATE_MASK", 64'h000F_0000_0000_0000);
+
+    // Short-sale parts in lane 7 bits 54:52
+    expect_equal("SHORT_LOCATE", value_of("SHORT_LOCATE"), 32'd1 << SHORT_LOCATE);
+    expect_equal("SHORT_AT_BID", value_of("SHORT_AT_BID"), 32'd1 << SHORT_AT_BID);
+    expect_equal("SHORT_NO_BID", value_of("SHORT_NO_BID"), 32'd1 << SHORT_NO_BID);
+    expect_equal("AUDIT_SHORT_LANE", value_of("AUDIT_SHORT_LANE"), 7);
+    expect_equal("AUDIT_SHORT_SHIFT", value_of("AUDIT_SHORT_SHIFT"), 52);
+    expect_wide("AUDIT_SHORT_MASK", 64'h0070_0000_0000_0000);
   endtask
 
   task automatic check_symbols();
@@ -522,6 +592,7 @@ module tb_pbr_regs;
     end
     for (int i = 0; i < pbr_constants_count(); i++)
     header[pbr_constants_name(i)] = pbr_constants_value(i);
+    for (int i = 0; i < pbr_wide_count(); i++) header_wide[pbr_wide_name(i)] = pbr_wide_value(i);
 
     rst_n = 1'b0;
     bus.idle();
@@ -534,6 +605,8 @@ module tb_pbr_regs;
     check_status();
     check_commits();
     check_stp_enable();
+    check_order_exempt();
+    check_formats();
     check_names();
     check_symbols();
     check_controls();
@@ -543,9 +616,12 @@ module tb_pbr_regs;
     foreach (header[name]) begin
       if (!checked.exists(name)) fail($sformatf("header value %s was not checked", name));
     end
+    foreach (header_wide[name]) begin
+      if (!checked.exists(name)) fail($sformatf("header value %s was not checked", name));
+    end
     if (errors == 0) begin
       $display("TEST PASSED tb_pbr_regs: %0d registers, %0d values", reg_offset.size(),
-               header.size());
+               header.size() + header_wide.size());
     end
     $finish;
   end

@@ -79,6 +79,7 @@ module pbr_audit
       r[7][41:40] = v.rpt_outcome;
     end else begin
       r[7][51:48] = v.rate_fail;
+      r[7][54:52] = v.short_fail;
     end
     return r;
   endfunction

@@ -209,25 +209,26 @@ module pbr_verdict
   verdict_t next_verdict;
 
   always_comb begin
-    next_verdict           = '0;
-    next_verdict.seq       = op.seq;
-    next_verdict.kind      = op.kind;
-    next_verdict.now       = op.now;
-    next_verdict.approve   = commit;
-    next_verdict.fail      = bitmap;
-    next_verdict.rate_fail = bitmap[CHK_RATE] ? rate_fail : '0;
-    next_verdict.port      = op.port;
-    next_verdict.session   = op.session;
-    next_verdict.account   = op.account;
-    next_verdict.side      = op.side;
-    next_verdict.sym_key   = op.sym_key;
-    next_verdict.coid      = op.coid;
-    next_verdict.qty       = op.qty;
-    next_verdict.price     = op.price;
-    next_verdict.notional  = stat.data.notional;
-    next_verdict.ctl       = (op.kind == OP_CONTROL) ? op.ctl : CTL_NONE;
-    next_verdict.ctl_ok    = ctl_ok;
-    next_verdict.ctl_data  = ctl_data;
+    next_verdict            = '0;
+    next_verdict.seq        = op.seq;
+    next_verdict.kind       = op.kind;
+    next_verdict.now        = op.now;
+    next_verdict.approve    = commit;
+    next_verdict.fail       = bitmap;
+    next_verdict.rate_fail  = bitmap[CHK_RATE] ? rate_fail : '0;
+    next_verdict.short_fail = bitmap[CHK_SHORT_SALE] ? stat.data.short_fail : '0;
+    next_verdict.port       = op.port;
+    next_verdict.session    = op.session;
+    next_verdict.account    = op.account;
+    next_verdict.side       = op.side;
+    next_verdict.sym_key    = op.sym_key;
+    next_verdict.coid       = op.coid;
+    next_verdict.qty        = op.qty;
+    next_verdict.price      = op.price;
+    next_verdict.notional   = stat.data.notional;
+    next_verdict.ctl        = (op.kind == OP_CONTROL) ? op.ctl : CTL_NONE;
+    next_verdict.ctl_ok     = ctl_ok;
+    next_verdict.ctl_data   = ctl_data;
     if (op.kind == OP_REPORT) begin
       next_verdict.rpt         = op.rpt;
       next_verdict.rpt_outcome = cost_q.outcome;

@@ -1,5 +1,5 @@
 // =============================================================================
-// pbr_verdict_checker.sv : verdict bitmap and rate bucket assertions
+// pbr_verdict_checker.sv : verdict bitmap and detail field assertions
 // =============================================================================
 
 module pbr_verdict_checker
@@ -19,6 +19,16 @@ module pbr_verdict_checker
   a_rate_fail :
   assert property (@(posedge clk) disable iff (!rst_n)
       verdict_valid |-> (verdict_data.rate_fail != '0) == verdict_data.fail[CHK_RATE]);
+
+  // Short-sale parts follow SHORT_SALE, and a bid is either usable or not
+  a_short_fail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid && !verdict_data.fail[CHK_SHORT_SALE] |-> verdict_data.short_fail == '0);
+
+  a_short_bid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid |-> !(verdict_data.short_fail[SHORT_AT_BID] &&
+                          verdict_data.short_fail[SHORT_NO_BID]));
 
   // SELF_TRADE only on new orders and replaces, and only with the level table
   a_self_trade_kind :

@@ -68,7 +68,7 @@ module tb_response;
     lane[5] = 64'(signed'(v.price));
     lane[6] = amount[63:0];
     lane[7] = report ? {22'd0, v.rpt_outcome, 8'(v.rpt), amount[95:64]} :
-        {12'd0, v.rate_fail, 16'd0, amount[95:64]};
+        {9'd0, v.short_fail, v.rate_fail, 16'd0, amount[95:64]};
     return lane;
   endfunction
 
@@ -236,6 +236,10 @@ module tb_response;
 
     // Buckets behind RATE, never empty when it failed
     if (v.fail[CHK_RATE]) v.rate_fail = rate_map_t'(random_range(1, 15));
+
+    // Short-sale parts behind SHORT_SALE, never both bid parts
+    if (v.fail[CHK_SHORT_SALE]) v.short_fail = short_map_t'(random_range(1, 5));
+
     if (kind == OP_CONTROL) v.ctl_ok = 1'($urandom);
     return v;
   endfunction

@@ -58,15 +58,19 @@ module pbr_audit_checker
       m_tvalid && m_tdata[7:0] == AUD_DECISION |->
       (m_tdata[RATE_FIELD+:4] != '0) == m_tdata[RATE_BIT]);
 
-  // Short-sale parts only in a decision, and only under SHORT_SALE
+  // Short-sale parts follow SHORT_SALE in a decision and are 0 elsewhere
   localparam int unsigned SHORT_BIT = 2 * 64 + CHK_SHORT_SALE;
   localparam int unsigned SHORT_FIELD = 7 * 64 + 52;
   localparam int unsigned SHORT_W = $bits(short_map_t);
 
   a_short_field :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_tvalid && m_tdata[SHORT_FIELD+:SHORT_W] != '0 |->
-      m_tdata[7:0] == AUD_DECISION && m_tdata[SHORT_BIT]);
+      m_tvalid && m_tdata[7:0] == AUD_DECISION |->
+      (m_tdata[SHORT_FIELD+:SHORT_W] != '0) == m_tdata[SHORT_BIT]);
+
+  a_short_field_other :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_tvalid && m_tdata[7:0] != AUD_DECISION |-> m_tdata[SHORT_FIELD+:SHORT_W] == '0);
 
 endmodule
 

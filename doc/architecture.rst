@@ -54,14 +54,14 @@ c2    Resolver,     Cuckoo ways read. Kill bits sampled, account order limits
       static, book  read. Book index banks read.
 c3    Resolver,     Way and stash compare. Maximum quantity compared, notional
       static, book  multiply started. Index compared, order array read.
-c4    Resolver,     Symbol result to static, attributes and reference read,
+c4    Resolver,     Symbol result to static, attributes, reference and quote read,
       static,       class words selected. Order record forwarded, account and
       commit group  pair tables read with the key from the book.
 c5    Static,       Table words registered. Version products, book checks and
       commit group  pair tag compare.
-c6    Static,       Locate, band and low age. Cost, release and next order
+c6    Static,       Locate, band, bid and low ages. Cost, release and next order
       commit group  entry. Message-rate bounds.
-c7    Static,       Staleness, maximum notional, static bitmap. Credit and
+c7    Static,       Staleness, bid age, maximum notional, static bitmap. Credit and
       commit group  position bounds, notional-rate costs.
 c8    Commit group  Commit. Bitmap merged and masked, reserved notional
                     written, pair way and book slot chosen.
@@ -85,10 +85,10 @@ the new value. The table lists the sample stages.
 Value                                         Stage Read in
 ============================================= ===== ===============
 Global, session and account kill              2     Static checks
-Account order limits                          2     Static checks
+Account order limits, short-exempt permission 2     Static checks
 Symbol attributes, tick and lot classes       4     Static checks
 Stale limit                                   4     Static checks
-Reference entry                               4     Reference table
+Reference entry and quote                     4     Reference table
 Account risk limits and throttle parameters   4     Commit group
 ============================================= ===== ===============
 
@@ -183,11 +183,23 @@ partial-product stage and three sum stages) and is ready at c7. The sign bit
 is left out because a negative price is already a field error. The sum stages
 of the multiplier, and the compares of the notional with the account limit and
 of a tick or lot product with its class limit, are formed on
-``pbr_prefix_adder``. At c4 the attributes and the reference are read by
-symbol index. Their words are registered at c5 before any compare, because the
-reference word comes through the row multiplexer of the tiled macros. The age
-subtraction is split over c6 and c7 with the borrow registered. At c7 rules 1
-to 4 of the interface specification, section Skipped Checks, are applied.
+``pbr_prefix_adder``. At c4 the attributes, the reference and the quote are
+read by symbol index. Their words are registered at c5 before any compare,
+because the reference and quote words come through the row multiplexer of the
+tiled macros. The age subtraction is split over c6 and c7 with the borrow
+registered. At c7 rules 1 to 4 of the interface specification, section
+Skipped Checks, are applied.
+
+SHORT_SALE is formed from the stage record as follows. The short-exempt
+permission is read with the account order limits at c2 and ANDed with the
+message's exempt flag at c3. At c6 the price is compared with the stored bid,
+beside the band compares, and the restriction is taken as in effect when the
+quote word has its seen bit clear or its restricted bit set. The bid age
+(now minus the bid time) is split over c6 and c7 like the reference age and
+compared with the stale limit at c7. The three parts (locate, price at or
+below a usable bid, no usable bid) leave with the static result as
+``short_fail`` and reach the audit decision record through the verdict, which
+clears them when bit 12 of the final bitmap is 0.
 
 Tick and lot use two ``pbr_divisibility`` instances (``u_tick`` with W =
 PRICE_W, ``u_lot`` with W = QTY_W). Each holds 16 class words in flops, made
@@ -210,9 +222,12 @@ Reference and Band Table
 
 ``pbr_reference`` (``u_static_check.u_reference``) stamps each accepted record
 with the time of day, clamps its band width to 10,000 basis points and marks
-an out-of-range record to be dropped and counted. Its two input slots are kept
-in the unit instead of a ``pbr_eb2``, so that a REF_INVALIDATE commit can
-remove held records of its index.
+an out-of-range record to be dropped and counted. The record kind is decoded
+at the input, and a record of an unknown kind is dropped the same way. Its two
+input slots are kept in the unit instead of a ``pbr_eb2``, so that a
+REF_INVALIDATE commit can remove held last sales of its index and an insert's
+clear held records of either kind. A quote carries its clamped bid in the
+price field of the slot.
 
 The band pipeline has 13 stages. Stages 1 to 5 form price times basis points
 on ``u_scale``. Stages 5 to 11 divide by 10,000 on ``u_divide``, by dropping
@@ -223,8 +238,20 @@ two halves with the carry registered.
 
 The write port of ``u_table`` serves the sweep first, then an invalidate, then
 the band pipeline. While the sweep or an invalidate holds the port the ingest
-pipeline holds too, and an invalidate clears each held record and stage of its
-index. ``s_ref_tready`` stays low until the sweep has run once.
+pipeline holds too, and an invalidate clears each held last sale and stage of
+its index. ``s_ref_tready`` stays low until the sweep has run once.
+
+A quote leaves the head slot into a one-stage write path and is written into
+``u_quotes`` in the next cycle, so its bid time is never later than the time
+of day of an op that reads it. The write port of ``u_quotes`` serves the sweep
+first, then an insert's clear, then the quote stage. Control launches the
+insert's clear as table ID CFG_SYMBOL_CLEAR, which the static checks pass to
+the unit as an invalidate with ``clear_quote`` set. A REF_INVALIDATE commit
+holds the slots for its cycle as before but kills no quote, and the quote
+stage keeps writing. An insert's clear holds the quote stage, kills a quote of
+its index there and in the slots, and writes a zero word. It stops the slots
+for one cycle, so ``s_ref_tready`` can be low for one cycle when both slots
+fill.
 
 Order Book
 ----------
@@ -581,9 +608,10 @@ Table                       Instance below ``pbr_top``                          
 Cuckoo ways (2)             ``u_symbol_resolver.u_way0``, ``u_way1``                                    16,384 87    1,425,408 2 x 512
 Slot owners (2)             ``u_symbol_resolver.u_inserter.g_owner[w].u_owner``                         4,096  60    245,760   2 x 64
 Key directory               ``u_symbol_resolver.u_inserter.u_directory``                                16,384 73    1,196,032 512
-Account order limits        ``u_static_check.u_order_limits``                                           1,024  128   131,072   32
+Account order limits        ``u_static_check.u_order_limits``                                           1,024  129   132,096   48
 Symbol attributes           ``u_static_check.u_attributes``                                             1,024  48    49,152    16
 Reference                   ``u_static_check.u_reference.u_table``                                      16,384 192   3,145,728 768
+Quotes                      ``u_static_check.u_reference.u_quotes``                                     16,384 131   2,146,304 768
 Book index ways (8)         ``u_commit_group.u_order_book.g_bank[b].g_way[w].u_way``                    8,192  50    409,600   8 x 128
 Order array                 ``u_commit_group.u_order_book.u_orders``                                    16,384 367   6,012,928 1,536
 Free slot ring              ``u_commit_group.u_order_book.u_free_list.u_ring``                          4,096  56    229,376   64
@@ -596,9 +624,11 @@ Account throttle times      ``u_commit_group.g_throttle.u_throttle.u_account_tat
 Audit records               ``g_audit.u_audit.u_record_ram``                                            16     512   8,192     8
 =========================== =========================================================================== ====== ===== ========= =========
 
-Bits are given per instance. The tiling rule gives 19,592 macros at the
-default build, and a synthesis run of ``make synth`` placed exactly that
-number. The self-trade level ways are the largest group, with 10,240 macros,
+Bits are given per instance. The tiling rule gives 20,376 macros at the
+default build. A synthesis run of ``make synth`` placed 19,592 on the release
+1.1 RTL, which had no quote table and 128-bit account order limits. The
+short-exempt permission takes the limits to 129 bits and a third column of
+macros. The self-trade level ways are the largest group, with 10,240 macros,
 and the pair ways come next with 4,096.
 
 The egress port buffers need two combinational read ports, which the

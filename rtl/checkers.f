@@ -15,6 +15,7 @@ rtl/checkers/pbr_order_book_checker.sv
 rtl/checkers/pbr_ram_1r1w_checker.sv
 rtl/checkers/pbr_ram_flops_checker.sv
 rtl/checkers/pbr_reference_checker.sv
+rtl/checkers/pbr_reference_quote_checker.sv
 rtl/checkers/pbr_sequencer_formal_props.sv
 rtl/checkers/pbr_response_formal_props.sv
 rtl/checkers/pbr_lifecycle_checker.sv

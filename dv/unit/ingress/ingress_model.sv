@@ -172,6 +172,7 @@ class ingress_generator;
     req.account = ACCOUNT_W'(account);
     req.side = side_e'(side[1:0]);
     req.locate = b0[24];
+    req.short_exempt = b0[25];
     req.sym_key = key;
     req.coid = coid;
     req.qty = QTY_W'(qty);

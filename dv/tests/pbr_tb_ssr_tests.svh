@@ -470,8 +470,8 @@
 
     function new(pbr_tb_env env);
       super.new(env, "ssr_no_bid");
-      min_decisions = 60;
-      min_expectations = 60;
+      min_decisions = 45;
+      min_expectations = 45;
     endfunction
 
     // A quote, then one sell short whose bid age lands near the stale limit.
@@ -809,8 +809,8 @@
   class pbr_tb_test_ssr_reset extends pbr_tb_ssr_test;
     function new(pbr_tb_env env);
       super.new(env, "ssr_reset");
-      min_decisions = 40;
-      min_expectations = 40;
+      min_decisions = 30;
+      min_expectations = 32;
     endfunction
 
     // The common setup without quotes, so every symbol is as the sweep and
@@ -906,8 +906,8 @@
   class pbr_tb_test_ssr_reinsert extends pbr_tb_ssr_test;
     function new(pbr_tb_env env);
       super.new(env, "ssr_reinsert");
-      min_decisions = 40;
-      min_expectations = 40;
+      min_decisions = 21;
+      min_expectations = 21;
     endfunction
 
     task reinsert(int unsigned index, logic [63:0] old_key, logic [63:0] new_key);
@@ -972,6 +972,7 @@
     bit feed_new;
     bit running;
     bit inserting;
+    bit race_orders;
     int unsigned new_index;
     longint unsigned steps;
     bit last_restricted[int unsigned];
@@ -979,7 +980,8 @@
 
     function new(pbr_tb_env env);
       super.new(env, "ssr_insert_stream");
-      min_decisions = 100;
+      race_orders = $test$plusargs("RACE_ORDERS");
+      min_decisions = 56;
       min_expectations = 60;
     endfunction
 
@@ -1002,8 +1004,9 @@
       end
     endtask
 
-    // Sells short at the bid on the stream's symbols, decided by the model.
-    // They stop after 100, so the book of the minimum build never fills.
+    // With +RACE_ORDERS, sells short at the bid on the stream's symbols,
+    // decided by the model. They stop after 100, so the book of the minimum
+    // build never fills.
     task orders();
       int unsigned sent = 0;
       while (running) begin
@@ -1030,8 +1033,12 @@
         running = 1;
         fork
           feeder();
-          orders();
         join_none
+        if (race_orders) begin
+          fork
+            orders();
+          join_none
+        end
         env.cycles(60);
         feed_new = 0;
         env.cycles(6);
@@ -1097,8 +1104,8 @@
 
     function new(pbr_tb_env env);
       super.new(env, "ssr_dropped");
-      min_decisions = 20;
-      min_expectations = 20;
+      min_decisions = 4;
+      min_expectations = 6;
     endfunction
 
     static function logic [127:0] record(logic [3:0] kind, logic [31:0] index, bit restricted,

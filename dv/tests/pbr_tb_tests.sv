@@ -632,9 +632,9 @@ package pbr_tb_tests_pkg;
     function void random_quote(int unsigned symbol);
       logic [63:0] bid;
       case ($urandom_range(9))
-        0: bid = 0;
-        1: bid = -64'sd1000;
-        2: bid = 64'h7FFF_FFFF_FFFF_FFFF;
+        0, 1, 2: bid = 0;
+        3: bid = -64'sd1000;
+        4: bid = 64'h7FFF_FFFF_FFFF_FFFF;
         default: bid = 64'(REFERENCE_PRICE + longint'($urandom_range(80_000)) - 40_000);
       endcase
       env.send_quote(symbol, 1'($urandom_range(1)), bid);
@@ -665,11 +665,11 @@ package pbr_tb_tests_pkg;
       endcase
     endtask
 
-    // Even accounts may sell short exempt, symbol 1 needs a locate
+    // Even accounts may sell short exempt, symbols 1 to 3 need a locate
     task quote_setup();
       for (int a = 0; a < accounts_used; a++)
         env.set_account_order(a, 100_000, wide_t'(1) << 80, a % 2 == 0);
-      env.set_symbol_attr(1, 0, 1, 0);
+      for (int s = 1; s < 4 && s < random_symbols; s++) env.set_symbol_attr(s, 0, 1, 0);
       for (int s = 0; s < random_symbols; s++) random_quote(s);
       if (AUDIT_EN) begin
         fork
@@ -681,7 +681,7 @@ package pbr_tb_tests_pkg;
     // Locate and exempt flags on new orders and replaces
     function pbr_tb_frame with_flags(pbr_tb_frame frame);
       if (frame.malformed() || frame.message_type() == MSG_CANCEL) return frame;
-      frame.beats[0][24+FLAG_LOCATE] = 1'($urandom_range(1));
+      frame.beats[0][24+FLAG_LOCATE] = $urandom_range(3) == 0;
       frame.beats[0][24+FLAG_SHORT_EXEMPT] = $urandom_range(2) == 0;
       if (frame.side() == SIDE_SHORT && frame.beats[0][24+FLAG_SHORT_EXEMPT])
         flagged.push_back(frame);

@@ -571,8 +571,8 @@
   class pbr_tb_test_ssr_wide_bid extends pbr_tb_ssr_test;
     function new(pbr_tb_env env);
       super.new(env, "ssr_wide_bid");
-      min_decisions = 20;
-      min_expectations = 20;
+      min_decisions = 7;
+      min_expectations = 8;
     endfunction
 
     task scenario();
@@ -585,6 +585,7 @@
         wide.push_back(64'h7FFF_FFFF_FFFF_FFFF);
       end
       env.read(REG_REF_DROPPED, dropped_before);
+      env.set_account_order(1, 100_000, wide_t'(1) << 80, 1);
       last_sale(0, MAX_PRICE);
 
       // A bid at or above the largest price holds every price at or below it

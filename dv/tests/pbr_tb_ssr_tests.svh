@@ -456,6 +456,22 @@
       env.wait_quiet(40);
       probe(BID + 1, LOCATE, "locate without a reference", PERMITTED, 3, 0, 1, SIDE_SHORT,
             NO_REF_BIT);
+
+      // A field error reports alone, HALTED and RESTRICTED skip nothing
+      begin
+        pbr_tb_frame bad = short_sale(BID, REFUSED);
+        bad.beats[0][15:8] = 8'(N_SESSIONS);
+        place(bad, 3'b000, "sell short to a session out of range", 32'h1 << CHK_BAD_SESSION);
+      end
+      quote(0, 1, BID);
+      env.set_symbol_attr(0, 1, 0, 1);
+      env.wait_quiet(40);
+      probe(BID, AT_BID, "halted and restricted symbol at the bid", REFUSED, 0, 0, 0, SIDE_SHORT,
+            (32'h1 << CHK_HALTED) | (32'h1 << CHK_RESTRICTED));
+      probe(BID + 1, 3'b000, "halted and restricted symbol above the bid", REFUSED, 0, 0, 0,
+            SIDE_SHORT, (32'h1 << CHK_HALTED) | (32'h1 << CHK_RESTRICTED));
+      env.set_symbol_attr(0, 0, 0, 0);
+      env.wait_quiet(40);
       env.check_account(PERMITTED);
       env.check_account(REFUSED);
     endtask
@@ -551,6 +567,19 @@
         for (int unsigned d = 0; d < 9; d++) stale_trial(limit, 86 + d, 1, 0);
         stale_trial(limit, 110, 0, 0);
         stale_trial(limit, 110, 1, 1);
+      end
+
+      // A fresh quote leaves an old last sale stale
+      begin
+        pbr_tb_frame frame;
+        env.set_stale_limit(300);
+        env.wait_quiet(40);
+        last_sale(0);
+        env.cycles(70);
+        env.send_quote(0, 1, BID - 1000);
+        env.wait_quiet(20);
+        frame = short_sale(BID);
+        place(frame, 3'b000, "fresh quote, stale last sale", 32'h1 << CHK_STALE);
       end
       env.set_stale_limit(64'h4000_0000_0000_0000);
       env.wait_quiet(40);
@@ -726,8 +755,26 @@
       env.wait_quiet(24);
     endtask
 
+    // Quotes of one index back to back, with last sales between them. The
+    // last quote governs.
+    task burst(int unsigned length, bit last_restricted);
+      for (int unsigned k = 0; k < length; k++) begin
+        bit restricted = (k == length - 1) ? last_restricted : !last_restricted;
+        env.send_quote(0, restricted, BID);
+        if (k % 2 == 1) env.send_reference(0, REFERENCE_BPS, REFERENCE_PRICE);
+      end
+      env.wait_quiet(40);
+      probe(BID, last_restricted ? AT_BID : 3'b000,
+            $sformatf("after %0d quotes back to back, the last restricted %0d", length,
+                      last_restricted));
+    endtask
+
     task scenario();
       int unsigned port = N_PORTS - 1;
+      for (int unsigned length = 1; length <= 6; length++) begin
+        burst(length, 1);
+        burst(length, 0);
+      end
       for (int shift = -40; shift <= 26; shift++) begin
         if (shift < -12 && shift % 7 != 0) continue;
         for (int unsigned variant = 0; variant < VARIANTS; variant++) trial(variant, shift, port);
@@ -1153,6 +1200,13 @@
       probe(BID, 3'b000, "sell short at the bid after dropped records");
       probe(3 * REFERENCE_PRICE / 2, 3'b000, "buy far above after dropped records", 1, 0, 0, 0,
             SIDE_BUY, 32'h1 << CHK_ABOVE_BAND);
+
+      // The last index takes quotes
+      env.insert_symbol(key_of(N_SYMBOLS - 1), N_SYMBOLS - 1);
+      env.send_reference(N_SYMBOLS - 1, REFERENCE_BPS, REFERENCE_PRICE);
+      quote(N_SYMBOLS - 1, 1, BID);
+      probe(BID, AT_BID, "last index at the bid", 1, N_SYMBOLS - 1);
+      probe(BID + 1, 3'b000, "last index above the bid", 1, N_SYMBOLS - 1);
 
       // The ignored bits of a quote do not drop it
       data = record(4'(REF_KIND_QUOTE), 0, 1, 16'hFFFF, 64'(BID));

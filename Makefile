@@ -106,10 +106,10 @@ mutants-draw:
 # -----------------------------------------------------------------------------
 # SYNTH_OPTIONS overrides the build's options, as in
 # SYNTH_OPTIONS="PBR_THROTTLE_EN=0", and the reports go to a folder named
-# after the build and the options.
+# after the build and the options. Several options are separated by spaces.
 SYNTH_BUILD   ?= default
 SYNTH_OPTIONS ?=
-SYNTH_NAME    := $(SYNTH_BUILD)$(subst =,-,$(foreach option,$(SYNTH_OPTIONS),_$(option)))
+SYNTH_NAME    := $(SYNTH_BUILD)$(subst =,-,$(subst $() ,,$(foreach option,$(SYNTH_OPTIONS),_$(option))))
 SYNTH_OUT     := $(OUT)/synth/$(SYNTH_NAME)
 
 synth: tools-check

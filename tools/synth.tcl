@@ -15,7 +15,9 @@ set platform $::env(FLOW_HOME)/platforms/asap7
 set libdir   $platform/lib/NLDM
 
 file mkdir $out
-set_thread_count [expr {[info exists ::env(SYNTH_THREADS)] ? $::env(SYNTH_THREADS) : 4}]
+set started [clock milliseconds]
+set threads [expr {[info exists ::env(SYNTH_THREADS)] ? $::env(SYNTH_THREADS) : 4}]
+set_thread_count $threads
 
 # Slow corner cells, macros last
 foreach group {AO INVBUF OA SIMPLE} {
@@ -152,3 +154,19 @@ close $size
 if {[llength $borders] > 0} {
   border_times $borders $instances $out
 }
+
+# Run time and peak memory, from the kernel's high-water mark
+set peak_kb 0
+set status [open /proc/self/status]
+foreach line [split [read $status] "\n"] {
+  if {[string match "VmHWM:*" $line]} {
+    set peak_kb [lindex $line 1]
+  }
+}
+close $status
+set seconds [expr {([clock milliseconds] - $started) / 1000}]
+set run [open $out/run.rpt w]
+puts $run [format "%-10s %-28s %7s %12s %18s" Build Options Threads "Wall time" "Peak memory (GiB)"]
+puts $run [format "%-10s %-28s %7d %12s %18.1f" $build $options $threads \
+    [format "%d:%02d" [expr {$seconds / 60}] [expr {$seconds % 60}]] [expr {$peak_kb / 1048576.0}]]
+close $run

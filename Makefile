@@ -106,7 +106,9 @@ mutants-draw:
 # -----------------------------------------------------------------------------
 # SYNTH_OPTIONS overrides the build's options, as in
 # SYNTH_OPTIONS="PBR_THROTTLE_EN=0", and the reports go to a folder named
-# after the build and the options. Several options are separated by spaces.
+# after the build and the options. The pair limits can only be left out with
+# the self-trade levels, as in SYNTH_OPTIONS="PBR_PAIR_LIMIT_EN=0
+# PBR_STP_LEVELS=0". SYNTH_THREADS sets the thread count (4 by default).
 SYNTH_BUILD   ?= default
 SYNTH_OPTIONS ?=
 SYNTH_NAME    := $(SYNTH_BUILD)$(subst =,-,$(subst $() ,,$(foreach option,$(SYNTH_OPTIONS),_$(option))))
@@ -116,7 +118,7 @@ synth: tools-check
 	@mkdir -p $(SYNTH_OUT)
 	$(call SYNTH_RUN,$(SYNTH_BUILD),$(SYNTH_OUT),$(SYNTH_OPTIONS)) > $(SYNTH_OUT)/synth.log 2>&1 \
 	  || { tail -20 $(SYNTH_OUT)/synth.log; exit 1; }
-	@cat $(SYNTH_OUT)/size.rpt
+	@cat $(SYNTH_OUT)/size.rpt $(SYNTH_OUT)/run.rpt
 
 # -----------------------------------------------------------------------------
 # Place and route of the layout build, unit by unit

@@ -17,6 +17,7 @@ package cg_model_pkg;
   class cg_item;
     op_t        op;
     check_map_t static_fail;
+    short_map_t short_fail = '0;
     longint     issue_cycle;
     int         self_trade_expected = -1;
   endclass
@@ -28,6 +29,7 @@ package cg_model_pkg;
     bit               approve;
     check_map_t       fail;
     rate_map_t        rate;
+    short_map_t       short_fail;
     rpt_outcome_e     outcome;
     wide_t            released;
     bit               ctl_ok;
@@ -483,9 +485,10 @@ package cg_model_pkg;
           ))
         raw[CHK_PAIR_FULL] = 1;
 
-      e.fail    = gate(op.kind, (op.kind == OP_MALFORMED) ? 32'h1 : raw);
-      e.approve = (op.kind != OP_MALFORMED) && e.fail == 0;
-      e.rate    = e.fail[CHK_RATE] ? rate : '0;
+      e.fail       = gate(op.kind, (op.kind == OP_MALFORMED) ? 32'h1 : raw);
+      e.approve    = (op.kind != OP_MALFORMED) && e.fail == 0;
+      e.rate       = e.fail[CHK_RATE] ? rate : '0;
+      e.short_fail = e.fail[CHK_SHORT_SALE] ? item.short_fail : '0;
       if (e.fail[CHK_PAIR_FULL]) pair_full_count++;
 
       // Commit
@@ -741,6 +744,7 @@ package cg_model_pkg;
       e.approve        = 0;
       e.fail           = 0;
       e.rate           = 0;
+      e.short_fail     = 0;
       e.outcome        = RPT_OUT_APPLIED;
       e.released       = 0;
       e.ctl_ok         = 0;

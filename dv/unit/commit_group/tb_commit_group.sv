@@ -14,6 +14,9 @@ module tb_commit_group;
   localparam longint unsigned PRICE_MAX = (PRICE_W == 64) ? 64'h7FFF_FFFF_FFFF_FFFF :
       (64'h1 << (PRICE_W - 1)) - 1;
   localparam longint unsigned QTY_MAX = (64'h1 << QTY_W) - 1;
+  localparam int SHORT_SALE_PERCENT = 50;
+  localparam check_map_t SHORT_SALE_SKIP = FIELD_MASK | (32'h1 << CHK_MALFORMED) |
+      (32'h1 << CHK_UNKNOWN_SYMBOL);
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -164,6 +167,8 @@ module tb_commit_group;
   int                     level_adds   [     8];
   int                     merges;
   int                     hand_checks;
+  int                     order_checks;
+  int                     short_parts  [     8];
 
   // Config commits queued for the driver
   typedef struct {
@@ -238,6 +243,7 @@ module tb_commit_group;
         static_res_t r;
         r.seq = st.op.seq;
         r.fail = st.static_fail;
+        r.short_fail = st.short_fail;
         r.notional = (st.op.kind inside {OP_NEW, OP_REPLACE, OP_CANCEL}) ?
             NOTIONAL_W'(wide_t'(st.op.price) * wide_t'(st.op.qty)) : '0;
         r.sym_idx = '0;
@@ -439,6 +445,11 @@ module tb_commit_group;
       $error("seq %0d: rate buckets %04b, expected %04b", v.seq, v.rate_fail, e.rate);
       local_errors++;
     end
+    if (v.short_fail !== e.short_fail) begin
+      $error("seq %0d kind %0d: short-sale parts %03b, expected %03b", v.seq, v.kind, v.short_fail,
+             e.short_fail);
+      local_errors++;
+    end
     local_errors += check_levels(it, e);
 
     // Committed state against the model
@@ -476,7 +487,7 @@ module tb_commit_group;
 
     if (trace)
       $display(
-          "seq %0d kind %0d ctl %0d acct %0d now %0h approve %0b bitmap %08h ctl %h",
+          "seq %0d kind %0d ctl %0d acct %0d now %0h approve %0b bitmap %08h short %03b ctl %h",
           v.seq,
           v.kind,
           v.ctl,
@@ -484,6 +495,7 @@ module tb_commit_group;
           it.op.now,
           v.approve,
           v.fail,
+          v.short_fail,
           v.ctl_data[1:0]
       );
     if (it.op.kind inside {OP_NEW, OP_REPLACE, OP_CANCEL, OP_MALFORMED}) begin
@@ -491,6 +503,8 @@ module tb_commit_group;
       else rejected++;
     end
     for (int b = 0; b < 32; b++) if (e.fail[b]) count_fail[b]++;
+    if (it.op.kind inside {OP_NEW, OP_REPLACE}) order_checks++;
+    if (e.fail[CHK_SHORT_SALE]) short_parts[e.short_fail]++;
     errors += local_errors;
     checked++;
   endtask
@@ -660,13 +674,36 @@ module tb_commit_group;
     return side_e'(r);
   endfunction
 
-  // Static bits for some orders, field and symbol checks included
-  function automatic check_map_t rand_static(op_kind_e kind, int percent);
+  // Static bits for some orders, field and symbol checks included, and
+  // SHORT_SALE on a share of the sell-short orders
+  function automatic void rand_static(cg_item it, int percent);
     int b;
-    if ($urandom_range(0, 99) >= percent) return '0;
-    if (kind == OP_CANCEL) b = $urandom_range(0, 3);
-    else b = $urandom_range(0, 20);
-    return 32'h1 << b;
+    it.static_fail = '0;
+    if ($urandom_range(0, 99) < percent) begin
+      if (it.op.kind == OP_CANCEL) b = $urandom_range(0, 3);
+      else b = $urandom_range(0, 20);
+      it.static_fail[b] = 1'b1;
+    end
+    if ($urandom_range(0, 99) < SHORT_SALE_PERCENT) it.static_fail[CHK_SHORT_SALE] = 1'b1;
+    legal_short_sale(it);
+  endfunction
+
+  // Parts with the locate and at most one bid part
+  function automatic short_map_t rand_short();
+    short_map_t parts;
+    do parts = short_map_t'($urandom_range(1, 7));
+    while (parts[SHORT_AT_BID] && parts[SHORT_NO_BID]);
+    return parts;
+  endfunction
+
+  // Only sell-short new orders and replaces are tested, and the static check
+  // applies skip rules 1 to 3 itself, so bit 12 never arrives with bits 0 to 5
+  // or 9. Parts are driven exactly when the bit is set.
+  function automatic void legal_short_sale(cg_item it);
+    if (!(it.op.kind inside {OP_NEW, OP_REPLACE}) || it.op.side != SIDE_E_SHORT ||
+        (it.static_fail & SHORT_SALE_SKIP) != 0)
+      it.static_fail[CHK_SHORT_SALE] = 1'b0;
+    it.short_fail = it.static_fail[CHK_SHORT_SALE] ? rand_short() : '0;
   endfunction
 
   task automatic random_traffic(int n, int accounts[$], bit [63:0] keys[$], int ports,
@@ -702,7 +739,7 @@ module tb_commit_group;
         issued_coids.push_back(coid_next);
         issued_ports.push_back(port);
         coid_next++;
-        it.static_fail = rand_static(OP_NEW, static_percent);
+        rand_static(it, static_percent);
       end else begin
         int pick;
         pick = $urandom_range(0, issued_coids.size() - 1);
@@ -748,7 +785,7 @@ module tb_commit_group;
                     1, max_qty)
             );
           end
-          if (kind != OP_MALFORMED) it.static_fail = rand_static(kind, static_percent);
+          if (kind != OP_MALFORMED) rand_static(it, static_percent);
         end else if (r < 90) begin
           rpt_kind_e rpt;
           int q;
@@ -1613,6 +1650,69 @@ module tb_commit_group;
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Short-sale parts
+  // ---------------------------------------------------------------------------
+  function automatic cg_item short_sale(cg_item it, short_map_t parts, check_map_t beside);
+    it.static_fail = beside | (32'h1 << CHK_SHORT_SALE);
+    it.short_fail  = parts;
+    return it;
+  endfunction
+
+  // Every legal set of parts, alone, beside other static bits and beside the
+  // commit group's fails, with ops that carry no parts in the slots between
+  task automatic phase_short_sale();
+    bit         [63:0] key;
+    bit         [31:0] live_short;
+    bit         [31:0] live_sell;
+    short_map_t        legal      [5];
+    check_map_t        beside     [5];
+    legal  = '{3'b001, 3'b010, 3'b100, 3'b011, 3'b101};
+    beside = '{
+        32'h0,
+        32'h1 << CHK_RESTRICTED,
+        32'h1 << CHK_NO_REFERENCE,
+        32'h1 << CHK_STALE,
+        32'h1 << CHK_MAX_NOTIONAL
+    };
+    key = 64'h5348_4F52_5453_414C;
+    cleanup();
+    set_risk(1, 0, 1 << 20, 1 << 20);
+    set_risk(2, wide_t'(1) << 40, 1 << 20, 1 << 20);
+
+    // Live orders for the duplicate, replace and mismatch cases
+    live_short = coid_next++;
+    live_sell  = coid_next++;
+    push(make_order(OP_NEW, 0, live_short, 2, 0, SIDE_E_SHORT, key, 100, 10));
+    push(make_order(OP_NEW, 0, live_sell, 2, 0, SIDE_E_SELL, key, 100, 10));
+    drain();
+
+    for (int pass = 0; pass < 2; pass++) begin
+      foreach (legal[p]) begin
+        short_map_t parts;
+        parts = legal[(p + pass) % 5];
+        push(short_sale(make_order(OP_NEW, 0, coid_next++, 2, 0, SIDE_E_SHORT, key, 100, 10), parts,
+                        beside[p]));
+        push(make_order(OP_NEW, 1 % N_PORTS, coid_next++, 2, 0, SIDE_E_SHORT, key, 100, 10));
+        push(short_sale(make_order(OP_NEW, 0, live_short, 2, 0, SIDE_E_SHORT, key, 100, 10), parts,
+                        0));
+        push(make_report(RPT_ACK_NEW, 0, live_sell, 0));
+        push(short_sale(make_order(OP_NEW, 0, coid_next++, 1, 0, SIDE_E_SHORT, key, 100, 10), parts,
+                        0));
+        push(make_control(CTL_READ_ACCOUNT, 2, key, 0, 0, 0));
+        push(short_sale(make_order(OP_REPLACE, 0, live_short, 2, 0, SIDE_E_SHORT, key, 101, 12),
+                        parts, beside[p]));
+        push(make_order(OP_CANCEL, 0, coid_next++, 2, 0, SIDE_E_SHORT, key, 0, 0));
+        push(short_sale(make_order(OP_REPLACE, 0, coid_next++, 2, 0, SIDE_E_SHORT, key, 100, 10),
+                        parts, 0));
+        push(make_order(OP_MALFORMED, 0, coid_next++, 2, 0, SIDE_E_SHORT, key, 100, 10));
+        push(short_sale(make_order(OP_REPLACE, 0, live_sell, 2, 0, SIDE_E_SHORT, key, 100, 10),
+                        parts, 0));
+      end
+    end
+    cleanup();
+  endtask
+
   // Cancel confirms for every live order, so the book stays far from full
   task automatic cleanup();
     bit [63:0] ids[$];
@@ -1671,6 +1771,7 @@ module tb_commit_group;
     resets       = 0;
     merges       = 0;
     hand_checks  = 0;
+    order_checks = 0;
     approved     = 0;
     rejected     = 0;
     stop_traffic = 0;
@@ -1678,6 +1779,7 @@ module tb_commit_group;
     foreach (count_outcome[o]) count_outcome[o] = 0;
     foreach (forward_hits[d]) forward_hits[d] = 0;
     foreach (level_adds[l]) level_adds[l] = 0;
+    foreach (short_parts[p]) short_parts[p] = 0;
     trace = $test$plusargs("trace");
     if (!$value$plusargs("phases=%s", phases)) phases = "all";
     if (!$value$plusargs("ops=%d", interleave_ops)) interleave_ops = 4000;
@@ -1702,6 +1804,7 @@ module tb_commit_group;
     sweep();
 
     phase_credit_and_position();
+    phase_short_sale();
     if (phases == "all") begin
       phase_replace_and_fill();
       phase_bucket();
@@ -1750,6 +1853,15 @@ module tb_commit_group;
              count_outcome[1], count_outcome[2], count_outcome[3]);
     $display("levels taken by index: %p, merges %0d, directed self-trade checks %0d", level_adds,
              merges + model.merge_count, hand_checks);
+    $display("short sale %0d of %0d new orders and replaces", count_fail[CHK_SHORT_SALE],
+             order_checks);
+    $display("short-sale parts 001 %0d 010 %0d 100 %0d 011 %0d 101 %0d", short_parts[1],
+             short_parts[2], short_parts[4], short_parts[3], short_parts[5]);
+    if (short_parts[1] == 0 || short_parts[2] == 0 || short_parts[3] == 0 || short_parts[4] == 0 ||
+        short_parts[5] == 0) begin
+      $error("not every legal set of short-sale parts was exercised");
+      errors++;
+    end
     if (count_fail[CHK_CREDIT] == 0) begin
       $error("no credit rejection was exercised");
       errors++;

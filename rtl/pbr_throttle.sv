@@ -248,10 +248,52 @@ module pbr_throttle
   always_comb begin
     for (int b = 0; b < BUCKETS; b++) begin
       reach_low[b] = {1'b0, stage[LAST-2].now[COST_W-1:0]} + {1'b0, tolerance_early[b]};
-      bound_low[b]    = {1'b0, stage[LAST-2].now[COST_W-1:0]} + {1'b0, tolerance_early[b]} -
-          {1'b0, interval_early[b][COST_W-1:0]};
       now_plus_low[b] = {1'b0, stage[LAST-2].now[COST_W-1:0]} + {1'b0, interval_early[b][COST_W-1:0]};
     end
+  end
+
+  // The bound's three operands go through one carry-save row into a prefix
+  // adder, with the interval inverted and the carry in entering through a
+  // low bit set in both operands. Synthesis built the plain three-operand sum
+  // as a ripple chain whose carry selects the whole high word, and that chain
+  // set the worst path of the layout build.
+  localparam int unsigned SAVE_W = COST_W + 2;
+
+  logic [BUCKETS-1:0][SAVE_W-1:0] bound_now;
+  logic [BUCKETS-1:0][SAVE_W-1:0] bound_tolerance;
+  logic [BUCKETS-1:0][SAVE_W-1:0] bound_interval;
+  logic [BUCKETS-1:0][SAVE_W-1:0] bound_save;
+  logic [BUCKETS-1:0][SAVE_W-1:0] bound_carry;
+  // Only bits COST_W+1 to 1 of each sum are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [BUCKETS-1:0][  SAVE_W:0] bound_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int b = 0; b < BUCKETS; b++) begin
+      bound_now[b] = {2'b00, stage[LAST-2].now[COST_W-1:0]};
+      bound_tolerance[b] = {2'b00, tolerance_early[b]};
+      bound_interval[b] = {2'b11, ~interval_early[b][COST_W-1:0]};
+      bound_save[b] = bound_now[b] ^ bound_tolerance[b] ^ bound_interval[b];
+      bound_carry[b] = {
+        (bound_now[b][SAVE_W-2:0] & bound_tolerance[b][SAVE_W-2:0])
+            | (bound_now[b][SAVE_W-2:0] & bound_interval[b][SAVE_W-2:0])
+            | (bound_tolerance[b][SAVE_W-2:0] & bound_interval[b][SAVE_W-2:0]),
+        1'b0
+      };
+    end
+  end
+
+  for (genvar b = 0; b < BUCKETS; b++) begin : g_bound_low
+    pbr_prefix_adder #(
+        .WIDTH(SAVE_W + 1)
+    ) u_bound_low (
+        .a  ({bound_save[b], 1'b1}),
+        .b  ({bound_carry[b], 1'b1}),
+        .sum(bound_sum[b])
+    );
+
+    assign bound_low[b] = bound_sum[b][COST_W+1:1];
   end
 
   always_ff @(posedge clk) begin

@@ -12,7 +12,8 @@ had no part in it, working concrete cases through it. A second reading of the
 plan added four cases (R2 rows), and the review and verification of the
 implementation six more (R3 rows). A code review of the finished block added
 five (R4 rows). The self-trade prevention plan of release 1.1 was reviewed in
-the same way by one reviewer who had no part in it (DR-13 to DR-17). Each
+the same way by one reviewer who had no part in it (DR-13 to DR-17), and so
+was the short-sale price test of release 1.2 (DR-18 to DR-21). Each
 finding below is a case that failed on the plan or the design, with its
 severity, the change made to the design and the test or run that covers it. The tests named are registered in the lists under dv/lists and
 run by ``make test``, and the proofs by ``make formal``.
@@ -317,3 +318,55 @@ run by ``make test``, and the proofs by ``make formal``.
      - The min_stp build (minimum sizes and widths with pair limits and two
        levels) is linted, elaborated and tested.
      - ``make lint`` and ``make elab`` of min_stp, every ``*_min_stp`` test.
+   * - DR-18
+     - A quote that sets a symbol's restriction is accepted one cycle before
+       a REF_INVALIDATE commit for that symbol. The invalidate's discard rule
+       dropped the quote, and its clear of the bid was a partial write of the
+       quote word, which the RAM wrapper cannot do without a mask. A later last
+       sale made the symbol valid again, and a short sale below the bid was
+       approved under the restriction.
+     - High
+     - REF_INVALIDATE leaves the quote table and every quote in flight alone.
+       NO_REFERENCE already rejects every order of the symbol until its next
+       last sale, and the restriction stays as the quote set it.
+     - Top-level ``ssr_invalidate`` at four builds, proof
+       ``pbr_reference_quote`` (an invalidate drops no quote and writes no
+       word), the quote checker in every test.
+   * - DR-19
+     - A restricted symbol's quote is cleared by a reset in mid-traffic, or by
+       a delete and insert. A last sale comes first, so the reference is
+       valid, and a short sale below the old bid read restriction 0 and was
+       approved.
+     - High
+     - A cleared quote word has its seen bit clear and is taken as restricted
+       with no usable bid, so short sales that are not exempt fail until the
+       symbol's first quote. The handler must send a quote for every symbol
+       after reset and after each insert.
+     - Top-level ``ssr_reset`` and ``ssr_reinsert`` at four builds (a last
+       sale, a rejected short sale, an unrestricted quote, the same short sale
+       approved, and an order in the first cycle after the sweep),
+       ``ssr_no_bid`` for a symbol never quoted.
+   * - DR-20
+     - At PRICE_W 32 a restricting quote with a bid above 2^31 - 1 was dropped
+       whole, so the symbol stayed unrestricted or kept an older, lower bid,
+       and a short sale at the largest price was approved below the real bid.
+     - Low
+     - Such a bid is stored as the largest price with bid valid set and its
+       restriction kept. Only an unknown record kind or an index out of range
+       drops a quote.
+     - Top-level ``ssr_wide_bid_min`` and ``ssr_wide_bid_min_stp`` (and the
+       64-bit builds for the negative and zero bids), proof
+       ``pbr_reference_quote`` (the stored word of every quote).
+   * - DR-21
+     - The quote table's one write port is shared by the quote path and an
+       insert's clear while quotes arrive every cycle, so either the clear
+       waited without bound and the new symbol read the old symbol's quote,
+       or the stream lost its rate.
+     - Low
+     - The insert's clear takes the write port first and holds
+       ``s_ref_tready`` low for at most one cycle. The key becomes visible
+       only after the clear is written, and a quote of the index accepted
+       before the clear is discarded.
+     - Top-level ``ssr_insert_stream`` at four builds (a mixed record every
+       cycle, inserts among them, the hold measured), proof
+       ``pbr_reference_quote`` (the hold, the discard and the write bound).

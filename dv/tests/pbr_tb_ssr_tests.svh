@@ -795,6 +795,89 @@
   endclass
 
   // ---------------------------------------------------------------------------
+  // ssr_permission: the exempt permission written around an exempt sell short
+  // ---------------------------------------------------------------------------
+  class pbr_tb_test_ssr_permission extends pbr_tb_ssr_test;
+    int unsigned offsets[int];
+    int unsigned late_checked[2];
+
+    function new(pbr_tb_env env);
+      super.new(env, "ssr_permission");
+      min_decisions = 80;
+      min_expectations = 80;
+    endfunction
+
+    task scenario();
+      quote(0, 1, BID);
+      for (int unsigned k = 0; k < 80; k++) begin
+        bit granted = (k % 2 == 0);
+        int unsigned delay = k / 2;
+        logic [511:0] data = '0;
+        pbr_tb_frame frame = short_sale(BID, 1, 0, 0, 1, N_PORTS - 1);
+        logic [2:0] old_parts = granted ? AT_BID : 3'b000;
+        logic [2:0] new_parts = granted ? 3'b000 : AT_BID;
+        longint commit_start;
+        int offset;
+        data[0+:32]  = 100_000;
+        data[32+:96] = 96'(wide_t'(1) << 80);
+        data[128]    = granted;
+        frame.idle_before = 1;
+        env.write_shadow(data, 5);
+
+        // The COMMIT write and the first beat meet at the given delay
+        fork
+          begin
+            pbr_tb_change change = new();
+            change.table_id = TABLE_ACCOUNT_ORDER;
+            change.index = 1;
+            change.data = data;
+            change.expect_audit = AUDIT_EN;
+            change.audit_kind = AUD_LIMIT_WRITE;
+            change.audit_sub_kind = 8'(TABLE_ACCOUNT_ORDER);
+            change.issue_cycle = env.sys.cycle;
+            commit_start = env.sys.cycle;
+            env.snapshot_shadow(change);
+            env.model.add_change(change);
+            env.write(REG_COMMIT, {24'd1, 4'h0, 4'(TABLE_ACCOUNT_ORDER)});
+            change.response_cycle = env.axil.last_resp_cycle;
+          end
+          begin
+            env.cycles(delay);
+            send(frame);
+          end
+        join
+        env.wait_quiet(30);
+        offset = int'(frame.first_cycle - env.axil.last_resp_cycle);
+        offsets[offset]++;
+        if (!responded(frame)) continue;
+        if (offset >= 16) begin
+          expect_short(frame, new_parts, $sformatf("exempt sell short %0d cycles after the permission write of %0d", offset, granted));
+          late_checked[granted]++;
+        end else if (tap.cycle_of[frame.seq] < commit_start) begin
+          expect_short(frame, old_parts, "exempt sell short answered before the permission write");
+        end else begin
+          logic [31:0] seen = bitmap(frame);
+          expectations++;
+          if (seen !== 32'h0 && seen !== SHORT_BIT)
+            env.control_error($sformatf("%s: exempt sell short %0d cycles after the permission write: bitmap %08h", name, offset, seen));
+        end
+        retire(frame);
+        env.wait_quiet(24);
+      end
+      begin
+        string line = "ssr_permission: first-beat offsets from the write response:";
+        foreach (offsets[o]) line = {line, $sformatf(" %0d", o)};
+        $display("%s", line);
+      end
+      for (int o = 14; o <= 18; o++)
+        if (!offsets.exists(o))
+          env.control_error($sformatf("ssr_permission: no sell short at offset %0d from the write", o));
+      if (late_checked[0] == 0 || late_checked[1] == 0)
+        env.control_error("ssr_permission: both permission values must govern a late sell short");
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
   // ssr_invalidate: a restricting quote next to a REF_INVALIDATE commit
   // ---------------------------------------------------------------------------
   class pbr_tb_test_ssr_invalidate extends pbr_tb_ssr_test;
@@ -1384,6 +1467,7 @@
     pbr_tb_test_ssr_wide_bid test_ssr_wide_bid;
     pbr_tb_test_ssr_race test_ssr_race;
     pbr_tb_test_ssr_invalidate test_ssr_invalidate;
+    pbr_tb_test_ssr_permission test_ssr_permission;
     pbr_tb_test_ssr_reset test_ssr_reset;
     pbr_tb_test_ssr_reinsert test_ssr_reinsert;
     pbr_tb_test_ssr_insert_stream test_ssr_insert_stream;
@@ -1410,6 +1494,10 @@
       "ssr_race": begin
         test_ssr_race = new(env);
         return test_ssr_race;
+      end
+      "ssr_permission": begin
+        test_ssr_permission = new(env);
+        return test_ssr_permission;
       end
       "ssr_invalidate": begin
         test_ssr_invalidate = new(env);

@@ -639,8 +639,8 @@
       env.read(REG_REF_DROPPED, dropped_after);
       expectations++;
       if (dropped_after !== dropped_before)
-        env.control_error($sformatf("ssr_wide_bid: REF_DROPPED went from %0d to %0d", dropped_before,
-                                    dropped_after));
+        env.control_error($sformatf("ssr_wide_bid: REF_DROPPED went from %0d to %0d",
+                                    dropped_before, dropped_after));
     endtask
   endclass
 
@@ -661,8 +661,9 @@
     endfunction
 
     // Old and new quote of each variant, for a sell short at the bid
-    function void build(int unsigned variant, output bit old_restricted, output logic [63:0] old_bid,
-                        output bit new_restricted, output logic [63:0] new_bid, output string what);
+    function void build(int unsigned variant, output bit old_restricted,
+                        output logic [63:0] old_bid, output bit new_restricted,
+                        output logic [63:0] new_bid, output string what);
       old_restricted = 1;
       new_restricted = 1;
       case (variant)
@@ -743,10 +744,12 @@
         exact_old++;
       end else begin
         seen = bitmap(frame);
-        seen_parts = (AUDIT_EN && tap.parts_of.exists(frame.seq)) ? tap.parts_of[frame.seq] : 3'b000;
+        seen_parts = 3'b000;
+        if (AUDIT_EN && tap.parts_of.exists(frame.seq)) seen_parts = tap.parts_of[frame.seq];
         expectations++;
         either++;
-        if (!(same_outcome(seen, seen_parts, old_parts) || same_outcome(seen, seen_parts, new_parts)))
+        if (!same_outcome(seen, seen_parts, old_parts) &&
+            !same_outcome(seen, seen_parts, new_parts))
           env.control_error($sformatf(
                             "%s: %s, first beat %0d cycles after: bitmap %08h parts %03b, neither quote's outcome",
                             name, what, offset, seen, seen_parts));
@@ -851,7 +854,9 @@
         offsets[offset]++;
         if (!responded(frame)) continue;
         if (offset >= 16) begin
-          expect_short(frame, new_parts, $sformatf("exempt sell short %0d cycles after the permission write of %0d", offset, granted));
+          expect_short(frame, new_parts, $sformatf(
+                       "exempt sell short %0d cycles after the permission write of %0d", offset,
+                       granted));
           late_checked[granted]++;
         end else if (tap.cycle_of[frame.seq] < commit_start) begin
           expect_short(frame, old_parts, "exempt sell short answered before the permission write");
@@ -859,7 +864,9 @@
           logic [31:0] seen = bitmap(frame);
           expectations++;
           if (seen !== 32'h0 && seen !== SHORT_BIT)
-            env.control_error($sformatf("%s: exempt sell short %0d cycles after the permission write: bitmap %08h", name, offset, seen));
+            env.control_error($sformatf(
+                              "%s: exempt sell short %0d cycles after the permission write: bitmap %08h",
+                              name, offset, seen));
         end
         retire(frame);
         env.wait_quiet(24);
@@ -871,7 +878,8 @@
       end
       for (int o = 14; o <= 18; o++)
         if (!offsets.exists(o))
-          env.control_error($sformatf("ssr_permission: no sell short at offset %0d from the write", o));
+          env.control_error($sformatf("ssr_permission: no sell short at offset %0d from the write",
+                                      o));
       if (late_checked[0] == 0 || late_checked[1] == 0)
         env.control_error("ssr_permission: both permission values must govern a late sell short");
     endtask
@@ -915,12 +923,12 @@
         probe(BID - 1, AT_BID, $sformatf("invalidated, quote %0d cycles from the commit", distance),
               1, 0, 0, 0, SIDE_SHORT, NO_REF_BIT);
         last_sale(0);
-        probe(BID - 1, AT_BID, $sformatf("sell short below the bid, quote %0d cycles from the commit",
-                                         distance));
+        probe(BID - 1, AT_BID,
+              $sformatf("sell short below the bid, quote %0d cycles from the commit", distance));
         probe(BID, AT_BID, $sformatf("sell short at the bid, quote %0d cycles from the commit",
                                      distance));
-        probe(BID + 1, 3'b000, $sformatf("sell short above the bid, quote %0d cycles from the commit",
-                                         distance));
+        probe(BID + 1, 3'b000,
+              $sformatf("sell short above the bid, quote %0d cycles from the commit", distance));
         probe(BID - 1, 3'b000, "buy below the bid", 1, 0, 0, 0, SIDE_BUY);
       end
       begin
@@ -1015,8 +1023,9 @@
           logic [31:0] seen = bitmap(first[k]);
           expectations++;
           if (seen[CHK_UNKNOWN_SYMBOL] !== 1'b1 || seen[CHK_SHORT_SALE] !== 1'b0)
-            env.control_error($sformatf("%s: sell short in the first cycle after reset: bitmap %08h",
-                                        name, seen));
+            env.control_error($sformatf(
+                              "%s: sell short in the first cycle after reset: bitmap %08h", name,
+                              seen));
         end
 
         // The insert clears the quote accepted after the sweep

@@ -1106,10 +1106,11 @@
   // ssr_insert_stream: inserts during a full-rate mixed reference stream
   // ---------------------------------------------------------------------------
   class pbr_tb_test_ssr_insert_stream extends pbr_tb_ssr_test;
-    localparam int unsigned INSERTS = 8;
+    localparam int unsigned INSERTS = 10;
     localparam int unsigned STREAM_SYMBOLS = 4;
     bit feeding;
     bit feed_new;
+    bit quotes_only;
     bit running;
     bit inserting;
     bit race_orders;
@@ -1126,7 +1127,8 @@
     endfunction
 
     // One record a cycle: quotes that alternate between a rejecting and a
-    // passing state for a sell short at the bid, and last sales
+    // passing state for a sell short at the bid, and last sales unless
+    // quotes_only is set
     task feeder();
       while (feeding) begin
         while (env.reference_driver.pending_count() < 3) begin
@@ -1134,7 +1136,7 @@
           int unsigned index = int'(steps / 2 % 64'(slots));
           bit restricted = steps / 2 / 64'(slots) % 2 == 0;
           if (index == STREAM_SYMBOLS) index = new_index;
-          if (steps % 2 == 0) begin
+          if (steps % 2 == 0 || quotes_only) begin
             env.send_quote(index, restricted, restricted ? 64'(BID + 1000) : 64'(BID - 1000));
             last_restricted[index] = restricted;
           end else env.send_reference(index, REFERENCE_BPS, REFERENCE_PRICE);
@@ -1164,8 +1166,9 @@
       foreach (env.ports[p]) env.ports[p].gap_percent = 30;
       for (int unsigned n = 0; n < INSERTS; n++) begin
         pbr_tb_frame frame;
-        longint answered;
+        bit through = n >= 6;
         new_index = 8 + n;
+        quotes_only = n >= 8;
 
         // Quotes and last sales of the new index before its insert
         feeding = 1;
@@ -1180,11 +1183,14 @@
           join_none
         end
         env.cycles(60);
-        feed_new = 0;
-        env.cycles(6);
+        if (!through) begin
+          feed_new = 0;
+          env.cycles(6);
+        end
 
         // The stream stops at a different distance from the clear each
-        // time, and runs through the last inserts until they are done
+        // time. It runs through the last two inserts, the new index
+        // included, until well after they are done.
         stalls_before = tap.ref_stalls;
         inserting = 1;
         fork
@@ -1196,21 +1202,36 @@
           begin
             longint started = tap.symbol_cmd_cycle;
             while (tap.symbol_cmd_cycle == started) env.cycles(1);
-            if (n + 2 < INSERTS) env.cycles(2 * n);
-            else while (inserting) env.cycles(1);
+            if (!through) env.cycles(2 * n);
+            else begin
+              while (inserting) env.cycles(1);
+              env.cycles(24);
+            end
             feeding = 0;
             running = 0;
           end
         join
+        $display("ssr_insert_stream: insert %0d, %0s stream stopped %0s, s_ref_tready low %0d cycles",
+                 n, quotes_only ? "quote" : "mixed",
+                 through ? "after the insert" : $sformatf("%0d cycles after SYM_CMD", 2 * n),
+                 tap.ref_stalls - stalls_before);
         expectations++;
         if (tap.ref_stalls - stalls_before > 1)
           env.control_error($sformatf("%s: s_ref_tready low %0d cycles over insert %0d", name,
                                       tap.ref_stalls - stalls_before, n));
         env.wait_quiet(40);
 
-        // The new symbol starts unquoted and without a reference
-        frame = short_sale(BID + 5000, 1, new_index, 1, 0);
-        place(frame, NO_BID, $sformatf("new symbol %0d", new_index), NO_REF_BIT);
+        // The new symbol starts unquoted and without a reference, or takes
+        // the records that followed its insert
+        if (through) begin
+          frame = short_sale(BID, 1, new_index, 1, 0);
+          place(frame, last_restricted[new_index] ? AT_BID : 3'b000,
+                $sformatf("new symbol %0d, last quote restricted %0d", new_index,
+                          last_restricted[new_index]), quotes_only ? NO_REF_BIT : 32'h0);
+        end else begin
+          frame = short_sale(BID + 5000, 1, new_index, 1, 0);
+          place(frame, NO_BID, $sformatf("new symbol %0d", new_index), NO_REF_BIT);
+        end
         retire(frame);
 
         // The last quote of every other index stands

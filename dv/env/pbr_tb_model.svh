@@ -539,31 +539,29 @@ class pbr_tb_model;
   // ---------------------------------------------------------------------------
   // Symbols and references
   // ---------------------------------------------------------------------------
-  // Every answered write is in force once traffic has drained
-  function void commit_answered();
-    pbr_tb_change keep[$];
-    foreach (pending[i]) begin
-      if (pending[i].response_cycle >= 0 && !pending[i].optional) apply_change(pending[i]);
-      else keep.push_back(pending[i]);
-    end
-    pending = keep;
-  endfunction
-
   // The clear of an insert falls between the SYM_CMD response (command_cycle)
-  // and the done status. A quote of the index accepted before the response is
-  // discarded, and one accepted after it may have been discarded or stored.
-  // Last sales accepted before the done status are discarded.
+  // and the done status. Writes of the index answered before the response
+  // are discarded. A last sale or quote accepted after it may have been
+  // discarded or stored, and other writes after it wait for the clear. With
+  // no command cycle every write answered before the done status is
+  // discarded. Writes of other entries stay open, because ops in flight may
+  // still be decided without them.
   function void insert_symbol(logic [63:0] key, int unsigned index, int unsigned tick_class,
                               int unsigned lot_class, longint command_cycle = -1);
     pbr_tb_change keep[$];
-    foreach (pending[i])
-    if (pending[i].table_id == TABLE_QUOTE && pending[i].index == index)
-      pending[i].optional = command_cycle >= 0 && pending[i].issue_cycle > command_cycle;
-    foreach (pending[i])
-    if (!(pending[i].table_id == TABLE_QUOTE && pending[i].index == index && !pending[i].optional))
-      keep.push_back(pending[i]);
+    foreach (pending[i]) begin
+      pbr_tb_change change = pending[i];
+      bit cleared = change.index == index && change.table_id inside {TABLE_QUOTE, TABLE_REFERENCE,
+                                                                      TABLE_SYMBOL_ATTR};
+      bit stream = change.table_id == TABLE_QUOTE ||
+          (change.table_id == TABLE_REFERENCE && change.data[0]);
+      if (cleared && change.response_cycle >= 0 &&
+          (command_cycle < 0 || change.response_cycle <= command_cycle))
+        continue;
+      if (cleared && stream) change.optional = 1;
+      keep.push_back(change);
+    end
     pending = keep;
-    commit_answered();
     symbol_index[key] = index;
     symbol_tick_class[key] = tick_class;
     symbol_lot_class[key] = lot_class;
@@ -1134,6 +1132,14 @@ class pbr_tb_model;
     longint combinations = 1;
     pbr_tb_evaluation result, first;
     settle(seq, frame.first_cycle, latest_cycle, open_changes);
+
+    // Writes of entries that the op never reads stay open for later ops.
+    // Trying them would only multiply the combinations.
+    begin
+      pbr_tb_change read_by_op[$];
+      foreach (open_changes[i]) if (reads(frame, open_changes[i])) read_by_op.push_back(open_changes[i]);
+      open_changes = read_by_op;
+    end
     ambiguous = open_changes.size() > 0;
     if (!ambiguous) begin
       result = evaluate(frame, now);
@@ -1189,6 +1195,18 @@ class pbr_tb_model;
       end
     end
     return first;
+  endfunction
+
+  // Whether evaluating the frame can read the entry of a write
+  function bit reads(pbr_tb_frame frame, pbr_tb_change change);
+    case (change.table_id)
+      TABLE_QUOTE, TABLE_REFERENCE, TABLE_SYMBOL_ATTR:
+      return symbol_index.exists(frame.key()) && symbol_index[frame.key()] == change.index;
+      TABLE_ACCOUNT_ORDER, TABLE_ACCOUNT_RISK, TABLE_ACCOUNT_THROTTLE, TABLE_ACCOUNT_KILL:
+      return change.index == frame.account();
+      TABLE_SESSION_THROTTLE: return change.index == frame.session();
+      default: return 1;
+    endcase
   endfunction
 
   function void drop_change(pbr_tb_change change);

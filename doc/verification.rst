@@ -77,8 +77,18 @@ prefix of its open changes and accepts the combination that reproduces the
 observed bitmap. A change that is seen replaces every older change of its
 entry, and a change made after the response was presented is never seen. A subset is refused when it would let a decision read a reference
 stamped later than its own time of day. A REF_INVALIDATE that is in force
-discards the updates of its index that was accepted before the COMMIT write
-began.
+discards the last sales of its index that were accepted before the COMMIT
+write began, and leaves its quotes alone.
+
+Quotes are held per symbol index as the specification stores them (seen,
+restricted, bid valid, the clamped bid and the bid time), as pending changes
+of their own entry under the same rules, so a quote racing an order may or
+may not be seen inside the 16-cycle window. Reset and every insert that
+passes its checks clear the quote of their index, and the insert discards the
+quotes of its index accepted before it. SHORT_SALE is evaluated from both
+parts, with the exempt flag honoured only under the account's permission, and
+the scoreboard compares the failed parts with lane 7 bits 54:52 of every
+decision record.
 
 Self-Trade Levels
 -----------------
@@ -522,6 +532,115 @@ stp_report_race passed at the minimum build. The random test with ``+STP``
 also passed at seeds 1001 to 1006 with 6,000 orders at the default, layout
 and min_stp builds, and stp_load at seeds 501 to 504 at the same builds.
 These extra seeds are not registered.
+
+Short-Sale Price Tests
+----------------------
+
+The short-sale tests are registered in ``dv/lists/short_sale.list`` and are
+written in ``dv/tests/pbr_tb_ssr_tests.svh``. Like the self-trade tests, each
+keeps the bitmap of every decision and the failed short-sale parts of its
+audit record by sequence number, and states the whole bitmap of each of its
+own messages, with the parts where the build has audit. These expectations
+are worked out in the test from the rule of the specification. Every test
+that sends sells short first quotes its symbols, as the market-data handler
+must after reset and after each insert, and the tests that existed before the
+short-sale test do the same, so they test what they tested before.
+
+The table lists the tests, their builds and what each covers. The findings
+DR-18 to DR-21 of the design review name the cases of the last four rows.
+
+.. list-table:: Short-sale price tests (dv/lists/short_sale.list)
+   :header-rows: 1
+   :widths: 22 20 58
+
+   * - Test
+     - Builds
+     - Covers
+   * - ssr_price
+     - default, min, max, layout, min_stp
+     - Restriction in effect with a bid. New sells short and replaces at the
+       bid, one tick below and one tick above, at two tick sizes. A sell
+       short resting since before the restriction, replaced. Buys and sells
+       never tested, cancels of sells short approved, the restriction lifted,
+       restricted with no bid and with a negative bid.
+   * - ssr_exempt
+     - default, min, max, layout, min_stp
+     - The exempt flag with and without the permission, and the permission
+       withdrawn and granted again. Every combination of the locate flag,
+       the exempt flag and the permission under a bid, above it, with no bid
+       and unrestricted. UNKNOWN_SYMBOL skips bit 12, NO_REFERENCE does not,
+       a field error reports alone, and HALTED and RESTRICTED stand beside
+       SHORT_SALE.
+   * - ssr_no_bid
+     - default, min, max, layout, min_stp
+     - A symbol inserted and never quoted, bids of 0, -1 and the most
+       negative value, and the bid age at the stale limit, one below and one
+       above (and within 13 ns either side). A fresh quote leaves an old last
+       sale STALE.
+   * - ssr_wide_bid
+     - min, min_stp, default, max, layout
+     - Bids of 2^31, 2^40 and 2^63 - 1 at PRICE_W 32 reject a sell short at
+       the largest price and one below it, and an exempt or unrestricted one
+       passes. REF_DROPPED does not move (DR-20).
+   * - ssr_race
+     - default, min, max, layout
+     - Bursts of one to six quotes against sells short of the same symbol at
+       first-beat offsets of -35 to +26 cycles from the last quote, setting
+       and clearing the restriction and moving or withdrawing the bid. The
+       outcome is exact at 16 cycles or more, and either value is accepted
+       inside the window.
+   * - ssr_permission
+     - default, min, layout
+     - The exempt permission committed at -4 to +35 cycles around an exempt
+       sell short, exact at 16 cycles or more after the write response.
+   * - ssr_invalidate
+     - default, min, max, layout
+     - A restricting quote at -2 to +21 cycles from a REF_INVALIDATE commit,
+       then a last sale. Sells short below and at the bid are rejected and
+       one above it is approved (DR-18).
+   * - ssr_reset
+     - default, min, max, layout
+     - Four resets in mid-traffic with a sell short on every port, and an
+       order in the first cycle after the sweep. After the insert and a last
+       sale the symbol rejects for no bid, and after an unrestricted quote the
+       same sell short is approved (DR-19).
+   * - ssr_reinsert
+     - default, min, max, layout
+     - Delete and insert of a restricted and an unrestricted symbol, an index
+       reused by a new key, and three failed inserts that leave the quote as
+       it was (DR-19).
+   * - ssr_insert_stream
+     - default, min, max, layout
+     - Ten inserts during a stream of one record per cycle, mixed and quotes
+       alone. The new symbol starts unquoted, its earlier records are
+       discarded, the last quote of every index governs afterwards, and the
+       hold of ``s_ref_tready`` is measured for each insert (DR-21).
+   * - ssr_insert_stream_orders
+     - default
+     - The same stream with sells short racing it.
+   * - ssr_dropped
+     - default, min, max, layout
+     - Records of kinds 2 to 15, quotes and last sales out of range and last
+       sales without a price. REF_DROPPED read back and compared with the
+       test's own count and the model. A quote with every ignored bit set is
+       stored.
+   * - ssr_throughput
+     - default
+     - The throughput test with odd ports selling short above and at the bid
+       under restriction, and one reference record per cycle, quotes and
+       last sales in turn.
+   * - ssr_latency
+     - default, min, max
+     - The latency test with the restriction on, adding sells short approved
+       and rejected for SHORT_SALE, replaces of both outcomes, a cancel and a
+       no-bid reject.
+   * - random_quotes
+     - default, min, min_stp, max, layout
+     - The random test with random quotes (restricted or not, with a bid near
+       the prices, none or far above the range), exempt permissions, locate
+       attributes, dropped records and random locate and exempt flags. It
+       fails unless bit 12 failed, every combination of parts was named
+       (builds with audit) and an exempt flag was ignored.
 
 Macro-Mapped Tests
 ------------------
@@ -1072,6 +1191,78 @@ ahead not forwarded, the op one ahead matched by account alone, and the
 SELF_TRADE result taken without the select by the commit of the op one
 ahead) failed at steps 9 and 10. No unbounded proof covers the pipeline.
 
+Quote Path Proof
+================
+
+The quote path of the reference unit (``pbr_reference``) is proved at the
+minimum build (256 symbols, 32-bit price) by ``formal/pbr_reference_quote.sby``
+with the harness ``formal/pbr_reference_quote_formal.sv``. The harness drives
+the reference stream, the invalidates, the insert clears and the lookups
+freely, under the environment that control gives the unit: the sweep runs
+once from reset, nothing is committed before it ends, a clear always comes
+with an invalidate, and the time of day rises every cycle. It tracks one
+symbolic index with a shadow queue of the quotes accepted for it and not yet
+written, each held as the word the specification stores for it. The harness
+reads the unit's slots, quote stage and quote table by hierarchical name for
+its strengthening invariants.
+
+The table lists the properties, all proved without a depth bound by
+k-induction of length 8 (53 seconds in ``make formal``). The cover job
+``pbr_reference_quote_cover`` reaches three quotes owed at once, a clear that
+discards quotes in flight and one in its own cycle, a quote written beside a
+REF_INVALIDATE, tready held low, a capped bid, the slowest write and a lookup
+of a cleared word. Six faults planted in copies of the unit (the clear not
+killing the quote stage, the invalidate killing quotes, an over-range bid
+stored as 0, the quote stage not held during a clear, tready low while the
+head holds a quote, and the restriction read from the wrong bit) each failed
+the job.
+
+.. list-table:: Quote path proof properties
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Meaning
+   * - Stored word
+     - Each write of the tracked word equals the oldest accepted quote of the
+       index that is still owed, so quotes are written in arrival order and
+       each exactly once. A lookup returns the word of the last write, clear
+       or sweep.
+   * - Discard
+     - No quote accepted in or before a clear of its index is written.
+   * - REF_INVALIDATE
+     - An invalidate without the clear never writes the quote word and drops
+       no quote.
+   * - Write bound
+     - A quote accepted in cycle t is written by cycle t + 3 + h at the
+       latest, where h counts the invalidate and clear cycles in between.
+   * - Hold
+     - Once the stream has opened, tready is low only in the cycle after an
+       invalidate or a clear, so each costs at most one cycle.
+
+The same properties are asserted for every index, in every simulation, by
+``pbr_reference_quote_checker``. The checker leaves out the time-of-day form
+of the discard rule, because the time of day of a testbench can stand still,
+and keeps the write order and the rule that no write comes before the next
+quote accepted after a clear.
+
+Request Buffer Proof
+====================
+
+``formal/pbr_fifo_eb2.sby`` proves the two-entry ``pbr_fifo`` that holds each
+ingress adapter's requests against the two-slot ``pbr_eb2`` it replaced, on
+the request record of the minimum build. Both are driven by one stream with a
+free output ready. In-ready and out-valid are equal in every cycle after the
+first reset, and out-data is equal whenever out-valid is high, proved without
+a depth bound by k-induction of length 6 over invariants that match the
+FIFO's entries with the buffer's main and skid slots. While out-valid is low
+the two differ, because the elastic buffer shows its input and the FIFO its
+stale head. No consumer reads the data then. The cover job
+``pbr_fifo_eb2_cover`` reaches both buffers full, a pop from full, a pop
+during a push, and idle output data that differ. ``pbr_fifo_checker`` models
+the two slots beside every two-entry FIFO in simulation and asserts the same
+three properties.
+
 Corner Cases
 ============
 
@@ -1087,7 +1278,8 @@ exercise each.
    * - A fill and a growing replace for the same order in the same cycle
      - fill_replace, fill_replace_min, hazard, cg_random
    * - A reference update racing an order for that symbol
-     - ref_race, stale_race, stale_race_min, throughput
+     - ref_race, stale_race, stale_race_min, throughput, ssr_race and its
+       builds (quotes), ssr_throughput
    * - One client order ID arriving on two ports at once
      - same_coid, same_coid_layout (not at the minimum build, which has one
        port)
@@ -1107,7 +1299,7 @@ and by the reset modes of the unit testbenches.
 Design Review Findings
 ======================
 
-The design review (Pittsboro-PTRC Design Review Findings) lists twenty-one
+The design review (Pittsboro-PTRC Design Review Findings) lists twenty-five
 findings. The table gives the tests that cover each fix.
 
 .. list-table:: Design review findings and their tests
@@ -1180,6 +1372,18 @@ findings. The table gives the tests that cover each fix.
    * - DR-17
      - A tested build with 32-bit price and two levels
      - every test at min_stp, random_stp_min_stp
+   * - DR-18
+     - REF_INVALIDATE leaves quotes alone
+     - ssr_invalidate and its builds, proof pbr_reference_quote
+   * - DR-19
+     - A cleared quote is restricted with no usable bid
+     - ssr_reset, ssr_reinsert, ssr_no_bid and their builds
+   * - DR-20
+     - A bid above the price range kept as the largest price
+     - ssr_wide_bid_min, ssr_wide_bid_min_stp, proof pbr_reference_quote
+   * - DR-21
+     - The insert's clear first, at most one cycle of hold
+     - ssr_insert_stream and its builds, proof pbr_reference_quote
 
 Cover Points
 ============
@@ -1246,6 +1450,23 @@ crosses only. The table lists them.
      - 12
      - Sequence distance, 1 to 12, from an STP-tested op back to the last
        order message or matched report on the same pair.
+   * - short_sale_parts_cg.short_sale_parts
+     - 5
+     - Failed parts of each SHORT_SALE reject as the audit record names them:
+       locate, at or below the bid, no usable bid, and locate with each of
+       the other two.
+   * - short_exempt_cg.short_exempt
+     - 2
+     - A sell short with the exempt flag under the restriction, the flag
+       ignored for want of the permission or honoured.
+   * - short_bid_cg.short_bid
+     - 2
+     - A restricted sell short that meets the price part, with its bid usable
+       or not.
+   * - quote_kind_cg.quote_kind
+     - 4
+     - Each stored quote: unrestricted, restricted, no bid, and a bid clamped
+       to the largest price (reached at the minimum build only).
 
 The coverage run recorded with this plan (``make coverage``, the 68 tests
 then registered in ``dv/lists/top.list`` and ``dv/lists/stp.list`` at the

@@ -733,7 +733,7 @@ Unit                      Instance below ``pbr_top``                Register-fil
 ``pbr_report_ingest``     ``u_report_ingest``                       0
 ``pbr_sequencer``         ``u_sequencer``                           0
 ``pbr_symbol_resolver``   ``u_symbol_resolver``                     24
-``pbr_static_check``      ``u_static_check``                        12
+``pbr_static_check``      ``u_static_check``                        24
 ``pbr_order_book``        ``u_commit_group.u_order_book``           164
 ``pbr_exposure``          ``u_commit_group.u_exposure``             0
 ``pbr_pair_table``        ``u_commit_group.g_pair.u_pair_table``    576
@@ -748,6 +748,8 @@ Unit                      Instance below ``pbr_top``                Register-fil
 The pair table holds 256 macros for the pair ways and 320 for the self-trade
 level ways, which at two levels are eight tables of 512 words by 304 bits,
 each tiled as 8 rows by 5 columns.
+The static checks hold 12 macros for the reference table and 12 for the
+quote table, each tiled as 4 rows by 3 columns.
 
 Every unit takes the same flow settings and constraints. A port of a unit
 faces a register of a neighbouring unit on the same clock tree, so ports are

@@ -75,7 +75,7 @@ package pbr_tb_tests_pkg;
 
     function pbr_tb_frame follow_up(pbr_tb_frame original, logic [7:0] message_type,
                                     longint quantity, longint price);
-      return pbr_tb_frame::order(
+      pbr_tb_frame frame = pbr_tb_frame::order(
           original.port,
           message_type,
           original.session(),
@@ -87,6 +87,8 @@ package pbr_tb_tests_pkg;
           32'(quantity),
           64'(price)
       );
+      frame.set_short_exempt(original.short_exempt());
+      return frame;
     endfunction
 
     function void send(pbr_tb_frame frame);
@@ -119,6 +121,7 @@ package pbr_tb_tests_pkg;
         env.insert_symbol(key_of(s), s, (s == 2) ? 1 : 0, (s == 2) ? 1 : 0);
       for (int s = 0; s < symbols_used; s++)
         if (s != 3) env.send_reference(s, REFERENCE_BPS, REFERENCE_PRICE);
+      env.quote_all_symbols();
       for (int a = 0; a < accounts_used; a++) begin
         env.set_account_order(a, 100_000, wide_t'(1) << 80);
         env.set_account_risk(a, wide_t'(1) << 80, 64'd1 << 40, 64'd1 << 40);
@@ -385,6 +388,7 @@ package pbr_tb_tests_pkg;
       env.insert_symbol(key_of(1), 1);
       send_wait(order(0, 0, 1, 1, SIDE_BUY, 10, REFERENCE_PRICE));
       env.send_reference(1, REFERENCE_BPS, REFERENCE_PRICE);
+      env.send_quote(1, 0, 0);
       env.cycles(30);
       send_wait(order(0, 0, 1, 1, SIDE_BUY, 10, REFERENCE_PRICE));
 
@@ -449,6 +453,11 @@ package pbr_tb_tests_pkg;
     bit          require_options;
     bit          writing;
     bit          stp;
+    bit          quotes;
+    longint unsigned short_parts[8];
+    longint unsigned exempt_ignored;
+    pbr_tb_frame flagged[$];
+    logic [2:0]  parts_of[longint];
 
     function new(pbr_tb_env env);
       super.new(env, "random");
@@ -459,6 +468,7 @@ package pbr_tb_tests_pkg;
       void'($value$plusargs("NOTIONAL_SHIFT=%d", notional_shift));
       require_options = $test$plusargs("REQUIRE_OPTIONS");
       stp = $test$plusargs("STP");
+      quotes = $test$plusargs("QUOTES");
       void'($value$plusargs("SYMBOLS=%d", random_symbols));
     endfunction
 
@@ -484,6 +494,10 @@ package pbr_tb_tests_pkg;
         needed.push_back(32'(CHK_SHORT_LIMIT));
       end
       if (STP_EN && stp) needed.push_back(32'(CHK_SELF_TRADE));
+      if (quotes) begin
+        needed.push_back(32'(CHK_SHORT_SALE));
+        short_reach();
+      end
       foreach (needed[i])
       if (!env.scoreboard.check_failures.exists(needed[i]))
         env.control_error($sformatf("random: check bit %0d never failed", needed[i]));
@@ -599,7 +613,9 @@ package pbr_tb_tests_pkg;
       logic [7:0] mask = ($urandom_range(1) == 0) ? 8'h00 : 8'(1 << $urandom_range(7));
       wide_t credit = wide_t'($urandom_range(30_000, 5_000)) * REFERENCE_PRICE;
       case (choice)
-        0: env.set_account_order(account, wide_t'($urandom_range(250, 100)), wide_t'(1) << 80);
+        0:
+        env.set_account_order(account, wide_t'($urandom_range(250, 100)), wide_t'(1) << 80,
+                              quotes && account % 2 == 0);
         1: env.set_account_kill(account, $urandom_range(3) == 0);
         2: account_risk(account, credit, 64'($urandom_range(2000, 500)), 1500);
         3: env.send_reference(symbol % 3, bps, REFERENCE_PRICE);
@@ -608,11 +624,111 @@ package pbr_tb_tests_pkg;
       endcase
     endtask
 
+    // -------------------------------------------------------------------------
+    // Quotes, restriction and exempt traffic (+QUOTES)
+    // -------------------------------------------------------------------------
+    // Bids sit in the price range of the orders, so sells short fall on both
+    // sides of them. A few are no bid or past the price range.
+    function void random_quote(int unsigned symbol);
+      logic [63:0] bid;
+      case ($urandom_range(9))
+        0, 1, 2: bid = 0;
+        3: bid = -64'sd1000;
+        4: bid = 64'h7FFF_FFFF_FFFF_FFFF;
+        default: bid = 64'(REFERENCE_PRICE + longint'($urandom_range(80_000)) - 40_000);
+      endcase
+      env.send_quote(symbol, 1'($urandom_range(1)), bid);
+    endfunction
+
+    // Records of an unknown kind, or of an index past the table
+    function void dropped_record();
+      logic [127:0] data = '0;
+      data[127:64] = 64'(REFERENCE_PRICE);
+      data[REF_RESTRICT_BIT] = 1'b1;
+      if ($urandom_range(1) == 0) begin
+        data[31:0] = $urandom_range(random_symbols - 1);
+        data[REF_KIND_LSB+:REF_KIND_W] = 4'($urandom_range(15, 2));
+      end else begin
+        data[31:0] = N_SYMBOLS + $urandom_range(100);
+        data[REF_KIND_LSB+:REF_KIND_W] = 4'($urandom_range(1));
+      end
+      env.send_reference_record(data);
+    endfunction
+
+    task quote_write();
+      int unsigned account = $urandom_range(accounts_used - 1);
+      case ($urandom_range(4))
+        0, 1: random_quote($urandom_range(random_symbols - 1));
+        2: env.set_account_order(account, 100_000, wide_t'(1) << 80, 1'($urandom_range(1)));
+        3: env.set_symbol_attr($urandom_range(random_symbols - 1, 1), 0, 1'($urandom_range(1)), 0);
+        default: dropped_record();
+      endcase
+    endtask
+
+    // Even accounts may sell short exempt, symbols 1 to 3 need a locate
+    task quote_setup();
+      for (int a = 0; a < accounts_used; a++)
+        env.set_account_order(a, 100_000, wide_t'(1) << 80, a % 2 == 0);
+      for (int s = 1; s < 4 && s < random_symbols; s++) env.set_symbol_attr(s, 0, 1, 0);
+      for (int s = 0; s < random_symbols; s++) random_quote(s);
+      if (AUDIT_EN) begin
+        fork
+          watch_short_parts();
+        join_none
+      end
+    endtask
+
+    // Locate and exempt flags on new orders and replaces
+    function pbr_tb_frame with_flags(pbr_tb_frame frame);
+      if (frame.malformed() || frame.message_type() == MSG_CANCEL) return frame;
+      frame.beats[0][24+FLAG_LOCATE] = $urandom_range(3) == 0;
+      frame.beats[0][24+FLAG_SHORT_EXEMPT] = $urandom_range(2) == 0;
+      if (frame.side() == SIDE_SHORT && frame.beats[0][24+FLAG_SHORT_EXEMPT])
+        flagged.push_back(frame);
+      return frame;
+    endfunction
+
+    task watch_short_parts();
+      virtual pbr_tb_record_if vif = env.audit_monitor.vif;
+      forever begin
+        @(posedge vif.clk);
+        if (env.sys.rst_n === 1'b1 && vif.valid === 1'b1 && vif.ready === 1'b1 &&
+            vif.data[7:0] == AUD_DECISION) begin
+          logic [2:0] parts = vif.data[448+52+:3];
+          parts_of[longint'(vif.data[63:32])] = parts;
+          short_parts[parts]++;
+        end
+      end
+    endtask
+
+    // Each combination of failed parts, and the exempt flag ignored, were
+    // seen in the audit records
+    function void short_reach();
+      int unsigned combinations[5] = '{1, 2, 4, 3, 5};
+      if (!AUDIT_EN) return;
+      foreach (flagged[k])
+        if (flagged[k].seq >= 0 && parts_of.exists(flagged[k].seq) &&
+            parts_of[flagged[k].seq][2:1] != 0)
+          exempt_ignored++;
+      $display("random: short-sale parts locate %0d, at bid %0d, no bid %0d, locate and at bid %0d, locate and no bid %0d",
+               short_parts[1], short_parts[2], short_parts[4], short_parts[3], short_parts[5]);
+      $display("random: %0d of %0d sells short with the exempt flag failed the price part",
+               exempt_ignored, flagged.size());
+      foreach (combinations[k])
+        if (short_parts[combinations[k]] == 0)
+          env.control_error($sformatf("random: short-sale parts %03b never failed together",
+                                      3'(combinations[k])));
+      if (short_parts[6] != 0 || short_parts[7] != 0)
+        env.control_error("random: both price parts failed in one decision");
+      if (exempt_ignored == 0) env.control_error("random: the exempt flag was never ignored");
+    endfunction
+
     task body();
       int unsigned sent = 0;
       for (int s = symbols_used; s < random_symbols; s++) begin
         env.insert_symbol(key_of(s), s);
         env.send_reference(s, REFERENCE_BPS, REFERENCE_PRICE);
+        env.send_quote(s, 0, 0);
       end
       for (int a = 0; a < accounts_used; a++) begin
         account_risk(a, 20_000 * REFERENCE_PRICE, 1500, 1500);
@@ -620,6 +736,7 @@ package pbr_tb_tests_pkg;
       end
       for (int s = 0; s < session_throttles && s < N_SESSIONS; s++)
         env.set_throttle(1, s, 100, 2000, 23, 3000, 1, 1);
+      if (quotes) quote_setup();
       env.wait_quiet(40);
       set_sinks();
       fork
@@ -628,7 +745,8 @@ package pbr_tb_tests_pkg;
           forever begin
             env.cycles($urandom_range(900, 300));
             if (sent >= orders) break;
-            random_write();
+            if (quotes && $urandom_range(2) == 0) quote_write();
+            else random_write();
           end
           writing = 0;
         end
@@ -636,11 +754,12 @@ package pbr_tb_tests_pkg;
       while (sent < orders) begin
         for (int p = 0; p < N_PORTS; p++) begin
           if (env.ports[p].queue.size() < 2 && sent < orders) begin
-            send(random_frame(p));
+            send(quotes ? with_flags(random_frame(p)) : random_frame(p));
             sent++;
           end
         end
         if ($urandom_range(3) == 0) random_report();
+        if (quotes && $urandom_range(31) == 0) random_quote($urandom_range(random_symbols - 1));
         if ($urandom_range(999) == 0) set_sinks();
         env.cycles(1);
       end
@@ -886,6 +1005,7 @@ package pbr_tb_tests_pkg;
       env.set_stale_limit(64'h4000_0000_0000_0000);
       env.insert_symbol(key_of(0), 0);
       env.send_reference(0, REFERENCE_BPS, REFERENCE_PRICE);
+      env.send_quote(0, 0, 0);
       env.set_account_risk(1, wide_t'(1) << 80, 64'd1 << 40, 64'd1 << 40);
       env.wait_quiet(40);
     endtask
@@ -1260,6 +1380,7 @@ package pbr_tb_tests_pkg;
         logic [63:0] key = {$urandom(), $urandom()};
         env.insert_symbol(key, s, 0, 0, 1);
         if (!env.model.symbol_index.exists(key)) break;
+        env.send_quote(s, 0, 0);
         present.push_back(key);
         inserted++;
       end
@@ -1419,6 +1540,7 @@ package pbr_tb_tests_pkg;
           if (index >= N_SYMBOLS) break;
           env.insert_symbol(key, index, 0, 0, 1);
           if (env.model.symbol_index.exists(key)) begin
+            env.send_quote(index, 0, 0);
             present.push_back(key);
             index++;
             inserted++;
@@ -1443,7 +1565,10 @@ package pbr_tb_tests_pkg;
       join_none
       foreach (removed[k]) begin
         env.insert_symbol(removed[k], removed_index[k], 0, 0, 1);
-        if (env.model.symbol_index.exists(removed[k])) present.push_back(removed[k]);
+        if (env.model.symbol_index.exists(removed[k])) begin
+          env.send_quote(removed_index[k], 0, 0);
+          present.push_back(removed[k]);
+        end
       end
       env.cycles(500);
       running = 0;
@@ -1487,10 +1612,12 @@ package pbr_tb_tests_pkg;
       for (int k = 0; k < 4 && k < refused.size(); k++) begin
         env.insert_symbol(refused[k], 20 + k);
         env.send_reference(20 + k, REFERENCE_BPS, REFERENCE_PRICE);
+        env.send_quote(20 + k, 0, 0);
       end
       for (int k = 0; k < 4 && k < loaded.size(); k++) begin
         env.insert_symbol(loaded[k], 30 + k);
         env.send_reference(30 + k, REFERENCE_BPS, REFERENCE_PRICE);
+        env.send_quote(30 + k, 0, 0);
       end
       env.wait_quiet(40);
 
@@ -1741,6 +1868,8 @@ package pbr_tb_tests_pkg;
       env.insert_symbol(restricted, 6);
       env.send_reference(5, REFERENCE_BPS, REFERENCE_PRICE);
       env.send_reference(6, REFERENCE_BPS, 2 * REFERENCE_PRICE);
+      env.send_quote(5, 0, 0);
+      env.send_quote(6, 0, 0);
       env.set_symbol_attr(5, 0, 0, 1);
       env.set_symbol_attr(6, 1, 0, 0);
       env.wait_quiet(40);
@@ -1773,6 +1902,7 @@ package pbr_tb_tests_pkg;
       env.insert_symbol(newcomer, 8);
       probe(newcomer, REFERENCE_PRICE);
       env.send_reference(8, REFERENCE_BPS, REFERENCE_PRICE);
+      env.send_quote(8, 0, 0);
       env.wait_quiet(40);
       probe(newcomer, REFERENCE_PRICE);
       env.check_account(1);
@@ -1874,6 +2004,7 @@ package pbr_tb_tests_pkg;
       for (int s = 0; s < 2; s++) begin
         env.insert_symbol(key_of(s), s);
         env.send_reference(s, REFERENCE_BPS, REFERENCE_PRICE);
+        env.send_quote(s, 0, 0);
       end
       env.set_account_order(1, 100_000, wide_t'(1) << 80);
       env.set_account_risk(1, wide_t'(1) << 80, 64'd1 << 40, 64'd1 << 40);
@@ -2697,7 +2828,10 @@ package pbr_tb_tests_pkg;
       send(on_key(key_at[first], first, price_of(first, pass)));
       send(on_key(key_at[last-1], last - 1, price_of(last - 1, pass)));
       env.wait_quiet(24);
-      for (int unsigned i = first; i < last; i++) env.send_reference(i, BAND_BPS, price_of(i, pass));
+      for (int unsigned i = first; i < last; i++) begin
+        env.send_reference(i, BAND_BPS, price_of(i, pass));
+        env.send_quote(i, 0, 0);
+      end
       env.set_symbol_attr(first, 1, 1, 1);
       for (int unsigned i = first + 5; i < last; i += 5)
         env.set_symbol_attr(i, (i / 5 + pass) % 2 == 0, 0, (i / 5 + pass) % 3 == 0);
@@ -2740,6 +2874,7 @@ package pbr_tb_tests_pkg;
   endclass
 
   `include "dv/tests/pbr_tb_stp_tests.svh"
+  `include "dv/tests/pbr_tb_ssr_tests.svh"
 
   // ---------------------------------------------------------------------------
   // Selection by name
@@ -2869,6 +3004,7 @@ package pbr_tb_tests_pkg;
       test = test_symbol_reuse;
     end else begin
       test = stp_test(name, env);
+      if (test == null) test = ssr_test(name, env);
       if (test == null) $fatal(1, "unknown test '%s'", name);
     end
     test.run();

@@ -206,7 +206,7 @@ class pbr_tb_ref_update;
   int unsigned         index;
   int unsigned         bps;
   logic        [ 63:0] price;
-  logic        [  3:0] kind;
+  logic        [  3:0] kind = REF_KIND_LAST_SALE;
   bit                  restricted;
   longint              accept_cycle;
   logic        [ 63:0] accept_tod;

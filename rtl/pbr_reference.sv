@@ -323,9 +323,8 @@ module pbr_reference
   entry_t                 read_entry;
 
   always_comb begin
-    write_enable = 1'b0;
-    write_index  = stage_index[STAGES];
-    write_entry  = '{valid: 1'b1, upper: upper_q, lower: lower_q, written: stage_time[STAGES]};
+    write_index = stage_index[STAGES];
+    write_entry = '{valid: 1'b1, upper: upper_q, lower: lower_q, written: stage_time[STAGES]};
     if (sweep) begin
       write_enable = (32'(sweep_addr) < N_SYMBOLS);
       write_index  = sweep_addr[SYM_IDX_W-1:0];
@@ -403,7 +402,6 @@ module pbr_reference
   quote_t                 quote_wdata;
 
   always_comb begin
-    quote_we    = 1'b0;
     quote_waddr = quote_index;
     quote_wdata = quote_word;
     if (sweep) begin

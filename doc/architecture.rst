@@ -625,11 +625,10 @@ Audit records               ``g_audit.u_audit.u_record_ram``                    
 =========================== =========================================================================== ====== ===== ========= =========
 
 Bits are given per instance. The tiling rule gives 20,376 macros at the
-default build. A synthesis run of ``make synth`` placed 19,592 on the release
-1.1 RTL, which had no quote table and 128-bit account order limits. The
-short-exempt permission takes the limits to 129 bits and a third column of
-macros. The self-trade level ways are the largest group, with 10,240 macros,
-and the pair ways come next with 4,096.
+default build, and a synthesis run of ``make synth`` placed exactly that
+number. The short-exempt permission takes the account order limits to 129
+bits, and so to a third column of macros. The self-trade level ways are the
+largest group, with 10,240 macros, and the pair ways come next with 4,096.
 
 The egress port buffers need two combinational read ports, which the
 register-file macros do not have, so they use ``pbr_ram_flops``. This wrapper

@@ -1468,11 +1468,12 @@ crosses only. The table lists them.
      - Each stored quote: unrestricted, restricted, no bid, and a bid clamped
        to the largest price (reached at the minimum build only).
 
-The coverage run recorded with this plan (``make coverage``, the 68 tests
-then registered in ``dv/lists/top.list`` and ``dv/lists/stp.list`` at the
-minimum and default builds, under Verilator) reached all 204 bins of these covergroups,
-with the builds merged, and 96.8% of the RTL's lines and 95.2% of its
-branches. No test failed in that run. Tests that fail still run to their end
+The coverage run recorded with this plan (``make coverage``, the 102 tests
+then registered in ``dv/lists/top.list``, ``dv/lists/stp.list`` and
+``dv/lists/short_sale.list`` at the minimum and default builds, under
+Verilator) reached all 217 bins of these covergroups, with the builds merged,
+and 97.1% of the RTL's lines (699 of 720) and 95.6% of its branches (889 of
+930). No test failed in that run. Tests that fail still run to their end
 in this run, so their coverage counts.
 
 Measured Targets
@@ -1490,15 +1491,22 @@ recorded with this plan.
      - Tests
      - Result
    * - Latency, at most 10 cycles and equal per length
-     - latency, latency_min, latency_max
+     - latency, latency_min, latency_max, ssr_latency, ssr_latency_min,
+       ssr_latency_max
      - 10 cycles for responses and session copies of 4-beat and 8-beat
        messages, approved and rejected, at all three builds, also for a
-       follow-up right behind its order.
+       follow-up right behind its order, and with the short-sale restriction
+       on, SHORT_SALE rejects of new orders and replaces included.
    * - Throughput, 0.95 decisions per cycle over 100,000 cycles on eight
        ports
-     - throughput, throughput_max
+     - throughput, throughput_max, ssr_throughput
      - 0.990 at the default build (8 ports) and 0.999 at the maximum build
-       (16 ports). The minimum build has one port, and throughput_min
+       (16 ports), and 0.994 in ssr_throughput, with half the orders sells
+       short under the restriction and a quote or last sale accepted in
+       every cycle of the window. In that test almost every decision falls
+       inside the 16-cycle window of a reference record, so the scoreboard
+       accepts either value for it. The minimum build has one port, and
+       throughput_min
        measures 0.125 over 20,000 cycles, one 8-beat frame every eight
        cycles, with no target.
    * - Limit update within 16 cycles of the write response, no stall
@@ -1530,7 +1538,7 @@ comment (``#-``) with the reason in the table's header. After an RTL change,
 ``--relocate`` moves every row whose old text stands at exactly one other
 line and lists the rest to be settled by hand.
 
-The rows of release 1.0 (M01 to M33) were drawn over its RTL, and 30 of them
+The rows of release 1.0 (M01 to M33) were drawn over its RTL, and 29 of them
 remain in the table. Self-trade prevention
 added a second draw of 10 rows (M34 to M43), made with ``--since e18ae17``
 (the last revision of release 1.0), which keeps only the lines that the
@@ -1616,6 +1624,94 @@ M38 changes the reset value of the level table's commit flag, which no
 decision can show because the pipeline holds no op for six cycles after a
 reset. It survived the first run and is killed by the check of the level
 table's state after reset.
+
+The short-sale price test added a third draw, made with ``--since ff4edc8``
+(the last revision of release 1.1). Ten rows (M44 to M53) were drawn first.
+M50 indexes past an array, which lint refuses, so it does not build. M48 set
+the default of the quote table's write enable to 1, and it survived the
+static-check list because every path of that block assigned the enable
+again, so the default was dead code. The default was removed, with the same
+dead default of the reference table's write enable, and M48's line went with
+it. Two data rows (M54 and M55) were then drawn with ``--kind data`` in their
+place, so ten rows of the draw remain. The rows of the reference and band
+table and of the static checks map to the static-check list, and those of
+control to the control list. The relocation after the change moved M05, M22,
+M47 and M49, and M21 left the table because the spare slot's kill that it
+changed now spans two lines. The table gives the result of each row of the
+third draw.
+
+.. list-table:: Rows drawn over the short-sale lines
+   :header-rows: 1
+   :widths: 8 30 16 10 36
+
+   * - Row
+     - File
+     - Operator
+     - Class
+     - Result
+   * - M44
+     - pbr_static_check.sv
+     - and_to_or
+     - control
+     - Killed by static_check_min
+   * - M45
+     - pbr_control_commands.sv
+     - and_to_or
+     - control
+     - Killed by control_min
+   * - M46
+     - pbr_reference.sv
+     - eq_to_ne
+     - control
+     - Killed by band_min
+   * - M47
+     - pbr_reference.sv
+     - bitand_to_or
+     - control
+     - Killed by band_min
+   * - M48
+     - pbr_reference.sv
+     - zero_to_one
+     - data
+     - Left the table, its line is gone (see below)
+   * - M49
+     - pbr_reference.sv
+     - zero_to_one
+     - control
+     - Killed by band_min
+   * - M50
+     - pbr_throttle.sv
+     - lt_to_le
+     - data
+     - Left the table, does not build
+   * - M51
+     - pbr_static_check.sv
+     - ne_to_eq
+     - data
+     - Killed by static_check_min
+   * - M52
+     - pbr_static_check.sv
+     - gt_to_ge
+     - data
+     - Killed by static_check_min
+   * - M53
+     - pbr_static_check.sv
+     - and_to_or
+     - data
+     - Killed by static_check_min
+   * - M54
+     - pbr_static_check.sv
+     - zero_to_one
+     - data
+     - Killed by static_check_min
+   * - M55
+     - pbr_reference.sv
+     - or_to_and
+     - data
+     - Killed by band_min
+
+The run of ``make mutants`` recorded with this plan ran the 48 rows of the
+table: 46 were killed and M17 and M18 are waived, with no survivor.
 
 Known Failures
 ==============

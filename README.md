@@ -3,11 +3,12 @@
 Pittsboro-PTRC is an inline pre-trade risk gate for equities order flow. It
 sits between the strategy engines and the exchange order-entry engines of a
 gateway chip, checks every order against reference bands, static limits, the
-order book, throttles, per-account and per-pair exposure and self-trade
-prevention, makes one risk decision per clock, and forwards approved messages
-unchanged. It is written in SystemVerilog for one clock at 360 MHz in the
-ASAP7 reference flow. This is release 1.1 (the VERSION register reads
-0x00010001), which adds self-trade prevention to release 1.0.
+order book, throttles, per-account and per-pair exposure, self-trade
+prevention and the short-sale price test, makes one risk decision per clock,
+and forwards approved messages unchanged. It is written in SystemVerilog for
+one clock at 360 MHz in the ASAP7 reference flow. This is release 1.2 (the
+VERSION register reads 0x00010002), which adds the short-sale price test to
+release 1.1.
 
 ## Block diagram
 
@@ -16,9 +17,12 @@ ASAP7 reference flow. This is release 1.1 (the VERSION register reads
   s_order[N_PORTS] --> ingress --payload--------------------> egress switch --> m_sess[N_SESSIONS]
                          | request                            (buffers, sync,    (tid = port)
                          v                                     arbiters)
+                                                                   s_ref (last sales, quotes)
+                                                                         |
   s_rpt --> report --> sequencer --issue--+--> symbol resolver --> static checks --+
             ingest         ^              |    (cuckoo + stash)    (reference,     |
-  AXI4-Lite --> control ---+              |                         band, limits)  |
+  AXI4-Lite --> control ---+              |                         quotes, band,  |
+                                          |                         limits)        |
    kill_in      and kill   ctl ops        +--> commit group <-----------------------+
                    |                           (order book, exposure, throttles,
                    |                            self-trade levels)
@@ -51,6 +55,12 @@ ASAP7 reference flow. This is release 1.1 (the VERSION register reads
   reject an order of an STP-enabled account that crosses no live order, and a
   cross is never missed. Accounts with STP off see the decisions of release
   1.0.
+- A short-sale price test. The market-data handler sends each symbol's
+  short-sale restriction and best bid as quote records on the reference
+  stream, and while the restriction is in effect a sell short that is not
+  exempt is approved only above a usable bid. SHORT_SALE (bit 12, with the
+  locate test) names its failed parts in the audit record, and a short-exempt
+  flag is honoured only for accounts with the permission.
 - AXI4-Lite control with shadowed limit tables committed atomically, global,
   session and account kill and a kill pin, control reads of committed state,
   counters, and a 512-bit audit stream in which every kill pin edge is counted.
@@ -83,7 +93,7 @@ an hour. `make synth` synthesizes and times the full default build at the
 slow corner, and `SYNTH_OPTIONS="PBR_THROTTLE_EN=0"` (or another option)
 synthesizes it with that option changed. `make pnr` takes the layout build
 (2 ports, 2 sessions, smallest tables, widest arithmetic) through layout unit
-by unit, because the whole build (about 332,000 cells) is far past the
+by unit, because the whole build (about 364,000 cells) is far past the
 40,000 cells that one layout run may take. One synthesis keeps the border
 and ports of each leaf unit, and the whole synthesized netlist is run from an
 unknown state and through the smoke test. Each unit is then cut from that
@@ -103,51 +113,56 @@ with each. Targets are the requirements'.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Decisions per cycle, 8 ports sending back-to-back 64-byte orders for one account and one symbol, 100,000 cycles | 0.95 | 0.990 (default build), 0.999 (16 ports, maximum build), 0.990 with STP on and both sides quoted (default build) | `make test`, tests `throughput`, `throughput_max`, `stp_throughput` |
-| Cycles from the last ingress beat to the first response or session beat, uncontended | at most 10, equal per length | 10 for every new, replace and cancel, approved or rejected, at the minimum, default and maximum builds, and with STP on at the default and min_stp builds, SELF_TRADE rejects included | `make test`, tests `latency`, `latency_min`, `latency_max`, `stp_latency`, `stp_latency_min_stp` |
-| Limit write governs orders whose first beat arrives 16 or more cycles after the write response | 16 cycles, no stall | holds at offsets -4 to +25 cycles, boundary matched to the audit record | `make test`, tests `limit_update*` |
+| Decisions per cycle, 8 ports sending back-to-back 64-byte orders for one account and one symbol, 100,000 cycles | 0.95 | 0.990 (default build), 0.999 (16 ports, maximum build), 0.990 with STP on and both sides quoted (default build), 0.994 with half the orders sells short under the restriction and one reference record (quote or last sale) accepted every cycle (default build) | `make test`, tests `throughput`, `throughput_max`, `stp_throughput`, `ssr_throughput` |
+| Cycles from the last ingress beat to the first response or session beat, uncontended | at most 10, equal per length | 10 for every new, replace and cancel, approved or rejected, at the minimum, default and maximum builds, with STP on at the default and min_stp builds, SELF_TRADE rejects included, and with the short-sale restriction on at the minimum, default and maximum builds, SHORT_SALE rejects included | `make test`, tests `latency`, `latency_min`, `latency_max`, `stp_latency`, `stp_latency_min_stp`, `ssr_latency`, `ssr_latency_min`, `ssr_latency_max` |
+| Limit write governs orders whose first beat arrives 16 or more cycles after the write response | 16 cycles, no stall | holds at offsets -4 to +25 cycles, boundary matched to the audit record, and for the short-exempt permission at -4 to +35 cycles. A quote governs every sell short whose first beat arrives 16 or more cycles after its transfer, at -35 to +26 cycles | `make test`, tests `limit_update*`, `ssr_permission*`, `ssr_race*` |
 | Longest wait of a report under full order load, transfer to audit record | bounded | 30 cycles | `make test`, test `throughput` |
-| RTL line and branch coverage of the top-level and self-trade tests, minimum and default builds | 90%, every cover point | 96.8% of lines (685 of 708), 95.2% of branches (878 of 922), 204 of 204 cover-point bins | `make coverage` |
-| Deliberate test bugs | 30, at most 2 waived | 39 rows (30 of release 1.0 and 9 over the self-trade lines): 37 killed, 2 waived (M17, M18), none surviving | `make mutants` |
-| Formal proofs | | 31 jobs pass: elastic buffer, FIFO, sequencer order, credits and report age bound, response records, egress order, framing and contents (unbounded, 2 ports, 2 sessions, 8-beat buffers), order book free slots and index ways (unbounded), whole order book with its level removals (22 cycles) and pair table ownership (12 cycles), the self-trade level update at two and three levels (unbounded) and the level table pipeline (16 cycles), and the RAM wrapper against its contract in flops and on both register files (unbounded), each with its covers | `make formal` |
-| Worst setup slack of the default build at the ASAP7 slow corner, 360 MHz, before layout | 0 or more | +81.4 ps, TNS 0 | `make synth` |
+| RTL line and branch coverage of the top-level, self-trade and short-sale tests, minimum and default builds | 90%, every cover point | 97.1% of lines (699 of 720), 95.6% of branches (889 of 930), 217 of 217 cover-point bins | `make coverage` |
+| Deliberate test bugs | 30, at most 2 waived | 48 rows (29 of release 1.0, 9 over the self-trade lines and 10 over the short-sale lines): 46 killed, 2 waived (M17, M18), none surviving | `make mutants` |
+| Formal proofs | | 35 jobs pass: elastic buffer, FIFO, the request buffer FIFO against the elastic buffer it replaced (unbounded), sequencer order, credits and report age bound, response records, egress order, framing and contents (unbounded, 2 ports, 2 sessions, 8-beat buffers), order book free slots and index ways (unbounded), whole order book with its level removals (22 cycles) and pair table ownership (12 cycles), the self-trade level update at two and three levels (unbounded) and the level table pipeline (16 cycles), and the RAM wrapper against its contract in flops and on both register files (unbounded), the quote path of the reference unit for one tracked index (stored word, discard by an insert, REF_INVALIDATE leaving quotes alone, write within 3 cycles plus holds, one cycle of tready hold, unbounded), each with its covers | `make formal` |
+| Worst setup slack of the default build at the ASAP7 slow corner, 360 MHz, before layout | 0 or more | +84.5 ps, TNS 0 | `make synth` |
 | Layout of the layout build unit by unit at 360 MHz: every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, each routed unit equal to the RTL | every unit | met by 14 of 15 units. The exposure engine misses setup at WC by 0.4 ps (known issues) (table below) | `make pnr` |
-| Worst setup slack of the layout build at the slow corner before placement, units kept with their ports, 360 MHz | 0 or more | +105.0 ps, TNS 0 (359,886 cells, 784 macros) | `make pnr` |
-| Synthesized layout netlist from an unknown state, and the smoke test on it | every control output known after reset, test passes | both pass | `make pnr` |
+| Worst setup slack of the layout build at the slow corner before placement, units kept with their ports, 360 MHz | 0 or more | +229.8 ps, TNS 0 (364,350 cells, 796 macros) | `make pnr-synth` |
+| Synthesized layout netlist from an unknown state, and the smoke test on it | every control output known after reset, test passes | both pass | `make pnr-gate` |
 
 The layout figures of each unit, as printed by `make pnr`, are given below.
 Cells are the standard cells of the routed unit, hold buffers included and
-tap and filler cells left out. Every unit was laid out on the release 1.1
-RTL with the committed constraints and budgets. The ingress adapters and the
-pair table changed last and were laid out again from a synthesis of the
-final RTL (`make pnr UNIT=...`), on which the netlist simulations also ran.
-The other units' RTL did not change after their runs, each of which keeps
-the crossing times of the synthesis it was cut from.
+tap and filler cells left out. Every unit except the exposure engine and the
+pair table was laid out on the release 1.2 RTL with the committed
+constraints and budgets (`make pnr UNIT=...`), and each of those unit
+netlists is the same as the one cut from `make pnr-synth` of the final RTL,
+on which `make pnr-gate` also ran. The exposure engine and the pair table did not change in release
+1.2, and their rows are those of their release 1.1 runs, which keep the
+crossing times of the synthesis they were cut from.
 WNS and TNS are the setup figures at WC, and hold is the worst hold slack at
 BC, in picoseconds.
 
 | Unit | Cells | Macros | Core (um2) | Utilization | WNS WC | TNS WC | Hold BC | DRC violations | Every net routed | Equal to RTL |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `pbr_ingress__3c9ca167` | 3,713 | 0 | 1,608 | 32.7% | +1251.9 | 0.0 | +34.7 | 0 | yes | pass |
-| `pbr_ingress__65843cf8` | 3,711 | 0 | 1,610 | 32.8% | +1253.6 | 0.0 | +34.9 | 0 | yes | pass |
+| `pbr_ingress__455752eb` | 3,839 | 0 | 1,610 | 32.8% | +1251.3 | 0.0 | +33.6 | 0 | yes | pass |
+| `pbr_ingress__d6a6dc34` | 3,801 | 0 | 1,623 | 32.5% | +1247.7 | 0.0 | +33.2 | 0 | yes | pass |
 | `pbr_report_ingest` | 942 | 0 | 359 | 34.8% | +1303.5 | 0.0 | +32.7 | 0 | yes | pass |
-| `pbr_sequencer` | 11,336 | 0 | 4,578 | 33.7% | +804.0 | 0.0 | +18.1 | 0 | yes | pass |
-| `pbr_symbol_resolver` | 33,427 | 24 | 32,471 | 31.1% | +1309.7 | 0.0 | +6.0 | 0 | yes | pass |
-| `pbr_static_check` | 75,309 | 12 | 42,585 | 31.4% | +993.3 | 0.0 | +8.3 | 0 | yes | pass |
-| `pbr_response` | 6,659 | 0 | 2,983 | 31.8% | +1259.8 | 0.0 | +33.0 | 0 | yes | pass |
-| `pbr_audit` | 10,832 | 8 | 10,170 | 32.2% | +1311.9 | 0.0 | +19.9 | 0 | yes | pass |
-| `pbr_egress` | 39,452 | 0 | 17,740 | 31.8% | +1320.9 | 0.0 | +34.6 | 0 | yes | pass |
-| `pbr_control` | 19,885 | 0 | 7,681 | 33.1% | +1208.0 | 0.0 | +26.1 | 0 | yes | pass |
-| `pbr_order_book` | 76,352 | 164 | 150,410 | 31.4% | +256.3 | 0.0 | +16.8 | 0 | yes | pass |
+| `pbr_sequencer` | 11,350 | 0 | 4,578 | 33.7% | +716.5 | 0.0 | +22.8 | 0 | yes | pass |
+| `pbr_symbol_resolver` | 33,295 | 24 | 32,481 | 31.1% | +1241.3 | 0.0 | +4.5 | 0 | yes | pass |
+| `pbr_static_check` | 78,390 | 24 | 52,695 | 31.4% | +773.4 | 0.0 | +12.6 | 0 | yes | pass |
+| `pbr_response` | 6,660 | 0 | 2,983 | 31.8% | +1281.3 | 0.0 | +33.5 | 0 | yes | pass |
+| `pbr_audit` | 10,896 | 8 | 10,170 | 32.2% | +1306.2 | 0.0 | +23.1 | 0 | yes | pass |
+| `pbr_egress` | 39,329 | 0 | 17,733 | 31.8% | +1417.1 | 0.0 | +28.0 | 0 | yes | pass |
+| `pbr_control` | 19,224 | 0 | 7,634 | 33.0% | +1279.5 | 0.0 | +22.5 | 0 | yes | pass |
+| `pbr_order_book` | 80,570 | 164 | 150,410 | 31.6% | +169.3 | 0.0 | +17.1 | 0 | yes | pass |
 | `pbr_exposure` | 32,430 | 0 | 13,883 | 32.0% | -0.4 | -0.4 | +18.9 | 0 | yes | pass |
 | `pbr_pair_table` | 136,947 | 576 | 467,068 | 31.5% | +25.7 | 0.0 | +22.7 | 0 | yes | pass |
-| `pbr_throttle` | 35,979 | 0 | 16,056 | 31.1% | +417.4 | 0.0 | +19.5 | 0 | yes | pass |
-| `pbr_verdict` | 8,554 | 0 | 5,027 | 24.0% | +57.1 | 0.0 | +20.2 | 0 | yes | pass |
+| `pbr_throttle` | 38,115 | 0 | 16,622 | 31.2% | +392.4 | 0.0 | +20.8 | 0 | yes | pass |
+| `pbr_verdict` | 8,565 | 0 | 5,050 | 24.1% | +57.1 | 0.0 | +16.0 | 0 | yes | pass |
 
-The size of the default build and of the default build with each option left
-out, all synthesized by `make synth` at the slow corner, is given below. The
-default row is release 1.1. The rows with an option left out were measured
-on release 1.0 and were not synthesized again.
+The size of the default build, of the default build with each option left
+out, and of the layout build with eight self-trade levels, all synthesized by
+`make synth` at the slow corner on the release 1.2 RTL, is given below. Every
+row has a TNS of 0. The pair limits can be left out only with the self-trade
+levels, which need the pair table. The eight-level row times the level
+choice with its 28 price compares for each candidate at the layout build's
+sizes (2 ports, 2 sessions, 256 symbols, 16 accounts, 1,024 orders, 2,048
+pairs, 64-bit price, 32-bit quantity).
 Every table maps onto the 64-word by 64-bit register file. The 128-word one
 held the default build in 4,680 macros, but the order book and the pair
 table of the layout build did not route clean on it, because its abstract
@@ -156,10 +171,11 @@ words now take about twice the macros (architecture document, Memories).
 
 | Build | Cells | Registers | Register-file macros (64 by 64) | Worst slack | Command |
 |---|---|---|---|---|---|
-| default | 1,187,544 | 93,024 | 19,592 (10,240 of them the self-trade levels) | +81.4 ps | `make synth` |
-| default, throttles left out | 679,199 | 85,156 | 9,288 | +188.7 ps | `make synth SYNTH_OPTIONS="PBR_THROTTLE_EN=0"` |
-| default, pair limits left out | 562,015 | 85,326 | 5,240 | +105.9 ps | `make synth SYNTH_OPTIONS="PBR_PAIR_LIMIT_EN=0"` |
-| default, audit left out | 698,439 | 84,670 | 9,344 | +174.4 ps | `make synth SYNTH_OPTIONS="PBR_AUDIT_EN=0"` |
+| default | 1,137,006 | 93,408 | 20,376 (10,240 of them the self-trade levels and 768 the quote table) | +84.5 ps | `make synth` |
+| default, throttles left out | 1,102,617 | 89,497 | 20,312 | +318.6 ps | `make synth SYNTH_OPTIONS="PBR_THROTTLE_EN=0"` |
+| default, pair limits and self-trade levels left out | 586,332 | 85,632 | 6,024 | +345.1 ps | `make synth SYNTH_OPTIONS="PBR_PAIR_LIMIT_EN=0 PBR_STP_LEVELS=0"` |
+| default, audit left out | 1,112,682 | 89,035 | 20,368 | +184.5 ps | `make synth SYNTH_OPTIONS="PBR_AUDIT_EN=0"` |
+| layout, eight self-trade levels | 470,223 | 70,904 | 1,692 | +128.2 ps | `make synth SYNTH_BUILD=layout SYNTH_OPTIONS="PBR_STP_LEVELS=8"` |
 
 ## Known issues
 
@@ -172,10 +188,17 @@ Each line is a known issue with its reason. None of them fails CI.
   crosses no live order (interface specification, Self-Trade Prevention). A
   cross is never missed, and accounts with STP off are not affected.
 - The exposure engine misses setup at WC by 0.4 ps (TNS -0.4 ps) on its
-  `pair.same_pair` output after two layout attempts. The border's arrival
-  sits at its synthesis crossing time, because the pair table needs the
-  match earlier than the exposure engine delivers it. The best figure was
-  +2.9 ps, under the budgets before the cost record border was added.
+  `pair.same_pair` output, laid out on the release 1.1 RTL, which release 1.2
+  keeps for that unit. Two layout attempts on budgets alone left it there
+  (best +2.9 ps, under the budgets before the cost record border was
+  added). Two RTL changes that form the c6 to c8 pair matches inside the pair
+  table were then tried. The second closed the exposure engine at +33.1 ps
+  with every other criterion met, but the changed pair table did not route at
+  the committed placement density in either attempt (global routing stopped
+  on congestion, then detailed routing left unrouted nets and 860 DRC
+  violations). Its best routed figure, at a placement density of 0.60 that is
+  not committed and was not proved equal to the RTL, was -165.3 ps. The
+  change is therefore not in this release.
 - The level table holds 2 x N_PAIRS records, one for each pair way, so it
   takes about 42 Mbit and 10,240 register-file macros at the default build,
   more than the pair ways and the order array together.
@@ -184,16 +207,37 @@ Each line is a known issue with its reason. None of them fails CI.
   cycles of reset (8 ops). Its forwarding at every distance is otherwise
   covered in simulation. The order book's bounded proof cannot reach the move
   of the pending level on a replace ack, which simulation covers.
-- The maximum build (eight levels, 28 price compares for each candidate in
-  the level choice) is simulated but not synthesized.
+- The maximum build is simulated but not synthesized. Its eight-level level
+  choice (28 price compares for each candidate) is timed by `make synth` at
+  the layout build's sizes (+128.2 ps, size table).
 - With one port, the min_stp build reaches issue distances of 9 and more
   only in `stp_cross`. The reset value of the STP enable cannot be seen at
   the ports, because no order can be approved to cross while every limit is
   0 after reset.
-- The ingress request buffers became two-entry FIFOs in this release. That
-  they give the same ready, valid and data as the elastic buffer they replace
-  was checked by a proof that is not kept in the project, and the tests run
-  the new buffer.
+- The ingress request buffers are two-entry FIFOs. The proof
+  `pbr_fifo_eb2` (`make formal`) shows that they give the same ready and
+  valid as the two-slot elastic buffer they replaced in every cycle, and the
+  same data whenever valid is high. While valid is low the data differ,
+  because the FIFO shows its stale head and the elastic buffer its input, and
+  no consumer reads the data then.
+- Every symbol is restricted with no usable bid after reset and after its
+  insert until the market-data handler sends its first quote, so sells short
+  that are not exempt are rejected as SHORT_SALE until then (interface
+  specification, Quotes).
+- A REF_INVALIDATE commit holds the reference ingest for its cycle, quotes
+  included, so `s_ref_tready` can fall for one cycle on an invalidate as well
+  as on an insert's clear.
+- In `ssr_throughput` a quote and a last sale arrive every cycle, so almost
+  every decision falls inside the 16-cycle window of some reference record
+  and the scoreboard accepts either value for it. That test measures the
+  rate, and the exact outcomes of quotes are checked by the other short-sale
+  tests.
+- The short-exempt permission takes the account order limits from 128 to 129
+  bits, which adds a third column of 16 register-file macros at the default
+  build.
+- The verdict clears the short-sale parts when bit 12 is 0, and the static
+  checks already do. The second gate cannot be seen at the ports, so its
+  removal would survive every test.
 
 - The commit group's port budgets add up to exactly one period on each path
   that crosses units without a register, and leave nothing for the wire
@@ -213,7 +257,7 @@ Each line is a known issue with its reason. None of them fails CI.
   interface ports as its top. A difference at a unit port that the wiring
   above it hides would pass.
 - The two ingress adapters are laid out as two variants whose names carry a
-  hash of their parameters (`pbr_ingress__3c9ca167`, `pbr_ingress__65843cf8`),
+  hash of their parameters (`pbr_ingress__455752eb`, `pbr_ingress__d6a6dc34`),
   so the names given to `make pnr UNIT=...` change when their RTL changes.
 - The test `symbol_reuse` runs at the minimum and layout builds only, and
   `book_wrap` is not run at the maximum build, because reusing every symbol

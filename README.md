@@ -238,7 +238,6 @@ Each line is a known issue with its reason. None of them fails CI.
 - The verdict clears the short-sale parts when bit 12 is 0, and the static
   checks already do. The second gate cannot be seen at the ports, so its
   removal would survive every test.
-
 - The commit group's port budgets add up to exactly one period on each path
   that crosses units without a register, and leave nothing for the wire
   between units, which are never laid out together. Each budget is the
@@ -247,6 +246,11 @@ Each line is a known issue with its reason. None of them fails CI.
   units of the last `make pnr`), so the budgets settle over layout rounds
   rather than in one. The whole of each such path is timed only before
   placement.
+- The pair table's own clock tree inserts about 960 to 1,100 ps at WC, far
+  more than the 350 ps that the port constraints take for every unit, so the
+  budgets of its ports do not see the skew between its tree and its
+  neighbours'. Hold repair at WC padded a late port path of the changed pair
+  table with about 30 hold buffers for that reason.
 - The virtual port clock has one latency, the WC insertion of 350 ps, at both
   corners. At BC the tree inserts about half of that, so input hold at BC is
   checked about 175 ps optimistic. Output hold takes the BC tree into account

@@ -1241,7 +1241,8 @@ the job.
        invalidate or a clear, so each costs at most one cycle.
 
 The same properties are asserted for every index, in every simulation, by
-``pbr_reference_quote_checker``. The checker leaves out the time-of-day form
+``pbr_reference_quote_checker``, and the zero writes of the sweep and of a
+clear by ``pbr_reference_checker``. The checker leaves out the time-of-day form
 of the discard rule, because the time of day of a testbench can stand still,
 and keeps the write order and the rule that no write comes before the next
 quote accepted after a clear.

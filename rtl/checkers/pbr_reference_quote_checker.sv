@@ -9,23 +9,23 @@ module pbr_reference_quote_checker
     // which an invalidate holds the ingest slots
     parameter int unsigned WRITE_BOUND = 3
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic [   TIME_W-1:0] tod,
-    input logic                 s_ref_tvalid,
-    input logic                 s_ref_tready,
-    input logic [    REF_W-1:0] s_ref_tdata,
-    input logic                 invalidate,
-    input logic                 clear_quote,
-    input logic [SYM_IDX_W-1:0] invalidate_index,
-    input logic                 sweep,
-    input logic [  SWEEP_W-1:0] sweep_addr,
-    input logic                 lookup,
-    input logic [SYM_IDX_W-1:0] lookup_index,
-    input quote_t               entry_quote,
-    input logic                 quote_we,
-    input logic [SYM_IDX_W-1:0] quote_waddr,
-    input quote_t               quote_wdata
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic   [   TIME_W-1:0] tod,
+    input logic                   s_ref_tvalid,
+    input logic                   s_ref_tready,
+    input logic   [    REF_W-1:0] s_ref_tdata,
+    input logic                   invalidate,
+    input logic                   clear_quote,
+    input logic   [SYM_IDX_W-1:0] invalidate_index,
+    input logic                   sweep,
+    input logic   [  SWEEP_W-1:0] sweep_addr,
+    input logic                   lookup,
+    input logic   [SYM_IDX_W-1:0] lookup_index,
+    input quote_t                 entry_quote,
+    input logic                   quote_we,
+    input logic   [SYM_IDX_W-1:0] quote_waddr,
+    input quote_t                 quote_wdata
 );
 
   localparam int unsigned OWED = 4;
@@ -43,7 +43,7 @@ module pbr_reference_quote_checker
   // Port events
   // ---------------------------------------------------------------------------
   logic               accept_quote;
-  logic [       31:0] raw_index;
+  logic        [31:0] raw_index;
   logic signed [63:0] raw_bid;
   quote_t             incoming_word;
   logic               sweep_write;
@@ -74,15 +74,15 @@ module pbr_reference_quote_checker
   // ---------------------------------------------------------------------------
   // Accepted quotes not yet written, in arrival order, with their stamps in
   // cycles not held by an invalidate
-  owed_t                  owed      [OWED];
-  logic  [    OWED_W-1:0] owed_count;
-  logic  [   STAMP_W-1:0] free_cycles;
-  owed_t                  owed_next [OWED];
-  logic  [    OWED_W-1:0] owed_count_next;
-  logic                   match_found;
-  quote_t                 match_word;
-  logic                   owed_late;
-  logic                   clear_hits;
+  owed_t                owed            [OWED];
+  logic   [ OWED_W-1:0] owed_count;
+  logic   [STAMP_W-1:0] free_cycles;
+  owed_t                owed_next       [OWED];
+  logic   [ OWED_W-1:0] owed_count_next;
+  logic                 match_found;
+  quote_t               match_word;
+  logic                 owed_late;
+  logic                 clear_hits;
 
   always_comb begin
     automatic int unsigned kept = 0;
@@ -135,9 +135,9 @@ module pbr_reference_quote_checker
   // ---------------------------------------------------------------------------
   // A word is known once the sweep, a clear or a quote has written it. An
   // index is clean from its clear until its next accepted quote.
-  quote_t stored      [N_SYMBOLS];
-  logic   known       [N_SYMBOLS];
-  logic   clean       [N_SYMBOLS];
+  quote_t stored       [N_SYMBOLS];
+  logic   known        [N_SYMBOLS];
+  logic   clean        [N_SYMBOLS];
   quote_t lookup_word;
   logic   lookup_known;
   logic   write_clean;
@@ -191,6 +191,8 @@ module pbr_reference_quote_checker
   // ---------------------------------------------------------------------------
   // Writers
   // ---------------------------------------------------------------------------
+  // The zero writes of the sweep and of a clear, and a clear only with an
+  // invalidate, are asserted in pbr_reference_checker
   property p_write_in_order;
     @(posedge clk) disable iff (!rst_n) path_write |-> match_found && quote_wdata == match_word;
   endproperty
@@ -203,32 +205,12 @@ module pbr_reference_quote_checker
   a_no_write_after_clear :
   assert property (p_no_write_after_clear);
 
-  property p_clear_writes_zero;
-    @(posedge clk) disable iff (!rst_n)
-        clear_write |-> quote_we && quote_waddr == invalidate_index && quote_wdata == '0;
-  endproperty
-  a_clear_writes_zero :
-  assert property (p_clear_writes_zero);
-
-  property p_sweep_writes_zero;
-    @(posedge clk) disable iff (!rst_n)
-        sweep_write |-> quote_we && 32'(quote_waddr) == 32'(sweep_addr) && quote_wdata == '0;
-  endproperty
-  a_sweep_writes_zero :
-  assert property (p_sweep_writes_zero);
-
   property p_invalidate_keeps;
     @(posedge clk) disable iff (!rst_n)
         invalidate && !clear_quote && !sweep && quote_we |-> quote_wdata.seen;
   endproperty
   a_invalidate_keeps :
   assert property (p_invalidate_keeps);
-
-  property p_clear_with_invalidate;
-    @(posedge clk) disable iff (!rst_n) clear_quote |-> invalidate;
-  endproperty
-  a_clear_with_invalidate :
-  assert property (p_clear_with_invalidate);
 
   // ---------------------------------------------------------------------------
   // Progress
@@ -246,7 +228,9 @@ module pbr_reference_quote_checker
   assert property (p_owed_room);
 
   property p_ready_hold;
-    @(posedge clk) disable iff (!rst_n) opened && !s_ref_tready |-> $past(invalidate || sweep);
+    @(posedge clk) disable iff (!rst_n) opened && !s_ref_tready |-> $past(
+        invalidate || sweep
+    );
   endproperty
   a_ready_hold :
   assert property (p_ready_hold);

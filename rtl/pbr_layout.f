@@ -10,4 +10,6 @@
 +define+PBR_PAIR_LIMIT_EN=1
 +define+PBR_AUDIT_EN=1
 +define+PBR_STP_LEVELS=2
++define+PBR_N_FIRMS=4
++define+PBR_N_TRADERS=64
 -f rtl/pbr_files.f

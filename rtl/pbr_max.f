@@ -10,4 +10,6 @@
 +define+PBR_PAIR_LIMIT_EN=1
 +define+PBR_AUDIT_EN=1
 +define+PBR_STP_LEVELS=8
++define+PBR_N_FIRMS=64
++define+PBR_N_TRADERS=4096
 -f rtl/pbr_files.f

@@ -10,4 +10,6 @@
 +define+PBR_PAIR_LIMIT_EN=1
 +define+PBR_AUDIT_EN=0
 +define+PBR_STP_LEVELS=2
++define+PBR_N_FIRMS=1
++define+PBR_N_TRADERS=16
 -f rtl/pbr_files.f

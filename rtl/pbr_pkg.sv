@@ -38,6 +38,12 @@
 `ifndef PBR_STP_LEVELS
 `define PBR_STP_LEVELS 4
 `endif
+`ifndef PBR_N_FIRMS
+`define PBR_N_FIRMS 16
+`endif
+`ifndef PBR_N_TRADERS
+`define PBR_N_TRADERS 1024
+`endif
 
 package pbr_pkg;
 
@@ -58,6 +64,8 @@ package pbr_pkg;
   parameter bit          PAIR_LIMIT_EN = `PBR_PAIR_LIMIT_EN;
   parameter bit          AUDIT_EN      = `PBR_AUDIT_EN;
   parameter int unsigned STP_LEVELS    = `PBR_STP_LEVELS;
+  parameter int unsigned N_FIRMS       = `PBR_N_FIRMS;
+  parameter int unsigned N_TRADERS     = `PBR_N_TRADERS;
 
   // ---------------------------------------------------------------------------
   // Derived widths
@@ -69,6 +77,8 @@ package pbr_pkg;
   localparam int unsigned PORT_W        = idx_w(N_PORTS);
   localparam int unsigned SESSION_W     = idx_w(N_SESSIONS);
   localparam int unsigned ACCOUNT_W     = idx_w(N_ACCOUNTS);
+  localparam int unsigned FIRM_W        = idx_w(N_FIRMS);
+  localparam int unsigned TRADER_W      = idx_w(N_TRADERS);
   localparam int unsigned SYM_IDX_W     = idx_w(N_SYMBOLS);
   localparam int unsigned ORDER_IDX_W   = idx_w(N_ORDERS);
   localparam int unsigned NOTIONAL_W    = PRICE_W + QTY_W;
@@ -108,7 +118,8 @@ package pbr_pkg;
     return m;
   endfunction
 
-  localparam int unsigned SWEEP_DEPTH   = max4(N_SYMBOLS, N_ORDERS, PAIR_BUCKETS, N_ACCOUNTS);
+  localparam int unsigned SWEEP_DEPTH   = max4(N_SYMBOLS, N_ORDERS, PAIR_BUCKETS,
+                                               (N_TRADERS > N_ACCOUNTS) ? N_TRADERS : N_ACCOUNTS);
   localparam int unsigned SWEEP_W       = idx_w(SWEEP_DEPTH);
 
   // Buffers counted by the sequencer's credits
@@ -161,6 +172,8 @@ package pbr_pkg;
   localparam int unsigned B0_FLAGS_LSB   = 24;
   localparam int unsigned B0_ACCOUNT_LSB = 32;
   localparam int unsigned RAW_ACCOUNT_W  = 16;
+  localparam int unsigned B0_TRADER_LSB  = 48;
+  localparam int unsigned RAW_TRADER_W   = 16;
   // Beat 1 is the symbol key, beat 2 holds client order ID and quantity
   localparam int unsigned B2_COID_LSB    = 0;
   localparam int unsigned B2_QTY_LSB     = 32;
@@ -234,6 +247,13 @@ package pbr_pkg;
 
   typedef logic [2:0] short_map_t;
 
+  // Levels of the limit hierarchy, as named in the credit and kill details
+  localparam int unsigned HIER_ACCOUNT = 0;
+  localparam int unsigned HIER_FIRM    = 1;
+  localparam int unsigned HIER_TRADER  = 2;
+
+  typedef logic [2:0] hier_map_t;
+
   // Field bits gate every later check
   localparam check_map_t FIELD_MASK    = 32'h0000_003E;
   // Bits produced by the commit group
@@ -279,7 +299,9 @@ package pbr_pkg;
     CTL_READ_PAIR     = 3'd2,
     CTL_LOAD_POSITION = 3'd3,
     CTL_READ_ORDER    = 3'd4,
-    CTL_READ_THROTTLE = 3'd5
+    CTL_READ_THROTTLE = 3'd5,
+    CTL_READ_TRADER   = 3'd6,
+    CTL_READ_FIRM     = 3'd7
   } ctl_kind_e;
 
   // ---------------------------------------------------------------------------
@@ -302,6 +324,7 @@ package pbr_pkg;
     logic [PORT_W-1:0]         port;
     logic [SESSION_W-1:0]      session;
     logic [ACCOUNT_W-1:0]      account;
+    logic [TRADER_W-1:0]       trader;
     side_e                     side;
     logic                      locate;
     logic                      short_exempt;
@@ -332,6 +355,8 @@ package pbr_pkg;
     ctl_kind_e             ctl;
     logic [PORT_W-1:0]     port;
     logic [ACCOUNT_W-1:0]  account;
+    logic [TRADER_W-1:0]   trader;
+    logic [FIRM_W-1:0]     firm;
     logic [KEY_W-1:0]      sym_key;
     logic [COID_W-1:0]     coid;
     logic signed [POS_W-1:0] position;
@@ -348,6 +373,10 @@ package pbr_pkg;
     logic [PORT_W-1:0]         port;
     logic [SESSION_W-1:0]      session;
     logic [ACCOUNT_W-1:0]      account;
+    // Message trader of a new order, or the argument of a control read
+    logic [TRADER_W-1:0]       trader;
+    // Argument of a firm read only
+    logic [FIRM_W-1:0]         firm;
     side_e                     side;
     logic                      locate;
     logic                      short_exempt;
@@ -408,9 +437,13 @@ package pbr_pkg;
     check_map_t                fail;
     rate_map_t                 rate_fail;
     short_map_t                short_fail;
+    hier_map_t                 credit_fail;
+    hier_map_t                 kill_fail;
     logic [PORT_W-1:0]         port;
     logic [SESSION_W-1:0]      session;
     logic [ACCOUNT_W-1:0]      account;
+    logic [FIRM_W-1:0]         firm;
+    logic [TRADER_W-1:0]       trader;
     side_e                     side;
     logic [KEY_W-1:0]          sym_key;
     logic [COID_W-1:0]         coid;
@@ -433,6 +466,9 @@ package pbr_pkg;
     logic [SEQ_W-1:0]      seq;
     logic                  active;
     logic [ACCOUNT_W-1:0]  account;
+    // Recorded firm and trader of the order (not defined for a new order)
+    logic [FIRM_W-1:0]     firm;
+    logic [TRADER_W-1:0]   trader;
     logic [SESSION_W-1:0]  session;
     logic [KEY_W-1:0]      sym_key;
     logic [PAIR_BKT_W-1:0] pair0;
@@ -471,20 +507,28 @@ package pbr_pkg;
   // ---------------------------------------------------------------------------
   // Configuration tables committed by control
   // ---------------------------------------------------------------------------
-  typedef enum logic [3:0] {
-    CFG_NONE             = 4'h0,
-    CFG_ACCOUNT_ORDER    = 4'h1,
-    CFG_ACCOUNT_RISK     = 4'h2,
-    CFG_ACCOUNT_THROTTLE = 4'h3,
-    CFG_SESSION_THROTTLE = 4'h4,
-    CFG_SYMBOL_ATTR      = 4'h5,
-    CFG_TICK_CLASS       = 4'h6,
-    CFG_LOT_CLASS        = 4'h7,
-    CFG_STALE_LIMIT      = 4'h8,
-    CFG_REF_INVALIDATE   = 4'h9,
-    CFG_ACCOUNT_KILL     = 4'hA,
+  // COMMIT names IDs 0x0 to 0xF. The IDs from 0x10 up are internal and are
+  // launched by register writes only.
+  typedef enum logic [4:0] {
+    CFG_NONE             = 5'h00,
+    CFG_ACCOUNT_ORDER    = 5'h01,
+    CFG_ACCOUNT_RISK     = 5'h02,
+    CFG_ACCOUNT_THROTTLE = 5'h03,
+    CFG_SESSION_THROTTLE = 5'h04,
+    CFG_SYMBOL_ATTR      = 5'h05,
+    CFG_TICK_CLASS       = 5'h06,
+    CFG_LOT_CLASS        = 5'h07,
+    CFG_STALE_LIMIT      = 5'h08,
+    CFG_REF_INVALIDATE   = 5'h09,
+    CFG_ACCOUNT_KILL     = 5'h0A,
     // Launched by a symbol insert only, never by a COMMIT write
-    CFG_SYMBOL_CLEAR     = 4'hB
+    CFG_SYMBOL_CLEAR     = 5'h0B,
+    CFG_TRADER_RISK      = 5'h0C,
+    CFG_FIRM_RISK        = 5'h0D,
+    // Firm map write, launched two cycles ahead of its ACCOUNT_RISK commit
+    CFG_ACCOUNT_FIRM     = 5'h10,
+    CFG_FIRM_KILL        = 5'h11,
+    CFG_TRADER_KILL      = 5'h12
   } cfg_table_e;
 
   localparam int unsigned CFG_DATA_W = 512;
@@ -585,6 +629,9 @@ package pbr_pkg;
   localparam int unsigned SAMPLE_CLASS         = 4;
   localparam int unsigned SAMPLE_STALE         = 4;
   localparam int unsigned SAMPLE_ACCOUNT_RISK  = 4;
+  localparam int unsigned SAMPLE_ACCOUNT_FIRM  = 2;
+  localparam int unsigned SAMPLE_LEVEL_RISK    = 4;
+  localparam int unsigned SAMPLE_LEVEL_KILL    = 4;
   localparam int unsigned SAMPLE_THROTTLE      = 4;
   localparam int unsigned SAMPLE_REFERENCE     = 4;
 

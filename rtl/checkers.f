@@ -26,3 +26,5 @@ rtl/checkers/pbr_book_free_list_checker.sv
 rtl/checkers/pbr_egress_arbiter_checker.sv
 rtl/checkers/pbr_control_events_checker.sv
 rtl/checkers/pbr_stp_checker.sv
+rtl/checkers/pbr_hierarchy_checker.sv
+rtl/checkers/pbr_hierarchy_level_checker.sv

@@ -55,6 +55,12 @@ module pbr_commit_group
 
   logic        [   LEVEL_W-1:0]             stp_level;
 
+  logic        [    FIRM_W-1:0]             level_firm;
+  logic        [  TRADER_W-1:0]             level_trader;
+  hier_map_t                                level_credit_fail;
+  hier_map_t                                level_kill_fail;
+  logic        [NOTIONAL_W-1:0]             level_reserved;
+
   pbr_pair_if pair_bus ();
 
   // ---------------------------------------------------------------------------
@@ -95,6 +101,28 @@ module pbr_commit_group
       .reserved    (reserved),
       .pair        (pair_bus),
       .cfg         (cfg)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Hierarchy engine
+  // ---------------------------------------------------------------------------
+  pbr_hierarchy u_hierarchy (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .op_valid         (issue.valid),
+      .op               (issue.data),
+      .key_valid        (key_valid),
+      .key              (key),
+      .key_control      (key_control),
+      .key_ctl          (key_ctl),
+      .cost             (cost),
+      .commit           (commit),
+      .level_firm       (level_firm),
+      .level_trader     (level_trader),
+      .level_credit_fail(level_credit_fail),
+      .level_kill_fail  (level_kill_fail),
+      .level_reserved   (level_reserved),
+      .cfg              (cfg)
   );
 
   // ---------------------------------------------------------------------------
@@ -152,36 +180,41 @@ module pbr_commit_group
   // Commit and verdict
   // ---------------------------------------------------------------------------
   pbr_verdict u_verdict (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .issue          (issue),
-      .stat           (stat),
-      .verdict        (verdict),
-      .key_control    (key_control),
-      .key_ctl        (key_ctl),
-      .key_position   (key_position),
-      .key_now        (key_now),
-      .cost           (cost),
-      .book_fail      (book_fail),
-      .order_found    (order_found),
-      .order_data     (order_data),
-      .credit_fail    (credit_fail),
-      .reserved       (reserved),
-      .long_fail      (pair_bus.long_fail),
-      .short_fail     (pair_bus.short_fail),
-      .pair_full      (pair_bus.full),
-      .pair_found     (pair_bus.found),
-      .pair_position  (pair_bus.position),
-      .pair_open_buys (pair_bus.open_buys),
-      .pair_open_sells(pair_bus.open_sells),
-      .load_ok        (pair_bus.load_ok),
-      .self_trade_fail(pair_bus.self_trade_fail),
-      .message_fail   (message_fail),
-      .notional_fail  (notional_fail),
-      .rate_fail      (rate_fail),
-      .account_tat    (account_tat),
-      .commit_valid   (commit_valid),
-      .commit         (commit)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .issue            (issue),
+      .stat             (stat),
+      .verdict          (verdict),
+      .key_control      (key_control),
+      .key_ctl          (key_ctl),
+      .key_position     (key_position),
+      .key_now          (key_now),
+      .cost             (cost),
+      .book_fail        (book_fail),
+      .order_found      (order_found),
+      .order_data       (order_data),
+      .credit_fail      (credit_fail),
+      .reserved         (reserved),
+      .long_fail        (pair_bus.long_fail),
+      .short_fail       (pair_bus.short_fail),
+      .pair_full        (pair_bus.full),
+      .pair_found       (pair_bus.found),
+      .pair_position    (pair_bus.position),
+      .pair_open_buys   (pair_bus.open_buys),
+      .pair_open_sells  (pair_bus.open_sells),
+      .load_ok          (pair_bus.load_ok),
+      .self_trade_fail  (pair_bus.self_trade_fail),
+      .message_fail     (message_fail),
+      .notional_fail    (notional_fail),
+      .rate_fail        (rate_fail),
+      .account_tat      (account_tat),
+      .level_firm       (level_firm),
+      .level_trader     (level_trader),
+      .level_credit_fail(level_credit_fail),
+      .level_kill_fail  (level_kill_fail),
+      .level_reserved   (level_reserved),
+      .commit_valid     (commit_valid),
+      .commit           (commit)
   );
 
 endmodule

@@ -29,6 +29,8 @@ rtl/pbr_stp_levels.sv
 rtl/pbr_pair_table.sv
 rtl/pbr_exposure.sv
 rtl/pbr_throttle.sv
+rtl/pbr_hierarchy_level.sv
+rtl/pbr_hierarchy.sv
 rtl/pbr_book_pkg.sv
 rtl/pbr_book_free_list.sv
 rtl/pbr_lifecycle.sv

@@ -50,6 +50,15 @@ module pbr_verdict
     input rate_map_t                   rate_fail,
     input logic      [1:0][TIME_W-1:0] account_tat,
 
+    // Firm and trader of the op at c5
+    input logic [  FIRM_W-1:0] level_firm,
+    input logic [TRADER_W-1:0] level_trader,
+
+    // Hierarchy results for the op in c8
+    input hier_map_t                  level_credit_fail,
+    input hier_map_t                  level_kill_fail,
+    input logic      [NOTIONAL_W-1:0] level_reserved,
+
     // Commit of the op in c8
     output logic commit_valid,
     output logic commit
@@ -94,6 +103,19 @@ module pbr_verdict
 
   assign commit_valid = valid_q[LAST];
 
+  // Firm and trader carried from c5
+  logic [  FIRM_W-1:0] firm_q  [6:LAST];
+  logic [TRADER_W-1:0] trader_q[6:LAST];
+
+  always_ff @(posedge clk) begin
+    firm_q[6]   <= level_firm;
+    trader_q[6] <= level_trader;
+    for (int s = 7; s <= LAST; s++) begin
+      firm_q[s]   <= firm_q[s-1];
+      trader_q[s] <= trader_q[s-1];
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Op fields for the risk units at c4
   // ---------------------------------------------------------------------------
@@ -129,12 +151,28 @@ module pbr_verdict
   check_map_t raw;
   check_map_t bitmap;
   logic       order_kind;
+  logic       level_known;
+  hier_map_t  credit_levels;
+  hier_map_t  kill_levels;
 
   assign op = op_q[LAST];
 
+  // A replace or cancel of an unknown order has no recorded firm or trader
+  assign level_known = (op.kind == OP_NEW) |
+      (((op.kind == OP_REPLACE) | (op.kind == OP_CANCEL)) & ~book_fail[CHK_UNKNOWN_ID]);
+
+  always_comb begin
+    credit_levels               = level_credit_fail;
+    credit_levels[HIER_ACCOUNT] = credit_fail;
+    credit_levels               = credit_levels & {$bits(hier_map_t) {cost_q.check}};
+    kill_levels                 = level_kill_fail & {$bits(hier_map_t) {level_known}};
+    kill_levels[HIER_ACCOUNT]   = stat.data.fail[CHK_KILL_ACCOUNT];
+  end
+
   always_comb begin
     raw = (stat.data.fail & STATIC_MASK) | (book_fail & BOOK_MASK);
-    raw[CHK_CREDIT] = cost_q.check & credit_fail;
+    raw[CHK_KILL_ACCOUNT] = kill_levels != '0;
+    raw[CHK_CREDIT] = credit_levels != '0;
     if (PAIR_LIMIT_EN) begin
       raw[CHK_PAIR_FULL]   = pair_full;
       raw[CHK_LONG_LIMIT]  = cost_q.check & long_fail;
@@ -198,6 +236,10 @@ module pbr_verdict
           ctl_data[0] = account_tat[0];
           ctl_data[1] = account_tat[1];
         end
+        CTL_READ_TRADER, CTL_READ_FIRM: begin
+          ctl_ok                     = 1'b1;
+          {ctl_data[1], ctl_data[0]} = 128'(level_reserved);
+        end
         default:           ctl_ok = 1'b0;
       endcase
     end
@@ -209,26 +251,32 @@ module pbr_verdict
   verdict_t next_verdict;
 
   always_comb begin
-    next_verdict            = '0;
-    next_verdict.seq        = op.seq;
-    next_verdict.kind       = op.kind;
-    next_verdict.now        = op.now;
-    next_verdict.approve    = commit;
-    next_verdict.fail       = bitmap;
-    next_verdict.rate_fail  = bitmap[CHK_RATE] ? rate_fail : '0;
-    next_verdict.short_fail = bitmap[CHK_SHORT_SALE] ? stat.data.short_fail : '0;
-    next_verdict.port       = op.port;
-    next_verdict.session    = op.session;
-    next_verdict.account    = op.account;
-    next_verdict.side       = op.side;
-    next_verdict.sym_key    = op.sym_key;
-    next_verdict.coid       = op.coid;
-    next_verdict.qty        = op.qty;
-    next_verdict.price      = op.price;
-    next_verdict.notional   = stat.data.notional;
-    next_verdict.ctl        = (op.kind == OP_CONTROL) ? op.ctl : CTL_NONE;
-    next_verdict.ctl_ok     = ctl_ok;
-    next_verdict.ctl_data   = ctl_data;
+    next_verdict             = '0;
+    next_verdict.seq         = op.seq;
+    next_verdict.kind        = op.kind;
+    next_verdict.now         = op.now;
+    next_verdict.approve     = commit;
+    next_verdict.fail        = bitmap;
+    next_verdict.rate_fail   = bitmap[CHK_RATE] ? rate_fail : '0;
+    next_verdict.short_fail  = bitmap[CHK_SHORT_SALE] ? stat.data.short_fail : '0;
+    next_verdict.credit_fail = bitmap[CHK_CREDIT] ? credit_levels : '0;
+    next_verdict.kill_fail   = bitmap[CHK_KILL_ACCOUNT] ? kill_levels : '0;
+    next_verdict.port        = op.port;
+    next_verdict.session     = op.session;
+    next_verdict.account     = op.account;
+    next_verdict.side        = op.side;
+    next_verdict.sym_key     = op.sym_key;
+    next_verdict.coid        = op.coid;
+    next_verdict.qty         = op.qty;
+    next_verdict.price       = op.price;
+    next_verdict.notional    = stat.data.notional;
+    next_verdict.ctl         = (op.kind == OP_CONTROL) ? op.ctl : CTL_NONE;
+    next_verdict.ctl_ok      = ctl_ok;
+    next_verdict.ctl_data    = ctl_data;
+    if (level_known && (bitmap & (FIELD_MASK | 32'h1)) == '0) begin
+      next_verdict.firm   = firm_q[LAST];
+      next_verdict.trader = trader_q[LAST];
+    end
     if (op.kind == OP_REPORT) begin
       next_verdict.rpt         = op.rpt;
       next_verdict.rpt_outcome = cost_q.outcome;

@@ -21,12 +21,14 @@ number.
 The block has one clock (``clk``) and one synchronous active-low reset
 (``rst_n``). The kill pin is the only asynchronous input.
 
-This specification describes version 1.2 of the block, whose VERSION register
-reads 0x00010002 (major version in bits 31:16, minor in bits 15:0). Version 1.1
+This specification describes version 1.3 of the block, whose VERSION register
+reads 0x00010003 (major version in bits 31:16, minor in bits 15:0). Version 1.1
 added self-trade prevention (section 6.5) to version 1.0 and renumbered check
-bits 30 and 31 (section 5.1). Version 1.2 adds the short-sale price test
+bits 30 and 31 (section 5.1). Version 1.2 added the short-sale price test
 (section 7.3), which widens check bit 12 from LOCATE to SHORT_SALE and adds
-quote records to the reference stream (section 7.2).
+quote records to the reference stream (section 7.2). Version 1.3 adds firm and
+trader limits (section 6.6), which give every new order a trader in beat 0
+and widen CREDIT and KILL_ACCOUNT to three levels.
 
 Parameters and Builds
 =====================
@@ -50,6 +52,8 @@ PAIR_LIMIT_EN  0 or 1           1         Pair table and position limits
 AUDIT_EN       0 or 1           1         Audit stream
 STP_LEVELS     0, 2 to 8        4         Self-trade price levels per side of
                                           a pair, 0 to leave the feature out
+N_FIRMS        1 to 64          16        Firms (section 6.6)
+N_TRADERS      16 to 4,096      1,024     Traders (section 6.6)
 ============== ================ ========= ======================================
 
 N_SYMBOLS, N_ACCOUNTS, N_ORDERS and N_PAIRS must be powers of two, because
@@ -62,15 +66,15 @@ position limits).
 
 Five builds ship. The table lists their settings.
 
-========= ===== ======== ======= ======== ======= ======= ====== ===== ============ ===
-Build     PORTS SESSIONS SYMBOLS ACCOUNTS ORDERS  PAIRS   PRICE  QTY   Options      STP
-========= ===== ======== ======= ======== ======= ======= ====== ===== ============ ===
-minimum   1     1        256     16       1,024   2,048   32     24    none         0
-min_stp   1     1        256     16       1,024   2,048   32     24    pair limits  2
-default   8     4        16,384  1,024    16,384  32,768  64     32    all          4
-maximum   16    8        65,536  4,096    65,536  131,072 64     32    all          8
-layout    2     2        256     16       1,024   2,048   64     32    all          2
-========= ===== ======== ======= ======== ======= ======= ====== ===== ============ ===
+========= ===== ======== ======= ======== ======= ======= ====== ===== ============ === ===== =======
+Build     PORTS SESSIONS SYMBOLS ACCOUNTS ORDERS  PAIRS   PRICE  QTY   Options      STP FIRMS TRADERS
+========= ===== ======== ======= ======== ======= ======= ====== ===== ============ === ===== =======
+minimum   1     1        256     16       1,024   2,048   32     24    none         0   1     16
+min_stp   1     1        256     16       1,024   2,048   32     24    pair limits  2   1     16
+default   8     4        16,384  1,024    16,384  32,768  64     32    all          4   16    1,024
+maximum   16    8        65,536  4,096    65,536  131,072 64     32    all          8   64    4,096
+layout    2     2        256     16       1,024   2,048   64     32    all          2   4     64
+========= ===== ======== ======= ======== ======= ======= ====== ===== ============ === ===== =======
 
 The layout build combines the widest arithmetic with the smallest tables and
 is the build taken through place and route. The min_stp build is the minimum
@@ -135,7 +139,7 @@ Beat   Bits     Field
 0      31:24    Flags: bit 0 locate obtained, bit 1 short exempt, other
                 bits ignored
 0      47:32    Account
-0      63:48    Ignored
+0      63:48    Trader (NEW only, ignored in CANCEL and REPLACE)
 1      63:0     Symbol key, eight ASCII bytes, compared as one 64-bit value
 2      31:0     Client order ID
 2      63:32    Quantity (unsigned)
@@ -173,13 +177,15 @@ Bit Name             Types Fails when
 === ================ ===== =======================================================
 0   MALFORMED        all   The frame is malformed (section 4.2)
 1   BAD_SESSION      NRC   Session is N_SESSIONS or more
-2   BAD_ACCOUNT      NRC   Account is N_ACCOUNTS or more
+2   BAD_ACCOUNT      NRC   Account is N_ACCOUNTS or more, or the trader of a
+                           new order is N_TRADERS or more
 3   BAD_SIDE         NRC   Side is above 2
 4   BAD_QUANTITY     NR    Quantity is 0 or is 2^QTY_W or more
 5   BAD_PRICE        NR    Price is 0 or negative, or above 2^(PRICE_W-1) - 1
 6   KILL_GLOBAL      NR    The global kill register or the kill pin is set
 7   KILL_SESSION     NR    The kill bit of the session is set
-8   KILL_ACCOUNT     NR    The kill bit of the account is set
+8   KILL_ACCOUNT     NR    The kill bit of the account, of the order's firm
+                           or of the order's trader is set (section 6.6)
 9   UNKNOWN_SYMBOL   NR    The symbol key is not in the symbol table
 10  HALTED           NR    The symbol is halted
 11  RESTRICTED       NR    The symbol is restricted
@@ -202,7 +208,9 @@ Bit Name             Types Fails when
 24  PENDING          R     A replace or a cancel of the order is pending
 25  BOOK_FULL        N     The order book has no place for the order
 26  PAIR_FULL        N     The pair table has no place for a new pair
-27  CREDIT           NR    Reserved notional + cost > credit limit
+27  CREDIT           NR    Reserved notional + cost > credit limit at the
+                           account, the order's firm or the order's trader
+                           (section 6.6)
 28  LONG_LIMIT       NR    Buy side: position + open buys + growth > long limit
 29  SHORT_LIMIT      NR    Sell side: open sells - position + growth > short limit
 30  RATE             NR    A message or notional bucket of the session or the
@@ -280,7 +288,9 @@ replace of a found, matching, non-pending order costs c = max(0, N_new - N_old)
 and grows dq = max(0, open_new - open_old), where the old values are those of
 the current version. The stateful checks are:
 
-* CREDIT fails when c > 0 and reserved notional + c > credit limit.
+* CREDIT fails when c > 0 and, at the account, the order's firm or the
+  order's trader, that level's reserved notional + c > that level's credit
+  limit.
 * LONG_LIMIT (buy side) fails when dq > 0 and position + open buys + dq > long
   limit.
 * SHORT_LIMIT (sell side) fails when dq > 0 and open sells - position + dq >
@@ -289,7 +299,8 @@ the current version. The stateful checks are:
 A pair that has no entry reads as position, open buys and open sells of 0.
 Limits are per account and apply to every pair of the account.
 
-When approved, a new order enters the book, adds c to the reserved notional,
+When approved, a new order enters the book, adds c to the reserved notional
+of its account, firm and trader,
 adds dq to open buys or open sells and allocates its pair entry if there is
 none. An approved replace sets the pending version and adds c and dq. A
 replace that shrinks the order therefore reserves and releases nothing until
@@ -323,8 +334,8 @@ CANCEL_CONFIRM  Releases R and Q, removes the order.
 REJECT_CANCEL   Needs a pending cancel (else unmatched). Clears cancel-pending.
 =============== ================================================================
 
-A release subtracts from the account's reserved notional and from the pair's
-open buys or open sells. A pair entry is freed when its position, open buys
+A release subtracts from the reserved notional of the order's account, firm
+and trader (section 6.6) and from the pair's open buys or open sells. A pair entry is freed when its position, open buys
 and open sells are all 0. An entry that holds a position is never evicted.
 
 Book and Pair Capacity
@@ -415,6 +426,49 @@ Tracking runs for every account, so setting the enable takes effect for the
 orders already live. With STP enable clear the decisions of an account are
 those of version 1.0 with bits 30 and 31 as in section 5.1. No order is
 rejected for lack of a free level.
+
+Firm and Trader Limits
+----------------------
+
+Reserved notional and credit are also kept at two levels above and beside the
+account. Every account belongs to one firm, given by the firm field of its
+ACCOUNT_RISK entry (section 12.1). Every new order names a trader in beat 0.
+A trader can send orders for accounts of any firm, and no entitlement between
+traders, accounts and firms is checked. Each firm and each trader has a
+reserved notional (NOTIONAL_W bits, unsigned), a credit limit (FIRM_RISK and
+TRADER_RISK, section 12.1) and a kill bit (FIRM_KILL and TRADER_KILL, section
+12.2).
+
+The firm and trader of an order are fixed when its new order is approved: the
+message's trader and the firm that the account's entry names at that
+decision. They are kept with the order. A replace, a cancel and every
+execution report of the order use the kept firm and trader, and the trader
+field of a replace or cancel is ignored. An ACCOUNT_RISK write that changes
+the firm of an account with live orders therefore moves only the account's
+later new orders, and every release is applied at the firm and trader that
+reserved it. So after every decision each firm's (trader's) reserved notional
+is the sum of R (section 6.1) over the live orders kept with that firm
+(trader).
+
+A new order or replace passes credit only when the account, the firm and the
+trader each pass with the same cost c (section 6.2), each against its own
+reserved notional and credit limit. When it is approved, c is added at all
+three levels, and every release of section 6.3 is subtracted at all three.
+Reserved notional at each level saturates as the account's does. KILL_ACCOUNT
+fails for a new order or replace when the account, the firm or the trader is
+killed, where a new order is checked against the firm that the account's entry
+names at its decision and a replace against the kept firm and trader. Cancels
+pass every level's credit and kill (section 5.3). A new order whose trader is
+N_TRADERS or more fails BAD_ACCOUNT, a field error (section 5.2).
+
+No check bit is added. The audit decision record names the levels behind a
+CREDIT or KILL_ACCOUNT reject, and carries the trader and firm of the op
+(section 9.3).
+
+After reset every firm and trader credit limit, kill bit and reserved notional
+is 0 and every account belongs to firm 0, so a new order with a positive cost
+fails CREDIT until the limits of its account, its firm and its trader have
+been written.
 
 Reference Prices
 ================
@@ -610,7 +664,8 @@ Lane   Bits     Field
                 A pin record takes that of its first edge.
 1      63:0     Time of day
 2      31:0     Failed-check bitmap (decision), table index (limit write,
-                symbol) or kill scope (0 global, 1 session, 2 account, 3 pin)
+                symbol) or kill scope (0 global, 1 session, 2 account, 3 pin,
+                4 firm, 5 trader)
 2      47:32    Account
 2      55:48    Side
 2      60:56    Reason code
@@ -621,12 +676,19 @@ Lane   Bits     Field
 4      63:32    Quantity
 5      63:0     Price
 6, 7   95:0     Notional (decision) or released notional (report)
-7      39:32    Report type
-7      41:40    Report outcome: 0 applied, 1 unmatched, 2 overfill, 3 malformed
+7      39:32    Report type (report)
+7      41:40    Report outcome (report): 0 applied, 1 unmatched, 2 overfill,
+                3 malformed
+7      43:32    Trader of the op (decision)
+7      46:44    Failed credit levels (decision): [44] account, [45] firm,
+                [46] trader
 7      51:48    Failed rate buckets (decision): [48] session message, [49]
                 session notional, [50] account message, [51] account notional
 7      54:52    Failed short-sale parts (decision): [52] locate, [53] price
                 at or below the bid, [54] no usable bid
+7      57:55    Killed levels (decision): [55] account, [56] firm, [57]
+                trader
+7      63:58    Firm of the op (decision)
 ====== ======== ==============================================================
 
 A limit-write record carries shadow words 0 to 7 in lanes 3 to 6. A symbol
@@ -637,8 +699,15 @@ after the status became final. The commits that precede an insert produce no
 records of their own. In a decision record the notional is price times
 quantity of the message (0 for a cancel and a malformed frame), and in a
 report record lanes 6 and 7 carry the released notional. The failed rate
-buckets are 0 whenever RATE (bit 30) of the decision's bitmap is 0, and the
-failed short-sale parts whenever SHORT_SALE (bit 12) is 0. The time of day of a
+buckets are 0 whenever RATE (bit 30) of the decision's bitmap is 0, the
+failed short-sale parts whenever SHORT_SALE (bit 12) is 0, the failed credit
+levels whenever CREDIT (bit 27) is 0 and the killed levels whenever
+KILL_ACCOUNT (bit 8) is 0. When set, CREDIT names every level that failed and
+KILL_ACCOUNT every level that is killed. The trader and firm of a decision
+are those the op was checked against: for a new order the message's trader
+and the firm of the account's entry, and for a replace or cancel of a live
+order its kept trader and firm. They are 0 for a malformed frame, a message
+with a field error and a replace or cancel with UNKNOWN_ID. The time of day of a
 decision or report record is that of its issue cycle. A malformed report has
 report type 0. In the record of a message with a field error the session,
 account and side fields are not defined. Unused bits are 0.
@@ -702,6 +771,16 @@ Quote and short sale of the same symbol     A short sale whose first beat arrive
                                             quote or the one before it.
 Symbol insert and quotes of its index       A quote accepted before the insert's clear is
                                             discarded. A quote accepted after it is stored.
+ACCOUNT_RISK write that changes the         The firm and the rest of the entry take effect
+firm and the limits                         together. Every order sees either the whole old
+                                            entry or the whole new one, and the record's
+                                            sequence number is the first that sees the new.
+Account moved to another firm while it      Its later new orders reserve at the new firm.
+has live orders                             Replaces, reports and cancels of its older orders
+                                            reserve and release at the firm kept with them.
+Ops of one firm or one trader close         Decided in sequence number order. Each sees the
+together, from any accounts                 firm's and trader's reserved notional after every
+                                            earlier op, at every distance.
 Kill asserted while a message is arriving   The whole message is decided one way.
 One client order ID on two ports            Two orders. Reports name the port, so each
                                             releases only its own order.
@@ -727,11 +806,12 @@ lists the registers.
 Offset     Name             Type Content
 ========== ================ ==== ==============================================
 0x0000     ID               RO   0x50425452
-0x0004     VERSION          RO   0x00010002
+0x0004     VERSION          RO   0x00010003
 0x0008     BUILD0           RO   [7:0] N_PORTS, [15:8] N_SESSIONS,
                                  [23:16] PRICE_W, [31:24] QTY_W
 0x000C     BUILD1           RO   [0] THROTTLE_EN, [1] PAIR_LIMIT_EN,
-                                 [2] AUDIT_EN, [7:4] STP_LEVELS
+                                 [2] AUDIT_EN, [7:4] STP_LEVELS,
+                                 [15:8] N_FIRMS, [31:16] N_TRADERS
 0x0010     N_SYMBOLS        RO   Parameter value
 0x0014     N_ACCOUNTS       RO   Parameter value
 0x0018     N_ORDERS         RO   Parameter value
@@ -741,6 +821,8 @@ Offset     Name             Type Content
 0x0024     KILL             RW   [0] global kill
 0x0028     SESSION_KILL     RW   One kill bit per session
 0x002C     ACCOUNT_KILL     WO   [30:0] account, [31] kill value
+0x0030     FIRM_KILL        WO   [30:0] firm, [31] kill value
+0x0034     TRADER_KILL      WO   [30:0] trader, [31] kill value
 0x0040+4k  SHADOW0-15       RW   Shadow entry, word k (k = 0 to 15)
 0x0080     COMMIT           WO   [3:0] table ID, [31:8] index
 0x0090     SYM_CMD          WO   [1:0] 0 insert, 1 delete, 2 set class
@@ -765,10 +847,14 @@ write to a read-only register is answered OKAY and ignored, and a write-only
 register reads as 0. The writes below are answered SLVERR and change nothing.
 
 * COMMIT with an undefined table ID or an index past the table's depth
-* ACCOUNT_KILL with an account of N_ACCOUNTS or more
+* COMMIT of ACCOUNT_RISK with a firm field of N_FIRMS or more
+* ACCOUNT_KILL with an account of N_ACCOUNTS or more, FIRM_KILL with a firm
+  of N_FIRMS or more and TRADER_KILL with a trader of N_TRADERS or more
 * SYM_CMD with command code 3
-* CTL_OP with code 0, 6 or 7, with a port of N_PORTS or more (read order), or
-  with an account of N_ACCOUNTS or more (every other operation)
+* CTL_OP with code 0, with a port of N_PORTS or more (read order), with a
+  trader of N_TRADERS or more (read trader), with a firm of N_FIRMS or more
+  (read firm), or with an account of N_ACCOUNTS or more (every other
+  operation)
 
 Write responses follow the rules below.
 
@@ -776,8 +862,11 @@ Write responses follow the rules below.
   previous audit record of the same register has not yet left, in which case
   the change still takes effect at once and the response waits for that
   record.
-* COMMIT and ACCOUNT_KILL are answered after the entry has taken effect and
-  its audit record has been accepted.
+* COMMIT, ACCOUNT_KILL, FIRM_KILL and TRADER_KILL are answered after the
+  entry has taken effect and its audit record has been accepted. A COMMIT of
+  ACCOUNT_RISK writes the firm field two cycles before the rest of the entry,
+  because decisions read the firm two stages before the limits, and is
+  answered after the later write.
 * SYM_CMD is answered once the command has started. A new SYM_CMD waits until
   the previous command has completed.
 * CTL_OP is answered once the operation has been handed to the decision
@@ -800,7 +889,7 @@ ID   Table             Index    Shadow words
                                 permission
 0x2  ACCOUNT_RISK      account  w0-w2 credit limit (96 bits), w3[0] STP
                                 enable, w4-w5 long limit, w6-w7 short limit
-                                (64 bits each)
+                                (64 bits each), w8[15:0] firm
 0x3  ACCOUNT_THROTTLE  account  w0 message interval, w1 message tolerance,
                                 w2[6:0] notional shift, w3 notional tolerance,
                                 w4[0] message enable, w4[1] notional enable
@@ -811,10 +900,12 @@ ID   Table             Index    Shadow words
 0x8  STALE_LIMIT       0        w0-w1 stale limit in ns (64 bits)
 0x9  REF_INVALIDATE    symbol   None; marks the reference invalid and leaves
                                 the quote unchanged
+0xC  TRADER_RISK       trader   w0-w2 credit limit (96 bits)
+0xD  FIRM_RISK         firm     w0-w2 credit limit (96 bits)
 ==== ================= ======== ================================================
 
 A limit wider than its field saturates to the field's maximum. After reset
-every limit is 0, every class size is 1, the stale limit is 0 and every
+every limit is 0, every account's firm is 0, every class size is 1, the stale limit is 0 and every
 throttle is disabled. A TICK_CLASS or LOT_CLASS write takes effect when the
 block has derived the class's divisibility constants from it, up to 70 cycles
 after the COMMIT write, and its write response waits for that.
@@ -823,8 +914,9 @@ Kill
 ----
 
 Kill takes effect at once. Global kill is the KILL register or the kill pin.
-SESSION_KILL holds one bit per session, and a write of ACCOUNT_KILL sets or
-clears the kill bit of one account.
+SESSION_KILL holds one bit per session, and a write of ACCOUNT_KILL, FIRM_KILL
+or TRADER_KILL sets or clears the kill bit of one account, firm or trader.
+The kill bits of firms and traders act as section 6.6 describes.
 
 The kill pin passes through a two-flop synchronizer, and each change of the
 synchronized pin is an edge. Global kill follows the synchronized pin from the
@@ -833,8 +925,8 @@ pin reads 0 while reset is asserted, so a pin held high through reset gives
 one rising edge in the third cycle after reset ends (the first cycle with
 ``rst_n`` high counts as the first).
 
-Each change of KILL or SESSION_KILL and each write of ACCOUNT_KILL (changed or
-not) produces one kill record. Edges of the synchronized pin produce pin
+Each change of KILL or SESSION_KILL and each write of ACCOUNT_KILL, FIRM_KILL
+or TRADER_KILL (changed or not) produces one kill record. Edges of the synchronized pin produce pin
 records, each of which stands for one or more consecutive edges. A kill record
 has table ID 0 and its scope in lane 2. The table below gives lane 3 of each
 scope, and the bits of lane 3 that it does not list are 0.
@@ -845,6 +937,8 @@ Scope Lane 3 bits    Content
 0     0              KILL bit after the write
 1     N_SESSIONS-1:0 SESSION_KILL mask after the write
 2     31:0           Word as written ([31] kill value, [30:0] account)
+4     31:0           Word as written ([31] kill value, [30:0] firm)
+5     31:0           Word as written ([31] kill value, [30:0] trader)
 3     0              Synchronized pin after the last edge of the record
 3     63:32          Number of edges of the record, from 1 to 0xFFFFFFFF
 ===== ============== =========================================================
@@ -902,7 +996,8 @@ Control Operations
 
 Committed risk state is read, and start-of-day positions are loaded, by
 control operations, which are decided in sequence with the traffic. CTL_OP
-starts one with its arguments in the shadow words: account in SHADOW0[15:0],
+starts one with its arguments in the shadow words: account, trader (read
+trader) or firm (read firm) in SHADOW0[15:0],
 port in SHADOW0[27:24], client order ID in SHADOW1, symbol key in
 SHADOW3:SHADOW2 and position in SHADOW5:SHADOW4. CTL_STATUS reads busy until
 the result is in CTL_RESULT0-7, read as four 64-bit results r0 to r3 with the
@@ -920,6 +1015,8 @@ Code Operation        Result
                       filled, r2 pending price, r3 [31:0] pending total, [32]
                       replace pending, [33] cancel pending, ok when live
 5    Read throttle    r0 account message TAT, r1 account notional TAT
+6    Read trader      r0-r1 the trader's reserved notional (96 bits)
+7    Read firm        r0-r1 the firm's reserved notional (96 bits)
 ==== ================ ===========================================================
 
 With PAIR_LIMIT_EN = 0, read pair and load position return ok = 0.

@@ -13,7 +13,8 @@ plan added four cases (R2 rows), and the review and verification of the
 implementation six more (R3 rows). A code review of the finished block added
 five (R4 rows). The self-trade prevention plan of release 1.1 was reviewed in
 the same way by one reviewer who had no part in it (DR-13 to DR-17), and so
-was the short-sale price test of release 1.2 (DR-18 to DR-21). Each
+was the short-sale price test of release 1.2 (DR-18 to DR-21) and the firm
+and trader limits of release 1.3 (DR-22 to DR-25). Each
 finding below is a case that failed on the plan or the design, with its
 severity, the change made to the design and the test or run that covers it. The tests named are registered in the lists under dv/lists and
 run by ``make test``, and the proofs by ``make formal``.
@@ -370,3 +371,53 @@ run by ``make test``, and the proofs by ``make formal``.
      - Top-level ``ssr_insert_stream`` at four builds (a mixed record every
        cycle, inserts among them, the hold measured), proof
        ``pbr_reference_quote`` (the hold, the discard and the write bound).
+   * - DR-22
+     - The first plan kept each trader's reserved notional and credit limit in
+       one RAM word. A TRADER_RISK commit one cycle after an order of that
+       trader had read its word either wrote a wrong reserved notional or
+       waited for the write port, and the order's write-back four cycles
+       later restored the old limit, so the new limit never governed.
+     - High
+     - Trader state and trader limits are two tables, as for accounts. The
+       pipeline alone writes the state and control alone the limits. The firm
+       flops have separate write enables for state and limit.
+     - Top-level ``hier_limit_update`` at four builds (a TRADER_RISK and a
+       FIRM_RISK commit at every offset from -4 to +25 cycles against
+       back-to-back orders of that trader or firm, the boundary checked
+       against the audit record, reserved notional read back unchanged).
+   * - DR-23
+     - The firm map is read at c2 and the account risk limits at c4, so one
+       ACCOUNT_RISK commit that moves an account to a full firm and raises
+       its limit was seen by two ops as old firm with new limit, and an order
+       that both settings reject was approved.
+     - High
+     - An ACCOUNT_RISK commit writes the map two cycles before the rest of its
+       entry, and its write response follows the later write, so exactly one
+       op is the first to see the whole entry.
+     - Top-level ``hier_account_risk_update`` at four builds (a commit that
+       changes firm and credit limit at every offset against back-to-back
+       orders of the account, the audit boundary sequence number checked
+       exactly).
+   * - DR-24
+     - The first plan wrote the trader and firm state at c8 while forwarding
+       as the account does. Built like the account, written at c9 from the
+       last-write registers, an order five slots behind an older order of
+       the same trader read the word in the older order's write cycle and
+       lost its reservation. Built as written, the commit bit drove a RAM
+       write enable in its own cycle, on the critical path.
+     - High
+     - Trader and firm state are written at c9 from the last-write registers,
+       and the forwarding window covers the ops one to five ahead.
+     - Top-level ``hier_distance`` at four builds (orders of one trader and
+       one firm from different accounts at every issue distance from 1 to 8,
+       the CREDIT boundary exact, each level read back by control), proof
+       ``pbr_hierarchy``.
+   * - DR-25
+     - The plan offered control writes of reserved notional and book entries,
+       which would leave a firm's and a trader's reserved notional out of step
+       with their orders after a purge or a load.
+     - None
+     - The design has no such writes. Control reads reserved notional at
+       every level and loads positions only, so every change of a level's
+       reserved notional comes from the decision pipeline.
+     - None, because no such operation exists.

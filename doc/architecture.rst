@@ -292,12 +292,37 @@ and pair hashes come from the order record at c4. At the commit the overflow
 store and the live count are written, and the index way and the order array
 are written at c9 from registers.
 
+Each order records the firm and the trader at which its new order was checked
+and reserved (``firm`` and ``trader`` in ``book_entry_t``, FIRM_W and TRADER_W
+bits). The hierarchy engine returns the op's levels on ``level_firm`` and
+``level_trader`` at c5. For a new order they are the account's firm from the
+firm map and the message trader, and for every other op they are the recorded
+pair that the book passed at c4. An approved new order writes them into its
+entry, and every later write of the order keeps the recorded pair. Moving an
+account to another firm therefore changes only its later new orders, and every
+release returns to the level that reserved it. At c4 the book passes the
+recorded pair in ``key.firm`` and ``key.trader`` for a replace or cancel of a
+live order and for a report that matches one. The pair is part of the entry,
+so it is forwarded from c8 to c11 exactly as the pair hashes are. It is zero
+for a new order, for a control op and for an op that finds no live order.
+
+Note that an op four slots behind a new order of its own that has not
+committed yet sees that order as live at c4, as a report does, and carries the
+pair that the new order would record. If the new order is refused, the book
+fails a replace or cancel with UNKNOWN_ID at c5 and a report leaves no state
+changed, so the hierarchy engine must take the book's result at c8 before it
+acts on the pair.
+
+The firm and trader add FIRM_W + TRADER_W bits to the order array word, which
+is 381 bits at the default build and still fits six macro columns. At the
+maximum build the word grows from 376 to 394 bits and takes a seventh column,
+and at the minimum build from 252 to 257 bits and a fifth.
+
 When the self-trade level table is built (STP_LEVELS above 0), each order
 also keeps the level index of its current and pending version
 (``book_levels_t``, LEVEL_W bits each). The indices are stored above the
 entry in the same order array word, which grows by two to six bits and keeps
-its number of macro columns at every shipped build (367 bits at the default
-build). The pair table gives the level of a version on ``stp_level`` while
+its number of macro columns at every shipped build. The pair table gives the level of a version on ``stp_level`` while
 the op that adds it is in c8, as if the op commits. The book puts it into the
 entry of a new order (current level) or of a replace that passed its book
 checks (pending level) before the c9 write and the stage registers of c9 to
@@ -613,7 +638,7 @@ Symbol attributes           ``u_static_check.u_attributes``                     
 Reference                   ``u_static_check.u_reference.u_table``                                      16,384 192   3,145,728 768
 Quotes                      ``u_static_check.u_reference.u_quotes``                                     16,384 131   2,146,304 768
 Book index ways (8)         ``u_commit_group.u_order_book.g_bank[b].g_way[w].u_way``                    8,192  50    409,600   8 x 128
-Order array                 ``u_commit_group.u_order_book.u_orders``                                    16,384 367   6,012,928 1,536
+Order array                 ``u_commit_group.u_order_book.u_orders``                                    16,384 381   6,242,304 1,536
 Free slot ring              ``u_commit_group.u_order_book.u_free_list.u_ring``                          4,096  56    229,376   64
 Account risk limits         ``u_commit_group.u_exposure.u_limits``                                      1,024  192   196,608   48
 Reserved notional           ``u_commit_group.u_exposure.u_reserved``                                    1,024  96    98,304    32

@@ -6,22 +6,24 @@ module pbr_book_formal
   import pbr_pkg::*;
   import pbr_book_pkg::*;
 (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    op_valid,
-    input op_kind_e                kind,
-    input rpt_kind_e               rpt,
-    input logic                    port,
-    input logic      [        3:0] coid,
-    input logic      [  QTY_W-1:0] qty,
-    input logic      [PRICE_W-1:0] price,
-    input logic                    field_fail,
-    input logic                    malformed,
-    input logic                    account,
-    input logic                    sym_key,
-    input side_e                   side,
-    input logic                    commit,
-    input logic      [LEVEL_W-1:0] stp_level
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     op_valid,
+    input op_kind_e                 kind,
+    input rpt_kind_e                rpt,
+    input logic                     port,
+    input logic      [         3:0] coid,
+    input logic      [   QTY_W-1:0] qty,
+    input logic      [ PRICE_W-1:0] price,
+    input logic                     field_fail,
+    input logic                     malformed,
+    input logic                     account,
+    input logic                     sym_key,
+    input side_e                    side,
+    input logic                     commit,
+    input logic      [ LEVEL_W-1:0] stp_level,
+    input logic      [  FIRM_W-1:0] level_firm,
+    input logic      [TRADER_W-1:0] level_trader
 );
 
   localparam int unsigned SWEEP_END = N_ORDERS;
@@ -132,6 +134,8 @@ module pbr_book_formal
       .op          (op),
       .key_valid   (key_valid),
       .key         (key),
+      .level_firm  (level_firm),
+      .level_trader(level_trader),
       .cost_valid  (cost_valid),
       .cost        (cost),
       .book_fail   (book_fail),
@@ -399,6 +403,52 @@ module pbr_book_formal
       c_reuse_in_window :
       cover ((|recent_remove) && do_insert && insert_slot == removed_slot &&
              commit_key != removed_key && younger_in_window);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Recorded firm and trader
+  // ---------------------------------------------------------------------------
+  // Each slot keeps the levels given to its new order at c5. Every later
+  // write keeps them, and every op that writes or removes the order carried
+  // them at c4, whatever distance its record was forwarded over.
+  logic [  FIRM_W-1:0] given_firm    [     6:8];
+  logic [TRADER_W-1:0] given_trader  [     6:8];
+  logic [  FIRM_W-1:0] carried_firm  [     5:8];
+  logic [TRADER_W-1:0] carried_trader[     5:8];
+  logic [  FIRM_W-1:0] slot_firm     [N_ORDERS];
+  logic [TRADER_W-1:0] slot_trader   [N_ORDERS];
+
+  always_ff @(posedge clk) begin
+    given_firm[6]     <= level_firm;
+    given_trader[6]   <= level_trader;
+    carried_firm[5]   <= key.firm;
+    carried_trader[5] <= key.trader;
+    for (int s = 7; s <= 8; s++) begin
+      given_firm[s]   <= given_firm[s-1];
+      given_trader[s] <= given_trader[s-1];
+    end
+    for (int s = 6; s <= 8; s++) begin
+      carried_firm[s]   <= carried_firm[s-1];
+      carried_trader[s] <= carried_trader[s-1];
+    end
+    if (do_insert) begin
+      slot_firm[insert_slot]   <= given_firm[8];
+      slot_trader[insert_slot] <= given_trader[8];
+    end
+  end
+
+  always_comb begin
+    if (rst_n && swept) begin
+      p_insert_pair :
+      assert (!do_insert || (dut.stage_entry[8].firm == given_firm[8] &&
+                             dut.stage_entry[8].trader == given_trader[8]));
+      p_write_pair :
+      assert (!do_write || (dut.stage_entry[8].firm == slot_firm[remove_slot] &&
+                            dut.stage_entry[8].trader == slot_trader[remove_slot]));
+      p_carried_pair :
+      assert (!(do_write || do_remove) || (carried_firm[8] == slot_firm[remove_slot] &&
+                                           carried_trader[8] == slot_trader[remove_slot]));
     end
   end
 

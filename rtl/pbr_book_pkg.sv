@@ -44,10 +44,13 @@ package pbr_book_pkg;
   // total is open plus filled, exact while the order is live. pending_larger
   // holds whether the pending version reserves at least as much as the
   // current one, so that a report picks its release without a compare of
-  // two products.
+  // two products. Firm and trader are the levels that the new order was
+  // reserved at, and every later op of the order releases there.
   typedef struct packed {
     logic [SESSION_W-1:0]  session;
     logic [ACCOUNT_W-1:0]  account;
+    logic [FIRM_W-1:0]     firm;
+    logic [TRADER_W-1:0]   trader;
     logic [KEY_W-1:0]      sym_key;
     side_e                 side;
     logic [PAIR_BKT_W-1:0] pair0;

@@ -21,6 +21,10 @@ module pbr_lifecycle
     // Order status at c5
     input order_flags_t status,
 
+    // Firm and trader chosen for the op at c5
+    input logic [  FIRM_W-1:0] level_firm,
+    input logic [TRADER_W-1:0] level_trader,
+
     // Results at c7
     output logic         out_valid,
     output cg_cost_t     cost,
@@ -277,39 +281,43 @@ module pbr_lifecycle
     end
   end
 
-  logic                     stage6_valid;
+  logic                        stage6_valid;
   // Only the fields that c6 needs are read
   /* verilator lint_off UNUSEDSIGNAL */
-  op_t                      stage6_op;
+  op_t                         stage6_op;
   /* verilator lint_on UNUSEDSIGNAL */
-  book_entry_t              stage6_entry;
-  order_flags_t             stage6_status;
-  redundant_t               stage6_current_product;
-  redundant_t               stage6_pending_product;
-  redundant_t               stage6_share_product;
-  redundant_t               stage6_order_product;
-  term_e                    stage6_release_current;
-  term_e                    stage6_release_pending;
-  term_e                    stage6_release_share;
-  logic                     stage6_pending_larger;
-  logic                     stage6_fill_covers;
-  logic                     stage6_fill_below_pending;
-  logic                     stage6_pending_over_open;
-  logic                     stage6_qty_above_open;
-  logic                     stage6_qty_above_pending;
-  logic                     stage6_qty_above_filled;
-  logic         [QTY_W-1:0] stage6_open_after;
-  logic         [QTY_W-1:0] stage6_pending_after;
-  logic         [QTY_W-1:0] stage6_new_pending_open;
-  diff_t                    stage6_replace_growth;
-  logic         [QTY_W-1:0] stage6_open_minus_pending;
-  logic         [QTY_W-1:0] stage6_pending_minus_open;
-  logic         [QTY_W-1:0] stage6_filled_after;
-  logic         [POS_W-1:0] stage6_position_delta;
-  logic                     stage6_good;
-  logic                     stage6_mismatch;
-  logic                     stage6_pending;
-  check_map_t               stage6_fail;
+  book_entry_t                 stage6_entry;
+  order_flags_t                stage6_status;
+  redundant_t                  stage6_current_product;
+  redundant_t                  stage6_pending_product;
+  redundant_t                  stage6_share_product;
+  redundant_t                  stage6_order_product;
+  term_e                       stage6_release_current;
+  term_e                       stage6_release_pending;
+  term_e                       stage6_release_share;
+  logic                        stage6_pending_larger;
+  logic                        stage6_fill_covers;
+  logic                        stage6_fill_below_pending;
+  logic                        stage6_pending_over_open;
+  logic                        stage6_qty_above_open;
+  logic                        stage6_qty_above_pending;
+  logic                        stage6_qty_above_filled;
+  logic         [   QTY_W-1:0] stage6_open_after;
+  logic         [   QTY_W-1:0] stage6_pending_after;
+  logic         [   QTY_W-1:0] stage6_new_pending_open;
+  diff_t                       stage6_replace_growth;
+  logic         [   QTY_W-1:0] stage6_open_minus_pending;
+  logic         [   QTY_W-1:0] stage6_pending_minus_open;
+  logic         [   QTY_W-1:0] stage6_filled_after;
+  logic         [   POS_W-1:0] stage6_position_delta;
+  logic                        stage6_good;
+  logic                        stage6_mismatch;
+  logic                        stage6_pending;
+  check_map_t                  stage6_fail;
+
+  // Levels that a new order records
+  logic         [  FIRM_W-1:0] stage6_firm;
+  logic         [TRADER_W-1:0] stage6_trader;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -327,6 +335,8 @@ module pbr_lifecycle
     stage6_fail <= fail5;
     stage6_mismatch <= mismatch5;
     stage6_pending <= pending5;
+    stage6_firm <= level_firm;
+    stage6_trader <= level_trader;
 
     // Products and the terms whose signs vary
     stage6_current_product <= current_product5;
@@ -586,6 +596,8 @@ module pbr_lifecycle
         entry6         = '0;
         entry6.session = stage6_op.session;
         entry6.account = stage6_op.account;
+        entry6.firm    = stage6_firm;
+        entry6.trader  = stage6_trader;
         entry6.sym_key = stage6_op.sym_key;
         entry6.side    = stage6_op.side;
         entry6.pair0   = stage6_op.hash.pair0;

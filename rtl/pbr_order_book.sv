@@ -13,9 +13,13 @@ module pbr_order_book
     input logic op_valid,
     input op_t  op,
 
-    // Account and pair at c4
+    // Account, pair and recorded levels at c4
     output logic    key_valid,
     output cg_key_t key,
+
+    // Firm and trader chosen for the op at c5
+    input logic [  FIRM_W-1:0] level_firm,
+    input logic [TRADER_W-1:0] level_trader,
 
     // Reservation and release at c7
     output logic     cost_valid,
@@ -376,7 +380,7 @@ module pbr_order_book
     entry4.cancel_pending  = status4.flags.cancel_pending;
   end
 
-  // Account and pair
+  // Account, pair and recorded levels
   always_comb begin
     key         = '0;
     key.seq     = op4.seq;
@@ -389,6 +393,8 @@ module pbr_order_book
     if (op4.kind == OP_REPORT) begin
       key.active  = !op4.fail[CHK_MALFORMED] && status4.flags.live;
       key.account = key.active ? entry4.account : '0;
+      key.firm    = key.active ? entry4.firm : '0;
+      key.trader  = key.active ? entry4.trader : '0;
       key.session = key.active ? entry4.session : '0;
       key.sym_key = key.active ? entry4.sym_key : '0;
       key.side    = key.active ? entry4.side : SIDE_E_BUY;
@@ -396,6 +402,12 @@ module pbr_order_book
       key.pair1   = key.active ? entry4.pair1 : '0;
     end else begin
       key.active = ((op4.kind == OP_NEW) || (op4.kind == OP_REPLACE)) && fields_good(op4);
+      if (((op4.kind == OP_REPLACE) || (op4.kind == OP_CANCEL)) && fields_good(
+              op4
+          ) && status4.flags.live) begin
+        key.firm   = entry4.firm;
+        key.trader = entry4.trader;
+      end
     end
   end
 
@@ -490,22 +502,24 @@ module pbr_order_book
   logic        life_write;
 
   pbr_lifecycle u_lifecycle (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (valid4),
-      .in_op      (op4),
-      .in_entry   (entry4),
-      .in_levels  (levels4),
-      .status     (status5.flags),
-      .out_valid  (life_valid),
-      .cost       (cost),
-      .book_fail  (life_fail),
-      .next_entry (life_entry),
-      .next_levels(life_levels),
-      .next_live  (life_live),
-      .insert     (life_insert),
-      .remove     (life_remove),
-      .write      (life_write)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (valid4),
+      .in_op       (op4),
+      .in_entry    (entry4),
+      .in_levels   (levels4),
+      .status      (status5.flags),
+      .level_firm  (level_firm),
+      .level_trader(level_trader),
+      .out_valid   (life_valid),
+      .cost        (cost),
+      .book_fail   (life_fail),
+      .next_entry  (life_entry),
+      .next_levels (life_levels),
+      .next_live   (life_live),
+      .insert      (life_insert),
+      .remove      (life_remove),
+      .write       (life_write)
   );
 
   assign cost_valid = life_valid;

@@ -10,17 +10,21 @@ module pbr_order_book_checker
     input logic rst_n,
 
     // Ports
-    input logic                   op_valid,
-    input logic       [SEQ_W-1:0] op_seq,
-    input logic                   key_valid,
-    input logic       [SEQ_W-1:0] key_seq,
-    input logic                   cost_valid,
-    input logic       [SEQ_W-1:0] cost_seq,
-    input logic                   release_valid,
-    input check_map_t             book_fail,
-    input logic                   commit_valid,
-    input logic                   commit,
-    input logic                   sweep,
+    input logic                      op_valid,
+    input logic       [   SEQ_W-1:0] op_seq,
+    input logic                      key_valid,
+    input logic       [   SEQ_W-1:0] key_seq,
+    input logic       [  FIRM_W-1:0] key_firm,
+    input logic       [TRADER_W-1:0] key_trader,
+    input logic       [  FIRM_W-1:0] level_firm,
+    input logic       [TRADER_W-1:0] level_trader,
+    input logic                      cost_valid,
+    input logic       [   SEQ_W-1:0] cost_seq,
+    input logic                      release_valid,
+    input check_map_t                book_fail,
+    input logic                      commit_valid,
+    input logic                      commit,
+    input logic                      sweep,
 
     // Internals
     input logic                                             valid4,
@@ -309,6 +313,61 @@ module pbr_order_book_checker
     ));
   end
 
+  // ---------------------------------------------------------------------------
+  // Recorded firm and trader
+  // ---------------------------------------------------------------------------
+  // Each slot keeps the levels given to its new order at c5. A later write
+  // must keep them, and an op that writes or removes the order must have
+  // carried them at c4.
+  logic [  FIRM_W-1:0] slot_firm     [N_ORDERS];
+  logic [TRADER_W-1:0] slot_trader   [N_ORDERS];
+  logic [  FIRM_W-1:0] given_firm    [     6:8];
+  logic [TRADER_W-1:0] given_trader  [     6:8];
+  logic [  FIRM_W-1:0] carried_firm  [     5:8];
+  logic [TRADER_W-1:0] carried_trader[     5:8];
+
+  always_ff @(posedge clk) begin
+    given_firm[6]     <= level_firm;
+    given_trader[6]   <= level_trader;
+    carried_firm[5]   <= key_firm;
+    carried_trader[5] <= key_trader;
+    for (int s = 7; s <= 8; s++) begin
+      given_firm[s]   <= given_firm[s-1];
+      given_trader[s] <= given_trader[s-1];
+    end
+    for (int s = 6; s <= 8; s++) begin
+      carried_firm[s]   <= carried_firm[s-1];
+      carried_trader[s] <= carried_trader[s-1];
+    end
+    if (do_insert) begin
+      slot_firm[insert_slot]   <= given_firm[8];
+      slot_trader[insert_slot] <= given_trader[8];
+    end
+  end
+
+  a_new_order_pair :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      do_insert && rst_n
+  ) |-> array_wdata.firm == $past(
+      given_firm[8]
+  ) && array_wdata.trader == $past(
+      given_trader[8]
+  ));
+
+  a_pair_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      do_write && !insert && rst_n
+  ) |-> array_wdata.firm == $past(
+      slot_firm[remove_slot]
+  ) && array_wdata.trader == $past(
+      slot_trader[remove_slot]
+  ));
+
+  a_pair_carried :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (do_write && !insert) || do_remove |->
+      carried_firm[8] == slot_firm[remove_slot] && carried_trader[8] == slot_trader[remove_slot]);
+
 endmodule
 
 bind pbr_order_book pbr_order_book_checker u_pbr_order_book_checker (
@@ -318,6 +377,10 @@ bind pbr_order_book pbr_order_book_checker u_pbr_order_book_checker (
     .op_seq            (op.seq),
     .key_valid         (key_valid),
     .key_seq           (key.seq),
+    .key_firm          (key.firm),
+    .key_trader        (key.trader),
+    .level_firm        (level_firm),
+    .level_trader      (level_trader),
     .cost_valid        (cost_valid),
     .cost_seq          (cost.seq),
     .release_valid     (cost.release_valid),

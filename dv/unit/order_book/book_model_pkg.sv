@@ -14,6 +14,8 @@ package book_model_pkg;
   typedef struct {
     logic [SESSION_W-1:0]  session;
     logic [ACCOUNT_W-1:0]  account;
+    logic [FIRM_W-1:0]     firm;
+    logic [TRADER_W-1:0]   trader;
     logic [KEY_W-1:0]      sym_key;
     side_e                 side;
     logic [PAIR_BKT_W-1:0] pair0;
@@ -30,6 +32,7 @@ package book_model_pkg;
     logic [LEVEL_W-1:0]    pending_level;
     int                    current_added;    // cycle of the commit that added the version
     int                    pending_added;
+    int                    created;          // cycle of the commit of the new order
   } order_t;
 
   // What the book must show for one op, against the state ahead of it
@@ -199,6 +202,8 @@ package book_model_pkg;
         e.key.side   = SIDE_E_BUY;
         if (e.key.active) begin
           e.key.account = o.account;
+          e.key.firm    = o.firm;
+          e.key.trader  = o.trader;
           e.key.session = o.session;
           e.key.sym_key = o.sym_key;
           e.key.side    = o.side;
@@ -213,6 +218,11 @@ package book_model_pkg;
         e.key.side    = op.side;
         e.key.pair0   = op.hash.pair0;
         e.key.pair1   = op.hash.pair1;
+        // Replace and cancel carry the levels recorded by the new order
+        if ((op.kind == OP_REPLACE || op.kind == OP_CANCEL) && good && found) begin
+          e.key.firm   = o.firm;
+          e.key.trader = o.trader;
+        end
       end
 
       case (op.kind)
@@ -309,8 +319,11 @@ package book_model_pkg;
     // -------------------------------------------------------------------------
     // State update of a committed op
     // -------------------------------------------------------------------------
-    // The level and the cycle stamp go to the version that the op adds.
-    function void apply(input op_t op, input logic [LEVEL_W-1:0] level, input int now);
+    // The level and the cycle stamp go to the version that the op adds, and
+    // a new order records the firm and trader given for it.
+    function void apply(input op_t op, input logic [LEVEL_W-1:0] level,
+                        input logic [FIRM_W-1:0] firm, input logic [TRADER_W-1:0] trader,
+                        input int now);
       bit     [35:0] id;
       order_t        o;
       order_t        next_order;
@@ -326,6 +339,8 @@ package book_model_pkg;
           o         = '{side: SIDE_E_BUY, default: '0};
           o.session = op.session;
           o.account = op.account;
+          o.firm    = firm;
+          o.trader  = trader;
           o.sym_key = op.sym_key;
           o.side    = op.side;
           o.pair0   = op.hash.pair0;
@@ -334,6 +349,7 @@ package book_model_pkg;
           o.total   = wide_t'(op.qty);
           if (STP_EN) o.current_level = level;
           o.current_added = now;
+          o.created       = now;
           c0              = bucket_count(0, int'(op.hash.book0));
           c1              = bucket_count(1, int'(op.hash.book1));
           // Emptier bucket, bank 0 on a tie, then the overflow store

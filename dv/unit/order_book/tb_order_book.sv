@@ -25,18 +25,20 @@ module tb_order_book;
 
   pbr_cfg_if cfg ();
 
-  logic                           op_valid;
-  op_t                            op;
-  logic                           key_valid;
-  cg_key_t                        key;
-  logic                           cost_valid;
-  cg_cost_t                       cost;
-  check_map_t                     book_fail;
-  logic                           order_found;
-  logic       [        3:0][63:0] order_data;
-  logic                           commit_valid;
-  logic                           commit;
-  logic       [LEVEL_W-1:0]       stp_level;
+  logic                            op_valid;
+  op_t                             op;
+  logic                            key_valid;
+  cg_key_t                         key;
+  logic                            cost_valid;
+  cg_cost_t                        cost;
+  check_map_t                      book_fail;
+  logic                            order_found;
+  logic       [         3:0][63:0] order_data;
+  logic                            commit_valid;
+  logic                            commit;
+  logic       [ LEVEL_W-1:0]       stp_level;
+  logic       [  FIRM_W-1:0]       level_firm;
+  logic       [TRADER_W-1:0]       level_trader;
 
   pbr_order_book dut (
       .clk         (clk),
@@ -45,6 +47,8 @@ module tb_order_book;
       .op          (op),
       .key_valid   (key_valid),
       .key         (key),
+      .level_firm  (level_firm),
+      .level_trader(level_trader),
       .cost_valid  (cost_valid),
       .cost        (cost),
       .book_fail   (book_fail),
@@ -60,11 +64,14 @@ module tb_order_book;
   // Issued ops, one slot per cycle
   // ---------------------------------------------------------------------------
   typedef struct {
-    bit       valid;
-    op_t      op;
-    cg_key_t  key_seen;
-    cg_cost_t cost_seen;
-    bit       committed;
+    bit                  valid;
+    op_t                 op;
+    cg_key_t             key_seen;
+    cg_cost_t            cost_seen;
+    bit                  committed;
+    // Levels given to the op at c5
+    logic [FIRM_W-1:0]   firm;
+    logic [TRADER_W-1:0] trader;
   } slot_t;
 
   typedef struct {
@@ -92,6 +99,7 @@ module tb_order_book;
   int unsigned              same_bucket_gap [   8];
   int unsigned              level_gap       [   8];
   int unsigned              version_end     [   8];
+  int unsigned              pair_gap        [   8];
 
   // Key pools
   logic        [PORT_W-1:0] pool_port       [   $];
@@ -326,6 +334,7 @@ module tb_order_book;
 
   function automatic void cycle_body();
     slot_t   s4;
+    slot_t   s5;
     slot_t   s7;
     slot_t   s8;
     slot_t   ahead;
@@ -345,6 +354,20 @@ module tb_order_book;
     end
     if (cycle >= 2 && s4.valid) ring[(cycle-2)%RING].key_seen = key;
 
+    // Levels at c5, standing in for the hierarchy engine: a new order gets
+    // a firm and trader of its own, every other op its recorded ones back
+    s5           = ring[(cycle-3)%RING];
+    level_firm   = FIRM_W'($urandom_range(N_FIRMS - 1));
+    level_trader = TRADER_W'($urandom_range(N_TRADERS - 1));
+    if (cycle >= 3 && s5.valid && s5.op.kind != OP_NEW) begin
+      level_firm   = s5.key_seen.firm;
+      level_trader = s5.key_seen.trader;
+    end
+    if (cycle >= 3 && s5.valid) begin
+      ring[(cycle-3)%RING].firm   = level_firm;
+      ring[(cycle-3)%RING].trader = level_trader;
+    end
+
     // Reservation and release at c7
     s7 = ring[(cycle-5)%RING];
     if (cost_valid !== (cycle >= 5 && s7.valid)) begin
@@ -361,18 +384,32 @@ module tb_order_book;
       e = model.evaluate(s8.op);
       checked++;
 
-      // A report four slots behind an uncommitted new order of its own key
-      // sees that order as live at c4, so its key is not compared.
+      // An op four slots behind an uncommitted new order of its own key sees
+      // that order as live at c4. A report's key is then not compared, and
+      // a replace or cancel is compared without its recorded levels.
       ahead = ring[(cycle-10)%RING];
-      if (s8.op.kind == OP_REPORT && cycle >= 10 && ahead.valid && ahead.op.kind == OP_NEW &&
-          same_order(
+      if (cycle >= 10 && ahead.valid && ahead.op.kind == OP_NEW && same_order(
               ahead.op, s8.op
-          ) && !ahead.committed) begin
+          ) && !ahead.committed && s8.op.kind inside {OP_REPORT, OP_REPLACE, OP_CANCEL}) begin
         tentative_skips++;
-      end else if (s8.key_seen !== e.key) begin
+        if (s8.op.kind != OP_REPORT) begin
+          s8.key_seen.firm   = '0;
+          s8.key_seen.trader = '0;
+          e.key.firm         = '0;
+          e.key.trader       = '0;
+        end else begin
+          s8.key_seen = e.key;
+        end
+      end
+      if (s8.key_seen !== e.key) begin
         $error("seq %0d kind %s: key %p expected %p", s8.op.seq, s8.op.kind.name(), s8.key_seen,
                e.key);
         errors++;
+      end
+      if (s8.op.kind != OP_NEW && (e.key.firm != '0 || e.key.trader != '0)) begin
+        int gap;
+        gap = int'(cycle) - model.orders[order_id(s8.op.port, s8.op.coid)].created;
+        if (gap >= 4 && gap <= 7) pair_gap[gap]++;
       end
       if (s8.cost_seen !== e.cost) begin
         $error("seq %0d kind %s rpt %s: cost %p expected %p", s8.op.seq, s8.op.kind.name(),
@@ -409,7 +446,7 @@ module tb_order_book;
       if (take) begin
         int prior;
         prior = model.live;
-        model.apply(s8.op, stp_level, int'(cycle));
+        model.apply(s8.op, stp_level, s8.firm, s8.trader, int'(cycle));
         if (model.live < prior) removed_seen++;
       end
     end else if (book_fail !== '0 || order_found !== 1'b0) begin
@@ -852,7 +889,10 @@ module tb_order_book;
     foreach (same_bucket_gap[i]) same_bucket_gap[i] = 0;
     foreach (level_gap[i]) level_gap[i] = 0;
     foreach (version_end[i]) version_end[i] = 0;
-    stp_level = '0;
+    foreach (pair_gap[i]) pair_gap[i] = 0;
+    stp_level    = '0;
+    level_firm   = '0;
+    level_trader = '0;
     foreach (ring[i]) ring[i] = '{default: '0};
     if (!$value$plusargs("ops=%d", ops)) ops = 4000;
     full = $test$plusargs("full");
@@ -913,6 +953,12 @@ module tb_order_book;
         errors++;
       end
     end
+    for (int d = 4; d <= 7; d++) begin
+      if (pair_gap[d] == 0) begin
+        $error("no recorded firm and trader carried %0d slots after the new order", d);
+        errors++;
+      end
+    end
     if (STP_EN) begin
       for (int d = 4; d <= 7; d++) begin
         if (level_gap[d] == 0) begin
@@ -938,6 +984,8 @@ module tb_order_book;
         checked, held, tentative_skips, full_seen, duplicate_seen, overfill_seen, removed_seen);
     $display("same order by distance 4-8: %0d %0d %0d %0d %0d", same_order_gap[4],
              same_order_gap[5], same_order_gap[6], same_order_gap[7], same_order_gap[8]);
+    $display("recorded levels carried 4-7 slots after the new order: %0d %0d %0d %0d", pair_gap[4],
+             pair_gap[5], pair_gap[6], pair_gap[7]);
     $display("levels removed 4-7 slots after their add: %0d %0d %0d %0d", level_gap[4],
              level_gap[5], level_gap[6], level_gap[7]);
     foreach (version_end[k]) $display("versions ended by %s: %0d", END_NAMES[k], version_end[k]);

@@ -81,6 +81,8 @@ module pbr_commit_group
       .commit_valid(commit_valid),
       .commit      (commit),
       .stp_level   (stp_level),
+      .level_firm  (level_firm),
+      .level_trader(level_trader),
       .cfg         (cfg)
   );
 

@@ -464,12 +464,133 @@ ahead.
 With STP_LEVELS = 0 the module is not built, ``self_trade_fail`` and
 ``stp_level`` are 0 and the free rule ignores the levels.
 
+Hierarchy Engine
+----------------
+
+``pbr_hierarchy`` (``u_hierarchy`` in the commit group) keeps the firm map,
+the credit limit and reserved notional of every trader and firm, and the
+trader and firm kill bits. It checks and reserves each op at its firm and its
+trader as the exposure engine does at the account, with the same cost, the
+same release and the same commit. Each of the two levels is one
+``pbr_hierarchy_level`` (``u_trader`` and ``u_firm``) with its own stage
+records, tables, forwarding and compare. The table lists the ports.
+
+===================================== === ===== ==============================================
+Port                                  Dir Cycle Use
+===================================== === ===== ==============================================
+``op_valid``, ``op``                  in  c2    Issue channel, account and trader of a new order
+``key_valid``, ``key``                in  c4    Book key with the recorded firm and trader
+``key_ctl``                           in  c4    Control kind, for the trader and firm reads
+``key_control``                       in  c4    Account-level read flag, not used here
+``cost``                              in  c7    Check, cost and release of the op
+``commit``                            in  c8    Commit of the op in c8
+``level_firm``, ``level_trader``      out c5    Firm and trader of the op
+``level_credit_fail``                 out c8    CREDIT of the firm and trader levels
+``level_kill_fail``                   out c8    Kill bit of the op's firm and trader
+``level_reserved``                    out c8    Reserved notional for a trader or firm read
+``cfg``                               in  ---   Table commits and init sweep
+===================================== === ===== ==============================================
+
+Both maps use the level order of ``hier_map_t`` (``HIER_ACCOUNT`` bit 0,
+``HIER_FIRM`` bit 1, ``HIER_TRADER`` bit 2). The account bit is always 0 here,
+because the account's credit comes from the exposure engine and its kill from
+the static checks.
+
+The state and the limits of a level are separate tables, because the RAM
+wrapper writes whole words. The pipeline alone writes the reserved notional
+and control alone writes the credit limit, so a limit commit never meets the
+write-back of an order of the same trader or firm. The firm tables are
+``pbr_ram_1r1w`` instances with ``MACROS`` set to 0 and stay in flops at every
+build, which is 6,144 bits each at the maximum build. The table lists the
+tables and kill bits.
+
+====================== ============================= ========== ========== ============================ =====
+Table                  Instance in ``u_hierarchy``   Depth      Width      Written by                   Read
+====================== ============================= ========== ========== ============================ =====
+Firm map               ``u_firm_map``                N_ACCOUNTS FIRM_W     ``CFG_ACCOUNT_FIRM``, sweep  c2
+Trader credit limits   ``u_trader.g_ram.u_limits``   N_TRADERS  NOTIONAL_W ``CFG_TRADER_RISK``, sweep   c4
+Trader reserved        ``u_trader.g_ram.u_state``    N_TRADERS  NOTIONAL_W Last write at c9, sweep      c4
+Firm credit limits     ``u_firm.g_flops.u_limits``   N_FIRMS    NOTIONAL_W ``CFG_FIRM_RISK``, sweep     c4
+Firm reserved          ``u_firm.g_flops.u_state``    N_FIRMS    NOTIONAL_W Last write at c9, sweep      c4
+Firm kill bits         ``firm_kill``                 N_FIRMS    1          ``CFG_FIRM_KILL``, reset     c4
+Trader kill bits       ``trader_kill``               N_TRADERS  1          ``CFG_TRADER_KILL``, reset   c4
+====================== ============================= ========== ========== ============================ =====
+
+A limit commit takes ``cfg.data[95:0]`` and saturates it to NOTIONAL_W bits,
+as the exposure engine does. The map takes the low FIRM_W bits of
+``cfg.data[271:256]`` (SHADOW8), and control refuses a firm of N_FIRMS or more
+before anything is written. A kill write sets or clears the bit named by
+``cfg.index`` to ``cfg.data[0]``. The kill bits are reset, and the sweep
+clears the map, both limit tables and both state tables.
+
+The table gives the work done in each stage.
+
+===== =========================================================================
+Cycle Work
+===== =========================================================================
+c2    Firm map read with the account of a new order.
+c3    Map word registered for c4.
+c4    Firm and trader chosen. Limits and reserved notional read at both
+      levels, kill bits sampled, matches against the op in c8 formed.
+c5    ``level_firm`` and ``level_trader`` valid. Read words merged with the
+      write of the op that was in c9 during the read.
+c6    Forwarding from the last write.
+c7    Bounds formed (limit minus cost) and cost minus release registered.
+c8    Both candidates compared and advanced, the select of the op one ahead
+      last. ``level_credit_fail``, ``level_kill_fail`` and ``level_reserved``
+      valid.
+c9    Reserved notional written from the last-write registers.
+===== =========================================================================
+
+A new order takes the firm of its account from the map and the trader of its
+message. A trader or firm read takes its argument (``op.trader`` or
+``op.firm``) and reads that one level. Every other op takes the pair that the
+book recorded with the order and passes in ``key.firm`` and ``key.trader``. A
+level is active for an op whose book key is active (a new order or replace
+without a field error, and a report of a live order) and for its own read. A
+level that is not active for the op is neither written nor failed, so cancels
+and the other control ops pass and change nothing.
+
+Each level forwards exactly as the exposure engine forwards the account's
+reserved notional. The state is written at c9 from the last-write registers,
+so the read-to-write window covers the ops one to five ahead. The op five
+ahead writes in the cycle of the c4 read and is taken from the bypass
+register at c5. The ops four to two ahead are merged from the last-write
+register at c5 to c7, where the match was registered one cycle earlier. At c8
+the stage value and the last write are both compared with the bound and
+advanced by the delta, and the match of the op one ahead selects last. The
+commit drives the last-write enable register and no RAM write enable in its
+own cycle.
+
+CREDIT fails at a level when the cost record asks for a check, the cost is
+above 0 and reserved notional plus cost is above the level's limit. The
+bound is formed at c7 and the compare is the sign of bound minus reserved
+notional on ``pbr_prefix_adder``, as in the exposure engine. The kill bits
+are sampled for a new order and a replace only. The op four slots behind a
+new order of its own key that has not committed carries the pair of that
+order (section 3.6), so ``pbr_verdict`` drops the level kill bits of a
+replace with UNKNOWN_ID, whose pair is not the order's. A refused new order
+also leaves a report behind it with no release and so no write.
+
+The bound checkers ``pbr_hierarchy_checker`` and
+``pbr_hierarchy_level_checker`` keep shadow copies of the map, the kill bits,
+the limits and the reserved notional, written by the commits, the sweep and
+each commit of the pipeline in its own cycle. They assert that the key joins
+the op two cycles after issue with its sequence number, that the chosen firm
+and trader and the sampled kill bits match the shadows, that the reserved
+notional seen at c8 equals the shadow (every forwarding distance), that
+CREDIT matches reserved plus cost against the limit seen at c4, that each
+release is covered and no reservation wraps, that the state is written only
+from the last-write registers one cycle after its commit, and that the
+limits are written only by their commits, saturated.
+
 Commit Group
 ------------
 
 ``pbr_commit_group`` (``u_commit_group``) contains the order book, the
 exposure engine, the pair table (``g_pair.u_pair_table``), the throttles
-(``g_throttle.u_throttle``) and ``pbr_verdict`` (``u_verdict``). It only
+(``g_throttle.u_throttle``), the hierarchy engine (``u_hierarchy``) and
+``pbr_verdict`` (``u_verdict``). It only
 instantiates and wires them, so that each unit can be laid out on its own from
 a netlist that keeps its borders. The units are joined by a lockstep stage
 bus. The book passes the key (``cg_key_t``) at c4 and the cost record at c7,
@@ -479,7 +600,10 @@ the op in c8 adds (``stp_level``) to the book. ``self_trade_fail`` from the
 pair table and the four bucket results ``rate_fail`` from the throttles go to
 ``pbr_verdict`` with the other c8 results. A build without the pair table or
 the throttles ties their results to zero, and so does a build with
-STP_LEVELS = 0 for ``stp_level`` and ``self_trade_fail``.
+STP_LEVELS = 0 for ``stp_level`` and ``self_trade_fail``. The hierarchy
+engine takes the issue channel at c2 besides the key, and returns the op's
+firm and trader at c5 to the book, which records them for a new order, and to
+``pbr_verdict``.
 
 ``pbr_verdict`` carries each op from c3 to c8. The book marks only order and
 report ops active in the key, so ``pbr_verdict`` decodes its own c4 op into
@@ -496,12 +620,28 @@ control ops always commit. The verdict is registered for c9, with the
 throttles' ``rate_fail`` in ``verdict_t.rate_fail`` when the final bitmap has
 RATE set and 0 otherwise.
 
+CREDIT is the OR of the account's ``credit_fail`` from the exposure engine and
+the firm and trader bits of ``level_credit_fail``, each under the check of the
+cost record. KILL_ACCOUNT is the OR of static bit 8 (the account's kill) and
+the firm and trader bits of ``level_kill_fail``. The two level kill bits count
+for a new order, and for a replace or cancel only when the book has not set
+UNKNOWN_ID. Both new inputs join the commit AND as the exposure engine's
+credit fail does, and the skipping rules of the bitmap are unchanged.
+``verdict_t.credit_fail`` and ``verdict_t.kill_fail`` hold the levels behind
+each bit (``hier_map_t``) when the final bitmap has it and 0 otherwise.
+``verdict_t.firm`` and ``verdict_t.trader`` are the op's levels, carried from
+c5 to c8, for a new order and for a replace or cancel without UNKNOWN_ID, and
+0 for any other op and for a bitmap with a malformed or field bit. The trader
+and firm reads (codes 6 and 7) return ``level_reserved`` in r0-r1 with
+``ctl_ok`` set.
+
 Two paths cross the unit borders without a register. The commit starts at the
-c8 results of the book, the exposure engine, the pair table and the throttles,
-passes the bitmap in ``pbr_verdict`` and ends at the write enables and
-last-write registers of the same four units. The c4 key leaves the book through
-its own logic and addresses the RAMs of the exposure engine, the pair table
-and the throttles in the same cycle. The cost record, the c4 fields from
+c8 results of the book, the exposure engine, the pair table, the throttles and
+the hierarchy engine, passes the bitmap in ``pbr_verdict`` and ends at the
+write enables and last-write registers of the same five units. The c4 key
+leaves the book through its own logic and addresses the RAMs of the exposure
+engine, the pair table, the throttles and the hierarchy engine in the same
+cycle. The cost record, the c4 fields from
 ``pbr_verdict`` and the exposure side of the pair bus leave registers, some
 through a gate or two.
 
@@ -646,12 +786,16 @@ Pair ways (8)               ``u_commit_group.g_pair.u_pair_table.g_bank[b].g_way
 Self-trade level ways (8)   ``u_commit_group.g_pair.u_pair_table.g_levels.u_levels.g_bank[b].g_way[w]`` 8,192  640   5,242,880 8 x 1,280
 Account throttle parameters ``u_commit_group.g_throttle.u_throttle.u_account_params``                   1,024  105   107,520   32
 Account throttle times      ``u_commit_group.g_throttle.u_throttle.u_account_tat``                      1,024  128   131,072   32
+Trader credit limits        ``u_commit_group.u_hierarchy.u_trader.g_ram.u_limits``                      1,024  96    98,304    32
+Trader reserved notional    ``u_commit_group.u_hierarchy.u_trader.g_ram.u_state``                       1,024  96    98,304    32
 Audit records               ``g_audit.u_audit.u_record_ram``                                            16     512   8,192     8
 =========================== =========================================================================== ====== ===== ========= =========
 
-Bits are given per instance. The tiling rule gives 20,376 macros at the
-default build, and a synthesis run of ``make synth`` placed exactly that
-number. The short-exempt permission takes the account order limits to 129
+Bits are given per instance. The tiling rule gives 20,440 macros at the
+default build. A synthesis run of ``make synth`` on release 1.2, before the
+trader tables, placed exactly the 20,376 that the rule gave then. The firm
+map holds 4,096 bits at the default build and stays in flops, and takes 64
+macros at the maximum build. The short-exempt permission takes the account order limits to 129
 bits, and so to a third column of macros. The self-trade level ways are the
 largest group, with 10,240 macros, and the pair ways come next with 4,096.
 
@@ -676,6 +820,8 @@ Book overflow store            ``pbr_order_book``       8     49
 Tick classes                   ``pbr_divisibility``     16    135
 Lot classes                    ``pbr_divisibility``     16    70
 Account kill bits              ``pbr_static_check``     1,024 1
+Firm kill bits                 ``pbr_hierarchy``        16    1
+Trader kill bits               ``pbr_hierarchy``        1,024 1
 Session throttle parameters    ``pbr_throttle``         4     105
 Session throttle times         ``pbr_throttle``         4     128
 ============================== ======================== ===== =====
@@ -687,8 +833,8 @@ The sizes and options are set by the ``PBR_*`` defines of the build file lists
 (``pbr_min.f``, ``pbr_min_stp.f``, ``pbr_default.f``, ``pbr_max.f`` and
 ``pbr_layout.f``) and read into ``pbr_pkg``. The tables scale with them, and
 at the minimum build the slot owners, the account order limits, the symbol
-attributes, the account risk limits and the reserved notional fall to 4,096
-bits or fewer and stay in flops. ``pbr_top`` stops elaboration when STP_LEVELS
+attributes, the account risk limits, the reserved notional and the trader
+tables fall to 4,096 bits or fewer and stay in flops. ``pbr_top`` stops elaboration when STP_LEVELS
 is 1 or above 8, or is above 0 with PAIR_LIMIT_EN = 0. The options remove the
 logic listed below.
 
@@ -718,12 +864,12 @@ Reset and Init Sweep
 Reset is synchronous and active low. It clears the control state of the units,
 including the pointers and counts of the buffers, the stage valid bits, the
 stash valid bits, the book overflow store, the session throttle state, the
-account kill bits and the class words. Table contents, FIFO storage and egress
+account, firm and trader kill bits and the class words. Table contents, FIFO storage and egress
 beats are not reset, and their pointers say what is valid.
 
 Control starts the init sweep in the first cycle after reset. ``cfg.sweep``
 stays high for ``SWEEP_DEPTH`` cycles, the largest of N_SYMBOLS, N_ORDERS,
-N_PAIRS/4 and N_ACCOUNTS (16,384 at the default build), while ``sweep_addr``
+N_PAIRS/4, N_ACCOUNTS and N_TRADERS (16,384 at the default build), while ``sweep_addr``
 counts from 0, and ``init_done`` rises in the cycle after the last one. The
 sweep owns the write port of each table while it runs, and each unit writes
 entry ``sweep_addr`` of its tables when it is in range. The sweep clears each

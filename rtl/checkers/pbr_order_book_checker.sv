@@ -345,23 +345,27 @@ module pbr_order_book_checker
     end
   end
 
+  // Pair that the write in c9 must carry, registered here because $past of
+  // an array element is not taken by every tool
+  logic                new_written;
+  logic                kept_written;
+  logic [  FIRM_W-1:0] written_firm;
+  logic [TRADER_W-1:0] written_trader;
+
+  always_ff @(posedge clk) begin
+    new_written    <= rst_n && do_insert;
+    kept_written   <= rst_n && do_write && !insert;
+    written_firm   <= do_insert ? given_firm[8] : slot_firm[remove_slot];
+    written_trader <= do_insert ? given_trader[8] : slot_trader[remove_slot];
+  end
+
   a_new_order_pair :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      do_insert && rst_n
-  ) |-> array_wdata.firm == $past(
-      given_firm[8]
-  ) && array_wdata.trader == $past(
-      given_trader[8]
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      new_written |-> array_wdata.firm == written_firm && array_wdata.trader == written_trader);
 
   a_pair_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      do_write && !insert && rst_n
-  ) |-> array_wdata.firm == $past(
-      slot_firm[remove_slot]
-  ) && array_wdata.trader == $past(
-      slot_trader[remove_slot]
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      kept_written |-> array_wdata.firm == written_firm && array_wdata.trader == written_trader);
 
   a_pair_carried :
   assert property (@(posedge clk) disable iff (!rst_n)

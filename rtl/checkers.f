@@ -28,3 +28,4 @@ rtl/checkers/pbr_control_events_checker.sv
 rtl/checkers/pbr_stp_checker.sv
 rtl/checkers/pbr_hierarchy_checker.sv
 rtl/checkers/pbr_hierarchy_level_checker.sv
+rtl/checkers/pbr_hierarchy_formal_props.sv

@@ -44,10 +44,17 @@ package cg_model_pkg;
     bit               remove_pending;
     int               current_level;
     int               pending_level;
+    hier_map_t        credit_fail;
+    hier_map_t        kill_fail;
+    int unsigned      firm;
+    int unsigned      trader;
+    bit               level_known;
   } expect_t;
 
   typedef struct {
     int unsigned     account;
+    int unsigned     firm;
+    int unsigned     trader;
     int unsigned     session;
     bit [63:0]       sym_key;
     side_e           side;
@@ -101,6 +108,15 @@ package cg_model_pkg;
     longint unsigned account_tat     [N_ACCOUNTS]               [2];
     longint unsigned session_tat     [N_SESSIONS]               [2];
 
+    // Firm and trader levels
+    int unsigned     account_firm    [N_ACCOUNTS];
+    wide_t           firm_reserved   [N_FIRMS];
+    wide_t           firm_limit      [N_FIRMS];
+    bit              firm_kill       [N_FIRMS];
+    wide_t           trader_reserved [N_TRADERS];
+    wide_t           trader_limit    [N_TRADERS];
+    bit              trader_kill     [N_TRADERS];
+
     order_t          orders[bit                         [63:0]];
     pair_t           pairs[bit                          [79:0]];
     int              bucket_count    [         2][int];
@@ -121,6 +137,17 @@ package cg_model_pkg;
       for (int s = 0; s < N_SESSIONS; s++) begin
         session_thr[s] = '{default: 0};
         session_tat[s] = '{0, 0};
+      end
+      for (int a = 0; a < N_ACCOUNTS; a++) account_firm[a] = 0;
+      for (int f = 0; f < N_FIRMS; f++) begin
+        firm_reserved[f] = 0;
+        firm_limit[f]    = 0;
+        firm_kill[f]     = 0;
+      end
+      for (int t = 0; t < N_TRADERS; t++) begin
+        trader_reserved[t] = 0;
+        trader_limit[t]    = 0;
+        trader_kill[t]     = 0;
       end
     endfunction
 
@@ -303,6 +330,14 @@ package cg_model_pkg;
       stp_enable[account]   = stp;
     endfunction
 
+    function void set_firm_risk(int unsigned firm, wide_t credit);
+      firm_limit[firm] = saturate(credit, NOTIONAL_W);
+    endfunction
+
+    function void set_trader_risk(int unsigned trader, wide_t credit);
+      trader_limit[trader] = saturate(credit, NOTIONAL_W);
+    endfunction
+
     // -------------------------------------------------------------------------
     // GCRA
     // -------------------------------------------------------------------------
@@ -413,6 +448,9 @@ package cg_model_pkg;
       rate_map_t rate;
       bit need_pair;
       bit [79:0] pair_key;
+      int unsigned firm, trader;
+      bit level_known;
+      hier_map_t credit_levels, kill_levels;
 
       op        = item.op;
       id        = order_id(op);
@@ -425,6 +463,33 @@ package cg_model_pkg;
       rate      = '0;
       pair_key  = pair_id(op.account, op.sym_key);
       if (found) o = orders[id];
+
+      // A new order takes its account's firm and its own trader, a replace or
+      // cancel those kept with its order
+      firm        = 0;
+      trader      = 0;
+      level_known = 0;
+      if (op.kind == OP_NEW) begin
+        firm        = account_firm[op.account];
+        trader      = op.trader;
+        level_known = 1;
+      end else if (op.kind inside {OP_REPLACE, OP_CANCEL} && found) begin
+        firm        = o.firm;
+        trader      = o.trader;
+        level_known = 1;
+      end
+
+      if (level_known) touch_levels(firm, trader);
+
+      // Kill at every level, for a new order or replace
+      kill_levels = '0;
+      kill_levels[HIER_ACCOUNT] = item.static_fail[CHK_KILL_ACCOUNT];
+      if (op.kind inside {OP_NEW, OP_REPLACE} && level_known) begin
+        kill_levels[HIER_FIRM]   = firm_kill[firm];
+        kill_levels[HIER_TRADER] = trader_kill[trader];
+      end
+      raw[CHK_KILL_ACCOUNT] = kill_levels != '0;
+      credit_levels = '0;
 
       case (op.kind)
         OP_NEW: begin
@@ -460,7 +525,12 @@ package cg_model_pkg;
       // Exposure and throttle checks
       pair_values(op.account, op.sym_key, position, buys, sells);
       if (check) begin
-        if (c > 0 && reserved[op.account] + c > credit_limit[op.account]) raw[CHK_CREDIT] = 1;
+        if (c > 0) begin
+          credit_levels[HIER_ACCOUNT] = reserved[op.account] + c > credit_limit[op.account];
+          credit_levels[HIER_FIRM]    = firm_reserved[firm] + c > firm_limit[firm];
+          credit_levels[HIER_TRADER]  = trader_reserved[trader] + c > trader_limit[trader];
+        end
+        raw[CHK_CREDIT] = credit_levels != '0;
         if (op.side == SIDE_E_BUY) begin
           if (growth > 0 && position + buys + position_t'(growth) > position_t'(long_limit[op.account]))
             raw[CHK_LONG_LIMIT] = 1;
@@ -489,6 +559,13 @@ package cg_model_pkg;
       e.approve    = (op.kind != OP_MALFORMED) && e.fail == 0;
       e.rate       = e.fail[CHK_RATE] ? rate : '0;
       e.short_fail = e.fail[CHK_SHORT_SALE] ? item.short_fail : '0;
+      e.credit_fail = e.fail[CHK_CREDIT] ? credit_levels : '0;
+      e.kill_fail = e.fail[CHK_KILL_ACCOUNT] ? kill_levels : '0;
+      e.level_known = level_known;
+      if (level_known && (e.fail & (FIELD_MASK | 32'h1)) == 0) begin
+        e.firm   = firm;
+        e.trader = trader;
+      end
       if (e.fail[CHK_PAIR_FULL]) pair_full_count++;
 
       // Commit
@@ -497,6 +574,8 @@ package cg_model_pkg;
           OP_NEW: begin
             o = '{
                 account: op.account,
+                firm: firm,
+                trader: trader,
                 session: op.session,
                 sym_key: op.sym_key,
                 side: op.side,
@@ -524,6 +603,8 @@ package cg_model_pkg;
         endcase
         if (check) begin
           reserved[op.account] += c;
+          firm_reserved[firm] += c;
+          trader_reserved[trader] += c;
           throttle_update(op, op.account, c);
           if (PAIR_LIMIT_EN) begin
             if (!pairs.exists(pair_key)) allocate(op.account, op.sym_key);
@@ -575,6 +656,7 @@ package cg_model_pkg;
       o      = orders[id];
       previous = o;
       touch(o.account, o.sym_key);
+      touch_levels(o.firm, o.trader);
       reserve_of(o, r_before, q_before);
       case (op.rpt)
         RPT_ACK_NEW:                        ;
@@ -628,6 +710,8 @@ package cg_model_pkg;
       end
       e.released = r_before - r_after;
       reserved[o.account] -= e.released;
+      firm_reserved[o.firm] -= e.released;
+      trader_reserved[o.trader] -= e.released;
       e.current_level = previous.current_level;
       e.pending_level = previous.pending_level;
       if (PAIR_LIMIT_EN) begin
@@ -703,9 +787,18 @@ package cg_model_pkg;
             e.ctl_data[1] = account_tat[op.account][1];
           end
         end
+        CTL_READ_TRADER: begin
+          e.ctl_ok = 1;
+          {e.ctl_data[1], e.ctl_data[0]} = trader_reserved[op.trader];
+        end
+        CTL_READ_FIRM: begin
+          e.ctl_ok = 1;
+          {e.ctl_data[1], e.ctl_data[0]} = firm_reserved[op.firm];
+        end
         default: ;
       endcase
-      if (op.ctl != CTL_READ_ORDER && op.ctl != CTL_NONE) touch(op.account, op.sym_key);
+      if (op.ctl inside {CTL_READ_ACCOUNT, CTL_READ_PAIR, CTL_LOAD_POSITION, CTL_READ_THROTTLE})
+        touch(op.account, op.sym_key);
     endfunction
 
     // -------------------------------------------------------------------------
@@ -724,7 +817,8 @@ package cg_model_pkg;
           sym_key = orders[id].sym_key;
           return 1;
         end
-        OP_CONTROL: return op.ctl != CTL_READ_ORDER && op.ctl != CTL_NONE;
+        OP_CONTROL:
+        return op.ctl inside {CTL_READ_ACCOUNT, CTL_READ_PAIR, CTL_LOAD_POSITION, CTL_READ_THROTTLE};
         default: return 0;
       endcase
     endfunction
@@ -738,6 +832,17 @@ package cg_model_pkg;
       touched         = 1;
       touched_account = account;
       touched_key     = sym_key;
+    endfunction
+
+    // Firm and trader that the last processed op checked or changed
+    bit          levels_touched;
+    int unsigned touched_firm;
+    int unsigned touched_trader;
+
+    function void touch_levels(int unsigned firm, int unsigned trader);
+      levels_touched = 1;
+      touched_firm   = firm;
+      touched_trader = trader;
     endfunction
 
     function void process(cg_item item, output expect_t e);
@@ -759,7 +864,13 @@ package cg_model_pkg;
       e.remove_pending = 0;
       e.current_level  = 0;
       e.pending_level  = 0;
+      e.credit_fail    = '0;
+      e.kill_fail      = '0;
+      e.firm           = 0;
+      e.trader         = 0;
+      e.level_known    = 0;
       touched = 0;
+      levels_touched = 0;
       case (item.op.kind)
         OP_REPORT:  report_op(item, e);
         OP_CONTROL: control_op(item, e);
@@ -815,6 +926,33 @@ package cg_model_pkg;
           end
           if (STP_EN) errors += level_errors(pair_key, versions);
         end
+      end
+      return errors;
+    endfunction
+
+    // Reserved notional of one firm and one trader against their live orders
+    function int check_levels(int unsigned firm, int unsigned trader);
+      wide_t firm_sum, trader_sum;
+      int errors;
+      errors     = 0;
+      firm_sum   = 0;
+      trader_sum = 0;
+      foreach (orders[id]) begin
+        wide_t r;
+        longint unsigned q;
+        reserve_of(orders[id], r, q);
+        if (orders[id].firm == firm) firm_sum += r;
+        if (orders[id].trader == trader) trader_sum += r;
+      end
+      if (firm_sum != firm_reserved[firm]) begin
+        $error("model: firm %0d reserved %0h, sum over live orders %0h", firm, firm_reserved[firm],
+               firm_sum);
+        errors++;
+      end
+      if (trader_sum != trader_reserved[trader]) begin
+        $error("model: trader %0d reserved %0h, sum over live orders %0h", trader,
+               trader_reserved[trader], trader_sum);
+        errors++;
       end
       return errors;
     endfunction

@@ -52,6 +52,18 @@ module tb_commit_group;
     return dut.u_exposure.u_reserved.g_flops.mem[account];
   endfunction
 
+  function automatic logic [NOTIONAL_W-1:0] rtl_trader_reserved(int trader);
+    if (dut.u_hierarchy.u_trader.last_we && int'(dut.u_hierarchy.u_trader.last_index) == trader)
+      return dut.u_hierarchy.u_trader.last_reserved;
+    return dut.u_hierarchy.u_trader.g_ram.u_state.g_flops.mem[trader];
+  endfunction
+
+  function automatic logic [NOTIONAL_W-1:0] rtl_firm_reserved(int firm);
+    if (dut.u_hierarchy.u_firm.last_we && int'(dut.u_hierarchy.u_firm.last_index) == firm)
+      return dut.u_hierarchy.u_firm.last_reserved;
+    return dut.u_hierarchy.u_firm.g_flops.u_state.g_flops.mem[firm];
+  endfunction
+
   if (PAIR_LIMIT_EN) begin : g_backdoor
     // The RAM is written a cycle after the commit, so the pending write counts
     function automatic logic [ENTRY_W-1:0] entry(int bank, int way, int bucket);
@@ -169,6 +181,15 @@ module tb_commit_group;
   int                     hand_checks;
   int                     order_checks;
   int                     short_parts  [     8];
+  int                     credit_levels[     3];
+  int                     kill_levels  [     3];
+  int                     level_reads;
+
+  // Traders of new orders: the builders take order_trader, random traffic
+  // one of trader_pool
+  localparam int DEFAULT_TRADERS = (N_TRADERS < 8) ? N_TRADERS : 8;
+  int order_trader;
+  int trader_pool[$];
 
   // Config commits queued for the driver
   typedef struct {
@@ -269,19 +290,34 @@ module tb_commit_group;
   // Scoreboard
   // ---------------------------------------------------------------------------
   // A commit driven in cycle n is seen by an op whose c4 is n + 1 or later,
-  // that is by an op issued (c2) in cycle n - 1 or later.
+  // that is by an op issued (c2) in cycle n - 1 or later. The firm map is
+  // read at c2, so a map write is seen from the op issued in cycle n + 1.
   function automatic void apply_config(longint issue_cycle);
-    while (cfg_done.size() > 0 && cfg_done[0].cycle <= issue_cycle + 1) begin
+    cfg_done_t waiting[$];
+    foreach (cfg_done[i]) begin
       cfg_cmd_t c;
-      c = cfg_done.pop_front().cmd;
+      longint   first_issue;
+      c = cfg_done[i].cmd;
+      first_issue = (c.table_id == CFG_ACCOUNT_FIRM) ? cfg_done[i].cycle + 1 :
+          cfg_done[i].cycle - 1;
+      if (issue_cycle < first_issue) begin
+        waiting.push_back(cfg_done[i]);
+        continue;
+      end
       case (c.table_id)
         CFG_ACCOUNT_RISK:
         model.set_risk(c.index, c.data[95:0], c.data[191:128], c.data[255:192], c.data[96]);
         CFG_ACCOUNT_THROTTLE: model.account_thr[c.index] = decode_throttle(c.data);
         CFG_SESSION_THROTTLE: model.session_thr[c.index] = decode_throttle(c.data);
+        CFG_ACCOUNT_FIRM: model.account_firm[c.index] = c.data[256+:16];
+        CFG_FIRM_RISK: model.set_firm_risk(c.index, c.data[95:0]);
+        CFG_TRADER_RISK: model.set_trader_risk(c.index, c.data[95:0]);
+        CFG_FIRM_KILL: model.firm_kill[c.index] = c.data[0];
+        CFG_TRADER_KILL: model.trader_kill[c.index] = c.data[0];
         default: ;
       endcase
     end
+    cfg_done = waiting;
   endfunction
 
   function automatic throttle_t decode_throttle(bit [511:0] d);
@@ -435,8 +471,9 @@ module tb_commit_group;
     end
     if (it.op.kind == OP_CONTROL) begin
       if (v.ctl != it.op.ctl || v.ctl_ok != e.ctl_ok || v.ctl_data != e.ctl_data) begin
-        $error("seq %0d control %0d: ok %0b data %h, expected %0b %h", v.seq, it.op.ctl, v.ctl_ok,
-               v.ctl_data, e.ctl_ok, e.ctl_data);
+        $error("seq %0d control %0d (account %0d trader %0d firm %0d): ok %0b data %h, expected %0b %h",
+               v.seq, it.op.ctl, it.op.account, it.op.trader, it.op.firm, v.ctl_ok, v.ctl_data,
+               e.ctl_ok, e.ctl_data);
         local_errors++;
       end
     end
@@ -449,6 +486,39 @@ module tb_commit_group;
       $error("seq %0d kind %0d: short-sale parts %03b, expected %03b", v.seq, v.kind, v.short_fail,
              e.short_fail);
       local_errors++;
+    end
+    if (v.credit_fail !== e.credit_fail || v.kill_fail !== e.kill_fail) begin
+      $error("seq %0d kind %0d: credit levels %03b kill levels %03b, expected %03b %03b", v.seq,
+             v.kind, v.credit_fail, v.kill_fail, e.credit_fail, e.kill_fail);
+      local_errors++;
+    end
+    if (v.firm !== FIRM_W'(e.firm) || v.trader !== TRADER_W'(e.trader)) begin
+      $error("seq %0d kind %0d: firm %0d trader %0d, expected %0d %0d", v.seq, v.kind, v.firm,
+             v.trader, e.firm, e.trader);
+      local_errors++;
+    end
+    for (int l = 0; l < 3; l++) begin
+      if (e.credit_fail[l]) credit_levels[l]++;
+      if (e.kill_fail[l]) kill_levels[l]++;
+    end
+    if (it.op.kind == OP_CONTROL && it.op.ctl inside {CTL_READ_TRADER, CTL_READ_FIRM} &&
+        e.ctl_data[1:0] != '0)
+      level_reads++;
+
+    // Firm and trader of the op against the model
+    if (model.levels_touched) begin
+      int unsigned f;
+      int unsigned t;
+      f = model.touched_firm;
+      t = model.touched_trader;
+      local_errors += model.check_levels(f, t);
+      if (wide_t'(rtl_firm_reserved(f)) != model.firm_reserved[f] ||
+          wide_t'(rtl_trader_reserved(t)) != model.trader_reserved[t]) begin
+        $error("seq %0d: firm %0d reserved %0h trader %0d reserved %0h, model %0h %0h", v.seq, f,
+               rtl_firm_reserved(f), t, rtl_trader_reserved(t), model.firm_reserved[f],
+               model.trader_reserved[t]);
+        local_errors++;
+      end
     end
     local_errors += check_levels(it, e);
 
@@ -526,6 +596,7 @@ module tb_commit_group;
     it.op.port       = PORT_W'(port);
     it.op.coid       = coid;
     it.op.account    = ACCOUNT_W'(account);
+    it.op.trader     = TRADER_W'(order_trader);
     it.op.session    = SESSION_W'(session);
     it.op.side       = side;
     it.op.sym_key    = sym_key;
@@ -643,6 +714,46 @@ module tb_commit_group;
     else cfg_commit(CFG_ACCOUNT_THROTTLE, index, d);
   endtask
 
+  function automatic bit [95:0] limit_word(wide_t credit);
+    return (credit > {32'd0, {96{1'b1}}}) ? '1 : credit[95:0];
+  endfunction
+
+  task automatic set_firm_risk(int firm, wide_t credit);
+    bit [511:0] d;
+    d       = '0;
+    d[95:0] = limit_word(credit);
+    cfg_commit(CFG_FIRM_RISK, firm, d);
+  endtask
+
+  task automatic set_trader_risk(int trader, wide_t credit);
+    bit [511:0] d;
+    d       = '0;
+    d[95:0] = limit_word(credit);
+    cfg_commit(CFG_TRADER_RISK, trader, d);
+  endtask
+
+  task automatic set_level_kill(bit firm_level, int index, bit kill);
+    bit [511:0] d;
+    d    = '0;
+    d[0] = kill;
+    cfg_commit(firm_level ? CFG_FIRM_KILL : CFG_TRADER_KILL, index, d);
+  endtask
+
+  task automatic set_account_firm(int account, int firm);
+    bit [511:0] d;
+    d          = '0;
+    d[256+:16] = 16'(firm);
+    cfg_commit(CFG_ACCOUNT_FIRM, account, d);
+  endtask
+
+  // Every firm and the traders of the default pool take a limit that no
+  // phase reaches, so that the account limits govern outside the hierarchy
+  // phases
+  task automatic open_levels();
+    for (int f = 0; f < N_FIRMS; f++) set_firm_risk(f, {96{1'b1}});
+    for (int t = 0; t < DEFAULT_TRADERS; t++) set_trader_risk(t, {96{1'b1}});
+  endtask
+
   task automatic sweep();
     for (int a = 0; a < SWEEP_DEPTH; a++) begin
       cfg_cmd_t c;
@@ -736,6 +847,7 @@ module tb_commit_group;
                 1, max_qty)
         );
         it.op.session = SESSION_W'($urandom_range(0, N_SESSIONS - 1));
+        it.op.trader  = TRADER_W'(trader_pool[$urandom_range(0, trader_pool.size() - 1)]);
         issued_coids.push_back(coid_next);
         issued_ports.push_back(port);
         coid_next++;
@@ -785,6 +897,8 @@ module tb_commit_group;
                     1, max_qty)
             );
           end
+          // The trader of a replace or cancel is ignored
+          it.op.trader = TRADER_W'($urandom_range(0, N_TRADERS - 1));
           if (kind != OP_MALFORMED) rand_static(it, static_percent);
         end else if (r < 90) begin
           rpt_kind_e rpt;
@@ -803,7 +917,7 @@ module tb_commit_group;
           if (q >= 98) it.op.fail[CHK_MALFORMED] = 1'b1;
         end else begin
           ctl_kind_e ctl;
-          ctl = ctl_kind_e'($urandom_range(1, 5));
+          ctl = ctl_kind_e'($urandom_range(1, 7));
           it = make_control(
               ctl,
               account,
@@ -814,6 +928,8 @@ module tb_commit_group;
                   0, max_qty)) - position_t'(max_qty / 2)
           );
           if (ctl == CTL_LOAD_POSITION && $urandom_range(0, 1)) it.op.position = '0;
+          it.op.trader = TRADER_W'(trader_pool[$urandom_range(0, trader_pool.size() - 1)]);
+          it.op.firm   = FIRM_W'($urandom_range(0, N_FIRMS - 1));
         end
       end
       push(it);
@@ -1328,6 +1444,7 @@ module tb_commit_group;
     sweep();
     drain();
     stop_traffic = 0;
+    open_levels();
     set_risk(13, wide_t'(500_000), 2000, 2000);
     random_traffic(600, accounts, keys, N_PORTS, 200, 50, 5, 3);
     drain();
@@ -1713,6 +1830,201 @@ module tb_commit_group;
     cleanup();
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Firm and trader limits
+  // ---------------------------------------------------------------------------
+  function automatic cg_item make_level_read(bit firm_level, int index);
+    cg_item it;
+    it           = make_control(firm_level ? CTL_READ_FIRM : CTL_READ_TRADER, 0, 64'h0, 0, 0, 0);
+    it.op.trader = TRADER_W'(firm_level ? 0 : index);
+    it.op.firm   = FIRM_W'(firm_level ? index : 0);
+    return it;
+  endfunction
+
+  function automatic cg_item new_order(int account, bit [63:0] key, longint unsigned price,
+                                       longint unsigned qty);
+    cg_item it;
+    it = make_order(OP_NEW, 0, coid_next++, account, 0, SIDE_E_BUY, key, price, qty);
+    return it;
+  endfunction
+
+  // Accounts and levels of the hierarchy phases. The hot firm is the last
+  // one, which is firm 0 itself in a build of one firm.
+  localparam int HIER_ACCOUNTS[3] = '{9, 10, 11};
+  localparam int HOT_FIRM = N_FIRMS - 1;
+  localparam int HOT_TRADER = N_TRADERS - 1;
+  localparam int SECOND_TRADER = N_TRADERS - 2;
+
+  task automatic phase_hierarchy();
+    bit [63:0] key;
+    wide_t n;
+    bit [31:0] first;
+    bit [31:0] live;
+    key = 64'h4849_4552_4152_4348;
+    n   = wide_t'(100 * 10);
+    foreach (HIER_ACCOUNTS[i]) set_risk(HIER_ACCOUNTS[i], n * 1000, 1 << 30, 1 << 30);
+    set_account_firm(HIER_ACCOUNTS[0], HOT_FIRM);
+    set_account_firm(HIER_ACCOUNTS[1], HOT_FIRM);
+
+    // Trader limit crossed by back-to-back orders of accounts in two firms
+    set_trader_risk(HOT_TRADER, n * 5);
+    order_trader = HOT_TRADER;
+    for (int i = 0; i < 10; i++) push(new_order(HIER_ACCOUNTS[(i%2)*2], key, 100, 10));
+    order_trader = 0;
+    push(make_level_read(0, HOT_TRADER));
+    cleanup();
+
+    // Firm limit crossed by back-to-back orders of two accounts and traders
+    set_firm_risk(HOT_FIRM, n * 7);
+    for (int i = 0; i < 12; i++) begin
+      order_trader = i % 2;
+      push(new_order(HIER_ACCOUNTS[i%2], key, 100, 10));
+    end
+    order_trader = 0;
+    push(make_level_read(1, HOT_FIRM));
+    cleanup();
+
+    // Both boundaries exact at every issue distance, and a release at each
+    // distance that admits the next order
+    for (int d = 1; d <= 8; d++) begin
+      set_trader_risk(HOT_TRADER, n * 2);
+      order_trader = HOT_TRADER;
+      first = coid_next;
+      push(new_order(HIER_ACCOUNTS[0], key, 100, 10));
+      idle(d - 1);
+      push(new_order(HIER_ACCOUNTS[2], key, 100, 10));
+      idle(d - 1);
+      push(new_order(HIER_ACCOUNTS[1], key, 100, 10));
+      idle(d - 1);
+      push(make_report(RPT_CANCEL_CONFIRM, 0, first, 0));
+      idle(d - 1);
+      push(new_order(HIER_ACCOUNTS[1], key, 100, 10));
+      idle(d - 1);
+      push(make_level_read(0, HOT_TRADER));
+      cleanup();
+      set_trader_risk(HOT_TRADER, {96{1'b1}});
+      set_firm_risk(HOT_FIRM, n * 2);
+      first = coid_next;
+      order_trader = 0;
+      push(new_order(HIER_ACCOUNTS[0], key, 100, 10));
+      idle(d - 1);
+      order_trader = 1;
+      push(new_order(HIER_ACCOUNTS[1], key, 100, 10));
+      idle(d - 1);
+      push(new_order(HIER_ACCOUNTS[0], key, 100, 10));
+      idle(d - 1);
+      push(make_report(RPT_FILL, 0, first, 4));
+      idle(d - 1);
+      push(new_order(HIER_ACCOUNTS[1], key, 40, 10));
+      idle(d - 1);
+      push(make_level_read(1, HOT_FIRM));
+      order_trader = 0;
+      cleanup();
+      set_firm_risk(HOT_FIRM, {96{1'b1}});
+    end
+
+    // An account moved to another firm keeps its live orders where they
+    // reserved, and its later orders reserve at the new firm
+    first = coid_next;
+    for (int i = 0; i < 4; i++) push(new_order(HIER_ACCOUNTS[0], key, 100, 10));
+    drain();
+    set_account_firm(HIER_ACCOUNTS[0], 0);
+    for (int i = 0; i < 4; i++) push(new_order(HIER_ACCOUNTS[0], key, 100, 10));
+    push(make_level_read(1, HOT_FIRM));
+    push(make_level_read(1, 0));
+    for (int i = 0; i < 4; i++) begin
+      push(make_report(RPT_FILL, 0, first + i, 3));
+      push(make_order(OP_REPLACE, 0, first + i, HIER_ACCOUNTS[0], 0, SIDE_E_BUY, key, 120, 12));
+      push(make_report(RPT_CANCEL_CONFIRM, 0, first + i, 0));
+    end
+    push(make_level_read(1, HOT_FIRM));
+    push(make_level_read(1, 0));
+    cleanup();
+    set_account_firm(HIER_ACCOUNTS[0], HOT_FIRM);
+
+    // Kill of the firm and of the trader: new orders and replaces fail,
+    // cancels pass
+    live = coid_next;
+    push(new_order(HIER_ACCOUNTS[1], key, 100, 10));
+    order_trader = HOT_TRADER;
+    push(new_order(HIER_ACCOUNTS[2], key, 100, 10));
+    order_trader = 0;
+    drain();
+    set_level_kill(1, HOT_FIRM, 1);
+    push(new_order(HIER_ACCOUNTS[1], key, 100, 10));
+    push(make_order(OP_REPLACE, 0, live, HIER_ACCOUNTS[1], 0, SIDE_E_BUY, key, 100, 20));
+    begin
+      cg_item it;
+      it = new_order(HIER_ACCOUNTS[0], key, 100, 10);
+      it.static_fail[CHK_KILL_ACCOUNT] = 1'b1;
+      push(it);
+    end
+    push(make_order(OP_CANCEL, 0, live, HIER_ACCOUNTS[1], 0, SIDE_E_BUY, key, 0, 0));
+    drain();
+    set_level_kill(1, HOT_FIRM, 0);
+    set_level_kill(0, HOT_TRADER, 1);
+    order_trader = HOT_TRADER;
+    push(new_order(HIER_ACCOUNTS[0], key, 100, 10));
+    order_trader = 0;
+    push(new_order(HIER_ACCOUNTS[0], key, 100, 10));
+    push(make_order(OP_REPLACE, 0, live + 1, HIER_ACCOUNTS[2], 0, SIDE_E_BUY, key, 100, 20));
+    push(make_order(OP_REPLACE, 0, coid_next + 7, HIER_ACCOUNTS[2], 0, SIDE_E_BUY, key, 100, 20));
+    push(make_order(OP_CANCEL, 0, live + 1, HIER_ACCOUNTS[2], 0, SIDE_E_BUY, key, 0, 0));
+    drain();
+    set_level_kill(0, HOT_TRADER, 0);
+    cleanup();
+  endtask
+
+  // Random orders of a few accounts, firms and traders while the firm map,
+  // both limits and both kills change under them
+  task automatic phase_hierarchy_random(int n);
+    int accounts[$];
+    bit [63:0] keys[$];
+    int saved_pool[$];
+    foreach (HIER_ACCOUNTS[i]) accounts.push_back(HIER_ACCOUNTS[i]);
+    keys.push_back(64'h4849_4552_0001);
+    keys.push_back(64'h4849_4552_0002);
+    saved_pool = trader_pool;
+    trader_pool = '{HOT_TRADER, SECOND_TRADER, 0};
+    set_trader_risk(HOT_TRADER, 20_000);
+    set_trader_risk(SECOND_TRADER, 15_000);
+    set_firm_risk(HOT_FIRM, 25_000);
+    fork
+      random_traffic(n, accounts, keys, N_PORTS < 2 ? N_PORTS : 2, 50, 20, 5, 3);
+      begin
+        repeat (n / 8) begin
+          repeat ($urandom_range(0, 12)) @(posedge clk);
+          case ($urandom_range(
+              0, 5
+          ))
+            0: set_trader_risk($urandom_range(0, 1) ? HOT_TRADER : SECOND_TRADER,
+                               wide_t'(rand_range(0, 30_000)));
+            1: set_firm_risk(HOT_FIRM, wide_t'(rand_range(0, 40_000)));
+            2: set_account_firm(accounts[$urandom_range(0, 2)], $urandom_range(0, N_FIRMS - 1));
+            3: set_level_kill(1, HOT_FIRM, $urandom_range(0, 3) == 0);
+            4: set_level_kill(0, $urandom_range(0, 1) ? HOT_TRADER : SECOND_TRADER,
+                              $urandom_range(0, 3) == 0);
+            default: begin
+              bit firm_level;
+              firm_level = $urandom_range(0, 1);
+              push(make_level_read(firm_level, firm_level ? HOT_FIRM : HOT_TRADER));
+            end
+          endcase
+        end
+      end
+    join
+    drain();
+    set_level_kill(1, HOT_FIRM, 0);
+    set_level_kill(0, HOT_TRADER, 0);
+    set_level_kill(0, SECOND_TRADER, 0);
+    foreach (accounts[i]) set_account_firm(accounts[i], 0);
+    trader_pool = saved_pool;
+    cleanup();
+    open_levels();
+    set_trader_risk(HOT_TRADER, {96{1'b1}});
+    set_trader_risk(SECOND_TRADER, {96{1'b1}});
+  endtask
+
   // Cancel confirms for every live order, so the book stays far from full
   task automatic cleanup();
     bit [63:0] ids[$];
@@ -1724,6 +2036,21 @@ module tb_commit_group;
 
   // Full comparison of committed state
   task automatic compare_all();
+    for (int f = 0; f < N_FIRMS; f++) begin
+      if (wide_t'(rtl_firm_reserved(f)) != model.firm_reserved[f]) begin
+        $error("firm %0d reserved %0h, model %0h", f, rtl_firm_reserved(f), model.firm_reserved[f]);
+        errors++;
+      end
+      errors += model.check_levels(f, 0);
+    end
+    for (int t = 0; t < N_TRADERS; t++) begin
+      if (wide_t'(rtl_trader_reserved(t)) != model.trader_reserved[t]) begin
+        $error("trader %0d reserved %0h, model %0h", t, rtl_trader_reserved(t),
+               model.trader_reserved[t]);
+        errors++;
+      end
+      errors += model.check_levels(0, t);
+    end
     for (int a = 0; a < N_ACCOUNTS; a++) begin
       if (wide_t'(rtl_reserved(a)) != model.reserved[a]) begin
         $error("account %0d reserved %0h, model %0h", a, rtl_reserved(a), model.reserved[a]);
@@ -1780,6 +2107,12 @@ module tb_commit_group;
     foreach (forward_hits[d]) forward_hits[d] = 0;
     foreach (level_adds[l]) level_adds[l] = 0;
     foreach (short_parts[p]) short_parts[p] = 0;
+    foreach (credit_levels[l]) credit_levels[l] = 0;
+    foreach (kill_levels[l]) kill_levels[l] = 0;
+    level_reads  = 0;
+    order_trader = 0;
+    trader_pool.delete();
+    for (int t = 0; t < DEFAULT_TRADERS; t++) trader_pool.push_back(t);
     trace = $test$plusargs("trace");
     if (!$value$plusargs("phases=%s", phases)) phases = "all";
     if (!$value$plusargs("ops=%d", interleave_ops)) interleave_ops = 4000;
@@ -1802,9 +2135,15 @@ module tb_commit_group;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     sweep();
+    open_levels();
 
-    phase_credit_and_position();
-    phase_short_sale();
+    if (phases == "hier") begin
+      phase_hierarchy();
+      phase_hierarchy_random(interleave_ops);
+    end else begin
+      phase_credit_and_position();
+      phase_short_sale();
+    end
     if (phases == "all") begin
       phase_replace_and_fill();
       phase_bucket();
@@ -1827,13 +2166,16 @@ module tb_commit_group;
       phase_stp_random(interleave_ops / 2);
       compare_all();
       cleanup();
+      phase_hierarchy();
+      phase_hierarchy_random(interleave_ops / 2);
+      compare_all();
       phase_reset();
     end else if (phases == "stp") begin
       phase_stp_versions();
       phase_stp_window();
       phase_stp_ladder();
       phase_stp_random(interleave_ops / 2);
-    end else begin
+    end else if (phases != "hier") begin
       phase_saturation();
       phase_interleave(interleave_ops / 8);
       phase_stp_versions();
@@ -1866,8 +2208,19 @@ module tb_commit_group;
       $error("no credit rejection was exercised");
       errors++;
     end
-    if (STP_EN && (count_fail[CHK_SELF_TRADE] == 0 || level_adds[LEVELS-1] == 0 ||
-                   merges + model.merge_count == 0 || hand_checks == 0)) begin
+    $display("credit levels account %0d firm %0d trader %0d, kill levels %0d %0d %0d, level reads %0d",
+             credit_levels[HIER_ACCOUNT], credit_levels[HIER_FIRM], credit_levels[HIER_TRADER],
+             kill_levels[HIER_ACCOUNT], kill_levels[HIER_FIRM], kill_levels[HIER_TRADER],
+             level_reads);
+    if ((phases == "all" || phases == "hier") && (credit_levels[HIER_FIRM] == 0 ||
+        credit_levels[HIER_TRADER] == 0 || kill_levels[HIER_FIRM] == 0 ||
+        kill_levels[HIER_TRADER] == 0 || level_reads == 0)) begin
+      $error("a firm or trader credit fail, kill or nonzero read was not exercised");
+      errors++;
+    end
+    if (STP_EN && phases != "hier" &&
+        (count_fail[CHK_SELF_TRADE] == 0 || level_adds[LEVELS-1] == 0 ||
+         merges + model.merge_count == 0 || hand_checks == 0)) begin
       $error("self-trade checks, every level or a merge not exercised");
       errors++;
     end

@@ -309,9 +309,9 @@ for a new order, for a control op and for an op that finds no live order.
 Note that an op four slots behind a new order of its own that has not
 committed yet sees that order as live at c4, as a report does, and carries the
 pair that the new order would record. If the new order is refused, the book
-fails a replace or cancel with UNKNOWN_ID at c5 and a report leaves no state
-changed, so the hierarchy engine must take the book's result at c8 before it
-acts on the pair.
+fails a replace or cancel with UNKNOWN_ID at c5 and a report releases
+nothing, so ``pbr_verdict`` drops the pair of a replace or cancel with
+UNKNOWN_ID.
 
 The firm and trader add FIRM_W + TRADER_W bits to the order array word, which
 is 381 bits at the default build and still fits six macro columns. At the

@@ -788,6 +788,9 @@ of its unit. The table lists each registered name.
    * - cg_stp, cg_stp_layout, cg_stp_max, cg_stp_min_stp
      - default, layout, max, min_stp
      - The self-trade phases of the commit group testbench alone.
+   * - cg_hier, cg_hier_min, cg_hier_max, cg_hier_layout
+     - default, min, max, layout
+     - The firm and trader phases of the commit group testbench alone.
    * - control_min, control_min_s2, control_default, control_default_s3
      - min, default
      - Control unit registers, commits, kill and pin records, symbol commands,
@@ -833,6 +836,24 @@ the model for every op as well.
    * - ``verdict.rate_fail``
      - c9
      - The failed rate buckets, 0 when bit 30 of the bitmap is clear.
+   * - ``verdict.credit_fail``, ``verdict.kill_fail``
+     - c9
+     - The failed credit levels and the killed levels, 0 when bit 27 or
+       bit 8 of the bitmap is clear.
+   * - ``verdict.firm``, ``verdict.trader``
+     - c9
+     - The firm of the account's map entry and the message trader for a new
+       order, the kept pair for a replace or cancel of a live order, and 0
+       otherwise or with a field error.
+
+The model also keeps the firm map, the reserved notional, credit limit and
+kill bit of every firm and trader, and the firm and trader of every live
+order. After each verdict the reserved notional of the op's firm and trader
+in the hierarchy engine's tables is compared with the model, and the model's
+own sums over the live orders. Firm and trader limits, kills and map writes
+take effect at the op of the sample stage that the specification gives (c2
+for the map, c4 for the rest). Outside the hierarchy phases every firm and
+the traders 0 to 7 have a limit that no phase reaches.
 
 With STP_LEVELS = 0 the level change, the level and the self-trade fail must
 all be 0. After every reset the stage valids and the commit flag of the level
@@ -872,6 +893,37 @@ index and a merge.
      - Random traffic on a few prices for two STP-enabled accounts, then on
        every port with the enable of one account committed on and off under
        traffic.
+
+The hierarchy phases use three accounts, the last firm and the last two
+traders of the build, and are listed in the table. A run with them fails
+unless it has seen a firm and a trader credit failure, a firm and a trader
+kill, and a nonzero firm or trader read.
+
+.. list-table:: Hierarchy phases of the commit group testbench
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Phase
+     - Cases
+   * - Limits
+     - One trader's limit crossed by back-to-back orders of accounts in two
+       firms, and one firm's limit by orders of two accounts and two traders.
+       Both boundaries exact with orders 1 to 8 issue slots apart, with a
+       cancel confirm or a fill at the same distance that admits the next
+       order (DR-24).
+   * - Move
+     - An account moved to firm 0 with four live orders. Its later orders
+       reserve at firm 0, and fills, replaces and cancel confirms of the
+       earlier ones release at the firm that reserved them, checked by firm
+       reads.
+   * - Kill
+     - Firm kill and trader kill, each against a new order, a replace of a
+       live order and a cancel, one order also with the account killed, and
+       a replace of an unknown order.
+   * - Random
+     - Random traffic of three accounts and three traders while the firm
+       map, both limits and both kills change under it, with firm and trader
+       reads.
 
 Egress Proof
 ============
@@ -1263,6 +1315,63 @@ stale head. No consumer reads the data then. The cover job
 during a push, and idle output data that differ. ``pbr_fifo_checker`` models
 the two slots beside every two-entry FIFO in simulation and asserts the same
 three properties.
+
+Hierarchy Engine Proof
+======================
+
+The hierarchy engine (``pbr_hierarchy`` with its two ``pbr_hierarchy_level``
+instances) is proved at two accounts, two firms and two traders, with a price
+and a quantity of 4 bits (an 8-bit notional), by ``formal/pbr_hierarchy.sby``.
+The harness (``formal/pbr_hierarchy_formal.sv``) issues one op per cycle of
+any kind after reset and the init sweep. The book key at c4 is free, except
+that no control op is active, and so are the cost record at c7 and the
+commit at c8. Table commits of the firm map, both limits and both kills are
+free in every cycle. The harness keeps its own firm map and limit tables and
+chooses the firm and trader of each op as the specification does. An
+abstract counter per firm and per trader adds the cost and takes off the
+release of every committed op that named it, at its commit.
+
+The table lists the properties and the concurrent assertion in
+``pbr_hierarchy_formal_props`` that checks each in every simulation.
+
+.. list-table:: Hierarchy engine proof properties
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Property
+     - Meaning
+     - Simulation
+   * - p_level_firm, p_level_trader
+     - ``level_firm`` and ``level_trader`` at c5 are the firm and trader
+       that the op names.
+     - a_level_firm, a_level_trader
+   * - p_trader_seen, p_firm_seen
+     - The op in c8 sees the counter of its trader and of its firm, through
+       the forwarding of the ops one to five ahead.
+     - a_trader_seen, a_firm_seen
+   * - p_trader_credit, p_firm_credit
+     - A level fails credit exactly when the op has check set, a cost above
+       0, and its counter plus the cost exceeds the limit sampled at c4.
+     - a_trader_credit, a_firm_credit
+   * - p_trader_read, p_firm_read
+     - A trader or firm read returns the counter.
+     - a_trader_read, a_firm_read
+   * - p_trader_state, p_firm_state
+     - Each stored word, or the pending write of its index, equals its
+       counter.
+     - a_trader_state, a_firm_state (on the written word)
+   * - p_map_state, p_trader_limit_state, p_firm_limit_state
+     - The firm map and the limit tables equal the harness's tables.
+     - None (invariants of the proof)
+
+The job is unbounded, a k-induction of length 20, which is also the depth of
+its base case, so that the base case reaches an op five slots behind an older
+op of its level. It passed in about 2.5 minutes. The cover job
+``pbr_hierarchy_cover`` reaches, for each distance from 1 to 5, an op whose
+firm and whose trader an older op at that distance changed. Copies of the
+engine with one planted fault each (the bypass of the late write dropped, the
+release left out of the change, and the cost-above-limit flag left out of the
+credit check) failed the proof.
 
 Corner Cases
 ============

@@ -1362,7 +1362,7 @@ The table lists the properties and the concurrent assertion in
      - a_trader_state, a_firm_state (on the written word)
    * - p_map_state, p_trader_limit_state, p_firm_limit_state
      - The firm map and the limit tables equal the harness's tables.
-     - None (invariants of the proof)
+     - Through a_level_firm (map) and the credit twins (limits)
 
 The job is unbounded, a k-induction of length 20, which is also the depth of
 its base case, so that the base case reaches an op five slots behind an older

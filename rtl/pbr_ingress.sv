@@ -125,6 +125,7 @@ module pbr_ingress
   // ---------------------------------------------------------------------------
   logic        [    SESSION_W-1:0] session_q;
   logic        [    ACCOUNT_W-1:0] account_q;
+  logic        [     TRADER_W-1:0] trader_q;
   side_e                           side_q;
   logic                            locate_q;
   logic                            short_exempt_q;
@@ -134,6 +135,7 @@ module pbr_ingress
   logic signed [      PRICE_W-1:0] price_q;
   logic                            bad_session_q;
   logic                            bad_account_q;
+  logic                            bad_trader_q;
   logic                            bad_side_q;
   logic                            bad_quantity_q;
   logic                            bad_price_q;
@@ -141,12 +143,14 @@ module pbr_ingress
   logic        [              7:0] raw_session;
   logic        [              7:0] raw_side;
   logic        [RAW_ACCOUNT_W-1:0] raw_account;
+  logic        [ RAW_TRADER_W-1:0] raw_trader;
   logic        [    RAW_QTY_W-1:0] raw_qty;
   logic        [       AXIS_W-1:0] raw_price;
 
   assign raw_session = s_tdata[B0_SESSION_LSB+:8];
   assign raw_side    = s_tdata[B0_SIDE_LSB+:8];
   assign raw_account = s_tdata[B0_ACCOUNT_LSB+:RAW_ACCOUNT_W];
+  assign raw_trader  = s_tdata[B0_TRADER_LSB+:RAW_TRADER_W];
   assign raw_qty     = s_tdata[B2_QTY_LSB+:RAW_QTY_W];
   assign raw_price   = s_tdata;
 
@@ -160,14 +164,16 @@ module pbr_ingress
     if (fire) begin
       case (beat)
         BEAT_W'(0): begin
-          session_q     <= raw_session[SESSION_W-1:0];
-          account_q     <= raw_account[ACCOUNT_W-1:0];
-          side_q        <= side_e'(raw_side[1:0]);
-          locate_q      <= s_tdata[B0_FLAGS_LSB+FLAG_LOCATE];
+          session_q      <= raw_session[SESSION_W-1:0];
+          account_q      <= raw_account[ACCOUNT_W-1:0];
+          trader_q       <= raw_trader[TRADER_W-1:0];
+          side_q         <= side_e'(raw_side[1:0]);
+          locate_q       <= s_tdata[B0_FLAGS_LSB+FLAG_LOCATE];
           short_exempt_q <= s_tdata[B0_FLAGS_LSB+FLAG_SHORT_EXEMPT];
-          bad_session_q <= (raw_session >= 8'(N_SESSIONS));
-          bad_account_q <= (raw_account >= RAW_ACCOUNT_W'(N_ACCOUNTS));
-          bad_side_q    <= (raw_side > SIDE_SHORT);
+          bad_session_q  <= (raw_session >= 8'(N_SESSIONS));
+          bad_account_q  <= (raw_account >= RAW_ACCOUNT_W'(N_ACCOUNTS));
+          bad_trader_q   <= (raw_trader >= RAW_TRADER_W'(N_TRADERS));
+          bad_side_q     <= (raw_side > SIDE_SHORT);
         end
         BEAT_W'(1): begin
           key_q            <= s_tdata;
@@ -235,6 +241,11 @@ module pbr_ingress
       req_in_data.fail[CHK_BAD_SESSION] = bad_session_q;
       req_in_data.fail[CHK_BAD_ACCOUNT] = bad_account_q;
       req_in_data.fail[CHK_BAD_SIDE]    = bad_side_q;
+      // Only a new order names a trader
+      if (message_type == MSG_NEW) begin
+        req_in_data.trader                = trader_q;
+        req_in_data.fail[CHK_BAD_ACCOUNT] = bad_account_q | bad_trader_q;
+      end
       // A cancel ends on its price beat, which is taken from the live data
       if (type_short) begin
         req_in_data.price = raw_price[PRICE_W-1:0];

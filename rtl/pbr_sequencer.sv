@@ -293,6 +293,8 @@ module pbr_sequencer
       op.ctl      = control.data.ctl;
       op.port     = control.data.port;
       op.account  = control.data.account;
+      op.trader   = control.data.trader;
+      op.firm     = control.data.firm;
       op.sym_key  = control.data.sym_key;
       op.coid     = control.data.coid;
       op.position = control.data.position;
@@ -307,19 +309,20 @@ module pbr_sequencer
       op.hash.book1          = report_head.hash.book1;
       op.fail[CHK_MALFORMED] = report_head.malformed;
     end else begin
-      op.kind    = granted.kind;
-      op.port    = granted.port;
-      op.session = granted.session;
-      op.account = granted.account;
-      op.side    = granted.side;
-      op.locate  = granted.locate;
+      op.kind         = granted.kind;
+      op.port         = granted.port;
+      op.session      = granted.session;
+      op.account      = granted.account;
+      op.trader       = granted.trader;
+      op.side         = granted.side;
+      op.locate       = granted.locate;
       op.short_exempt = granted.short_exempt;
-      op.sym_key = granted.sym_key;
-      op.coid    = granted.coid;
-      op.qty     = granted.qty;
-      op.price   = granted.price;
-      op.fail    = granted.fail;
-      op.hash    = granted.hash;
+      op.sym_key      = granted.sym_key;
+      op.coid         = granted.coid;
+      op.qty          = granted.qty;
+      op.price        = granted.price;
+      op.fail         = granted.fail;
+      op.hash         = granted.hash;
     end
   end
 

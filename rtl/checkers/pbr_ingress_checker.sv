@@ -5,23 +5,25 @@
 module pbr_ingress_checker
   import pbr_pkg::*;
 (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             enable,
-    input logic             s_tvalid,
-    input logic             s_tready,
-    input logic             s_tlast,
-    input logic       [3:0] beat,
-    input logic             payload_valid,
-    input logic             payload_ready,
-    input beat_t            payload_data,
-    input logic             req_in_valid,
-    input logic             req_in_ready,
-    input op_kind_e         req_in_kind,
-    input check_map_t       req_in_fail,
-    input logic             req_valid,
-    input logic             req_ready,
-    input req_t             req_data
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      enable,
+    input logic                      s_tvalid,
+    input logic                      s_tready,
+    input logic                      s_tlast,
+    input logic       [  AXIS_W-1:0] s_tdata,
+    input logic       [         3:0] beat,
+    input logic                      payload_valid,
+    input logic                      payload_ready,
+    input beat_t                     payload_data,
+    input logic                      req_in_valid,
+    input logic                      req_in_ready,
+    input op_kind_e                  req_in_kind,
+    input check_map_t                req_in_fail,
+    input logic       [TRADER_W-1:0] req_in_trader,
+    input logic                      req_valid,
+    input logic                      req_ready,
+    input req_t                      req_data
 );
 
   // ---------------------------------------------------------------------------
@@ -99,6 +101,36 @@ module pbr_ingress_checker
   a_field_bits_only :
   assert property (p_field_bits_only);
 
+  // Trader of the frame, taken from beat 0 as it arrives
+  logic [RAW_TRADER_W-1:0] frame_trader;
+
+  always_ff @(posedge clk) begin
+    if (s_tvalid && s_tready && beat == '0) frame_trader <= s_tdata[B0_TRADER_LSB+:RAW_TRADER_W];
+  end
+
+  property p_new_trader;
+    @(posedge clk) disable iff (!rst_n)
+      req_in_valid && req_in_kind == OP_NEW |->
+      req_in_trader == frame_trader[TRADER_W-1:0];
+  endproperty
+  a_new_trader :
+  assert property (p_new_trader);
+
+  property p_bad_trader;
+    @(posedge clk) disable iff (!rst_n)
+      req_in_valid && req_in_kind == OP_NEW && frame_trader >= RAW_TRADER_W'(N_TRADERS) |->
+      req_in_fail[CHK_BAD_ACCOUNT];
+  endproperty
+  a_bad_trader :
+  assert property (p_bad_trader);
+
+  // Replaces and cancels name no trader
+  property p_no_trader;
+    @(posedge clk) disable iff (!rst_n) req_in_valid && req_in_kind != OP_NEW |-> req_in_trader == '0;
+  endproperty
+  a_no_trader :
+  assert property (p_no_trader);
+
   property p_request_held;
     @(posedge clk) disable iff (!rst_n) req_valid && !req_ready |=> req_valid && $stable(
         req_data
@@ -116,6 +148,7 @@ bind pbr_ingress pbr_ingress_checker u_pbr_ingress_checker (
     .s_tvalid     (s_tvalid),
     .s_tready     (s_tready),
     .s_tlast      (s_tlast),
+    .s_tdata      (s_tdata),
     .beat         (beat),
     .payload_valid(payload_valid),
     .payload_ready(payload_ready),
@@ -124,6 +157,7 @@ bind pbr_ingress pbr_ingress_checker u_pbr_ingress_checker (
     .req_in_ready (req_in_ready),
     .req_in_kind  (req_in_data.kind),
     .req_in_fail  (req_in_data.fail),
+    .req_in_trader(req_in_data.trader),
     .req_valid    (req.valid),
     .req_ready    (req.ready),
     .req_data     (req.data)

@@ -100,7 +100,8 @@ module pbr_sequencer_formal_props
     a_port_in_order :
     assert property (@(posedge clk) disable iff (!rst_n)
         port_leaves[p] |-> issue_data.kind == oldest.kind && issue_data.coid == oldest.coid
-        && issue_data.qty == oldest.qty && issue_data.account == oldest.account);
+        && issue_data.qty == oldest.qty && issue_data.account == oldest.account
+        && issue_data.trader == oldest.trader);
 
     a_port_flight :
     assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(2));

@@ -49,6 +49,16 @@ class ingress_generator;
         8'($urandom_range(2));
     beat[47:32] = (wild && $urandom_range(3) == 0) ? 16'($urandom) :
         16'($urandom_range(N_ACCOUNTS - 1));
+    // Traders past the range now and then, the first one past it included
+    unique case (wild ? $urandom_range(
+        5
+    ) : 5)
+      0:       beat[63:48] = 16'($urandom);
+      1:       beat[63:48] = 16'(N_TRADERS);
+      2:       beat[63:48] = 16'hFFFF;
+      3:       beat[63:48] = 16'(N_TRADERS - 1);
+      default: beat[63:48] = 16'($urandom_range(N_TRADERS - 1));
+    endcase
     return beat;
   endfunction
 
@@ -148,6 +158,7 @@ class ingress_generator;
     logic [ 7:0] session;
     logic [ 7:0] side;
     logic [15:0] account;
+    logic [15:0] trader;
     bit          long_type;
     req      = '0;
     req.port = PORT_W'(port);
@@ -165,6 +176,7 @@ class ingress_generator;
     session = b0[15:8];
     side = b0[23:16];
     account = b0[47:32];
+    trader = b0[63:48];
     long_type = (message_type != MSG_CANCEL);
 
     req.kind = (message_type == MSG_NEW) ? OP_NEW : (message_type == MSG_CANCEL) ? OP_CANCEL : OP_REPLACE;
@@ -179,6 +191,11 @@ class ingress_generator;
     req.price = PRICE_W'(price);
     req.fail[1] = (int'(session) >= N_SESSIONS);
     req.fail[2] = (int'(account) >= N_ACCOUNTS);
+    // Only a new order carries and checks its trader
+    if (message_type == MSG_NEW) begin
+      req.trader  = TRADER_W'(trader);
+      req.fail[2] = req.fail[2] || (int'(trader) >= N_TRADERS);
+    end
     req.fail[3] = (side > 2);
     if (long_type) begin
       req.fail[4] = (qty == 0) || (longint'(qty) >= (longint'(1) << QTY_W));

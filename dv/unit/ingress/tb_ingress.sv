@@ -73,11 +73,12 @@ module tb_ingress;
 
   function automatic string describe(req_t req);
     return $sformatf(
-        "kind %0d port %0d session %0d account %0d side %0d locate %0d exempt %0d key %h coid %h qty %h price %h fail %h hash %h",
+        "kind %0d port %0d session %0d account %0d trader %0d side %0d locate %0d exempt %0d key %h coid %h qty %h price %h fail %h hash %h",
         req.kind,
         req.port,
         req.session,
         req.account,
+        req.trader,
         req.side,
         req.locate,
         req.short_exempt,

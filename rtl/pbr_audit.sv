@@ -78,8 +78,12 @@ module pbr_audit
       r[7][39:32] = 8'(v.rpt);
       r[7][41:40] = v.rpt_outcome;
     end else begin
+      r[7][43:32] = 12'(v.trader);
+      r[7][46:44] = v.credit_fail;
       r[7][51:48] = v.rate_fail;
       r[7][54:52] = v.short_fail;
+      r[7][57:55] = v.kill_fail;
+      r[7][63:58] = 6'(v.firm);
     end
     return r;
   endfunction

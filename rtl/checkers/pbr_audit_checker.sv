@@ -72,6 +72,40 @@ module pbr_audit_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       m_tvalid && m_tdata[7:0] != AUD_DECISION |-> m_tdata[SHORT_FIELD+:SHORT_W] == '0);
 
+  // Credit and kill details follow CREDIT and KILL_ACCOUNT in a decision
+  localparam int unsigned CREDIT_BIT = 2 * 64 + CHK_CREDIT;
+  localparam int unsigned KILL_BIT = 2 * 64 + CHK_KILL_ACCOUNT;
+  localparam int unsigned CREDIT_FIELD = 7 * 64 + 44;
+  localparam int unsigned KILL_FIELD = 7 * 64 + 55;
+  localparam int unsigned HIER_W = $bits(hier_map_t);
+
+  a_credit_field :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_tvalid && m_tdata[7:0] == AUD_DECISION |->
+      (m_tdata[CREDIT_FIELD+:HIER_W] != '0) == m_tdata[CREDIT_BIT]);
+
+  a_kill_field :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_tvalid && m_tdata[7:0] == AUD_DECISION |->
+      (m_tdata[KILL_FIELD+:HIER_W] != '0) == m_tdata[KILL_BIT]);
+
+  // A malformed frame or a field error names no trader or firm
+  localparam int unsigned TRADER_FIELD = 7 * 64 + 32;
+  localparam int unsigned FIRM_FIELD = 7 * 64 + 58;
+  localparam int unsigned FIELD_BITS = 2 * 64;
+
+  a_field_error_levels :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_tvalid && m_tdata[7:0] == AUD_DECISION && m_tdata[FIELD_BITS+:6] != '0 |->
+      m_tdata[TRADER_FIELD+:12] == '0 && m_tdata[FIRM_FIELD+:6] == '0);
+
+  // A report record carries its type and outcome alone in lane 7
+  localparam int unsigned REPORT_UNUSED = 7 * 64 + 42;
+
+  a_report_lane7 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_tvalid && m_tdata[7:0] == AUD_REPORT |-> m_tdata[REPORT_UNUSED+:22] == '0);
+
 endmodule
 
 bind pbr_audit pbr_audit_checker #(

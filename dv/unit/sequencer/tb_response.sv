@@ -67,8 +67,17 @@ module tb_response;
     lane[4] = {32'(v.qty), v.coid};
     lane[5] = 64'(signed'(v.price));
     lane[6] = amount[63:0];
-    lane[7] = report ? {22'd0, v.rpt_outcome, 8'(v.rpt), amount[95:64]} :
-        {9'd0, v.short_fail, v.rate_fail, 16'd0, amount[95:64]};
+    // Reports carry no trader, firm or details
+    lane[7] = report ? {22'd0, v.rpt_outcome, 8'(v.rpt), amount[95:64]} : {
+      6'(v.firm),
+      v.kill_fail,
+      v.short_fail,
+      v.rate_fail,
+      1'b0,
+      v.credit_fail,
+      12'(v.trader),
+      amount[95:64]
+    };
     return lane;
   endfunction
 
@@ -239,6 +248,17 @@ module tb_response;
 
     // Short-sale parts behind SHORT_SALE, never both bid parts
     if (v.fail[CHK_SHORT_SALE]) v.short_fail = short_map_t'(random_range(1, 5));
+
+    // Levels behind CREDIT and KILL_ACCOUNT, and the op's trader and firm,
+    // which a malformed frame or a field error does not have
+    if (v.fail[CHK_CREDIT]) v.credit_fail = hier_map_t'(random_range(1, 7));
+    if (v.fail[CHK_KILL_ACCOUNT]) v.kill_fail = hier_map_t'(random_range(1, 7));
+    v.trader = TRADER_W'(random_range(0, N_TRADERS - 1));
+    v.firm   = FIRM_W'(random_range(0, N_FIRMS - 1));
+    if (kind != OP_REPORT && (v.fail & 32'h3F) != '0) begin
+      v.trader = '0;
+      v.firm   = '0;
+    end
 
     if (kind == OP_CONTROL) v.ctl_ok = 1'($urandom);
     return v;

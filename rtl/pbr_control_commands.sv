@@ -229,6 +229,8 @@ module pbr_control_commands
     control_request_next.ctl = ctl_kind_e'(write.command);
     control_request_next.port = shadow[0][24+:PORT_W];
     control_request_next.account = shadow[0][ACCOUNT_W-1:0];
+    if (write.command == CTL_READ_TRADER) control_request_next.trader = shadow[0][TRADER_W-1:0];
+    if (write.command == CTL_READ_FIRM) control_request_next.firm = shadow[0][FIRM_W-1:0];
     control_request_next.coid = shadow[1];
     control_request_next.sym_key = {shadow[3], shadow[2]};
     control_request_next.position = saturate_position({shadow[5], shadow[4]});

@@ -35,6 +35,8 @@ module pbr_control_events
   localparam logic [31:0] SCOPE_SESSION = 32'd1;
   localparam logic [31:0] SCOPE_ACCOUNT = 32'd2;
   localparam logic [31:0] SCOPE_PIN = 32'd3;
+  localparam logic [31:0] SCOPE_FIRM = 32'd4;
+  localparam logic [31:0] SCOPE_TRADER = 32'd5;
 
   // next_seq of this cycle and of the three before. Class commits take
   // effect in the last cycle of cfg_busy and are stamped one cycle later.
@@ -59,6 +61,8 @@ module pbr_control_events
       CFG_TICK_CLASS, CFG_LOT_CLASS:              sample = SAMPLE_CLASS;
       CFG_STALE_LIMIT:                            sample = SAMPLE_STALE;
       CFG_REF_INVALIDATE:                         sample = SAMPLE_REFERENCE;
+      CFG_TRADER_RISK, CFG_FIRM_RISK:             sample = SAMPLE_LEVEL_RISK;
+      CFG_FIRM_KILL, CFG_TRADER_KILL:             sample = SAMPLE_LEVEL_KILL;
       default:                                    sample = SAMPLE_KILL;
     endcase
     return history_index_t'(sample - 2);
@@ -232,6 +236,8 @@ module pbr_control_events
   logic [SEQ_W-1:0] commit_seq;
   logic [SEQ_W-1:0] class_seq;
   logic [SEQ_W-1:0] pin_seq;
+  logic             kill_commit;
+  logic [     31:0] kill_scope;
 
   assign kill_seq = seq_history[history_index_t'(SAMPLE_KILL-2)];
 
@@ -244,9 +250,23 @@ module pbr_control_events
 
   assign class_seq = seq_history[history_index_t'(SAMPLE_CLASS-1)];
 
+  // Kills that go out on the table commit bus
+  always_comb begin
+    kill_commit = 1'b1;
+    case (write.table_id)
+      CFG_ACCOUNT_KILL: kill_scope = SCOPE_ACCOUNT;
+      CFG_FIRM_KILL:    kill_scope = SCOPE_FIRM;
+      CFG_TRADER_KILL:  kill_scope = SCOPE_TRADER;
+      default: begin
+        kill_commit = 1'b0;
+        kill_scope  = SCOPE_ACCOUNT;
+      end
+    endcase
+  end
+
   // The pin reaches kill_global in the cycle of its edge, a cycle ahead of a
   // KILL write, so its stamp is taken one cycle further back
-  assign pin_seq   = seq_history[history_index_t'(SAMPLE_KILL-1)];
+  assign pin_seq = seq_history[history_index_t'(SAMPLE_KILL-1)];
 
   always_ff @(posedge clk) begin
     if (global_write) begin
@@ -275,19 +295,11 @@ module pbr_control_events
                                  write.shadow[255:0]);
     end
 
-    // An account kill is logged with the word as written, value and account
+    // An account, firm or trader kill is logged with the word as written
     if (commit_record) begin
-      if (write.table_id == CFG_ACCOUNT_KILL) begin
-        write_slot <= audit_record(
-            AUD_KILL,
-            CFG_NONE,
-            SCOPE_ACCOUNT,
-            commit_seq,
-            tod,
-            256'({
-              write.value, write.index[30:0]
-            })
-        );
+      if (kill_commit) begin
+        write_slot <= audit_record(AUD_KILL, CFG_NONE, kill_scope, commit_seq, tod,
+                                   256'({write.value, write.index[30:0]}));
       end else begin
         write_slot <= audit_record(AUD_LIMIT_WRITE, write.table_id, write.index, commit_seq, tod,
                                    write.shadow[255:0]);

@@ -64,6 +64,8 @@ module pbr_control_regs
   localparam logic [AXIL_ADDR_W-1:0] ADDR_KILL = 16'h0024;
   localparam logic [AXIL_ADDR_W-1:0] ADDR_SESSION_KILL = 16'h0028;
   localparam logic [AXIL_ADDR_W-1:0] ADDR_ACCOUNT_KILL = 16'h002C;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_FIRM_KILL = 16'h0030;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_TRADER_KILL = 16'h0034;
   localparam logic [AXIL_ADDR_W-1:0] ADDR_SHADOW = 16'h0040;
   localparam logic [AXIL_ADDR_W-1:0] ADDR_COMMIT = 16'h0080;
   localparam logic [AXIL_ADDR_W-1:0] ADDR_SYM_CMD = 16'h0090;
@@ -76,11 +78,14 @@ module pbr_control_regs
   localparam logic [AXIL_ADDR_W-1:0] ADDR_DROPPED_COUNT = 16'h0290;
 
   localparam logic [AXIL_DATA_W-1:0] ID_VALUE = 32'h5042_5452;
-  localparam logic [AXIL_DATA_W-1:0] VERSION_VALUE = 32'h0001_0002;
+  localparam logic [AXIL_DATA_W-1:0] VERSION_VALUE = 32'h0001_0003;
 
   localparam int unsigned SHADOW_WORDS = 16;
   localparam int unsigned RESULT_WORDS = 8;
   localparam int unsigned CLASS_ENTRIES = 16;
+
+  // Firm field of an ACCOUNT_RISK entry
+  localparam int unsigned FIRM_WORD = 8;
 
   localparam logic [1:0] RESP_OKAY = 2'd0;
   localparam logic [1:0] RESP_SLVERR = 2'd2;
@@ -90,6 +95,8 @@ module pbr_control_regs
   typedef enum logic [3:0] {
     WR_IDLE,
     WR_COMMIT,
+    WR_FIRM_CYCLE,
+    WR_FIRM_GAP,
     WR_COMMIT_CYCLE,
     WR_SETTLE,
     WR_SYMBOL_WAIT,
@@ -110,6 +117,8 @@ module pbr_control_regs
       CFG_SYMBOL_ATTR, CFG_REF_INVALIDATE: return index < 24'(N_SYMBOLS);
       CFG_TICK_CLASS, CFG_LOT_CLASS: return index < 24'(CLASS_ENTRIES);
       CFG_STALE_LIMIT: return index == '0;
+      CFG_TRADER_RISK: return index < 24'(N_TRADERS);
+      CFG_FIRM_RISK: return index < 24'(N_FIRMS);
       default: return 1'b0;
     endcase
   endfunction
@@ -168,14 +177,19 @@ module pbr_control_regs
   logic                                  wr_read_only;
   logic                                  commit_ok;
   logic                                  account_kill_ok;
+  logic                                  firm_kill_ok;
+  logic                                  trader_kill_ok;
+  logic                                  firm_field_ok;
   logic                                  symbol_command_ok;
   logic                                  control_op_ok;
   logic                                  control_target_ok;
   cfg_table_e                            commit_table;
+  cfg_table_e                            commit_first;
   word_t                                 bit_enable;
   logic       [$clog2(SHADOW_WORDS)-1:0] shadow_select;
 
-  assign commit_table  = cfg_table_e'(wr_data[3:0]);
+  assign commit_table  = cfg_table_e'({1'b0, wr_data[3:0]});
+  assign commit_first  = (commit_table == CFG_ACCOUNT_RISK) ? CFG_ACCOUNT_FIRM : commit_table;
   assign shadow_select = wr_addr[5:2];
 
   always_comb begin
@@ -190,17 +204,26 @@ module pbr_control_regs
         wr_addr == ADDR_CTL_STATUS ||
         (wr_addr >= ADDR_CTL_RESULT && wr_addr < ADDR_CTL_RESULT + 16'(4 * RESULT_WORDS)) ||
         counter_address(wr_addr);
-    commit_ok = commit_index_ok(commit_table, wr_data[31:8]);
+    firm_field_ok = shadow[FIRM_WORD][15:0] < 16'(N_FIRMS);
+    commit_ok = commit_index_ok(commit_table, wr_data[31:8]) &&
+        (commit_table != CFG_ACCOUNT_RISK || firm_field_ok);
     account_kill_ok = wr_data[30:0] < 31'(N_ACCOUNTS);
+    firm_kill_ok = wr_data[30:0] < 31'(N_FIRMS);
+    trader_kill_ok = wr_data[30:0] < 31'(N_TRADERS);
     symbol_command_ok = wr_data[1:0] != 2'd3;
-    control_op_ok       = wr_data[2:0] inside {CTL_READ_ACCOUNT, CTL_READ_PAIR, CTL_LOAD_POSITION,
-                                           CTL_READ_ORDER, CTL_READ_THROTTLE};
+    control_op_ok = wr_data[2:0] != CTL_NONE;
   end
 
-  // A control op on an account or port past the build's range would alias
-  // another one, so it is refused
-  assign control_target_ok = (wr_data[2:0] == CTL_READ_ORDER) ?
-      ({1'b0, shadow[0][27:24]} < 5'(N_PORTS)) : (shadow[0][15:0] < 16'(N_ACCOUNTS));
+  // A control op on an account, trader, firm or port past the build's range
+  // would alias another one, so it is refused
+  always_comb begin
+    case (ctl_kind_e'(wr_data[2:0]))
+      CTL_READ_ORDER:  control_target_ok = {1'b0, shadow[0][27:24]} < 5'(N_PORTS);
+      CTL_READ_TRADER: control_target_ok = shadow[0][15:0] < 16'(N_TRADERS);
+      CTL_READ_FIRM:   control_target_ok = shadow[0][15:0] < 16'(N_FIRMS);
+      default:         control_target_ok = shadow[0][15:0] < 16'(N_ACCOUNTS);
+    endcase
+  end
 
   // ---------------------------------------------------------------------------
   // Write sequencing
@@ -218,8 +241,9 @@ module pbr_control_regs
   logic                symbol_bad_index;
 
   assign cfg_launch_ok = init_done & ~cfg_busy & ~(cfg_valid_q | commands.clear_commit);
-  assign commit_launch = (wr_state == WR_COMMIT) & cfg_launch_ok & ~commands.commit_held;
-  assign class_commit  = cfg_table_q == CFG_TICK_CLASS || cfg_table_q == CFG_LOT_CLASS;
+  assign commit_launch = ((wr_state == WR_COMMIT) & cfg_launch_ok & ~commands.commit_held) |
+      (wr_state == WR_FIRM_GAP);
+  assign class_commit = cfg_table_q == CFG_TICK_CLASS || cfg_table_q == CFG_LOT_CLASS;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -272,11 +296,24 @@ module pbr_control_regs
               end else begin
                 b_resp <= RESP_SLVERR;
               end
+            end else if (wr_addr == ADDR_FIRM_KILL || wr_addr == ADDR_TRADER_KILL) begin
+              if (wr_addr == ADDR_FIRM_KILL ? firm_kill_ok : trader_kill_ok) begin
+                wr_state        <= WR_COMMIT;
+                b_valid         <= 1'b0;
+                cfg_table_q     <= (wr_addr == ADDR_FIRM_KILL) ? CFG_FIRM_KILL : CFG_TRADER_KILL;
+                cfg_index_q     <= {1'b0, wr_data[30:0]};
+                cfg_from_shadow <= 1'b0;
+                cfg_value       <= wr_data[31];
+              end else begin
+                b_resp <= RESP_SLVERR;
+              end
             end else if (wr_addr == ADDR_COMMIT) begin
+              // ACCOUNT_RISK first writes the firm map, which is sampled two
+              // stages ahead of the rest of the entry
               if (commit_ok) begin
                 wr_state        <= WR_COMMIT;
                 b_valid         <= 1'b0;
-                cfg_table_q     <= commit_table;
+                cfg_table_q     <= commit_first;
                 cfg_index_q     <= {8'h00, wr_data[31:8]};
                 cfg_from_shadow <= 1'b1;
               end else begin
@@ -305,8 +342,20 @@ module pbr_control_regs
         WR_COMMIT: begin
           if (commit_launch) begin
             cfg_valid_q <= 1'b1;
-            wr_state    <= WR_COMMIT_CYCLE;
+            wr_state    <= (cfg_table_q == CFG_ACCOUNT_FIRM) ? WR_FIRM_CYCLE : WR_COMMIT_CYCLE;
           end
+        end
+
+        WR_FIRM_CYCLE: begin
+          cfg_table_q <= CFG_ACCOUNT_RISK;
+          wr_state    <= WR_FIRM_GAP;
+        end
+
+        // The rest of the entry follows the map exactly two cycles later, so
+        // this launch waits for nothing
+        WR_FIRM_GAP: begin
+          cfg_valid_q <= 1'b1;
+          wr_state    <= WR_COMMIT_CYCLE;
         end
 
         WR_COMMIT_CYCLE: begin
@@ -458,7 +507,10 @@ module pbr_control_regs
         ADDR_ID: rd_value = ID_VALUE;
         ADDR_VERSION: rd_value = VERSION_VALUE;
         ADDR_BUILD0: rd_value = {8'(QTY_W), 8'(PRICE_W), 8'(N_SESSIONS), 8'(N_PORTS)};
-        ADDR_BUILD1: rd_value = {24'd0, 4'(STP_LEVELS), 1'b0, AUDIT_EN, PAIR_LIMIT_EN, THROTTLE_EN};
+        ADDR_BUILD1:
+        rd_value = {
+          16'(N_TRADERS), 8'(N_FIRMS), 4'(STP_LEVELS), 1'b0, AUDIT_EN, PAIR_LIMIT_EN, THROTTLE_EN
+        };
         ADDR_N_SYMBOLS: rd_value = N_SYMBOLS;
         ADDR_N_ACCOUNTS: rd_value = N_ACCOUNTS;
         ADDR_N_ORDERS: rd_value = N_ORDERS;
@@ -469,7 +521,8 @@ module pbr_control_regs
         ADDR_SESSION_KILL: rd_value = 32'(events.session_kill);
         ADDR_SYM_STATUS: rd_value = 32'(symbol_status_shown);
         ADDR_CTL_STATUS: rd_value = {30'd0, commands.control_ok, commands.control_busy};
-        ADDR_ACCOUNT_KILL, ADDR_COMMIT, ADDR_SYM_CMD, ADDR_CTL_OP: rd_value = '0;
+        ADDR_ACCOUNT_KILL, ADDR_FIRM_KILL, ADDR_TRADER_KILL, ADDR_COMMIT, ADDR_SYM_CMD, ADDR_CTL_OP:
+        rd_value = '0;
         default: rd_mapped = 1'b0;
       endcase
     end

@@ -93,6 +93,15 @@ module pbr_top
     $error("STP_LEVELS must be 0 when PAIR_LIMIT_EN is 0");
   end
 
+  // The audit record and BUILD1 carry firm and trader in 6 and 12 bits
+  if (N_FIRMS < 1 || N_FIRMS > 64) begin : g_firms_error
+    $error("N_FIRMS must be 1 to 64");
+  end
+
+  if (N_TRADERS < 16 || N_TRADERS > 4096) begin : g_traders_error
+    $error("N_TRADERS must be 16 to 4096");
+  end
+
   // ---------------------------------------------------------------------------
   // Channels
   // ---------------------------------------------------------------------------

@@ -20,7 +20,7 @@
 #define PBR_REG_N_PAIRS               0x001Cu
 
 #define PBR_ID_VALUE                  0x50425452u
-#define PBR_VERSION_VALUE             0x00010002u /* release 1.2 */
+#define PBR_VERSION_VALUE             0x00010003u /* release 1.3 */
 
 #define PBR_BUILD0_N_PORTS_SHIFT      0u
 #define PBR_BUILD0_N_PORTS_MASK       0x000000FFu
@@ -36,6 +36,10 @@
 #define PBR_BUILD1_AUDIT_EN           0x00000004u
 #define PBR_BUILD1_STP_LEVELS_SHIFT   4u
 #define PBR_BUILD1_STP_LEVELS_MASK    0x000000F0u
+#define PBR_BUILD1_N_FIRMS_SHIFT      8u
+#define PBR_BUILD1_N_FIRMS_MASK       0x0000FF00u
+#define PBR_BUILD1_N_TRADERS_SHIFT    16u
+#define PBR_BUILD1_N_TRADERS_MASK     0xFFFF0000u
 
 /* -----------------------------------------------------------------------------
  * Status and kill
@@ -54,6 +58,22 @@
 #define PBR_REG_ACCOUNT_KILL          0x002Cu
 #define PBR_ACCOUNT_KILL_ACCOUNT_MASK 0x7FFFFFFFu
 #define PBR_ACCOUNT_KILL_VALUE        0x80000000u
+
+#define PBR_REG_FIRM_KILL             0x0030u
+#define PBR_FIRM_KILL_FIRM_MASK       0x7FFFFFFFu
+#define PBR_FIRM_KILL_VALUE           0x80000000u
+
+#define PBR_REG_TRADER_KILL           0x0034u
+#define PBR_TRADER_KILL_TRADER_MASK   0x7FFFFFFFu
+#define PBR_TRADER_KILL_VALUE         0x80000000u
+
+/* Kill record scopes, audit lane 2 */
+#define PBR_KILL_SCOPE_GLOBAL         0u
+#define PBR_KILL_SCOPE_SESSION        1u
+#define PBR_KILL_SCOPE_ACCOUNT        2u
+#define PBR_KILL_SCOPE_PIN            3u
+#define PBR_KILL_SCOPE_FIRM           4u
+#define PBR_KILL_SCOPE_TRADER         5u
 
 /* -----------------------------------------------------------------------------
  * Shadow entry and table commit
@@ -78,6 +98,8 @@
 #define PBR_TABLE_STALE_LIMIT         0x8u
 #define PBR_TABLE_REF_INVALIDATE      0x9u
 #define PBR_TABLE_ACCOUNT_KILL        0xAu
+#define PBR_TABLE_TRADER_RISK         0xCu
+#define PBR_TABLE_FIRM_RISK           0xDu
 
 /* Short-exempt permission in an ACCOUNT_ORDER entry */
 #define PBR_ACCOUNT_ORDER_EXEMPT_WORD 4u
@@ -86,6 +108,10 @@
 /* Self-trade prevention enable in an ACCOUNT_RISK entry */
 #define PBR_ACCOUNT_RISK_STP_WORD     3u
 #define PBR_ACCOUNT_RISK_STP_ENABLE   0x00000001u
+
+/* Firm of the account in an ACCOUNT_RISK entry */
+#define PBR_ACCOUNT_RISK_FIRM_WORD    8u
+#define PBR_ACCOUNT_RISK_FIRM_MASK    0x0000FFFFu
 
 /* -----------------------------------------------------------------------------
  * Symbol commands
@@ -118,6 +144,8 @@
 #define PBR_CTL_LOAD_POSITION         3u
 #define PBR_CTL_READ_ORDER            4u
 #define PBR_CTL_READ_THROTTLE         5u
+#define PBR_CTL_READ_TRADER           6u
+#define PBR_CTL_READ_FIRM             7u
 
 #define PBR_REG_CTL_STATUS            0x00A4u
 #define PBR_CTL_STATUS_BUSY           0x00000001u
@@ -201,12 +229,34 @@
 #define PBR_SHORT_NO_BID              0x4u
 
 /* -----------------------------------------------------------------------------
+ * Audit decision record, trader, firm and the levels behind CREDIT and
+ * KILL_ACCOUNT
+ * -----------------------------------------------------------------------------
+ */
+#define PBR_AUDIT_LEVEL_LANE          7u
+#define PBR_AUDIT_TRADER_SHIFT        32u
+#define PBR_AUDIT_TRADER_MASK         0x00000FFF00000000ull
+#define PBR_AUDIT_CREDIT_SHIFT        44u
+#define PBR_AUDIT_CREDIT_MASK         0x0000700000000000ull
+#define PBR_AUDIT_KILL_SHIFT          55u
+#define PBR_AUDIT_KILL_MASK           0x0380000000000000ull
+#define PBR_AUDIT_FIRM_SHIFT          58u
+#define PBR_AUDIT_FIRM_MASK           0xFC00000000000000ull
+#define PBR_LEVEL_ACCOUNT             0x1u
+#define PBR_LEVEL_FIRM                0x2u
+#define PBR_LEVEL_TRADER              0x4u
+
+/* -----------------------------------------------------------------------------
  * Order message flags, beat 0 bits 31:24
  * -----------------------------------------------------------------------------
  */
 #define PBR_ORDER_FLAGS_SHIFT         24u
 #define PBR_ORDER_FLAG_LOCATE         0x01u
 #define PBR_ORDER_FLAG_SHORT_EXEMPT   0x02u
+
+/* Trader of a new order, beat 0 bits 63:48 */
+#define PBR_ORDER_TRADER_SHIFT        48u
+#define PBR_ORDER_TRADER_MASK         0xFFFF000000000000ull
 
 /* -----------------------------------------------------------------------------
  * Reference stream record, 128 bits, word 0 in bits 63:0

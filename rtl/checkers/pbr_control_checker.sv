@@ -55,9 +55,12 @@ module pbr_control_checker
 );
 
   localparam logic [AXIL_ADDR_W-1:0] ADDR_ACCOUNT_KILL = 16'h002C;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_FIRM_KILL = 16'h0030;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_TRADER_KILL = 16'h0034;
   localparam logic [AXIL_ADDR_W-1:0] ADDR_COMMIT = 16'h0080;
   localparam logic [1:0] RESP_OKAY = 2'd0;
   localparam int unsigned SWEEP_COUNT_W = SWEEP_W + 1;
+  localparam int unsigned FIRM_FIELD = 32 * 8;
 
   // ---------------------------------------------------------------------------
   // Outstanding requests
@@ -69,6 +72,14 @@ module pbr_control_checker
   logic                     committed;
   logic [SWEEP_COUNT_W-1:0] cycles;
   logic                     symbol_cleared;
+  logic                     map_written;
+  logic [              1:0] map_age;
+  logic [             31:0] map_index;
+  logic [   CFG_DATA_W-1:0] map_data;
+  logic                     commit_address;
+
+  assign commit_address = {awaddr[AXIL_ADDR_W-1:2], 2'b00} inside {ADDR_COMMIT, ADDR_ACCOUNT_KILL,
+      ADDR_FIRM_KILL, ADDR_TRADER_KILL};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -81,7 +92,7 @@ module pbr_control_checker
     end else begin
       if (awvalid && awready) begin
         aw_open     <= 1'b1;
-        commit_open <= {awaddr[AXIL_ADDR_W-1:2], 2'b00} inside {ADDR_COMMIT, ADDR_ACCOUNT_KILL};
+        commit_open <= commit_address;
         committed   <= 1'b0;
       end
       if (wvalid && wready) w_open <= 1'b1;
@@ -94,6 +105,24 @@ module pbr_control_checker
       if (arvalid && arready) ar_open <= 1'b1;
       if (rvalid && rready) ar_open <= 1'b0;
       if (cycles <= SWEEP_COUNT_W'(SWEEP_DEPTH)) cycles <= cycles + 1'b1;
+    end
+  end
+
+  // Firm map written and the rest of its ACCOUNT_RISK entry not yet
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      map_written <= 1'b0;
+      map_age     <= '0;
+    end else begin
+      if (cfg_valid && !clear_commit) map_written <= cfg_table == CFG_ACCOUNT_FIRM;
+      map_age <= {map_age[0], cfg_valid && cfg_table == CFG_ACCOUNT_FIRM};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cfg_valid && cfg_table == CFG_ACCOUNT_FIRM) begin
+      map_index <= cfg_index;
+      map_data  <= cfg_data;
     end
   end
 
@@ -167,16 +196,63 @@ module pbr_control_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       cfg_valid && !clear_commit |-> cfg_table inside {CFG_ACCOUNT_ORDER, CFG_ACCOUNT_RISK,
       CFG_ACCOUNT_THROTTLE, CFG_SESSION_THROTTLE, CFG_SYMBOL_ATTR, CFG_TICK_CLASS, CFG_LOT_CLASS,
-      CFG_STALE_LIMIT, CFG_REF_INVALIDATE, CFG_ACCOUNT_KILL});
+      CFG_STALE_LIMIT, CFG_REF_INVALIDATE, CFG_ACCOUNT_KILL, CFG_TRADER_RISK, CFG_FIRM_RISK,
+      CFG_ACCOUNT_FIRM, CFG_FIRM_KILL, CFG_TRADER_KILL});
 
   // Every shadow word goes out, so a table may take fields above word 3
   a_commit_whole_shadow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cfg_valid && !clear_commit && cfg_table != CFG_ACCOUNT_KILL |-> cfg_data == shadow);
+      cfg_valid && !clear_commit &&
+      !(cfg_table inside {CFG_ACCOUNT_KILL, CFG_FIRM_KILL, CFG_TRADER_KILL}) |->
+      cfg_data == shadow);
+
+  a_kill_value :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_valid && !clear_commit && cfg_table inside {CFG_ACCOUNT_KILL, CFG_FIRM_KILL,
+      CFG_TRADER_KILL} |-> cfg_data[CFG_DATA_W-1:1] == '0);
 
   a_response_after_commit :
   assert property (@(posedge clk) disable iff (!rst_n)
       bvalid && commit_open && bresp == RESP_OKAY |-> committed && !cfg_busy);
+
+  // A refused write never reaches the bus
+  a_refused_not_committed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bvalid && commit_open && bresp != RESP_OKAY |-> !committed);
+
+  // Every index on the bus is inside its table
+  a_account_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_valid && !clear_commit && cfg_table inside {CFG_ACCOUNT_ORDER, CFG_ACCOUNT_RISK,
+      CFG_ACCOUNT_THROTTLE, CFG_ACCOUNT_KILL, CFG_ACCOUNT_FIRM} |-> cfg_index < 32'(N_ACCOUNTS));
+
+  a_trader_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_valid && cfg_table inside {CFG_TRADER_RISK, CFG_TRADER_KILL} |->
+      cfg_index < 32'(N_TRADERS));
+
+  a_firm_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_valid && cfg_table inside {CFG_FIRM_RISK, CFG_FIRM_KILL} |-> cfg_index < 32'(N_FIRMS));
+
+  // ---------------------------------------------------------------------------
+  // Firm map ahead of its ACCOUNT_RISK entry
+  // ---------------------------------------------------------------------------
+  a_map_firm_field :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_valid && cfg_table == CFG_ACCOUNT_FIRM |-> cfg_data[FIRM_FIELD+:16] < 16'(N_FIRMS));
+
+  a_map_then_risk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      map_age[1] |-> cfg_valid && !clear_commit && cfg_table == CFG_ACCOUNT_RISK);
+
+  a_risk_after_map :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_valid && !clear_commit && cfg_table == CFG_ACCOUNT_RISK |->
+      map_age[1] && cfg_index == map_index && cfg_data == map_data);
+
+  a_response_after_risk :
+  assert property (@(posedge clk) disable iff (!rst_n) bvalid |-> !map_written);
 
   // ---------------------------------------------------------------------------
   // Index clear
@@ -222,6 +298,20 @@ module pbr_control_checker
       event_valid && !event_ready |=> event_valid && $stable(
       event_data
   ));
+
+  // A control op names only a target inside its table
+  a_ctl_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_valid |-> ctl_data.ctl != CTL_NONE);
+
+  a_ctl_trader :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_valid |-> (ctl_data.ctl == CTL_READ_TRADER) ?
+      32'(ctl_data.trader) < 32'(N_TRADERS) : ctl_data.trader == '0);
+
+  a_ctl_firm :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_valid |-> (ctl_data.ctl == CTL_READ_FIRM) ?
+      32'(ctl_data.firm) < 32'(N_FIRMS) : ctl_data.firm == '0);
 
   // Completion is taken from the first cycle with a status other than busy
   a_sym_status_busy :

@@ -21,6 +21,8 @@ module tb_pbr_control;
   localparam logic [15:0] R_KILL = 16'h0024;
   localparam logic [15:0] R_SESSION_KILL = 16'h0028;
   localparam logic [15:0] R_ACCOUNT_KILL = 16'h002C;
+  localparam logic [15:0] R_FIRM_KILL = 16'h0030;
+  localparam logic [15:0] R_TRADER_KILL = 16'h0034;
   localparam logic [15:0] R_SHADOW0 = 16'h0040;
   localparam logic [15:0] R_COMMIT = 16'h0080;
   localparam logic [15:0] R_SYM_CMD = 16'h0090;
@@ -40,6 +42,11 @@ module tb_pbr_control;
   localparam longint SWEEP_CYCLES = longint'(SWEEP_DEPTH);
   localparam longint KILL_SAMPLE = longint'(SAMPLE_KILL);
   localparam longint RISK_SAMPLE = longint'(SAMPLE_ACCOUNT_RISK);
+  localparam longint MAP_SAMPLE = longint'(SAMPLE_ACCOUNT_FIRM);
+  localparam longint LEVEL_KILL_SAMPLE = longint'(SAMPLE_LEVEL_KILL);
+
+  // Firm field of an ACCOUNT_RISK entry, SHADOW8[15:0]
+  localparam int FIRM_WORD = 8;
 
   // ---------------------------------------------------------------------------
   // Design under test and its surroundings
@@ -132,6 +139,8 @@ module tb_pbr_control;
       CFG_LOT_CLASS: return SAMPLE_CLASS;
       CFG_STALE_LIMIT: return SAMPLE_STALE;
       CFG_REF_INVALIDATE: return SAMPLE_REFERENCE;
+      CFG_TRADER_RISK: return SAMPLE_LEVEL_RISK;
+      CFG_FIRM_RISK: return SAMPLE_LEVEL_RISK;
       default: return SAMPLE_KILL;
     endcase
   endfunction
@@ -144,6 +153,8 @@ module tb_pbr_control;
       CFG_SYMBOL_ATTR, CFG_REF_INVALIDATE: return N_SYMBOLS;
       CFG_TICK_CLASS, CFG_LOT_CLASS: return 16;
       CFG_STALE_LIMIT: return 1;
+      CFG_TRADER_RISK: return N_TRADERS;
+      CFG_FIRM_RISK: return N_FIRMS;
       default: return 0;
     endcase
   endfunction
@@ -376,11 +387,14 @@ module tb_pbr_control;
   logic control_ok_next;
   logic [3:0][63:0] control_data_next;
 
-  // Sequence numbers, time of day and derived-constant busy
+  // Sequence numbers, time of day and derived-constant busy. The stress
+  // mode raises busy after every commit but the firm map write, which the
+  // design follows with its ACCOUNT_RISK write two cycles later whatever
+  // busy shows, and after which no unit raises busy.
   always @(posedge clk) begin
     tod <= tod + 64'd3;
     if ($urandom_range(99) < seq_percent) next_seq <= next_seq + 1'b1;
-    if (cfg.valid && rst_n &&
+    if (cfg.valid && rst_n && cfg.table_id != CFG_ACCOUNT_FIRM &&
         (busy_all_tables || cfg.table_id inside {CFG_TICK_CLASS, CFG_LOT_CLASS}) && busy_max > 0) begin
       cfg_busy  <= 1'b1;
       busy_left <= $urandom_range(busy_max - 1);
@@ -512,6 +526,72 @@ module tb_pbr_control;
     shadow_model[k] = value;
   endtask
 
+  // A firm field inside the build's range, with the unused upper half set
+  // now and then
+  task automatic write_firm_field(input int unsigned firm);
+    write_shadow(FIRM_WORD, {($urandom_range(1) == 0) ? 16'd0 : 16'($urandom), 16'(firm)});
+  endtask
+
+  // Pops the commits of one COMMIT write and returns the cycle of the entry's
+  // commit. ACCOUNT_RISK writes the firm map first, with the same index and
+  // shadow, and the whole entry exactly two cycles later.
+  task automatic take_commits(input cfg_table_e table_id, input logic [31:0] index,
+                              input logic [CFG_DATA_W-1:0] flat, output longint w,
+                              output longint map_cycle, output bit ok);
+    commit_t commit;
+    commit_t map;
+    int unsigned count;
+    count = (table_id == CFG_ACCOUNT_RISK) ? 2 : 1;
+    w = 0;
+    map_cycle = 0;
+    ok = 1'b0;
+    if (commit_queue.size() != count) begin
+      fail($sformatf("%0d commits for one COMMIT of table %0d", commit_queue.size(), table_id));
+      commit_queue.delete();
+      return;
+    end
+    if (table_id == CFG_ACCOUNT_RISK) begin
+      map = commit_queue.pop_front();
+      map_cycle = map.cycle;
+      if (map.table_id != CFG_ACCOUNT_FIRM || map.index != index || map.data != flat) begin
+        fail($sformatf(
+             "firm map commit table %0d index %0d, expected %0d %0d",
+             map.table_id,
+             map.index,
+             CFG_ACCOUNT_FIRM,
+             index
+             ));
+      end
+    end
+    commit = commit_queue.pop_front();
+    w = commit.cycle;
+    if (commit.table_id != table_id || commit.index != index || commit.data != flat) begin
+      fail($sformatf(
+           "commit table %0d index %0d, expected %0d %0d",
+           commit.table_id,
+           commit.index,
+           table_id,
+           index
+           ));
+    end
+    if (table_id == CFG_ACCOUNT_RISK && w != map_cycle + 2) begin
+      fail($sformatf("ACCOUNT_RISK entry written %0d cycles after its firm map", w - map_cycle));
+    end
+    ok = 1'b1;
+  endtask
+
+  // First sequence number that sees the whole entry of a commit in cycle w.
+  // The firm map of an ACCOUNT_RISK entry has its own sample stage.
+  function automatic logic [SEQ_W-1:0] first_seeing(input cfg_table_e table_id, input longint w,
+                                                    input longint map_cycle);
+    logic [SEQ_W-1:0] first;
+    first = seq_log[w+2-longint'(sample_of(table_id))];
+    if (table_id == CFG_ACCOUNT_RISK && seq_log[map_cycle+2-MAP_SAMPLE] > first) begin
+      first = seq_log[map_cycle+2-MAP_SAMPLE];
+    end
+    return first;
+  endfunction
+
   task automatic settle(input int cycles = 8);
     repeat (cycles) @(posedge clk);
   endtask
@@ -622,7 +702,9 @@ module tb_pbr_control;
     logic [31:0] data;
     logic [1:0] resp;
     longint w;
-    commit_t commit;
+    longint map_cycle;
+    bit ok;
+    logic [CFG_DATA_W-1:0] flat;
     record_t item;
     audit_evt_t expected;
 
@@ -646,21 +728,21 @@ module tb_pbr_control;
 
     // Commit during the sweep completes after it
     for (int k = 1; k < 16; k++) write_shadow(k, $urandom);
+    write_firm_field($urandom_range(N_FIRMS - 1));
+    for (int k = 0; k < 16; k++) flat[32*k+:32] = shadow_model[k];
     check_write(R_COMMIT, {24'd0, 8'h0} | (32'(N_ACCOUNTS - 1) << 8) | 32'(CFG_ACCOUNT_RISK));
-    if (commit_queue.size() != 1) begin
-      fail($sformatf("%0d commits seen for one COMMIT in the sweep", commit_queue.size()));
-      return;
+    take_commits(CFG_ACCOUNT_RISK, N_ACCOUNTS - 1, flat, w, map_cycle, ok);
+    if (!ok) return;
+    if (map_cycle < reset_end_cycle + SWEEP_CYCLES) begin
+      fail($sformatf("sweep commit in cycle %0d", map_cycle));
     end
-    commit = commit_queue.pop_front();
-    w = commit.cycle;
-    if (w < reset_end_cycle + SWEEP_CYCLES) fail($sformatf("sweep commit in cycle %0d", w));
     if (response_start() <= w) fail("sweep commit answered before its commit");
     next_record(item, "sweep commit");
     expected = '0;
     expected.kind = AUD_LIMIT_WRITE;
     expected.table_id = CFG_ACCOUNT_RISK;
     expected.index = N_ACCOUNTS - 1;
-    expected.seq_first = seq_log[w+2-RISK_SAMPLE];
+    expected.seq_first = first_seeing(CFG_ACCOUNT_RISK, w, map_cycle);
     for (int k = 0; k < 8; k++) expected.data[32*k+:32] = shadow_model[k];
     check_record(item, expected, "sweep commit");
   endtask
@@ -669,10 +751,14 @@ module tb_pbr_control;
   // Reset values and access of every register
   // ---------------------------------------------------------------------------
   task automatic test_reset_values();
+    logic [31:0] build1;
     check_read(R_ID, 32'h5042_5452);
-    check_read(R_VERSION, 32'h0001_0002);
+    check_read(R_VERSION, 32'h0001_0003);
     check_read(R_BUILD0, {8'(QTY_W), 8'(PRICE_W), 8'(N_SESSIONS), 8'(N_PORTS)});
-    check_read(R_BUILD1, {24'd0, 4'(STP_LEVELS), 4'({AUDIT_EN, PAIR_LIMIT_EN, THROTTLE_EN})});
+    build1 = {
+      16'(N_TRADERS), 8'(N_FIRMS), 4'(STP_LEVELS), 1'b0, AUDIT_EN, PAIR_LIMIT_EN, THROTTLE_EN
+    };
+    check_read(R_BUILD1, build1);
     check_read(R_N_SYMBOLS, N_SYMBOLS);
     check_read(R_N_ACCOUNTS, N_ACCOUNTS);
     check_read(R_N_ORDERS, N_ORDERS);
@@ -681,6 +767,8 @@ module tb_pbr_control;
     check_read(R_KILL, 32'h0);
     check_read(R_SESSION_KILL, 32'h0);
     check_read(R_ACCOUNT_KILL, 32'h0);
+    check_read(R_FIRM_KILL, 32'h0);
+    check_read(R_TRADER_KILL, 32'h0);
     for (int k = 0; k < 16; k++) check_read(R_SHADOW0 + 16'(4 * k), 32'h0, OKAY, "shadow");
     check_read(R_COMMIT, 32'h0);
     check_read(R_SYM_CMD, 32'h0);
@@ -717,6 +805,8 @@ module tb_pbr_control;
 
     // Write-only registers read as zero whatever the shadow holds
     check_read(R_ACCOUNT_KILL, 32'h0, OKAY, "account kill");
+    check_read(R_FIRM_KILL, 32'h0, OKAY, "firm kill");
+    check_read(R_TRADER_KILL, 32'h0, OKAY, "trader kill");
     check_read(R_COMMIT, 32'h0, OKAY, "commit");
     check_read(R_SYM_CMD, 32'h0, OKAY, "symbol command");
     check_read(R_CTL_OP, 32'h0, OKAY, "control op");
@@ -738,7 +828,7 @@ module tb_pbr_control;
 
     // Unmapped addresses answer SLVERR and read zero
     unmapped = '{
-        16'h0030,
+        16'h0038,
         16'h003C,
         16'h0084,
         16'h008C,
@@ -770,10 +860,11 @@ module tb_pbr_control;
   // ---------------------------------------------------------------------------
   task automatic one_commit(input cfg_table_e table_id, input logic [23:0] index,
                             input bit keep_shadow = 1'b0);
-    commit_t commit;
     record_t item;
     audit_evt_t expected;
     longint w;
+    longint map_cycle;
+    bit ok;
     longint start;
     longint last_busy;
     longint bound;
@@ -781,25 +872,14 @@ module tb_pbr_control;
 
     for (int k = 0; k < 16; k++) begin
       if (!keep_shadow && $urandom_range(3) == 0) write_shadow(k, $urandom);
-      flat[32*k+:32] = shadow_model[k];
     end
+    if (!keep_shadow && table_id == CFG_ACCOUNT_RISK && shadow_model[FIRM_WORD][15:0] >= N_FIRMS) begin
+      write_firm_field(($urandom_range(3) == 0) ? N_FIRMS - 1 : $urandom_range(N_FIRMS - 1));
+    end
+    for (int k = 0; k < 16; k++) flat[32*k+:32] = shadow_model[k];
     check_write(R_COMMIT, {index, 4'd0, 4'(table_id)});
-    if (commit_queue.size() != 1) begin
-      fail($sformatf("%0d commits for one COMMIT", commit_queue.size()));
-      commit_queue.delete();
-      return;
-    end
-    commit = commit_queue.pop_front();
-    w = commit.cycle;
-    if (commit.table_id != table_id || commit.index != 32'(index) || commit.data != flat) begin
-      fail($sformatf(
-           "commit table %0d index %0d, expected %0d %0d",
-           commit.table_id,
-           commit.index,
-           table_id,
-           index
-           ));
-    end
+    take_commits(table_id, 32'(index), flat, w, map_cycle, ok);
+    if (!ok) return;
 
     // Response after the commit, after busy fell and after the record left
     start = response_start();
@@ -831,7 +911,7 @@ module tb_pbr_control;
       expected.seq_first = seq_log[last_busy+2-longint'(sample_of(table_id))];
       if (item.record.now != tod_log[last_busy+1]) fail("class write record time");
     end else begin
-      expected.seq_first = seq_log[w+2-longint'(sample_of(table_id))];
+      expected.seq_first = first_seeing(table_id, w, map_cycle);
       if (item.record.now != tod_log[w]) fail("limit write record time");
     end
     expected.data = flat[255:0];
@@ -849,7 +929,9 @@ module tb_pbr_control;
         CFG_TICK_CLASS,
         CFG_LOT_CLASS,
         CFG_STALE_LIMIT,
-        CFG_REF_INVALIDATE
+        CFG_REF_INVALIDATE,
+        CFG_TRADER_RISK,
+        CFG_FIRM_RISK
     };
     for (int round = 0; round < 12; round++) begin
       busy_all_tables = (round % 3 == 2);
@@ -876,9 +958,60 @@ module tb_pbr_control;
     check_write(R_COMMIT, (32'(N_SYMBOLS) << 8) | 32'(CFG_SYMBOL_ATTR), SLVERR);
     check_write(R_COMMIT, (32'd16 << 8) | 32'(CFG_TICK_CLASS), SLVERR);
     check_write(R_COMMIT, (32'd1 << 8) | 32'(CFG_STALE_LIMIT), SLVERR);
+    check_write(R_COMMIT, 32'h0000_000E, SLVERR);
+    check_write(R_COMMIT, (32'(N_TRADERS) << 8) | 32'(CFG_TRADER_RISK), SLVERR);
+    check_write(R_COMMIT, (32'h00FF_FFFF << 8) | 32'(CFG_TRADER_RISK), SLVERR);
+    check_write(R_COMMIT, (32'(N_FIRMS) << 8) | 32'(CFG_FIRM_RISK), SLVERR);
+    check_write(R_COMMIT, (32'(N_ACCOUNTS) << 8) | 32'(CFG_ACCOUNT_RISK), SLVERR);
+
+    // Bits 7:4 are not part of the table ID, so the internal IDs from 0x10
+    // up cannot be named
+    check_write(R_COMMIT, 32'h0000_0010, SLVERR);
+    check_write(R_COMMIT, 32'h0000_00F0, SLVERR);
     settle();
     if (commit_queue.size() != 0 || record_queue.size() != 0) fail("rejected COMMIT had effect");
     for (int k = 0; k < 16; k++) check_read(R_SHADOW0 + 16'(4 * k), shadow_model[k]);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Firm field of ACCOUNT_RISK
+  // ---------------------------------------------------------------------------
+  task automatic test_firm_field();
+    int unsigned firms[$];
+    int unsigned account;
+    logic [31:0] saved;
+
+    // A firm past the build's range refuses the whole commit
+    saved = shadow_model[FIRM_WORD];
+    firms = '{N_FIRMS, N_FIRMS + 1, 16'hFFFF};
+    firms.push_back($urandom_range(16'hFFFF, N_FIRMS));
+    foreach (firms[k]) begin
+      write_shadow(FIRM_WORD, {16'($urandom), 16'(firms[k])});
+      check_write(R_COMMIT, (32'($urandom_range(N_ACCOUNTS - 1)) << 8) | 32'(CFG_ACCOUNT_RISK),
+                  SLVERR);
+    end
+    settle();
+    if (commit_queue.size() != 0 || record_queue.size() != 0) begin
+      fail("ACCOUNT_RISK with a firm past the range had effect");
+    end
+
+    // The firm field governs ACCOUNT_RISK alone
+    one_commit(CFG_ACCOUNT_ORDER, 24'($urandom_range(N_ACCOUNTS - 1)), 1'b1);
+    one_commit(CFG_TRADER_RISK, 24'($urandom_range(N_TRADERS - 1)), 1'b1);
+
+    // Every firm of the range, the last one and firm 0 included, with the
+    // map write under a stalled and then a slow audit stream
+    for (int round = 0; round < 8; round++) begin
+      event_percent = (round % 2 == 0) ? 100 : 10;
+      busy_all_tables = (round % 4 == 3);
+      busy_max = 6;
+      write_firm_field((round == 0) ? 0 : (round == 1) ? N_FIRMS - 1 : $urandom_range(N_FIRMS - 1));
+      account = (round == 2) ? N_ACCOUNTS - 1 : $urandom_range(N_ACCOUNTS - 1);
+      one_commit(CFG_ACCOUNT_RISK, 24'(account), 1'b1);
+    end
+    busy_all_tables = 1'b0;
+    event_percent   = 100;
+    write_shadow(FIRM_WORD, saved);
   endtask
 
   // Word 4 of an ACCOUNT_ORDER entry (short-exempt permission in bit 0)
@@ -1027,6 +1160,69 @@ module tb_pbr_control;
     check_write(R_ACCOUNT_KILL, 32'h8000_0000 | 32'(N_ACCOUNTS), SLVERR);
     settle();
     if (commit_queue.size() != 0) fail("account kill past the last account committed");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Firm and trader kills
+  // ---------------------------------------------------------------------------
+  // Each write, changed or not, commits the bit and makes one kill record of
+  // scope 4 (firm) or 5 (trader) stamped for the stage that samples it
+  task automatic one_level_kill(input bit firm, input logic [30:0] index, input logic value);
+    commit_t commit;
+    record_t item;
+    audit_evt_t expected;
+    longint start;
+    string what;
+    what = firm ? "firm kill" : "trader kill";
+    check_write(firm ? R_FIRM_KILL : R_TRADER_KILL, {value, index});
+    if (commit_queue.size() != 1) begin
+      fail($sformatf("%s made %0d commits", what, commit_queue.size()));
+      commit_queue.delete();
+      return;
+    end
+    commit = commit_queue.pop_front();
+    if (commit.table_id != (firm ? CFG_FIRM_KILL : CFG_TRADER_KILL) ||
+        commit.index != 32'(index) || commit.data != CFG_DATA_W'(value)) begin
+      fail($sformatf(
+           "%s commit table %0d index %0d data %0h",
+           what,
+           commit.table_id,
+           commit.index,
+           commit.data[31:0]
+           ));
+    end
+    start = response_start();
+    if (start <= commit.cycle) fail($sformatf("%s answered before its commit", what));
+    next_record(item, what);
+    if (item.cycle >= start) fail($sformatf("%s answered before its record was taken", what));
+    expected = '0;
+    expected.kind = AUD_KILL;
+    expected.table_id = CFG_NONE;
+    expected.index = firm ? 4 : 5;
+    expected.seq_first = seq_log[commit.cycle+2-LEVEL_KILL_SAMPLE];
+    expected.data = 256'({value, index});
+    check_record(item, expected, what);
+    if (item.record.now != tod_log[commit.cycle]) fail($sformatf("%s record time", what));
+  endtask
+
+  task automatic test_level_kills();
+    logic [31:0] refused[$];
+    for (int round = 0; round < 16; round++) begin
+      event_percent = (round % 3 == 2) ? 10 : 100;
+      one_level_kill(1'b1, 31'((round == 0) ? N_FIRMS - 1 : $urandom_range(N_FIRMS - 1)),
+                     1'(round >> 1));
+      one_level_kill(1'b0, 31'((round == 0) ? N_TRADERS - 1 : $urandom_range(N_TRADERS - 1)),
+                     1'(round >> 1));
+    end
+    event_percent = 100;
+
+    // Out of range, with either value, changes nothing
+    refused = '{32'(N_FIRMS), 32'h8000_0000 | 32'(N_FIRMS), 32'h7FFF_FFFF, 32'hFFFF_FFFF};
+    foreach (refused[k]) check_write(R_FIRM_KILL, refused[k], SLVERR);
+    refused = '{32'(N_TRADERS), 32'h8000_0000 | 32'(N_TRADERS), 32'h0001_0000, 32'hFFFF_FFFF};
+    foreach (refused[k]) check_write(R_TRADER_KILL, refused[k], SLVERR);
+    settle();
+    if (commit_queue.size() != 0 || record_queue.size() != 0) fail("refused level kill had effect");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1554,13 +1750,15 @@ module tb_pbr_control;
     logic [31:0] status;
     logic [1:0] resp;
 
-    // Account and port inside the build's range
-    write_shadow(0, {
-                 4'($urandom),
-                 4'($urandom_range(N_PORTS - 1)),
-                 8'($urandom),
-                 16'($urandom_range(N_ACCOUNTS - 1))
-                 });
+    int unsigned target;
+
+    // Account, trader or firm and port inside the build's range
+    case (kind)
+      CTL_READ_TRADER: target = $urandom_range(N_TRADERS - 1);
+      CTL_READ_FIRM:   target = $urandom_range(N_FIRMS - 1);
+      default:         target = $urandom_range(N_ACCOUNTS - 1);
+    endcase
+    write_shadow(0, {4'($urandom), 4'($urandom_range(N_PORTS - 1)), 8'($urandom), 16'(target)});
     write_shadow(1, $urandom);
     write_shadow(2, $urandom);
     write_shadow(3, $urandom);
@@ -1589,6 +1787,9 @@ module tb_pbr_control;
     expected.ctl = kind;
     expected.port = PORT_W'(shadow_model[0][27:24]);
     expected.account = ACCOUNT_W'(shadow_model[0][15:0]);
+    // Only the read of its level carries a trader or a firm
+    if (kind == CTL_READ_TRADER) expected.trader = TRADER_W'(shadow_model[0][15:0]);
+    if (kind == CTL_READ_FIRM) expected.firm = FIRM_W'(shadow_model[0][15:0]);
     expected.coid = shadow_model[1];
     expected.sym_key = {shadow_model[3], shadow_model[2]};
     expected.position = position_of(position);
@@ -1611,12 +1812,20 @@ module tb_pbr_control;
         -64'sh8000_0000_0000_0000,
         64'sd123456
     };
-    for (int round = 0; round < 15; round++) begin
-      one_control(ctl_kind_e'(1 + round % 5), positions[round%5]);
+    for (int round = 0; round < 21; round++) begin
+      one_control(ctl_kind_e'(1 + round % 7), positions[round%5]);
     end
     check_write(R_CTL_OP, 32'h0, SLVERR);
-    check_write(R_CTL_OP, 32'h6, SLVERR);
-    check_write(R_CTL_OP, 32'h7, SLVERR);
+    check_write(R_CTL_OP, 32'h8, SLVERR);
+
+    // A trader or firm past the build's range is refused, whatever the account
+    write_shadow(0, {4'd0, 4'd0, 8'd0, 16'(N_TRADERS)});
+    check_write(R_CTL_OP, 32'(CTL_READ_TRADER), SLVERR);
+    write_shadow(0, {4'd0, 4'd0, 8'd0, 16'hFFFF});
+    check_write(R_CTL_OP, 32'(CTL_READ_TRADER), SLVERR);
+    check_write(R_CTL_OP, 32'(CTL_READ_FIRM), SLVERR);
+    write_shadow(0, {4'd0, 4'd0, 8'd0, 16'(N_FIRMS)});
+    check_write(R_CTL_OP, 32'(CTL_READ_FIRM), SLVERR);
 
     // An account or port past the build's range is refused
     write_shadow(0, {4'd0, 4'd0, 8'd0, 16'(N_ACCOUNTS)});
@@ -1745,8 +1954,10 @@ module tb_pbr_control;
     bus.max_gap = 3;
     bus.ready_percent = 60;
     test_commits();
+    test_firm_field();
     test_order_exempt();
     test_kills();
+    test_level_kills();
     test_pin();
     test_pin_stall();
     test_pin_edge_at_take();

@@ -100,6 +100,10 @@ module tb_pbr_regs;
   int unsigned                  commits;
   sym_cmd_e                     last_symbol;
   ctl_kind_e                    last_control;
+  ctl_req_t                     last_request;
+  logic        [CFG_DATA_W-1:0] last_map_data;
+  logic        [          31:0] last_kill_scope;
+  logic        [          31:0] last_kill_word;
 
   always @(posedge clk) begin
     tod <= tod + 1;
@@ -110,8 +114,16 @@ module tb_pbr_regs;
       last_data  <= cfg.data;
       commits    <= commits + 1;
     end
+    if (cfg.valid && cfg.table_id == CFG_ACCOUNT_FIRM) last_map_data <= cfg.data;
+    if (evt.valid && evt.data.kind == AUD_KILL) begin
+      last_kill_scope <= evt.data.index;
+      last_kill_word  <= evt.data.data[31:0];
+    end
     if (sym_cmd.valid) last_symbol <= sym_cmd.data.cmd;
-    if (ctl.valid) last_control <= ctl.data.ctl;
+    if (ctl.valid) begin
+      last_control <= ctl.data.ctl;
+      last_request <= ctl.data;
+    end
     if (rst_n && clear_done) fail("index clear acknowledged without a request");
   end
 
@@ -207,6 +219,8 @@ module tb_pbr_regs;
                  32'(PAIR_LIMIT_EN));
     expect_equal("BUILD1 audit", 32'((data & value_of("BUILD1_AUDIT_EN")) != 0), 32'(AUDIT_EN));
     expect_equal("BUILD1 levels", field(data, "BUILD1_STP_LEVELS"), STP_LEVELS);
+    expect_equal("BUILD1 firms", field(data, "BUILD1_N_FIRMS"), N_FIRMS);
+    expect_equal("BUILD1 traders", field(data, "BUILD1_N_TRADERS"), N_TRADERS);
     read_reg(offset_of("N_SYMBOLS"), data);
     expect_equal("N_SYMBOLS", data, N_SYMBOLS);
     read_reg(offset_of("N_ACCOUNTS"), data);
@@ -270,8 +284,8 @@ module tb_pbr_regs;
   // Commands with the header codes
   // ---------------------------------------------------------------------------
   task automatic check_commits();
-    string names[10];
-    cfg_table_e tables[10];
+    string names[12];
+    cfg_table_e tables[12];
     int unsigned commits_before;
     names = '{
         "TABLE_ACCOUNT_ORDER",
@@ -283,7 +297,9 @@ module tb_pbr_regs;
         "TABLE_LOT_CLASS",
         "TABLE_STALE_LIMIT",
         "TABLE_REF_INVALIDATE",
-        "TABLE_ACCOUNT_KILL"
+        "TABLE_ACCOUNT_KILL",
+        "TABLE_TRADER_RISK",
+        "TABLE_FIRM_RISK"
     };
     tables = '{
         CFG_ACCOUNT_ORDER,
@@ -295,15 +311,20 @@ module tb_pbr_regs;
         CFG_LOT_CLASS,
         CFG_STALE_LIMIT,
         CFG_REF_INVALIDATE,
-        CFG_ACCOUNT_KILL
+        CFG_ACCOUNT_KILL,
+        CFG_TRADER_RISK,
+        CFG_FIRM_RISK
     };
     foreach (names[k]) begin
+      int unsigned count;
+      // ACCOUNT_RISK writes the firm map ahead of the entry
+      count = (tables[k] == CFG_ACCOUNT_RISK) ? 2 : 1;
       expect_equal(names[k], value_of(names[k]), 32'(tables[k]));
       commits_before = commits;
       write_reg(offset_of("COMMIT"), ((value_of(names[k]) << value_of("COMMIT_TABLE_SHIFT"
                 )) & value_of("COMMIT_TABLE_MASK")) | ((0 << value_of("COMMIT_INDEX_SHIFT"
                 )) & value_of("COMMIT_INDEX_MASK")));
-      if (commits != commits_before + 1 || last_table != tables[k] || last_index != 0) begin
+      if (commits != commits_before + count || last_table != tables[k] || last_index != 0) begin
         fail($sformatf("COMMIT with %s gave table %0d", names[k], last_table));
       end
     end
@@ -322,6 +343,85 @@ module tb_pbr_regs;
         last_bit0 != 1'b1) begin
       fail("ACCOUNT_KILL fields");
     end
+  endtask
+
+  // Firm and trader kills and the scope of every kill record
+  task automatic expect_kill_record(input string scope, input logic [31:0] word);
+    repeat (3) @(posedge clk);
+    expect_equal(scope, last_kill_scope, value_of(scope));
+    expect_equal({scope, " word"}, last_kill_word, word);
+  endtask
+
+  task automatic check_kills();
+    logic [31:0] word;
+    logic [1:0] resp;
+    int unsigned commits_before;
+
+    word = value_of("FIRM_KILL_VALUE") | ((N_FIRMS - 1) & value_of("FIRM_KILL_FIRM_MASK"));
+    commits_before = commits;
+    write_reg(offset_of("FIRM_KILL"), word);
+    if (commits != commits_before + 1 || last_table != CFG_FIRM_KILL || last_index != N_FIRMS - 1 ||
+        last_bit0 != 1'b1) begin
+      fail("FIRM_KILL fields");
+    end
+    expect_kill_record("KILL_SCOPE_FIRM", word);
+    bus.write(offset_of("FIRM_KILL"), N_FIRMS & value_of("FIRM_KILL_FIRM_MASK"), resp);
+    expect_equal("FIRM_KILL past the last firm", resp, value_of("RESP_SLVERR"));
+
+    word = value_of("TRADER_KILL_VALUE") | ((N_TRADERS - 1) & value_of("TRADER_KILL_TRADER_MASK"));
+    commits_before = commits;
+    write_reg(offset_of("TRADER_KILL"), word);
+    if (commits != commits_before + 1 || last_table != CFG_TRADER_KILL ||
+        last_index != N_TRADERS - 1 || last_bit0 != 1'b1) begin
+      fail("TRADER_KILL fields");
+    end
+    expect_kill_record("KILL_SCOPE_TRADER", word);
+    bus.write(offset_of("TRADER_KILL"), N_TRADERS & value_of("TRADER_KILL_TRADER_MASK"), resp);
+    expect_equal("TRADER_KILL past the last trader", resp, value_of("RESP_SLVERR"));
+
+    word = 32'(N_ACCOUNTS - 1) & value_of("ACCOUNT_KILL_ACCOUNT_MASK");
+    write_reg(offset_of("ACCOUNT_KILL"), word);
+    expect_kill_record("KILL_SCOPE_ACCOUNT", word);
+    write_reg(offset_of("KILL"), value_of("KILL_GLOBAL"));
+    expect_kill_record("KILL_SCOPE_GLOBAL", value_of("KILL_GLOBAL"));
+    write_reg(offset_of("KILL"), 0);
+    write_reg(offset_of("SESSION_KILL"), 1);
+    expect_kill_record("KILL_SCOPE_SESSION", 1);
+    write_reg(offset_of("SESSION_KILL"), 0);
+    kill_in = 1'b1;
+    repeat (4) @(posedge clk);
+    expect_kill_record("KILL_SCOPE_PIN", 1);
+    kill_in = 1'b0;
+    repeat (8) @(posedge clk);
+  endtask
+
+  // Firm of the account in word 8 of an ACCOUNT_RISK entry reaches the firm
+  // map commit, and a firm past the build's range refuses the commit
+  task automatic check_firm_field();
+    logic [15:0] shadow;
+    logic [31:0] mask;
+    logic [31:0] commit;
+    logic [1:0] resp;
+    int unsigned commits_before;
+    shadow = offset_of($sformatf("SHADOW%0d", value_of("ACCOUNT_RISK_FIRM_WORD")));
+    mask = value_of("ACCOUNT_RISK_FIRM_MASK");
+    commit = (value_of("TABLE_ACCOUNT_RISK") << value_of("COMMIT_TABLE_SHIFT")) |
+        ((1 << value_of("COMMIT_INDEX_SHIFT")) & value_of("COMMIT_INDEX_MASK"));
+    expect_equal("ACCOUNT_RISK_FIRM_WORD", 32'(shadow), 32'(offset_of("SHADOW8")));
+    expect_equal("ACCOUNT_RISK_FIRM_MASK", mask, 32'h0000_FFFF);
+    write_reg(shadow, 32'hFFFF_0000 | ((N_FIRMS - 1) & mask));
+    commits_before = commits;
+    write_reg(offset_of("COMMIT"), commit);
+    if (commits != commits_before + 2 || last_table != CFG_ACCOUNT_RISK ||
+        last_map_data[32*8+:16] != 16'(N_FIRMS - 1)) begin
+      fail("ACCOUNT_RISK firm field");
+    end
+    write_reg(shadow, N_FIRMS & mask);
+    commits_before = commits;
+    bus.write(offset_of("COMMIT"), commit, resp);
+    expect_equal("ACCOUNT_RISK with a firm past the range", resp, value_of("RESP_SLVERR"));
+    if (commits != commits_before) fail("ACCOUNT_RISK with a firm past the range committed");
+    write_reg(shadow, 0);
   endtask
 
   // STP enable in word 3 bit 0 of an ACCOUNT_RISK entry reaches the table commit
@@ -381,6 +481,10 @@ module tb_pbr_regs;
     expect_equal("ORDER_FLAG_SHORT_EXEMPT", value_of("ORDER_FLAG_SHORT_EXEMPT"),
                  32'd1 << FLAG_SHORT_EXEMPT);
 
+    // Trader of a new order in beat 0 bits 63:48
+    expect_equal("ORDER_TRADER_SHIFT", value_of("ORDER_TRADER_SHIFT"), 48);
+    expect_wide("ORDER_TRADER_MASK", 64'hFFFF_0000_0000_0000);
+
     // Index in bits 31:0 and the bid in bits 127:64, as the record is specified
     expect_wide("REF_INDEX_MASK", 64'h0000_0000_FFFF_FFFF);
     expect_equal("REF_QUOTE_BID_WORD", value_of("REF_QUOTE_BID_WORD"), 1);
@@ -424,6 +528,21 @@ module tb_pbr_regs;
     expect_equal("AUDIT_SHORT_LANE", value_of("AUDIT_SHORT_LANE"), 7);
     expect_equal("AUDIT_SHORT_SHIFT", value_of("AUDIT_SHORT_SHIFT"), 52);
     expect_wide("AUDIT_SHORT_MASK", 64'h0070_0000_0000_0000);
+
+    // Trader [43:32], credit levels [46:44], kill levels [57:55] and firm
+    // [63:58] of lane 7
+    expect_equal("LEVEL_ACCOUNT", value_of("LEVEL_ACCOUNT"), 32'd1 << HIER_ACCOUNT);
+    expect_equal("LEVEL_FIRM", value_of("LEVEL_FIRM"), 32'd1 << HIER_FIRM);
+    expect_equal("LEVEL_TRADER", value_of("LEVEL_TRADER"), 32'd1 << HIER_TRADER);
+    expect_equal("AUDIT_LEVEL_LANE", value_of("AUDIT_LEVEL_LANE"), 7);
+    expect_equal("AUDIT_TRADER_SHIFT", value_of("AUDIT_TRADER_SHIFT"), 32);
+    expect_wide("AUDIT_TRADER_MASK", 64'h0000_0FFF_0000_0000);
+    expect_equal("AUDIT_CREDIT_SHIFT", value_of("AUDIT_CREDIT_SHIFT"), 44);
+    expect_wide("AUDIT_CREDIT_MASK", 64'h0000_7000_0000_0000);
+    expect_equal("AUDIT_KILL_SHIFT", value_of("AUDIT_KILL_SHIFT"), 55);
+    expect_wide("AUDIT_KILL_MASK", 64'h0380_0000_0000_0000);
+    expect_equal("AUDIT_FIRM_SHIFT", value_of("AUDIT_FIRM_SHIFT"), 58);
+    expect_wide("AUDIT_FIRM_MASK", 64'hFC00_0000_0000_0000);
   endtask
 
   task automatic check_symbols();
@@ -489,8 +608,8 @@ module tb_pbr_regs;
   endtask
 
   task automatic check_controls();
-    string names[5];
-    ctl_kind_e codes[5];
+    string names[7];
+    ctl_kind_e codes[7];
     logic [31:0] data;
     verdict_t v;
     names = '{
@@ -498,20 +617,32 @@ module tb_pbr_regs;
         "CTL_READ_PAIR",
         "CTL_LOAD_POSITION",
         "CTL_READ_ORDER",
-        "CTL_READ_THROTTLE"
+        "CTL_READ_THROTTLE",
+        "CTL_READ_TRADER",
+        "CTL_READ_FIRM"
     };
     codes = '{
         CTL_READ_ACCOUNT,
         CTL_READ_PAIR,
         CTL_LOAD_POSITION,
         CTL_READ_ORDER,
-        CTL_READ_THROTTLE
+        CTL_READ_THROTTLE,
+        CTL_READ_TRADER,
+        CTL_READ_FIRM
     };
+    // The last firm, which every build's account and trader ranges hold too
+    write_reg(offset_of("SHADOW0"), N_FIRMS - 1);
     foreach (names[k]) begin
       expect_equal(names[k], value_of(names[k]), 32'(codes[k]));
       write_reg(offset_of("CTL_OP"), value_of(names[k]) & value_of("CTL_OP_MASK"));
       @(posedge clk);
       if (last_control != codes[k]) fail($sformatf("CTL_OP %s sent %0d", names[k], last_control));
+      if (codes[k] == CTL_READ_TRADER && last_request.trader != TRADER_W'(N_FIRMS - 1)) begin
+        fail("CTL_READ_TRADER argument");
+      end
+      if (codes[k] == CTL_READ_FIRM && last_request.firm != FIRM_W'(N_FIRMS - 1)) begin
+        fail("CTL_READ_FIRM argument");
+      end
       read_reg(offset_of("CTL_STATUS"), data);
       expect_equal("CTL_STATUS_BUSY", data & value_of("CTL_STATUS_BUSY"), value_of("CTL_STATUS_BUSY"
                    ));
@@ -604,6 +735,8 @@ module tb_pbr_regs;
     check_registers();
     check_status();
     check_commits();
+    check_kills();
+    check_firm_field();
     check_stp_enable();
     check_order_exempt();
     check_formats();

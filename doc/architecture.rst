@@ -86,10 +86,13 @@ Value                                         Stage Read in
 ============================================= ===== ===============
 Global, session and account kill              2     Static checks
 Account order limits, short-exempt permission 2     Static checks
+Firm of the account (firm map)                2     Commit group
 Symbol attributes, tick and lot classes       4     Static checks
 Stale limit                                   4     Static checks
 Reference entry and quote                     4     Reference table
 Account risk limits and throttle parameters   4     Commit group
+Trader and firm credit limits                 4     Commit group
+Trader and firm kill                          4     Commit group
 ============================================= ===== ===============
 
 Units
@@ -101,7 +104,10 @@ Ingress Adapter
 One ``pbr_ingress`` (``g_ingress[p].u_ingress``) serves each strategy port. A
 beat counter drives the framing check of ``tkeep``, the type byte and the
 ``tlast`` position, and a sticky flag marks a malformed frame until its end.
-Fields are captured by beat with their range checks. The symbol, pair and book
+Fields are captured by beat with their range checks. The trader of a new
+order is taken from beat 0 with the account, and a trader of N_TRADERS or more
+sets BAD_ACCOUNT as an account out of range does. A replace or cancel carries
+trader 0 whatever its beat 0 holds. The symbol, pair and book
 hashes are registered as beats 1 and 2 arrive and are ready at the last beat
 of a cancel. A cancel ends on its price beat, which is taken from the live
 data.
@@ -135,6 +141,8 @@ of the last three cycles. A request, report or read-order control op whose key
 matches one of them waits. Malformed frames and reports carry no key. From
 four cycles apart the order book forwards instead (section 3.6). The op leaves
 through ``u_issue_buffer`` with its sequence number and the time of day of c1.
+An order takes its trader from the request, and a control op takes the trader
+or firm of a trader or firm read from ``ctl_req_t``.
 
 The grant of a port is the pop of its request buffer. It settles late in the
 cycle, after the hazard compare, the source pick and the round-robin, so each
@@ -491,7 +499,9 @@ order and report verdicts into its record RAM in the verdict cycle, and a
 two-record prefetch FIFO reads ahead to hide the registered read. Limit-write,
 kill and symbol records from control use a separate two-entry event buffer
 outside the credit pool. A decision record takes ``verdict_t.rate_fail`` into
-lane 7 bits 51:48, and a report record leaves those bits 0. The output register takes events first, because they
+lane 7 bits 51:48, the op's trader and firm into bits 43:32 and 63:58, and
+``credit_fail`` and ``kill_fail`` into bits 46:44 and 57:55. A report record
+leaves all of these bits 0. The output register takes events first, because they
 are rare and a credited record that waits behind one only lengthens the credit
 loop.
 
@@ -552,7 +562,21 @@ of an insert, control commits REF_INVALIDATE and a zero SYMBOL_ATTR and then
 acknowledges. Because SYM_CMD is answered before that clear, a SYMBOL_ATTR
 commit waits while a clear is owed, to avoid wiping attributes written for the
 new symbol. A control op goes to the sequencer as a ``ctl_req_t`` with its
-hashes, and its result is taken from the verdict.
+hashes, and its result is taken from the verdict. A trader or firm read carries
+its argument in ``trader`` or ``firm``, and the other ops leave both 0.
+
+An ACCOUNT_RISK commit goes out twice. The firm map is read at c2 and the rest
+of the entry at c4, so the write sequencer first drives the whole shadow with
+the internal table ID ``CFG_ACCOUNT_FIRM`` (states ``WR_FIRM_CYCLE`` and
+``WR_FIRM_GAP``) and then, exactly two cycles later, ``CFG_ACCOUNT_RISK``. The
+second launch waits for nothing, and the launch between the two is held so
+that no index clear takes the slot. Both writes are first seen by the same op,
+so the one limit-write record, made at the second write, carries an exact
+sequence number. A firm field of N_FIRMS or more is refused when the COMMIT is
+decoded, before anything goes out. FIRM_KILL and TRADER_KILL take the path of
+ACCOUNT_KILL with the internal IDs ``CFG_FIRM_KILL`` and ``CFG_TRADER_KILL``,
+and their records have scopes 4 and 5. The hierarchy engine keeps the map, the
+trader and firm limits and both kinds of kill bit.
 
 Pin records count edges. One pin record waits for the audit grant, and edges
 that arrive meanwhile are counted into a held record with the time and

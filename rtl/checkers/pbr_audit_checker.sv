@@ -89,14 +89,17 @@ module pbr_audit_checker
       m_tvalid && m_tdata[7:0] == AUD_DECISION |->
       (m_tdata[KILL_FIELD+:HIER_W] != '0) == m_tdata[KILL_BIT]);
 
-  // A malformed frame or a field error names no trader or firm
+  // A malformed frame, a field error or an unknown order names no trader or
+  // firm
   localparam int unsigned TRADER_FIELD = 7 * 64 + 32;
   localparam int unsigned FIRM_FIELD = 7 * 64 + 58;
   localparam int unsigned FIELD_BITS = 2 * 64;
+  localparam int unsigned UNKNOWN_BIT = 2 * 64 + CHK_UNKNOWN_ID;
 
-  a_field_error_levels :
+  a_no_levels :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_tvalid && m_tdata[7:0] == AUD_DECISION && m_tdata[FIELD_BITS+:6] != '0 |->
+      m_tvalid && m_tdata[7:0] == AUD_DECISION &&
+      (m_tdata[FIELD_BITS+:6] != '0 || m_tdata[UNKNOWN_BIT]) |->
       m_tdata[TRADER_FIELD+:12] == '0 && m_tdata[FIRM_FIELD+:6] == '0);
 
   // A report record carries its type and outcome alone in lane 7

@@ -250,12 +250,12 @@ module tb_response;
     if (v.fail[CHK_SHORT_SALE]) v.short_fail = short_map_t'(random_range(1, 5));
 
     // Levels behind CREDIT and KILL_ACCOUNT, and the op's trader and firm,
-    // which a malformed frame or a field error does not have
+    // which a malformed frame, a field error or an unknown order does not have
     if (v.fail[CHK_CREDIT]) v.credit_fail = hier_map_t'(random_range(1, 7));
     if (v.fail[CHK_KILL_ACCOUNT]) v.kill_fail = hier_map_t'(random_range(1, 7));
     v.trader = TRADER_W'(random_range(0, N_TRADERS - 1));
     v.firm   = FIRM_W'(random_range(0, N_FIRMS - 1));
-    if (kind != OP_REPORT && (v.fail & 32'h3F) != '0) begin
+    if (kind != OP_REPORT && ((v.fail & 32'h3F) != '0 || v.fail[CHK_UNKNOWN_ID])) begin
       v.trader = '0;
       v.firm   = '0;
     end

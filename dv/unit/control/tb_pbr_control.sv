@@ -38,8 +38,9 @@ module tb_pbr_control;
   localparam logic [1:0] OKAY = 2'd0;
   localparam logic [1:0] SLVERR = 2'd2;
 
-  localparam int unsigned WATCHDOG_CYCLES = 400000;
   localparam longint SWEEP_CYCLES = longint'(SWEEP_DEPTH);
+  // The test runs about ten init sweeps, which dominate at the large builds
+  localparam longint WATCHDOG_CYCLES = 400000 + 12 * SWEEP_CYCLES;
   localparam longint KILL_SAMPLE = longint'(SAMPLE_KILL);
   localparam longint RISK_SAMPLE = longint'(SAMPLE_ACCOUNT_RISK);
   localparam longint MAP_SAMPLE = longint'(SAMPLE_ACCOUNT_FIRM);

@@ -24,6 +24,11 @@ class pbr_tb_coverage;
   bit               exempt_honoured;
   bit               bid_usable;
   int unsigned      quote_kind;
+  int unsigned      credit_levels;
+  int unsigned      kill_levels;
+  int unsigned      trader_distance;
+  int unsigned      firm_distance;
+  moved_op_e        moved_op;
 
   // ---------------------------------------------------------------------------
   // Decisions
@@ -236,6 +241,41 @@ class pbr_tb_coverage;
   endgroup
 
   // ---------------------------------------------------------------------------
+  // Firm and trader limits
+  // ---------------------------------------------------------------------------
+  // Levels named by a CREDIT or KILL_ACCOUNT reject: [0] account, [1] firm,
+  // [2] trader
+  covergroup credit_levels_cg;
+    credit_levels: coverpoint credit_levels {bins levels[] = {[1 : 7]};}
+  endgroup
+
+  covergroup kill_levels_cg;
+    kill_levels: coverpoint kill_levels {bins levels[] = {[1 : 7]};}
+  endgroup
+
+  // Distance back to the last op that reads or writes the same trader, and
+  // the same firm
+  covergroup trader_distance_cg;
+    trader_distance: coverpoint trader_distance {bins distance[] = {[1 : 8]};}
+  endgroup
+
+  covergroup firm_distance_cg;
+    firm_distance: coverpoint firm_distance {bins distance[] = {[1 : 8]};}
+  endgroup
+
+  // Ops of an account moved to another firm while it has live orders: a
+  // replace, cancel or release of an order kept with the old firm, and a
+  // new order at the new firm while such an order is live
+  covergroup moved_account_cg;
+    moved_account: coverpoint moved_op {
+      bins replace_kept = {MOVED_REPLACE};
+      bins cancel_kept = {MOVED_CANCEL};
+      bins release_kept = {MOVED_RELEASE};
+      bins new_elsewhere = {MOVED_NEW};
+    }
+  endgroup
+
+  // ---------------------------------------------------------------------------
   // Routing and flow control
   // ---------------------------------------------------------------------------
   covergroup route_cg;
@@ -296,6 +336,11 @@ class pbr_tb_coverage;
     short_exempt_cg = new();
     short_bid_cg = new();
     quote_kind_cg = new();
+    credit_levels_cg = new();
+    kill_levels_cg = new();
+    trader_distance_cg = new();
+    firm_distance_cg = new();
+    moved_account_cg = new();
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -387,6 +432,33 @@ class pbr_tb_coverage;
       quote_kind = bid_valid ? QUOTE_KIND_CLAMPED : QUOTE_KIND_NO_BID;
       quote_kind_cg.sample();
     end
+  endfunction
+
+  function void sample_levels(hier_map_t credit, hier_map_t kill);
+    if (credit != 0) begin
+      credit_levels = 32'(credit);
+      credit_levels_cg.sample();
+    end
+    if (kill != 0) begin
+      kill_levels = 32'(kill);
+      kill_levels_cg.sample();
+    end
+  endfunction
+
+  function void sample_level_distances(longint trader_gap, longint firm_gap);
+    if (trader_gap > 0 && trader_gap <= 8) begin
+      trader_distance = 32'(trader_gap);
+      trader_distance_cg.sample();
+    end
+    if (firm_gap > 0 && firm_gap <= 8) begin
+      firm_distance = 32'(firm_gap);
+      firm_distance_cg.sample();
+    end
+  endfunction
+
+  function void sample_moved(moved_op_e op);
+    moved_op = op;
+    moved_account_cg.sample();
   endfunction
 
   function void sample_route(int unsigned source, int unsigned target);

@@ -17,6 +17,12 @@ class pbr_tb_env;
   bit                   pin_level;
   bit                   in_reset;
 
+  // Limits given to firm 0 and trader 0 ahead of the first risk write after
+  // a reset. A limit wider than the field saturates, so the default never
+  // fails.
+  bit                   level_defaults   = 1;
+  wide_t                default_level_limit = '1;
+
   function new(virtual pbr_tb_sys_if sys, virtual pbr_tb_axis_if order_vifs[N_PORTS],
                virtual pbr_tb_axis_if response_vifs[N_PORTS],
                virtual pbr_tb_axis_if session_vifs[N_SESSIONS],
@@ -170,7 +176,9 @@ class pbr_tb_env;
   // 16-cycle rule, or exactly by its audit record.
   task commit_entry(int unsigned table_id, int unsigned index, logic [511:0] data);
     pbr_tb_change change = new();
-    write_shadow(data);
+    if (table_id inside {TABLE_ACCOUNT_RISK, TABLE_TRADER_RISK, TABLE_FIRM_RISK})
+      default_levels();
+    write_shadow(data, (table_id == TABLE_ACCOUNT_RISK) ? ACCOUNT_FIRM_WORD + 1 : 8);
     change.table_id = table_id;
     change.index = index;
     change.data = data;
@@ -191,12 +199,13 @@ class pbr_tb_env;
     change.index = index;
     change.data = data;
 
-    // Every account kill write is audited, the other registers only on a change
-    change.expect_audit = AUDIT_EN &&
-        (table_id == TABLE_ACCOUNT_KILL || model.latest(table_id, index) != data);
+    // Every account, firm and trader kill write is audited, the other
+    // registers only on a change
+    bit every_write = table_id inside {TABLE_ACCOUNT_KILL, TABLE_FIRM_KILL, TABLE_TRADER_KILL};
+    change.expect_audit = AUDIT_EN && (every_write || model.latest(table_id, index) != data);
     change.audit_kind = AUD_KILL;
     change.audit_sub_kind = scope;
-    change.audit_value = (table_id == TABLE_ACCOUNT_KILL) ? 64'(value) : data[63:0];
+    change.audit_value = every_write ? 64'(value) : data[63:0];
     change.issue_cycle = sys.cycle;
     model.add_change(change);
     write(addr, value);
@@ -216,6 +225,16 @@ class pbr_tb_env;
   task set_account_kill(int unsigned account, bit value);
     kill_register(REG_ACCOUNT_KILL, TABLE_ACCOUNT_KILL, account, AUDIT_SCOPE_ACCOUNT, {
                   value, 31'(account)}, 512'(value));
+  endtask
+
+  task set_firm_kill(int unsigned firm, bit value);
+    kill_register(REG_FIRM_KILL, TABLE_FIRM_KILL, firm, AUDIT_SCOPE_FIRM, {value, 31'(firm)},
+                  512'(value));
+  endtask
+
+  task set_trader_kill(int unsigned trader, bit value);
+    kill_register(REG_TRADER_KILL, TABLE_TRADER_KILL, trader, AUDIT_SCOPE_TRADER, {
+                  value, 31'(trader)}, 512'(value));
   endtask
 
   // Each edge is a change seen from the cycle after it is driven. An edge
@@ -255,14 +274,50 @@ class pbr_tb_env;
     commit_entry(TABLE_ACCOUNT_ORDER, account, data);
   endtask
 
+  // A firm of -1 keeps the account's latest firm
   task set_account_risk(int unsigned account, wide_t credit, logic [63:0] long_limit,
-                        logic [63:0] short_limit, bit stp_enable = 0);
+                        logic [63:0] short_limit, bit stp_enable = 0, int firm = -1);
     logic [511:0] data = '0;
+    logic [511:0] latest = model.latest(TABLE_ACCOUNT_RISK, account);
     data[0+:96]   = credit[95:0];
     data[96]      = stp_enable;
     data[128+:64] = long_limit;
     data[192+:64] = short_limit;
+    data[32*ACCOUNT_FIRM_WORD+:16] = (firm < 0) ? latest[32*ACCOUNT_FIRM_WORD+:16] : 16'(firm);
     commit_entry(TABLE_ACCOUNT_RISK, account, data);
+  endtask
+
+  // Moves an account to a firm, keeping the rest of its latest entry
+  task move_account(int unsigned account, int unsigned firm);
+    logic [511:0] data = model.latest(TABLE_ACCOUNT_RISK, account);
+    data[32*ACCOUNT_FIRM_WORD+:16] = 16'(firm);
+    commit_entry(TABLE_ACCOUNT_RISK, account, data);
+  endtask
+
+  task set_trader_risk(int unsigned trader, wide_t credit);
+    commit_entry(TABLE_TRADER_RISK, trader, 512'(credit[95:0]));
+  endtask
+
+  task set_firm_risk(int unsigned firm, wide_t credit);
+    commit_entry(TABLE_FIRM_RISK, firm, 512'(credit[95:0]));
+  endtask
+
+  // Firm 0 and trader 0 carry the default traffic, so they get a limit that
+  // never fails before the first risk write after a reset
+  task default_levels();
+    if (!level_defaults || model.levels_defaulted) return;
+    model.levels_defaulted = 1;
+    set_firm_risk(0, default_level_limit);
+    set_trader_risk(0, default_level_limit);
+  endtask
+
+  // A COMMIT of ACCOUNT_RISK naming a firm past N_FIRMS is refused whole
+  task refused_account_risk(int unsigned account, int unsigned firm);
+    logic [511:0] data = model.latest(TABLE_ACCOUNT_RISK, account);
+    data[0+:96] = ~data[0+:96];
+    data[32*ACCOUNT_FIRM_WORD+:16] = 16'(firm);
+    write_shadow(data, ACCOUNT_FIRM_WORD + 1);
+    expect_write_response(REG_COMMIT, {24'(account), 4'h0, 4'(TABLE_ACCOUNT_RISK)}, AXI_SLVERR);
   endtask
 
   // Sets the STP enable alone, keeping the account's latest risk limits
@@ -591,6 +646,39 @@ class pbr_tb_env;
     end
   endtask
 
+  // Reserved notional of one trader (code 6) or firm (code 7)
+  task check_level(logic [2:0] kind, int unsigned index);
+    bit ok;
+    logic [63:0] results[4];
+    wide_t expected;
+    string level = (kind == CTL_OP_READ_TRADER) ? "trader" : "firm";
+    control_op(kind, index, 0, 0, 0, 0, ok, results);
+    expected = (kind == CTL_OP_READ_TRADER) ? model.trader_reserved_of(index) :
+        model.firm_reserved_of(index);
+    if (scoreboard.verbose)
+      $display("[%0d] read %s %0d: ok %0d %0d, expected %0d", sys.cycle, level, index, ok, {
+               results[1][31:0], results[0]}, expected);
+    if (ok !== 1'b1 || {results[1][31:0], results[0]} !== expected[95:0])
+      control_error($sformatf(
+                    "%s %0d reserved notional %0d ok %0d, expected %0d ok 1",
+                    level,
+                    index,
+                    {
+                      results[1][31:0], results[0]
+                    },
+                    ok,
+                    expected
+                    ));
+  endtask
+
+  task check_trader(int unsigned trader);
+    check_level(CTL_OP_READ_TRADER, trader);
+  endtask
+
+  task check_firm(int unsigned firm);
+    check_level(CTL_OP_READ_FIRM, firm);
+  endtask
+
   task check_throttle(int unsigned account);
     bit ok;
     logic [63:0] results[4];
@@ -721,8 +809,18 @@ class pbr_tb_env;
     expect_write_response(REG_ACCOUNT_KILL, 32'h8000_0000 | N_ACCOUNTS, AXI_SLVERR);
     expect_write_response(REG_SYM_CMD, 32'h3, AXI_SLVERR);
     expect_write_response(REG_CTL_OP, 32'h0, AXI_SLVERR);
-    expect_write_response(REG_CTL_OP, 32'h6, AXI_SLVERR);
-    expect_write_response(REG_CTL_OP, 32'h7, AXI_SLVERR);
+    write(REG_SHADOW0, N_TRADERS);
+    expect_write_response(REG_CTL_OP, 32'(CTL_OP_READ_TRADER), AXI_SLVERR);
+    write(REG_SHADOW0, N_FIRMS);
+    expect_write_response(REG_CTL_OP, 32'(CTL_OP_READ_FIRM), AXI_SLVERR);
+    expect_write_response(REG_COMMIT, {24'(N_TRADERS), 4'h0, 4'(TABLE_TRADER_RISK)}, AXI_SLVERR);
+    expect_write_response(REG_COMMIT, {24'(N_FIRMS), 4'h0, 4'(TABLE_FIRM_RISK)}, AXI_SLVERR);
+    expect_write_response(REG_FIRM_KILL, 32'h8000_0000 | N_FIRMS, AXI_SLVERR);
+    expect_write_response(REG_TRADER_KILL, 32'h8000_0000 | N_TRADERS, AXI_SLVERR);
+    refused_account_risk(0, N_FIRMS);
+    refused_account_risk(0, 16'hFFFF);
+    expect_read(REG_FIRM_KILL, 32'h0, "FIRM_KILL");
+    expect_read(REG_TRADER_KILL, 32'h0, "TRADER_KILL");
     expect_write_response(REG_ID, 32'h0, AXI_OKAY);
     expect_read(REG_ID, ID_VALUE, "ID after a write");
     expect_write_response(REG_PORT_APPROVALS, 32'h0, AXI_OKAY);
@@ -759,8 +857,9 @@ class pbr_tb_env;
     expect_read(REG_ID, ID_VALUE, "ID");
     expect_read(REG_VERSION, VERSION_VALUE, "VERSION");
     expect_read(REG_BUILD0, {8'(QTY_W), 8'(PRICE_W), 8'(N_SESSIONS), 8'(N_PORTS)}, "BUILD0");
-    expect_read(REG_BUILD1, {24'h0, 4'(STP_LEVELS), 1'b0, AUDIT_EN, PAIR_LIMIT_EN, THROTTLE_EN},
-                "BUILD1");
+    expect_read(REG_BUILD1, {
+                16'(N_TRADERS), 8'(N_FIRMS), 4'(STP_LEVELS), 1'b0, AUDIT_EN, PAIR_LIMIT_EN, THROTTLE_EN
+                }, "BUILD1");
     expect_read(REG_N_SYMBOLS, N_SYMBOLS, "N_SYMBOLS");
     expect_read(REG_N_ACCOUNTS, N_ACCOUNTS, "N_ACCOUNTS");
     expect_read(REG_N_ORDERS, N_ORDERS, "N_ORDERS");

@@ -23,12 +23,13 @@ class pbr_tb_frame;
   static function pbr_tb_frame order(int unsigned port, logic [7:0] message_type,
                                      int unsigned session, int unsigned account, logic [7:0] side,
                                      bit locate, logic [63:0] key, logic [31:0] client_order_id,
-                                     logic [31:0] quantity, logic [63:0] price);
+                                     logic [31:0] quantity, logic [63:0] price,
+                                     int unsigned trader = 0);
     pbr_tb_frame frame = new();
     int unsigned count;
     frame.port = port;
     count = (message_type == MSG_CANCEL) ? BEATS_SHORT : BEATS_LONG;
-    frame.beats.push_back({16'h0, 16'(account), 7'h0, locate, side, 8'(session), message_type});
+    frame.beats.push_back({16'(trader), 16'(account), 7'h0, locate, side, 8'(session), message_type});
     frame.beats.push_back(key);
     frame.beats.push_back({quantity, client_order_id});
     frame.beats.push_back(price);
@@ -71,6 +72,12 @@ class pbr_tb_frame;
   function int unsigned account();
     return 32'(beats[0][47:32]);
   endfunction
+  function int unsigned trader();
+    return 32'(beats[0][63:48]);
+  endfunction
+  function void set_trader(int unsigned trader);
+    beats[0][63:48] = 16'(trader);
+  endfunction
   function logic [63:0] key();
     return (beats.size() > 1) ? beats[1] : '0;
   endfunction
@@ -112,11 +119,12 @@ class pbr_tb_frame;
 
   function string describe();
     return $sformatf(
-        "port %0d type %0h session %0d account %0d side %0d client_order_id %0d quantity %0d price %0d",
+        "port %0d type %0h session %0d account %0d trader %0d side %0d client_order_id %0d quantity %0d price %0d",
         port,
         message_type(),
         session(),
         account(),
+        trader(),
         side(),
         client_order_id(),
         quantity(),
@@ -237,6 +245,8 @@ endclass
 // -----------------------------------------------------------------------------
 class pbr_tb_control;
   logic        [ 2:0] kind;
+
+  // Account, or the trader or firm of a level read, all in SHADOW0[15:0]
   int unsigned        account;
   int unsigned        port;
   logic        [31:0] client_order_id = '0;
@@ -319,6 +329,18 @@ class pbr_tb_audit;
   function short_map_t short_fail();
     return raw[448+52+:3];
   endfunction
+  function logic [11:0] trader();
+    return raw[448+32+:12];
+  endfunction
+  function hier_map_t credit_fail();
+    return raw[448+44+:3];
+  endfunction
+  function hier_map_t kill_fail();
+    return raw[448+55+:3];
+  endfunction
+  function logic [5:0] firm();
+    return raw[448+58+:6];
+  endfunction
   function logic [7:0] session();
     return raw[31:24];
   endfunction
@@ -365,6 +387,14 @@ typedef enum int {
   LEVEL_ADD_JOIN,
   LEVEL_ADD_RAISE
 } level_add_e;
+
+// Op on an order kept with a firm its account has since left
+typedef enum int {
+  MOVED_REPLACE,
+  MOVED_CANCEL,
+  MOVED_RELEASE,
+  MOVED_NEW
+} moved_op_e;
 
 typedef enum int {
   STREAM_ORDER,

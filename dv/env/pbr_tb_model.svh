@@ -10,6 +10,8 @@ localparam int unsigned TABLE_SESSION_KILL = 'h11;
 localparam int unsigned TABLE_KILL_PIN = 'h12;
 localparam int unsigned TABLE_REFERENCE = 'h13;
 localparam int unsigned TABLE_QUOTE = 'h14;
+localparam int unsigned TABLE_FIRM_KILL = 'h15;
+localparam int unsigned TABLE_TRADER_KILL = 'h16;
 
 // Stored quote: [0] seen, [1] restricted, [2] bid valid, bid and bid time
 localparam int unsigned QUOTE_SEEN = 0;
@@ -22,6 +24,8 @@ localparam logic [7:0] AUDIT_SCOPE_GLOBAL = 8'd0;
 localparam logic [7:0] AUDIT_SCOPE_SESSION = 8'd1;
 localparam logic [7:0] AUDIT_SCOPE_ACCOUNT = 8'd2;
 localparam logic [7:0] AUDIT_SCOPE_PIN = 8'd3;
+localparam logic [7:0] AUDIT_SCOPE_FIRM = 8'd4;
+localparam logic [7:0] AUDIT_SCOPE_TRADER = 8'd5;
 
 function automatic wide_t max_value(int unsigned width);
   return (width >= 128) ? '1 : ((wide_t'(1) << width) - 1);
@@ -246,6 +250,8 @@ class pbr_tb_order;
   int unsigned        port;
   int unsigned        session;
   int unsigned        account;
+  int unsigned        firm;
+  int unsigned        trader;
   logic        [ 7:0] side;
   logic        [63:0] key;
   logic        [31:0] client_order_id;
@@ -308,6 +314,13 @@ class pbr_tb_evaluation;
   wide_t            notional;
   rate_map_t        rate_fail;
 
+  // Firm and trader the op was checked against, and the levels behind
+  // CREDIT and KILL_ACCOUNT
+  int unsigned      firm;
+  int unsigned      trader;
+  hier_map_t        credit_fail;
+  hier_map_t        kill_fail;
+
   // Crossing test, when the account has STP enabled and it was evaluated
   bit               stp_tested;
   bit               stp_cross;
@@ -329,17 +342,29 @@ class pbr_tb_evaluation;
     return fail[CHK_SHORT_SALE] ? short_fail : '0;
   endfunction
 
+  function hier_map_t audit_credit();
+    return fail[CHK_CREDIT] ? credit_fail : '0;
+  endfunction
+
+  function hier_map_t audit_kill();
+    return fail[CHK_KILL_ACCOUNT] ? kill_fail : '0;
+  endfunction
+
   function bit approve();
     return fail == 0;
   endfunction
 
   // Bits that the model leaves free take the observed value. The short-sale
-  // parts are compared too when the audit record gives them.
-  function bit accept(logic [31:0] observed, short_map_t observed_short = '0,
-                      bit short_known = 0);
+  // parts and the hierarchy fields are compared too when the audit record
+  // gives them.
+  function bit accept(logic [31:0] observed, pbr_tb_audit record = null);
     if (impossible) return 0;
     if (((fail ^ observed) & ~free) != 0) return 0;
-    if (short_known && !free[CHK_SHORT_SALE] && audit_short() != observed_short) return 0;
+    if (record != null) begin
+      if (!free[CHK_SHORT_SALE] && audit_short() != record.short_fail()) return 0;
+      if (audit_credit() != record.credit_fail() || audit_kill() != record.kill_fail()) return 0;
+      if (32'(record.firm()) != firm || 32'(record.trader()) != trader) return 0;
+    end
     fail = observed;
     return 1;
   endfunction
@@ -374,11 +399,20 @@ class pbr_tb_model;
   // Committed state
   pbr_tb_order             orders[longint];
   wide_t                   reserved[int unsigned];
+  wide_t                   firm_reserved[int unsigned];
+  wide_t                   trader_reserved[int unsigned];
+
+  // Live orders by account and kept firm
+  int unsigned             live_by_firm[int unsigned][int unsigned];
   pbr_tb_pair              pairs[string];
 
   // Pairs whose position load was refused, so their buckets are full
   bit                      pair_refused[string];
   logic            [ 63:0] tat[string];
+
+  // Set once the environment has given firm 0 and trader 0 their default
+  // limits after a reset
+  bit                      levels_defaulted;
 
   // Counters
   longint unsigned         port_approvals[int unsigned];
@@ -404,6 +438,10 @@ class pbr_tb_model;
     symbol_key_of.delete();
     orders.delete();
     reserved.delete();
+    firm_reserved.delete();
+    trader_reserved.delete();
+    live_by_firm.delete();
+    levels_defaulted = 0;
     pairs.delete();
     pair_refused.delete();
     tat.delete();
@@ -509,6 +547,21 @@ class pbr_tb_model;
     return saturate(wide_t'(data[192+:64]), POS_W);
   endfunction
 
+  function int unsigned firm_of(int unsigned account);
+    logic [511:0] data = entry(TABLE_ACCOUNT_RISK, account);
+    return 32'(data[32*ACCOUNT_FIRM_WORD+:16]);
+  endfunction
+
+  function wide_t trader_credit_limit(int unsigned trader);
+    logic [511:0] data = entry(TABLE_TRADER_RISK, trader);
+    return saturate(wide_t'(data[0+:96]), NOTIONAL_W);
+  endfunction
+
+  function wide_t firm_credit_limit(int unsigned firm);
+    logic [511:0] data = entry(TABLE_FIRM_RISK, firm);
+    return saturate(wide_t'(data[0+:96]), NOTIONAL_W);
+  endfunction
+
   function bit stp_enable(int unsigned account);
     logic [511:0] data = entry(TABLE_ACCOUNT_RISK, account);
     return data[96];
@@ -534,6 +587,14 @@ class pbr_tb_model;
 
   function bit account_kill(int unsigned account);
     return word(TABLE_ACCOUNT_KILL, account, 0) [0];
+  endfunction
+
+  function bit firm_kill(int unsigned firm);
+    return word(TABLE_FIRM_KILL, firm, 0) [0];
+  endfunction
+
+  function bit trader_kill(int unsigned trader);
+    return word(TABLE_TRADER_KILL, trader, 0) [0];
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -749,6 +810,23 @@ class pbr_tb_model;
     return reserved.exists(account) ? reserved[account] : 0;
   endfunction
 
+  function wide_t firm_reserved_of(int unsigned firm);
+    return firm_reserved.exists(firm) ? firm_reserved[firm] : 0;
+  endfunction
+
+  function wide_t trader_reserved_of(int unsigned trader);
+    return trader_reserved.exists(trader) ? trader_reserved[trader] : 0;
+  endfunction
+
+  // Live orders of an account kept with a firm other than its current one
+  function int unsigned orders_away(int unsigned account);
+    int unsigned count = 0;
+    int unsigned firm = firm_of(account);
+    if (!live_by_firm.exists(account)) return 0;
+    foreach (live_by_firm[account][f]) if (f != firm) count += live_by_firm[account][f];
+    return count;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Throttles
   // ---------------------------------------------------------------------------
@@ -834,6 +912,10 @@ class pbr_tb_model;
     result.cost = 0;
     result.dq = 0;
     result.rate_fail = '0;
+    result.firm = 0;
+    result.trader = 0;
+    result.credit_fail = '0;
+    result.kill_fail = '0;
     result.found = orders.exists(order_id);
     if (result.found) order = orders[order_id];
 
@@ -844,6 +926,7 @@ class pbr_tb_model;
     end
     if (session >= N_SESSIONS) fail[CHK_BAD_SESSION] = 1;
     if (account >= N_ACCOUNTS) fail[CHK_BAD_ACCOUNT] = 1;
+    if (message_type == MSG_NEW && frame.trader() >= N_TRADERS) fail[CHK_BAD_ACCOUNT] = 1;
     if (side > 2) fail[CHK_BAD_SIDE] = 1;
     if (message_type != MSG_CANCEL) begin
       if (quantity == 0 || (QTY_W < 32 && quantity >= (wide_t'(1) << QTY_W)))
@@ -854,6 +937,16 @@ class pbr_tb_model;
     if (fail != 0) begin
       result.fail = fail;
       return result;
+    end
+
+    // Firm and trader: the account's map entry and the message for a new
+    // order, the kept pair for any op on a live order
+    if (message_type == MSG_NEW) begin
+      result.firm   = firm_of(account);
+      result.trader = frame.trader();
+    end else if (result.found) begin
+      result.firm   = order.firm;
+      result.trader = order.trader;
     end
 
     // Cancels check the book only
@@ -869,7 +962,12 @@ class pbr_tb_model;
     // Kill
     if (global_kill()) fail[CHK_KILL_GLOBAL] = 1;
     if (session_kill(session)) fail[CHK_KILL_SESSION] = 1;
-    if (account_kill(account)) fail[CHK_KILL_ACCOUNT] = 1;
+    result.kill_fail[HIER_ACCOUNT] = account_kill(account);
+    if (message_type == MSG_NEW || result.found) begin
+      result.kill_fail[HIER_FIRM]   = firm_kill(result.firm);
+      result.kill_fail[HIER_TRADER] = trader_kill(result.trader);
+    end
+    if (result.kill_fail != 0) fail[CHK_KILL_ACCOUNT] = 1;
 
     // Symbol, attributes, reference, tick and lot
     if (!symbol_index.exists(key)) begin
@@ -941,8 +1039,15 @@ class pbr_tb_model;
 
     // Exposure and throttles
     if (!skip_commit_checks) begin
-      if (result.cost > 0 && reserved_of(account) + result.cost > credit_limit(account))
-        fail[CHK_CREDIT] = 1;
+      if (result.cost > 0) begin
+        result.credit_fail[HIER_ACCOUNT] = reserved_of(account) + result.cost >
+            credit_limit(account);
+        result.credit_fail[HIER_FIRM] = firm_reserved_of(result.firm) + result.cost >
+            firm_credit_limit(result.firm);
+        result.credit_fail[HIER_TRADER] = trader_reserved_of(result.trader) + result.cost >
+            trader_credit_limit(result.trader);
+      end
+      if (result.credit_fail != 0) fail[CHK_CREDIT] = 1;
       if (PAIR_LIMIT_EN && result.dq > 0) begin
         pbr_tb_pair   pair = pair_of(account, key);
         signed_wide_t position = (pair != null) ? signed_wide_t'(pair.position) : 0;
@@ -1000,6 +1105,8 @@ class pbr_tb_model;
         order.port = frame.port;
         order.session = frame.session();
         order.account = account;
+        order.firm = result.firm;
+        order.trader = result.trader;
         order.side = frame.side();
         order.key = frame.key();
         order.client_order_id = frame.client_order_id();
@@ -1007,6 +1114,9 @@ class pbr_tb_model;
         order.total = longint'(frame.quantity());
         order.filled = 0;
         orders[order_id] = order;
+        if (live_by_firm.exists(account) && live_by_firm[account].exists(order.firm))
+          live_by_firm[account][order.firm]++;
+        else live_by_firm[account][order.firm] = 1;
       end
       MSG_REPLACE: begin
         order = orders[order_id];
@@ -1021,6 +1131,8 @@ class pbr_tb_model;
     endcase
 
     reserved[account] = reserved_of(account) + result.cost;
+    firm_reserved[order.firm] = firm_reserved_of(order.firm) + result.cost;
+    trader_reserved[order.trader] = trader_reserved_of(order.trader) + result.cost;
     pair = pair_allocate(account, frame.key());
     if (frame.side() == SIDE_BUY) pair.open_buys += result.dq;
     else pair.open_sells += result.dq;
@@ -1122,8 +1234,7 @@ class pbr_tb_model;
   // each entry contributes a prefix of its open writes.
   function pbr_tb_evaluation decide(pbr_tb_frame frame, longint seq, longint latest_cycle,
                                     logic [63:0] now, logic [31:0] observed_fail,
-                                    output bit ambiguous, input short_map_t observed_short = '0,
-                                    input bit short_known = 0);
+                                    output bit ambiguous, input pbr_tb_audit record = null);
     pbr_tb_change open_changes[$];
     int unsigned group_of[$];
     int unsigned rank[$];
@@ -1143,7 +1254,7 @@ class pbr_tb_model;
     ambiguous = open_changes.size() > 0;
     if (!ambiguous) begin
       result = evaluate(frame, now);
-      void'(result.accept(observed_fail, observed_short, short_known));
+      void'(result.accept(observed_fail, record));
       return result;
     end
 
@@ -1174,7 +1285,7 @@ class pbr_tb_model;
       foreach (open_changes[i]) if (rank[i] < choice[group_of[i]]) apply_change(open_changes[i]);
       result = evaluate(frame, now);
       if (step == 0) first = result;
-      if (result.accept(observed_fail, observed_short, short_known)) begin
+      if (result.accept(observed_fail, record)) begin
         foreach (open_changes[i])
         if (rank[i] < choice[group_of[i]]) begin
           drop_change(open_changes[i]);
@@ -1205,8 +1316,33 @@ class pbr_tb_model;
       TABLE_ACCOUNT_ORDER, TABLE_ACCOUNT_RISK, TABLE_ACCOUNT_THROTTLE, TABLE_ACCOUNT_KILL:
       return change.index == frame.account();
       TABLE_SESSION_THROTTLE: return change.index == frame.session();
+      TABLE_TRADER_RISK, TABLE_TRADER_KILL: return change.index == trader_read(frame);
+      TABLE_FIRM_RISK, TABLE_FIRM_KILL: return firm_read(frame, change.index);
       default: return 1;
     endcase
+  endfunction
+
+  // Trader that an op checks, with no change of state
+  function int unsigned trader_read(pbr_tb_frame frame);
+    longint order_id = order_key(frame.port, frame.client_order_id());
+    if (frame.message_type() == MSG_NEW) return frame.trader();
+    return orders.exists(order_id) ? orders[order_id].trader : 0;
+  endfunction
+
+  // A new order may check the firm of its account's entry before or after
+  // any of the entry's open writes
+  function bit firm_read(pbr_tb_frame frame, int unsigned firm);
+    longint order_id = order_key(frame.port, frame.client_order_id());
+    if (frame.message_type() != MSG_NEW)
+      return orders.exists(order_id) && orders[order_id].firm == firm;
+    if (firm_of(frame.account()) == firm) return 1;
+    foreach (pending[i]) begin
+      logic [511:0] data = pending[i].data;
+      if (pending[i].table_id == TABLE_ACCOUNT_RISK && pending[i].index == frame.account() &&
+          32'(data[32*ACCOUNT_FIRM_WORD+:16]) == firm)
+        return 1;
+    end
+    return 0;
   endfunction
 
   function void drop_change(pbr_tb_change change);
@@ -1277,6 +1413,15 @@ class pbr_tb_model;
           end
         end
       end
+      CTL_OP_READ_TRADER, CTL_OP_READ_FIRM: begin
+        wide_t value = (op.kind == CTL_OP_READ_TRADER) ? trader_reserved_of(op.account) :
+            firm_reserved_of(op.account);
+        op.expected[0] = value[63:0];
+        op.expected[1] = {32'h0, value[95:64]};
+        op.compare_mask[0] = '1;
+        op.compare_mask[1] = 64'hFFFF_FFFF;
+        op.expect_ok = 1;
+      end
       CTL_OP_READ_THROTTLE: begin
         op.expected[0] = tat_of($sformatf("a%0dm", op.account));
         op.expected[1] = tat_of($sformatf("a%0dn", op.account));
@@ -1341,10 +1486,18 @@ class pbr_tb_model;
       if (order.replace_pending) remove_version(order, 1);
     end
     reserved[order.account] = reserved_of(order.account) - (reserve_before - reserve_after);
+    firm_reserved[order.firm] = firm_reserved_of(order.firm) - (reserve_before - reserve_after);
+    trader_reserved[order.trader] = trader_reserved_of(order.trader) -
+        (reserve_before - reserve_after);
     released += reserve_before - reserve_after;
     if (order.side == SIDE_BUY) pair.open_buys -= (open_before - open_after);
     else pair.open_sells -= (open_before - open_after);
-    if (remove) orders.delete(order_key(order.port, order.client_order_id));
+    if (remove) begin
+      orders.delete(order_key(order.port, order.client_order_id));
+      live_by_firm[order.account][order.firm]--;
+      if (live_by_firm[order.account][order.firm] == 0)
+        live_by_firm[order.account].delete(order.firm);
+    end
     pair_free_check(order.account, order.key);
   endfunction
 

@@ -20,7 +20,7 @@ package pbr_tb_regs_pkg;
   localparam reg_addr_t REG_STATUS = 16'h0020;
 
   localparam logic [31:0] ID_VALUE = 32'h5042_5452;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0002;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0003;
 
   // ---------------------------------------------------------------------------
   // Kill
@@ -28,6 +28,8 @@ package pbr_tb_regs_pkg;
   localparam reg_addr_t REG_KILL = 16'h0024;
   localparam reg_addr_t REG_SESSION_KILL = 16'h0028;
   localparam reg_addr_t REG_ACCOUNT_KILL = 16'h002C;
+  localparam reg_addr_t REG_FIRM_KILL = 16'h0030;
+  localparam reg_addr_t REG_TRADER_KILL = 16'h0034;
 
   // ---------------------------------------------------------------------------
   // Shadow words and table commit
@@ -46,6 +48,11 @@ package pbr_tb_regs_pkg;
   localparam int unsigned TABLE_STALE_LIMIT = 'h8;
   localparam int unsigned TABLE_REF_INVALIDATE = 'h9;
   localparam int unsigned TABLE_ACCOUNT_KILL = 'hA;
+  localparam int unsigned TABLE_TRADER_RISK = 'hC;
+  localparam int unsigned TABLE_FIRM_RISK = 'hD;
+
+  // Firm field of an ACCOUNT_RISK entry
+  localparam int unsigned ACCOUNT_FIRM_WORD = 8;
 
   // ---------------------------------------------------------------------------
   // Symbol commands
@@ -77,6 +84,8 @@ package pbr_tb_regs_pkg;
   localparam logic [2:0] CTL_OP_LOAD_POSITION = 3'd3;
   localparam logic [2:0] CTL_OP_READ_ORDER = 3'd4;
   localparam logic [2:0] CTL_OP_READ_THROTTLE = 3'd5;
+  localparam logic [2:0] CTL_OP_READ_TRADER = 3'd6;
+  localparam logic [2:0] CTL_OP_READ_FIRM = 3'd7;
 
   // ---------------------------------------------------------------------------
   // Counters

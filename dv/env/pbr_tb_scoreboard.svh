@@ -53,6 +53,12 @@ class pbr_tb_scoreboard;
   longint unsigned              quotes_stored;
   longint unsigned              short_sales_tested;
 
+  // Levels named by CREDIT and KILL_ACCOUNT rejects, by HIER_* level, and
+  // ops on orders kept with a firm their account has left, by moved_op_e
+  longint unsigned              credit_levels_failed                       [3];
+  longint unsigned              kill_levels_failed                         [3];
+  longint unsigned              moved_ops                                  [4];
+
   // Approved versions by how their level took them, indexed by level_add_e
   longint unsigned              level_adds                                 [4];
 
@@ -65,6 +71,8 @@ class pbr_tb_scoreboard;
   longint                       account_seq[int unsigned];
   longint                       order_seq[longint];
   longint                       pair_seq[string];
+  longint                       trader_seq[int unsigned];
+  longint                       firm_seq[int unsigned];
 
   // Approved messages in sequence order, for the arbiter check
   bit                           check_fairness;
@@ -119,6 +127,8 @@ class pbr_tb_scoreboard;
     account_seq.delete();
     order_seq.delete();
     pair_seq.delete();
+    trader_seq.delete();
+    firm_seq.delete();
     approved_frames.delete();
     kill_records.delete();
     pin_edges.delete();
@@ -597,7 +607,7 @@ class pbr_tb_scoreboard;
 
     if (AUDIT_EN)
       result = model.decide(frame, seq, response.valid_cycle, now, response.fail, ambiguous,
-                            audits[seq].short_fail(), 1);
+                            audits[seq]);
     else result = model.decide(frame, seq, response.valid_cycle, now, response.fail, ambiguous);
     report_violations();
     if (ambiguous) ambiguous_decisions++;
@@ -643,6 +653,12 @@ class pbr_tb_scoreboard;
     end
     if (!frame.malformed() && (result.fail & 32'hE) == 0)
       pair_touched(frame.account(), frame.key(), seq, result.stp_tested);
+    coverage.sample_levels(result.audit_credit(), result.audit_kill());
+    for (int l = 0; l < 3; l++) begin
+      if (result.audit_credit() [l]) credit_levels_failed[l]++;
+      if (result.audit_kill() [l]) kill_levels_failed[l]++;
+    end
+    if (!frame.malformed() && (result.fail & FIELD_MASK) == 0) level_touched(frame, result, seq);
 
     for (int b = 0; b < 32; b++) if (result.fail[b]) check_failures[b]++;
     if (result.approve()) begin
@@ -714,6 +730,20 @@ class pbr_tb_scoreboard;
            record.short_fail(),
            result.audit_short()
            ));
+    if (record.credit_fail() !== result.audit_credit() || record.kill_fail() !== result.audit_kill() ||
+        32'(record.trader()) !== result.trader || 32'(record.firm()) !== result.firm)
+      fail($sformatf(
+           "seq %0d: audit credit levels %03b kill levels %03b trader %0d firm %0d, expected %03b %03b %0d %0d",
+           seq,
+           record.credit_fail(),
+           record.kill_fail(),
+           record.trader(),
+           record.firm(),
+           result.audit_credit(),
+           result.audit_kill(),
+           result.trader,
+           result.firm
+           ));
     if ((frame.malformed() || frame.message_type() == MSG_CANCEL) && record.notional() !== 0)
       fail($sformatf(
            "seq %0d: audit notional %0d of a cancel or malformed frame", seq, record.notional()));
@@ -732,11 +762,16 @@ class pbr_tb_scoreboard;
     report.seq = seq;
     model.settle_all_before(seq, report.accept_cycle);
     report_violations();
+    bit kept_elsewhere = 0;
     if (!report.malformed() && model.orders.exists(order_id)) begin
-      sample_distances(model.orders[order_id].account, order_id, seq);
-      pair_touched(model.orders[order_id].account, model.orders[order_id].key, seq, 0);
+      pbr_tb_order order = model.orders[order_id];
+      sample_distances(order.account, order_id, seq);
+      pair_touched(order.account, order.key, seq, 0);
+      level_distances(order.trader, order.firm, seq);
+      kept_elsewhere = order.firm != model.firm_of(order.account);
     end
     outcome = model.apply_report(report);
+    if (kept_elsewhere && model.released != 0) moved(MOVED_RELEASE);
     coverage.sample_report(report.kind, outcome);
     if (STP_EN && PAIR_LIMIT_EN && model.removed_versions > 0)
       coverage.sample_removal(model.removed_versions, model.removed_shared);
@@ -768,8 +803,9 @@ class pbr_tb_scoreboard;
              record.port(),
              record.client_order_id()
              ));
+      // Report records carry no trader, firm or decision details
       if (record.kind() !== AUD_REPORT || 32'(record.report_outcome()) !== outcome ||
-          record.report_type() !== expected_type)
+          record.report_type() !== expected_type || record.raw[448+42+:22] !== '0)
         fail($sformatf(
              "seq %0d %s: audit outcome %0d type %0d, expected %0d",
              seq,
@@ -780,6 +816,41 @@ class pbr_tb_scoreboard;
              ));
       audits.delete(seq);
     end
+  endfunction
+
+  // Ops that read a firm's and a trader's state: new orders and replaces of
+  // live orders, and reports
+  function void level_touched(pbr_tb_frame frame, pbr_tb_evaluation result, longint seq);
+    longint order_id = pbr_tb_model::order_key(frame.port, frame.client_order_id());
+    bit live = model.orders.exists(order_id);
+    case (frame.message_type())
+      MSG_NEW: begin
+        level_distances(result.trader, result.firm, seq);
+        if (model.orders_away(frame.account()) > 0) moved(MOVED_NEW);
+      end
+      MSG_REPLACE: begin
+        if (live) level_distances(result.trader, result.firm, seq);
+        if (live && model.orders[order_id].firm != model.firm_of(model.orders[order_id].account))
+          moved(MOVED_REPLACE);
+      end
+      default: begin
+        if (live && model.orders[order_id].firm != model.firm_of(model.orders[order_id].account))
+          moved(MOVED_CANCEL);
+      end
+    endcase
+  endfunction
+
+  function void moved(moved_op_e op);
+    moved_ops[op]++;
+    coverage.sample_moved(op);
+  endfunction
+
+  function void level_distances(int unsigned trader, int unsigned firm, longint seq);
+    longint trader_gap = trader_seq.exists(trader) ? seq - trader_seq[trader] : 0;
+    longint firm_gap = firm_seq.exists(firm) ? seq - firm_seq[firm] : 0;
+    coverage.sample_level_distances(trader_gap, firm_gap);
+    trader_seq[trader] = seq;
+    firm_seq[firm] = seq;
   endfunction
 
   // Issue distance from an STP-tested op back to the last op on its pair

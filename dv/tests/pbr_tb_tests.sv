@@ -53,7 +53,7 @@ package pbr_tb_tests_pkg;
     function pbr_tb_frame order(int unsigned port, int unsigned session, int unsigned account,
                                 int unsigned symbol, logic [7:0] side, longint quantity,
                                 longint price, logic [31:0] client_order_id = 0,
-                                logic [7:0] message_type = MSG_NEW);
+                                logic [7:0] message_type = MSG_NEW, int unsigned trader = 0);
       pbr_tb_frame frame;
       if (client_order_id == 0) client_order_id = fresh_client_order_id(port);
       frame = pbr_tb_frame::order(
@@ -68,7 +68,8 @@ package pbr_tb_tests_pkg;
           ),
           client_order_id,
           32'(quantity),
-          64'(price)
+          64'(price),
+          trader
       );
       return frame;
     endfunction
@@ -551,7 +552,7 @@ package pbr_tb_tests_pkg;
       return frame;
     endfunction
 
-    function pbr_tb_frame random_frame(int unsigned port);
+    virtual function pbr_tb_frame random_frame(int unsigned port);
       int unsigned choice = $urandom_range(99);
       int unsigned session = $urandom_range(N_SESSIONS - 1);
       int unsigned account = $urandom_range(accounts_used - 1);
@@ -605,7 +606,7 @@ package pbr_tb_tests_pkg;
     endtask
 
     // Limits, kills and references changed under traffic
-    task random_write();
+    virtual task random_write();
       int unsigned account = $urandom_range(accounts_used - 1);
       int unsigned choice = $urandom_range(5);
       int unsigned symbol = $urandom_range(random_symbols - 1, 4);
@@ -2875,6 +2876,7 @@ package pbr_tb_tests_pkg;
 
   `include "dv/tests/pbr_tb_stp_tests.svh"
   `include "dv/tests/pbr_tb_ssr_tests.svh"
+  `include "dv/tests/pbr_tb_random_hier.svh"
 
   // ---------------------------------------------------------------------------
   // Selection by name
@@ -3005,6 +3007,7 @@ package pbr_tb_tests_pkg;
     end else begin
       test = stp_test(name, env);
       if (test == null) test = ssr_test(name, env);
+      if (test == null) test = random_hier_test(name, env);
       if (test == null) $fatal(1, "unknown test '%s'", name);
     end
     test.run();

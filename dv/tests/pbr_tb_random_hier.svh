@@ -1,0 +1,146 @@
+// =============================================================================
+// pbr_tb_random_hier.svh : random traffic over firms and traders
+// =============================================================================
+
+// -----------------------------------------------------------------------------
+// random_hier: several firms and traders, accounts moved with live orders,
+// firm and trader kills, and limits that fail at every level
+// -----------------------------------------------------------------------------
+class pbr_tb_test_random_hier extends pbr_tb_test_random;
+  int unsigned        firms_used;
+  int unsigned        traders[$];
+  int unsigned        writes_per_turn = 4;
+  pbr_tb_control      reads[$];
+  longint unsigned    moves;
+  longint unsigned    level_reads;
+  longint unsigned    bad_traders;
+
+  // Limits are drawn in units of the reference price
+  localparam longint LIMIT_UNIT = REFERENCE_PRICE;
+
+  function new(pbr_tb_env env);
+    super.new(env);
+    name = "random_hier";
+    orders = 6000;
+    void'($value$plusargs("ORDERS=%d", orders));
+    void'($value$plusargs("HIER_WRITES=%d", writes_per_turn));
+    firms_used = (N_FIRMS < 4) ? N_FIRMS : 4;
+
+    // Traders at both ends of the range and a few in between
+    traders = '{0, 1, 2, 3, N_TRADERS / 2, N_TRADERS - 1};
+  endfunction
+
+  function int unsigned random_trader();
+    return traders[$urandom_range(traders.size() - 1)];
+  endfunction
+
+  function int unsigned random_firm();
+    return $urandom_range(firms_used - 1);
+  endfunction
+
+  function wide_t trader_limit();
+    return wide_t'($urandom_range(16_000, 3_000)) * LIMIT_UNIT;
+  endfunction
+
+  function wide_t firm_limit();
+    return wide_t'($urandom_range(30_000, 6_000)) * LIMIT_UNIT;
+  endfunction
+
+  // New orders name a trader of the list, or now and then one past the
+  // range. Replaces and cancels carry a random trader, which is ignored.
+  virtual function pbr_tb_frame random_frame(int unsigned port);
+    pbr_tb_frame frame = super.random_frame(port);
+    if (frame.malformed()) return frame;
+    if (frame.message_type() != MSG_NEW) begin
+      frame.set_trader($urandom_range(16'hFFFF));
+      return frame;
+    end
+    if ($urandom_range(59) == 0) begin
+      frame.set_trader($urandom_range(16'hFFFF, N_TRADERS));
+      bad_traders++;
+    end else frame.set_trader(random_trader());
+    return frame;
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Hierarchy writes under traffic
+  // -------------------------------------------------------------------------
+  task level_read();
+    pbr_tb_control op = new();
+    bit trader_read = $urandom_range(1) == 0;
+    op.kind = trader_read ? CTL_OP_READ_TRADER : CTL_OP_READ_FIRM;
+    op.account = trader_read ? random_trader() : random_firm();
+    env.control_arguments(op);
+    env.control_launch(op);
+    env.control_finish(op);
+    reads.push_back(op);
+    level_reads++;
+  endtask
+
+  task hierarchy_write();
+    int unsigned account = $urandom_range(accounts_used - 1);
+    case ($urandom_range(9))
+      0, 1: begin
+        env.move_account(account, random_firm());
+        moves++;
+      end
+      2: env.set_firm_risk(random_firm(), firm_limit());
+      3: env.set_trader_risk(random_trader(), trader_limit());
+      4: env.set_firm_kill(random_firm(), $urandom_range(3) == 0);
+      5: env.set_trader_kill(random_trader(), $urandom_range(3) == 0);
+      6: env.set_account_kill(account, $urandom_range(3) == 0);
+      7: level_read();
+      default: super.random_write();
+    endcase
+  endtask
+
+  virtual task random_write();
+    repeat ($urandom_range(writes_per_turn, 1)) hierarchy_write();
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Reach of the hierarchy paths
+  // -------------------------------------------------------------------------
+  function void hierarchy_reach();
+    string names[3] = '{"account", "firm", "trader"};
+    pbr_tb_scoreboard board = env.scoreboard;
+    $display("random_hier: credit levels failed %0d %0d %0d, kill levels %0d %0d %0d",
+             board.credit_levels_failed[HIER_ACCOUNT], board.credit_levels_failed[HIER_FIRM],
+             board.credit_levels_failed[HIER_TRADER], board.kill_levels_failed[HIER_ACCOUNT],
+             board.kill_levels_failed[HIER_FIRM], board.kill_levels_failed[HIER_TRADER]);
+    $display("random_hier: %0d moves, ops kept elsewhere replace %0d cancel %0d release %0d new %0d",
+             moves, board.moved_ops[MOVED_REPLACE], board.moved_ops[MOVED_CANCEL],
+             board.moved_ops[MOVED_RELEASE], board.moved_ops[MOVED_NEW]);
+    $display("random_hier: %0d level reads under traffic, %0d orders with a trader past the range",
+             level_reads, bad_traders);
+    for (int l = 0; l < 3; l++) begin
+      if (board.credit_levels_failed[l] == 0)
+        env.control_error($sformatf("random_hier: CREDIT never failed at the %s", names[l]));
+      if (board.kill_levels_failed[l] == 0)
+        env.control_error($sformatf("random_hier: no %s kill ever rejected an order", names[l]));
+    end
+    if (firms_used > 1 && (board.moved_ops[MOVED_RELEASE] == 0 || board.moved_ops[MOVED_NEW] == 0))
+      env.control_error("random_hier: no release or new order of an account moved with live orders");
+    if (level_reads == 0) env.control_error("random_hier: no level read under traffic");
+  endfunction
+
+  task body();
+    for (int t = 0; t < traders.size(); t++) env.set_trader_risk(traders[t], trader_limit());
+    for (int f = 0; f < firms_used; f++) env.set_firm_risk(f, firm_limit());
+    for (int a = 0; a < accounts_used; a++) env.move_account(a, a % firms_used);
+    super.body();
+
+    // Racing reads are compared once later ops have placed them
+    foreach (reads[k]) env.control_compare(reads[k]);
+    foreach (traders[t]) env.check_trader(traders[t]);
+    for (int f = 0; f < N_FIRMS; f++) env.check_firm(f);
+    hierarchy_reach();
+  endtask
+endclass
+
+function automatic pbr_tb_test random_hier_test(string name, pbr_tb_env env);
+  pbr_tb_test_random_hier test_random_hier;
+  if (name != "random_hier") return null;
+  test_random_hier = new(env);
+  return test_random_hier;
+endfunction

@@ -136,6 +136,76 @@ scoreboard.self_trade_crossed those that crossed.
 scoreboard.level_adds[k]      Approved versions added by rule k (level_add_e).
 ============================= ==================================================
 
+Firm and Trader Limits
+----------------------
+
+The model keeps a reserved notional per account, per firm and per trader,
+and each live order keeps the firm and trader it was approved with. A new
+order takes the trader of its beat 0 and the firm named by its account's
+ACCOUNT_RISK entry (word 8 bits 15:0) as the pending-change rules give that
+entry, so the firm and the rest of the entry are always seen together. A
+replace, a cancel and every report use the kept pair. CREDIT is evaluated at
+the three levels with the one cost of the specification, and the levels that
+fail are kept as the credit detail. KILL_ACCOUNT is evaluated from the account
+kill and, for a new order or a replace of a live order, the firm and trader
+kills, which are pending changes of their own. An approval adds the cost at
+all three levels and every release subtracts it at the kept firm and trader.
+
+TRADER_RISK, FIRM_RISK, FIRM_KILL and TRADER_KILL writes are pending changes
+like every other configuration write, and with AUDIT_EN = 1 their records fix
+the first sequence number that sees them exactly. An op is taken to read a
+trader or firm write only when the write names the op's trader or firm, or,
+for a new order, any firm that an open write of its account's entry can give
+it. An ACCOUNT_RISK commit with a firm of N_FIRMS or more, and a FIRM_KILL or
+TRADER_KILL past its range, are expected to be refused and are never added
+to the model.
+
+The scoreboard compares lane 7 of every decision record with the model: the
+trader (bits 43:32), the credit detail (46:44), the kill detail (57:55) and
+the firm (63:58), which are 0 for a malformed frame, a field error and a
+replace or cancel with UNKNOWN_ID. When a decision inside a write's window
+can be explained by more than one set of writes, only a set that also
+reproduces these fields is accepted. Lane 7 bits 63:42 of a report record
+must be 0.
+
+Firm 0 and trader 0 carry the default traffic. The first ACCOUNT_RISK,
+TRADER_RISK or FIRM_RISK commit after each reset is preceded by a commit of
+a credit limit of all ones for firm 0 and trader 0, which saturates and never
+fails, so the tests written before the hierarchy keep the decisions they had.
+A test that clears ``env.level_defaults`` sees the limits of reset instead.
+
+The table lists what the environment gives the tests for the hierarchy.
+
+================================ ===============================================
+Call                             Use
+================================ ===============================================
+order(..., trader),              A new order naming a trader (0 by default).
+frame.set_trader(t)
+env.set_account_risk(..., f)     Commits the account's limits and moves it to
+                                 firm f (-1, the default, keeps its firm).
+env.move_account(a, f)           Commits the account's latest entry with firm f.
+env.set_trader_risk(t, c),       Commits a trader's or a firm's credit limit.
+env.set_firm_risk(f, c)
+env.set_firm_kill(f, k),         Writes FIRM_KILL or TRADER_KILL, expecting
+env.set_trader_kill(t, k)        one kill record of scope 4 or 5.
+env.refused_account_risk(a, f)   An ACCOUNT_RISK commit with firm f that must
+                                 be answered SLVERR.
+env.check_trader(t),             Reads a trader's or a firm's reserved notional
+env.check_firm(f)                (control operations 6 and 7) and compares it.
+model.firm_of(a)                 The account's firm in force in the model.
+model.trader_reserved_of(t),     Reserved notional of a trader or a firm.
+model.firm_reserved_of(f)
+model.orders[id].firm, .trader   The kept firm and trader of a live order.
+scoreboard.credit_levels_failed, CREDIT and KILL_ACCOUNT rejects by level
+scoreboard.kill_levels_failed    (HIER_ACCOUNT, HIER_FIRM, HIER_TRADER).
+scoreboard.moved_ops[k]          Ops on orders kept with a firm their account
+                                 has left (moved_op_e).
+================================ ===============================================
+
+A control operation of code 6 or 7 issued with ``env.control_launch`` while
+orders are in flight takes the trader or firm in its ``account`` field and is
+compared like the other control operations.
+
 Kill Pin
 --------
 
@@ -245,6 +315,21 @@ name with its builds and what it covers.
        random_layout run 6,000 orders with a finer notional cost (and
        random_layout with a throttle on both sessions) and must see RATE,
        LONG_LIMIT and SHORT_LIMIT fail.
+   * - random_hier, random_hier_s2, random_hier_min, random_hier_max,
+       random_hier_layout
+     - default, min, max, layout
+     - The random test over up to four firms and six traders (0 to 3, the
+       middle one and the last), with new orders naming a random trader
+       (one in 60 past N_TRADERS) and replaces and cancels carrying a
+       random, ignored trader. Under traffic accounts are moved between
+       firms while they have live orders, firm and trader limits and kills
+       are written, and trader and firm reads race the traffic. Every
+       trader used and every firm are read back at the end. CREDIT must
+       have failed and a kill must have rejected at each of the three
+       levels, and, with more than one firm, an account moved with live
+       orders must have released at its old firm and reserved at its new
+       one. random_hier_s2 adds quotes, and random_hier_layout runs the
+       options of random_layout.
    * - latency, latency_min, latency_max
      - default, min, max
      - Uncontended latency of each message type, approved and rejected, and
@@ -1468,6 +1553,27 @@ crosses only. The table lists them.
      - 4
      - Each stored quote: unrestricted, restricted, no bid, and a bid clamped
        to the largest price (reached at the minimum build only).
+   * - credit_levels_cg.credit_levels
+     - 7
+     - Credit detail of each CREDIT reject, every nonzero combination of
+       account, firm and trader.
+   * - kill_levels_cg.kill_levels
+     - 7
+     - Kill detail of each KILL_ACCOUNT reject, every nonzero combination.
+   * - trader_distance_cg.trader_distance
+     - 8
+     - Sequence distance, 1 to 8, from a new order, a replace of a live order
+       or a report on a live order back to the last such op of the same
+       trader.
+   * - firm_distance_cg.firm_distance
+     - 8
+     - The same distance for the firm. At the minimum build every op is in
+       firm 0.
+   * - moved_account_cg.moved_account
+     - 4
+     - A replace, a cancel and a releasing report of an order kept with a
+       firm its account has left, and a new order of such an account at its
+       new firm. The minimum build has one firm and reaches none of them.
 
 The coverage run recorded with this plan (``make coverage``, the 102 tests
 then registered in ``dv/lists/top.list``, ``dv/lists/stp.list`` and

@@ -195,13 +195,13 @@ class pbr_tb_env;
   task kill_register(logic [15:0] addr, int unsigned table_id, int unsigned index,
                      logic [7:0] scope, logic [31:0] value, logic [511:0] data);
     pbr_tb_change change = new();
-    change.table_id = table_id;
-    change.index = index;
-    change.data = data;
 
     // Every account, firm and trader kill write is audited, the other
     // registers only on a change
     bit every_write = table_id inside {TABLE_ACCOUNT_KILL, TABLE_FIRM_KILL, TABLE_TRADER_KILL};
+    change.table_id = table_id;
+    change.index = index;
+    change.data = data;
     change.expect_audit = AUDIT_EN && (every_write || model.latest(table_id, index) != data);
     change.audit_kind = AUD_KILL;
     change.audit_sub_kind = scope;
@@ -818,7 +818,7 @@ class pbr_tb_env;
     expect_write_response(REG_FIRM_KILL, 32'h8000_0000 | N_FIRMS, AXI_SLVERR);
     expect_write_response(REG_TRADER_KILL, 32'h8000_0000 | N_TRADERS, AXI_SLVERR);
     refused_account_risk(0, N_FIRMS);
-    refused_account_risk(0, 16'hFFFF);
+    refused_account_risk(0, 32'hFFFF);
     expect_read(REG_FIRM_KILL, 32'h0, "FIRM_KILL");
     expect_read(REG_TRADER_KILL, 32'h0, "TRADER_KILL");
     expect_write_response(REG_ID, 32'h0, AXI_OKAY);

@@ -759,10 +759,10 @@ class pbr_tb_scoreboard;
   function void process_report(pbr_tb_report report, longint seq);
     int unsigned outcome;
     longint order_id = pbr_tb_model::order_key(report.port, report.client_order_id);
+    bit kept_elsewhere = 0;
     report.seq = seq;
     model.settle_all_before(seq, report.accept_cycle);
     report_violations();
-    bit kept_elsewhere = 0;
     if (!report.malformed() && model.orders.exists(order_id)) begin
       pbr_tb_order order = model.orders[order_id];
       sample_distances(order.account, order_id, seq);

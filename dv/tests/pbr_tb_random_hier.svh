@@ -52,11 +52,11 @@ class pbr_tb_test_random_hier extends pbr_tb_test_random;
     pbr_tb_frame frame = super.random_frame(port);
     if (frame.malformed()) return frame;
     if (frame.message_type() != MSG_NEW) begin
-      frame.set_trader($urandom_range(16'hFFFF));
+      frame.set_trader($urandom_range(32'hFFFF));
       return frame;
     end
     if ($urandom_range(59) == 0) begin
-      frame.set_trader($urandom_range(16'hFFFF, N_TRADERS));
+      frame.set_trader($urandom_range(32'hFFFF, N_TRADERS));
       bad_traders++;
     end else frame.set_trader(random_trader());
     return frame;

@@ -58,6 +58,8 @@ class pbr_tb_scoreboard;
   longint unsigned              credit_levels_failed                       [3];
   longint unsigned              kill_levels_failed                         [3];
   longint unsigned              moved_ops                                  [4];
+  longint unsigned              credit_details                             [8];
+  longint unsigned              kill_details                               [8];
 
   // Approved versions by how their level took them, indexed by level_add_e
   longint unsigned              level_adds                                 [4];
@@ -654,6 +656,8 @@ class pbr_tb_scoreboard;
     if (!frame.malformed() && (result.fail & 32'hE) == 0)
       pair_touched(frame.account(), frame.key(), seq, result.stp_tested);
     coverage.sample_levels(result.audit_credit(), result.audit_kill());
+    credit_details[result.audit_credit()]++;
+    kill_details[result.audit_kill()]++;
     for (int l = 0; l < 3; l++) begin
       if (result.audit_credit() [l]) credit_levels_failed[l]++;
       if (result.audit_kill() [l]) kill_levels_failed[l]++;

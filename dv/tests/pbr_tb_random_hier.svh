@@ -108,6 +108,14 @@ class pbr_tb_test_random_hier extends pbr_tb_test_random;
              board.credit_levels_failed[HIER_ACCOUNT], board.credit_levels_failed[HIER_FIRM],
              board.credit_levels_failed[HIER_TRADER], board.kill_levels_failed[HIER_ACCOUNT],
              board.kill_levels_failed[HIER_FIRM], board.kill_levels_failed[HIER_TRADER]);
+    $display("random_hier: credit details 1 to 7: %0d %0d %0d %0d %0d %0d %0d",
+             board.credit_details[1], board.credit_details[2], board.credit_details[3],
+             board.credit_details[4], board.credit_details[5], board.credit_details[6],
+             board.credit_details[7]);
+    $display("random_hier: kill details 1 to 7: %0d %0d %0d %0d %0d %0d %0d",
+             board.kill_details[1], board.kill_details[2], board.kill_details[3],
+             board.kill_details[4], board.kill_details[5], board.kill_details[6],
+             board.kill_details[7]);
     $display("random_hier: %0d moves, ops kept elsewhere replace %0d cancel %0d release %0d new %0d",
              moves, board.moved_ops[MOVED_REPLACE], board.moved_ops[MOVED_CANCEL],
              board.moved_ops[MOVED_RELEASE], board.moved_ops[MOVED_NEW]);

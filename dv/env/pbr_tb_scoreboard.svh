@@ -471,9 +471,17 @@ class pbr_tb_scoreboard;
       pbr_tb_copy  copy = seen_copies[session][port].pop_front();
       copies_checked++;
       expected.copy_cycle = copy.first_cycle;
-      if (copy.beats != expected.beats)
+      if (copy.beats != expected.beats) begin
+        int first = 0;
+        while (first < copy.beats.size() && first < expected.beats.size() &&
+               copy.beats[first] == expected.beats[first])
+          first++;
         fail($sformatf(
-             "session %0d port %0d: copy differs from %s", session, port, expected.describe()));
+             "session %0d port %0d: copy of %0d beats differs from %s at beat %0d: %h, expected %h",
+             session, port, copy.beats.size(), expected.describe(), first,
+             (first < copy.beats.size()) ? copy.beats[first] : 64'h0,
+             (first < expected.beats.size()) ? expected.beats[first] : 64'h0));
+      end
       if (measure_latency && measure_egress) begin
         string name = $sformatf("egress %0d beats", expected.beats.size());
         int cycles = int'(copy.first_cycle - expected.last_cycle);

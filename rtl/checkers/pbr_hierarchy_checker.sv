@@ -31,6 +31,12 @@ module pbr_hierarchy_checker
     input logic                        trader_we,
     input logic       [NOTIONAL_W-1:0] trader_reserved,
     input logic       [NOTIONAL_W-1:0] trader_next,
+    input logic                        trader_lookup,
+    input logic                        trader_in_range,
+    input logic                        trader_active8,
+    input logic                        firm_lookup,
+    input logic                        firm_in_range,
+    input logic                        firm_active8,
     input logic                        firm_we,
     input logic       [NOTIONAL_W-1:0] firm_reserved,
     input logic       [NOTIONAL_W-1:0] firm_next
@@ -214,13 +220,22 @@ module pbr_hierarchy_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       !level_credit_fail[HIER_ACCOUNT] && !level_kill_fail[HIER_ACCOUNT]);
 
+  // A read takes its own level, which holds the reserved notional
   a_read_trader :
   assert property (@(posedge clk) disable iff (!rst_n)
-      valid_q[8] && read_trader[8] |-> level_reserved == trader_reserved);
+      valid_q[8] && read_trader[8] |-> trader_active8 && level_reserved == trader_reserved);
 
   a_read_firm :
   assert property (@(posedge clk) disable iff (!rst_n)
-      valid_q[8] && read_firm[8] |-> level_reserved == firm_reserved);
+      valid_q[8] && read_firm[8] |-> firm_active8 && level_reserved == firm_reserved);
+
+  // Control refuses a firm or trader past the range, and the book records
+  // only chosen ones, so every level an op names exists
+  a_trader_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) trader_lookup |-> trader_in_range);
+
+  a_firm_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) firm_lookup |-> firm_in_range);
 
   // ---------------------------------------------------------------------------
   // Limit writes
@@ -295,6 +310,12 @@ bind pbr_hierarchy pbr_hierarchy_checker u_pbr_hierarchy_checker (
     .trader_we        (u_trader.level_we),
     .trader_reserved  (u_trader.reserved),
     .trader_next      (u_trader.reserved_next),
+    .trader_lookup    (u_trader.active[4]),
+    .trader_in_range  (u_trader.stage[4].in_range),
+    .trader_active8   (u_trader.active[8]),
+    .firm_lookup      (u_firm.active[4]),
+    .firm_in_range    (u_firm.stage[4].in_range),
+    .firm_active8     (u_firm.active[8]),
     .firm_we          (u_firm.level_we),
     .firm_reserved    (u_firm.reserved),
     .firm_next        (u_firm.reserved_next)

@@ -51,12 +51,14 @@ c0    Ingress       Last beat accepted, request written into the request
 c1    Sequencer     Source pick, credit and hazard test, sequence number and
                     time of day stamped, op written into the issue buffer.
 c2    Resolver,     Cuckoo ways read. Kill bits sampled, account order limits
-      static, book  read. Book index banks read.
+      static, book, read. Book index banks read. Firm map read.
+      commit group
 c3    Resolver,     Way and stash compare. Maximum quantity compared, notional
       static, book  multiply started. Index compared, order array read.
 c4    Resolver,     Symbol result to static, attributes, reference and quote read,
-      static,       class words selected. Order record forwarded, account and
-      commit group  pair tables read with the key from the book.
+      static,       class words selected. Order record forwarded, account,
+      commit group  pair, trader and firm tables read with the key from the
+                    book. Trader and firm kill bits sampled.
 c5    Static,       Table words registered. Version products, book checks and
       commit group  pair tag compare.
 c6    Static,       Locate, band, bid and low ages. Cost, release and next order
@@ -65,9 +67,10 @@ c7    Static,       Staleness, bid age, maximum notional, static bitmap. Credit 
       commit group  position bounds, notional-rate costs.
 c8    Commit group  Commit. Bitmap merged and masked, reserved notional
                     written, pair way and book slot chosen.
-c9    Commit group, Verdict valid. Book index, order array, pair ways and
-      response,     account throttle times written. Response buffered, egress
-      egress        slot marked, session arbiter grant.
+c9    Commit group, Verdict valid. Book index, order array, pair ways,
+      response,     account throttle times and trader and firm reserved
+      egress        notional written. Response buffered, egress slot marked,
+                    session arbiter grant.
 c10   Response,     First response beat and first session beat valid.
       egress
 ===== ============= ============================================================

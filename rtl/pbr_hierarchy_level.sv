@@ -114,8 +114,10 @@ module pbr_hierarchy_level
   assign limits_wdata = sweep ? NOTIONAL_W'(0) : limit;
 
   // The state is written one cycle after the commit from the last-write
-  // registers, to keep the commit off the write enable and data pins
-  assign state_we     = sweep | last_we;
+  // registers, to keep the commit off the write enable and data pins. The
+  // range test drops the write of a random start state in the first reset
+  // cycle, whose index can lie past a table that is not a power of two deep.
+  assign state_we     = sweep | (last_we & (32'(last_index) < DEPTH));
   assign state_waddr  = sweep ? sweep_index : last_index;
   assign state_wdata  = sweep ? NOTIONAL_W'(0) : last_reserved;
 

@@ -27,6 +27,7 @@ class pbr_tb_scoreboard;
   pbr_tb_decision               decided[longint];
   longint                       last_seq[int unsigned];
   longint                       max_seen_seq                                            = -1;
+  longint                       max_audit_seq                                           = -1;
   longint                       next_seq;
 
   // Invisible ops: reports in stream order, control ops
@@ -142,6 +143,7 @@ class pbr_tb_scoreboard;
     seen_copies.delete();
     for (int p = 0; p < N_PORTS; p++) last_seq[p] = -1;
     max_seen_seq = -1;
+    max_audit_seq = -1;
     next_seq = 0;
   endfunction
 
@@ -256,6 +258,7 @@ class pbr_tb_scoreboard;
           fail($sformatf("audit sequence %0d twice", record.seq()));
         audits[longint'(record.seq())] = record;
         if (longint'(record.seq()) > max_seen_seq) max_seen_seq = longint'(record.seq());
+        if (longint'(record.seq()) > max_audit_seq) max_audit_seq = longint'(record.seq());
       end
       AUD_LIMIT_WRITE, AUD_KILL: match_change(record);
       AUD_SYMBOL: begin
@@ -497,6 +500,11 @@ class pbr_tb_scoreboard;
   // seen and no port can still answer with n
   function bit invisible(longint n);
     if (max_seen_seq <= n) return 0;
+
+    // Decision and report records leave in sequence order, so with audit a
+    // number is free of them only once a later record has been seen. A
+    // response can run ahead of a record held up on the audit stream.
+    if (AUDIT_EN && max_audit_seq <= n) return 0;
     for (int p = 0; p < N_PORTS; p++)
     if (last_seq[p] < n && inflight.exists(p) && inflight[p].size() > 0) return 0;
     return 1;

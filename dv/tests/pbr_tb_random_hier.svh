@@ -9,19 +9,25 @@
 class pbr_tb_test_random_hier extends pbr_tb_test_random;
   int unsigned        firms_used;
   int unsigned        traders[$];
-  int unsigned        writes_per_turn = 4;
+  int unsigned        writes_per_turn = 6;
   pbr_tb_control      reads[$];
   longint unsigned    moves;
   longint unsigned    level_reads;
   longint unsigned    bad_traders;
 
-  // Limits are drawn in units of the reference price
-  localparam longint LIMIT_UNIT = REFERENCE_PRICE;
+  // Firms and traders killed in the current turn
+  int unsigned        killed_firms[$];
+  int unsigned        killed_traders[$];
+
+  // Limits leave room for a random number of typical orders above what the
+  // level holds, so that every level fails now and then at every build
+  localparam longint ORDER_NOTIONAL = 100 * REFERENCE_PRICE;
 
   function new(pbr_tb_env env);
     super.new(env);
     name = "random_hier";
     orders = 6000;
+    write_gap = 450;
     void'($value$plusargs("ORDERS=%d", orders));
     void'($value$plusargs("HIER_WRITES=%d", writes_per_turn));
     firms_used = (N_FIRMS < 4) ? N_FIRMS : 4;
@@ -38,12 +44,16 @@ class pbr_tb_test_random_hier extends pbr_tb_test_random;
     return $urandom_range(firms_used - 1);
   endfunction
 
-  function wide_t trader_limit();
-    return wide_t'($urandom_range(16_000, 3_000)) * LIMIT_UNIT;
+  function wide_t trader_limit(int unsigned trader);
+    return env.model.trader_reserved_of(trader) + wide_t'($urandom_range(40)) * ORDER_NOTIONAL;
   endfunction
 
-  function wide_t firm_limit();
-    return wide_t'($urandom_range(30_000, 6_000)) * LIMIT_UNIT;
+  function wide_t firm_limit(int unsigned firm);
+    return env.model.firm_reserved_of(firm) + wide_t'($urandom_range(80)) * ORDER_NOTIONAL;
+  endfunction
+
+  function wide_t account_limit(int unsigned account);
+    return env.model.reserved_of(account) + wide_t'($urandom_range(40)) * ORDER_NOTIONAL;
   endfunction
 
   // New orders name a trader of the list, or now and then one past the
@@ -77,24 +87,42 @@ class pbr_tb_test_random_hier extends pbr_tb_test_random;
     level_reads++;
   endtask
 
+  // Reads that race reports are placed by their audit records, so without
+  // audit the levels are read only once the traffic is over
   task hierarchy_write();
     int unsigned account = $urandom_range(accounts_used - 1);
+    int unsigned firm = random_firm();
+    int unsigned trader = random_trader();
     case ($urandom_range(9))
       0, 1: begin
-        env.move_account(account, random_firm());
+        env.move_account(account, firm);
         moves++;
       end
-      2: env.set_firm_risk(random_firm(), firm_limit());
-      3: env.set_trader_risk(random_trader(), trader_limit());
-      4: env.set_firm_kill(random_firm(), $urandom_range(3) == 0);
-      5: env.set_trader_kill(random_trader(), $urandom_range(3) == 0);
-      6: env.set_account_kill(account, $urandom_range(3) == 0);
-      7: level_read();
+      2: env.set_firm_risk(firm, firm_limit(firm));
+      3: env.set_trader_risk(trader, trader_limit(trader));
+      4: account_risk(account, account_limit(account), 64'($urandom_range(2000, 500)), 1500);
+      5, 6: if (AUDIT_EN) level_read();
       default: super.random_write();
     endcase
   endtask
 
+  // Kills of the last turn are cleared, and a firm or a trader may be
+  // killed for this one
+  task level_kills();
+    while (killed_firms.size() > 0) env.set_firm_kill(killed_firms.pop_front(), 0);
+    while (killed_traders.size() > 0) env.set_trader_kill(killed_traders.pop_front(), 0);
+    if ($urandom_range(2) == 0) begin
+      killed_firms.push_back(random_firm());
+      env.set_firm_kill(killed_firms[0], 1);
+    end
+    if ($urandom_range(2) == 0) begin
+      killed_traders.push_back(random_trader());
+      env.set_trader_kill(killed_traders[0], 1);
+    end
+  endtask
+
   virtual task random_write();
+    level_kills();
     repeat ($urandom_range(writes_per_turn, 1)) hierarchy_write();
   endtask
 
@@ -129,12 +157,14 @@ class pbr_tb_test_random_hier extends pbr_tb_test_random;
     end
     if (firms_used > 1 && (board.moved_ops[MOVED_RELEASE] == 0 || board.moved_ops[MOVED_NEW] == 0))
       env.control_error("random_hier: no release or new order of an account moved with live orders");
-    if (level_reads == 0) env.control_error("random_hier: no level read under traffic");
+    if (AUDIT_EN && level_reads == 0)
+      env.control_error("random_hier: no level read under traffic");
   endfunction
 
   task body();
-    for (int t = 0; t < traders.size(); t++) env.set_trader_risk(traders[t], trader_limit());
-    for (int f = 0; f < firms_used; f++) env.set_firm_risk(f, firm_limit());
+    for (int t = 0; t < traders.size(); t++)
+      env.set_trader_risk(traders[t], trader_limit(traders[t]));
+    for (int f = 0; f < firms_used; f++) env.set_firm_risk(f, firm_limit(f));
     for (int a = 0; a < accounts_used; a++) env.move_account(a, a % firms_used);
     super.body();
 

@@ -451,6 +451,7 @@ package pbr_tb_tests_pkg;
     int unsigned random_symbols    = 16;
     int unsigned session_throttles = 1;
     int unsigned notional_shift    = 22;
+    int unsigned write_gap         = 900;
     bit          require_options;
     bit          writing;
     bit          stp;
@@ -744,7 +745,7 @@ package pbr_tb_tests_pkg;
         begin
           writing = 1;
           forever begin
-            env.cycles($urandom_range(900, 300));
+            env.cycles($urandom_range(write_gap, write_gap / 3));
             if (sent >= orders) break;
             if (quotes && $urandom_range(2) == 0) quote_write();
             else random_write();

@@ -322,14 +322,18 @@ name with its builds and what it covers.
        middle one and the last), with new orders naming a random trader
        (one in 60 past N_TRADERS) and replaces and cancels carrying a
        random, ignored trader. Under traffic accounts are moved between
-       firms while they have live orders, firm and trader limits and kills
-       are written, and trader and firm reads race the traffic. Every
-       trader used and every firm are read back at the end. CREDIT must
-       have failed and a kill must have rejected at each of the three
-       levels, and, with more than one firm, an account moved with live
-       orders must have released at its old firm and reserved at its new
-       one. random_hier_s2 adds quotes, and random_hier_layout runs the
-       options of random_layout.
+       firms while they have live orders, and account, firm and trader
+       credit limits are written with room for 5 to 150 typical orders
+       (5 to 60 per firm used for a firm) above what the level holds at
+       the time. Each turn of writes clears the kills of the last turn and
+       may kill one account, one firm and one trader. With audit, trader
+       and firm reads race the traffic. Every trader used and every firm
+       are read back at the end. CREDIT must have failed and a kill must
+       have rejected at each of the three levels, and, with more than one
+       firm, an account moved with live orders must have released at its
+       old firm and reserved at its new one. random_hier_s2 adds quotes,
+       and random_hier_layout runs with a throttle on both sessions and
+       the finer notional cost of random_layout.
    * - latency, latency_min, latency_max
      - default, min, max
      - Uncontended latency of each message type, approved and rejected, and

@@ -18,6 +18,7 @@ class pbr_tb_test_random_hier extends pbr_tb_test_random;
   // Firms and traders killed in the current turn
   int unsigned        killed_firms[$];
   int unsigned        killed_traders[$];
+  int unsigned        killed_accounts[$];
 
   // Limits leave room for a random number of typical orders above what the
   // level holds, so that every level fails now and then at every build
@@ -45,15 +46,16 @@ class pbr_tb_test_random_hier extends pbr_tb_test_random;
   endfunction
 
   function wide_t trader_limit(int unsigned trader);
-    return env.model.trader_reserved_of(trader) + wide_t'($urandom_range(40)) * ORDER_NOTIONAL;
+    return env.model.trader_reserved_of(trader) + wide_t'($urandom_range(150, 5)) * ORDER_NOTIONAL;
   endfunction
 
   function wide_t firm_limit(int unsigned firm);
-    return env.model.firm_reserved_of(firm) + wide_t'($urandom_range(80)) * ORDER_NOTIONAL;
+    return env.model.firm_reserved_of(firm) +
+        wide_t'($urandom_range(60 * firms_used, 5)) * ORDER_NOTIONAL;
   endfunction
 
   function wide_t account_limit(int unsigned account);
-    return env.model.reserved_of(account) + wide_t'($urandom_range(40)) * ORDER_NOTIONAL;
+    return env.model.reserved_of(account) + wide_t'($urandom_range(150, 5)) * ORDER_NOTIONAL;
   endfunction
 
   // New orders name a trader of the list, or now and then one past the
@@ -100,17 +102,20 @@ class pbr_tb_test_random_hier extends pbr_tb_test_random;
       end
       2: env.set_firm_risk(firm, firm_limit(firm));
       3: env.set_trader_risk(trader, trader_limit(trader));
-      4: account_risk(account, account_limit(account), 64'($urandom_range(2000, 500)), 1500);
+      4:
+      account_risk(account, account_limit(account), 64'($urandom_range(1500, 300)),
+                   64'($urandom_range(1500, 300)));
       5, 6: if (AUDIT_EN) level_read();
       default: super.random_write();
     endcase
   endtask
 
-  // Kills of the last turn are cleared, and a firm or a trader may be
-  // killed for this one
+  // Kills of the last turn are cleared, and a firm, a trader and an account
+  // may be killed for this one
   task level_kills();
     while (killed_firms.size() > 0) env.set_firm_kill(killed_firms.pop_front(), 0);
     while (killed_traders.size() > 0) env.set_trader_kill(killed_traders.pop_front(), 0);
+    while (killed_accounts.size() > 0) env.set_account_kill(killed_accounts.pop_front(), 0);
     if ($urandom_range(2) == 0) begin
       killed_firms.push_back(random_firm());
       env.set_firm_kill(killed_firms[0], 1);
@@ -118,6 +123,10 @@ class pbr_tb_test_random_hier extends pbr_tb_test_random;
     if ($urandom_range(2) == 0) begin
       killed_traders.push_back(random_trader());
       env.set_trader_kill(killed_traders[0], 1);
+    end
+    if ($urandom_range(2) == 0) begin
+      killed_accounts.push_back($urandom_range(accounts_used - 1));
+      env.set_account_kill(killed_accounts[0], 1);
     end
   endtask
 
@@ -168,7 +177,9 @@ class pbr_tb_test_random_hier extends pbr_tb_test_random;
     for (int a = 0; a < accounts_used; a++) env.move_account(a, a % firms_used);
     super.body();
 
-    // Racing reads are compared once later ops have placed them
+    // Racing reads are compared once later ops have placed them, so one
+    // more order is decided after the last of them
+    send_wait(order(0, 0, 0, 0, SIDE_BUY, 10, 2 * REFERENCE_PRICE));
     foreach (reads[k]) env.control_compare(reads[k]);
     foreach (traders[t]) env.check_trader(traders[t]);
     for (int f = 0; f < N_FIRMS; f++) env.check_firm(f);

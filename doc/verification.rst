@@ -323,9 +323,8 @@ name with its builds and what it covers.
        (one in 60 past N_TRADERS) and replaces and cancels carrying a
        random, ignored trader. Under traffic accounts are moved between
        firms while they have live orders, and account, firm and trader
-       credit limits are written with room for 5 to 150 typical orders
-       (5 to 60 per firm used for a firm) above what the level holds at
-       the time. Each turn of writes clears the kills of the last turn and
+       credit limits are written with room above what the level holds at
+       the time for 2 to 20 typical orders, or, as often, 20 to 150. Each turn of writes clears the kills of the last turn and
        may kill one account, one firm and one trader. With audit, trader
        and firm reads race the traffic. Every trader used and every firm
        are read back at the end. CREDIT must have failed and a kill must

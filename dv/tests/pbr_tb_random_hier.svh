@@ -21,7 +21,8 @@ class pbr_tb_test_random_hier extends pbr_tb_test_random;
   int unsigned        killed_accounts[$];
 
   // Limits leave room for a random number of typical orders above what the
-  // level holds, so that every level fails now and then at every build
+  // level holds, half the time a few and otherwise many, so that every level
+  // fails now and then at every build
   localparam longint ORDER_NOTIONAL = 100 * REFERENCE_PRICE;
 
   function new(pbr_tb_env env);
@@ -45,17 +46,21 @@ class pbr_tb_test_random_hier extends pbr_tb_test_random;
     return $urandom_range(firms_used - 1);
   endfunction
 
+  function wide_t headroom();
+    int unsigned count = ($urandom_range(1) == 0) ? $urandom_range(20, 2) : $urandom_range(150, 20);
+    return wide_t'(count) * ORDER_NOTIONAL;
+  endfunction
+
   function wide_t trader_limit(int unsigned trader);
-    return env.model.trader_reserved_of(trader) + wide_t'($urandom_range(150, 5)) * ORDER_NOTIONAL;
+    return env.model.trader_reserved_of(trader) + headroom();
   endfunction
 
   function wide_t firm_limit(int unsigned firm);
-    return env.model.firm_reserved_of(firm) +
-        wide_t'($urandom_range(60 * firms_used, 5)) * ORDER_NOTIONAL;
+    return env.model.firm_reserved_of(firm) + headroom();
   endfunction
 
   function wide_t account_limit(int unsigned account);
-    return env.model.reserved_of(account) + wide_t'($urandom_range(150, 5)) * ORDER_NOTIONAL;
+    return env.model.reserved_of(account) + headroom();
   endfunction
 
   // New orders name a trader of the list, or now and then one past the

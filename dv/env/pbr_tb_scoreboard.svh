@@ -27,6 +27,7 @@ class pbr_tb_scoreboard;
   pbr_tb_decision               decided[longint];
   longint                       last_seq[int unsigned];
   longint                       max_seen_seq                                            = -1;
+  longint                       max_audit_seq                                           = -1;
   longint                       next_seq;
 
   // Invisible ops: reports in stream order, control ops
@@ -53,6 +54,14 @@ class pbr_tb_scoreboard;
   longint unsigned              quotes_stored;
   longint unsigned              short_sales_tested;
 
+  // Levels named by CREDIT and KILL_ACCOUNT rejects, by HIER_* level, and
+  // ops on orders kept with a firm their account has left, by moved_op_e
+  longint unsigned              credit_levels_failed                       [3];
+  longint unsigned              kill_levels_failed                         [3];
+  longint unsigned              moved_ops                                  [4];
+  longint unsigned              credit_details                             [8];
+  longint unsigned              kill_details                               [8];
+
   // Approved versions by how their level took them, indexed by level_add_e
   longint unsigned              level_adds                                 [4];
 
@@ -65,6 +74,8 @@ class pbr_tb_scoreboard;
   longint                       account_seq[int unsigned];
   longint                       order_seq[longint];
   longint                       pair_seq[string];
+  longint                       trader_seq[int unsigned];
+  longint                       firm_seq[int unsigned];
 
   // Approved messages in sequence order, for the arbiter check
   bit                           check_fairness;
@@ -119,6 +130,8 @@ class pbr_tb_scoreboard;
     account_seq.delete();
     order_seq.delete();
     pair_seq.delete();
+    trader_seq.delete();
+    firm_seq.delete();
     approved_frames.delete();
     kill_records.delete();
     pin_edges.delete();
@@ -130,6 +143,7 @@ class pbr_tb_scoreboard;
     seen_copies.delete();
     for (int p = 0; p < N_PORTS; p++) last_seq[p] = -1;
     max_seen_seq = -1;
+    max_audit_seq = -1;
     next_seq = 0;
   endfunction
 
@@ -244,6 +258,7 @@ class pbr_tb_scoreboard;
           fail($sformatf("audit sequence %0d twice", record.seq()));
         audits[longint'(record.seq())] = record;
         if (longint'(record.seq()) > max_seen_seq) max_seen_seq = longint'(record.seq());
+        if (longint'(record.seq()) > max_audit_seq) max_audit_seq = longint'(record.seq());
       end
       AUD_LIMIT_WRITE, AUD_KILL: match_change(record);
       AUD_SYMBOL: begin
@@ -459,9 +474,17 @@ class pbr_tb_scoreboard;
       pbr_tb_copy  copy = seen_copies[session][port].pop_front();
       copies_checked++;
       expected.copy_cycle = copy.first_cycle;
-      if (copy.beats != expected.beats)
+      if (copy.beats != expected.beats) begin
+        int first = 0;
+        while (first < copy.beats.size() && first < expected.beats.size() &&
+               copy.beats[first] == expected.beats[first])
+          first++;
         fail($sformatf(
-             "session %0d port %0d: copy differs from %s", session, port, expected.describe()));
+             "session %0d port %0d: copy of %0d beats differs from %s at beat %0d: %h, expected %h",
+             session, port, copy.beats.size(), expected.describe(), first,
+             (first < copy.beats.size()) ? copy.beats[first] : 64'h0,
+             (first < expected.beats.size()) ? expected.beats[first] : 64'h0));
+      end
       if (measure_latency && measure_egress) begin
         string name = $sformatf("egress %0d beats", expected.beats.size());
         int cycles = int'(copy.first_cycle - expected.last_cycle);
@@ -477,6 +500,11 @@ class pbr_tb_scoreboard;
   // seen and no port can still answer with n
   function bit invisible(longint n);
     if (max_seen_seq <= n) return 0;
+
+    // Decision and report records leave in sequence order, so with audit a
+    // number is free of them only once a later record has been seen. A
+    // response can run ahead of a record held up on the audit stream.
+    if (AUDIT_EN && max_audit_seq <= n) return 0;
     for (int p = 0; p < N_PORTS; p++)
     if (last_seq[p] < n && inflight.exists(p) && inflight[p].size() > 0) return 0;
     return 1;
@@ -597,7 +625,7 @@ class pbr_tb_scoreboard;
 
     if (AUDIT_EN)
       result = model.decide(frame, seq, response.valid_cycle, now, response.fail, ambiguous,
-                            audits[seq].short_fail(), 1);
+                            audits[seq]);
     else result = model.decide(frame, seq, response.valid_cycle, now, response.fail, ambiguous);
     report_violations();
     if (ambiguous) ambiguous_decisions++;
@@ -643,6 +671,14 @@ class pbr_tb_scoreboard;
     end
     if (!frame.malformed() && (result.fail & 32'hE) == 0)
       pair_touched(frame.account(), frame.key(), seq, result.stp_tested);
+    coverage.sample_levels(result.audit_credit(), result.audit_kill());
+    credit_details[result.audit_credit()]++;
+    kill_details[result.audit_kill()]++;
+    for (int l = 0; l < 3; l++) begin
+      if (result.audit_credit() [l]) credit_levels_failed[l]++;
+      if (result.audit_kill() [l]) kill_levels_failed[l]++;
+    end
+    if (!frame.malformed() && (result.fail & FIELD_MASK) == 0) level_touched(frame, result, seq);
 
     for (int b = 0; b < 32; b++) if (result.fail[b]) check_failures[b]++;
     if (result.approve()) begin
@@ -714,6 +750,20 @@ class pbr_tb_scoreboard;
            record.short_fail(),
            result.audit_short()
            ));
+    if (record.credit_fail() !== result.audit_credit() || record.kill_fail() !== result.audit_kill() ||
+        32'(record.trader()) !== result.trader || 32'(record.firm()) !== result.firm)
+      fail($sformatf(
+           "seq %0d: audit credit levels %03b kill levels %03b trader %0d firm %0d, expected %03b %03b %0d %0d",
+           seq,
+           record.credit_fail(),
+           record.kill_fail(),
+           record.trader(),
+           record.firm(),
+           result.audit_credit(),
+           result.audit_kill(),
+           result.trader,
+           result.firm
+           ));
     if ((frame.malformed() || frame.message_type() == MSG_CANCEL) && record.notional() !== 0)
       fail($sformatf(
            "seq %0d: audit notional %0d of a cancel or malformed frame", seq, record.notional()));
@@ -729,14 +779,19 @@ class pbr_tb_scoreboard;
   function void process_report(pbr_tb_report report, longint seq);
     int unsigned outcome;
     longint order_id = pbr_tb_model::order_key(report.port, report.client_order_id);
+    bit kept_elsewhere = 0;
     report.seq = seq;
     model.settle_all_before(seq, report.accept_cycle);
     report_violations();
     if (!report.malformed() && model.orders.exists(order_id)) begin
-      sample_distances(model.orders[order_id].account, order_id, seq);
-      pair_touched(model.orders[order_id].account, model.orders[order_id].key, seq, 0);
+      pbr_tb_order order = model.orders[order_id];
+      sample_distances(order.account, order_id, seq);
+      pair_touched(order.account, order.key, seq, 0);
+      level_distances(order.trader, order.firm, seq);
+      kept_elsewhere = order.firm != model.firm_of(order.account);
     end
     outcome = model.apply_report(report);
+    if (kept_elsewhere && model.released != 0) moved(MOVED_RELEASE);
     coverage.sample_report(report.kind, outcome);
     if (STP_EN && PAIR_LIMIT_EN && model.removed_versions > 0)
       coverage.sample_removal(model.removed_versions, model.removed_shared);
@@ -768,8 +823,9 @@ class pbr_tb_scoreboard;
              record.port(),
              record.client_order_id()
              ));
+      // Report records carry no trader, firm or decision details
       if (record.kind() !== AUD_REPORT || 32'(record.report_outcome()) !== outcome ||
-          record.report_type() !== expected_type)
+          record.report_type() !== expected_type || record.raw[448+42+:22] !== '0)
         fail($sformatf(
              "seq %0d %s: audit outcome %0d type %0d, expected %0d",
              seq,
@@ -780,6 +836,41 @@ class pbr_tb_scoreboard;
              ));
       audits.delete(seq);
     end
+  endfunction
+
+  // Ops that read a firm's and a trader's state: new orders and replaces of
+  // live orders, and reports
+  function void level_touched(pbr_tb_frame frame, pbr_tb_evaluation result, longint seq);
+    longint order_id = pbr_tb_model::order_key(frame.port, frame.client_order_id());
+    bit live = model.orders.exists(order_id);
+    case (frame.message_type())
+      MSG_NEW: begin
+        level_distances(result.trader, result.firm, seq);
+        if (model.orders_away(frame.account()) > 0) moved(MOVED_NEW);
+      end
+      MSG_REPLACE: begin
+        if (live) level_distances(result.trader, result.firm, seq);
+        if (live && model.orders[order_id].firm != model.firm_of(model.orders[order_id].account))
+          moved(MOVED_REPLACE);
+      end
+      default: begin
+        if (live && model.orders[order_id].firm != model.firm_of(model.orders[order_id].account))
+          moved(MOVED_CANCEL);
+      end
+    endcase
+  endfunction
+
+  function void moved(moved_op_e op);
+    moved_ops[op]++;
+    coverage.sample_moved(op);
+  endfunction
+
+  function void level_distances(int unsigned trader, int unsigned firm, longint seq);
+    longint trader_gap = trader_seq.exists(trader) ? seq - trader_seq[trader] : 0;
+    longint firm_gap = firm_seq.exists(firm) ? seq - firm_seq[firm] : 0;
+    coverage.sample_level_distances(trader_gap, firm_gap);
+    trader_seq[trader] = seq;
+    firm_seq[firm] = seq;
   endfunction
 
   // Issue distance from an STP-tested op back to the last op on its pair

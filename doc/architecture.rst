@@ -585,15 +585,21 @@ also leaves a report behind it with no release and so no write.
 
 The bound checkers ``pbr_hierarchy_checker`` and
 ``pbr_hierarchy_level_checker`` keep shadow copies of the map, the kill bits,
-the limits and the reserved notional, written by the commits, the sweep and
-each commit of the pipeline in its own cycle. They assert that the key joins
-the op two cycles after issue with its sequence number, that the chosen firm
-and trader and the sampled kill bits match the shadows, that the reserved
-notional seen at c8 equals the shadow (every forwarding distance), that
-CREDIT matches reserved plus cost against the limit seen at c4, that each
-release is covered and no reservation wraps, that the state is written only
-from the last-write registers one cycle after its commit, and that the
-limits are written only by their commits, saturated.
+the limits and the reserved notional. The shadows are written by the commits,
+the sweep and each commit of the pipeline in its own cycle. The checkers
+assert the following:
+
+* The key joins the op two cycles after issue, with its sequence number.
+* The chosen firm and trader and the sampled kill bits match the shadows, and
+  every level that an op names is in range.
+* The reserved notional seen at c8 equals the shadow at every forwarding
+  distance, and a trader or firm read takes its own level.
+* CREDIT is set exactly when reserved notional plus cost is above the limit
+  seen at c4.
+* Each release is covered and no reservation wraps.
+* The state is written only from the last-write registers, one cycle after
+  its commit.
+* The limits are written only by their commits, saturated to NOTIONAL_W bits.
 
 Commit Group
 ------------

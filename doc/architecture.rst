@@ -594,8 +594,9 @@ assert the following:
   every level that an op names is in range.
 * The reserved notional seen at c8 equals the shadow at every forwarding
   distance, and a trader or firm read takes its own level.
-* CREDIT is set exactly when reserved notional plus cost is above the limit
-  seen at c4.
+* A level fails CREDIT when, and only when, the cost record asks for a
+  check, the cost is above 0 and reserved notional plus cost is above the
+  limit seen at c4.
 * Each release is covered and no reservation wraps.
 * The state is written only from the last-write registers, one cycle after
   its commit.

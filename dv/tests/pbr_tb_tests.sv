@@ -2875,6 +2875,7 @@ package pbr_tb_tests_pkg;
 
   `include "dv/tests/pbr_tb_stp_tests.svh"
   `include "dv/tests/pbr_tb_ssr_tests.svh"
+  `include "dv/tests/pbr_tb_hier_tests.svh"
 
   // ---------------------------------------------------------------------------
   // Selection by name
@@ -3005,6 +3006,7 @@ package pbr_tb_tests_pkg;
     end else begin
       test = stp_test(name, env);
       if (test == null) test = ssr_test(name, env);
+      if (test == null) test = hier_test(name, env);
       if (test == null) $fatal(1, "unknown test '%s'", name);
     end
     test.run();

@@ -71,15 +71,7 @@
     logic   [ 7:0]  kill_scopes_written     [$];
     logic   [31:0]  kill_words_written      [$];
 
-    // Register offsets, codes and bits of the hierarchy
-    localparam int unsigned TRADER_RISK_ID  = 'hC;
-    localparam int unsigned FIRM_RISK_ID    = 'hD;
-    localparam logic [15:0] FIRM_KILL_REG   = 16'h0030;
-    localparam logic [15:0] TRADER_KILL_REG = 16'h0034;
-    localparam logic [2:0]  READ_TRADER     = 3'd6;
-    localparam logic [2:0]  READ_FIRM       = 3'd7;
-    localparam logic [7:0]  SCOPE_FIRM      = 8'd4;
-    localparam logic [7:0]  SCOPE_TRADER    = 8'd5;
+    // Bits and detail maps
     localparam logic [31:0] CREDIT_BIT      = 32'h1 << CHK_CREDIT;
     localparam logic [31:0] KILL_BIT        = 32'h1 << CHK_KILL_ACCOUNT;
     localparam hier_map_t   AT_ACCOUNT      = 3'(1 << HIER_ACCOUNT);
@@ -156,46 +148,25 @@
     // -------------------------------------------------------------------------
     // Limits, firm map and kills
     // -------------------------------------------------------------------------
-    // The firm goes in SHADOW8, which the commit helper does not write. It is
-    // put back to 0 afterwards, so later commits by other helpers keep firm 0
-    // as the model assumes.
     task set_account(int unsigned account, int unsigned firm, wide_t credit);
-      logic [511:0] data = '0;
-      data[0+:96]   = credit[95:0];
-      data[128+:64] = 64'd1 << 40;
-      data[192+:64] = 64'd1 << 40;
-      data[256+:16] = 16'(firm);
-      env.write(REG_SHADOW0 + 16'd32, 32'(firm));
-      env.commit_entry(TABLE_ACCOUNT_RISK, account, data);
-      env.write(REG_SHADOW0 + 16'd32, 32'h0);
+      env.set_account_risk(account, credit, 64'd1 << 40, 64'd1 << 40, 0, firm);
       firm_of[account] = firm;
     endtask
 
     task set_trader_limit(int unsigned trader, wide_t limit);
-      env.commit_entry(TRADER_RISK_ID, trader, 512'(limit[95:0]));
+      env.set_trader_risk(trader, limit);
     endtask
 
     task set_firm_limit(int unsigned firm, wide_t limit);
-      env.commit_entry(FIRM_RISK_ID, firm, 512'(limit[95:0]));
+      env.set_firm_risk(firm, limit);
     endtask
 
     // Every write of a level kill makes one record, changed or not
     task level_kill(bit firm_level, int unsigned index, bit value);
-      pbr_tb_change change = new();
-      logic [31:0] word = {value, 31'(index)};
-      change.table_id = firm_level ? TABLE_FIRM_KILL : TABLE_TRADER_KILL;
-      change.index = index;
-      change.data = 512'(value);
-      change.expect_audit = AUDIT_EN;
-      change.audit_kind = AUD_KILL;
-      change.audit_sub_kind = firm_level ? SCOPE_FIRM : SCOPE_TRADER;
-      change.audit_value = 64'(word);
-      change.issue_cycle = env.sys.cycle;
-      env.model.add_change(change);
-      kill_scopes_written.push_back(firm_level ? SCOPE_FIRM : SCOPE_TRADER);
-      kill_words_written.push_back(word);
-      env.write(firm_level ? FIRM_KILL_REG : TRADER_KILL_REG, word);
-      change.response_cycle = env.axil.last_resp_cycle;
+      kill_scopes_written.push_back(firm_level ? AUDIT_SCOPE_FIRM : AUDIT_SCOPE_TRADER);
+      kill_words_written.push_back({value, 31'(index)});
+      if (firm_level) env.set_firm_kill(index, value);
+      else env.set_trader_kill(index, value);
     endtask
 
     task firm_kill(int unsigned firm, bit value);
@@ -233,28 +204,24 @@
     // -------------------------------------------------------------------------
     // Messages
     // -------------------------------------------------------------------------
-    static function void set_trader(pbr_tb_frame frame, int unsigned trader);
-      frame.beats[0][63:48] = 16'(trader);
-    endfunction
-
     function pbr_tb_frame hier_order(int unsigned account, int unsigned trader,
                                      longint quantity = 100, longint price = PRICE,
                                      int unsigned port = 0, logic [7:0] side = SIDE_BUY);
       pbr_tb_frame frame = order(port, port % N_SESSIONS, account, 0, side, quantity, price);
-      set_trader(frame, trader);
+      frame.set_trader(trader);
       return frame;
     endfunction
 
     function pbr_tb_frame replace_of(pbr_tb_frame original, longint quantity, longint price,
                                      int unsigned trader_field = 0);
       pbr_tb_frame frame = follow_up(original, MSG_REPLACE, quantity, price);
-      set_trader(frame, trader_field);
+      frame.set_trader(trader_field);
       return frame;
     endfunction
 
     function pbr_tb_frame cancel_of(pbr_tb_frame original, int unsigned trader_field = 0);
       pbr_tb_frame frame = follow_up(original, MSG_CANCEL, 0, 0);
-      set_trader(frame, trader_field);
+      frame.set_trader(trader_field);
       return frame;
     endfunction
 
@@ -325,7 +292,7 @@
     // Approved new order: records its firm and trader and reserves its cost
     function void placed(pbr_tb_frame frame, wide_t cost);
       longint key = key_of_order(frame);
-      int unsigned trader = 32'(frame.beats[0][63:48]);
+      int unsigned trader = frame.trader();
       order_firm[key]   = firm_of[frame.account()];
       order_trader[key] = trader;
       add_levels(frame.account(), order_firm[key], trader, cost);
@@ -366,7 +333,7 @@
     task read_level(int unsigned level, int unsigned index, output wide_t value, output bit ok);
       logic [63:0] results[4];
       logic [2:0] code = (level == HIER_ACCOUNT) ? CTL_OP_READ_ACCOUNT :
-          (level == HIER_FIRM) ? READ_FIRM : READ_TRADER;
+          (level == HIER_FIRM) ? CTL_OP_READ_FIRM : CTL_OP_READ_TRADER;
       env.control_op(code, index, 0, 0, 0, 0, ok, results);
       value = wide_t'({results[1][31:0], results[0]});
     endtask
@@ -375,6 +342,9 @@
       wide_t value;
       wide_t expected = own(level, index);
       wide_t modelled = model_sum(level, index);
+      wide_t counted = (level == HIER_ACCOUNT) ? env.model.reserved_of(index) :
+          (level == HIER_FIRM) ? env.model.firm_reserved_of(index) :
+          env.model.trader_reserved_of(index);
       bit ok;
       read_level(level, index, value, ok);
       level_reads++;
@@ -382,6 +352,10 @@
         env.control_error($sformatf(
                           "%s: %s: %s %0d reserved notional read %0d, own record %0d, model %0d",
                           name, what, level_name(level), index, value, expected, modelled));
+      if (counted !== modelled)
+        env.control_error($sformatf(
+                          "%s: %s: model keeps %0d for %s %0d, its live orders sum to %0d", name,
+                          what, counted, level_name(level), index, modelled));
       if (level != HIER_ACCOUNT && ok !== 1'b1)
         env.control_error($sformatf("%s: %s: read of %s %0d answered ok 0", name, what,
                                     level_name(level), index));
@@ -415,7 +389,7 @@
     // Places a new order that the test expects approved
     task place(pbr_tb_frame frame, string what);
       send_wait(frame);
-      expect_decision(frame, 0, 0, 0, 32'(frame.beats[0][63:48]), firm_of[frame.account()], what);
+      expect_decision(frame, 0, 0, 0, frame.trader(), firm_of[frame.account()], what);
       if (bitmap(frame) === 32'h0)
         placed(frame, wide_t'(frame.price()) * wide_t'(frame.quantity()));
     endtask
@@ -423,7 +397,7 @@
     // Sends a new order that the test expects rejected for CREDIT alone
     task refused(pbr_tb_frame frame, hier_map_t levels, string what);
       send_wait(frame);
-      expect_decision(frame, CREDIT_BIT, levels, 0, 32'(frame.beats[0][63:48]),
+      expect_decision(frame, CREDIT_BIT, levels, 0, frame.trader(),
                       firm_of[frame.account()], what);
       if (bitmap(frame) === 32'h0)
         placed(frame, wide_t'(frame.price()) * wide_t'(frame.quantity()));
@@ -1180,8 +1154,8 @@
       env.expect_read(REG_VERSION, 32'h0001_0003, "VERSION");
       env.expect_read(REG_BUILD1, {16'(N_TRADERS), 8'(N_FIRMS), 4'(STP_LEVELS), 1'b0, AUDIT_EN,
                                    PAIR_LIMIT_EN, THROTTLE_EN}, "BUILD1");
-      env.expect_read(FIRM_KILL_REG, 32'h0, "FIRM_KILL");
-      env.expect_read(TRADER_KILL_REG, 32'h0, "TRADER_KILL");
+      env.expect_read(REG_FIRM_KILL, 32'h0, "FIRM_KILL");
+      env.expect_read(REG_TRADER_KILL, 32'h0, "TRADER_KILL");
       expectations += 4;
 
       // Every level reads 0 after reset, the top indexes included
@@ -1191,17 +1165,17 @@
       check_level(HIER_TRADER, N_TRADERS - 1, "after reset");
 
       // Refused kills change nothing and make no record
-      refused_write(FIRM_KILL_REG, {1'b1, 31'(N_FIRMS)}, "FIRM_KILL of firm N_FIRMS");
-      refused_write(FIRM_KILL_REG, 32'hFFFF_FFFF, "FIRM_KILL of the top index");
-      refused_write(TRADER_KILL_REG, {1'b1, 31'(N_TRADERS)}, "TRADER_KILL of trader N_TRADERS");
-      refused_write(TRADER_KILL_REG, 32'h8001_0000, "TRADER_KILL of trader 0x10000");
+      refused_write(REG_FIRM_KILL, {1'b1, 31'(N_FIRMS)}, "FIRM_KILL of firm N_FIRMS");
+      refused_write(REG_FIRM_KILL, 32'hFFFF_FFFF, "FIRM_KILL of the top index");
+      refused_write(REG_TRADER_KILL, {1'b1, 31'(N_TRADERS)}, "TRADER_KILL of trader N_TRADERS");
+      refused_write(REG_TRADER_KILL, 32'h8001_0000, "TRADER_KILL of trader 0x10000");
 
       // Refused commits: level tables past their depth, a firm out of range
       // with a zero credit limit, and the undefined table IDs
       env.write_shadow('0);
-      refused_write(REG_COMMIT, {24'(N_TRADERS), 4'h0, 4'(TRADER_RISK_ID)},
+      refused_write(REG_COMMIT, {24'(N_TRADERS), 4'h0, 4'(TABLE_TRADER_RISK)},
                     "TRADER_RISK past the depth");
-      refused_write(REG_COMMIT, {24'(N_FIRMS), 4'h0, 4'(FIRM_RISK_ID)}, "FIRM_RISK past the depth");
+      refused_write(REG_COMMIT, {24'(N_FIRMS), 4'h0, 4'(TABLE_FIRM_RISK)}, "FIRM_RISK past the depth");
       refused_write(REG_COMMIT, {24'h0, 4'h0, 4'hE}, "table ID 0xE");
       refused_write(REG_COMMIT, {24'h0, 4'h0, 4'hF}, "table ID 0xF");
       set_account(1, firm_a, BIG);
@@ -1224,14 +1198,14 @@
 
       // Control reads out of range are refused, in range they are taken
       env.write(REG_SHADOW0, 32'(N_TRADERS));
-      refused_write(REG_CTL_OP, 32'(READ_TRADER), "read of trader N_TRADERS");
+      refused_write(REG_CTL_OP, 32'(CTL_OP_READ_TRADER), "read of trader N_TRADERS");
       env.write(REG_SHADOW0, 32'(N_FIRMS));
-      refused_write(REG_CTL_OP, 32'(READ_FIRM), "read of firm N_FIRMS");
+      refused_write(REG_CTL_OP, 32'(CTL_OP_READ_FIRM), "read of firm N_FIRMS");
       env.write(REG_SHADOW0, 32'(N_ACCOUNTS));
       refused_write(REG_CTL_OP, 32'(CTL_OP_READ_ACCOUNT), "read of account N_ACCOUNTS");
       refused_write(REG_CTL_OP, 32'h0, "code 0");
-      accepted_op(READ_TRADER, N_TRADERS - 1, "read of trader N_TRADERS - 1");
-      accepted_op(READ_FIRM, N_FIRMS - 1, "read of firm N_FIRMS - 1");
+      accepted_op(CTL_OP_READ_TRADER, N_TRADERS - 1, "read of trader N_TRADERS - 1");
+      accepted_op(CTL_OP_READ_FIRM, N_FIRMS - 1, "read of firm N_FIRMS - 1");
       env.read(REG_CTL_STATUS, data);
       expectations++;
       if (data[1:0] !== 2'b10)

@@ -275,17 +275,17 @@
     endfunction
 
     function void add_levels(int unsigned account, int unsigned firm, int unsigned trader,
-                             wide_t amount, bit release = 0);
+                             wide_t amount, bit releasing = 0);
       int unsigned indexes[3];
       indexes[HIER_ACCOUNT] = account;
       indexes[HIER_FIRM]    = firm;
       indexes[HIER_TRADER]  = trader;
       for (int l = 0; l < 3; l++) begin
         wide_t value = own(l, indexes[l]);
-        if (release && value < amount)
+        if (releasing && value < amount)
           env.control_error($sformatf("%s: release of %0d below zero at level %0d index %0d",
                                       name, amount, l, indexes[l]));
-        reserved_at[l][indexes[l]] = release ? value - amount : value + amount;
+        reserved_at[l][indexes[l]] = releasing ? value - amount : value + amount;
       end
     endfunction
 
@@ -598,10 +598,10 @@
       change = replace_of(main, 150, PRICE + 100);
       send_wait(change);
       expect_decision(change, 0, 0, 0, trader_b, firm_a, "growing replace");
-      reserve_for(main, 150 * wide_t'(PRICE + 100) - 100 * wide_t'(PRICE));
+      reserve_for(main, 150 * (wide_t'(PRICE) + 100) - 100 * wide_t'(PRICE));
       step("growing replace");
       report(REPORT_REJECT_REPLACE, main);
-      release_for(main, 150 * wide_t'(PRICE + 100) - 100 * wide_t'(PRICE));
+      release_for(main, 150 * (wide_t'(PRICE) + 100) - 100 * wide_t'(PRICE));
       step("REJECT_REPLACE");
       cancel = cancel_of(main);
       send_wait(cancel);
@@ -825,9 +825,9 @@
       expect_decision(change, 0, 0, 0, trader_b, firm_a, "shrink with every limit at 0");
       check_levels(1, firm_a, trader_b, "shrink before its ack");
       report(REPORT_ACK_REPLACE, main);
-      release_for(main, UNIT - 50 * wide_t'(PRICE - 100));
+      release_for(main, UNIT - 50 * (wide_t'(PRICE) - 100));
       check_levels(1, firm_a, trader_b, "shrink acknowledged");
-      retire(main, 50 * wide_t'(PRICE - 100));
+      retire(main, 50 * (wide_t'(PRICE) - 100));
       open_limits(1, trader_b);
 
       // A fill and a growth of one order at issue offsets around the same
@@ -1049,7 +1049,7 @@
 
       // Traders of N_TRADERS and above
       field_error(hier_order(1, N_TRADERS), ACCOUNT_BIT, "trader N_TRADERS");
-      field_error(hier_order(1, 16'hFFFF), ACCOUNT_BIT, "trader 0xFFFF");
+      field_error(hier_order(1, 32'hFFFF), ACCOUNT_BIT, "trader 0xFFFF");
       frame = hier_order(1, N_TRADERS);
       frame.beats[0][15:8] = 8'(N_SESSIONS);
       field_error(frame, ACCOUNT_BIT | (32'h1 << CHK_BAD_SESSION), "with a bad session");
@@ -1057,7 +1057,7 @@
                   "with quantity 0");
       field_error(hier_order(1, N_TRADERS, 100, 0), ACCOUNT_BIT | (32'h1 << CHK_BAD_PRICE),
                   "with price 0");
-      frame = hier_order(N_ACCOUNTS, 16'hFFFF);
+      frame = hier_order(N_ACCOUNTS, 32'hFFFF);
       field_error(frame, ACCOUNT_BIT, "with a bad account");
       frame = hier_order(1, N_TRADERS);
       frame.beats[0][23:16] = 8'd3;
@@ -1094,13 +1094,13 @@
       check_level(HIER_TRADER, trader_b, "replace naming another trader");
       check_level(HIER_TRADER, spare_trader, "replace naming another trader");
       report(REPORT_ACK_REPLACE, main);
-      change = replace_of(main, 180, PRICE, 16'hFFFF);
+      change = replace_of(main, 180, PRICE, 32'hFFFF);
       send_wait(change);
       expect_decision(change, 0, 0, 0, trader_b, firm_a, "replace naming trader 0xFFFF");
       if (bitmap(change) === 32'h0) reserve_for(main, 30 * wide_t'(PRICE));
       report(REPORT_ACK_REPLACE, main);
       check_level(HIER_TRADER, trader_b, "replace naming trader 0xFFFF");
-      cancel = cancel_of(main, 16'hFFFF);
+      cancel = cancel_of(main, 32'hFFFF);
       send_wait(cancel);
       expect_decision(cancel, 0, 0, 0, trader_b, firm_a, "cancel naming trader 0xFFFF");
       retire(main, 180 * wide_t'(PRICE));

@@ -429,6 +429,8 @@
   // firms, and every combination of failing levels
   // ---------------------------------------------------------------------------
   class pbr_tb_test_hier_firm_credit extends pbr_tb_hier_test;
+    pbr_tb_frame approved_orders[$];
+
     function new(pbr_tb_env env);
       super.new(env, "hier_firm_credit");
       min_decisions    = 30;
@@ -442,7 +444,10 @@
       for (int m = 7; m >= 0; m--) begin
         pbr_tb_frame frame = hier_order(account, trader, 100);
         limits_for(account, trader, UNIT, hier_map_t'(m));
-        if (m == 0) place(frame, $sformatf("%s, every level at exactly its limit", what));
+        if (m == 0) begin
+          place(frame, $sformatf("%s, every level at exactly its limit", what));
+          approved_orders.push_back(frame);
+        end
         else refused(frame, hier_map_t'(m), $sformatf("%s, levels %03b over", what, m));
       end
       open_limits(account, trader);
@@ -505,11 +510,9 @@
       check_level(HIER_ACCOUNT, 4, "combinations from loaded levels");
 
       // Everything back to zero
-      foreach (live[k]) begin
-        pbr_tb_frame frame = live[k];
-        if (frame.seq >= 0 && bitmap(frame) === 32'h0 && env.model.orders.exists(k))
-          retire(frame, env.model.orders[k].reserve());
-      end
+      foreach (approved_orders[i]) retire(approved_orders[i], UNIT);
+      retire(resting[0], 3 * UNIT);
+      retire(resting[1], 150 * wide_t'(PRICE));
       check_all_levels("after every order is retired");
     endtask
   endclass
@@ -749,10 +752,10 @@
       send_wait(change);
       expect_decision(change, 0, 0, 0, trader_b, new_firm,
                       "replace of the order placed on the new firm");
-      if (bitmap(change) === 32'h0) reserve_for(newer, 200 * wide_t'(PRICE) - 75 * wide_t'(PRICE));
+      if (bitmap(change) === 32'h0) reserve_for(newer, 100 * wide_t'(PRICE));
       both_firms("replace after moving back", old_firm, new_firm);
       report(REPORT_REJECT_REPLACE, newer);
-      release_for(newer, 200 * wide_t'(PRICE) - 75 * wide_t'(PRICE));
+      release_for(newer, 100 * wide_t'(PRICE));
       retire(newer, 75 * wide_t'(PRICE));
       retire(older[0], 150 * wide_t'(PRICE));
       retire(older[1], 60 * wide_t'(PRICE));
@@ -882,6 +885,7 @@
   class pbr_tb_test_hier_kill extends pbr_tb_hier_test;
     int unsigned killed_mid;
     int unsigned passed_mid;
+    int unsigned landed_mid;
 
     function new(pbr_tb_env env);
       super.new(env, "hier_kill");
@@ -901,6 +905,7 @@
     task mid_message(bit firm_level, int unsigned delay);
       pbr_tb_frame frame = hier_order(1, trader_b, 10);
       longint boundary;
+      longint answered;
       logic [31:0] seen;
       int unsigned records = tap.kill_seq.size();
       fork
@@ -908,9 +913,11 @@
         begin
           env.cycles(delay);
           level_kill(firm_level, firm_level ? firm_a : trader_b, 1);
+          answered = env.axil.last_resp_cycle;
         end
       join
       env.wait_quiet(24);
+      if (answered >= frame.first_cycle && answered <= frame.last_cycle) landed_mid++;
       seen = bitmap(frame);
       expectations++;
       if (AUDIT_EN && tap.kill_seq.size() == records + 1) begin
@@ -1012,8 +1019,11 @@
 
       // Kill writes landing inside a message
       for (int k = 0; k < 24; k++) mid_message(k % 2 == 0, k / 2);
-      $display("%s: %0d messages inside a kill write killed, %0d passed", name, killed_mid,
-               passed_mid);
+      $display("%s: %0d messages inside a kill write killed, %0d passed, %0d answered mid-message",
+               name, killed_mid, passed_mid, landed_mid);
+      expectations++;
+      if (landed_mid == 0)
+        env.control_error($sformatf("%s: no kill write was answered inside a message", name));
 
       retire(resting, UNIT);
       retire(other_trader, UNIT);
@@ -1131,24 +1141,8 @@
                                     name, what, data, addr, response_code));
     endtask
 
-    task accepted_op(logic [2:0] code, int unsigned index, string what);
-      logic [1:0] response_code;
-      env.write(REG_SHADOW0, 32'(index));
-      env.axil.write(REG_CTL_OP, 32'(code), response_code);
-      expectations++;
-      if (response_code !== AXI_OKAY) begin
-        env.control_error($sformatf("%s: %s answered %0d", name, what, response_code));
-        return;
-      end
-      env.scoreboard.control_issued();
-      env.wait_quiet(16);
-    endtask
-
     task scenario();
-      pbr_tb_frame frame;
-      logic [31:0] data;
-      wide_t value;
-      bit ok;
+      pbr_tb_frame frame, first, second;
 
       // Identification
       env.expect_read(REG_VERSION, 32'h0001_0003, "VERSION");
@@ -1189,10 +1183,10 @@
       env.cycles(20);
 
       // So the account keeps its limit and firm, and nobody is killed
-      frame = hier_order(1, trader_a, 100);
-      place(frame, "order after the refused writes");
-      frame = hier_order(1, 0, 100, PRICE, port_b);
-      place(frame, "order of trader 0 after the refused writes");
+      first = hier_order(1, trader_a, 100);
+      place(first, "order after the refused writes");
+      second = hier_order(1, 0, 100, PRICE, port_b);
+      place(second, "order of trader 0 after the refused writes");
       check_levels(1, firm_a, trader_a, "after the refused writes");
       check_level(HIER_TRADER, 0, "after the refused writes");
 
@@ -1204,18 +1198,8 @@
       env.write(REG_SHADOW0, 32'(N_ACCOUNTS));
       refused_write(REG_CTL_OP, 32'(CTL_OP_READ_ACCOUNT), "read of account N_ACCOUNTS");
       refused_write(REG_CTL_OP, 32'h0, "code 0");
-      accepted_op(CTL_OP_READ_TRADER, N_TRADERS - 1, "read of trader N_TRADERS - 1");
-      accepted_op(CTL_OP_READ_FIRM, N_FIRMS - 1, "read of firm N_FIRMS - 1");
-      env.read(REG_CTL_STATUS, data);
-      expectations++;
-      if (data[1:0] !== 2'b10)
-        env.control_error($sformatf("%s: CTL_STATUS %0h after a firm read, expected ok", name,
-                                    data[1:0]));
-      read_level(HIER_FIRM, firm_a, value, ok);
-      level_reads++;
-      if (value !== own(HIER_FIRM, firm_a))
-        env.control_error($sformatf("%s: firm %0d reads %0d, expected %0d", name, firm_a, value,
-                                    own(HIER_FIRM, firm_a)));
+      check_level(HIER_TRADER, N_TRADERS - 1, "in range after the refused reads");
+      check_level(HIER_FIRM, N_FIRMS - 1, "in range after the refused reads");
 
       // Limits at the top indexes are taken
       set_firm_limit(N_FIRMS - 1, 0);
@@ -1226,8 +1210,8 @@
       expect_decision(frame, CREDIT_BIT, AT_FIRM | AT_TRADER, 0, trader_a, firm_a,
                       "top firm and trader with limit 0");
 
-      foreach (live[k])
-        if (env.model.orders.exists(k)) retire(live[k], env.model.orders[k].reserve());
+      retire(first, UNIT);
+      retire(second, UNIT);
       check_all_levels("after every order is retired");
     endtask
   endclass

@@ -642,6 +642,101 @@ DR-18 to DR-21 of the design review name the cases of the last four rows.
        fails unless bit 12 failed, every combination of parts was named
        (builds with audit) and an exempt flag was ignored.
 
+Firm and Trader Limit Tests
+---------------------------
+
+The directed tests of the limit hierarchy are registered in
+``dv/lists/hierarchy.list`` and are written in
+``dv/tests/pbr_tb_hier_tests.svh``. Each keeps the bitmap of every decision
+by sequence number and, where the build has audit, lane 7 of its decision
+record. For each of its own messages a test states the whole bitmap and, with
+audit, the failed credit levels, the killed levels and the trader and firm of
+the op. It also keeps the reserved notional of every account, firm and trader
+that it touches, worked out from the rules of the specification, and compares
+each control read of a level with that value and with the sum of R over the
+model's live orders kept at that level. A test fails when it checks fewer
+expectations or level reads than it sets out to, and a build with audit fails
+when no decision detail was compared.
+
+Firm 0 keeps every account that a test does not move, and the tests name the
+highest firm and trader indexes of the build. The minimum builds have one
+firm, so the parts that need a second firm are left out there. Limits are
+written 20 cycles ahead of the messages that they govern, so every expectation
+is exact under the 16-cycle rule, except for the kill writes that are timed to
+land inside a message.
+
+The table lists the tests, their builds and what each covers.
+
+.. list-table:: Firm and trader limit tests (dv/lists/hierarchy.list)
+   :header-rows: 1
+   :widths: 22 20 58
+
+   * - Test
+     - Builds
+     - Covers
+   * - hier_firm_credit
+     - default, min, max, layout
+     - Two accounts of one firm whose firm limit rejects an order that the
+       account's own limit admits, with the firm filled to exactly its
+       limit. One trader on accounts of two firms, rejected at the trader
+       level alone. All seven combinations of failing levels and the case of
+       every level at exactly its limit, from empty levels and from levels
+       that each hold a different reserved notional, with the credit levels
+       of each reject checked in the audit record.
+   * - hier_release
+     - default, min, max, layout
+     - ACK_NEW, a partial and a closing fill, an overfill, REJECT_NEW, a
+       shrinking replace and its ACK_REPLACE, a growing replace and its
+       REJECT_REPLACE, a growth acknowledged and filled, REJECT_CANCEL and
+       CANCEL_CONFIRM, each followed by control reads of the account, the
+       firm and the trader, with resting orders that make the three sums
+       differ.
+   * - hier_move
+     - default, min, max, layout
+     - An account moved to another firm with three live orders. The later
+       new order reserves at the new firm. A growing replace of an older
+       order is rejected when the old firm is full and approved when only
+       the new firm is full, and a fill, a cancel and its confirm of the
+       older orders release at the old firm. After a move back, the order
+       placed at the new firm still releases and grows there. The minimum
+       builds check that a move to firm 1 is refused and commits nothing.
+   * - hier_replace
+     - default, min, max, layout
+     - A growing replace against each level's limit one below and exactly at
+       reserved plus the growth, rejected for that level alone and then
+       approved. A shrinking replace approved with every limit at 0, which
+       releases nothing before its ack. A fill and a growing replace of one
+       order at issue offsets of -4 to +4 cycles, with the end state of all
+       three levels checked. The test fails unless some fill was issued next
+       to its replace.
+   * - hier_kill
+     - default, min, max, layout
+     - Firm and trader kill set and cleared: new orders and replaces
+       rejected with the killed level named, cancels approved, a replace of
+       a killed trader's order rejected although it names another trader,
+       and orders of other firms and traders approved. All seven
+       combinations of account, firm and trader kill. Kill writes of the
+       same value. Kill writes issued 0 to 11 cycles after a message starts,
+       each decided one way and, with audit, exactly by the record's
+       sequence number. Every record of scope 4 and 5 is compared with the
+       word as written, in write order.
+   * - hier_bad_trader
+     - default, min, max, layout
+     - New orders with trader N_TRADERS, N_TRADERS + 1 and 0xFFFF, alone and
+       with a bad session, account, side, quantity or price, and on a killed
+       account and firm: BAD_ACCOUNT with only the other field bits, and
+       trader and firm 0 in the record. Trader N_TRADERS - 1 approved. A
+       replace and a cancel naming a killed trader with no credit, or trader
+       0xFFFF, approved and applied at the recorded trader.
+   * - hier_registers
+     - default, min, max, layout
+     - VERSION and BUILD1, FIRM_KILL and TRADER_KILL read as 0, and every
+       level read as 0 after reset. SLVERR for FIRM_KILL and TRADER_KILL out
+       of range, TRADER_RISK and FIRM_RISK past their depth, table IDs 0xE
+       and 0xF, ACCOUNT_RISK with firm N_FIRMS and 0xFFFF, and CTL_OP 6, 7
+       and 1 out of range. After them no level is killed and the account
+       keeps its limit and firm. Limits of the top firm and trader govern.
+
 Macro-Mapped Tests
 ------------------
 

@@ -58,6 +58,8 @@ class pbr_tb_scoreboard;
   longint unsigned              credit_levels_failed                       [3];
   longint unsigned              kill_levels_failed                         [3];
   longint unsigned              moved_ops                                  [4];
+  longint unsigned              credit_details                             [8];
+  longint unsigned              kill_details                               [8];
 
   // Approved versions by how their level took them, indexed by level_add_e
   longint unsigned              level_adds                                 [4];
@@ -654,6 +656,8 @@ class pbr_tb_scoreboard;
     if (!frame.malformed() && (result.fail & 32'hE) == 0)
       pair_touched(frame.account(), frame.key(), seq, result.stp_tested);
     coverage.sample_levels(result.audit_credit(), result.audit_kill());
+    credit_details[result.audit_credit()]++;
+    kill_details[result.audit_kill()]++;
     for (int l = 0; l < 3; l++) begin
       if (result.audit_credit() [l]) credit_levels_failed[l]++;
       if (result.audit_kill() [l]) kill_levels_failed[l]++;
@@ -759,10 +763,10 @@ class pbr_tb_scoreboard;
   function void process_report(pbr_tb_report report, longint seq);
     int unsigned outcome;
     longint order_id = pbr_tb_model::order_key(report.port, report.client_order_id);
+    bit kept_elsewhere = 0;
     report.seq = seq;
     model.settle_all_before(seq, report.accept_cycle);
     report_violations();
-    bit kept_elsewhere = 0;
     if (!report.malformed() && model.orders.exists(order_id)) begin
       pbr_tb_order order = model.orders[order_id];
       sample_distances(order.account, order_id, seq);

@@ -792,8 +792,8 @@ The table lists the tests, their builds and what each covers.
        approved. A shrinking replace approved with every limit at 0, which
        releases nothing before its ack. A fill and a growing replace of one
        order at issue offsets of -4 to +4 cycles, with the end state of all
-       three levels checked. The test fails unless some fill was issued next
-       to its replace.
+       three levels checked. The test fails unless some fill arrived in the
+       cycle of its replace's last beat.
    * - hier_kill
      - default, min, max, layout
      - Firm and trader kill set and cleared: new orders and replaces

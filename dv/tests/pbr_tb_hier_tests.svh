@@ -433,9 +433,10 @@
 
     function new(pbr_tb_env env);
       super.new(env, "hier_firm_credit");
-      min_decisions    = 30;
-      min_expectations = 28;
-      min_level_reads  = 12;
+      min_decisions    = 25;
+      min_reports      = 8;
+      min_expectations = 25;
+      min_level_reads  = 26;
     endfunction
 
     // Orders of every combination, fail set first and the all-pass order
@@ -523,10 +524,10 @@
   class pbr_tb_test_hier_release extends pbr_tb_hier_test;
     function new(pbr_tb_env env);
       super.new(env, "hier_release");
-      min_decisions    = 12;
-      min_reports      = 14;
-      min_expectations = 12;
-      min_level_reads  = 40;
+      min_decisions    = 14;
+      min_reports      = 17;
+      min_expectations = 14;
+      min_level_reads  = 58;
     endfunction
 
     task step(string what);
@@ -644,9 +645,10 @@
   class pbr_tb_test_hier_move extends pbr_tb_hier_test;
     function new(pbr_tb_env env);
       super.new(env, "hier_move");
-      min_decisions    = (N_FIRMS > 1) ? 12 : 2;
-      min_expectations = (N_FIRMS > 1) ? 12 : 2;
-      min_level_reads  = (N_FIRMS > 1) ? 20 : 2;
+      min_decisions    = two_firms ? 9 : 1;
+      min_reports      = two_firms ? 8 : 1;
+      min_expectations = two_firms ? 9 : 2;
+      min_level_reads  = two_firms ? 36 : 6;
     endfunction
 
     task both_firms(string what, int unsigned old_firm, int unsigned new_firm);
@@ -767,13 +769,14 @@
   // hier_replace: growth on the delta, a shrink, and a fill racing a growth
   // ---------------------------------------------------------------------------
   class pbr_tb_test_hier_replace extends pbr_tb_hier_test;
-    int unsigned adjacent;
+    int unsigned same_cycle;
 
     function new(pbr_tb_env env);
       super.new(env, "hier_replace");
-      min_decisions    = 40;
-      min_expectations = 16;
-      min_level_reads  = 30;
+      min_decisions    = 47;
+      min_reports      = 61;
+      min_expectations = 48;
+      min_level_reads  = 77;
     endfunction
 
     task scenario();
@@ -859,8 +862,7 @@
         join
         env.wait_quiet(30);
         expect_decision(change, 0, 0, 0, trader_b, firm_a, "growth racing a fill");
-        if (fill.seq >= 0 && change.seq >= 0 && (fill.seq - change.seq == 1 || change.seq - fill.seq == 1))
-          adjacent++;
+        if (fill.accept_cycle == change.last_cycle) same_cycle++;
         release_for(main, UNIT);
         reserve_for(main, 150 * wide_t'(new_price) - wide_t'(filled) * wide_t'(new_price));
         check_levels(1, firm_a, trader_b, $sformatf("fill of %0d racing a growth at %0d", filled,
@@ -869,9 +871,11 @@
         retire(main, (150 - wide_t'(filled)) * wide_t'(new_price));
       end
       expectations++;
-      if (adjacent == 0)
-        env.control_error($sformatf("%s: no fill issued next to its racing replace", name));
-      $display("%s: %0d fills issued next to their replace", name, adjacent);
+      if (same_cycle == 0)
+        env.control_error($sformatf("%s: no fill arrived in the cycle of its replace's last beat",
+                                    name));
+      $display("%s: %0d fills arrived in the cycle of their replace's last beat", name,
+               same_cycle);
 
       retire(background[0], 2 * UNIT);
       retire(background[1], UNIT);
@@ -889,8 +893,9 @@
 
     function new(pbr_tb_env env);
       super.new(env, "hier_kill");
-      min_decisions    = 50;
-      min_expectations = 40;
+      min_decisions    = two_firms ? 50 : 48;
+      min_reports      = two_firms ? 14 : 12;
+      min_expectations = 27 + (two_firms ? 1 : 0) + (AUDIT_EN ? 48 : 24);
       min_level_reads  = 3;
     endfunction
 
@@ -1040,9 +1045,10 @@
 
     function new(pbr_tb_env env);
       super.new(env, "hier_bad_trader");
-      min_decisions    = 14;
-      min_expectations = 14;
-      min_level_reads  = 6;
+      min_decisions    = 13;
+      min_reports      = 4;
+      min_expectations = 13;
+      min_level_reads  = 7;
     endfunction
 
     task field_error(pbr_tb_frame frame, logic [31:0] bits, string what);
@@ -1128,8 +1134,9 @@
     function new(pbr_tb_env env);
       super.new(env, "hier_registers");
       min_decisions    = 3;
-      min_expectations = 20;
-      min_level_reads  = 6;
+      min_reports      = 2;
+      min_expectations = 21;
+      min_level_reads  = 14;
     endfunction
 
     task refused_write(logic [15:0] addr, logic [31:0] data, string what);

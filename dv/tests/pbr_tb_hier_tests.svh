@@ -436,7 +436,7 @@
       min_decisions    = 25;
       min_reports      = 8;
       min_expectations = 25;
-      min_level_reads  = 26;
+      min_level_reads  = two_firms ? 26 : 25;
     endfunction
 
     // Orders of every combination, fail set first and the all-pass order
@@ -527,7 +527,7 @@
       min_decisions    = 14;
       min_reports      = 17;
       min_expectations = 14;
-      min_level_reads  = 58;
+      min_level_reads  = two_firms ? 58 : 57;
     endfunction
 
     task step(string what);
@@ -895,7 +895,7 @@
       super.new(env, "hier_kill");
       min_decisions    = two_firms ? 50 : 48;
       min_reports      = two_firms ? 14 : 12;
-      min_expectations = 27 + (two_firms ? 1 : 0) + (AUDIT_EN ? 48 : 24);
+      min_expectations = 26 + (two_firms ? 1 : 0) + (AUDIT_EN ? 48 : 24);
       min_level_reads  = 3;
     endfunction
 

@@ -1045,10 +1045,10 @@
 
     function new(pbr_tb_env env);
       super.new(env, "hier_bad_trader");
-      min_decisions    = 13;
-      min_reports      = 4;
-      min_expectations = 13;
-      min_level_reads  = 7;
+      min_decisions    = 23;
+      min_reports      = 6;
+      min_expectations = 23;
+      min_level_reads  = 13;
     endfunction
 
     task field_error(pbr_tb_frame frame, logic [31:0] bits, string what);
@@ -1124,6 +1124,72 @@
       check_level(HIER_TRADER, spare_trader, "cancel naming another trader");
       check_level(HIER_FIRM, firm_a, "cancel naming another trader");
       trader_kill(spare_trader, 0);
+      env.cycles(20);
+      unknown_orders();
+    endtask
+
+    // An op on an order that is not live has no firm or trader, so the kill
+    // of firm 0 and trader 0 must not reject it. The ops that follow a new
+    // order on its port are decided while it is still in the pipeline.
+    task unknown_orders();
+      localparam logic [31:0] UNKNOWN_BIT = 32'h1 << CHK_UNKNOWN_ID;
+      pbr_tb_frame refused_order, approved_order, change, cancel, ghost;
+      trader_kill(0, 1);
+      if (firm_a != 0) firm_kill(0, 1);
+      trader_kill(trader_c, 1);
+      env.cycles(20);
+
+      // Never placed
+      ghost = hier_order(1, trader_b, 100);
+      change = replace_of(ghost, 150, PRICE);
+      send_wait(change);
+      expect_decision(change, UNKNOWN_BIT, 0, 0, 0, 0, "replace of an unknown order");
+      cancel = cancel_of(ghost);
+      send_wait(cancel);
+      expect_decision(cancel, UNKNOWN_BIT, 0, 0, 0, 0, "cancel of an unknown order");
+
+      // Right behind a new order that is refused
+      refused_order = hier_order(1, trader_c, 100);
+      cancel = cancel_of(refused_order);
+      change = replace_of(refused_order, 150, PRICE);
+      send(refused_order);
+      send(cancel);
+      send(change);
+      env.wait_quiet(24);
+      expect_decision(refused_order, KILL_BIT, 0, AT_TRADER, trader_c, firm_a,
+                      "new order of a killed trader");
+      expect_decision(cancel, UNKNOWN_BIT, 0, 0, 0, 0, "cancel right behind a refused order");
+      expect_decision(change, UNKNOWN_BIT, 0, 0, 0, 0, "replace right behind a refused order");
+
+      // Right behind a new order that is approved
+      approved_order = hier_order(1, trader_b, 100);
+      change = replace_of(approved_order, 150, PRICE);
+      cancel = cancel_of(approved_order);
+      send(approved_order);
+      send(change);
+      send(cancel);
+      env.wait_quiet(24);
+      expect_decision(approved_order, 0, 0, 0, trader_b, firm_a, "new order before a replace");
+      expect_decision(change, 0, 0, 0, trader_b, firm_a, "replace right behind its new order");
+      expect_decision(cancel, 0, 0, 0, trader_b, firm_a, "cancel right behind its replace");
+      if (bitmap(approved_order) === 32'h0) placed(approved_order, UNIT);
+      if (bitmap(change) === 32'h0) reserve_for(approved_order, UNIT / 2);
+      check_levels(1, firm_a, trader_b, "replace right behind its new order");
+      retire(approved_order, UNIT + UNIT / 2);
+      approved_order = hier_order(1, trader_b, 100);
+      cancel = cancel_of(approved_order);
+      send(approved_order);
+      send(cancel);
+      env.wait_quiet(24);
+      expect_decision(approved_order, 0, 0, 0, trader_b, firm_a, "new order before a cancel");
+      expect_decision(cancel, 0, 0, 0, trader_b, firm_a, "cancel right behind its new order");
+      if (bitmap(approved_order) === 32'h0) placed(approved_order, UNIT);
+      retire(approved_order, UNIT);
+      check_levels(1, firm_a, trader_b, "after the orders right behind each other");
+
+      trader_kill(0, 0);
+      if (firm_a != 0) firm_kill(0, 0);
+      trader_kill(trader_c, 0);
     endtask
   endclass
 

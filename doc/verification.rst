@@ -812,7 +812,11 @@ The table lists the tests, their builds and what each covers.
        account and firm: BAD_ACCOUNT with only the other field bits, and
        trader and firm 0 in the record. Trader N_TRADERS - 1 approved. A
        replace and a cancel naming a killed trader with no credit, or trader
-       0xFFFF, approved and applied at the recorded trader.
+       0xFFFF, approved and applied at the recorded trader. With firm 0 and
+       trader 0 killed, a replace and a cancel of an unknown order, and of a
+       refused new order sent right behind it on its port, rejected for
+       UNKNOWN_ID alone with trader and firm 0. A replace and a cancel right
+       behind an approved new order applied at its firm and trader.
    * - hier_registers
      - default, min, max, layout
      - VERSION and BUILD1, FIRM_KILL and TRADER_KILL read as 0, and every

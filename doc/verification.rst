@@ -791,9 +791,9 @@ The table lists the tests, their builds and what each covers.
        builds check that a move to firm 1 is refused and commits nothing.
    * - hier_replace
      - default, min, max, layout
-     - A growing replace against each level's limit one below and exactly at
-       reserved plus the growth, rejected for that level alone and then
-       approved. A shrinking replace approved with every limit at 0, which
+     - A growing replace against limits one below reserved plus the growth
+       at every combination of levels, rejected with those levels named, and
+       then approved with every limit at exactly reserved plus the growth. A shrinking replace approved with every limit at 0, which
        releases nothing before its ack. A fill and a growing replace of one
        order at issue offsets of -4 to +4 cycles, with the end state of all
        three levels checked. The test fails unless some fill arrived in the

@@ -773,18 +773,16 @@
 
     function new(pbr_tb_env env);
       super.new(env, "hier_replace");
-      min_decisions    = 47;
-      min_reports      = 61;
-      min_expectations = 48;
-      min_level_reads  = 77;
+      min_decisions    = 49;
+      min_reports      = 59;
+      min_expectations = 50;
+      min_level_reads  = 71;
     endfunction
 
     task scenario();
       pbr_tb_frame background[$];
       pbr_tb_frame main, change, probe;
       wide_t delta = UNIT / 2;
-      int unsigned levels[3];
-      levels = '{HIER_ACCOUNT, HIER_FIRM, HIER_TRADER};
 
       // Different sums at each level
       set_account(1, firm_a, BIG);
@@ -796,27 +794,25 @@
       main = hier_order(1, trader_b, 100);
       place(main, "order to replace");
 
-      // A growth of half a unit against a limit one below and exactly at
-      // reserved + delta, level by level. Checked on the full new notional
-      // it would fail at both.
-      foreach (levels[i]) begin
-        hier_map_t only = hier_map_t'(1 << levels[i]);
-        limits_for(1, trader_b, delta, only);
+      // A growth of half a unit against limits one below reserved + delta at
+      // every combination of levels, then exactly at it at all three.
+      // Checked on the full new notional it would fail at every level.
+      for (int m = 1; m < 8; m++) begin
+        limits_for(1, trader_b, delta, hier_map_t'(m));
         change = replace_of(main, 150, PRICE);
         send_wait(change);
-        expect_decision(change, CREDIT_BIT, only, 0, trader_b, firm_a,
-                        $sformatf("growth one over the %s limit", level_name(levels[i])));
-        limits_for(1, trader_b, delta, 0);
-        change = replace_of(main, 150, PRICE);
-        send_wait(change);
-        expect_decision(change, 0, 0, 0, trader_b, firm_a,
-                        $sformatf("growth exactly at the %s limit", level_name(levels[i])));
-        if (bitmap(change) === 32'h0) reserve_for(main, delta);
-        check_levels(1, firm_a, trader_b, "growth reserved at every level");
-        report(REPORT_REJECT_REPLACE, main);
-        release_for(main, delta);
+        expect_decision(change, CREDIT_BIT, hier_map_t'(m), 0, trader_b, firm_a,
+                        $sformatf("growth one over the limit at levels %03b", m));
       end
-      check_levels(1, firm_a, trader_b, "growths rejected by the exchange");
+      limits_for(1, trader_b, delta, 0);
+      change = replace_of(main, 150, PRICE);
+      send_wait(change);
+      expect_decision(change, 0, 0, 0, trader_b, firm_a, "growth exactly at every limit");
+      if (bitmap(change) === 32'h0) reserve_for(main, delta);
+      check_levels(1, firm_a, trader_b, "growth reserved at every level");
+      report(REPORT_REJECT_REPLACE, main);
+      release_for(main, delta);
+      check_levels(1, firm_a, trader_b, "growth rejected by the exchange");
 
       // A shrink costs nothing, so it passes with every limit at 0, and it
       // releases nothing until its ack

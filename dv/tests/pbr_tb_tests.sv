@@ -2877,6 +2877,7 @@ package pbr_tb_tests_pkg;
 
   `include "dv/tests/pbr_tb_stp_tests.svh"
   `include "dv/tests/pbr_tb_ssr_tests.svh"
+  `include "dv/tests/pbr_tb_hier_tests.svh"
   `include "dv/tests/pbr_tb_random_hier.svh"
 
   // ---------------------------------------------------------------------------
@@ -3008,6 +3009,7 @@ package pbr_tb_tests_pkg;
     end else begin
       test = stp_test(name, env);
       if (test == null) test = ssr_test(name, env);
+      if (test == null) test = hier_test(name, env);
       if (test == null) test = random_hier_test(name, env);
       if (test == null) $fatal(1, "unknown test '%s'", name);
     end

@@ -2877,6 +2877,7 @@ package pbr_tb_tests_pkg;
   `include "dv/tests/pbr_tb_stp_tests.svh"
   `include "dv/tests/pbr_tb_ssr_tests.svh"
   `include "dv/tests/pbr_tb_random_hier.svh"
+  `include "dv/tests/pbr_tb_hier_race_tests.svh"
 
   // ---------------------------------------------------------------------------
   // Selection by name
@@ -3008,6 +3009,7 @@ package pbr_tb_tests_pkg;
       test = stp_test(name, env);
       if (test == null) test = ssr_test(name, env);
       if (test == null) test = random_hier_test(name, env);
+      if (test == null) test = hier_race_test(name, env);
       if (test == null) $fatal(1, "unknown test '%s'", name);
     end
     test.run();

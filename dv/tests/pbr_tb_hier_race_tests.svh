@@ -94,7 +94,6 @@
     wide_t          released_of    [longint];
 
     localparam logic [31:0] CREDIT_BIT = 32'h1 << CHK_CREDIT;
-    localparam logic [31:0] KILL_BIT = 32'h1 << CHK_KILL_ACCOUNT;
     localparam hier_map_t AT_ACCOUNT = 3'b001;
     localparam hier_map_t AT_FIRM = 3'b010;
     localparam hier_map_t AT_TRADER = 3'b100;
@@ -700,7 +699,7 @@
       set_entry(setting(0));
       env.wait_quiet(24);
       env.refused_account_risk(account, N_FIRMS);
-      env.refused_account_risk(account, 16'hFFFF);
+      env.refused_account_risk(account, 32'hFFFF);
       env.wait_quiet(40);
       frame = level_order(0, account, trader);
       send_check(frame, CREDIT_BIT, AT_ACCOUNT, 3'b000, "after two refused entries");
@@ -1261,7 +1260,7 @@
     // Each phase gives one level room for ROOM more orders and the other two
     // a little more, so each level in turn rejects the orders
     task limits();
-      int unsigned level = phases % 3;
+      int unsigned level = 32'(phases % 3);
       wide_t reserved = env.model.reserved_of(1);
       wide_t tight = reserved + ROOM * COST;
       wide_t loose = tight + 10 * COST;

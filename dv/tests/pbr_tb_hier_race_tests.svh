@@ -328,6 +328,12 @@
       released_of.delete(key);
     endtask
 
+    // An approved order that stays live through the test, out of reach of
+    // retire_all
+    function void keep(pbr_tb_frame frame);
+      live.delete(key_of_frame(frame));
+    endfunction
+
     task retire_all();
       pbr_tb_frame frames[$];
       foreach (live[key]) frames.push_back(live[key]);
@@ -523,6 +529,8 @@
       string what = $sformatf("%s limit %s, delay %0d", level_name(level),
                               raise ? "raised" : "lowered", delay);
 
+      if (own_limit(HIER_FIRM, firm) != OPEN) level_limit(HIER_FIRM, firm, OPEN);
+      if (own_limit(HIER_TRADER, trader) != OPEN) level_limit(HIER_TRADER, trader, OPEN);
       level_limit(level, index, raise ? low : high);
       env.wait_quiet(24);
       old_bits = raise ? CREDIT_BIT : 32'h0;
@@ -569,6 +577,7 @@
       resting_cost = 3 * COST;
       send_wait(resting);
       expect_credit(resting, "resting order");
+      keep(resting);
 
       for (int unsigned delay = 0; delay < 16; delay++)
         for (int unsigned level = HIER_FIRM; level <= HIER_TRADER; level++) begin
@@ -722,6 +731,7 @@
       resting = level_order(0, filler, trader, 3 * QUANTITY);
       send_wait(resting);
       expect_credit(resting, "order of the full firm");
+      keep(resting);
       full_reserved = 3 * COST;
       if (moves) level_limit(HIER_FIRM, full_firm, full_reserved + COST - 1);
       env.wait_quiet(24);
@@ -883,14 +893,12 @@
 
     // Releases by a partial fill and a cancel confirm, then every level read
     task release_some(int unsigned gap);
-      longint keys[$];
+      pbr_tb_frame unfilled[$];
       foreach (live[key])
-        if (approved(live[key]) && env.model.orders.exists(key)) keys.push_back(key);
-      if (keys.size() >= 2) begin
-        pbr_tb_frame filled = live[keys[0]];
-        pbr_tb_frame confirmed = live[keys[1]];
-        partial_fill(filled, 5);
-        retire(confirmed);
+        if (approved(live[key]) && !released_of.exists(key)) unfilled.push_back(live[key]);
+      if (unfilled.size() >= 2) begin
+        partial_fill(unfilled[0], 5);
+        retire(unfilled[1]);
       end
       env.wait_quiet(24);
       read_level(HIER_TRADER, trader, $sformatf("gap %0d", gap));
@@ -1136,8 +1144,8 @@
       env.sys.rst_n <= 1'b1;
       env.in_reset = 0;
       env.control_launch(read);
-      env.control_finish(read);
       env.wait_init();
+      env.control_finish(read);
     endtask
 
     // Every level as reset left it: no reservation, every limit 0, no kill

@@ -642,6 +642,108 @@ DR-18 to DR-21 of the design review name the cases of the last four rows.
        fails unless bit 12 failed, every combination of parts was named
        (builds with audit) and an exempt flag was ignored.
 
+Hierarchy Race Tests
+--------------------
+
+The race, rate, saturation and reset tests of the firm and trader limits are
+registered in ``dv/lists/hierarchy_race.list`` and are written in
+``dv/tests/pbr_tb_hier_race_tests.svh``. Each keeps the bitmap of every
+decision by sequence number and, with audit, the credit and kill levels, the
+firm of the op and the sequence number named by each limit-write record. The
+tests state the outcome of each of their own messages. The credit outcome is
+worked out from the test's own count of approved cost per account, firm and
+trader, and from the limits the test wrote, and every reserved notional that
+a test reads back is compared with that count and with the model.
+
+The two commit races send orders back to back on every port, nine per port
+(six at 16 ports), and write one COMMIT at a delay of 0 to 15 cycles into the
+stream. The first frame of port p waits p cycles, so the first beats of eight
+ports fall in every cycle. With audit every order is judged exactly by the
+record's sequence number, and an order 16 or more cycles after the write
+response, or one answered before the write began, on the wrong side of it
+fails the test. Without audit an order 16 or more cycles late must see the
+new entry, one answered before the write began the old one, and any other
+may see either. Each race test fails unless orders arrived at every offset
+from -4 to +25 cycles of the write response and both sides of the boundary
+were checked exactly.
+
+The table lists the tests, their builds and what each covers.
+
+.. list-table:: Hierarchy race tests (dv/lists/hierarchy_race.list)
+   :header-rows: 1
+   :widths: 22 16 50 12
+
+   * - Test
+     - Builds
+     - Covers
+     - Finding
+   * - hier_limit_update
+     - default, min, max, layout
+     - TRADER_RISK and FIRM_RISK commits that raise a limit from one below
+       the next order's cost to room for the whole stream, and lower it
+       again, in streams of the level's orders from two accounts (two firms
+       for the trader, two traders for the firm). A resting order keeps both
+       levels above 0. After each race the level and account 1 are read back
+       unchanged by the write, and again after the orders are released.
+     - DR-22
+   * - hier_account_risk_update
+     - default, min, max, layout
+     - One ACCOUNT_RISK commit that moves the account from a firm with room
+       and a credit limit below the cost to a full firm with an open limit,
+       and back, in a stream of the account's orders. Both entries reject
+       every order, with the account and the firm as the failed level, so an
+       approval or a record naming both levels is a mixed entry. Before the
+       races the two mixed entries are committed and decided apart. Two
+       entries naming firm N_FIRMS and 0xFFFF are answered SLVERR, make no
+       record and leave the old entry in force. With one firm (minimum
+       build) the commit changes the credit limit alone.
+     - DR-23
+   * - hier_distance
+     - default, min, max, layout
+     - An older and a younger new order of one trader and one firm from two
+       accounts, at arrival gaps of 0 to 10 cycles on two ports, in six
+       limit settings: the trader, the firm or both full after the older
+       order, each exactly at its limit, and an older order rejected by its
+       account with room for the younger one alone. Orders on every port in
+       one cycle with room for half of them, at the trader and at the firm.
+       Fills and cancel confirms after every gap, then the trader, the firm
+       and both accounts read back. Issue distances 1 to 8 must be seen
+       (distance 8 at the minimum build, which has one port).
+     - DR-24
+   * - hier_saturation
+     - default, min, max, layout
+     - Orders of the largest price and quantity at one trader from six
+       accounts of several firms, then at one firm with a trader each: two
+       fill the field and a third fails, one unit fits, the exact rest of
+       the field fits and one more price does not. A fill of all but one
+       unit, reads, a limit wider than the field and a limit of exactly two
+       top orders.
+     -
+   * - hier_reset
+     - default, min, max, layout
+     - Three resets in orders of six accounts, four firms and six traders
+       with a firm and a trader killed, with an order on every port and a
+       firm read (CTL_OP) in the first cycle after reset. The first orders
+       fail CREDIT at all three levels, the read returns 0, every level used
+       reads 0, and orders show the limits, the kills and the firm map of
+       reset one level at a time.
+     -
+   * - hier_throughput
+     - default, max
+     - The throughput test on one account, one trader and one firm. Every
+       3,000 cycles one level gets room for 40 more orders and the other two
+       ten more, so each level in turn rejects, and a live order is
+       cancelled every 211 cycles. It fails below 0.95 decisions per cycle
+       at eight ports or more, with fewer than 100 approvals, or, with
+       audit, without a CREDIT reject at each level.
+     -
+   * - hier_latency
+     - default, min, max
+     - The latency test after CREDIT and KILL_ACCOUNT rejects from the
+       account, the firm and the trader, each for a new order and a growing
+       replace, and cancels passing each kill.
+     -
+
 Macro-Mapped Tests
 ------------------
 

@@ -1152,6 +1152,7 @@
     // and every account in firm 0
     task probe_reset(int unsigned round);
       pbr_tb_frame frame;
+      logic [31:0] no_entry = CREDIT_BIT | (PAIR_LIMIT_EN ? 32'h1 << CHK_LONG_LIMIT : 32'h0);
       string where = $sformatf("after reset %0d", round);
       for (int unsigned f = 0; f < firms_used; f++) read_level(HIER_FIRM, f, where);
       read_level(HIER_FIRM, killed_firm, where);
@@ -1166,16 +1167,17 @@
       for (int unsigned a = 1; a < 7; a++) env.set_account_order(a, 100_000, OPEN);
       env.wait_quiet(40);
 
+      // Account 2 has no risk entry yet, so its long limit of 0 fails too
       frame = level_order(0, 2, 3);
-      send_check(frame, CREDIT_BIT, AT_ACCOUNT | AT_FIRM | AT_TRADER, 3'b000,
+      send_check(frame, no_entry, AT_ACCOUNT | AT_FIRM | AT_TRADER, 3'b000,
                  {where, ", no limit written"});
       level_limit(HIER_FIRM, 0, OPEN);
       env.wait_quiet(24);
-      send_check(level_order(0, 2, 3), CREDIT_BIT, AT_ACCOUNT | AT_TRADER, 3'b000,
+      send_check(level_order(0, 2, 3), no_entry, AT_ACCOUNT | AT_TRADER, 3'b000,
                  {where, ", firm 0 written"});
       level_limit(HIER_TRADER, 3, OPEN);
       env.wait_quiet(24);
-      send_check(level_order(0, 2, 3), CREDIT_BIT, AT_ACCOUNT, 3'b000,
+      send_check(level_order(0, 2, 3), no_entry, AT_ACCOUNT, 3'b000,
                  {where, ", firm 0 and the trader written"});
       if (AUDIT_EN && tap.firm_of.exists(frame.seq) && tap.firm_of[frame.seq] !== 0)
         env.control_error($sformatf("%s: %s: account 2 still in firm %0d", name, where,

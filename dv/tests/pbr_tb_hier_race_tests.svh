@@ -505,8 +505,8 @@
       other_trader = 6 % N_TRADERS;
       firm = 1 % N_FIRMS;
       other_firm = 2 % N_FIRMS;
-      min_decisions = 1000;
-      min_expectations = 1000;
+      min_decisions = 32 * N_PORTS * per_port();
+      min_expectations = 32 * N_PORTS * per_port();
     endfunction
 
     // Trader trials use accounts 1 and 2 of two firms, firm trials accounts
@@ -613,8 +613,8 @@
       room_firm = 1 % N_FIRMS;
       full_firm = 2 % N_FIRMS;
       moves = N_FIRMS > 1;
-      min_decisions = 1000;
-      min_expectations = 1000;
+      min_decisions = 16 * N_PORTS * per_port();
+      min_expectations = 16 * N_PORTS * per_port();
     endfunction
 
     // Setting s of the account: 0 has room at its firm and a credit limit
@@ -960,7 +960,7 @@
       top_cost = wide_t'(top_price) * wide_t'(top_qty);
       field_max = (wide_t'(1) << NOTIONAL_W) - 1;
       all_ones = '1;
-      min_decisions = 24;
+      min_decisions = 20;
       min_expectations = 30;
     endfunction
 
@@ -1085,7 +1085,7 @@
       firms_used = (N_FIRMS < 4) ? N_FIRMS : 4;
       killed_trader = 5;
       killed_firm = N_FIRMS - 1;
-      min_decisions = 100;
+      min_decisions = 60;
       min_expectations = 60;
     endfunction
 

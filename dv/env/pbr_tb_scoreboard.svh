@@ -58,6 +58,8 @@ class pbr_tb_scoreboard;
   longint unsigned              credit_levels_failed                       [3];
   longint unsigned              kill_levels_failed                         [3];
   longint unsigned              moved_ops                                  [4];
+  longint unsigned              credit_details                             [8];
+  longint unsigned              kill_details                               [8];
 
   // Approved versions by how their level took them, indexed by level_add_e
   longint unsigned              level_adds                                 [4];
@@ -469,9 +471,17 @@ class pbr_tb_scoreboard;
       pbr_tb_copy  copy = seen_copies[session][port].pop_front();
       copies_checked++;
       expected.copy_cycle = copy.first_cycle;
-      if (copy.beats != expected.beats)
+      if (copy.beats != expected.beats) begin
+        int first = 0;
+        while (first < copy.beats.size() && first < expected.beats.size() &&
+               copy.beats[first] == expected.beats[first])
+          first++;
         fail($sformatf(
-             "session %0d port %0d: copy differs from %s", session, port, expected.describe()));
+             "session %0d port %0d: copy of %0d beats differs from %s at beat %0d: %h, expected %h",
+             session, port, copy.beats.size(), expected.describe(), first,
+             (first < copy.beats.size()) ? copy.beats[first] : 64'h0,
+             (first < expected.beats.size()) ? expected.beats[first] : 64'h0));
+      end
       if (measure_latency && measure_egress) begin
         string name = $sformatf("egress %0d beats", expected.beats.size());
         int cycles = int'(copy.first_cycle - expected.last_cycle);
@@ -654,6 +664,8 @@ class pbr_tb_scoreboard;
     if (!frame.malformed() && (result.fail & 32'hE) == 0)
       pair_touched(frame.account(), frame.key(), seq, result.stp_tested);
     coverage.sample_levels(result.audit_credit(), result.audit_kill());
+    credit_details[result.audit_credit()]++;
+    kill_details[result.audit_kill()]++;
     for (int l = 0; l < 3; l++) begin
       if (result.audit_credit() [l]) credit_levels_failed[l]++;
       if (result.audit_kill() [l]) kill_levels_failed[l]++;
@@ -759,10 +771,10 @@ class pbr_tb_scoreboard;
   function void process_report(pbr_tb_report report, longint seq);
     int unsigned outcome;
     longint order_id = pbr_tb_model::order_key(report.port, report.client_order_id);
+    bit kept_elsewhere = 0;
     report.seq = seq;
     model.settle_all_before(seq, report.accept_cycle);
     report_violations();
-    bit kept_elsewhere = 0;
     if (!report.malformed() && model.orders.exists(order_id)) begin
       pbr_tb_order order = model.orders[order_id];
       sample_distances(order.account, order_id, seq);

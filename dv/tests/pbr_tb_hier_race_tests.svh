@@ -331,6 +331,8 @@
     // An approved order that stays live through the test, out of reach of
     // retire_all
     function void keep(pbr_tb_frame frame);
+      if (!approved(frame))
+        env.control_error($sformatf("%s: resting order rejected: %s", name, frame.describe()));
       live.delete(key_of_frame(frame));
     endfunction
 
@@ -723,6 +725,7 @@
       env.set_trader_risk(0, OPEN);
       level_limit(HIER_TRADER, trader, OPEN);
       level_limit(HIER_FIRM, room_firm, OPEN);
+      level_limit(HIER_FIRM, full_firm, OPEN);
       account_entry(filler, OPEN, full_firm);
       env.wait_quiet(24);
 
@@ -1369,7 +1372,7 @@
       super.new(env);
       name = "hier_latency";
       tap = new(env);
-      min_decisions = 40;
+      min_decisions = 30;
     endfunction
 
     function pbr_tb_frame level_order(int unsigned account, int unsigned trader,

@@ -1473,7 +1473,8 @@ exercise each.
        port)
    * - Notional near saturation at the widest sizes
      - saturation_max, saturation, saturation_min, notional_edge_max,
-       notional_edge_layout, cg_random
+       notional_edge_layout, cg_random, hier_saturation and its builds
+       (firm and trader)
    * - Kill asserted mid-message
      - kill_mid, kill_mid_min, kill_mid_max, kill_pulse
    * - A cuckoo displacement under full lookup load
@@ -1482,12 +1483,13 @@ exercise each.
 
 Each reset alone, in mid-traffic and with an access in the first cycle after
 it is covered by reset, reset_min, reset_max and reset_mid at the top level,
-and by the reset modes of the unit testbenches.
+by hier_reset and its builds for the firm and trader state, and by the reset
+modes of the unit testbenches.
 
 Design Review Findings
 ======================
 
-The design review (Pittsboro-PTRC Design Review Findings) lists twenty-five
+The design review (Pittsboro-PTRC Design Review Findings) lists twenty-nine
 findings. The table gives the tests that cover each fix.
 
 .. list-table:: Design review findings and their tests
@@ -1572,6 +1574,18 @@ findings. The table gives the tests that cover each fix.
    * - DR-21
      - The insert's clear first, at most one cycle of hold
      - ssr_insert_stream and its builds, proof pbr_reference_quote
+   * - DR-22
+     - Trader and firm state apart from their limits
+     - hier_limit_update and its builds
+   * - DR-23
+     - Firm map written two cycles before the rest of ACCOUNT_RISK
+     - hier_account_risk_update and its builds
+   * - DR-24
+     - Trader and firm state written at c9, forwarded from one to five ahead
+     - hier_distance and its builds, hier_throughput, hier_throughput_max
+   * - DR-25
+     - No control write of reserved notional or book entries
+     - None, because no such operation exists
 
 Cover Points
 ============

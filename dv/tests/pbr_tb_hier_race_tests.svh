@@ -375,8 +375,16 @@
     longint      response;
     longint      first_seq;
 
+    // Delays of the COMMIT write into the stream: every cycle of an 8-beat
+    // frame, and three late enough that orders are answered before it
+    int unsigned delays[$];
+
     function new(pbr_tb_env env, string name);
       super.new(env, name);
+      for (int unsigned d = 0; d < 16; d++) delays.push_back(d);
+      delays.push_back(24);
+      delays.push_back(32);
+      delays.push_back(40);
     endfunction
 
     // Frames per port, enough to cover the offsets on either side of the
@@ -581,10 +589,10 @@
       expect_credit(resting, "resting order");
       keep(resting);
 
-      for (int unsigned delay = 0; delay < 16; delay++)
+      foreach (delays[d])
         for (int unsigned level = HIER_FIRM; level <= HIER_TRADER; level++) begin
-          trial(level, 0, delay);
-          trial(level, 1, delay);
+          trial(level, 0, delays[d]);
+          trial(level, 1, delays[d]);
         end
       report_offsets();
       read_level(HIER_TRADER, trader, "end of test");
@@ -741,9 +749,9 @@
       if (moves) mixed_probe();
       refused_probe();
 
-      for (int unsigned delay = 0; delay < 16; delay++) begin
-        trial(1, delay);
-        trial(0, delay);
+      foreach (delays[d]) begin
+        trial(1, delays[d]);
+        trial(0, delays[d]);
       end
       report_offsets();
       $display("%s: %0d orders approved on a mixed entry", name, mixed_approvals);
@@ -836,9 +844,10 @@
       younger = level_order(younger_port, 2, trader, 3 * QUANTITY);
 
       // Both frames queued in one cycle, so their last beats arrive gap
-      // cycles apart on two ports
+      // cycles apart on two ports. On one port the younger frame follows
+      // the older one after gap idle cycles.
       older.idle_before = 1;
-      younger.idle_before = 1 + gap;
+      younger.idle_before = (N_PORTS > 1) ? 1 + gap : gap;
       send(older);
       send(younger);
       env.wait_quiet(24);

@@ -562,7 +562,8 @@
       end
 
       // The write leaves every reservation as the approvals made it
-      read_level(level, index, $sformatf("%s, after the race", what));
+      read_level(HIER_TRADER, trader, $sformatf("%s, after the race", what));
+      read_level(HIER_FIRM, firm, $sformatf("%s, after the race", what));
       read_level(HIER_ACCOUNT, 1, $sformatf("%s, after the race", what));
       retire_all();
       read_level(level, index, $sformatf("%s, after the release", what));

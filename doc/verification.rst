@@ -1715,14 +1715,19 @@ recorded with this plan.
      - Result
    * - Latency, at most 10 cycles and equal per length
      - latency, latency_min, latency_max, ssr_latency, ssr_latency_min,
-       ssr_latency_max
+       ssr_latency_max, hier_latency, hier_latency_min, hier_latency_max
      - 10 cycles for responses and session copies of 4-beat and 8-beat
        messages, approved and rejected, at all three builds, also for a
        follow-up right behind its order, and with the short-sale restriction
        on, SHORT_SALE rejects of new orders and replaces included.
+       hier_latency, hier_latency_min and hier_latency_max measured 10
+       cycles for every response and copy with the firm and trader limits
+       in force, CREDIT and KILL_ACCOUNT rejects of new orders and replaces
+       from each level and cancels passing each kill included.
    * - Throughput, 0.95 decisions per cycle over 100,000 cycles on eight
        ports
-     - throughput, throughput_max, ssr_throughput
+     - throughput, throughput_max, ssr_throughput, hier_throughput,
+       hier_throughput_max
      - 0.990 at the default build (8 ports) and 0.999 at the maximum build
        (16 ports), and 0.994 in ssr_throughput, with half the orders sells
        short under the restriction and a quote or last sale accepted in
@@ -1732,10 +1737,16 @@ recorded with this plan.
        throughput_min
        measures 0.125 over 20,000 cycles, one 8-beat frame every eight
        cycles, with no target.
+       hier_throughput measured 0.994 at the default and the maximum build
+       with one account, one trader and one firm, about 31,000 CREDIT
+       rejects at each level and 1,795 approvals.
    * - Limit update within 16 cycles of the write response, no stall
-     - limit_update, limit_update_min, limit_update_max
+     - limit_update, limit_update_min, limit_update_max, hier_limit_update,
+       hier_account_risk_update and their builds
      - All orders at offsets of 16 to 25 cycles saw the new limit, and with
-       audit the boundary named by the record held for all orders.
+       audit the boundary named by the record held for all orders. The same
+       held for TRADER_RISK, FIRM_RISK and ACCOUNT_RISK commits with a new
+       firm, in streams on every port.
 
 Deliberate Test Bugs
 ====================

@@ -1738,7 +1738,7 @@ recorded with this plan.
        measures 0.125 over 20,000 cycles, one 8-beat frame every eight
        cycles, with no target.
        hier_throughput measured 0.994 at the default and the maximum build
-       with one account, one trader and one firm, about 31,000 CREDIT
+       with one account, one trader and one firm, 31,000 to 34,000 CREDIT
        rejects at each level and 1,795 approvals.
    * - Limit update within 16 cycles of the write response, no stall
      - limit_update, limit_update_min, limit_update_max, hier_limit_update,

@@ -5,7 +5,7 @@
   // ---------------------------------------------------------------------------
   // Tap of the hierarchy fields and limit-write records
   // ---------------------------------------------------------------------------
-  class pbr_tb_hier_tap extends pbr_tb_stp_tap;
+  class pbr_tb_hier_race_tap extends pbr_tb_stp_tap;
     hier_map_t   credit_of[longint];
     hier_map_t   kill_of  [longint];
     int unsigned trader_of[longint];
@@ -80,7 +80,7 @@
   // worked out here from the test's own tally of approved cost per level and
   // the limits it wrote, next to the model's check in the scoreboard.
   class pbr_tb_hier_race_test extends pbr_tb_test;
-    pbr_tb_hier_tap tap;
+    pbr_tb_hier_race_tap tap;
     int unsigned    expectations;
     int unsigned    min_expectations = 1;
 
@@ -94,12 +94,12 @@
     wide_t          released_of    [longint];
 
     localparam logic [31:0] CREDIT_BIT = 32'h1 << CHK_CREDIT;
-    localparam hier_map_t AT_ACCOUNT = 3'b001;
-    localparam hier_map_t AT_FIRM = 3'b010;
-    localparam hier_map_t AT_TRADER = 3'b100;
-    localparam longint QUANTITY = 10;
-    localparam wide_t COST = wide_t'(QUANTITY) * wide_t'(REFERENCE_PRICE);
-    localparam wide_t OPEN = wide_t'(1) << 80;
+    localparam hier_map_t   AT_ACCOUNT = 3'b001;
+    localparam hier_map_t   AT_FIRM    = 3'b010;
+    localparam hier_map_t   AT_TRADER  = 3'b100;
+    localparam longint      QUANTITY   = 10;
+    localparam wide_t       COST       = wide_t'(QUANTITY) * wide_t'(REFERENCE_PRICE);
+    localparam wide_t       OPEN       = wide_t'(1) << 80;
 
     function new(pbr_tb_env env, string name);
       super.new(env, name);
@@ -1262,7 +1262,7 @@
   // hier_throughput: the throughput test with every level's limit engaged
   // ---------------------------------------------------------------------------
   class pbr_tb_test_hier_throughput extends pbr_tb_test_throughput;
-    pbr_tb_hier_tap tap;
+    pbr_tb_hier_race_tap tap;
     int unsigned    trader;
     int unsigned    firm;
     longint unsigned level_rejects[3];
@@ -1371,7 +1371,7 @@
   // hier_latency: the latency test with credit and kill rejects of each level
   // ---------------------------------------------------------------------------
   class pbr_tb_test_hier_latency extends pbr_tb_test_latency;
-    pbr_tb_hier_tap tap;
+    pbr_tb_hier_race_tap tap;
     int unsigned    expectations;
     localparam logic [31:0] CREDIT_BIT = 32'h1 << CHK_CREDIT;
     localparam logic [31:0] KILL_BIT = 32'h1 << CHK_KILL_ACCOUNT;

@@ -741,9 +741,10 @@ trader, and from the limits the test wrote, and every reserved notional that
 a test reads back is compared with that count and with the model.
 
 The two commit races send orders back to back on every port, nine per port
-(six at 16 ports), and write one COMMIT at a delay of 0 to 15 cycles into the
-stream. The first frame of port p waits p cycles, so the first beats of eight
-ports fall in every cycle. With audit every order is judged exactly by the
+(six at 16 ports), and write one COMMIT at a delay of 0 to 15, 24, 32 or 40
+cycles into the stream. The first frame of port p waits p cycles, so the
+first beats of eight ports fall in every cycle, and the late delays leave
+orders answered before the write begins at every build. With audit every order is judged exactly by the
 record's sequence number, and an order 16 or more cycles after the write
 response, or one answered before the write began, on the wrong side of it
 fails the test. Without audit an order 16 or more cycles late must see the

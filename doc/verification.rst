@@ -829,6 +829,109 @@ The table lists the tests, their builds and what each covers.
        and 1 out of range. After them no level is killed and the account
        keeps its limit and firm. Limits of the top firm and trader govern.
 
+Hierarchy Race Tests
+--------------------
+
+The race, rate, saturation and reset tests of the firm and trader limits are
+registered in ``dv/lists/hierarchy_race.list`` and are written in
+``dv/tests/pbr_tb_hier_race_tests.svh``. Each keeps the bitmap of every
+decision by sequence number and, with audit, the credit and kill levels, the
+firm of the op and the sequence number named by each limit-write record. The
+tests state the outcome of each of their own messages. The credit outcome is
+worked out from the test's own count of approved cost per account, firm and
+trader, and from the limits the test wrote, and every reserved notional that
+a test reads back is compared with that count and with the model.
+
+The two commit races send orders back to back on every port, nine per port
+(six at 16 ports), and write one COMMIT at a delay of 0 to 15, 24, 32 or 40
+cycles into the stream. The first frame of port p waits p cycles, so the
+first beats of eight ports fall in every cycle, and the late delays leave
+orders answered before the write begins at every build. With audit every order is judged exactly by the
+record's sequence number, and an order 16 or more cycles after the write
+response, or one answered before the write began, on the wrong side of it
+fails the test. Without audit an order 16 or more cycles late must see the
+new entry, one answered before the write began the old one, and any other
+may see either. Each race test fails unless orders arrived at every offset
+from -4 to +25 cycles of the write response and both sides of the boundary
+were checked exactly.
+
+The table lists the tests, their builds and what each covers.
+
+.. list-table:: Hierarchy race tests (dv/lists/hierarchy_race.list)
+   :header-rows: 1
+   :widths: 22 16 50 12
+
+   * - Test
+     - Builds
+     - Covers
+     - Finding
+   * - hier_limit_update
+     - default, min, max, layout
+     - TRADER_RISK and FIRM_RISK commits that raise a limit from one below
+       the next order's cost to room for the whole stream, and lower it
+       again, in streams of the level's orders from two accounts (two firms
+       for the trader, two traders for the firm). A resting order keeps both
+       levels above 0. After each race the level and account 1 are read back
+       unchanged by the write, and again after the orders are released.
+     - DR-22
+   * - hier_account_risk_update
+     - default, min, max, layout
+     - One ACCOUNT_RISK commit that moves the account from a firm with room
+       and a credit limit below the cost to a full firm with an open limit,
+       and back, in a stream of the account's orders. Both entries reject
+       every order, with the account and the firm as the failed level, so an
+       approval or a record naming both levels is a mixed entry. Before the
+       races the two mixed entries are committed and decided apart. Two
+       entries naming firm N_FIRMS and 0xFFFF are answered SLVERR, make no
+       record and leave the old entry in force. With one firm (minimum
+       build) the commit changes the credit limit alone.
+     - DR-23
+   * - hier_distance
+     - default, min, max, layout
+     - An older and a younger new order of one trader and one firm from two
+       accounts, at arrival gaps of 0 to 10 cycles on two ports, in six
+       limit settings: the trader, the firm or both full after the older
+       order, each exactly at its limit, and an older order rejected by its
+       account with room for the younger one alone. Orders on every port in
+       one cycle with room for half of them, at the trader and at the firm.
+       Fills and cancel confirms after every gap, then the trader, the firm
+       and both accounts read back. Issue distances 1 to 8 must be seen
+       (distance 8 at the minimum build, which has one port).
+     - DR-24
+   * - hier_saturation
+     - default, min, max, layout
+     - Orders of the largest price and quantity at one trader from six
+       accounts of several firms, then at one firm with a trader each: two
+       fill the field and a third fails, one unit fits, the exact rest of
+       the field fits and one more price does not. A fill of all but one
+       unit, reads, a limit wider than the field and a limit of exactly two
+       top orders.
+     -
+   * - hier_reset
+     - default, min, max, layout
+     - Three resets in orders of six accounts, four firms and six traders
+       with a firm and a trader killed, with an order on every port and a
+       firm read (CTL_OP) in the first cycle after reset. The first orders
+       fail CREDIT at all three levels, the read returns 0, every level used
+       reads 0, and orders show the limits, the kills and the firm map of
+       reset one level at a time.
+     -
+   * - hier_throughput
+     - default, max
+     - The throughput test on one account, one trader and one firm. Every
+       3,000 cycles one level gets room for 40 more orders and the other two
+       ten more, so each level in turn rejects, and a live order is
+       cancelled every 211 cycles. It fails below 0.95 decisions per cycle
+       at eight ports or more, with fewer than 100 approvals, or, with
+       audit, without a CREDIT reject at each level.
+     -
+   * - hier_latency
+     - default, min, max
+     - The latency test after CREDIT and KILL_ACCOUNT rejects from the
+       account, the firm and the trader, each for a new order and a growing
+       replace, and cancels passing each kill.
+     -
+
 Macro-Mapped Tests
 ------------------
 
@@ -1582,7 +1685,8 @@ exercise each.
        port)
    * - Notional near saturation at the widest sizes
      - saturation_max, saturation, saturation_min, notional_edge_max,
-       notional_edge_layout, cg_random
+       notional_edge_layout, cg_random, hier_saturation and its builds
+       (firm and trader)
    * - Kill asserted mid-message
      - kill_mid, kill_mid_min, kill_mid_max, kill_pulse
    * - A cuckoo displacement under full lookup load
@@ -1591,12 +1695,13 @@ exercise each.
 
 Each reset alone, in mid-traffic and with an access in the first cycle after
 it is covered by reset, reset_min, reset_max and reset_mid at the top level,
-and by the reset modes of the unit testbenches.
+by hier_reset and its builds for the firm and trader state, and by the reset
+modes of the unit testbenches.
 
 Design Review Findings
 ======================
 
-The design review (Pittsboro-PTRC Design Review Findings) lists twenty-five
+The design review (Pittsboro-PTRC Design Review Findings) lists twenty-nine
 findings. The table gives the tests that cover each fix.
 
 .. list-table:: Design review findings and their tests
@@ -1681,6 +1786,18 @@ findings. The table gives the tests that cover each fix.
    * - DR-21
      - The insert's clear first, at most one cycle of hold
      - ssr_insert_stream and its builds, proof pbr_reference_quote
+   * - DR-22
+     - Trader and firm state apart from their limits
+     - hier_limit_update and its builds
+   * - DR-23
+     - Firm map written two cycles before the rest of ACCOUNT_RISK
+     - hier_account_risk_update and its builds
+   * - DR-24
+     - Trader and firm state written at c9, forwarded from one to five ahead
+     - hier_distance and its builds, hier_throughput, hier_throughput_max
+   * - DR-25
+     - No control write of reserved notional or book entries
+     - None, because no such operation exists
 
 Cover Points
 ============
@@ -1810,14 +1927,19 @@ recorded with this plan.
      - Result
    * - Latency, at most 10 cycles and equal per length
      - latency, latency_min, latency_max, ssr_latency, ssr_latency_min,
-       ssr_latency_max
+       ssr_latency_max, hier_latency, hier_latency_min, hier_latency_max
      - 10 cycles for responses and session copies of 4-beat and 8-beat
        messages, approved and rejected, at all three builds, also for a
        follow-up right behind its order, and with the short-sale restriction
        on, SHORT_SALE rejects of new orders and replaces included.
+       hier_latency, hier_latency_min and hier_latency_max measured 10
+       cycles for every response and copy with the firm and trader limits
+       in force, CREDIT and KILL_ACCOUNT rejects of new orders and replaces
+       from each level and cancels passing each kill included.
    * - Throughput, 0.95 decisions per cycle over 100,000 cycles on eight
        ports
-     - throughput, throughput_max, ssr_throughput
+     - throughput, throughput_max, ssr_throughput, hier_throughput,
+       hier_throughput_max
      - 0.990 at the default build (8 ports) and 0.999 at the maximum build
        (16 ports), and 0.994 in ssr_throughput, with half the orders sells
        short under the restriction and a quote or last sale accepted in
@@ -1827,10 +1949,16 @@ recorded with this plan.
        throughput_min
        measures 0.125 over 20,000 cycles, one 8-beat frame every eight
        cycles, with no target.
+       hier_throughput measured 0.994 at the default and the maximum build
+       with one account, one trader and one firm, 31,000 to 34,000 CREDIT
+       rejects at each level and 1,795 approvals.
    * - Limit update within 16 cycles of the write response, no stall
-     - limit_update, limit_update_min, limit_update_max
+     - limit_update, limit_update_min, limit_update_max, hier_limit_update,
+       hier_account_risk_update and their builds
      - All orders at offsets of 16 to 25 cycles saw the new limit, and with
-       audit the boundary named by the record held for all orders.
+       audit the boundary named by the record held for all orders. The same
+       held for TRADER_RISK, FIRM_RISK and ACCOUNT_RISK commits with a new
+       firm, in streams on every port.
 
 Deliberate Test Bugs
 ====================

@@ -1454,7 +1454,7 @@ The table lists the properties and the concurrent assertion in
 
 The job is unbounded, a k-induction of length 20, which is also the depth of
 its base case, so that the base case reaches an op five slots behind an older
-op of its level. It passed in about 2.5 minutes. The cover job
+op of its level. It passed in 2 to 5 minutes. The cover job
 ``pbr_hierarchy_cover`` reaches, for each distance from 1 to 5, an op whose
 firm and whose trader an older op at that distance changed. Copies of the
 engine with one planted fault each (the bypass of the late write dropped, the

@@ -3,7 +3,8 @@
 # minimum build.
 # Reach a slot reused by a third order while a younger op on the freed
 # order is in the window, and a removal four slots behind the new order whose
-# level it reports, within the depth of the bounded proof.
+# level it reports, and one four slots behind the new order whose firm and
+# trader it carries, within the depth of the bounded proof.
 
 [options]
 mode cover

@@ -452,6 +452,24 @@ module pbr_book_formal
     end
   end
 
+  // A removal four slots behind the new order whose pair it carries
+  logic [3:0]                  pair_inserts;
+  logic [3:0][ORDER_IDX_W-1:0] pair_insert_slots;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) pair_inserts <= '0;
+    else pair_inserts <= {pair_inserts[2:0], do_insert};
+    pair_insert_slots <= {pair_insert_slots[2:0], insert_slot};
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      c_pair_forwarded :
+      cover (do_remove && pair_inserts[3] && pair_insert_slots[3] == remove_slot &&
+             carried_firm[8] != '0 && carried_trader[8] != '0);
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Self-trade levels of the live versions
   // ---------------------------------------------------------------------------

@@ -645,10 +645,10 @@
   class pbr_tb_test_hier_move extends pbr_tb_hier_test;
     function new(pbr_tb_env env);
       super.new(env, "hier_move");
-      min_decisions    = two_firms ? 9 : 1;
-      min_reports      = two_firms ? 8 : 1;
-      min_expectations = two_firms ? 9 : 2;
-      min_level_reads  = two_firms ? 36 : 6;
+      min_decisions    = two_firms ? 13 : 1;
+      min_reports      = two_firms ? 9 : 1;
+      min_expectations = two_firms ? 13 : 2;
+      min_level_reads  = two_firms ? 40 : 6;
     endfunction
 
     task both_firms(string what, int unsigned old_firm, int unsigned new_firm);
@@ -683,7 +683,7 @@
 
     task scenario();
       pbr_tb_frame older[3];
-      pbr_tb_frame newer, change, cancel, refused_order;
+      pbr_tb_frame newer, change, cancel, refused_order, probe, killed_order;
       int unsigned old_firm = firm_a;
       int unsigned new_firm = firm_b;
 
@@ -732,6 +732,32 @@
       both_firms("replace after the move", old_firm, new_firm);
       report(REPORT_ACK_REPLACE, older[0]);
       both_firms("ACK_REPLACE of the grown order", old_firm, new_firm);
+
+      // Kills follow the same firms: the old firm's kill stops the replaces
+      // of the older orders only, the new firm's the new orders only
+      set_firm_limit(new_firm, BIG);
+      firm_kill(old_firm, 1);
+      env.cycles(20);
+      probe = hier_order(1, trader_b, 10);
+      place(probe, "new order with the old firm killed");
+      change = replace_of(older[1], 120, PRICE);
+      send_wait(change);
+      expect_decision(change, KILL_BIT, 0, AT_FIRM, trader_b, old_firm,
+                      "replace of an older order with the old firm killed");
+      firm_kill(old_firm, 0);
+      firm_kill(new_firm, 1);
+      env.cycles(20);
+      killed_order = hier_order(1, trader_b, 10);
+      send_wait(killed_order);
+      expect_decision(killed_order, KILL_BIT, 0, AT_FIRM, trader_b, new_firm,
+                      "new order with the new firm killed");
+      cancel = cancel_of(probe);
+      send_wait(cancel);
+      expect_decision(cancel, 0, 0, 0, trader_b, new_firm, "cancel with the new firm killed");
+      retire(probe, 10 * wide_t'(PRICE));
+      firm_kill(new_firm, 0);
+      env.cycles(20);
+      both_firms("after the firm kills", old_firm, new_firm);
 
       // Releases of the older orders return to the old firm
       report(REPORT_FILL, older[1], 40);

@@ -786,8 +786,8 @@ The table lists the tests, their builds and what each covers.
        order is rejected when the old firm is full and approved when only
        the new firm is full, and a fill, a cancel and its confirm of the
        older orders release at the old firm. A kill of the old firm rejects
-       a replace of an older order and passes the account's new orders, and
-       a kill of the new firm the reverse. After a move back, the order
+       a replace of an older order and passes the account's new orders. A
+       kill of the new firm rejects the new orders and passes a cancel. After a move back, the order
        placed at the new firm still releases and grows there. The minimum
        builds check that a move to firm 1 is refused and commits nothing.
    * - hier_replace

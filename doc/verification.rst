@@ -787,9 +787,10 @@ The table lists the tests, their builds and what each covers.
        the new firm is full, and a fill, a cancel and its confirm of the
        older orders release at the old firm. A kill of the old firm rejects
        a replace of an older order and passes the account's new orders. A
-       kill of the new firm rejects the new orders and passes a cancel. After a move back, the order
-       placed at the new firm still releases and grows there. The minimum
-       builds check that a move to firm 1 is refused and commits nothing.
+       kill of the new firm rejects the new orders and passes a cancel.
+       After a move back, the order placed at the new firm still releases
+       and grows there. The minimum builds check that a move to firm 1 is
+       refused and commits nothing.
    * - hier_replace
      - default, min, max, layout
      - A growing replace against limits one below reserved plus the growth

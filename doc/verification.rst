@@ -806,8 +806,9 @@ The table lists the tests, their builds and what each covers.
        rejected with the killed level named, cancels approved, a replace of
        a killed trader's order rejected although it names another trader,
        and orders of other firms and traders approved. All seven
-       combinations of account, firm and trader kill. Kill writes of the
-       same value. Kill writes issued 0 to 11 cycles after a message starts,
+       combinations of account, firm and trader kill. KILL_ACCOUNT and
+       CREDIT together, each naming its own level. Kill writes of the same
+       value. Kill writes issued 0 to 11 cycles after a message starts,
        each decided one way and, with audit, exactly by the record's
        sequence number. Every record of scope 4 and 5 is compared with the
        word as written, in write order.

@@ -915,9 +915,9 @@
 
     function new(pbr_tb_env env);
       super.new(env, "hier_kill");
-      min_decisions    = two_firms ? 50 : 48;
+      min_decisions    = two_firms ? 52 : 50;
       min_reports      = two_firms ? 14 : 12;
-      min_expectations = 26 + (two_firms ? 1 : 0) + (AUDIT_EN ? 48 : 24);
+      min_expectations = 28 + (two_firms ? 1 : 0) + (AUDIT_EN ? 48 : 24);
       min_level_reads  = 3;
     endfunction
 
@@ -1042,6 +1042,27 @@
         if (m[HIER_FIRM]) firm_kill(firm_a, 0);
         if (m[HIER_TRADER]) trader_kill(trader_b, 0);
       end
+      env.cycles(20);
+
+      // Kill and credit at different levels, each with its own detail
+      trader_kill(trader_b, 1);
+      set_firm_limit(firm_a, own(HIER_FIRM, firm_a));
+      env.cycles(20);
+      frame = hier_order(1, trader_b);
+      send_wait(frame);
+      expect_decision(frame, KILL_BIT | CREDIT_BIT, AT_FIRM, AT_TRADER, trader_b, firm_a,
+                      "killed trader and full firm");
+      trader_kill(trader_b, 0);
+      set_firm_limit(firm_a, BIG);
+      env.set_account_kill(1, 1);
+      set_trader_limit(trader_c, own(HIER_TRADER, trader_c));
+      env.cycles(20);
+      frame = hier_order(1, trader_c);
+      send_wait(frame);
+      expect_decision(frame, KILL_BIT | CREDIT_BIT, AT_TRADER, AT_ACCOUNT, trader_c, firm_a,
+                      "killed account and full trader");
+      env.set_account_kill(1, 0);
+      set_trader_limit(trader_c, BIG);
       env.cycles(20);
 
       // Kill writes landing inside a message

@@ -785,9 +785,12 @@ The table lists the tests, their builds and what each covers.
        new order reserves at the new firm. A growing replace of an older
        order is rejected when the old firm is full and approved when only
        the new firm is full, and a fill, a cancel and its confirm of the
-       older orders release at the old firm. After a move back, the order
-       placed at the new firm still releases and grows there. The minimum
-       builds check that a move to firm 1 is refused and commits nothing.
+       older orders release at the old firm. A kill of the old firm rejects
+       a replace of an older order and passes the account's new orders. A
+       kill of the new firm rejects the new orders and passes a cancel.
+       After a move back, the order placed at the new firm still releases
+       and grows there. The minimum builds check that a move to firm 1 is
+       refused and commits nothing.
    * - hier_replace
      - default, min, max, layout
      - A growing replace against limits one below reserved plus the growth
@@ -803,8 +806,9 @@ The table lists the tests, their builds and what each covers.
        rejected with the killed level named, cancels approved, a replace of
        a killed trader's order rejected although it names another trader,
        and orders of other firms and traders approved. All seven
-       combinations of account, firm and trader kill. Kill writes of the
-       same value. Kill writes issued 0 to 11 cycles after a message starts,
+       combinations of account, firm and trader kill. KILL_ACCOUNT and
+       CREDIT together, each naming its own level. Kill writes of the same
+       value. Kill writes issued 0 to 11 cycles after a message starts,
        each decided one way and, with audit, exactly by the record's
        sequence number. Every record of scope 4 and 5 is compared with the
        word as written, in write order.

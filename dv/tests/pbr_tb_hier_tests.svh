@@ -645,10 +645,10 @@
   class pbr_tb_test_hier_move extends pbr_tb_hier_test;
     function new(pbr_tb_env env);
       super.new(env, "hier_move");
-      min_decisions    = two_firms ? 9 : 1;
-      min_reports      = two_firms ? 8 : 1;
-      min_expectations = two_firms ? 9 : 2;
-      min_level_reads  = two_firms ? 36 : 6;
+      min_decisions    = two_firms ? 13 : 1;
+      min_reports      = two_firms ? 9 : 1;
+      min_expectations = two_firms ? 13 : 2;
+      min_level_reads  = two_firms ? 40 : 6;
     endfunction
 
     task both_firms(string what, int unsigned old_firm, int unsigned new_firm);
@@ -683,7 +683,7 @@
 
     task scenario();
       pbr_tb_frame older[3];
-      pbr_tb_frame newer, change, cancel, refused_order;
+      pbr_tb_frame newer, change, cancel, refused_order, probe, killed_order;
       int unsigned old_firm = firm_a;
       int unsigned new_firm = firm_b;
 
@@ -732,6 +732,32 @@
       both_firms("replace after the move", old_firm, new_firm);
       report(REPORT_ACK_REPLACE, older[0]);
       both_firms("ACK_REPLACE of the grown order", old_firm, new_firm);
+
+      // Kills follow the same firms: the old firm's kill stops the replaces
+      // of the older orders only, the new firm's the new orders only
+      set_firm_limit(new_firm, BIG);
+      firm_kill(old_firm, 1);
+      env.cycles(20);
+      probe = hier_order(1, trader_b, 10);
+      place(probe, "new order with the old firm killed");
+      change = replace_of(older[1], 120, PRICE);
+      send_wait(change);
+      expect_decision(change, KILL_BIT, 0, AT_FIRM, trader_b, old_firm,
+                      "replace of an older order with the old firm killed");
+      firm_kill(old_firm, 0);
+      firm_kill(new_firm, 1);
+      env.cycles(20);
+      killed_order = hier_order(1, trader_b, 10);
+      send_wait(killed_order);
+      expect_decision(killed_order, KILL_BIT, 0, AT_FIRM, trader_b, new_firm,
+                      "new order with the new firm killed");
+      cancel = cancel_of(probe);
+      send_wait(cancel);
+      expect_decision(cancel, 0, 0, 0, trader_b, new_firm, "cancel with the new firm killed");
+      retire(probe, 10 * wide_t'(PRICE));
+      firm_kill(new_firm, 0);
+      env.cycles(20);
+      both_firms("after the firm kills", old_firm, new_firm);
 
       // Releases of the older orders return to the old firm
       report(REPORT_FILL, older[1], 40);
@@ -889,9 +915,9 @@
 
     function new(pbr_tb_env env);
       super.new(env, "hier_kill");
-      min_decisions    = two_firms ? 50 : 48;
+      min_decisions    = two_firms ? 52 : 50;
       min_reports      = two_firms ? 14 : 12;
-      min_expectations = 26 + (two_firms ? 1 : 0) + (AUDIT_EN ? 48 : 24);
+      min_expectations = 28 + (two_firms ? 1 : 0) + (AUDIT_EN ? 48 : 24);
       min_level_reads  = 3;
     endfunction
 
@@ -1016,6 +1042,27 @@
         if (m[HIER_FIRM]) firm_kill(firm_a, 0);
         if (m[HIER_TRADER]) trader_kill(trader_b, 0);
       end
+      env.cycles(20);
+
+      // Kill and credit at different levels, each with its own detail
+      trader_kill(trader_b, 1);
+      set_firm_limit(firm_a, own(HIER_FIRM, firm_a));
+      env.cycles(20);
+      frame = hier_order(1, trader_b);
+      send_wait(frame);
+      expect_decision(frame, KILL_BIT | CREDIT_BIT, AT_FIRM, AT_TRADER, trader_b, firm_a,
+                      "killed trader and full firm");
+      trader_kill(trader_b, 0);
+      set_firm_limit(firm_a, BIG);
+      env.set_account_kill(1, 1);
+      set_trader_limit(trader_c, own(HIER_TRADER, trader_c));
+      env.cycles(20);
+      frame = hier_order(1, trader_c);
+      send_wait(frame);
+      expect_decision(frame, KILL_BIT | CREDIT_BIT, AT_TRADER, AT_ACCOUNT, trader_c, firm_a,
+                      "killed account and full trader");
+      env.set_account_kill(1, 0);
+      set_trader_limit(trader_c, BIG);
       env.cycles(20);
 
       // Kill writes landing inside a message

@@ -89,9 +89,11 @@
     wide_t          limit_of       [string];
     int unsigned    firm_of_account[int unsigned];
 
-    // Firm kept by each approved order, and what reports released of it
+    // Firm kept by each approved order, its reservation, and whether a
+    // fill or a replace changed it
     int unsigned    kept_firm      [longint];
-    wide_t          released_of    [longint];
+    wide_t          reserve_of     [longint];
+    bit             touched        [longint];
 
     localparam logic [31:0] CREDIT_BIT = 32'h1 << CHK_CREDIT;
     localparam hier_map_t   AT_ACCOUNT = 3'b001;
@@ -296,7 +298,16 @@
     function void took(pbr_tb_frame frame);
       longint key = key_of_frame(frame);
       kept_firm[key] = firm_of(frame.account());
+      reserve_of[key] = cost_of(frame);
       add_cost(frame.account(), frame.trader(), kept_firm[key], cost_of(frame));
+    endfunction
+
+    // An approved replace of a live order adds its growth
+    function void grew(pbr_tb_frame frame, wide_t growth);
+      longint key = key_of_frame(frame);
+      reserve_of[key] += growth;
+      touched[key] = 1;
+      add_cost(frame.account(), frame.trader(), kept_firm[key], growth);
     endfunction
 
     function int unsigned kept_firm_of(pbr_tb_frame frame);
@@ -304,28 +315,28 @@
       return kept_firm.exists(key) ? kept_firm[key] : firm_of(frame.account());
     endfunction
 
-    // Fill of part of an approved new order
+    // Fill of part of an approved new order that no replace has grown
     task partial_fill(pbr_tb_frame frame, longint quantity);
       longint key = key_of_frame(frame);
       wide_t amount = wide_t'(quantity) * wide_t'(frame.price());
       env.send_report(REPORT_FILL, frame.port, frame.client_order_id(), 32'(quantity));
       add_cost(frame.account(), frame.trader(), kept_firm_of(frame), amount, 1);
-      released_of[key] = (released_of.exists(key) ? released_of[key] : 0) + amount;
+      reserve_of[key] -= amount;
+      touched[key] = 1;
     endtask
 
     // Cancel confirm of an approved new order, taken off the own tally
     task retire(pbr_tb_frame frame);
       longint key;
-      wide_t rest;
       if (frame == null || frame.message_type() != MSG_NEW || !approved(frame)) return;
       key = key_of_frame(frame);
       if (!live.exists(key) || live[key] != frame) return;
-      rest = cost_of(frame) - (released_of.exists(key) ? released_of[key] : 0);
       env.send_report(REPORT_CANCEL_CONFIRM, frame.port, frame.client_order_id());
-      add_cost(frame.account(), frame.trader(), kept_firm_of(frame), rest, 1);
+      add_cost(frame.account(), frame.trader(), kept_firm_of(frame), reserve_of[key], 1);
       live.delete(key);
       kept_firm.delete(key);
-      released_of.delete(key);
+      reserve_of.delete(key);
+      touched.delete(key);
     endtask
 
     // An approved order that stays live through the test, out of reach of
@@ -766,7 +777,7 @@
   // every issue distance, with the limit between them
   // ---------------------------------------------------------------------------
   class pbr_tb_test_hier_distance extends pbr_tb_hier_race_test;
-    localparam int unsigned VARIANTS = 6;
+    localparam int unsigned VARIANTS = 8;
     localparam int unsigned MAX_GAP = 10;
     int unsigned trader;
     int unsigned firm;
@@ -786,7 +797,9 @@
     endfunction
 
     // Variant v sets the limits for an older order of cost c1 and a younger
-    // one of cost c2, and names the levels the younger one must fail on
+    // one of cost c2, and names the levels the younger one must fail on. In
+    // variants 6 and 7 the older op is a replace that grows a resting order
+    // by c1.
     task limits(int unsigned variant, wide_t c1, wide_t c2, output hier_map_t younger_fails,
                 output bit older_fails, output string what);
       wide_t trader_base = tally_of(HIER_TRADER, trader);
@@ -796,7 +809,7 @@
       older_fails = 0;
       younger_fails = 3'b000;
       case (variant)
-        0: begin
+        0, 6: begin
           trader_limit = trader_base + c1 + c2 - 1;
           younger_fails = AT_TRADER;
           what = "trader full after the older order";
@@ -810,7 +823,7 @@
           younger_fails = AT_FIRM;
           what = "firm full after the older order";
         end
-        3: begin
+        3, 7: begin
           firm_limit = firm_base + c1 + c2;
           what = "firm exactly at its limit";
         end
@@ -827,6 +840,7 @@
           what = "older order rejected by its account";
         end
       endcase
+      if (variant >= 6) what = {what, ", older op a growing replace"};
       level_limit(HIER_TRADER, trader, trader_limit);
       level_limit(HIER_FIRM, firm, firm_limit);
       env.wait_quiet(24);
@@ -840,8 +854,20 @@
       bit older_fails;
       string what;
       longint distance;
+      pbr_tb_frame resting = null;
+
+      // The replaced order rests under open limits first
+      if (variant >= 6) begin
+        level_limit(HIER_TRADER, trader, OPEN);
+        level_limit(HIER_FIRM, firm, OPEN);
+        env.wait_quiet(24);
+        resting = level_order(older_port, 1, trader);
+        send_wait(resting);
+        expect_credit(resting, $sformatf("order to be replaced, gap %0d", gap));
+      end
       limits(variant, c1, c2, younger_fails, older_fails, what);
-      older = level_order(older_port, older_fails ? 4 : 1, trader, 2 * QUANTITY);
+      if (resting != null) older = follow_up(resting, MSG_REPLACE, 3 * QUANTITY, REFERENCE_PRICE);
+      else older = level_order(older_port, older_fails ? 4 : 1, trader, 2 * QUANTITY);
       younger = level_order(younger_port, 2, trader, 3 * QUANTITY);
 
       // Both frames queued in one cycle, so their last beats arrive gap
@@ -866,14 +892,25 @@
         void'(expect_outcome(older, older_fails ? CREDIT_BIT : 32'h0,
                              older_fails ? AT_ACCOUNT : 3'b000, 3'b000,
                              $sformatf("%s, gap %0d, older", what, gap), int'(firm)));
-        if (!older_fails && approved(older)) took(older);
+        if (!older_fails && approved(older)) begin
+          if (resting != null) grew(resting, c1);
+          else took(older);
+        end
         void'(expect_outcome(younger, (younger_fails != 0) ? CREDIT_BIT : 32'h0, younger_fails,
                              3'b000, $sformatf("%s, distance %0d, younger", what, distance),
                              int'(firm)));
         if (younger_fails == 0 && approved(younger)) took(younger);
       end else begin
         expect_credit(younger, $sformatf("%s, gap %0d, younger decided first", what, gap));
-        expect_credit(older, $sformatf("%s, gap %0d, older decided second", what, gap));
+        if (resting == null) begin
+          expect_credit(older, $sformatf("%s, gap %0d, older decided second", what, gap));
+        end else begin
+          hier_map_t levels = credit_levels(1, trader, c1);
+          void'(expect_outcome(older, (levels != 0) ? CREDIT_BIT : 32'h0, levels, 3'b000,
+                               $sformatf("%s, gap %0d, replace decided second", what, gap),
+                               int'(firm)));
+          if (levels == 0 && approved(older)) grew(resting, c1);
+        end
       end
     endtask
 
@@ -908,7 +945,7 @@
     task release_some(int unsigned gap);
       pbr_tb_frame unfilled[$];
       foreach (live[key])
-        if (approved(live[key]) && !released_of.exists(key)) unfilled.push_back(live[key]);
+        if (approved(live[key]) && !touched.exists(key)) unfilled.push_back(live[key]);
       if (unfilled.size() >= 2) begin
         partial_fill(unfilled[0], 5);
         retire(unfilled[1]);

@@ -787,10 +787,12 @@ The table lists the tests, their builds and what each covers.
    * - hier_distance
      - default, min, max, layout
      - An older and a younger new order of one trader and one firm from two
-       accounts, at arrival gaps of 0 to 10 cycles on two ports, in six
+       accounts, at arrival gaps of 0 to 10 cycles on two ports, in eight
        limit settings: the trader, the firm or both full after the older
-       order, each exactly at its limit, and an older order rejected by its
-       account with room for the younger one alone. Orders on every port in
+       order, each exactly at its limit, an older order rejected by its
+       account with room for the younger one alone, and a growing replace
+       as the older op with the trader full after it or the firm exactly at
+       its limit. Orders on every port in
        one cycle with room for half of them, at the trader and at the firm.
        Fills and cancel confirms after every gap, then the trader, the firm
        and both accounts read back. Issue distances 1 to 8 must be seen

@@ -832,6 +832,10 @@ The table lists the tests, their builds and what each covers.
        replace, and cancels passing each kill.
      -
 
+All 25 tests of the list passed under the simulator against the release 1.3
+RTL. Under Verilator the six directed tests passed at the minimum and default
+builds, and hier_throughput at the default build measured the same 0.994.
+
 Macro-Mapped Tests
 ------------------
 

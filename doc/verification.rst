@@ -744,10 +744,10 @@ The two commit races send orders back to back on every port, nine per port
 (six at 16 ports), and write one COMMIT at a delay of 0 to 15, 24, 32 or 40
 cycles into the stream. The first frame of port p waits p cycles, so the
 first beats of eight ports fall in every cycle, and the late delays leave
-orders answered before the write begins at every build. With audit every order is judged exactly by the
-record's sequence number, and an order 16 or more cycles after the write
-response, or one answered before the write began, on the wrong side of it
-fails the test. Without audit an order 16 or more cycles late must see the
+orders answered before the write begins at every build. With audit every
+order is judged exactly by the record's sequence number, and an order 16 or
+more cycles after the write response, or one answered before the write
+began, on the wrong side of it fails the test. Without audit an order 16 or more cycles late must see the
 new entry, one answered before the write began the old one, and any other
 may see either. Each race test fails unless orders arrived at every offset
 from -4 to +25 cycles of the write response and both sides of the boundary
@@ -769,15 +769,16 @@ The table lists the tests, their builds and what each covers.
        the next order's cost to room for the whole stream, and lower it
        again, in streams of the level's orders from two accounts (two firms
        for the trader, two traders for the firm). A resting order keeps both
-       levels above 0. After each race the level and account 1 are read back
-       unchanged by the write, and again after the orders are released.
+       levels above 0. After each race the trader, the firm and account 1
+       are read back unchanged by the write, and the level again after the
+       orders are released.
      - DR-22
    * - hier_account_risk_update
      - default, min, max, layout
      - One ACCOUNT_RISK commit that moves the account from a firm with room
        and a credit limit below the cost to a full firm with an open limit,
-       and back, in a stream of the account's orders. Both entries reject
-       every order, with the account and the firm as the failed level, so an
+       and back, in a stream of the account's orders. The first entry fails
+       every order at the account and the second at the firm, so an
        approval or a record naming both levels is a mixed entry. Before the
        races the two mixed entries are committed and decided apart. Two
        entries naming firm N_FIRMS and 0xFFFF are answered SLVERR, make no
@@ -792,8 +793,8 @@ The table lists the tests, their builds and what each covers.
        order, each exactly at its limit, an older order rejected by its
        account with room for the younger one alone, and a growing replace
        as the older op with the trader full after it or the firm exactly at
-       its limit. Orders on every port in
-       one cycle with room for half of them, at the trader and at the firm.
+       its limit. Orders on every port in one cycle with room for half of
+       them, at the trader and at the firm.
        Fills and cancel confirms after every gap, then the trader, the firm
        and both accounts read back. Issue distances 1 to 8 must be seen
        (distance 8 at the minimum build, which has one port).

@@ -37,6 +37,9 @@
       write_seq.delete();
     endfunction
 
+    // Kill records are kept by scope above the table IDs
+    localparam int unsigned KILL_KEY = 'h100;
+
     static function longint write_key(int unsigned table_id, int unsigned index);
       return (longint'(table_id) << 32) | longint'(index);
     endfunction
@@ -54,6 +57,9 @@
             firm_of[seq]   = 32'(vif.data[448+58+:6]);
           end else if (vif.data[7:0] == AUD_LIMIT_WRITE) begin
             write_seq[write_key(32'(vif.data[15:8]), 32'(vif.data[128+:32]))].push_back(seq);
+          end else if (vif.data[7:0] == AUD_KILL) begin
+            write_seq[write_key(KILL_KEY + 32'(vif.data[128+:8]), 32'(vif.data[192+:31]))]
+                .push_back(seq);
           end
         end
       end
@@ -96,6 +102,7 @@
     bit             touched        [longint];
 
     localparam logic [31:0] CREDIT_BIT = 32'h1 << CHK_CREDIT;
+    localparam logic [31:0] KILL_BIT   = 32'h1 << CHK_KILL_ACCOUNT;
     localparam hier_map_t   AT_ACCOUNT = 3'b001;
     localparam hier_map_t   AT_FIRM    = 3'b010;
     localparam hier_map_t   AT_TRADER  = 3'b100;
@@ -378,6 +385,8 @@
     logic [31:0] new_bits;
     hier_map_t   old_levels;
     hier_map_t   new_levels;
+    hier_map_t   old_kills;
+    hier_map_t   new_kills;
     int          old_firm;
     int          new_firm;
 
@@ -404,12 +413,9 @@
       return (N_PORTS > 8) ? 6 : 9;
     endfunction
 
-    // Commits one entry at the given delay into the stream. The first frame
-    // of port p waits p cycles, so the first beats of eight ports cover
-    // every cycle.
+    // Commits one entry at the given delay into the stream
     task race(int unsigned table_id, int unsigned index, logic [511:0] data, int unsigned words,
               int unsigned delay, ref pbr_tb_frame frames[$]);
-      int unsigned records_before = tap.writes_of(table_id, index);
       pbr_tb_change change = new();
       env.write_shadow(data, words);
       change.table_id = table_id;
@@ -419,6 +425,34 @@
       change.audit_kind = AUD_LIMIT_WRITE;
       change.audit_sub_kind = 8'(table_id);
       env.snapshot_shadow(change);
+      stream(change, REG_COMMIT, {index[23:0], 4'h0, 4'(table_id)}, table_id, index, delay,
+             frames);
+    endtask
+
+    // A FIRM_KILL or TRADER_KILL write in place of the COMMIT
+    task race_kill(int unsigned level, int unsigned index, bit value, int unsigned delay,
+                   ref pbr_tb_frame frames[$]);
+      pbr_tb_change change = new();
+      logic [7:0] scope = (level == HIER_FIRM) ? AUDIT_SCOPE_FIRM : AUDIT_SCOPE_TRADER;
+      logic [31:0] word = {value, 31'(index)};
+      change.table_id = (level == HIER_FIRM) ? TABLE_FIRM_KILL : TABLE_TRADER_KILL;
+      change.index = index;
+      change.data = 512'(value);
+      change.expect_audit = AUDIT_EN;
+      change.audit_kind = AUD_KILL;
+      change.audit_sub_kind = scope;
+      change.audit_value = 64'(word);
+      stream(change, (level == HIER_FIRM) ? REG_FIRM_KILL : REG_TRADER_KILL, word,
+             pbr_tb_hier_race_tap::KILL_KEY + 32'(scope), index, delay, frames);
+    endtask
+
+    // Sends the frames and makes the write at the given delay. The first
+    // frame of port p waits p cycles, so the first beats of eight ports
+    // cover every cycle.
+    task stream(pbr_tb_change change, logic [15:0] addr, logic [31:0] value,
+                int unsigned record_table, int unsigned index, int unsigned delay,
+                ref pbr_tb_frame frames[$]);
+      int unsigned records_before = tap.writes_of(record_table, index);
       foreach (frames[i]) if (i < N_PORTS) frames[i].idle_before = 1 + i % 8;
       foreach (env.ports[p]) env.ports[p].back_to_back = 1;
       fork
@@ -427,7 +461,7 @@
           change.issue_cycle = env.sys.cycle;
           commit_start = env.sys.cycle;
           env.model.add_change(change);
-          env.write(REG_COMMIT, {index[23:0], 4'h0, 4'(table_id)});
+          env.write(addr, value);
           change.response_cycle = env.axil.last_resp_cycle;
           response = env.axil.last_resp_cycle;
         end
@@ -437,11 +471,11 @@
       foreach (env.ports[p]) env.ports[p].back_to_back = 0;
       first_seq = -1;
       if (AUDIT_EN) begin
-        if (tap.writes_of(table_id, index) != records_before + 1)
-          env.control_error($sformatf("%s: %0d limit-write records for table %0h index %0d, expected one",
-                                      name, tap.writes_of(table_id, index) - records_before,
-                                      table_id, index));
-        else first_seq = tap.last_write(table_id, index);
+        if (tap.writes_of(record_table, index) != records_before + 1)
+          env.control_error($sformatf("%s: %0d records for table %0h index %0d, expected one",
+                                      name, tap.writes_of(record_table, index) - records_before,
+                                      record_table, index));
+        else first_seq = tap.last_write(record_table, index);
       end
     endtask
 
@@ -470,20 +504,20 @@
                             "%s: %s: seq %0d answered before the COMMIT write, at or after the record's seq %0d",
                             name, what, frame.seq, first_seq));
         if (sees) begin
-          void'(expect_outcome(frame, new_bits, new_levels, 3'b000,
+          void'(expect_outcome(frame, new_bits, new_levels, new_kills,
                                $sformatf("%s, new entry, offset %0d", what, offset), new_firm));
           exact_new++;
         end else begin
-          void'(expect_outcome(frame, old_bits, old_levels, 3'b000,
+          void'(expect_outcome(frame, old_bits, old_levels, old_kills,
                                $sformatf("%s, old entry, offset %0d", what, offset), old_firm));
           exact_old++;
         end
       end else if (offset >= 16) begin
-        void'(expect_outcome(frame, new_bits, new_levels, 3'b000,
+        void'(expect_outcome(frame, new_bits, new_levels, new_kills,
                              $sformatf("%s, offset %0d", what, offset), new_firm));
         exact_new++;
       end else if (tap.cycle_of[frame.seq] < commit_start) begin
-        void'(expect_outcome(frame, old_bits, old_levels, 3'b000,
+        void'(expect_outcome(frame, old_bits, old_levels, old_kills,
                              $sformatf("%s, answered before the write", what), old_firm));
         exact_old++;
       end else begin
@@ -526,8 +560,8 @@
       other_trader = 6 % N_TRADERS;
       firm = 1 % N_FIRMS;
       other_firm = 2 % N_FIRMS;
-      min_decisions = 32 * N_PORTS * per_port();
-      min_expectations = 32 * N_PORTS * per_port();
+      min_decisions = 64 * N_PORTS * per_port();
+      min_expectations = 64 * N_PORTS * per_port();
     endfunction
 
     // Trader trials use accounts 1 and 2 of two firms, firm trials accounts
@@ -558,6 +592,8 @@
       new_bits = raise ? 32'h0 : CREDIT_BIT;
       old_levels = raise ? at_level : 3'b000;
       new_levels = raise ? 3'b000 : at_level;
+      old_kills = 3'b000;
+      new_kills = 3'b000;
       old_firm = -1;
       new_firm = -1;
 
@@ -578,6 +614,43 @@
       read_level(HIER_ACCOUNT, 1, $sformatf("%s, after the race", what));
       retire_all();
       read_level(level, index, $sformatf("%s, after the release", what));
+    endtask
+
+    task set_kill(int unsigned level, bit value);
+      if (level == HIER_FIRM) env.set_firm_kill(firm, value);
+      else env.set_trader_kill(trader, value);
+    endtask
+
+    // FIRM_KILL and TRADER_KILL fall under the same rule as the limits
+    task kill_trial(int unsigned level, bit value, int unsigned delay);
+      int unsigned index = (level == HIER_TRADER) ? trader : firm;
+      hier_map_t at_level = (level == HIER_TRADER) ? AT_TRADER : AT_FIRM;
+      pbr_tb_frame frames[$];
+      string what = $sformatf("%s kill %s, delay %0d", level_name(level), value ? "set" :
+                              "cleared", delay);
+
+      if (own_limit(HIER_FIRM, firm) != OPEN) level_limit(HIER_FIRM, firm, OPEN);
+      if (own_limit(HIER_TRADER, trader) != OPEN) level_limit(HIER_TRADER, trader, OPEN);
+      set_kill(level, !value);
+      env.wait_quiet(24);
+      old_bits = value ? 32'h0 : KILL_BIT;
+      new_bits = value ? KILL_BIT : 32'h0;
+      old_levels = 3'b000;
+      new_levels = 3'b000;
+      old_kills = value ? 3'b000 : at_level;
+      new_kills = value ? at_level : 3'b000;
+      old_firm = -1;
+      new_firm = -1;
+
+      for (int unsigned k = 0; k < per_port(); k++)
+        foreach (env.ports[p]) frames.push_back(stream_order(level, p, k));
+      race_kill(level, index, value, delay, frames);
+      foreach (frames[i]) begin
+        judge(frames[i], what);
+        if (approved(frames[i])) took(frames[i]);
+      end
+      read_level(level, index, $sformatf("%s, after the race", what));
+      retire_all();
     endtask
 
     task scenario();
@@ -605,6 +678,8 @@
         for (int unsigned level = HIER_FIRM; level <= HIER_TRADER; level++) begin
           trial(level, 0, delays[d]);
           trial(level, 1, delays[d]);
+          kill_trial(level, 1, delays[d]);
+          kill_trial(level, 0, delays[d]);
         end
       report_offsets();
       read_level(HIER_TRADER, trader, "end of test");
@@ -681,6 +756,8 @@
       env.wait_quiet(24);
       outcome_of(!to_full, old_bits, old_levels, old_firm);
       outcome_of(to_full, new_bits, new_levels, new_firm);
+      old_kills = 3'b000;
+      new_kills = 3'b000;
       for (int unsigned k = 0; k < per_port(); k++)
         foreach (env.ports[p]) frames.push_back(level_order(p, account, trader));
       race(TABLE_ACCOUNT_RISK, account, data, ACCOUNT_FIRM_WORD + 1, delay, frames);

@@ -37,6 +37,9 @@
       write_seq.delete();
     endfunction
 
+    // Kill records are kept by scope above the table IDs
+    localparam int unsigned KILL_KEY = 'h100;
+
     static function longint write_key(int unsigned table_id, int unsigned index);
       return (longint'(table_id) << 32) | longint'(index);
     endfunction
@@ -54,6 +57,9 @@
             firm_of[seq]   = 32'(vif.data[448+58+:6]);
           end else if (vif.data[7:0] == AUD_LIMIT_WRITE) begin
             write_seq[write_key(32'(vif.data[15:8]), 32'(vif.data[128+:32]))].push_back(seq);
+          end else if (vif.data[7:0] == AUD_KILL) begin
+            write_seq[write_key(KILL_KEY + 32'(vif.data[128+:8]), 32'(vif.data[192+:31]))]
+                .push_back(seq);
           end
         end
       end
@@ -89,11 +95,14 @@
     wide_t          limit_of       [string];
     int unsigned    firm_of_account[int unsigned];
 
-    // Firm kept by each approved order, and what reports released of it
+    // Firm kept by each approved order, its reservation, and whether a
+    // fill or a replace changed it
     int unsigned    kept_firm      [longint];
-    wide_t          released_of    [longint];
+    wide_t          reserve_of     [longint];
+    bit             touched        [longint];
 
     localparam logic [31:0] CREDIT_BIT = 32'h1 << CHK_CREDIT;
+    localparam logic [31:0] KILL_BIT   = 32'h1 << CHK_KILL_ACCOUNT;
     localparam hier_map_t   AT_ACCOUNT = 3'b001;
     localparam hier_map_t   AT_FIRM    = 3'b010;
     localparam hier_map_t   AT_TRADER  = 3'b100;
@@ -296,7 +305,16 @@
     function void took(pbr_tb_frame frame);
       longint key = key_of_frame(frame);
       kept_firm[key] = firm_of(frame.account());
+      reserve_of[key] = cost_of(frame);
       add_cost(frame.account(), frame.trader(), kept_firm[key], cost_of(frame));
+    endfunction
+
+    // An approved replace of a live order adds its growth
+    function void grew(pbr_tb_frame frame, wide_t growth);
+      longint key = key_of_frame(frame);
+      reserve_of[key] += growth;
+      touched[key] = 1;
+      add_cost(frame.account(), frame.trader(), kept_firm[key], growth);
     endfunction
 
     function int unsigned kept_firm_of(pbr_tb_frame frame);
@@ -304,28 +322,28 @@
       return kept_firm.exists(key) ? kept_firm[key] : firm_of(frame.account());
     endfunction
 
-    // Fill of part of an approved new order
+    // Fill of part of an approved new order that no replace has grown
     task partial_fill(pbr_tb_frame frame, longint quantity);
       longint key = key_of_frame(frame);
       wide_t amount = wide_t'(quantity) * wide_t'(frame.price());
       env.send_report(REPORT_FILL, frame.port, frame.client_order_id(), 32'(quantity));
       add_cost(frame.account(), frame.trader(), kept_firm_of(frame), amount, 1);
-      released_of[key] = (released_of.exists(key) ? released_of[key] : 0) + amount;
+      reserve_of[key] -= amount;
+      touched[key] = 1;
     endtask
 
     // Cancel confirm of an approved new order, taken off the own tally
     task retire(pbr_tb_frame frame);
       longint key;
-      wide_t rest;
       if (frame == null || frame.message_type() != MSG_NEW || !approved(frame)) return;
       key = key_of_frame(frame);
       if (!live.exists(key) || live[key] != frame) return;
-      rest = cost_of(frame) - (released_of.exists(key) ? released_of[key] : 0);
       env.send_report(REPORT_CANCEL_CONFIRM, frame.port, frame.client_order_id());
-      add_cost(frame.account(), frame.trader(), kept_firm_of(frame), rest, 1);
+      add_cost(frame.account(), frame.trader(), kept_firm_of(frame), reserve_of[key], 1);
       live.delete(key);
       kept_firm.delete(key);
-      released_of.delete(key);
+      reserve_of.delete(key);
+      touched.delete(key);
     endtask
 
     // An approved order that stays live through the test, out of reach of
@@ -367,6 +385,8 @@
     logic [31:0] new_bits;
     hier_map_t   old_levels;
     hier_map_t   new_levels;
+    hier_map_t   old_kills;
+    hier_map_t   new_kills;
     int          old_firm;
     int          new_firm;
 
@@ -393,12 +413,9 @@
       return (N_PORTS > 8) ? 6 : 9;
     endfunction
 
-    // Commits one entry at the given delay into the stream. The first frame
-    // of port p waits p cycles, so the first beats of eight ports cover
-    // every cycle.
+    // Commits one entry at the given delay into the stream
     task race(int unsigned table_id, int unsigned index, logic [511:0] data, int unsigned words,
               int unsigned delay, ref pbr_tb_frame frames[$]);
-      int unsigned records_before = tap.writes_of(table_id, index);
       pbr_tb_change change = new();
       env.write_shadow(data, words);
       change.table_id = table_id;
@@ -408,6 +425,34 @@
       change.audit_kind = AUD_LIMIT_WRITE;
       change.audit_sub_kind = 8'(table_id);
       env.snapshot_shadow(change);
+      stream(change, REG_COMMIT, {index[23:0], 4'h0, 4'(table_id)}, table_id, index, delay,
+             frames);
+    endtask
+
+    // A FIRM_KILL or TRADER_KILL write in place of the COMMIT
+    task race_kill(int unsigned level, int unsigned index, bit value, int unsigned delay,
+                   ref pbr_tb_frame frames[$]);
+      pbr_tb_change change = new();
+      logic [7:0] scope = (level == HIER_FIRM) ? AUDIT_SCOPE_FIRM : AUDIT_SCOPE_TRADER;
+      logic [31:0] word = {value, 31'(index)};
+      change.table_id = (level == HIER_FIRM) ? TABLE_FIRM_KILL : TABLE_TRADER_KILL;
+      change.index = index;
+      change.data = 512'(value);
+      change.expect_audit = AUDIT_EN;
+      change.audit_kind = AUD_KILL;
+      change.audit_sub_kind = scope;
+      change.audit_value = 64'(word);
+      stream(change, (level == HIER_FIRM) ? REG_FIRM_KILL : REG_TRADER_KILL, word,
+             pbr_tb_hier_race_tap::KILL_KEY + 32'(scope), index, delay, frames);
+    endtask
+
+    // Sends the frames and makes the write at the given delay. The first
+    // frame of port p waits p cycles, so the first beats of eight ports
+    // cover every cycle.
+    task stream(pbr_tb_change change, logic [15:0] addr, logic [31:0] value,
+                int unsigned record_table, int unsigned index, int unsigned delay,
+                ref pbr_tb_frame frames[$]);
+      int unsigned records_before = tap.writes_of(record_table, index);
       foreach (frames[i]) if (i < N_PORTS) frames[i].idle_before = 1 + i % 8;
       foreach (env.ports[p]) env.ports[p].back_to_back = 1;
       fork
@@ -416,7 +461,7 @@
           change.issue_cycle = env.sys.cycle;
           commit_start = env.sys.cycle;
           env.model.add_change(change);
-          env.write(REG_COMMIT, {index[23:0], 4'h0, 4'(table_id)});
+          env.write(addr, value);
           change.response_cycle = env.axil.last_resp_cycle;
           response = env.axil.last_resp_cycle;
         end
@@ -426,11 +471,11 @@
       foreach (env.ports[p]) env.ports[p].back_to_back = 0;
       first_seq = -1;
       if (AUDIT_EN) begin
-        if (tap.writes_of(table_id, index) != records_before + 1)
-          env.control_error($sformatf("%s: %0d limit-write records for table %0h index %0d, expected one",
-                                      name, tap.writes_of(table_id, index) - records_before,
-                                      table_id, index));
-        else first_seq = tap.last_write(table_id, index);
+        if (tap.writes_of(record_table, index) != records_before + 1)
+          env.control_error($sformatf("%s: %0d records for table %0h index %0d, expected one",
+                                      name, tap.writes_of(record_table, index) - records_before,
+                                      record_table, index));
+        else first_seq = tap.last_write(record_table, index);
       end
     endtask
 
@@ -459,20 +504,20 @@
                             "%s: %s: seq %0d answered before the COMMIT write, at or after the record's seq %0d",
                             name, what, frame.seq, first_seq));
         if (sees) begin
-          void'(expect_outcome(frame, new_bits, new_levels, 3'b000,
+          void'(expect_outcome(frame, new_bits, new_levels, new_kills,
                                $sformatf("%s, new entry, offset %0d", what, offset), new_firm));
           exact_new++;
         end else begin
-          void'(expect_outcome(frame, old_bits, old_levels, 3'b000,
+          void'(expect_outcome(frame, old_bits, old_levels, old_kills,
                                $sformatf("%s, old entry, offset %0d", what, offset), old_firm));
           exact_old++;
         end
       end else if (offset >= 16) begin
-        void'(expect_outcome(frame, new_bits, new_levels, 3'b000,
+        void'(expect_outcome(frame, new_bits, new_levels, new_kills,
                              $sformatf("%s, offset %0d", what, offset), new_firm));
         exact_new++;
       end else if (tap.cycle_of[frame.seq] < commit_start) begin
-        void'(expect_outcome(frame, old_bits, old_levels, 3'b000,
+        void'(expect_outcome(frame, old_bits, old_levels, old_kills,
                              $sformatf("%s, answered before the write", what), old_firm));
         exact_old++;
       end else begin
@@ -515,8 +560,8 @@
       other_trader = 6 % N_TRADERS;
       firm = 1 % N_FIRMS;
       other_firm = 2 % N_FIRMS;
-      min_decisions = 32 * N_PORTS * per_port();
-      min_expectations = 32 * N_PORTS * per_port();
+      min_decisions = 64 * N_PORTS * per_port();
+      min_expectations = 64 * N_PORTS * per_port();
     endfunction
 
     // Trader trials use accounts 1 and 2 of two firms, firm trials accounts
@@ -547,6 +592,8 @@
       new_bits = raise ? 32'h0 : CREDIT_BIT;
       old_levels = raise ? at_level : 3'b000;
       new_levels = raise ? 3'b000 : at_level;
+      old_kills = 3'b000;
+      new_kills = 3'b000;
       old_firm = -1;
       new_firm = -1;
 
@@ -567,6 +614,43 @@
       read_level(HIER_ACCOUNT, 1, $sformatf("%s, after the race", what));
       retire_all();
       read_level(level, index, $sformatf("%s, after the release", what));
+    endtask
+
+    task set_kill(int unsigned level, bit value);
+      if (level == HIER_FIRM) env.set_firm_kill(firm, value);
+      else env.set_trader_kill(trader, value);
+    endtask
+
+    // FIRM_KILL and TRADER_KILL fall under the same rule as the limits
+    task kill_trial(int unsigned level, bit value, int unsigned delay);
+      int unsigned index = (level == HIER_TRADER) ? trader : firm;
+      hier_map_t at_level = (level == HIER_TRADER) ? AT_TRADER : AT_FIRM;
+      pbr_tb_frame frames[$];
+      string what = $sformatf("%s kill %s, delay %0d", level_name(level), value ? "set" :
+                              "cleared", delay);
+
+      if (own_limit(HIER_FIRM, firm) != OPEN) level_limit(HIER_FIRM, firm, OPEN);
+      if (own_limit(HIER_TRADER, trader) != OPEN) level_limit(HIER_TRADER, trader, OPEN);
+      set_kill(level, !value);
+      env.wait_quiet(24);
+      old_bits = value ? 32'h0 : KILL_BIT;
+      new_bits = value ? KILL_BIT : 32'h0;
+      old_levels = 3'b000;
+      new_levels = 3'b000;
+      old_kills = value ? 3'b000 : at_level;
+      new_kills = value ? at_level : 3'b000;
+      old_firm = -1;
+      new_firm = -1;
+
+      for (int unsigned k = 0; k < per_port(); k++)
+        foreach (env.ports[p]) frames.push_back(stream_order(level, p, k));
+      race_kill(level, index, value, delay, frames);
+      foreach (frames[i]) begin
+        judge(frames[i], what);
+        if (approved(frames[i])) took(frames[i]);
+      end
+      read_level(level, index, $sformatf("%s, after the race", what));
+      retire_all();
     endtask
 
     task scenario();
@@ -594,6 +678,8 @@
         for (int unsigned level = HIER_FIRM; level <= HIER_TRADER; level++) begin
           trial(level, 0, delays[d]);
           trial(level, 1, delays[d]);
+          kill_trial(level, 1, delays[d]);
+          kill_trial(level, 0, delays[d]);
         end
       report_offsets();
       read_level(HIER_TRADER, trader, "end of test");
@@ -670,6 +756,8 @@
       env.wait_quiet(24);
       outcome_of(!to_full, old_bits, old_levels, old_firm);
       outcome_of(to_full, new_bits, new_levels, new_firm);
+      old_kills = 3'b000;
+      new_kills = 3'b000;
       for (int unsigned k = 0; k < per_port(); k++)
         foreach (env.ports[p]) frames.push_back(level_order(p, account, trader));
       race(TABLE_ACCOUNT_RISK, account, data, ACCOUNT_FIRM_WORD + 1, delay, frames);
@@ -766,7 +854,7 @@
   // every issue distance, with the limit between them
   // ---------------------------------------------------------------------------
   class pbr_tb_test_hier_distance extends pbr_tb_hier_race_test;
-    localparam int unsigned VARIANTS = 6;
+    localparam int unsigned VARIANTS = 8;
     localparam int unsigned MAX_GAP = 10;
     int unsigned trader;
     int unsigned firm;
@@ -786,7 +874,9 @@
     endfunction
 
     // Variant v sets the limits for an older order of cost c1 and a younger
-    // one of cost c2, and names the levels the younger one must fail on
+    // one of cost c2, and names the levels the younger one must fail on. In
+    // variants 6 and 7 the older op is a replace that grows a resting order
+    // by c1.
     task limits(int unsigned variant, wide_t c1, wide_t c2, output hier_map_t younger_fails,
                 output bit older_fails, output string what);
       wide_t trader_base = tally_of(HIER_TRADER, trader);
@@ -796,7 +886,7 @@
       older_fails = 0;
       younger_fails = 3'b000;
       case (variant)
-        0: begin
+        0, 6: begin
           trader_limit = trader_base + c1 + c2 - 1;
           younger_fails = AT_TRADER;
           what = "trader full after the older order";
@@ -810,7 +900,7 @@
           younger_fails = AT_FIRM;
           what = "firm full after the older order";
         end
-        3: begin
+        3, 7: begin
           firm_limit = firm_base + c1 + c2;
           what = "firm exactly at its limit";
         end
@@ -827,6 +917,7 @@
           what = "older order rejected by its account";
         end
       endcase
+      if (variant >= 6) what = {what, ", older op a growing replace"};
       level_limit(HIER_TRADER, trader, trader_limit);
       level_limit(HIER_FIRM, firm, firm_limit);
       env.wait_quiet(24);
@@ -840,8 +931,20 @@
       bit older_fails;
       string what;
       longint distance;
+      pbr_tb_frame resting = null;
+
+      // The replaced order rests under open limits first
+      if (variant >= 6) begin
+        level_limit(HIER_TRADER, trader, OPEN);
+        level_limit(HIER_FIRM, firm, OPEN);
+        env.wait_quiet(24);
+        resting = level_order(older_port, 1, trader);
+        send_wait(resting);
+        expect_credit(resting, $sformatf("order to be replaced, gap %0d", gap));
+      end
       limits(variant, c1, c2, younger_fails, older_fails, what);
-      older = level_order(older_port, older_fails ? 4 : 1, trader, 2 * QUANTITY);
+      if (resting != null) older = follow_up(resting, MSG_REPLACE, 3 * QUANTITY, REFERENCE_PRICE);
+      else older = level_order(older_port, older_fails ? 4 : 1, trader, 2 * QUANTITY);
       younger = level_order(younger_port, 2, trader, 3 * QUANTITY);
 
       // Both frames queued in one cycle, so their last beats arrive gap
@@ -866,14 +969,25 @@
         void'(expect_outcome(older, older_fails ? CREDIT_BIT : 32'h0,
                              older_fails ? AT_ACCOUNT : 3'b000, 3'b000,
                              $sformatf("%s, gap %0d, older", what, gap), int'(firm)));
-        if (!older_fails && approved(older)) took(older);
+        if (!older_fails && approved(older)) begin
+          if (resting != null) grew(resting, c1);
+          else took(older);
+        end
         void'(expect_outcome(younger, (younger_fails != 0) ? CREDIT_BIT : 32'h0, younger_fails,
                              3'b000, $sformatf("%s, distance %0d, younger", what, distance),
                              int'(firm)));
         if (younger_fails == 0 && approved(younger)) took(younger);
       end else begin
         expect_credit(younger, $sformatf("%s, gap %0d, younger decided first", what, gap));
-        expect_credit(older, $sformatf("%s, gap %0d, older decided second", what, gap));
+        if (resting == null) begin
+          expect_credit(older, $sformatf("%s, gap %0d, older decided second", what, gap));
+        end else begin
+          hier_map_t levels = credit_levels(1, trader, c1);
+          void'(expect_outcome(older, (levels != 0) ? CREDIT_BIT : 32'h0, levels, 3'b000,
+                               $sformatf("%s, gap %0d, replace decided second", what, gap),
+                               int'(firm)));
+          if (levels == 0 && approved(older)) grew(resting, c1);
+        end
       end
     endtask
 
@@ -908,7 +1022,7 @@
     task release_some(int unsigned gap);
       pbr_tb_frame unfilled[$];
       foreach (live[key])
-        if (approved(live[key]) && !released_of.exists(key)) unfilled.push_back(live[key]);
+        if (approved(live[key]) && !touched.exists(key)) unfilled.push_back(live[key]);
       if (unfilled.size() >= 2) begin
         partial_fill(unfilled[0], 5);
         retire(unfilled[1]);

@@ -1711,6 +1711,90 @@ module tb_pbr_control;
     busy_all_tables = 1'b0;
   endtask
 
+  // ACCOUNT_RISK commits written back to back while an insert's clear is
+  // due, with the clear request swept across them. No clear may land between
+  // a firm map write and the entry two cycles later.
+  task automatic test_risk_beside_clear();
+    localparam int unsigned COMMITS = 6;
+    commit_t commit;
+    commit_t map;
+    record_t item;
+    int unsigned pairs;
+    int unsigned clears;
+    int unsigned limit_records;
+    int unsigned symbol_records;
+    int unsigned index;
+
+    busy_all_tables = 1'b0;
+    bus.order_mode = 0;
+    bus.max_gap = 0;
+    bus.ready_percent = 100;
+    for (int round = 0; round < 24; round++) begin
+      index = $urandom_range(N_SYMBOLS - 1);
+      write_shadow(2, index);
+      write_firm_field($urandom_range(N_FIRMS - 1));
+      symbol_result = SYM_ST_DONE;
+      symbol_busy_cycles = 60;
+      clear_wait = round;
+      check_write(R_SYM_CMD, 32'(SYM_CMD_INSERT));
+      repeat (COMMITS) begin
+        check_write(R_COMMIT, (32'($urandom_range(N_ACCOUNTS - 1)) << 8) | 32'(CFG_ACCOUNT_RISK));
+      end
+      while (sym_status == SYM_ST_BUSY) @(posedge clk);
+      settle(8);
+
+      pairs  = 0;
+      clears = 0;
+      while (commit_queue.size() != 0) begin
+        commit = commit_queue.pop_front();
+        if (commit.table_id == CFG_ACCOUNT_FIRM) begin
+          map = commit;
+          if (commit_queue.size() == 0) begin
+            fail("firm map write with nothing after it");
+            break;
+          end
+          commit = commit_queue.pop_front();
+          if (commit.table_id != CFG_ACCOUNT_RISK || commit.cycle != map.cycle + 2 ||
+              commit.index != map.index) begin
+            fail($sformatf(
+                 "firm map write in cycle %0d followed by table %0d in cycle %0d",
+                 map.cycle,
+                 commit.table_id,
+                 commit.cycle
+                 ));
+          end
+          pairs++;
+        end else if (commit.table_id inside {CFG_SYMBOL_CLEAR, CFG_SYMBOL_ATTR}) begin
+          clears++;
+        end else begin
+          fail($sformatf("commit of table %0d beside an insert", commit.table_id));
+        end
+      end
+      if (pairs != COMMITS || clears != 2) begin
+        fail($sformatf("%0d ACCOUNT_RISK pairs and %0d clears beside an insert", pairs, clears));
+      end
+      clear_request_queue.delete();
+      clear_done_queue.delete();
+      symbol_taken.delete();
+
+      limit_records  = 0;
+      symbol_records = 0;
+      repeat (COMMITS + 1) begin
+        next_record(item, "ACCOUNT_RISK beside an insert");
+        if (item.record.kind == AUD_LIMIT_WRITE && item.record.table_id == CFG_ACCOUNT_RISK) begin
+          limit_records++;
+        end else if (item.record.kind == AUD_SYMBOL) begin
+          symbol_records++;
+        end
+      end
+      if (limit_records != COMMITS || symbol_records != 1)
+        fail("records of ACCOUNT_RISK beside an insert");
+    end
+    bus.order_mode = 3;
+    bus.max_gap = 3;
+    bus.ready_percent = 60;
+  endtask
+
   // Reset while an insert waits for its clear, or part way through it
   task automatic test_reset_in_clear();
     for (int round = 0; round < 4; round++) begin
@@ -1968,6 +2052,7 @@ module tb_pbr_control;
     bus.ready_percent = 60;
     test_symbols();
     test_attr_behind_insert();
+    test_risk_beside_clear();
     test_reset_in_clear();
     test_controls();
     test_counters();

@@ -324,8 +324,10 @@ name with its builds and what it covers.
        random, ignored trader. Under traffic accounts are moved between
        firms while they have live orders, and account, firm and trader
        credit limits are written with room above what the level holds at
-       the time for 2 to 20 typical orders, or, as often, 20 to 150. Each turn of writes clears the kills of the last turn and
-       may kill one account, one firm and one trader. With audit, trader
+       the time for 2 to 20 typical orders, or, as often, 20 to 150. Each
+       turn of writes clears the kills of the last turn and may kill one
+       account, one firm and one trader, and one turn in six kills an
+       account with its own firm and a trader. With audit, trader
        and firm reads race the traffic. Every trader used and every firm
        are read back at the end. CREDIT must have failed and a kill must
        have rejected at each of the three levels, and, with more than one
@@ -1585,6 +1587,16 @@ Verilator) reached all 217 bins of these covergroups, with the builds merged,
 and 97.1% of the RTL's lines (699 of 720) and 95.6% of its branches (889 of
 930). No test failed in that run. Tests that fail still run to their end
 in this run, so their coverage counts.
+
+The five covergroups of the firm and trader limits (34 bins) came after that
+run and have not been through a coverage run. Each of their bins is meant
+to be reached by random_hier at the minimum and default builds, and none is
+left to the directed tests of the hierarchy. A Verilator run of random_hier
+alone at the default build reached 33 of them, all but kill_levels bin 7
+(account, firm and trader killed at once), which random_hier_min and
+random_hier_layout reached under the simulator. The moved_account bins and
+all firm distances above 0 need two firms or more, so the minimum build adds
+nothing to them.
 
 Measured Targets
 ================

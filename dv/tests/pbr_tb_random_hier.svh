@@ -116,23 +116,26 @@ class pbr_tb_test_random_hier extends pbr_tb_test_random;
   endtask
 
   // Kills of the last turn are cleared, and a firm, a trader and an account
-  // may be killed for this one
+  // may be killed for this one. One turn in six kills an account together
+  // with its firm and a trader, so that all three levels reject at once.
   task level_kills();
     while (killed_firms.size() > 0) env.set_firm_kill(killed_firms.pop_front(), 0);
     while (killed_traders.size() > 0) env.set_trader_kill(killed_traders.pop_front(), 0);
     while (killed_accounts.size() > 0) env.set_account_kill(killed_accounts.pop_front(), 0);
-    if ($urandom_range(2) == 0) begin
-      killed_firms.push_back(random_firm());
-      env.set_firm_kill(killed_firms[0], 1);
-    end
-    if ($urandom_range(2) == 0) begin
+    if ($urandom_range(5) == 0) begin
+      int unsigned account = $urandom_range(accounts_used - 1);
+      logic [511:0] risk = env.model.latest(TABLE_ACCOUNT_RISK, account);
+      killed_accounts.push_back(account);
+      killed_firms.push_back(32'(risk[32*ACCOUNT_FIRM_WORD+:16]));
       killed_traders.push_back(random_trader());
-      env.set_trader_kill(killed_traders[0], 1);
+    end else begin
+      if ($urandom_range(2) == 0) killed_firms.push_back(random_firm());
+      if ($urandom_range(2) == 0) killed_traders.push_back(random_trader());
+      if ($urandom_range(2) == 0) killed_accounts.push_back($urandom_range(accounts_used - 1));
     end
-    if ($urandom_range(2) == 0) begin
-      killed_accounts.push_back($urandom_range(accounts_used - 1));
-      env.set_account_kill(killed_accounts[0], 1);
-    end
+    foreach (killed_firms[k]) env.set_firm_kill(killed_firms[k], 1);
+    foreach (killed_traders[k]) env.set_trader_kill(killed_traders[k], 1);
+    foreach (killed_accounts[k]) env.set_account_kill(killed_accounts[k], 1);
   endtask
 
   virtual task random_write();

@@ -1594,9 +1594,8 @@ to be reached by random_hier at the minimum and default builds, and none is
 left to the directed tests of the hierarchy. A Verilator run of random_hier
 alone at the default build reached 33 of them, all but kill_levels bin 7
 (account, firm and trader killed at once), which random_hier_min and
-random_hier_layout reached under the simulator. The moved_account bins and
-all firm distances above 0 need two firms or more, so the minimum build adds
-nothing to them.
+random_hier_layout reached under the simulator. The moved_account bins need
+two firms or more, so the minimum build adds nothing to them.
 
 Measured Targets
 ================

@@ -1592,10 +1592,8 @@ The five covergroups of the firm and trader limits (34 bins) came after that
 run and have not been through a coverage run. Each of their bins is meant
 to be reached by random_hier at the minimum and default builds, and none is
 left to the directed tests of the hierarchy. A Verilator run of random_hier
-alone at the default build reached 33 of them, all but kill_levels bin 7
-(account, firm and trader killed at once), which random_hier_min and
-random_hier_layout reached under the simulator. The moved_account bins need
-two firms or more, so the minimum build adds nothing to them.
+alone at the default build (seed 911) reached all 34. The moved_account bins
+need two firms or more, so the minimum build adds nothing to them.
 
 Measured Targets
 ================

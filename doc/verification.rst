@@ -740,18 +740,18 @@ worked out from the test's own count of approved cost per account, firm and
 trader, and from the limits the test wrote, and every reserved notional that
 a test reads back is compared with that count and with the model.
 
-The two commit races send orders back to back on every port, nine per port
-(six at 16 ports), and write one COMMIT at a delay of 0 to 15, 24, 32 or 40
-cycles into the stream. The first frame of port p waits p cycles, so the
-first beats of eight ports fall in every cycle, and the late delays leave
-orders answered before the write begins at every build. With audit every
-order is judged exactly by the record's sequence number, and an order 16 or
-more cycles after the write response, or one answered before the write
-began, on the wrong side of it fails the test. Without audit an order 16 or more cycles late must see the
-new entry, one answered before the write began the old one, and any other
-may see either. Each race test fails unless orders arrived at every offset
-from -4 to +25 cycles of the write response and both sides of the boundary
-were checked exactly.
+The two race tests send orders back to back on every port, nine per port (six
+at 16 ports), and write one COMMIT or kill register at a delay of 0 to 15, 24,
+32 or 40 cycles into the stream. The first frame of port p waits p cycles, so
+the first beats of eight ports fall in every cycle, and the late delays leave
+orders answered before the write begins at every build. With audit every order
+is judged exactly by the record's sequence number, and an order 16 or more
+cycles after the write response, or one answered before the write began, on
+the wrong side of it fails the test. Without audit an order 16 or more cycles
+late must see the new entry, one answered before the write began the old one,
+and any other may see either. Each race test fails unless orders arrived at
+every offset from -4 to +25 cycles of the write response and both sides of the
+boundary were checked exactly.
 
 The table lists the tests, their builds and what each covers.
 
@@ -771,7 +771,8 @@ The table lists the tests, their builds and what each covers.
        for the trader, two traders for the firm). A resting order keeps both
        levels above 0. After each race the trader, the firm and account 1
        are read back unchanged by the write, and the level again after the
-       orders are released.
+       orders are released. FIRM_KILL and TRADER_KILL writes that set and
+       clear the level's kill race the same streams.
      - DR-22
    * - hier_account_risk_update
      - default, min, max, layout
@@ -1754,7 +1755,8 @@ recorded with this plan.
      - All orders at offsets of 16 to 25 cycles saw the new limit, and with
        audit the boundary named by the record held for all orders. The same
        held for TRADER_RISK, FIRM_RISK and ACCOUNT_RISK commits with a new
-       firm, in streams on every port.
+       firm and for FIRM_KILL and TRADER_KILL writes, in streams on every
+       port.
 
 Deliberate Test Bugs
 ====================

@@ -8,7 +8,6 @@
   class pbr_tb_hier_race_tap extends pbr_tb_stp_tap;
     hier_map_t   credit_of[longint];
     hier_map_t   kill_of  [longint];
-    int unsigned trader_of[longint];
     int unsigned firm_of  [longint];
     longint      write_seq[longint][$];
 
@@ -32,7 +31,6 @@
       tod_of.delete();
       credit_of.delete();
       kill_of.delete();
-      trader_of.delete();
       firm_of.delete();
       write_seq.delete();
     endfunction
@@ -53,7 +51,6 @@
           if (vif.data[7:0] == AUD_DECISION) begin
             credit_of[seq] = vif.data[448+44+:3];
             kill_of[seq]   = vif.data[448+55+:3];
-            trader_of[seq] = 32'(vif.data[448+32+:12]);
             firm_of[seq]   = 32'(vif.data[448+58+:6]);
           end else if (vif.data[7:0] == AUD_LIMIT_WRITE) begin
             write_seq[write_key(32'(vif.data[15:8]), 32'(vif.data[128+:32]))].push_back(seq);
@@ -861,7 +858,6 @@
     int unsigned older_port;
     int unsigned younger_port;
     int unsigned distances[longint];
-    int unsigned chains;
 
     function new(pbr_tb_env env);
       super.new(env, "hier_distance");
@@ -1015,7 +1011,6 @@
         longint distance = tap.distance(frames[i-1].seq, frames[i].seq);
         if (distance > 0) distances[distance]++;
       end
-      chains++;
     endtask
 
     // Releases by a partial fill and a cancel confirm, then every level read
@@ -1381,7 +1376,6 @@
     int unsigned    firm;
     longint unsigned level_rejects[3];
     longint unsigned phases;
-    bit             running;
     localparam int unsigned PHASE = 3000;
     localparam int unsigned ROOM = 40;
     localparam wide_t COST = 10 * wide_t'(REFERENCE_PRICE);

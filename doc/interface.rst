@@ -1015,8 +1015,8 @@ Code Operation        Result
                       filled, r2 pending price, r3 [31:0] pending total, [32]
                       replace pending, [33] cancel pending, ok when live
 5    Read throttle    r0 account message TAT, r1 account notional TAT
-6    Read trader      r0-r1 the trader's reserved notional (96 bits)
-7    Read firm        r0-r1 the firm's reserved notional (96 bits)
+6    Read trader      r0-r1 the trader's reserved notional (96 bits), ok
+7    Read firm        r0-r1 the firm's reserved notional (96 bits), ok
 ==== ================ ===========================================================
 
 With PAIR_LIMIT_EN = 0, read pair and load position return ok = 0.

@@ -5,8 +5,8 @@
 # Usage: scripts/coverage.sh OUTDIR
 # Builds the top-level testbench under Verilator with line and branch
 # coverage for the minimum and default builds, runs every top-level,
-# self-trade, short-sale and hierarchy test of those builds and summarizes the RTL's coverage against
-# 90 percent. The maximum build adds no RTL lines and its long tests run only
+# self-trade, short-sale and hierarchy test of those builds and summarizes
+# the RTL's coverage against 90 percent. The maximum build adds no RTL lines and its long tests run only
 # in make test.
 # The build has every warning on. A warning in the testbench fails the run;
 # those of the RTL are counted and listed in the build log.

@@ -648,8 +648,10 @@ Audit Stream
 
 With AUDIT_EN = 1 every decision on an order message, every execution report,
 every limit write, every kill change and every completed symbol command
-produces one 512-bit record, one record per transfer. The fields are given by
-64-bit lane (lane k is bits 64k+63 to 64k).
+produces one 512-bit record, one record per transfer. Decision and report
+records leave in sequence number order, and the records of control writes
+and kills are placed between them. The fields are given by 64-bit lane (lane
+k is bits 64k+63 to 64k).
 
 ====== ======== ==============================================================
 Lane   Bits     Field

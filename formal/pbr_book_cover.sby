@@ -2,9 +2,9 @@
 # two self-trade levels, two firms and two traders, other sizes as in the
 # minimum build.
 # Reach a slot reused by a third order while a younger op on the freed
-# order is in the window, and a removal four slots behind the new order whose
-# level it reports, and one four slots behind the new order whose firm and
-# trader it carries, within the depth of the bounded proof.
+# order is in the window, within the depth of the bounded proof.
+# The assertions are proved by pbr_book and removed here, and each cover has
+# a job of its own, so that the jobs finish side by side under load.
 
 [options]
 mode cover
@@ -15,8 +15,9 @@ depth 22
 smtbmc bitwuzla
 
 [script]
-read_slang -DPBR_N_PORTS=2 -DPBR_N_SESSIONS=1 -DPBR_N_SYMBOLS=256 -DPBR_N_ACCOUNTS=16 -DPBR_N_ORDERS=4 -DPBR_N_PAIRS=2048 -DPBR_PRICE_W=4 -DPBR_QTY_W=4 -DPBR_THROTTLE_EN=0 -DPBR_PAIR_LIMIT_EN=0 -DPBR_AUDIT_EN=0 -DPBR_STP_LEVELS=2 -DPBR_N_FIRMS=2 -DPBR_N_TRADERS=2 pbr_hash_pkg.sv pbr_pkg.sv pbr_cfg_if.sv pbr_book_pkg.sv pbr_ram_1r1w.sv pbr_book_free_list.sv pbr_csa_tree.sv pbr_csa_mult.sv pbr_prefix_adder.sv pbr_lifecycle.sv pbr_order_book.sv pbr_book_formal.sv --top pbr_book_formal
+read_slang -DPBR_BOOK_COVER_REUSE -DPBR_N_PORTS=2 -DPBR_N_SESSIONS=1 -DPBR_N_SYMBOLS=256 -DPBR_N_ACCOUNTS=16 -DPBR_N_ORDERS=4 -DPBR_N_PAIRS=2048 -DPBR_PRICE_W=4 -DPBR_QTY_W=4 -DPBR_THROTTLE_EN=0 -DPBR_PAIR_LIMIT_EN=0 -DPBR_AUDIT_EN=0 -DPBR_STP_LEVELS=2 -DPBR_N_FIRMS=2 -DPBR_N_TRADERS=2 pbr_hash_pkg.sv pbr_pkg.sv pbr_cfg_if.sv pbr_book_pkg.sv pbr_ram_1r1w.sv pbr_book_free_list.sv pbr_csa_tree.sv pbr_csa_mult.sv pbr_prefix_adder.sv pbr_lifecycle.sv pbr_order_book.sv pbr_book_formal.sv --top pbr_book_formal
 prep -flatten -top pbr_book_formal
+chformal -assert -remove
 
 [files]
 ../rtl/pbr_hash_pkg.sv

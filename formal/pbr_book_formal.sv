@@ -398,6 +398,7 @@ module pbr_book_formal
     end
   end
 
+`ifdef PBR_BOOK_COVER_REUSE
   always_comb begin
     if (rst_n) begin
       c_reuse_in_window :
@@ -405,6 +406,7 @@ module pbr_book_formal
              commit_key != removed_key && younger_in_window);
     end
   end
+`endif
 
   // ---------------------------------------------------------------------------
   // Recorded firm and trader
@@ -462,6 +464,7 @@ module pbr_book_formal
     pair_insert_slots <= {pair_insert_slots[2:0], insert_slot};
   end
 
+`ifdef PBR_BOOK_COVER_PAIR
   always_comb begin
     if (rst_n) begin
       c_pair_forwarded :
@@ -469,6 +472,7 @@ module pbr_book_formal
              carried_firm[8] != '0 && carried_trader[8] != '0);
     end
   end
+`endif
 
   // ---------------------------------------------------------------------------
   // Self-trade levels of the live versions
@@ -523,6 +527,7 @@ module pbr_book_formal
       insert_slot_history <= {insert_slot_history[2:0], insert_slot};
     end
 
+`ifdef PBR_BOOK_COVER_LEVEL
     always_comb begin
       if (rst_n) begin
         c_level_forwarded :
@@ -530,6 +535,7 @@ module pbr_book_formal
                insert_slot_history[3] == remove_slot && current_level[remove_slot] != '0);
       end
     end
+`endif
 
     always_comb begin
       if (rst_n && swept && commit_valid) begin

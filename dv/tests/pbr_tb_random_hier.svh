@@ -15,7 +15,7 @@ class pbr_tb_test_random_hier extends pbr_tb_test_random;
   longint unsigned    level_reads;
   longint unsigned    bad_traders;
 
-  // Firms and traders killed in the current turn
+  // Firms, traders and accounts killed for the current turn
   int unsigned        killed_firms[$];
   int unsigned        killed_traders[$];
   int unsigned        killed_accounts[$];

@@ -164,12 +164,23 @@ module pbr_reference
   end
 
   // Dropped records are kept to be counted. Only an insert clear kills quotes.
-  assign kill_incoming = invalidate && !incoming.drop && (incoming.index == invalidate_index)
-      && (clear_quote || !incoming.quote);
-  assign kill_head = invalidate && !head.drop && (head.index == invalidate_index)
-      && (clear_quote || !head.quote);
-  assign kill_spare = invalidate && !spare.drop && (spare.index == invalidate_index)
-      && (clear_quote || !spare.quote);
+  // The invalidate inputs are passed as arguments, because a continuous
+  // assignment does not wake on signals that a function reads directly.
+  function automatic logic slot_killed(input logic kill, input logic kill_quotes,
+                                       input logic [SYM_IDX_W-1:0] kill_index, input logic drop,
+                                       input logic quote, input logic [SYM_IDX_W-1:0] index);
+    return kill && !drop && (index == kill_index) && (kill_quotes || !quote);
+  endfunction
+
+  assign kill_incoming = slot_killed(
+      invalidate, clear_quote, invalidate_index, incoming.drop, incoming.quote, incoming.index
+  );
+  assign kill_head = slot_killed(
+      invalidate, clear_quote, invalidate_index, head.drop, head.quote, head.index
+  );
+  assign kill_spare = slot_killed(
+      invalidate, clear_quote, invalidate_index, spare.drop, spare.quote, spare.index
+  );
 
   assign head_stays = head_valid & ~pop & ~kill_head;
   assign spare_stays = spare_valid & ~kill_spare;

@@ -465,20 +465,25 @@ module pbr_static_check
 
   assign last = stage[7];
 
-  // Both age subtracts are split over c6 and c7 with the borrow registered
-  assign age = {
-    last.now[TIME_W-1:TIME_HALF_W] - last.written[TIME_W-1:TIME_HALF_W]
-        - (TIME_W - TIME_HALF_W)'(last.age_low[TIME_HALF_W]),
-    last.age_low[TIME_HALF_W-1:0]
-  };
+  // Both age subtracts are split over c6 and c7 with the borrow registered.
+  // The low half and its borrow come from c6, the high halves from c7.
+  function automatic logic [TIME_W-1:0] split_age(input logic [TIME_W-TIME_HALF_W-1:0] now_high,
+                                                  input logic [TIME_W-TIME_HALF_W-1:0] written_high,
+                                                  input logic [TIME_HALF_W:0] low);
+    return {
+      now_high - written_high - (TIME_W - TIME_HALF_W)'(low[TIME_HALF_W]), low[TIME_HALF_W-1:0]
+    };
+  endfunction
+
+  assign age = split_age(
+      last.now[TIME_W-1:TIME_HALF_W], last.written[TIME_W-1:TIME_HALF_W], last.age_low
+  );
   assign stale = (age > last.stale_limit);
 
   // Short-sale parts
-  assign bid_age = {
-    last.now[TIME_W-1:TIME_HALF_W] - last.quote.written[TIME_W-1:TIME_HALF_W]
-        - (TIME_W - TIME_HALF_W)'(last.bid_age_low[TIME_HALF_W]),
-    last.bid_age_low[TIME_HALF_W-1:0]
-  };
+  assign bid_age = split_age(
+      last.now[TIME_W-1:TIME_HALF_W], last.quote.written[TIME_W-1:TIME_HALF_W], last.bid_age_low
+  );
   assign bid_usable = last.bid_present && (bid_age <= last.stale_limit);
 
   always_comb begin

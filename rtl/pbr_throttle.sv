@@ -245,26 +245,6 @@ module pbr_throttle
   logic [BUCKETS-1:0][COST_W:0] bound_low;
   logic [BUCKETS-1:0][COST_W:0] now_plus_low;
 
-  // Both carries select a whole high word, so the sums are formed on prefix
-  // adders rather than left to synthesis, which built them as ripple chains
-  for (genvar b = 0; b < BUCKETS; b++) begin : g_low_sums
-    pbr_prefix_adder #(
-        .WIDTH(COST_W + 1)
-    ) u_reach_low (
-        .a  ({1'b0, stage[LAST-2].now[COST_W-1:0]}),
-        .b  ({1'b0, tolerance_early[b]}),
-        .sum(reach_low[b])
-    );
-
-    pbr_prefix_adder #(
-        .WIDTH(COST_W + 1)
-    ) u_now_plus_low (
-        .a  ({1'b0, stage[LAST-2].now[COST_W-1:0]}),
-        .b  ({1'b0, interval_early[b][COST_W-1:0]}),
-        .sum(now_plus_low[b])
-    );
-  end
-
   // The bound's three operands go through one carry-save row into a prefix
   // adder, with the interval inverted and the carry in entering through a
   // low bit set in both operands. Synthesis built the plain three-operand sum
@@ -297,7 +277,25 @@ module pbr_throttle
     end
   end
 
-  for (genvar b = 0; b < BUCKETS; b++) begin : g_bound_low
+  // Every carry selects a whole high word, so the sums are formed on prefix
+  // adders rather than left to synthesis, which built them as ripple chains
+  for (genvar b = 0; b < BUCKETS; b++) begin : g_low_sums
+    pbr_prefix_adder #(
+        .WIDTH(COST_W + 1)
+    ) u_reach_low (
+        .a  ({1'b0, stage[LAST-2].now[COST_W-1:0]}),
+        .b  ({1'b0, tolerance_early[b]}),
+        .sum(reach_low[b])
+    );
+
+    pbr_prefix_adder #(
+        .WIDTH(COST_W + 1)
+    ) u_now_plus_low (
+        .a  ({1'b0, stage[LAST-2].now[COST_W-1:0]}),
+        .b  ({1'b0, interval_early[b][COST_W-1:0]}),
+        .sum(now_plus_low[b])
+    );
+
     pbr_prefix_adder #(
         .WIDTH(SAVE_W + 1)
     ) u_bound_low (

@@ -92,12 +92,12 @@ module pbr_pair_table_formal
     end
   end
 
-  logic       same_pair;
+  logic       same_pair  [FIRST+1:LAST];
   logic [1:0] same_bucket[FIRST+1:LAST];
 
   always_ff @(posedge clk) begin
-    same_pair <= active[FIRST] & active[LAST] & (pair[FIRST] == pair[LAST]);
     for (int s = FIRST + 1; s <= LAST; s++) begin
+      same_pair[s] <= active[s-1] & active[LAST] & (pair[s-1] == pair[LAST]);
       for (int b = 0; b < 2; b++) begin
         same_bucket[s][b] <= active[s-1] & active[LAST] &
             (bucket_of(1'(b), pair[s-1]) == bucket_of(1'(b), pair[LAST]));
@@ -129,8 +129,10 @@ module pbr_pair_table_formal
     bus.tag_valid      = active[FIRST+1];
     bus.tag_account    = ACCOUNT_W'(pair[FIRST+1].account);
     bus.tag_sym_key    = KEY_W'(pair[FIRST+1].key);
-    bus.same_pair      = same_pair;
-    for (int s = FIRST + 1; s <= LAST; s++) bus.same_bucket[s] = same_bucket[s];
+    for (int s = FIRST + 1; s <= LAST; s++) begin
+      bus.same_pair[s]   = same_pair[s];
+      bus.same_bucket[s] = same_bucket[s];
+    end
     bus.op_active      = active[LAST];
     bus.op_account     = ACCOUNT_W'(pair[LAST].account);
     bus.op_sym_key     = KEY_W'(pair[LAST].key);

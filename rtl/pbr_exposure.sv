@@ -383,26 +383,25 @@ module pbr_exposure
   // ---------------------------------------------------------------------------
   if (PAIR_LIMIT_EN) begin : g_pair
 
-    // Pair and bucket matches against the op in c8. The pair table forms the
-    // pair matches of c6 to c8 itself, because its forwarding reads them so
-    // early in the cycle that the border left no time for the wire.
-    logic       pair_eq;
+    // Pair and bucket matches against the op in c8
+    logic       pair_eq     [FIRST:LAST-1];
     logic [1:0] bucket_eq   [FIRST:LAST-1];
-    logic       pair_match;
+    logic       pair_match  [FIRST+1:LAST];
     logic [1:0] bucket_match[FIRST+1:LAST];
-
-    assign pair_eq = account_eq[FIRST] & (stage[FIRST].sym_key == stage[LAST].sym_key);
 
     always_comb begin
       for (int s = FIRST; s < LAST; s++) begin
+        pair_eq[s] = account_eq[s] & (stage[s].sym_key == stage[LAST].sym_key);
         bucket_eq[s][0] = active[s] & active[LAST] & (stage[s].pair0 == stage[LAST].pair0);
         bucket_eq[s][1] = active[s] & active[LAST] & (stage[s].pair1 == stage[LAST].pair1);
       end
     end
 
     always_ff @(posedge clk) begin
-      pair_match <= pair_eq;
-      for (int s = FIRST + 1; s <= LAST; s++) bucket_match[s] <= bucket_eq[s-1];
+      for (int s = FIRST + 1; s <= LAST; s++) begin
+        pair_match[s]   <= pair_eq[s-1];
+        bucket_match[s] <= bucket_eq[s-1];
+      end
     end
 
     // Bounds and deltas at c7
@@ -566,8 +565,10 @@ module pbr_exposure
       pair.tag_valid      = active[FIRST+1];
       pair.tag_account    = stage[FIRST+1].account;
       pair.tag_sym_key    = stage[FIRST+1].sym_key;
-      pair.same_pair      = pair_match;
-      for (int s = FIRST + 1; s <= LAST; s++) pair.same_bucket[s] = bucket_match[s];
+      for (int s = FIRST + 1; s <= LAST; s++) begin
+        pair.same_pair[s]   = pair_match[s];
+        pair.same_bucket[s] = bucket_match[s];
+      end
       pair.op_active      = active[LAST];
       pair.op_account     = stage[LAST].account;
       pair.op_sym_key     = stage[LAST].sym_key;

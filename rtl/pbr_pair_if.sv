@@ -17,14 +17,15 @@ interface pbr_pair_if;
   logic        [PAIR_BKT_W-1:0]      lookup_bucket0;
   logic        [PAIR_BKT_W-1:0]      lookup_bucket1;
 
-  // Tag compare at c5
+  // Tag compare at c5, its valid read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                              tag_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic        [ ACCOUNT_W-1:0]      tag_account;
   logic        [     KEY_W-1:0]      tag_sym_key;
 
-  // Matches against the op in c8, registered in each stage. The pair match
-  // of the later stages is formed in the pair table.
-  logic                              same_pair;
+  // Matches against the op in c8, registered in each stage
+  logic        [  LAST:FIRST+1]      same_pair;
   logic        [  LAST:FIRST+1][1:0] same_bucket;
 
   // Op in c8

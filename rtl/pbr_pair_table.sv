@@ -171,55 +171,6 @@ module pbr_pair_table
   end
 
   // ---------------------------------------------------------------------------
-  // Pair matches against the op in c8
-  // ---------------------------------------------------------------------------
-  // The exposure engine sends the match of c5. The later ones are formed here
-  // from the tag and the op, so that every match reaches the forwarding from
-  // a register of this unit.
-  logic                 tag_valid_q  [FIRST+2:LAST-1];
-  logic [ACCOUNT_W-1:0] tag_account_q[FIRST+2:LAST-1];
-  logic [    KEY_W-1:0] tag_sym_key_q[FIRST+2:LAST-1];
-  logic                 pair_eq      [FIRST+1:LAST-1];
-  logic                 pair_match_q [  FIRST+2:LAST];
-  logic                 pair_match   [  FIRST+1:LAST];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int s = FIRST + 2; s < LAST; s++) tag_valid_q[s] <= 1'b0;
-    end else begin
-      tag_valid_q[FIRST+2] <= bus.tag_valid;
-      for (int s = FIRST + 3; s < LAST; s++) tag_valid_q[s] <= tag_valid_q[s-1];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    tag_account_q[FIRST+2] <= bus.tag_account;
-    tag_sym_key_q[FIRST+2] <= bus.tag_sym_key;
-    for (int s = FIRST + 3; s < LAST; s++) begin
-      tag_account_q[s] <= tag_account_q[s-1];
-      tag_sym_key_q[s] <= tag_sym_key_q[s-1];
-    end
-  end
-
-  always_comb begin
-    pair_eq[FIRST+1] = bus.tag_valid & bus.op_active & (bus.tag_account == bus.op_account) &
-        (bus.tag_sym_key == bus.op_sym_key);
-    for (int s = FIRST + 2; s < LAST; s++) begin
-      pair_eq[s] = tag_valid_q[s] & bus.op_active & (tag_account_q[s] == bus.op_account) &
-          (tag_sym_key_q[s] == bus.op_sym_key);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int s = FIRST + 2; s <= LAST; s++) pair_match_q[s] <= pair_eq[s-1];
-  end
-
-  always_comb begin
-    pair_match[FIRST+1] = bus.same_pair;
-    for (int s = FIRST + 2; s <= LAST; s++) pair_match[s] = pair_match_q[s];
-  end
-
-  // ---------------------------------------------------------------------------
   // Forwarding, one write merged per stage
   // ---------------------------------------------------------------------------
   // The write that the RAM missed at c4 comes first
@@ -231,8 +182,8 @@ module pbr_pair_table
 
   always_comb begin
     for (int s = FIRST + 1; s <= LAST; s++) begin
-      seen[s] = merge((s == FIRST + 1) ? from_bypass : view_q[s], pair_match[s], bus.same_bucket[s],
-                      last_write);
+      seen[s] = merge((s == FIRST + 1) ? from_bypass : view_q[s], bus.same_pair[s],
+                      bus.same_bucket[s], last_write);
     end
   end
 
@@ -324,7 +275,7 @@ module pbr_pair_table
       .sum(short_last_difference)
   );
 
-  assign use_last_pair    = last_write.we & pair_match[LAST];
+  assign use_last_pair    = last_write.we & bus.same_pair[LAST];
   assign long_over_stage  = long_stage_difference[WIDE_W+1];
   assign long_over_last   = long_last_difference[WIDE_W+1];
   assign short_over_stage = short_stage_difference[WIDE_W+1];
@@ -522,8 +473,8 @@ module pbr_pair_table
         .found           (view_q[FIRST+2].hit),
         .found_bank      (view_q[FIRST+2].bank),
         .found_way       (view_q[FIRST+2].way),
-        .three_match     (last_write.we & pair_match[FIRST+2]),
-        .two_match       (last_write.we & pair_match[FIRST+3]),
+        .three_match     (last_write.we & bus.same_pair[FIRST+2]),
+        .two_match       (last_write.we & bus.same_pair[FIRST+3]),
         .check           (cost.check),
         .change          (cost.stp),
         .op_active       (bus.op_active),

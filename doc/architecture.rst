@@ -820,9 +820,10 @@ RTL change the routed slack of the previous layout still corrects the new
 crossings. Each routed unit keeps the crossing times of the synthesis that it
 was cut from, and the delivery time moves by the change of the crossing and
 the acceptance time by the change of the rest of the path, so that a change
-of the logic is not lost in the correction. A border that no routed unit has
-yet gets no correction until the next ``make pnr``, and the arrivals settle
-over repeated runs.
+of the logic is not lost in the correction. A border whose units are not all
+routed keeps the correction of the table it replaces, so that a new unit or
+border does not undo the corrections of earlier rounds, and a new border gets
+none until the next ``make pnr``. The arrivals settle over repeated runs.
 
 The table lists the budgets as generated. Crossing and path are measured at
 the slow corner, and the arrival is the crossing scaled to the 2,777 ps period

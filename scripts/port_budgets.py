@@ -9,8 +9,9 @@
 BORDERS is the border list, TIMES the crossing times that the synthesis of
 the layout build wrote, PERIOD the clock period in ps. With FLOW_DIR, the
 routed units there correct each arrival, and UNITS_DIR holds for each unit
-the crossing times of the synthesis that it was cut from. Exit 0 when the
-table is written, 1 on a missing or unparsed input.
+the crossing times of the synthesis that it was cut from. A border that no
+routed unit corrects keeps the correction that OUT gave it, if any. Exit 0
+when the table is written, 1 on a missing or unparsed input.
 """
 import pathlib
 import re
@@ -28,8 +29,9 @@ HEADER = """\
 # times of make pnr-synth and the routed units of make pnr. Regenerate it
 # rather than edit it. Crossing and path are the synthesis figures at the
 # slow corner, the correction comes from the routed slack on both sides of
-# the border ("-" where no routed unit has the border yet), and the arrival
-# is the crossing's share of the {period} ps period plus the correction.
+# the border, or from the previous table while the units of a border are not
+# all routed ("-" where neither has one), and the arrival is the crossing's
+# share of the {period} ps period plus the correction.
 #
 """
 COLUMNS = ("border", "crossing", "path", "correction", "arrival")
@@ -49,6 +51,25 @@ def read_borders(path):
     if not borders:
         raise ValueError(f"{path}: no borders")
     return borders
+
+
+# Corrections of the table that the run replaces, where it has them
+def read_corrections(path):
+    corrections = {}
+    if not path.is_file():
+        return corrections
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        fields = line.split()
+        if len(fields) != len(COLUMNS):
+            raise ValueError(f"{path}:{number}: unparsed line: {line!r}")
+        if fields[3] != "-":
+            try:
+                corrections[fields[0]] = int(fields[3])
+            except ValueError:
+                raise ValueError(f"{path}:{number}: unparsed line: {line!r}") from None
+    return corrections
 
 
 def read_times(path):
@@ -155,8 +176,10 @@ class RoutedUnits:
 # that synthesis gives. A border whose readers need it before the driver can
 # deliver it would be placed before its own synthesis crossing, or before
 # the clock edge, so the arrival stops at the crossing and the shortfall
-# stays with the readers.
-def budgets(borders, times, period, routed):
+# stays with the readers. A border that the routed units cannot correct
+# keeps its previous correction, so that adding a unit or a border does not
+# undo the corrections that earlier rounds settled.
+def budgets(borders, times, period, routed, previous):
     rows = []
     notes = []
     for border, ports in borders.items():
@@ -171,7 +194,9 @@ def budgets(borders, times, period, routed):
             delivered, why = routed.side(border, ports, "drives", period, crossing, path)
             accepted, why_read = routed.side(border, ports, "reads", period, crossing, path)
             if why or why_read:
-                notes.append(f"border {border}: no routed correction, {why or why_read}")
+                correction = previous.get(border)
+                kept = "" if correction is None else f", previous correction {correction} kept"
+                notes.append(f"border {border}: no routed correction, {why or why_read}{kept}")
             else:
                 correction = round(max((delivered + accepted) / 2, crossing) - share)
         arrival = round(share + (correction or 0))
@@ -198,9 +223,11 @@ def main():
         borders = read_borders(borders_path)
         times = read_times(times_path)
         routed = None
+        previous = {}
         if len(sys.argv) == 7:
             routed = RoutedUnits(pathlib.Path(sys.argv[5]), pathlib.Path(sys.argv[6]))
-        rows, notes = budgets(borders, times, period, routed)
+            previous = read_corrections(out)
+        rows, notes = budgets(borders, times, period, routed, previous)
         if routed is not None:
             notes = sorted(routed.notes) + notes
     except (OSError, ValueError) as error:

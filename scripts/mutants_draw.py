@@ -36,6 +36,7 @@ UNIT_LISTS = [
     ("pbr_book_", "order_book"), ("pbr_exposure", "commit_group"),
     ("pbr_throttle", "commit_group"), ("pbr_commit_group", "commit_group"),
     ("pbr_verdict", "commit_group"), ("pbr_pair_", "commit_group"), ("pbr_stp_", "commit_group"),
+    ("pbr_hierarchy", "commit_group"),
     ("pbr_symbol_", "symbol_resolver"), ("pbr_cuckoo_", "symbol_resolver"),
     ("pbr_static_check", "static_check"), ("pbr_reference", "static_check"),
     ("pbr_divisibility", "static_check"), ("pbr_mult_pipe", "static_check"),

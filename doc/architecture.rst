@@ -892,6 +892,11 @@ STP_LEVELS     The STP level table, the level fields of the order array, the
                commits is dropped.
 ============== ================================================================
 
+The file list ``pbr_min_odd.f`` is a test build and does not ship. It is the
+minimum build with N_FIRMS = 3 and N_TRADERS = 24, so the firm and trader
+tables are not a power of two deep and an index or sweep address can lie past
+them. Two commit group tests run on it.
+
 Reset and Init Sweep
 ====================
 

@@ -523,16 +523,18 @@ Trader credit limits   ``u_trader.g_ram.u_limits``   N_TRADERS  NOTIONAL_W ``CFG
 Trader reserved        ``u_trader.g_ram.u_state``    N_TRADERS  NOTIONAL_W Last write at c9, sweep      c4
 Firm credit limits     ``u_firm.g_flops.u_limits``   N_FIRMS    NOTIONAL_W ``CFG_FIRM_RISK``, sweep     c4
 Firm reserved          ``u_firm.g_flops.u_state``    N_FIRMS    NOTIONAL_W Last write at c9, sweep      c4
-Firm kill bits         ``firm_kill``                 N_FIRMS    1          ``CFG_FIRM_KILL``, reset     c4
-Trader kill bits       ``trader_kill``               N_TRADERS  1          ``CFG_TRADER_KILL``, reset   c4
+Firm kill bits         ``firm_kill``                 2^FIRM_W   1          ``CFG_FIRM_KILL``, reset     c4
+Trader kill bits       ``trader_kill``               2^TRADER_W 1          ``CFG_TRADER_KILL``, reset   c4
 ====================== ============================= ========== ========== ============================ =====
 
 A limit commit takes ``cfg.data[95:0]`` and saturates it to NOTIONAL_W bits,
 as the exposure engine does. The map takes the low FIRM_W bits of
 ``cfg.data[271:256]`` (SHADOW8), and control refuses a firm of N_FIRMS or more
 before anything is written. A kill write sets or clears the bit named by
-``cfg.index`` to ``cfg.data[0]``. The kill bits are reset, and the sweep
-clears the map, both limit tables and both state tables.
+``cfg.index`` to ``cfg.data[0]``. Each kill vector has an entry for every
+value of its index, so the c4 select needs no range test, and the entries at
+N_FIRMS or N_TRADERS and above are never written. The kill bits are reset,
+and the sweep clears the map, both limit tables and both state tables.
 
 The table gives the work done in each stage.
 

@@ -140,16 +140,17 @@ module pbr_hierarchy
   // ---------------------------------------------------------------------------
   // A new order takes the firm map and its message trader, a control read its
   // argument, and every other op the pair recorded with its order.
-  logic                 read_trader4;
-  logic                 read_firm4;
-  logic [   FIRM_W-1:0] firm4;
-  logic [ TRADER_W-1:0] trader4;
-  logic                 firm_ok4;
-  logic                 trader_ok4;
-  logic                 kill_check4;
+  logic                       read_trader4;
+  logic                       read_firm4;
+  logic [         FIRM_W-1:0] firm4;
+  logic [       TRADER_W-1:0] trader4;
+  logic                       kill_check4;
 
-  logic [  N_FIRMS-1:0] firm_kill;
-  logic [N_TRADERS-1:0] trader_kill;
+  // The kill vectors cover every index value, so the c4 select needs no
+  // range test. Control refuses a firm or trader past the range, so the
+  // entries above N_FIRMS and N_TRADERS are never written and stay 0.
+  logic [  (1 << FIRM_W)-1:0] firm_kill;
+  logic [(1 << TRADER_W)-1:0] trader_kill;
 
   always_comb begin
     read_trader4 = key_ctl == CTL_READ_TRADER;
@@ -164,8 +165,6 @@ module pbr_hierarchy
       firm4   = key.firm;
       trader4 = key.trader;
     end
-    firm_ok4    = 32'(firm4) < N_FIRMS;
-    trader_ok4  = 32'(trader4) < N_TRADERS;
     kill_check4 = key.active & (early4.new_order | early4.replace);
   end
 
@@ -178,8 +177,8 @@ module pbr_hierarchy
 
   always_comb begin
     stage_in.read_firm     = read_firm4;
-    stage_in.firm_killed   = kill_check4 & firm_ok4 & firm_kill[firm4];
-    stage_in.trader_killed = kill_check4 & trader_ok4 & trader_kill[trader4];
+    stage_in.firm_killed   = kill_check4 & firm_kill[firm4];
+    stage_in.trader_killed = kill_check4 & trader_kill[trader4];
     stage_in.firm          = firm4;
     stage_in.trader        = trader4;
   end

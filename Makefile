@@ -4,7 +4,7 @@
 
 include tools/tools.mk
 
-BUILDS    := min default max layout min_stp
+BUILDS    := min default max layout min_stp min_odd
 OUT       := build
 LISTS     := $(wildcard dv/lists/*.list)
 VERILATOR ?= verilator

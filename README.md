@@ -3,12 +3,12 @@
 Pittsboro-PTRC is an inline pre-trade risk gate for equities order flow. It
 sits between the strategy engines and the exchange order-entry engines of a
 gateway chip, checks every order against reference bands, static limits, the
-order book, throttles, per-account and per-pair exposure, self-trade
-prevention and the short-sale price test, makes one risk decision per clock,
-and forwards approved messages unchanged. It is written in SystemVerilog for
-one clock at 360 MHz in the ASAP7 reference flow. This is release 1.2 (the
-VERSION register reads 0x00010002), which adds the short-sale price test to
-release 1.1.
+order book, throttles, per-account and per-pair exposure, firm and trader
+credit limits, self-trade prevention and the short-sale price test, makes one
+risk decision per clock, and forwards approved messages unchanged. It is
+written in SystemVerilog for one clock at 360 MHz in the ASAP7 reference flow.
+This is release 1.3 (the VERSION register reads 0x00010003), which adds the
+firm, account and trader limit hierarchy to release 1.2.
 
 ## Block diagram
 
@@ -25,7 +25,8 @@ release 1.1.
                                           |                         limits)        |
    kill_in      and kill   ctl ops        +--> commit group <-----------------------+
                    |                           (order book, exposure, throttles,
-                   |                            self-trade levels)
+                   |                            self-trade levels, firm and
+                   |                            trader limits)
                    | table commits                 | verdict
                    +---> every unit                +--> response --> m_resp[N_PORTS]
                                                    +--> audit    --> m_audit
@@ -61,8 +62,16 @@ release 1.1.
   exempt is approved only above a usable bid. SHORT_SALE (bit 12, with the
   locate test) names its failed parts in the audit record, and a short-exempt
   flag is honoured only for accounts with the permission.
+- Firm and trader limits. Every account belongs to one of N_FIRMS firms (1 to
+  64), named in its risk limits, and every new order names one of N_TRADERS
+  traders (16 to 4,096). A new order or a growing replace must pass credit at
+  its account, its firm and its trader, each with its own credit limit and
+  kill bit. The firm and trader are kept with the order, so every release
+  returns to the level that reserved it, also after the account has moved to
+  another firm. CREDIT and KILL_ACCOUNT name the failed levels in the audit
+  record, and control reads each level's reserved notional.
 - AXI4-Lite control with shadowed limit tables committed atomically, global,
-  session and account kill and a kill pin, control reads of committed state,
+  session, account, firm and trader kill and a kill pin, control reads of committed state,
   counters, and a 512-bit audit stream in which every kill pin edge is counted.
 - Five shipped builds (minimum, min_stp, default, maximum and layout).
   Throttles, pair limits, audit and self-trade prevention can each be left
@@ -81,9 +90,9 @@ The test command is `make ci`, which CI runs through `.ci/run`. It runs:
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the five builds, and on the default build with its tables on the register-file macros |
+| `make lint` | Verilator `-Wall` and slang on the five builds, on the min_odd test build (3 firms, 24 traders), and on the default build with its tables on the register-file macros |
 | `make test` | Every registered unit and top-level test under the simulator of record, from a random initial state, with assertions on |
-| `make elab` | The synthesis tool reads each build and refuses latches, loops, undriven and multiply driven nets |
+| `make elab` | The synthesis tool reads each build and the min_odd test build and refuses latches, loops, undriven and multiply driven nets |
 | `make coverage` | Line and branch coverage of the top-level tests under Verilator |
 | `make formal` | SymbiYosys proofs at small sizes |
 | `make mutants` | Deliberate one-line faults, each applied to a copy of the RTL and run against its test |

@@ -940,6 +940,7 @@ Unit                      Instance below ``pbr_top``                Register-fil
 ``pbr_static_check``      ``u_static_check``                        24
 ``pbr_order_book``        ``u_commit_group.u_order_book``           164
 ``pbr_exposure``          ``u_commit_group.u_exposure``             0
+``pbr_hierarchy``         ``u_commit_group.u_hierarchy``            4
 ``pbr_pair_table``        ``u_commit_group.g_pair.u_pair_table``    576
 ``pbr_throttle``          ``u_commit_group.g_throttle.u_throttle``  0
 ``pbr_verdict``           ``u_commit_group.u_verdict``              0
@@ -953,7 +954,9 @@ The pair table holds 256 macros for the pair ways and 320 for the self-trade
 level ways, which at two levels are eight tables of 512 words by 304 bits,
 each tiled as 8 rows by 5 columns.
 The static checks hold 12 macros for the reference table and 12 for the
-quote table, each tiled as 4 rows by 3 columns.
+quote table, each tiled as 4 rows by 3 columns. The hierarchy engine holds 2
+macros for the trader state and 2 for the trader limits, each table of 64
+words by 96 bits tiled as 1 row by 2 columns.
 
 Every unit takes the same flow settings and constraints. A port of a unit
 faces a register of a neighbouring unit on the same clock tree, so ports are
@@ -1034,40 +1037,41 @@ The table lists the budgets as generated. Crossing and path are measured at
 the slow corner, and the arrival is the crossing scaled to the 2,777 ps period
 plus the correction. Each row applies to every bit of its ports.
 
-==================== ========================================== ====================================== ======== ====== ========== =======
-Border               Driving port                               Reading port                           Crossing Path   Correction Arrival
-                                                                                                       (ps)     (ps)   (ps)       (ps)
-==================== ========================================== ====================================== ======== ====== ========== =======
-Book checks          ``pbr_order_book`` ``book_fail``           ``pbr_verdict`` ``book_fail``          492.1    1590.3 256        1115
-Credit               ``pbr_exposure`` ``credit_fail``           ``pbr_verdict`` ``credit_fail``        612.1    1784.7 126        1078
-Long limit           ``pbr_pair_table`` ``bus.long_fail``       ``pbr_verdict`` ``long_fail``          626.4    1826.5 494        1446
-Short limit          ``pbr_pair_table`` ``bus.short_fail``      ``pbr_verdict`` ``short_fail``         547.4    1720.7 533        1416
-Pair bucket full     ``pbr_pair_table`` ``bus.full``            ``pbr_verdict`` ``pair_full``          650.1    1817.0 362        1356
-Pair found           ``pbr_pair_table`` ``bus.found``           ``pbr_verdict`` ``pair_found``         420.9    514.4  -366       1906
-Message rate         ``pbr_throttle`` ``message_fail``          ``pbr_verdict`` ``message_fail``       811.5    2027.4 -114       998
-Notional rate        ``pbr_throttle`` ``notional_fail``         ``pbr_verdict`` ``notional_fail``      800.6    2016.0 -108       995
-Self-trade           ``pbr_pair_table`` ``bus.self_trade_fail`` ``pbr_verdict`` ``self_trade_fail``    365.8    1530.4 564        1228
-Commit               ``pbr_verdict`` ``commit``                 ``commit`` of book, exposure, throttle 1159.2   2027.4 42         1630
-Pair commit          ``pbr_exposure`` ``pair.commit``           ``pbr_pair_table`` ``bus.commit``      1225.8   1631.0 -382       1705
-Key                  ``pbr_order_book`` ``key``                 ``key`` of exposure, throttle          1105.5   1757.1 -565       1182
-Bucket read          ``pbr_exposure`` ``pair.lookup``           ``pbr_pair_table`` ``bus.lookup``      1264.0   1757.1 -505       1493
-Bucket addresses     ``pair.lookup_bucket0`` and ``1``          ``bus.lookup_bucket0`` and ``1``       1195.6   1758.1 -546       1343
-Lookup account       ``pair.lookup_account``                    ``bus.lookup_account``                 1331.3   1524.2 -708       1718
-Lookup symbol        ``pair.lookup_sym_key``                    ``bus.lookup_sym_key``                 1199.9   1546.9 -639       1515
-Pair match           ``pair.same_pair``                         ``bus.same_pair``                      93.3     2452.7 -12        94
-Bucket match         ``pair.same_bucket``                       ``bus.same_bucket``                    97.6     2538.1 111        218
-Pair needed          ``pair.need_pair``                         ``bus.need_pair``                      96.4     2188.2 235        357
-Quantity nonzero     ``pair.quantity_any``                      ``bus.quantity_any``                   94.8     1329.3 425        623
-Check                ``pair.check``                             ``bus.check``                          98.0     1334.5 422        626
-Buy side             ``pair.op_buy``                            ``bus.op_buy``                         99.2     1353.7 420        624
-Op active            ``pair.op_active``                         ``bus.op_active``                      174.6    2283.0 18         230
-Short bound          ``pair.short_bound``                       ``bus.short_bound``                    107.9    1713.2 141        316
-Long bound           ``pair.long_bound``                        ``bus.long_bound``                     103.4    1756.7 53         216
-Tag account          ``pair.tag_account``                       ``bus.tag_account``                    140.9    1429.0 31         305
-Tag symbol           ``pair.tag_sym_key``                       ``bus.tag_sym_key``                    149.5    1635.0 40         294
-Self-trade enable    ``pair.stp_enable``                        ``bus.stp_enable``                     90.6     1289.6 135        330
-Cost record          ``pbr_order_book`` ``cost``                ``cost`` of the other four units       103.8    2265.8 447        574
-==================== ========================================== ====================================== ======== ====== ========== =======
+================= ========================================== ================================================= ======== ====== ========== =======
+Border            Driving port                               Reading port                                      Crossing Path   Correction Arrival
+                                                                                                               (ps)     (ps)   (ps)       (ps)
+================= ========================================== ================================================= ======== ====== ========== =======
+Book checks       ``pbr_order_book`` ``book_fail``           ``pbr_verdict`` ``book_fail``                     347.7    1562.4 256        874
+Credit            ``pbr_exposure`` ``credit_fail``           ``pbr_verdict`` ``credit_fail``                   612.1    1949.8 126        998
+Level credit      ``pbr_hierarchy`` ``level_credit_fail``    ``pbr_verdict`` ``level_credit_fail``             736.4    2039.3 -          1003
+Long limit        ``pbr_pair_table`` ``bus.long_fail``       ``pbr_verdict`` ``long_fail``                     546.3    1765.9 494        1353
+Short limit       ``pbr_pair_table`` ``bus.short_fail``      ``pbr_verdict`` ``short_fail``                    627.3    1869.4 533        1465
+Pair bucket full  ``pbr_pair_table`` ``bus.full``            ``pbr_verdict`` ``pair_full``                     624.7    1837.5 362        1306
+Pair found        ``pbr_pair_table`` ``bus.found``           ``pbr_verdict`` ``pair_found``                    516.1    625.8  -366       1924
+Message rate      ``pbr_throttle`` ``message_fail``          ``pbr_verdict`` ``message_fail``                  874.0    2107.4 -114       1038
+Notional rate     ``pbr_throttle`` ``notional_fail``         ``pbr_verdict`` ``notional_fail``                 884.5    2117.8 -108       1052
+Self-trade        ``pbr_pair_table`` ``bus.self_trade_fail`` ``pbr_verdict`` ``self_trade_fail``               595.7    1776.7 564        1495
+Commit            ``pbr_verdict`` ``commit``                 ``commit`` of book, exposure, hierarchy, throttle 1167.8   2117.8 42         1573
+Pair commit       ``pbr_exposure`` ``pair.commit``           ``pbr_pair_table`` ``bus.commit``                 1259.2   1595.4 -382       1810
+Key               ``pbr_order_book`` ``key``                 ``key`` of exposure, hierarchy, throttle          1132.5   1987.2 -565       1018
+Bucket read       ``pbr_exposure`` ``pair.lookup``           ``pbr_pair_table`` ``bus.lookup``                 1290.0   1987.2 -505       1298
+Bucket addresses  ``pair.lookup_bucket0`` and ``1``          ``bus.lookup_bucket0`` and ``1``                  1022.2   1644.5 -546       1180
+Lookup account    ``pair.lookup_account``                    ``bus.lookup_account``                            1144.3   1335.1 -708       1672
+Lookup symbol     ``pair.lookup_sym_key``                    ``bus.lookup_sym_key``                            1009.4   1343.3 -639       1448
+Pair match        ``pair.same_pair``                         ``bus.same_pair``                                 92.6     1978.4 -12        118
+Bucket match      ``pair.same_bucket``                       ``bus.same_bucket``                               97.6     1654.3 111        275
+Pair needed       ``pair.need_pair``                         ``bus.need_pair``                                 93.9     1374.3 235        425
+Quantity nonzero  ``pair.quantity_any``                      ``bus.quantity_any``                              94.8     1397.5 425        613
+Check             ``pair.check``                             ``bus.check``                                     98.0     1402.9 422        616
+Buy side          ``pair.op_buy``                            ``bus.op_buy``                                    99.2     1422.6 420        614
+Op active         ``pair.op_active``                         ``bus.op_active``                                 176.1    1542.9 18         335
+Short bound       ``pair.short_bound``                       ``bus.short_bound``                               103.4    1799.0 141        301
+Long bound        ``pair.long_bound``                        ``bus.long_bound``                                107.9    1756.9 53         224
+Tag account       ``pair.tag_account``                       ``bus.tag_account``                               114.7    1762.0 31         212
+Tag symbol        ``pair.tag_sym_key``                       ``bus.tag_sym_key``                               141.0    1812.6 40         256
+Self-trade enable ``pair.stp_enable``                        ``bus.stp_enable``                                90.8     1305.0 135        328
+Cost record       ``pbr_order_book`` ``cost``                ``cost`` of the other five units                  106.8    2182.7 447        583
+================= ========================================== ================================================= ======== ====== ========== =======
 
 The two bucket address ports share one worst path, which decides their
 figures. The key takes the figures of its worst path through ``pair.lookup``,
@@ -1077,6 +1081,9 @@ lookup ports. The cost record leaves a register of the book and enters the
 level update of the pair table, where the quarter period left 130 ps too
 little, so it is budgeted like the registered exposure outputs. The rate
 bucket fails and the level index end at a register just behind the reading
-port and keep the quarter period. A unit port that the table does not name,
+port and keep the quarter period. The firm and trader kills of the hierarchy engine
+(``level_kill_fail``) leave registers through one AND gate and also keep the
+quarter period, because a border arrival would leave the engine only the
+clock-to-output time of those registers. A unit port that the table does not name,
 including the other ports of the commit group units, keeps the quarter
 period.

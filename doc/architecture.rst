@@ -1041,19 +1041,19 @@ plus the correction. Each row applies to every bit of its ports.
 Border            Driving port                               Reading port                                      Crossing Path   Correction Arrival
                                                                                                                (ps)     (ps)   (ps)       (ps)
 ================= ========================================== ================================================= ======== ====== ========== =======
-Book checks       ``pbr_order_book`` ``book_fail``           ``pbr_verdict`` ``book_fail``                     347.7    1562.4 256        874
-Credit            ``pbr_exposure`` ``credit_fail``           ``pbr_verdict`` ``credit_fail``                   612.1    1949.8 126        998
-Level credit      ``pbr_hierarchy`` ``level_credit_fail``    ``pbr_verdict`` ``level_credit_fail``             736.4    2039.3 -          1003
+Book checks       ``pbr_order_book`` ``book_fail``           ``pbr_verdict`` ``book_fail``                     347.7    1562.4 311        929
+Credit            ``pbr_exposure`` ``credit_fail``           ``pbr_verdict`` ``credit_fail``                   612.1    1949.8 112        984
+Level credit      ``pbr_hierarchy`` ``level_credit_fail``    ``pbr_verdict`` ``level_credit_fail``             736.4    2039.3 -78        925
 Long limit        ``pbr_pair_table`` ``bus.long_fail``       ``pbr_verdict`` ``long_fail``                     546.3    1765.9 494        1353
 Short limit       ``pbr_pair_table`` ``bus.short_fail``      ``pbr_verdict`` ``short_fail``                    627.3    1869.4 533        1465
 Pair bucket full  ``pbr_pair_table`` ``bus.full``            ``pbr_verdict`` ``pair_full``                     624.7    1837.5 362        1306
 Pair found        ``pbr_pair_table`` ``bus.found``           ``pbr_verdict`` ``pair_found``                    516.1    625.8  -366       1924
-Message rate      ``pbr_throttle`` ``message_fail``          ``pbr_verdict`` ``message_fail``                  874.0    2107.4 -114       1038
-Notional rate     ``pbr_throttle`` ``notional_fail``         ``pbr_verdict`` ``notional_fail``                 884.5    2117.8 -108       1052
+Message rate      ``pbr_throttle`` ``message_fail``          ``pbr_verdict`` ``message_fail``                  874.0    2107.4 -164       988
+Notional rate     ``pbr_throttle`` ``notional_fail``         ``pbr_verdict`` ``notional_fail``                 884.5    2117.8 -169       991
 Self-trade        ``pbr_pair_table`` ``bus.self_trade_fail`` ``pbr_verdict`` ``self_trade_fail``               595.7    1776.7 564        1495
-Commit            ``pbr_verdict`` ``commit``                 ``commit`` of book, exposure, hierarchy, throttle 1167.8   2117.8 42         1573
+Commit            ``pbr_verdict`` ``commit``                 ``commit`` of book, exposure, hierarchy, throttle 1167.8   2117.8 143        1674
 Pair commit       ``pbr_exposure`` ``pair.commit``           ``pbr_pair_table`` ``bus.commit``                 1259.2   1595.4 -382       1810
-Key               ``pbr_order_book`` ``key``                 ``key`` of exposure, hierarchy, throttle          1132.5   1987.2 -565       1018
+Key               ``pbr_order_book`` ``key``                 ``key`` of exposure, hierarchy, throttle          1132.5   1987.2 -450       1133
 Bucket read       ``pbr_exposure`` ``pair.lookup``           ``pbr_pair_table`` ``bus.lookup``                 1290.0   1987.2 -505       1298
 Bucket addresses  ``pair.lookup_bucket0`` and ``1``          ``bus.lookup_bucket0`` and ``1``                  1022.2   1644.5 -546       1180
 Lookup account    ``pair.lookup_account``                    ``bus.lookup_account``                            1144.3   1335.1 -708       1672

@@ -1917,20 +1917,19 @@ crosses only. The table lists them.
        firm its account has left, and a new order of such an account at its
        new firm. The minimum build has one firm and reaches none of them.
 
-The coverage run recorded with this plan (``make coverage``, the 102 tests
-then registered in ``dv/lists/top.list``, ``dv/lists/stp.list`` and
-``dv/lists/short_sale.list`` at the minimum and default builds, under
-Verilator) reached all 217 bins of these covergroups, with the builds merged,
-and 97.1% of the RTL's lines (699 of 720) and 95.6% of its branches (889 of
-930). No test failed in that run. Tests that fail still run to their end
-in this run, so their coverage counts.
-
-The five covergroups of the firm and trader limits (34 bins) came after that
-run and have not been through a coverage run. Each of their bins is meant
-to be reached by random_hier at the minimum and default builds, and none is
-left to the directed tests of the hierarchy. A Verilator run of random_hier
-alone at the default build (seed 911) reached all 34. The moved_account bins
-need two firms or more, so the minimum build adds nothing to them.
+The coverage run recorded with this plan (``make coverage``, the 132 tests
+then registered in ``dv/lists/top.list``, ``dv/lists/stp.list``,
+``dv/lists/short_sale.list``, ``dv/lists/hierarchy.list`` and
+``dv/lists/hierarchy_race.list`` at the minimum and default builds, under
+Verilator) reached all 251 bins of these covergroups, with the builds merged,
+and 97.0% of the RTL's lines (745 of 768) and 95.7% of its branches (946 of
+988). It ran on the release 1.3 RTL before the hierarchy engine's kill
+vectors took one entry per index value, which removed two lines. No test
+failed in that run. Tests that fail still run to their end in this run, so
+their coverage counts. A Verilator run of random_hier alone at the default
+build (seed 911) reached all 34 bins of the firm and trader limits. The
+moved_account bins need two firms or more, so the minimum build adds nothing
+to them.
 
 Measured Targets
 ================
@@ -2178,8 +2177,90 @@ third draw.
      - data
      - Killed by band_min
 
-The run of ``make mutants`` recorded with this plan ran the 48 rows of the
-table: 46 were killed and M17 and M18 are waived, with no survivor.
+The firm and trader limits added a fourth draw, made with ``--since
+4d226e0`` (the last revision of release 1.2). Ten rows (M56 to M65) were
+drawn first, and the hierarchy engine's files map to the commit group list.
+M61 widened the trader sweep by one address and survived the first run,
+because every shipped build has a power-of-two N_TRADERS, so the extra
+address wrapped to trader 0 during the sweep. The test build min_odd (3
+firms, 24 traders) was added for it, and ``cg_hier_min_odd`` and
+``cg_random_min_odd`` kill it through the RAM wrapper checker. M60 widened
+the range test of the trader index at c4 and survived as well. No op that
+reaches the kill check can carry a trader at or above N_TRADERS, because a
+new order with one fails BAD_ACCOUNT and a replace takes the trader of an
+approved order, so the test was dead logic. Both kill vectors now hold one
+entry per index value and are selected without a range test, and M60's line
+went with it. One data row (M66) was then drawn with ``--kind data`` in its
+place. The relocation after the change moved M19, M31, M47, M49, M57 and
+M63. The table gives the result of each row of the fourth draw.
+
+.. list-table:: Rows drawn over the firm and trader lines
+   :header-rows: 1
+   :widths: 8 30 16 10 36
+
+   * - Row
+     - File
+     - Operator
+     - Class
+     - Result
+   * - M56
+     - pbr_verdict.sv
+     - bitand_to_or
+     - control
+     - Killed by cg_random
+   * - M57
+     - pbr_hierarchy.sv
+     - eq_to_ne
+     - data
+     - Killed by cg_random
+   * - M58
+     - pbr_hierarchy.sv
+     - eq_to_ne
+     - data
+     - Killed by cg_random
+   * - M59
+     - pbr_control_regs.sv
+     - zero_to_one
+     - control
+     - Killed by control_min
+   * - M60
+     - pbr_hierarchy.sv
+     - lt_to_le
+     - data
+     - Left the table, its line is gone (see above)
+   * - M61
+     - pbr_hierarchy.sv
+     - lt_to_le
+     - control
+     - Killed by cg_hier_min_odd
+   * - M62
+     - pbr_verdict.sv
+     - eq_to_ne
+     - data
+     - Killed by cg_random
+   * - M63
+     - pbr_hierarchy.sv
+     - eq_to_ne
+     - data
+     - Killed by cg_random
+   * - M64
+     - pbr_control_regs.sv
+     - eq_to_ne
+     - control
+     - Killed by control_min
+   * - M65
+     - pbr_control_regs.sv
+     - lt_to_le
+     - control
+     - Killed by control_min
+   * - M66
+     - pbr_verdict.sv
+     - one_to_zero
+     - data
+     - Killed by cg_random
+
+The run of ``make mutants`` recorded with this plan ran the 58 rows of the
+table: 56 were killed and M17 and M18 are waived, with no survivor.
 
 Known Failures
 ==============

@@ -102,7 +102,7 @@ an hour. `make synth` synthesizes and times the full default build at the
 slow corner, and `SYNTH_OPTIONS="PBR_THROTTLE_EN=0"` (or another option)
 synthesizes it with that option changed. `make pnr` takes the layout build
 (2 ports, 2 sessions, smallest tables, widest arithmetic) through layout unit
-by unit, because the whole build (about 364,000 cells) is far past the
+by unit, because the whole build (about 388,000 cells) is far past the
 40,000 cells that one layout run may take. One synthesis keeps the border
 and ports of each leaf unit, and the whole synthesized netlist is run from an
 unknown state and through the smoke test. Each unit is then cut from that
@@ -118,56 +118,69 @@ architecture document (Layout Units). File lists for the builds are
 ## Measured results
 
 The figures below were measured on the release RTL by the make target named
-with each. Targets are the requirements'.
+with each, except where a row says otherwise. Targets are the requirements'.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Decisions per cycle, 8 ports sending back-to-back 64-byte orders for one account and one symbol, 100,000 cycles | 0.95 | 0.990 (default build), 0.999 (16 ports, maximum build), 0.990 with STP on and both sides quoted (default build), 0.994 with half the orders sells short under the restriction and one reference record (quote or last sale) accepted every cycle (default build) | `make test`, tests `throughput`, `throughput_max`, `stp_throughput`, `ssr_throughput` |
-| Cycles from the last ingress beat to the first response or session beat, uncontended | at most 10, equal per length | 10 for every new, replace and cancel, approved or rejected, at the minimum, default and maximum builds, with STP on at the default and min_stp builds, SELF_TRADE rejects included, and with the short-sale restriction on at the minimum, default and maximum builds, SHORT_SALE rejects included | `make test`, tests `latency`, `latency_min`, `latency_max`, `stp_latency`, `stp_latency_min_stp`, `ssr_latency`, `ssr_latency_min`, `ssr_latency_max` |
-| Limit write governs orders whose first beat arrives 16 or more cycles after the write response | 16 cycles, no stall | holds at offsets -4 to +25 cycles, boundary matched to the audit record, and for the short-exempt permission at -4 to +35 cycles. A quote governs every sell short whose first beat arrives 16 or more cycles after its transfer, at -35 to +26 cycles | `make test`, tests `limit_update*`, `ssr_permission*`, `ssr_race*` |
+| Decisions per cycle, 8 ports sending back-to-back 64-byte orders for one account and one symbol, 100,000 cycles | 0.95 | 0.990 (default build), 0.999 (16 ports, maximum build), 0.990 with STP on and both sides quoted (default build), 0.994 with half the orders sells short under the restriction and one reference record (quote or last sale) accepted every cycle (default build), 0.994 with one account, one trader and one firm whose credit limits each reject a share of the orders (default and maximum builds) | `make test`, tests `throughput`, `throughput_max`, `stp_throughput`, `ssr_throughput`, `hier_throughput`, `hier_throughput_max` |
+| Cycles from the last ingress beat to the first response or session beat, uncontended | at most 10, equal per length | 10 for every new, replace and cancel, approved or rejected, at the minimum, default and maximum builds, with STP on at the default and min_stp builds, SELF_TRADE rejects included, with the short-sale restriction on at the minimum, default and maximum builds, SHORT_SALE rejects included, and with firm and trader limits in force at the same builds, CREDIT and KILL_ACCOUNT rejects from each level included | `make test`, tests `latency`, `latency_min`, `latency_max`, `stp_latency`, `stp_latency_min_stp`, `ssr_latency`, `ssr_latency_min`, `ssr_latency_max`, `hier_latency`, `hier_latency_min`, `hier_latency_max` |
+| Limit write governs orders whose first beat arrives 16 or more cycles after the write response | 16 cycles, no stall | holds at offsets -4 to +25 cycles, boundary matched to the audit record, and for the short-exempt permission at -4 to +35 cycles. A quote governs every sell short whose first beat arrives 16 or more cycles after its transfer, at -35 to +26 cycles. TRADER_RISK, FIRM_RISK, FIRM_KILL and TRADER_KILL writes and an ACCOUNT_RISK commit that changes the firm and the credit limit hold at -4 to +25 cycles against orders on every port, each order judged exactly by the audit record's boundary at the builds with audit | `make test`, tests `limit_update*`, `ssr_permission*`, `ssr_race*`, `hier_limit_update*`, `hier_account_risk_update*` |
 | Longest wait of a report under full order load, transfer to audit record | bounded | 30 cycles | `make test`, test `throughput` |
-| RTL line and branch coverage of the top-level, self-trade and short-sale tests, minimum and default builds | 90%, every cover point | 97.1% of lines (699 of 720), 95.6% of branches (889 of 930), 217 of 217 cover-point bins | `make coverage` |
-| Deliberate test bugs | 30, at most 2 waived | 48 rows (29 of release 1.0, 9 over the self-trade lines and 10 over the short-sale lines): 46 killed, 2 waived (M17, M18), none surviving | `make mutants` |
-| Formal proofs | | 35 jobs pass: elastic buffer, FIFO, the request buffer FIFO against the elastic buffer it replaced (unbounded), sequencer order, credits and report age bound, response records, egress order, framing and contents (unbounded, 2 ports, 2 sessions, 8-beat buffers), order book free slots and index ways (unbounded), whole order book with its level removals (22 cycles) and pair table ownership (12 cycles), the self-trade level update at two and three levels (unbounded) and the level table pipeline (16 cycles), and the RAM wrapper against its contract in flops and on both register files (unbounded), the quote path of the reference unit for one tracked index (stored word, discard by an insert, REF_INVALIDATE leaving quotes alone, write within 3 cycles plus holds, one cycle of tready hold, unbounded), each with its covers | `make formal` |
-| Worst setup slack of the default build at the ASAP7 slow corner, 360 MHz, before layout | 0 or more | +84.5 ps, TNS 0 | `make synth` |
-| Layout of the layout build unit by unit at 360 MHz: every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, each routed unit equal to the RTL | every unit | met by 14 of 15 units. The exposure engine misses setup at WC by 0.4 ps (known issues) (table below) | `make pnr` |
-| Worst setup slack of the layout build at the slow corner before placement, units kept with their ports, 360 MHz | 0 or more | +229.8 ps, TNS 0 (364,350 cells, 796 macros) | `make pnr-synth` |
+| RTL line and branch coverage of the top-level, self-trade, short-sale and hierarchy tests, minimum and default builds | 90%, every cover point | 97.0% of lines (745 of 768), 95.7% of branches (946 of 988), 251 of 251 cover-point bins, on the RTL before the last clean-up of the hierarchy engine, which removed two lines | `make coverage` |
+| Deliberate test bugs | 30, at most 2 waived | 58 rows (29 of release 1.0, 9 over the self-trade lines, 10 over the short-sale lines and 10 over the hierarchy lines): 56 killed, 2 waived (M17, M18), none surviving | `make mutants` |
+| Formal proofs | | 39 jobs pass: the firm and trader reserved notional of the hierarchy engine against abstract counters through its forwarding, with its credit decisions and level reads (unbounded, 2 firms, 2 traders), elastic buffer, FIFO, the request buffer FIFO against the elastic buffer it replaced (unbounded), sequencer order, credits and report age bound, response records, egress order, framing and contents (unbounded, 2 ports, 2 sessions, 8-beat buffers), order book free slots and index ways (unbounded), whole order book with its level removals (22 cycles) and pair table ownership (12 cycles), the self-trade level update at two and three levels (unbounded) and the level table pipeline (16 cycles), and the RAM wrapper against its contract in flops and on both register files (unbounded), the quote path of the reference unit for one tracked index (stored word, discard by an insert, REF_INVALIDATE leaving quotes alone, write within 3 cycles plus holds, one cycle of tready hold, unbounded), each with its covers | `make formal` |
+| Worst setup slack of the default build at the ASAP7 slow corner, 360 MHz, before layout | 0 or more | +277.6 ps, TNS 0 | `make synth` |
+| Layout of the layout build unit by unit at 360 MHz: every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, each routed unit equal to the RTL | every unit | met by the 15 units laid out on the release 1.3 RTL, the hierarchy engine one clean-up before the final RTL. The pair table was not laid out again (its release 1.1 row stands) and the order book's second budget run did not route (known issues) (table below) | `make pnr` |
+| Worst setup slack of the layout build at the slow corner before placement, units kept with their ports, 360 MHz | 0 or more | -46.3 ps, TNS -8,283.4 ps (388,288 cells, 800 macros), on the init sweep into the symbol resolver (known issues) | `make pnr-synth` |
 | Synthesized layout netlist from an unknown state, and the smoke test on it | every control output known after reset, test passes | both pass | `make pnr-gate` |
 
 The layout figures of each unit, as printed by `make pnr`, are given below.
 Cells are the standard cells of the routed unit, hold buffers included and
-tap and filler cells left out. Every unit except the exposure engine and the
-pair table was laid out on the release 1.2 RTL with the committed
-constraints and budgets (`make pnr UNIT=...`), and each of those unit
-netlists is the same as the one cut from `make pnr-synth` of the final RTL,
-on which `make pnr-gate` also ran. The exposure engine and the pair table did not change in release
-1.2, and their rows are those of their release 1.1 runs, which keep the
-crossing times of the synthesis they were cut from.
-WNS and TNS are the setup figures at WC, and hold is the worst hold slack at
-BC, in picoseconds.
+tap and filler cells left out. The units were cut from one `make pnr-synth`
+of the release 1.3 RTL and laid out with the committed constraints, and
+`make pnr-gate` ran on that netlist. The RTL then changed in the hierarchy
+engine alone, whose kill vectors took one entry per index value (known
+issues). The commit group had one budget round: every unit was laid out
+(`make pnr`), the port budgets were regenerated from the routed units
+(`make pnr-budgets`), and the order book, exposure engine, hierarchy engine,
+throttles and verdict were laid out again with the new budgets (`make pnr
+UNIT=...`). The rows of those units give the second run, except for the
+order book, whose second run stopped in global routing (known issues), so
+its row gives the first, whose area figures were not kept. The pair table was
+not laid out on the release 1.3 RTL. Its RTL has not changed since release
+1.1, and its row is that of its release 1.1 run. WNS and TNS are the setup
+figures at WC, and hold is the worst hold slack at BC, in picoseconds.
 
 | Unit | Cells | Macros | Core (um2) | Utilization | WNS WC | TNS WC | Hold BC | DRC violations | Every net routed | Equal to RTL |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `pbr_ingress__455752eb` | 3,839 | 0 | 1,610 | 32.8% | +1251.3 | 0.0 | +33.6 | 0 | yes | pass |
-| `pbr_ingress__d6a6dc34` | 3,801 | 0 | 1,623 | 32.5% | +1247.7 | 0.0 | +33.2 | 0 | yes | pass |
-| `pbr_report_ingest` | 942 | 0 | 359 | 34.8% | +1303.5 | 0.0 | +32.7 | 0 | yes | pass |
-| `pbr_sequencer` | 11,350 | 0 | 4,578 | 33.7% | +716.5 | 0.0 | +22.8 | 0 | yes | pass |
-| `pbr_symbol_resolver` | 33,295 | 24 | 32,481 | 31.1% | +1241.3 | 0.0 | +4.5 | 0 | yes | pass |
-| `pbr_static_check` | 78,390 | 24 | 52,695 | 31.4% | +773.4 | 0.0 | +12.6 | 0 | yes | pass |
-| `pbr_response` | 6,660 | 0 | 2,983 | 31.8% | +1281.3 | 0.0 | +33.5 | 0 | yes | pass |
-| `pbr_audit` | 10,896 | 8 | 10,170 | 32.2% | +1306.2 | 0.0 | +23.1 | 0 | yes | pass |
-| `pbr_egress` | 39,329 | 0 | 17,733 | 31.8% | +1417.1 | 0.0 | +28.0 | 0 | yes | pass |
-| `pbr_control` | 19,224 | 0 | 7,634 | 33.0% | +1279.5 | 0.0 | +22.5 | 0 | yes | pass |
-| `pbr_order_book` | 80,570 | 164 | 150,410 | 31.6% | +169.3 | 0.0 | +17.1 | 0 | yes | pass |
-| `pbr_exposure` | 32,430 | 0 | 13,883 | 32.0% | -0.4 | -0.4 | +18.9 | 0 | yes | pass |
-| `pbr_pair_table` | 136,947 | 576 | 467,068 | 31.5% | +25.7 | 0.0 | +22.7 | 0 | yes | pass |
-| `pbr_throttle` | 38,115 | 0 | 16,622 | 31.2% | +392.4 | 0.0 | +20.8 | 0 | yes | pass |
-| `pbr_verdict` | 8,565 | 0 | 5,050 | 24.1% | +57.1 | 0.0 | +16.0 | 0 | yes | pass |
+| `pbr_ingress__c289c747` | 3,827 | 0 | 1,649 | 32.7% | +1254.8 | 0.0 | +34.1 | 0 | yes | pass |
+| `pbr_ingress__46a09cf5` | 3,827 | 0 | 1,653 | 32.8% | +1248.6 | 0.0 | +34.3 | 0 | yes | pass |
+| `pbr_report_ingest` | 937 | 0 | 359 | 34.7% | +1302.5 | 0.0 | +24.7 | 0 | yes | pass |
+| `pbr_sequencer` | 11,403 | 0 | 4,611 | 33.7% | +726.2 | 0.0 | +24.4 | 0 | yes | pass |
+| `pbr_symbol_resolver` | 33,222 | 24 | 32,481 | 31.1% | +1249.7 | 0.0 | +9.6 | 0 | yes | pass |
+| `pbr_static_check` | 79,312 | 24 | 52,732 | 31.5% | +625.8 | 0.0 | +13.8 | 0 | yes | pass |
+| `pbr_response` | 6,647 | 0 | 2,983 | 31.8% | +1280.6 | 0.0 | +33.4 | 0 | yes | pass |
+| `pbr_audit` | 10,696 | 8 | 10,175 | 32.0% | +1296.8 | 0.0 | +9.7 | 0 | yes | pass |
+| `pbr_egress` | 39,195 | 0 | 17,740 | 31.7% | +1246.3 | 0.0 | +37.3 | 0 | yes | pass |
+| `pbr_control` | 19,833 | 0 | 7,757 | 32.9% | +1264.2 | 0.0 | +19.8 | 0 | yes | pass |
+| `pbr_order_book` (first run) | 78,803 | 164 | not kept | not kept | +162.5 | 0.0 | +17.9 | 0 | yes | pass |
+| `pbr_exposure` | 32,730 | 0 | 13,877 | 32.1% | +5.0 | 0.0 | +19.5 | 0 | yes | pass |
+| `pbr_hierarchy` | 19,791 | 4 | 10,705 | 31.0% | +410.1 | 0.0 | +24.8 | 0 | yes | pass |
+| `pbr_pair_table` (release 1.1) | 136,947 | 576 | 467,068 | 31.5% | +25.7 | 0.0 | +22.7 | 0 | yes | pass |
+| `pbr_throttle` | 37,745 | 0 | 16,601 | 31.1% | +402.1 | 0.0 | +20.6 | 0 | yes | pass |
+| `pbr_verdict` | 8,802 | 0 | 5,139 | 24.0% | +82.9 | 0.0 | +20.6 | 0 | yes | pass |
 
 The size of the default build, of the default build with each option left
-out, and of the layout build with eight self-trade levels, all synthesized by
-`make synth` at the slow corner on the release 1.2 RTL, is given below. Every
-row has a TNS of 0. The pair limits can be left out only with the self-trade
+out, and of the layout build with eight self-trade levels, synthesized by
+`make synth` at the slow corner, is given below. The default row is the
+release 1.3 RTL. The other rows were synthesized on the release 1.2 RTL and
+were not run again, so they leave out the firm and trader limits. Every row
+has a TNS of 0. At the default build the trader state and trader limits
+(1,024 words of 96 bits each) take 64 register-file macros, the firm map
+(1,024 entries of 4 bits) and the firm tables (16 words of 96 bits each) stay
+in flops, and the order record grows by 14 bits to 381, which still fits six
+macro columns. At the maximum build the record grows by 18 bits to 394, which
+takes a seventh column of the order array. The pair limits can be left out only with the self-trade
 levels, which need the pair table. The eight-level row times the level
 choice with its 28 price compares for each candidate at the layout build's
 sizes (2 ports, 2 sessions, 256 symbols, 16 accounts, 1,024 orders, 2,048
@@ -180,7 +193,7 @@ words now take about twice the macros (architecture document, Memories).
 
 | Build | Cells | Registers | Register-file macros (64 by 64) | Worst slack | Command |
 |---|---|---|---|---|---|
-| default | 1,137,006 | 93,408 | 20,376 (10,240 of them the self-trade levels and 768 the quote table) | +84.5 ps | `make synth` |
+| default | 1,183,747 | 103,990 | 20,440 (10,240 of them the self-trade levels, 768 the quote table and 64 the trader tables) | +277.6 ps | `make synth` |
 | default, throttles left out | 1,102,617 | 89,497 | 20,312 | +318.6 ps | `make synth SYNTH_OPTIONS="PBR_THROTTLE_EN=0"` |
 | default, pair limits and self-trade levels left out | 586,332 | 85,632 | 6,024 | +345.1 ps | `make synth SYNTH_OPTIONS="PBR_PAIR_LIMIT_EN=0 PBR_STP_LEVELS=0"` |
 | default, audit left out | 1,112,682 | 89,035 | 20,368 | +184.5 ps | `make synth SYNTH_OPTIONS="PBR_AUDIT_EN=0"` |
@@ -196,18 +209,43 @@ Each line is a known issue with its reason. None of them fails CI.
   order of an STP-enabled account can be rejected as SELF_TRADE although it
   crosses no live order (interface specification, Self-Trade Prevention). A
   cross is never missed, and accounts with STP off are not affected.
-- The exposure engine misses setup at WC by 0.4 ps (TNS -0.4 ps) on its
-  `pair.same_pair` output, laid out on the release 1.1 RTL, which release 1.2
-  keeps for that unit. Two layout attempts on budgets alone left it there
-  (best +2.9 ps, under the budgets before the cost record border was
-  added). Two RTL changes that form the c6 to c8 pair matches inside the pair
-  table were then tried. The second closed the exposure engine at +33.1 ps
-  with every other criterion met, but the changed pair table did not route at
-  the committed placement density in either attempt (global routing stopped
-  on congestion, then detailed routing left unrouted nets and 860 DRC
-  violations). Its best routed figure, at a placement density of 0.60 that is
-  not committed and was not proved equal to the RTL, was -165.3 ps. The
-  change is therefore not in this release.
+- Before placement the layout build misses setup by 46.3 ps (TNS -8,283.4
+  ps, 365 endpoints, `make pnr-synth`). Every failing endpoint is an owner
+  flop of the symbol resolver, reached from the init sweep of control over
+  unbuffered nets of high fanout. The routed symbol resolver meets timing
+  (+1249.7 ps), so only the estimate before placement misses. The path
+  first missed (-246.0 ps) when the shared definitions of release 1.3 were
+  added to the release 1.2 RTL, and it has not been mended in the RTL yet.
+- The pair table was not laid out on the release 1.3 synthesis, because its
+  run could not finish in the time of the round. Its RTL is that of release
+  1.1, its row is its release 1.1 run, and its port budgets keep their
+  release 1.2 corrections, so the pair-table side of the exposure engine's
+  borders is not checked on this synthesis. The exposure engine now closes
+  at +5.0 ps without a change to the pair table. The registered pair match
+  inside the pair table was tried twice more and is not in this release.
+  Both attempts routed clean but missed setup at WC on the pair table's
+  budgeted ports (best -83.6 ps on `bus.commit` at a placement density of
+  0.62, which is not committed).
+- The order book's second run of the budget round stopped in global routing
+  on congestion (146% at its worst spot). Its row is the first run, which met
+  every criterion under the budgets before the round.
+- The hierarchy engine was laid out on the RTL before its firm and trader
+  kill vectors took one entry per index value and lost their index range
+  test, which no reachable op needed. At the layout build (4 firms, 64
+  traders) both vectors keep their size, but the routed unit was not proved
+  equal to the final RTL.
+- The minimum builds have one firm, so an account moved to another firm is
+  tested only at the default, maximum and layout builds, which all have the
+  audit stream. No build with two or more firms and no audit is tested, and
+  firm and trader sizes that are not powers of two (the min_odd test build,
+  3 firms and 24 traders) run in the commit group testbench only.
+- The hierarchy engine is proved at 2 firms, 2 traders and an 8-bit notional,
+  with the order book's key as a free input, so the book and the engine
+  together are checked in simulation only.
+- A COMMIT with table ID 0xA is accepted and acts as an ACCOUNT_KILL write
+  from the shadow words, as in release 1.2, although the limit table list of
+  the specification does not name ID 0xA, by which it should be answered
+  SLVERR.
 - The level table holds 2 x N_PAIRS records, one for each pair way, so it
   takes about 42 Mbit and 10,240 register-file macros at the default build,
   more than the pair ways and the order array together.

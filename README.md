@@ -71,8 +71,9 @@ firm, account and trader limit hierarchy to release 1.2.
   another firm. CREDIT and KILL_ACCOUNT name the failed levels in the audit
   record, and control reads each level's reserved notional.
 - AXI4-Lite control with shadowed limit tables committed atomically, global,
-  session, account, firm and trader kill and a kill pin, control reads of committed state,
-  counters, and a 512-bit audit stream in which every kill pin edge is counted.
+  session, account, firm and trader kill and a kill pin, control reads of
+  committed state, counters, and a 512-bit audit stream in which every kill
+  pin edge is counted.
 - Five shipped builds (minimum, min_stp, default, maximum and layout).
   Throttles, pair limits, audit and self-trade prevention can each be left
   out, and a left-out option removes its logic and storage.

@@ -185,6 +185,7 @@ package pbr_pkg;
   localparam logic [7:0] SIDE_SHORT     = 8'd2;
   localparam int unsigned FLAG_LOCATE   = 0;
   localparam int unsigned FLAG_SHORT_EXEMPT = 1;
+  localparam int unsigned FLAG_GENERATED = 7;
 
   typedef enum logic [1:0] {
     SIDE_E_BUY   = 2'd0,
@@ -254,6 +255,25 @@ package pbr_pkg;
 
   typedef logic [2:0] hier_map_t;
 
+  // Kinds of kill, as named in CANCEL_ON_KILL and the generated-cancel record
+  localparam int unsigned KILL_KIND_GLOBAL  = 0;
+  localparam int unsigned KILL_KIND_SESSION = 1;
+  localparam int unsigned KILL_KIND_ACCOUNT = 2;
+  localparam int unsigned KILL_KIND_FIRM    = 3;
+  localparam int unsigned KILL_KIND_TRADER  = 4;
+  localparam int unsigned KILL_KINDS        = 5;
+
+  typedef logic [KILL_KINDS-1:0] kill_kind_map_t;
+
+  // End of a generated cancel. Only GEN_SENT commits.
+  typedef enum logic [2:0] {
+    GEN_SENT           = 3'd0,
+    GEN_NOT_LIVE       = 3'd1,
+    GEN_CANCEL_PENDING = 3'd2,
+    GEN_OUT_OF_SCOPE   = 3'd3,
+    GEN_NO_ROOM        = 3'd4
+  } gen_outcome_e;
+
   // Field bits gate every later check
   localparam check_map_t FIELD_MASK    = 32'h0000_003E;
   // Bits produced by the commit group
@@ -269,7 +289,9 @@ package pbr_pkg;
     OP_REPLACE   = 3'd3,
     OP_MALFORMED = 3'd4,
     OP_REPORT    = 3'd5,
-    OP_CONTROL   = 3'd6
+    OP_CONTROL   = 3'd6,
+    // Walker read of one book bucket, or of the overflow CAM
+    OP_PROBE     = 3'd7
   } op_kind_e;
 
   // Execution report types, as carried in the report record
@@ -364,6 +386,38 @@ package pbr_pkg;
   } ctl_req_t;
 
   // ---------------------------------------------------------------------------
+  // Mass-cancel walker: ops to the sequencer and probe results from the book
+  // ---------------------------------------------------------------------------
+  // Keys that one probe can return: both banks of one bucket, or the CAM
+  localparam int unsigned PROBE_KEYS     = 2 * BOOK_WAYS;
+  // Generated cancels held per session in the egress switch
+  localparam int unsigned GEN_FIFO_DEPTH = 4;
+
+  typedef struct packed {
+    logic [PORT_W-1:0] port;
+    logic [COID_W-1:0] coid;
+  } probe_key_t;
+
+  // A probe names a bucket (both banks) or the CAM. A generated cancel names
+  // one order by key, with its two book buckets.
+  typedef struct packed {
+    logic                  probe;
+    logic                  cam;
+    logic [BOOK_BKT_W-1:0] bucket;
+    logic [PORT_W-1:0]     port;
+    logic [COID_W-1:0]     coid;
+    logic [BOOK_BKT_W-1:0] book0;
+    logic [BOOK_BKT_W-1:0] book1;
+  } walk_req_t;
+
+  // Valid ways of one probed bucket, bank 0 in the low half, or CAM entries
+  typedef struct packed {
+    logic                                  valid;
+    logic [PROBE_KEYS-1:0]                 found;
+    probe_key_t [PROBE_KEYS-1:0]           keys;
+  } probe_result_t;
+
+  // ---------------------------------------------------------------------------
   // Issued op, valid at c2 on the issue channel
   // ---------------------------------------------------------------------------
   typedef struct packed {
@@ -389,6 +443,9 @@ package pbr_pkg;
     rpt_kind_e                 rpt;
     ctl_kind_e                 ctl;
     logic signed [POS_W-1:0]   position;
+    // Cancel built by the walker (kind OP_CANCEL), and the CAM probe
+    logic                      generated;
+    logic                      probe_cam;
   } op_t;
 
   // ---------------------------------------------------------------------------
@@ -456,6 +513,10 @@ package pbr_pkg;
     ctl_kind_e                 ctl;
     logic                      ctl_ok;
     logic [3:0][63:0]          ctl_data;
+    // Generated cancel: kill kinds that matched and how it ended
+    logic                      generated;
+    kill_kind_map_t            cancel_scope;
+    gen_outcome_e              gen_outcome;
   } verdict_t;
 
   // ---------------------------------------------------------------------------
@@ -594,7 +655,8 @@ package pbr_pkg;
     AUD_REPORT      = 8'h02,
     AUD_LIMIT_WRITE = 8'h03,
     AUD_KILL        = 8'h04,
-    AUD_SYMBOL      = 8'h05
+    AUD_SYMBOL      = 8'h05,
+    AUD_GEN_CANCEL  = 8'h06
   } audit_kind_e;
 
 

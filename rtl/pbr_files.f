@@ -37,6 +37,7 @@ rtl/pbr_lifecycle.sv
 rtl/pbr_csa_tree.sv
 rtl/pbr_csa_mult.sv
 rtl/pbr_prefix_adder.sv
+rtl/pbr_book_probe.sv
 rtl/pbr_order_book.sv
 rtl/pbr_verdict.sv
 rtl/pbr_commit_group.sv

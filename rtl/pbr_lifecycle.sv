@@ -200,8 +200,15 @@ module pbr_lifecycle
 
   assign good5 = fields_good(stage5_op);
 
-  assign mismatch5 = (stage5_entry.session != stage5_op.session) || (stage5_entry.account != stage5_op.account) ||
-      (stage5_entry.sym_key != stage5_op.sym_key) || (stage5_entry.side != stage5_op.side);
+  // A generated cancel names its order by key alone, so it has no fields to
+  // mismatch, and it fails on an order that is already cancel-pending
+  logic generated5;
+
+  assign generated5 = (stage5_op.kind == OP_CANCEL) && stage5_op.generated;
+
+  assign mismatch5 = !generated5 && ((stage5_entry.session != stage5_op.session) ||
+      (stage5_entry.account != stage5_op.account) || (stage5_entry.sym_key != stage5_op.sym_key) ||
+      (stage5_entry.side != stage5_op.side));
 
   assign pending5 = status.replace_pending || status.cancel_pending;
   assign pending_larger5 = status.replace_pending && stage5_entry.pending_larger;
@@ -224,6 +231,7 @@ module pbr_lifecycle
         OP_CANCEL: begin
           fail5[CHK_UNKNOWN_ID] = !status.live;
           fail5[CHK_MISMATCH]   = status.live && mismatch5;
+          fail5[CHK_PENDING]    = status.live && generated5 && status.cancel_pending;
         end
         OP_REPLACE: begin
           fail5[CHK_UNKNOWN_ID] = !status.live;

@@ -32,6 +32,9 @@ module pbr_order_book
     output logic             order_found,
     output logic [3:0][63:0] order_data,
 
+    // Walker probe result at c4
+    output probe_result_t probe_result,
+
     // Commit at c8
     input logic commit_valid,
     input logic commit,
@@ -203,6 +206,22 @@ module pbr_order_book
   end
 
   assign key3 = key_of(op3);
+
+  // ---------------------------------------------------------------------------
+  // Walker probe
+  // ---------------------------------------------------------------------------
+  pbr_book_probe u_probe (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .op_valid    (op_valid),
+      .op          (op),
+      .write_back  (write_back),
+      .write_key   (write_back_way.key),
+      .index_rdata (index_rdata),
+      .cam_valid   (cam_valid),
+      .cam_key     (cam_key),
+      .probe_result(probe_result)
+  );
 
   // ---------------------------------------------------------------------------
   // c3: index compare and order array read
@@ -380,7 +399,12 @@ module pbr_order_book
     entry4.cancel_pending  = status4.flags.cancel_pending;
   end
 
-  // Account, pair and recorded levels
+  // Account, pair and recorded levels. A generated cancel carries no order
+  // fields of its own and takes them all from the record.
+  logic generated4;
+
+  assign generated4 = (op4.kind == OP_CANCEL) && op4.generated;
+
   always_comb begin
     key         = '0;
     key.seq     = op4.seq;
@@ -407,6 +431,12 @@ module pbr_order_book
           ) && status4.flags.live) begin
         key.firm   = entry4.firm;
         key.trader = entry4.trader;
+      end
+      if (generated4) begin
+        key.session = status4.flags.live ? entry4.session : '0;
+        key.account = status4.flags.live ? entry4.account : '0;
+        key.sym_key = status4.flags.live ? entry4.sym_key : '0;
+        key.side    = status4.flags.live ? entry4.side : SIDE_E_BUY;
       end
     end
   end

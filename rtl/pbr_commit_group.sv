@@ -17,6 +17,9 @@ module pbr_commit_group
     // Verdict at c9
     pbr_chan_if.src verdict,
 
+    // Walker probe result at c4
+    output probe_result_t probe_result,
+
     // Table commits and init sweep
     pbr_cfg_if.unit cfg
 );
@@ -78,6 +81,7 @@ module pbr_commit_group
       .book_fail   (book_fail),
       .order_found (order_found),
       .order_data  (order_data),
+      .probe_result(probe_result),
       .commit_valid(commit_valid),
       .commit      (commit),
       .stp_level   (stp_level),

@@ -117,17 +117,21 @@ module pbr_top
   pbr_chan_if #(.T(audit_evt_t)) evt_c ();
   pbr_cfg_if cfg_c ();
 
-  logic                         cfg_busy;
-  logic                         kill_global;
-  logic        [N_SESSIONS-1:0] kill_session;
-  sym_status_e                  sym_status;
-  logic                         sym_clear_valid;
-  logic        [ SYM_IDX_W-1:0] sym_clear_index;
-  logic                         sym_clear_done;
-  logic        [     SEQ_W-1:0] next_seq;
-  logic        [   N_PORTS-1:0] resp_credit;
-  logic                         audit_credit;
-  logic                         ref_dropped;
+  logic                           cfg_busy;
+  logic                           kill_global;
+  logic          [N_SESSIONS-1:0] kill_session;
+  sym_status_e                    sym_status;
+  logic                           sym_clear_valid;
+  logic          [ SYM_IDX_W-1:0] sym_clear_index;
+  logic                           sym_clear_done;
+  logic          [     SEQ_W-1:0] next_seq;
+  logic          [   N_PORTS-1:0] resp_credit;
+  logic                           audit_credit;
+  logic                           ref_dropped;
+  // Read by the mass-cancel walker
+  /* verilator lint_off UNUSEDSIGNAL */
+  probe_result_t                  probe_result;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // Ingress adapters
@@ -219,12 +223,13 @@ module pbr_top
   // Commit group
   // ---------------------------------------------------------------------------
   pbr_commit_group u_commit_group (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .issue  (issue_c),
-      .stat   (static_c),
-      .verdict(verdict_c),
-      .cfg    (cfg_c)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .issue       (issue_c),
+      .stat        (static_c),
+      .verdict     (verdict_c),
+      .probe_result(probe_result),
+      .cfg         (cfg_c)
   );
 
   // ---------------------------------------------------------------------------

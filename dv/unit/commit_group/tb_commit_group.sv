@@ -31,13 +31,19 @@ module tb_commit_group;
   pbr_chan_if #(.T(verdict_t)) verdict ();
   pbr_cfg_if cfg ();
 
+  // The probe result is checked by the order book testbench
+  /* verilator lint_off UNUSEDSIGNAL */
+  probe_result_t probe_result;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   pbr_commit_group dut (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .issue  (issue),
-      .stat   (stat),
-      .verdict(verdict),
-      .cfg    (cfg)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .issue       (issue),
+      .stat        (stat),
+      .verdict     (verdict),
+      .probe_result(probe_result),
+      .cfg         (cfg)
   );
 
   assign verdict.ready = 1'b1;
@@ -176,20 +182,20 @@ module tb_commit_group;
   int                     approved;
   int                     rejected;
   int                     forward_hits [1:WINDOW];
-  int                     level_adds   [     8];
+  int                     level_adds   [       8];
   int                     merges;
   int                     hand_checks;
   int                     order_checks;
-  int                     short_parts  [     8];
-  int                     credit_levels[     3];
-  int                     kill_levels  [     3];
+  int                     short_parts  [       8];
+  int                     credit_levels[       3];
+  int                     kill_levels  [       3];
   int                     level_reads;
 
   // Traders of new orders: the builders take order_trader, random traffic
   // one of trader_pool
   localparam int DEFAULT_TRADERS = (N_TRADERS < 8) ? N_TRADERS : 8;
   int order_trader;
-  int trader_pool[$];
+  int trader_pool  [$];
 
   // Config commits queued for the driver
   typedef struct {
@@ -340,10 +346,10 @@ module tb_commit_group;
 
   // Level change, stored level and self-trade check against the model
   function automatic int check_levels(cg_item it, expect_t e);
-    bit [SEQ_W-1:0] seq;
-    stp_change_t    change;
-    commit_probe_t  probe;
-    int             n;
+    bit            [SEQ_W-1:0] seq;
+    stp_change_t               change;
+    commit_probe_t             probe;
+    int                        n;
     seq = SEQ_W'(it.op.seq);
     n   = 0;
     if (!level_change.exists(seq) || !commit_probe.exists(seq)) begin
@@ -392,8 +398,8 @@ module tb_commit_group;
       level_adds[e.add_level]++;
       if (change.sell !== e.sell || change.price !== PRICE_W'(it.op.price) ||
           probe.level !== LEVEL_W'(e.add_level)) begin
-        $error("seq %0d: add side %0b price %0d level %0d, expected %0b %0d %0d", seq,
-               change.sell, change.price, probe.level, e.sell, it.op.price, e.add_level);
+        $error("seq %0d: add side %0b price %0d level %0d, expected %0b %0d %0d", seq, change.sell,
+               change.price, probe.level, e.sell, it.op.price, e.add_level);
         n++;
       end
     end
@@ -471,9 +477,10 @@ module tb_commit_group;
     end
     if (it.op.kind == OP_CONTROL) begin
       if (v.ctl != it.op.ctl || v.ctl_ok != e.ctl_ok || v.ctl_data != e.ctl_data) begin
-        $error("seq %0d control %0d (account %0d trader %0d firm %0d): ok %0b data %h, expected %0b %h",
-               v.seq, it.op.ctl, it.op.account, it.op.trader, it.op.firm, v.ctl_ok, v.ctl_data,
-               e.ctl_ok, e.ctl_data);
+        $error(
+            "seq %0d control %0d (account %0d trader %0d firm %0d): ok %0b data %h, expected %0b %h",
+            v.seq, it.op.ctl, it.op.account, it.op.trader, it.op.firm, v.ctl_ok, v.ctl_data,
+            e.ctl_ok, e.ctl_data);
         local_errors++;
       end
     end
@@ -512,8 +519,11 @@ module tb_commit_group;
       f = model.touched_firm;
       t = model.touched_trader;
       local_errors += model.check_levels(f, t);
-      if (wide_t'(rtl_firm_reserved(f)) != model.firm_reserved[f] ||
-          wide_t'(rtl_trader_reserved(t)) != model.trader_reserved[t]) begin
+      if (wide_t'(rtl_firm_reserved(
+              f
+          )) != model.firm_reserved[f] || wide_t'(rtl_trader_reserved(
+              t
+          )) != model.trader_reserved[t]) begin
         $error("seq %0d: firm %0d reserved %0h trader %0d reserved %0h, model %0h %0h", v.seq, f,
                rtl_firm_reserved(f), t, rtl_trader_reserved(t), model.firm_reserved[f],
                model.trader_reserved[t]);
@@ -802,7 +812,8 @@ module tb_commit_group;
   // Parts with the locate and at most one bid part
   function automatic short_map_t rand_short();
     short_map_t parts;
-    do parts = short_map_t'($urandom_range(1, 7));
+    do
+    parts = short_map_t'($urandom_range(1, 7));
     while (parts[SHORT_AT_BID] && parts[SHORT_NO_BID]);
     return parts;
   endfunction
@@ -847,7 +858,7 @@ module tb_commit_group;
                 1, max_qty)
         );
         it.op.session = SESSION_W'($urandom_range(0, N_SESSIONS - 1));
-        it.op.trader  = TRADER_W'(trader_pool[$urandom_range(0, trader_pool.size() - 1)]);
+        it.op.trader = TRADER_W'(trader_pool[$urandom_range(0, trader_pool.size()-1)]);
         issued_coids.push_back(coid_next);
         issued_ports.push_back(port);
         coid_next++;
@@ -928,7 +939,7 @@ module tb_commit_group;
                   0, max_qty)) - position_t'(max_qty / 2)
           );
           if (ctl == CTL_LOAD_POSITION && $urandom_range(0, 1)) it.op.position = '0;
-          it.op.trader = TRADER_W'(trader_pool[$urandom_range(0, trader_pool.size() - 1)]);
+          it.op.trader = TRADER_W'(trader_pool[$urandom_range(0, trader_pool.size()-1)]);
           it.op.firm   = FIRM_W'($urandom_range(0, N_FIRMS - 1));
         end
       end
@@ -1471,8 +1482,8 @@ module tb_commit_group;
   task automatic expect_pair_gone(int account, bit [63:0] key, string what);
     position_t rp, rb, rs;
     if (model.pair_exists(account, key) || rtl_pair(account, key, rp, rb, rs) != 0) begin
-      $error("%s: pair (%0d, %h) still held, model %0b", what, account, key,
-             model.pair_exists(account, key));
+      $error("%s: pair (%0d, %h) still held, model %0b", what, account, key, model.pair_exists(
+             account, key));
       errors++;
     end
   endtask
@@ -1498,57 +1509,73 @@ module tb_commit_group;
             push(make_order(OP_REPLACE, 0, c, 15, 0, side, key, mirror(sell, 1005), 50));
             push(make_report(RPT_FILL, 0, c, 60));
             push(make_report(RPT_ACK_REPLACE, 0, c, 0));
-            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1005), 5), 0));
-            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1000), 5), 0));
+            push(hand(
+                 make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1005), 5), 0));
+            push(hand(
+                 make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1000), 5), 0));
           end
           1: begin
             push(make_order(OP_REPLACE, 0, c, 15, 0, side, key, mirror(sell, 1005), 50));
             push(make_report(RPT_FILL, 0, c, 60));
             push(make_report(RPT_REJECT_REPLACE, 0, c, 0));
-            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1005), 5), 0));
-            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1000), 5), 1));
+            push(hand(
+                 make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1005), 5), 0));
+            push(hand(
+                 make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1000), 5), 1));
             push(make_report(RPT_CANCEL_CONFIRM, 0, c, 0));
-            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1000), 5), 0));
+            push(hand(
+                 make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1000), 5), 0));
           end
           2: begin
             // A fill that empties the current version removes both
             push(make_order(OP_REPLACE, 0, c, 15, 0, side, key, mirror(sell, 1010), 150));
-            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1008), 5), 1));
+            push(hand(
+                 make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1008), 5), 1));
             push(make_report(RPT_FILL, 0, c, 100));
-            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1010), 5), 0));
-            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1000), 5), 0));
+            push(hand(
+                 make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1010), 5), 0));
+            push(hand(
+                 make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1000), 5), 0));
           end
           3: begin
             push(make_order(OP_REPLACE, 0, c, 15, 0, side, key, mirror(sell, 990), 50));
             push(make_report(RPT_FILL, 0, c, 120));
-            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 990), 5), 0));
+            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 990), 5), 0
+                 ));
           end
           4: begin
             push(make_order(OP_REPLACE, 0, c, 15, 0, side, key, mirror(sell, 1020), 80));
             push(make_report(RPT_REJECT_NEW, 0, c, 0));
-            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1000), 5), 0));
+            push(hand(
+                 make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1000), 5), 0));
           end
           5: begin
             // A cancel-pending order stays live until its confirm
             push(make_order(OP_REPLACE, 0, c, 15, 0, side, key, mirror(sell, 1020), 80));
             push(make_order(OP_CANCEL, 0, c, 15, 0, side, key, 0, 0));
-            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1015), 5), 1));
+            push(hand(
+                 make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1015), 5), 1));
             push(make_report(RPT_CANCEL_CONFIRM, 0, c, 0));
-            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1000), 5), 0));
+            push(hand(
+                 make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1000), 5), 0));
           end
           6: begin
             push(make_order(OP_REPLACE, 0, c, 15, 0, side, key, mirror(sell, 1020), 100));
-            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 995), 5), 1));
+            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 995), 5), 1
+                 ));
             push(make_report(RPT_ACK_REPLACE, 0, c, 0));
-            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1010), 5), 1));
-            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1021), 5), 0));
+            push(hand(
+                 make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1010), 5), 1));
+            push(hand(
+                 make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1021), 5), 0));
             push(make_report(RPT_CANCEL_CONFIRM, 0, c, 0));
           end
           default: begin
             // Both versions on one level, removed together
             push(make_order(OP_REPLACE, 0, c, 15, 0, side, key, mirror(sell, 1000), 70));
             push(make_report(RPT_CANCEL_CONFIRM, 0, c, 0));
-            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1000), 5), 0));
+            push(hand(
+                 make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1000), 5), 0));
           end
         endcase
         drain();
@@ -1587,11 +1614,11 @@ module tb_commit_group;
           bit [31:0] c;
           side_e side, other;
           taker_account = (how == 1) ? 15 : 0;
-          freed = key_in_bucket(0, 0, bucket);
-          taker = key_in_bucket(taker_account, 0, bucket);
-          side  = sell ? SIDE_E_SELL : SIDE_E_BUY;
-          other = opposite(sell, d);
-          c     = coid_next++;
+          freed         = key_in_bucket(0, 0, bucket);
+          taker         = key_in_bucket(taker_account, 0, bucket);
+          side          = sell ? SIDE_E_SELL : SIDE_E_BUY;
+          other         = opposite(sell, d);
+          c             = coid_next++;
 
           // The fill case starts from the opposite position, so the fill frees it
           if (how == 2) push(make_control(CTL_LOAD_POSITION, 0, freed, 0, 0, sell ? 10 : -10));
@@ -1603,17 +1630,57 @@ module tb_commit_group;
             default: push(make_report(RPT_FILL, 0, c, 10));
           endcase
           idle(d - 1);
-          push(hand(make_order(OP_NEW, 1 % N_PORTS, coid_next++, taker_account, 0, other, taker,
-                               mirror(sell, 990), 10), 0));
-          push(hand(make_order(OP_NEW, 1 % N_PORTS, coid_next++, taker_account, 0, other, taker,
-                               mirror(sell, 1000), 10), 0));
+          push(hand(
+               make_order(
+                   OP_NEW,
+                   1 % N_PORTS,
+                   coid_next++,
+                   taker_account,
+                   0,
+                   other,
+                   taker,
+                   mirror(
+                       sell, 990
+                   ),
+                   10
+               ),
+               0
+               ));
+          push(hand(
+               make_order(
+                   OP_NEW,
+                   1 % N_PORTS,
+                   coid_next++,
+                   taker_account,
+                   0,
+                   other,
+                   taker,
+                   mirror(
+                       sell, 1000
+                   ),
+                   10
+               ),
+               0
+               ));
           drain();
-          push(hand(make_order(OP_NEW, 0, coid_next++, taker_account, 0, other, taker,
-                               mirror(sell, 1000), 3), 0));
-          push(hand(make_order(OP_NEW, 0, coid_next++, taker_account, 0, side, taker,
-                               mirror(sell, 980), 3), 0));
-          push(hand(make_order(OP_NEW, 0, coid_next++, taker_account, 0, side, taker,
-                               mirror(sell, 990), 3), 1));
+          push(hand(
+               make_order(
+                   OP_NEW, 0, coid_next++, taker_account, 0, other, taker, mirror(sell, 1000), 3
+               ),
+               0
+               ));
+          push(hand(
+               make_order(
+                   OP_NEW, 0, coid_next++, taker_account, 0, side, taker, mirror(sell, 980), 3
+               ),
+               0
+               ));
+          push(hand(
+               make_order(
+                   OP_NEW, 0, coid_next++, taker_account, 0, side, taker, mirror(sell, 990), 3
+               ),
+               1
+               ));
           cleanup();
           expect_pair_gone(0, freed, $sformatf("freed pair, distance %0d", d));
           expect_pair_gone(taker_account, taker, $sformatf("taking pair, distance %0d", d));
@@ -1658,29 +1725,73 @@ module tb_commit_group;
 
           // A merge never lifts a level past the best price
           if (stp) begin
-            push(hand(make_order(OP_NEW, 0, coid_next++, account, 0, opposite(sell, 0), key,
-                                 mirror(sell, best + 1), 1), 0));
-            push(hand(make_order(OP_NEW, 0, coid_next++, account, 0, opposite(sell, 1), key,
-                                 mirror(sell, best), 1), 1));
+            push(hand(
+                 make_order(
+                     OP_NEW,
+                     0,
+                     coid_next++,
+                     account,
+                     0,
+                     opposite(
+                         sell, 0
+                     ),
+                     key,
+                     mirror(
+                         sell, best + 1
+                     ),
+                     1
+                 ),
+                 0
+                 ));
+            push(hand(
+                 make_order(
+                     OP_NEW,
+                     0,
+                     coid_next++,
+                     account,
+                     0,
+                     opposite(
+                         sell, 1
+                     ),
+                     key,
+                     mirror(
+                         sell, best
+                     ),
+                     1
+                 ),
+                 1
+                 ));
           end
 
           // Replaces before their acks, so both versions count
           for (int i = 0; i < STP_LEVELS + 2; i += 3)
-            push(make_order(OP_REPLACE, 0, first + i, account, 0, side, key,
-                            mirror(sell, 905 + 7 * i), 6));
-          push(hand(make_order(OP_NEW, 0, coid_next++, account, 0, opposite(sell, 1), key,
-                               mirror(sell, best), 1), stp));
-          push(hand(make_order(OP_NEW, 0, coid_next++, account, 0, opposite(sell, 0), key,
-                               mirror(sell, 899), 1), stp));
-          push(make_order(OP_NEW, 0, coid_next++, account, 0, opposite(sell, 0), key,
-                          mirror(sell, 950), 1));
+          push(make_order(
+               OP_REPLACE, 0, first + i, account, 0, side, key, mirror(sell, 905 + 7 * i), 6));
+          push(hand(
+               make_order(
+                   OP_NEW, 0, coid_next++, account, 0, opposite(sell, 1), key, mirror(sell, best), 1
+               ),
+               stp
+               ));
+          push(hand(
+               make_order(
+                   OP_NEW, 0, coid_next++, account, 0, opposite(sell, 0), key, mirror(sell, 899), 1
+               ),
+               stp
+               ));
+          push(make_order(
+               OP_NEW, 0, coid_next++, account, 0, opposite(sell, 0), key, mirror(sell, 950), 1));
           for (int i = 0; i < STP_LEVELS + 2; i += 3)
-            push(make_report((i % 2) ? RPT_REJECT_REPLACE : RPT_ACK_REPLACE, 0, first + i, 0));
-          push(make_order(OP_NEW, 0, coid_next++, account, 0, opposite(sell, 1), key,
-                          mirror(sell, 930), 1));
+          push(make_report((i % 2) ? RPT_REJECT_REPLACE : RPT_ACK_REPLACE, 0, first + i, 0));
+          push(make_order(
+               OP_NEW, 0, coid_next++, account, 0, opposite(sell, 1), key, mirror(sell, 930), 1));
           cleanup();
-          push(hand(make_order(OP_NEW, 0, coid_next++, account, 0, opposite(sell, 0), key,
-                               mirror(sell, 899), 1), 0));
+          push(hand(
+               make_order(
+                   OP_NEW, 0, coid_next++, account, 0, opposite(sell, 0), key, mirror(sell, 899), 1
+               ),
+               0
+               ));
           cleanup();
         end
 
@@ -1691,13 +1802,56 @@ module tb_commit_group;
           key   = 64'h4C41_4444_4558_0000 + 64'(stp * 2 + sell);
           first = coid_next;
           for (int i = 0; i < STP_LEVELS; i++)
-            push(make_order(OP_NEW, 0, coid_next++, stp ? 15 : 0, 0,
-                            sell ? SIDE_E_SHORT : SIDE_E_BUY, key, mirror(sell, 990 - 10 * i), 5));
+          push(make_order(
+               OP_NEW,
+               0,
+               coid_next++,
+               stp ? 15 : 0,
+               0,
+               sell ? SIDE_E_SHORT : SIDE_E_BUY,
+               key,
+               mirror(
+                   sell, 990 - 10 * i
+               ),
+               5
+               ));
           push(make_report(RPT_CANCEL_CONFIRM, 0, first, 0));
-          push(hand(make_order(OP_NEW, 0, coid_next++, stp ? 15 : 0, 0, opposite(sell, 0), key,
-                               mirror(sell, 985), 1), 0));
-          push(hand(make_order(OP_NEW, 0, coid_next++, stp ? 15 : 0, 0, opposite(sell, 1), key,
-                               mirror(sell, 980), 1), stp));
+          push(hand(
+               make_order(
+                   OP_NEW,
+                   0,
+                   coid_next++,
+                   stp ? 15 : 0,
+                   0,
+                   opposite(
+                       sell, 0
+                   ),
+                   key,
+                   mirror(
+                       sell, 985
+                   ),
+                   1
+               ),
+               0
+               ));
+          push(hand(
+               make_order(
+                   OP_NEW,
+                   0,
+                   coid_next++,
+                   stp ? 15 : 0,
+                   0,
+                   opposite(
+                       sell, 1
+                   ),
+                   key,
+                   mirror(
+                       sell, 980
+                   ),
+                   1
+               ),
+               stp
+               ));
           cleanup();
         end
       end
@@ -1784,7 +1938,7 @@ module tb_commit_group;
     bit         [31:0] live_sell;
     short_map_t        legal      [5];
     check_map_t        beside     [5];
-    legal  = '{3'b001, 3'b010, 3'b100, 3'b011, 3'b101};
+    legal = '{3'b001, 3'b010, 3'b100, 3'b011, 3'b101};
     beside = '{
         32'h0,
         32'h1 << CHK_RESTRICTED,
@@ -1807,24 +1961,30 @@ module tb_commit_group;
     for (int pass = 0; pass < 2; pass++) begin
       foreach (legal[p]) begin
         short_map_t parts;
-        parts = legal[(p + pass) % 5];
-        push(short_sale(make_order(OP_NEW, 0, coid_next++, 2, 0, SIDE_E_SHORT, key, 100, 10), parts,
-                        beside[p]));
+        parts = legal[(p+pass)%5];
+        push(short_sale(
+             make_order(OP_NEW, 0, coid_next++, 2, 0, SIDE_E_SHORT, key, 100, 10), parts, beside[p]
+             ));
         push(make_order(OP_NEW, 1 % N_PORTS, coid_next++, 2, 0, SIDE_E_SHORT, key, 100, 10));
-        push(short_sale(make_order(OP_NEW, 0, live_short, 2, 0, SIDE_E_SHORT, key, 100, 10), parts,
-                        0));
+        push(short_sale(
+             make_order(OP_NEW, 0, live_short, 2, 0, SIDE_E_SHORT, key, 100, 10), parts, 0));
         push(make_report(RPT_ACK_NEW, 0, live_sell, 0));
-        push(short_sale(make_order(OP_NEW, 0, coid_next++, 1, 0, SIDE_E_SHORT, key, 100, 10), parts,
-                        0));
+        push(short_sale(
+             make_order(OP_NEW, 0, coid_next++, 1, 0, SIDE_E_SHORT, key, 100, 10), parts, 0));
         push(make_control(CTL_READ_ACCOUNT, 2, key, 0, 0, 0));
-        push(short_sale(make_order(OP_REPLACE, 0, live_short, 2, 0, SIDE_E_SHORT, key, 101, 12),
-                        parts, beside[p]));
+        push(short_sale(
+             make_order(
+                 OP_REPLACE, 0, live_short, 2, 0, SIDE_E_SHORT, key, 101, 12
+             ),
+             parts,
+             beside[p]
+             ));
         push(make_order(OP_CANCEL, 0, coid_next++, 2, 0, SIDE_E_SHORT, key, 0, 0));
-        push(short_sale(make_order(OP_REPLACE, 0, coid_next++, 2, 0, SIDE_E_SHORT, key, 100, 10),
-                        parts, 0));
+        push(short_sale(
+             make_order(OP_REPLACE, 0, coid_next++, 2, 0, SIDE_E_SHORT, key, 100, 10), parts, 0));
         push(make_order(OP_MALFORMED, 0, coid_next++, 2, 0, SIDE_E_SHORT, key, 100, 10));
-        push(short_sale(make_order(OP_REPLACE, 0, live_sell, 2, 0, SIDE_E_SHORT, key, 100, 10),
-                        parts, 0));
+        push(short_sale(
+             make_order(OP_REPLACE, 0, live_sell, 2, 0, SIDE_E_SHORT, key, 100, 10), parts, 0));
       end
     end
     cleanup();
@@ -1984,7 +2144,7 @@ module tb_commit_group;
     foreach (HIER_ACCOUNTS[i]) accounts.push_back(HIER_ACCOUNTS[i]);
     keys.push_back(64'h4849_4552_0001);
     keys.push_back(64'h4849_4552_0002);
-    saved_pool = trader_pool;
+    saved_pool  = trader_pool;
     trader_pool = '{HOT_TRADER, SECOND_TRADER, 0};
     set_trader_risk(HOT_TRADER, 20_000);
     set_trader_risk(SECOND_TRADER, 15_000);
@@ -1997,13 +2157,15 @@ module tb_commit_group;
           case ($urandom_range(
               0, 5
           ))
-            0: set_trader_risk($urandom_range(0, 1) ? HOT_TRADER : SECOND_TRADER,
-                               wide_t'(rand_range(0, 30_000)));
+            0:
+            set_trader_risk($urandom_range(0, 1) ? HOT_TRADER : SECOND_TRADER, wide_t'(rand_range(
+                            0, 30_000)));
             1: set_firm_risk(HOT_FIRM, wide_t'(rand_range(0, 40_000)));
             2: set_account_firm(accounts[$urandom_range(0, 2)], $urandom_range(0, N_FIRMS - 1));
             3: set_level_kill(1, HOT_FIRM, $urandom_range(0, 3) == 0);
-            4: set_level_kill(0, $urandom_range(0, 1) ? HOT_TRADER : SECOND_TRADER,
-                              $urandom_range(0, 3) == 0);
+            4:
+            set_level_kill(0, $urandom_range(0, 1) ? HOT_TRADER : SECOND_TRADER, $urandom_range(0, 3
+                           ) == 0);
             default: begin
               bit firm_level;
               firm_level = $urandom_range(0, 1);
@@ -2208,10 +2370,10 @@ module tb_commit_group;
       $error("no credit rejection was exercised");
       errors++;
     end
-    $display("credit levels account %0d firm %0d trader %0d, kill levels %0d %0d %0d, level reads %0d",
-             credit_levels[HIER_ACCOUNT], credit_levels[HIER_FIRM], credit_levels[HIER_TRADER],
-             kill_levels[HIER_ACCOUNT], kill_levels[HIER_FIRM], kill_levels[HIER_TRADER],
-             level_reads);
+    $display(
+        "credit levels account %0d firm %0d trader %0d, kill levels %0d %0d %0d, level reads %0d",
+        credit_levels[HIER_ACCOUNT], credit_levels[HIER_FIRM], credit_levels[HIER_TRADER],
+        kill_levels[HIER_ACCOUNT], kill_levels[HIER_FIRM], kill_levels[HIER_TRADER], level_reads);
     if ((phases == "all" || phases == "hier") && (credit_levels[HIER_FIRM] == 0 ||
         credit_levels[HIER_TRADER] == 0 || kill_levels[HIER_FIRM] == 0 ||
         kill_levels[HIER_TRADER] == 0 || level_reads == 0)) begin

@@ -13,8 +13,52 @@ module pbr_lifecycle_checker
     input logic        write,
     input check_map_t  fail,
     input logic        replace_pending,
-    input stp_change_t stp
+    input stp_change_t stp,
+
+    // Walker ops
+    input logic                      generated,
+    input logic                      insert,
+    input logic                      remove,
+    input cg_cost_t                  cost,
+    input pbr_book_pkg::book_entry_t entry,
+    input pbr_book_pkg::book_entry_t base
 );
+
+  // Only the sequence number and the outcome of a record may be set
+  function automatic logic cost_idle(input cg_cost_t record);
+    return !record.check && !record.need_pair && record.cost == '0 && record.dq == '0 &&
+        !record.release_valid && record.release_notional == '0 && record.release_buy == '0 &&
+        record.release_sell == '0 && record.position_delta == '0 && !record.stp.add &&
+        !record.stp.remove_current && !record.stp.remove_pending;
+  endfunction
+
+  function automatic pbr_book_pkg::book_entry_t cancelled(input pbr_book_pkg::book_entry_t record);
+    pbr_book_pkg::book_entry_t result;
+    result = record;
+    result.cancel_pending = 1'b1;
+    return result;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Probes and generated cancels
+  // ---------------------------------------------------------------------------
+  a_probe_no_change :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid && kind == OP_PROBE |-> !write && !insert && !remove && fail == '0 && cost_idle(
+      cost
+  ));
+
+  a_generated_cost :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid && generated |-> !insert && !remove && !fail[CHK_MISMATCH] && cost_idle(
+      cost
+  ));
+
+  a_generated_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid && generated && write |-> entry == cancelled(
+      base
+  ));
 
   // A cancel asks for its write-back only when it would be approved by the book
   a_cancel_write_clean :
@@ -65,5 +109,11 @@ bind pbr_lifecycle pbr_lifecycle_checker u_pbr_lifecycle_checker (
     .write          (write6),
     .fail           (stage6_fail),
     .replace_pending(stage6_status.replace_pending),
-    .stp            (stp6)
+    .stp            (stp6),
+    .generated      (stage6_op.kind == OP_CANCEL && stage6_op.generated),
+    .insert         (insert6),
+    .remove         (remove6),
+    .cost           (cost_levels6),
+    .entry          (entry6),
+    .base           (base6)
 );

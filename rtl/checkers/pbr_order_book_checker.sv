@@ -10,25 +10,32 @@ module pbr_order_book_checker
     input logic rst_n,
 
     // Ports
-    input logic                      op_valid,
-    input logic       [   SEQ_W-1:0] op_seq,
-    input logic                      key_valid,
-    input logic       [   SEQ_W-1:0] key_seq,
-    input logic       [  FIRM_W-1:0] key_firm,
-    input logic       [TRADER_W-1:0] key_trader,
-    input logic       [  FIRM_W-1:0] level_firm,
-    input logic       [TRADER_W-1:0] level_trader,
-    input logic                      cost_valid,
-    input logic       [   SEQ_W-1:0] cost_seq,
-    input logic                      release_valid,
-    input check_map_t                book_fail,
-    input logic                      commit_valid,
-    input logic                      commit,
-    input logic                      sweep,
+    input logic                           op_valid,
+    input logic          [     SEQ_W-1:0] op_seq,
+    input logic                           key_valid,
+    input logic          [     SEQ_W-1:0] key_seq,
+    input logic          [    FIRM_W-1:0] key_firm,
+    input logic          [  TRADER_W-1:0] key_trader,
+    input logic          [    FIRM_W-1:0] level_firm,
+    input logic          [  TRADER_W-1:0] level_trader,
+    input logic                           cost_valid,
+    input logic          [     SEQ_W-1:0] cost_seq,
+    input logic                           release_valid,
+    input check_map_t                     book_fail,
+    input logic                           commit_valid,
+    input logic                           commit,
+    input logic                           sweep,
+    input logic                           probe_issue,
+    input logic                           probe_cam,
+    input logic          [BOOK_BKT_W-1:0] probe_book0,
+    input logic          [BOOK_BKT_W-1:0] probe_book1,
+    input probe_result_t                  probe_result,
+    input logic                           key_active,
 
     // Internals
     input logic                                             valid4,
     input op_kind_e                                         kind4,
+    input logic                                             generated4,
     input check_map_t                                       fail4,
     input order_key_t                                       key4,
     input logic           [             2:0]                near_valid,
@@ -40,6 +47,8 @@ module pbr_order_book_checker
     input logic           [ ORDER_IDX_W-1:0]                remove_slot,
     input logic                                             do_write,
     input logic                                             insert,
+    input logic                                             remove,
+    input logic                                             write,
     input order_key_t                                       commit_key,
     input logic           [  BOOK_BKT_W-1:0]                commit_book0,
     input logic           [  BOOK_BKT_W-1:0]                commit_book1,
@@ -53,6 +62,7 @@ module pbr_order_book_checker
     input logic           [   CAM_DEPTH-1:0]                cam_valid,
     input order_key_t                                       cam_key           [CAM_DEPTH],
     input logic                                             array_we,
+    input logic           [ ORDER_IDX_W-1:0]                array_waddr,
     // Only the version fields of the written entry are read
     /* verilator lint_off UNUSEDSIGNAL */
     input book_entry_t                                      array_wdata,
@@ -372,6 +382,144 @@ module pbr_order_book_checker
       (do_write && !insert) || do_remove |->
       carried_firm[8] == slot_firm[remove_slot] && carried_trader[8] == slot_trader[remove_slot]);
 
+  // ---------------------------------------------------------------------------
+  // Walker probes and generated cancels
+  // ---------------------------------------------------------------------------
+  logic [6:0] probe_stages;
+  logic [4:0] generated_stages;
+  logic [4:0] cancel_stages;
+  logic       probe8;
+  logic       generated8;
+  logic       cancel9;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      probe_stages     <= '0;
+      generated_stages <= '0;
+      cancel_stages    <= '0;
+    end else begin
+      probe_stages     <= {probe_stages[5:0], probe_issue};
+      generated_stages <= {generated_stages[3:0], valid4 && kind4 == OP_CANCEL && generated4};
+      cancel_stages    <= {cancel_stages[3:0], valid4 && kind4 == OP_CANCEL};
+    end
+  end
+
+  assign probe8     = probe_stages[5];
+  assign generated8 = generated_stages[3];
+  assign cancel9    = cancel_stages[4];
+
+  a_probe_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      armed |-> probe_result.valid == probe_stages[1]);
+
+  a_probe_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !probe_result.valid |-> probe_result.found == '0);
+
+  // Neither is charged to any risk unit
+  a_key_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid4 && (kind4 == OP_PROBE || (kind4 == OP_CANCEL && generated4)) |-> !key_active);
+
+  // A probe asks for no change whatever its commit
+  a_probe_inert :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      probe8 |-> !insert && !remove && !write && !do_insert && !do_remove && !do_write);
+
+  a_generated_keeps_place :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      generated8 |-> !insert && !remove && !do_insert && !do_remove);
+
+  // Ways and CAM entries as committed up to the probe's c2, which is what the
+  // shadows hold in its c3
+  logic       [ CAM_DEPTH-1:0] cam_owned;
+  order_key_t                  cam_owner      [CAM_DEPTH];
+  logic       [PROBE_KEYS-1:0] expected_found;
+  probe_key_t [PROBE_KEYS-1:0] expected_keys;
+  logic       [PROBE_KEYS-1:0] probe_found_q;
+  probe_key_t [PROBE_KEYS-1:0] probe_keys_q;
+  logic                        probe_cam_q;
+  logic       [BOOK_BKT_W-1:0] probe_book0_q;
+  logic       [BOOK_BKT_W-1:0] probe_book1_q;
+  logic                        probe_checked;
+  logic       [PROBE_KEYS-1:0] key_agrees;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cam_owned <= '0;
+    end else begin
+      if (do_insert && insert_location.in_cam) cam_owned[insert_location.cam_entry] <= 1'b1;
+      if (do_remove && remove_location.in_cam) cam_owned[remove_location.cam_entry] <= 1'b0;
+    end
+    if (do_insert && insert_location.in_cam) cam_owner[insert_location.cam_entry] <= commit_key;
+  end
+
+  always_ff @(posedge clk) begin
+    probe_cam_q   <= probe_cam;
+    probe_book0_q <= probe_book0;
+    probe_book1_q <= probe_book1;
+  end
+
+  always_comb begin
+    for (int w = 0; w < BOOK_WAYS; w++) begin
+      expected_found[w]               = way_owned[{1'b0, probe_book0_q, BOOK_WAY_W'(w)}];
+      expected_found[BOOK_WAYS+w]     = way_owned[{1'b1, probe_book1_q, BOOK_WAY_W'(w)}];
+      expected_keys[w].port           = way_owner[{1'b0, probe_book0_q, BOOK_WAY_W'(w)}].port;
+      expected_keys[w].coid           = way_owner[{1'b0, probe_book0_q, BOOK_WAY_W'(w)}].coid;
+      expected_keys[BOOK_WAYS+w].port = way_owner[{1'b1, probe_book1_q, BOOK_WAY_W'(w)}].port;
+      expected_keys[BOOK_WAYS+w].coid = way_owner[{1'b1, probe_book1_q, BOOK_WAY_W'(w)}].coid;
+    end
+    if (probe_cam_q) begin
+      for (int e = 0; e < CAM_DEPTH; e++) begin
+        expected_found[e]     = cam_owned[e];
+        expected_keys[e].port = cam_owner[e].port;
+        expected_keys[e].coid = cam_owner[e].coid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    probe_checked <= rst_n && swept && !sweep && probe_stages[0];
+    probe_found_q <= expected_found;
+    probe_keys_q  <= expected_keys;
+  end
+
+  for (genvar k = 0; k < PROBE_KEYS; k++) begin : g_probe_key
+    assign key_agrees[k] = !probe_found_q[k] || probe_result.keys[k] == probe_keys_q[k];
+  end
+
+  a_probe_ways :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      probe_checked |-> probe_result.found == probe_found_q);
+
+  a_probe_keys :
+  assert property (@(posedge clk) disable iff (!rst_n) probe_checked |-> &key_agrees);
+
+  // A cancel, generated or not, rewrites its own word with cancel-pending set
+  // and every other bit as it was last written
+  logic [ORDER_WORD_W-1:0] slot_word[N_ORDERS];
+  logic [ORDER_WORD_W-1:0] pending_word;
+
+  always_ff @(posedge clk) begin
+    if (array_we) slot_word[array_waddr] <= array_wword;
+  end
+
+  function automatic book_entry_t cancelled(input book_entry_t entry);
+    book_entry_t result;
+    result = entry;
+    result.cancel_pending = 1'b1;
+    return result;
+  endfunction
+
+  always_comb begin
+    pending_word = slot_word[array_waddr];
+    pending_word[ENTRY_W-1:0] = cancelled(pending_word[ENTRY_W-1:0]);
+  end
+
+  a_cancel_only_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      array_we && cancel9 |-> array_wword == pending_word);
+
 endmodule
 
 bind pbr_order_book pbr_order_book_checker u_pbr_order_book_checker (
@@ -392,8 +540,15 @@ bind pbr_order_book pbr_order_book_checker u_pbr_order_book_checker (
     .commit_valid      (commit_valid),
     .commit            (commit),
     .sweep             (cfg.sweep),
+    .probe_issue       (op_valid && op.kind == pbr_pkg::OP_PROBE),
+    .probe_cam         (op.probe_cam),
+    .probe_book0       (op.hash.book0),
+    .probe_book1       (op.hash.book1),
+    .probe_result      (probe_result),
+    .key_active        (key.active),
     .valid4            (valid4),
     .kind4             (op4.kind),
+    .generated4        (op4.generated),
     .fail4             (op4.fail),
     .key4              ({op4.port, op4.coid}),
     .near_valid        ({stage_valid[7], stage_valid[6], stage_valid[5]}),
@@ -405,6 +560,8 @@ bind pbr_order_book pbr_order_book_checker u_pbr_order_book_checker (
     .remove_slot       (stage_prior[8].slot),
     .do_write          (do_write),
     .insert            (stage_insert[8]),
+    .remove            (stage_remove[8]),
+    .write             (stage_write),
     .commit_key        (stage_key[8]),
     .commit_book0      (stage_book0[8]),
     .commit_book1      (stage_book1[8]),
@@ -418,6 +575,7 @@ bind pbr_order_book pbr_order_book_checker u_pbr_order_book_checker (
     .cam_valid         (cam_valid),
     .cam_key           (cam_key),
     .array_we          (array_we),
+    .array_waddr       (array_waddr),
     .array_wdata       (array_wdata),
     .array_wword       (array_wword),
     .stp_level         (stp_level)

@@ -46,6 +46,26 @@ package book_model_pkg;
     bit               removed;
   } expect_t;
 
+  // Keys of one probe, sorted: bank 0 and bank 1 of a bucket, or the
+  // overflow store in the first group
+  typedef struct {
+    int        count[2];
+    bit [35:0] keys[2][8];
+  } probe_expect_t;
+
+  function automatic void probe_sort(ref probe_expect_t result);
+    for (int g = 0; g < 2; g++) begin
+      for (int i = 1; i < result.count[g]; i++) begin
+        for (int j = i; j > 0 && result.keys[g][j-1] > result.keys[g][j]; j--) begin
+          bit [35:0] swap;
+          swap                = result.keys[g][j];
+          result.keys[g][j]   = result.keys[g][j-1];
+          result.keys[g][j-1] = swap;
+        end
+      end
+    end
+  endfunction
+
   function automatic bit [35:0] order_id(input logic [PORT_W-1:0] port,
                                          input logic [COID_W-1:0] coid);
     return {4'(port), coid};
@@ -115,6 +135,35 @@ package book_model_pkg;
       ) == WAYS && bucket_count(
           1, int'(op.hash.book1)
       ) == WAYS && store_count == CAM_ENTRIES;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Live keys held by one bucket in both banks, or by the overflow store
+    // -------------------------------------------------------------------------
+    function probe_expect_t probe(input bit cam, input logic [BOOK_BKT_W-1:0] bucket);
+      probe_expect_t result;
+      result = '{default: '0};
+      foreach (orders[id]) begin
+        logic [PORT_W-1:0] port;
+        logic [COID_W-1:0] coid;
+        int                group;
+        port  = PORT_W'(id[35:32]);
+        coid  = id[31:0];
+        group = -1;
+        if (cam) begin
+          if (orders[id].place == 2) group = 0;
+        end else if (orders[id].place < 2 && hash_book(
+                1'(orders[id].place), port, coid
+            ) == bucket) begin
+          group = orders[id].place;
+        end
+        if (group >= 0) begin
+          if (result.count[group] < 8) result.keys[group][result.count[group]] = id;
+          result.count[group]++;
+        end
+      end
+      probe_sort(result);
+      return result;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -223,6 +272,13 @@ package book_model_pkg;
           e.key.firm   = o.firm;
           e.key.trader = o.trader;
         end
+        // A generated cancel carries the recorded fields instead of its own
+        if (op.kind == OP_CANCEL && op.generated) begin
+          e.key.session = found ? o.session : '0;
+          e.key.account = found ? o.account : '0;
+          e.key.sym_key = found ? o.sym_key : '0;
+          e.key.side    = found ? o.side : SIDE_E_BUY;
+        end
       end
 
       case (op.kind)
@@ -259,7 +315,8 @@ package book_model_pkg;
         OP_CANCEL:
         if (good) begin
           e.fail[CHK_UNKNOWN_ID] = !found;
-          e.fail[CHK_MISMATCH]   = differ;
+          if (op.generated) e.fail[CHK_PENDING] = found && o.cancel_pending;
+          else e.fail[CHK_MISMATCH] = differ;
         end
         OP_REPORT: begin
           if (op.fail[CHK_MALFORMED]) begin
@@ -310,7 +367,7 @@ package book_model_pkg;
       // Level change for self-trade prevention
       if (STP_EN) begin
         e.cost.stp.add   = op.kind == OP_NEW || op.kind == OP_REPLACE;
-        e.cost.stp.sell  = e.key.side != SIDE_E_BUY;
+        e.cost.stp.sell  = (op.kind == OP_CANCEL && op.generated) ? 1'b0 : e.key.side != SIDE_E_BUY;
         e.cost.stp.price = PRICE_W'(op.price);
       end
       return e;

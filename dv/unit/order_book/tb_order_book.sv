@@ -11,6 +11,7 @@ module tb_order_book;
   localparam int RING = 16;
   localparam int WATCHDOG = 400000;
   localparam int SHARED_KEYS = 20;
+  localparam int PROBE_ROUNDS = 180;
   localparam longint unsigned PRICE_MAX = (PRICE_W == 64) ? 64'h7FFF_FFFF_FFFF_FFFF :
       (64'h1 << (PRICE_W - 1)) - 1;
   localparam longint unsigned QTY_MAX = (64'h1 << QTY_W) - 1;
@@ -25,20 +26,21 @@ module tb_order_book;
 
   pbr_cfg_if cfg ();
 
-  logic                            op_valid;
-  op_t                             op;
-  logic                            key_valid;
-  cg_key_t                         key;
-  logic                            cost_valid;
-  cg_cost_t                        cost;
-  check_map_t                      book_fail;
-  logic                            order_found;
-  logic       [         3:0][63:0] order_data;
-  logic                            commit_valid;
-  logic                            commit;
-  logic       [ LEVEL_W-1:0]       stp_level;
-  logic       [  FIRM_W-1:0]       level_firm;
-  logic       [TRADER_W-1:0]       level_trader;
+  logic                               op_valid;
+  op_t                                op;
+  logic                               key_valid;
+  cg_key_t                            key;
+  logic                               cost_valid;
+  cg_cost_t                           cost;
+  check_map_t                         book_fail;
+  logic                               order_found;
+  logic          [         3:0][63:0] order_data;
+  probe_result_t                      probe_result;
+  logic                               commit_valid;
+  logic                               commit;
+  logic          [ LEVEL_W-1:0]       stp_level;
+  logic          [  FIRM_W-1:0]       level_firm;
+  logic          [TRADER_W-1:0]       level_trader;
 
   pbr_order_book dut (
       .clk         (clk),
@@ -54,6 +56,7 @@ module tb_order_book;
       .book_fail   (book_fail),
       .order_found (order_found),
       .order_data  (order_data),
+      .probe_result(probe_result),
       .commit_valid(commit_valid),
       .commit      (commit),
       .stp_level   (stp_level),
@@ -64,14 +67,21 @@ module tb_order_book;
   // Issued ops, one slot per cycle
   // ---------------------------------------------------------------------------
   typedef struct {
-    bit                  valid;
-    op_t                 op;
-    cg_key_t             key_seen;
-    cg_cost_t            cost_seen;
-    bit                  committed;
+    bit                    valid;
+    op_t                   op;
+    cg_key_t               key_seen;
+    cg_cost_t              cost_seen;
+    bit                    committed;
     // Levels given to the op at c5
-    logic [FIRM_W-1:0]   firm;
-    logic [TRADER_W-1:0] trader;
+    logic [FIRM_W-1:0]     firm;
+    logic [TRADER_W-1:0]   trader;
+    // Keys that a probe must return
+    probe_expect_t         probe_expect;
+    // Index place that the committed op filled or freed: bank 0, bank 1,
+    // the overflow store, or none
+    int                    touched_place;
+    logic [BOOK_BKT_W-1:0] touched_bucket;
+    bit                    touched_insert;
   } slot_t;
 
   typedef struct {
@@ -79,8 +89,8 @@ module tb_order_book;
     op_t op;
   } item_t;
 
-  slot_t                    ring            [RING];
-  item_t                    queue           [   $];
+  slot_t                    ring              [RING];
+  item_t                    queue             [   $];
   book_model                model;
   int unsigned              cycle;
   int unsigned              errors;
@@ -95,18 +105,26 @@ module tb_order_book;
   int unsigned              duplicate_seen;
   int unsigned              overfill_seen;
   int unsigned              removed_seen;
-  int unsigned              same_order_gap  [   9];
-  int unsigned              same_bucket_gap [   8];
-  int unsigned              level_gap       [   8];
-  int unsigned              version_end     [   8];
-  int unsigned              pair_gap        [   8];
+  int unsigned              same_order_gap    [   9];
+  int unsigned              same_bucket_gap   [   8];
+  int unsigned              level_gap         [   8];
+  int unsigned              version_end       [   8];
+  int unsigned              pair_gap          [   8];
+  int unsigned              probes_seen;
+  int unsigned              probe_keys_seen   [   3];
+  int unsigned              probe_insert_gap  [   9];
+  int unsigned              probe_remove_gap  [   9];
+  int unsigned              generated_seen;
+  int unsigned              generated_sent;
+  int unsigned              generated_unknown;
+  int unsigned              generated_pending;
 
   // Key pools
-  logic        [PORT_W-1:0] pool_port       [   $];
-  logic        [COID_W-1:0] pool_coid       [   $];
-  logic        [ KEY_W-1:0] symbols         [   4];
-  logic        [COID_W-1:0] shared_coid     [   $];
-  logic        [PORT_W-1:0] shared_port     [   $];
+  logic        [PORT_W-1:0] pool_port         [   $];
+  logic        [COID_W-1:0] pool_coid         [   $];
+  logic        [ KEY_W-1:0] symbols           [   4];
+  logic        [COID_W-1:0] shared_coid       [   $];
+  logic        [PORT_W-1:0] shared_port       [   $];
 
   // Ways a version ends
   localparam int END_ACK_REPLACE = 0;
@@ -174,6 +192,27 @@ module tb_order_book;
     op_t o;
     o     = base_op(OP_CONTROL, port, coid);
     o.ctl = CTL_READ_ORDER;
+    return o;
+  endfunction
+
+  function automatic op_t generated_op(input logic [PORT_W-1:0] port,
+                                       input logic [COID_W-1:0] coid);
+    op_t o;
+    o           = base_op(OP_CANCEL, port, coid);
+    o.generated = 1'b1;
+    return o;
+  endfunction
+
+  // Probe of one bucket in both banks, or of the overflow store
+  function automatic op_t probe_op(input bit cam, input logic [BOOK_BKT_W-1:0] bucket);
+    op_t o;
+    o           = '0;
+    o.kind      = OP_PROBE;
+    o.probe_cam = cam;
+    if (!cam) begin
+      o.hash.book0 = bucket;
+      o.hash.book1 = bucket;
+    end
     return o;
   endfunction
 
@@ -353,6 +392,7 @@ module tb_order_book;
       errors++;
     end
     if (cycle >= 2 && s4.valid) ring[(cycle-2)%RING].key_seen = key;
+    check_probe(s4, cycle >= 2 && s4.valid && s4.op.kind == OP_PROBE);
 
     // Levels at c5, standing in for the hierarchy engine: a new order gets
     // a firm and trader of its own, every other op its recorded ones back
@@ -392,7 +432,7 @@ module tb_order_book;
               ahead.op, s8.op
           ) && !ahead.committed && s8.op.kind inside {OP_REPORT, OP_REPLACE, OP_CANCEL}) begin
         tentative_skips++;
-        if (s8.op.kind != OP_REPORT) begin
+        if (s8.op.kind != OP_REPORT && !s8.op.generated) begin
           s8.key_seen.firm   = '0;
           s8.key_seen.trader = '0;
           e.key.firm         = '0;
@@ -435,19 +475,45 @@ module tb_order_book;
       case (s8.op.kind)
         OP_NEW, OP_REPLACE:
         take = fields_good(s8.op) && e.fail == '0 && ($urandom_range(99) < pass_percent);
-        OP_CANCEL: take = fields_good(s8.op) && e.fail == '0;
+        OP_CANCEL: begin
+          take = fields_good(s8.op) && e.fail == '0;
+          // The verdict also refuses a generated cancel out of scope or room
+          if (s8.op.generated) take = take && ($urandom_range(99) < 80);
+        end
         OP_REPORT: take = e.applied;
+        // Nothing that a probe leaves in the pipeline may change the book
+        OP_PROBE: take = 1'(($urandom_range(1)));
         default: take = 1'b0;
       endcase
+      if (s8.op.generated) begin
+        generated_seen++;
+        if (e.fail[CHK_UNKNOWN_ID]) generated_unknown++;
+        if (e.fail[CHK_PENDING]) generated_pending++;
+        if (take) generated_sent++;
+      end
       if (take && s8.op.kind == OP_REPORT && !model.is_live(s8.op.port, s8.op.coid)) take = 0;
       commit_valid                   = 1'b1;
       commit                         = take;
       ring[(cycle-6)%RING].committed = take;
       if (take) begin
         int prior;
-        prior = model.live;
+        bit [35:0] id;
+        bit was_live;
+        int place;
+        id       = order_id(s8.op.port, s8.op.coid);
+        was_live = model.orders.exists(id);
+        place    = was_live ? model.orders[id].place : -1;
+        prior    = model.live;
         model.apply(s8.op, stp_level, s8.firm, s8.trader, int'(cycle));
         if (model.live < prior) removed_seen++;
+        if (was_live != model.orders.exists(id)) begin
+          ring[(cycle-6)%RING].touched_insert = !was_live;
+          if (!was_live) place = model.orders[id].place;
+          ring[(cycle-6)%RING].touched_place = place;
+          if (place < 2) begin
+            ring[(cycle-6)%RING].touched_bucket = hash_book(1'(place), s8.op.port, s8.op.coid);
+          end
+        end
       end
     end else if (book_fail !== '0 || order_found !== 1'b0) begin
       $error("cycle %0d: book outputs without an op", cycle);
@@ -470,9 +536,15 @@ module tb_order_book;
         void'(queue.pop_front());
       end
     end
-    ring[cycle%RING]       = '{default: '0};
-    ring[cycle%RING].valid = op_valid;
-    ring[cycle%RING].op    = op;
+    ring[cycle%RING]               = '{default: '0};
+    ring[cycle%RING].valid         = op_valid;
+    ring[cycle%RING].op            = op;
+    ring[cycle%RING].touched_place = -1;
+
+    // The probe sees every op committed up to its own c2, which is this one's
+    if (op_valid && op.kind == OP_PROBE) begin
+      ring[cycle%RING].probe_expect = model.probe(op.probe_cam, op.hash.book0);
+    end
 
     // Spacing coverage
     if (op_valid) begin
@@ -486,6 +558,51 @@ module tb_order_book;
       end
     end
     cycle++;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Probe result at c4 against the model
+  // ---------------------------------------------------------------------------
+  function automatic void check_probe(input slot_t s, input bit expected);
+    probe_expect_t seen;
+    if (probe_result.valid !== expected) begin
+      $error("cycle %0d: probe result valid %b expected %b", cycle, probe_result.valid, expected);
+      errors++;
+      return;
+    end
+    if (!expected) return;
+    seen = '{default: '0};
+    for (int k = 0; k < PROBE_KEYS; k++) begin
+      int group;
+      group = (s.op.probe_cam || k < PROBE_KEYS / 2) ? 0 : 1;
+      if (probe_result.found[k]) begin
+        seen.keys[group][seen.count[group]] =
+            order_id(probe_result.keys[k].port, probe_result.keys[k].coid);
+        seen.count[group]++;
+      end
+    end
+    probe_sort(seen);
+    if (seen != s.probe_expect) begin
+      $error("seq %0d: probe of %s %0d returned %p expected %p", s.op.seq,
+             s.op.probe_cam ? "the overflow store" : "bucket", s.op.hash.book0, seen,
+             s.probe_expect);
+      errors++;
+    end
+    probes_seen++;
+    if (s.op.probe_cam) probe_keys_seen[2] += seen.count[0];
+    else for (int g = 0; g < 2; g++) probe_keys_seen[g] += seen.count[g];
+
+    // Ops five to eight slots ahead that filled or freed a place the probe reads
+    for (int d = 5; d <= 8; d++) begin
+      slot_t ahead;
+      bit    same;
+      ahead = ring[(cycle-2-d)%RING];
+      if (cycle < 2 + d || !ahead.valid || ahead.touched_place < 0) continue;
+      same = s.op.probe_cam ? ahead.touched_place == 2 :
+          (ahead.touched_place < 2 && ahead.touched_bucket == s.op.hash.book0);
+      if (same && ahead.touched_insert) probe_insert_gap[d]++;
+      if (same && !ahead.touched_insert) probe_remove_gap[d]++;
+    end
   endfunction
 
   task automatic drain(input int keep);
@@ -595,6 +712,61 @@ module tb_order_book;
       push(random_op(pool_port[k], pool_coid[k]));
       if ($urandom_range(7) == 0) bubble($urandom_range(3));
       drain(2);
+    end
+  endtask
+
+  // Random traffic with walker probes and generated cancels among it
+  task automatic phase_walk(input int ops);
+    pass_percent = 80;
+    for (int i = 0; i < ops; i++) begin
+      int k;
+      int r;
+      k = $urandom_range(pool_coid.size() - 1);
+      r = $urandom_range(99);
+      if (r < 8) push(probe_op(1'b0, hash_book(1'b0, pool_port[k], pool_coid[k])));
+      else if (r < 16) push(probe_op(1'b0, hash_book(1'b1, pool_port[k], pool_coid[k])));
+      else if (r < 18) push(probe_op(1'b1, '0));
+      else if (r < 33) push(generated_op(pool_port[k], pool_coid[k]));
+      else push(random_op(pool_port[k], pool_coid[k]));
+      if ($urandom_range(7) == 0) bubble($urandom_range(3));
+      drain(2);
+    end
+  endtask
+
+  // A change of one bucket pair or the overflow store, then probes of all
+  // three one to eleven slots behind it
+  task automatic phase_probe_window(input int rounds);
+    pass_percent = 100;
+    find_shared_keys(SEARCH_W'({$urandom, $urandom}));
+    if (shared_coid.size() < 17) begin
+      $error("only %0d keys share one bucket pair", shared_coid.size());
+      errors++;
+      return;
+    end
+    for (int r = 0; r < rounds; r++) begin
+      logic [COID_W-1:0] coid;
+      logic [PORT_W-1:0] port;
+      int k;
+      k    = $urandom_range(shared_coid.size() - 1);
+      coid = shared_coid[k];
+      port = shared_port[k];
+      if (model.is_live(port, coid)) begin
+        case ($urandom_range(
+            3
+        ))
+          0: push(generated_op(port, coid));
+          1: push(report_op(RPT_FILL, port, coid, fill_qty(port, coid)));
+          default: push(report_op(RPT_CANCEL_CONFIRM, port, coid, 0));
+        endcase
+      end else begin
+        push(random_new(port, coid));
+      end
+      bubble(r % 9);
+      push(probe_op(1'b0, hash_book(1'b0, port, coid)));
+      push(probe_op(1'b0, hash_book(1'b1, port, coid)));
+      push(probe_op(1'b1, '0));
+      drain(0);
+      repeat (10) step();
     end
   endtask
 
@@ -783,6 +955,18 @@ module tb_order_book;
       errors++;
     end
 
+    // Probes and generated cancels on the full book
+    for (int i = 0; i < 32; i++) begin
+      logic [COID_W-1:0] coid;
+      coid = COID_W'(32'h5000_0000 + $urandom_range(N_ORDERS - 1));
+      push(probe_op(1'b0, hash_book(1'(i % 2), '0, coid)));
+      if (i % 8 == 0) push(probe_op(1'b1, '0));
+      push(generated_op('0, coid));
+      drain(4);
+    end
+    drain(0);
+    repeat (12) step();
+
     // On the full book, a removal and a new order one to eight slots behind
     // it, which must get the freed slot
     full_before = full_seen;
@@ -890,9 +1074,17 @@ module tb_order_book;
     foreach (level_gap[i]) level_gap[i] = 0;
     foreach (version_end[i]) version_end[i] = 0;
     foreach (pair_gap[i]) pair_gap[i] = 0;
-    stp_level    = '0;
-    level_firm   = '0;
-    level_trader = '0;
+    foreach (probe_insert_gap[i]) probe_insert_gap[i] = 0;
+    foreach (probe_remove_gap[i]) probe_remove_gap[i] = 0;
+    foreach (probe_keys_seen[i]) probe_keys_seen[i] = 0;
+    probes_seen       = 0;
+    generated_seen    = 0;
+    generated_sent    = 0;
+    generated_unknown = 0;
+    generated_pending = 0;
+    stp_level         = '0;
+    level_firm        = '0;
+    level_trader      = '0;
     foreach (ring[i]) ring[i] = '{default: '0};
     if (!$value$plusargs("ops=%d", ops)) ops = 4000;
     full = $test$plusargs("full");
@@ -919,6 +1111,12 @@ module tb_order_book;
     check_occupancy("collide");
     phase_race(ops / 40);
     phase_levels();
+    phase_walk(ops / 2);
+    drain(0);
+    repeat (12) step();
+    check_occupancy("walk");
+    phase_probe_window(PROBE_ROUNDS);
+    check_occupancy("probe window");
     if (full) begin
       phase_full();
       check_occupancy("full");
@@ -973,6 +1171,23 @@ module tb_order_book;
         end
       end
     end
+    for (int d = 5; d <= 8; d++) begin
+      if (probe_insert_gap[d] == 0 || probe_remove_gap[d] == 0) begin
+        $error("no probe %0d slots behind an insert (%0d) or a removal (%0d) on its place", d,
+               probe_insert_gap[d], probe_remove_gap[d]);
+        errors++;
+      end
+    end
+    if (probe_keys_seen[0] == 0 || probe_keys_seen[1] == 0 || probe_keys_seen[2] == 0) begin
+      $error("probes returned no key from bank 0 (%0d), bank 1 (%0d) or the overflow store (%0d)",
+             probe_keys_seen[0], probe_keys_seen[1], probe_keys_seen[2]);
+      errors++;
+    end
+    if (generated_sent == 0 || generated_unknown == 0 || generated_pending == 0) begin
+      $error("missed a generated cancel case: sent %0d unknown %0d pending %0d", generated_sent,
+             generated_unknown, generated_pending);
+      errors++;
+    end
     if (full_seen == 0 || duplicate_seen == 0 || overfill_seen == 0 || removed_seen == 0) begin
       $error("missed a case: full %0d duplicate %0d overfill %0d removed %0d", full_seen,
              duplicate_seen, overfill_seen, removed_seen);
@@ -989,6 +1204,14 @@ module tb_order_book;
     $display("levels removed 4-7 slots after their add: %0d %0d %0d %0d", level_gap[4],
              level_gap[5], level_gap[6], level_gap[7]);
     foreach (version_end[k]) $display("versions ended by %s: %0d", END_NAMES[k], version_end[k]);
+    $display("probes %0d, keys returned from bank 0 %0d, bank 1 %0d, overflow store %0d",
+             probes_seen, probe_keys_seen[0], probe_keys_seen[1], probe_keys_seen[2]);
+    $display("probes 5-8 slots behind an insert on their place: %0d %0d %0d %0d",
+             probe_insert_gap[5], probe_insert_gap[6], probe_insert_gap[7], probe_insert_gap[8]);
+    $display("probes 5-8 slots behind a removal on their place: %0d %0d %0d %0d",
+             probe_remove_gap[5], probe_remove_gap[6], probe_remove_gap[7], probe_remove_gap[8]);
+    $display("generated cancels %0d: sent %0d, unknown %0d, cancel-pending %0d", generated_seen,
+             generated_sent, generated_unknown, generated_pending);
     if (errors == 0) $display("TEST PASSED tb_order_book: %0d ops checked", checked);
     else $display("TEST FAILED tb_order_book: %0d errors", errors);
     $finish;

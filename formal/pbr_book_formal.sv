@@ -21,6 +21,8 @@ module pbr_book_formal
     input logic                     sym_key,
     input side_e                    side,
     input logic                     commit,
+    input logic                     generated,
+    input logic                     probe_cam,
     input logic      [ LEVEL_W-1:0] stp_level,
     input logic      [  FIRM_W-1:0] level_firm,
     input logic      [TRADER_W-1:0] level_trader
@@ -80,6 +82,14 @@ module pbr_book_formal
     op.fail[CHK_MALFORMED] = malformed;
     op.hash.book0          = BOOK_BKT_W'(coid[1:0] ^ {1'b0, port});
     op.hash.book1          = BOOK_BKT_W'(coid[3:2]);
+    op.generated           = generated;
+    // A probe names one bucket for both banks, and its other fields are left
+    // free, which covers the zeros that the walker sends
+    if (kind == OP_PROBE) begin
+      op.probe_cam  = probe_cam;
+      op.hash.book0 = BOOK_BKT_W'(coid[1:0]);
+      op.hash.book1 = BOOK_BKT_W'(coid[1:0]);
+    end
   end
 
   assign op_key.port = PORT_W'(port);
@@ -88,7 +98,8 @@ module pbr_book_formal
                         !field_fail) || (kind == OP_REPORT && !malformed);
 
   always_comb begin
-    assume (kind inside {OP_NONE, OP_NEW, OP_CANCEL, OP_REPLACE, OP_MALFORMED, OP_REPORT});
+    assume (kind inside {OP_NONE, OP_NEW, OP_CANCEL, OP_REPLACE, OP_MALFORMED, OP_REPORT, OP_PROBE});
+    if (generated) assume (kind == OP_CANCEL);
     if (!rst_n || !swept) assume (!op_valid);
   end
 
@@ -118,14 +129,15 @@ module pbr_book_formal
   // ---------------------------------------------------------------------------
   // Order book
   // ---------------------------------------------------------------------------
-  logic                   key_valid;
-  cg_key_t                key;
-  logic                   cost_valid;
-  cg_cost_t               cost;
-  check_map_t             book_fail;
-  logic                   order_found;
-  logic       [3:0][63:0] order_data;
-  logic                   commit_valid;
+  logic                      key_valid;
+  cg_key_t                   key;
+  logic                      cost_valid;
+  cg_cost_t                  cost;
+  check_map_t                book_fail;
+  logic                      order_found;
+  logic          [3:0][63:0] order_data;
+  probe_result_t             probe_result;
+  logic                      commit_valid;
 
   pbr_order_book dut (
       .clk         (clk),
@@ -141,6 +153,7 @@ module pbr_book_formal
       .book_fail   (book_fail),
       .order_found (order_found),
       .order_data  (order_data),
+      .probe_result(probe_result),
       .commit_valid(commit_valid),
       .commit      (commit),
       .stp_level   (stp_level),
@@ -369,6 +382,97 @@ module pbr_book_formal
       p_live_ways : assert (dut.live_count == LIVE_W'($countones(way_owned)));
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Walker probes and generated cancels
+  // ---------------------------------------------------------------------------
+  // Neither op asks the book for a change of place, and a probe asks for none
+  // at all, whatever its commit. A probe returns the ways and CAM entries as
+  // committed up to its own c2, which the shadows hold in its c3. That result
+  // is proved in a job of its own, because it keeps the whole read path in
+  // the model.
+  logic       [ CAM_DEPTH-1:0] cam_owned;
+  order_key_t                  cam_owner        [CAM_DEPTH];
+  logic       [           6:0] probe_stages;
+  logic       [           5:0] generated_stages;
+  logic                        probe_cam_q;
+  logic       [BOOK_BKT_W-1:0] probe_bucket_q;
+  logic       [PROBE_KEYS-1:0] expected_found;
+  probe_key_t [PROBE_KEYS-1:0] expected_keys;
+  logic       [PROBE_KEYS-1:0] expected_found_q;
+  probe_key_t [PROBE_KEYS-1:0] expected_keys_q;
+  logic                        probe_checked;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cam_owned        <= '0;
+      probe_stages     <= '0;
+      generated_stages <= '0;
+      probe_checked    <= 1'b0;
+    end else begin
+      if (do_insert && insert_in_cam) cam_owned[dut.alloc_location.cam_entry] <= 1'b1;
+      if (do_remove && remove_in_cam) cam_owned[dut.stage_prior[8].location.cam_entry] <= 1'b0;
+      probe_stages     <= {probe_stages[5:0], op_valid && kind == OP_PROBE};
+      generated_stages <= {generated_stages[4:0], op_valid && generated};
+      probe_checked    <= swept && probe_stages[0];
+    end
+    if (do_insert && insert_in_cam) cam_owner[dut.alloc_location.cam_entry] <= commit_key;
+    probe_cam_q      <= op.probe_cam;
+    probe_bucket_q   <= op.hash.book0;
+    expected_found_q <= expected_found;
+    expected_keys_q  <= expected_keys;
+  end
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      for (int w = 0; w < BOOK_WAYS; w++) begin
+        expected_found[b*BOOK_WAYS+w] =
+            way_owned[way_number(1'(b), probe_bucket_q, BOOK_WAY_W'(w))];
+        expected_keys[b*BOOK_WAYS+w].port =
+            way_owner[way_number(1'(b), probe_bucket_q, BOOK_WAY_W'(w))].port;
+        expected_keys[b*BOOK_WAYS+w].coid =
+            way_owner[way_number(1'(b), probe_bucket_q, BOOK_WAY_W'(w))].coid;
+      end
+    end
+    if (probe_cam_q) begin
+      for (int e = 0; e < CAM_DEPTH; e++) begin
+        expected_found[e]     = cam_owned[e];
+        expected_keys[e].port = cam_owner[e].port;
+        expected_keys[e].coid = cam_owner[e].coid;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n && swept && probe_stages[5]) begin
+      p_probe_inert :
+      assert (!dut.stage_insert[8] && !dut.stage_remove[8] && !dut.stage_write && !do_insert &&
+              !do_remove && !dut.do_write);
+    end
+    if (rst_n && swept && generated_stages[5]) begin
+      p_generated_place : assert (!dut.stage_insert[8] && !dut.stage_remove[8]);
+    end
+  end
+
+`ifdef PBR_BOOK_PROOF_PROBE
+  always_comb begin
+    if (rst_n && started) begin
+      p_probe_spacing : assert (probe_result.valid == probe_stages[1]);
+      p_probe_idle : assert (probe_result.valid || probe_result.found == '0);
+    end
+    if (rst_n && probe_checked) begin
+      p_probe_found : assert (probe_result.found == expected_found_q);
+    end
+  end
+
+  for (genvar k = 0; k < PROBE_KEYS; k++) begin : g_probe_key
+    always_comb begin
+      if (rst_n && probe_checked) begin
+        p_probe_key : assert (!expected_found_q[k] || probe_result.keys[k] == expected_keys_q[k]);
+      end
+    end
+  end
+`endif
 
   // ---------------------------------------------------------------------------
   // Reuse inside the window

@@ -1123,8 +1123,12 @@ module tb_order_book;
     end
     phase_random(ops / 4);
 
-    // Reset in mid-traffic, then an op in the first cycle after the sweep
-    for (int i = 0; i < 20; i++) push(random_op(pool_port[i], pool_coid[i]));
+    // Reset in mid-traffic with probes in flight, then an op in the first
+    // cycle after the sweep and probes of the swept index behind it
+    for (int i = 0; i < 20; i++) begin
+      if (i % 4 == 3) push(probe_op(1'b0, hash_book(1'b0, pool_port[i], pool_coid[i])));
+      else push(random_op(pool_port[i], pool_coid[i]));
+    end
     drain(12);
     reset_and_sweep();
     push(random_new(pool_port[0], pool_coid[0]));
@@ -1133,6 +1137,8 @@ module tb_order_book;
       $error("no op in the first cycle after the sweep");
       errors++;
     end
+    push(probe_op(1'b0, hash_book(1'b0, pool_port[0], pool_coid[0])));
+    push(probe_op(1'b1, '0));
     phase_random(ops / 4);
     drain(0);
     repeat (12) step();

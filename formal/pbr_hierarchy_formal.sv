@@ -221,12 +221,16 @@ module pbr_hierarchy_formal
   // ---------------------------------------------------------------------------
   // Hierarchy engine
   // ---------------------------------------------------------------------------
-  logic      [  FIRM_W-1:0] level_firm;
-  logic      [TRADER_W-1:0] level_trader;
-  hier_map_t                level_credit_fail;
-  hier_map_t                level_kill_fail;
-  notional_t                level_reserved;
+  logic           [    FIRM_W-1:0] level_firm;
+  logic           [  TRADER_W-1:0] level_trader;
+  hier_map_t                       level_credit_fail;
+  hier_map_t                       level_kill_fail;
+  notional_t                       level_reserved;
+  logic           [N_SESSIONS-1:0] cancel_room;
+  kill_kind_map_t                  cancel_scope;
+  logic                            room_pass;
 
+  // No op here is a generated cancel, so the scope and room stay idle
   pbr_hierarchy dut (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -243,6 +247,13 @@ module pbr_hierarchy_formal
       .level_credit_fail(level_credit_fail),
       .level_kill_fail  (level_kill_fail),
       .level_reserved   (level_reserved),
+      .kill_global      (1'b0),
+      .kill_session     ('0),
+      .cancel_enable    ('0),
+      .gen_credit       ('0),
+      .cancel_room      (cancel_room),
+      .cancel_scope     (cancel_scope),
+      .room_pass        (room_pass),
       .cfg              (cfg)
   );
 

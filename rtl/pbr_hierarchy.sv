@@ -29,6 +29,15 @@ module pbr_hierarchy
     // Commit of the op in c8
     input logic commit,
 
+    // Kill state and enables for the scope of a generated cancel
+    input logic                            kill_global,
+    input logic           [N_SESSIONS-1:0] kill_session,
+    input kill_kind_map_t                  cancel_enable,
+
+    // Generator FIFO entries freed by the egress, and sessions with room
+    input  logic [N_SESSIONS-1:0] gen_credit,
+    output logic [N_SESSIONS-1:0] cancel_room,
+
     // Firm and trader of the op at c5
     output logic [  FIRM_W-1:0] level_firm,
     output logic [TRADER_W-1:0] level_trader,
@@ -37,6 +46,10 @@ module pbr_hierarchy
     output hier_map_t                  level_credit_fail,
     output hier_map_t                  level_kill_fail,
     output logic      [NOTIONAL_W-1:0] level_reserved,
+
+    // Scope and room of a generated cancel in c8
+    output kill_kind_map_t cancel_scope,
+    output logic           room_pass,
 
     pbr_cfg_if.unit cfg
 );
@@ -49,20 +62,25 @@ module pbr_hierarchy
 
   localparam int unsigned FIRST = 4;
   localparam int unsigned LAST = 8;
+  localparam int unsigned CREDIT_W = $clog2(GEN_FIFO_DEPTH + 1);
 
   typedef struct packed {
     logic                new_order;
     logic                replace;
+    logic                generated;
     logic [TRADER_W-1:0] trader;
     logic [FIRM_W-1:0]   firm;
   } early_t;
 
   typedef struct packed {
-    logic                read_firm;
-    logic                firm_killed;
-    logic                trader_killed;
-    logic [FIRM_W-1:0]   firm;
-    logic [TRADER_W-1:0] trader;
+    logic                 read_firm;
+    logic                 firm_killed;
+    logic                 trader_killed;
+    logic [FIRM_W-1:0]    firm;
+    logic [TRADER_W-1:0]  trader;
+    logic                 generated;
+    kill_kind_map_t       scope;
+    logic [SESSION_W-1:0] session;
   } stage_t;
 
   // ---------------------------------------------------------------------------
@@ -84,6 +102,7 @@ module pbr_hierarchy
   logic                  firm_limit_we;
   logic                  trader_kill_we;
   logic                  firm_kill_we;
+  logic                  account_kill_we;
   logic [NOTIONAL_W-1:0] cfg_limit;
 
   always_comb begin
@@ -95,6 +114,7 @@ module pbr_hierarchy
     firm_limit_we   = cfg.valid & (cfg.table_id == CFG_FIRM_RISK) & (cfg.index < N_FIRMS);
     trader_kill_we  = cfg.valid & (cfg.table_id == CFG_TRADER_KILL) & (cfg.index < N_TRADERS);
     firm_kill_we    = cfg.valid & (cfg.table_id == CFG_FIRM_KILL) & (cfg.index < N_FIRMS);
+    account_kill_we = cfg.valid & (cfg.table_id == CFG_ACCOUNT_KILL) & (cfg.index < N_ACCOUNTS);
     cfg_limit       = saturate_notional(cfg.data[CREDIT_WORD_W-1:0]);
   end
 
@@ -129,6 +149,7 @@ module pbr_hierarchy
   always_ff @(posedge clk) begin
     early3.new_order <= op.kind == OP_NEW;
     early3.replace   <= op.kind == OP_REPLACE;
+    early3.generated <= (op.kind == OP_CANCEL) & op.generated;
     early3.trader    <= op.trader;
     early3.firm      <= op.firm;
     early4           <= early3;
@@ -140,17 +161,20 @@ module pbr_hierarchy
   // ---------------------------------------------------------------------------
   // A new order takes the firm map and its message trader, a control read its
   // argument, and every other op the pair recorded with its order.
-  logic                       read_trader4;
-  logic                       read_firm4;
-  logic [         FIRM_W-1:0] firm4;
-  logic [       TRADER_W-1:0] trader4;
-  logic                       kill_check4;
+  logic                                  read_trader4;
+  logic                                  read_firm4;
+  logic           [          FIRM_W-1:0] firm4;
+  logic           [        TRADER_W-1:0] trader4;
+  logic                                  kill_check4;
 
   // The kill vectors cover every index value, so the c4 select needs no
   // range test. Control refuses a firm or trader past the range, so the
   // entries above N_FIRMS and N_TRADERS are never written and stay 0.
-  logic [  (1 << FIRM_W)-1:0] firm_kill;
-  logic [(1 << TRADER_W)-1:0] trader_kill;
+  logic           [   (1 << FIRM_W)-1:0] firm_kill;
+  logic           [ (1 << TRADER_W)-1:0] trader_kill;
+  logic           [(1 << ACCOUNT_W)-1:0] account_kill;
+  logic           [(1 << SESSION_W)-1:0] session_kill;
+  kill_kind_map_t                        killed4;
 
   always_comb begin
     read_trader4 = key_ctl == CTL_READ_TRADER;
@@ -169,6 +193,21 @@ module pbr_hierarchy
   end
 
   // ---------------------------------------------------------------------------
+  // Scope of a generated cancel at c4
+  // ---------------------------------------------------------------------------
+  // Session, account, firm and trader are those recorded with the order
+  always_comb begin
+    session_kill                 = '0;
+    session_kill[N_SESSIONS-1:0] = kill_session;
+    killed4                      = '0;
+    killed4[KILL_KIND_GLOBAL]    = kill_global;
+    killed4[KILL_KIND_SESSION]   = session_kill[key.session];
+    killed4[KILL_KIND_ACCOUNT]   = account_kill[key.account];
+    killed4[KILL_KIND_FIRM]      = firm_kill[firm4];
+    killed4[KILL_KIND_TRADER]    = trader_kill[trader4];
+  end
+
+  // ---------------------------------------------------------------------------
   // Stage records, c4 to c8
   // ---------------------------------------------------------------------------
   stage_t stage_in;
@@ -181,6 +220,9 @@ module pbr_hierarchy
     stage_in.trader_killed = kill_check4 & trader_kill[trader4];
     stage_in.firm          = firm4;
     stage_in.trader        = trader4;
+    stage_in.generated     = early4.generated;
+    stage_in.scope         = early4.generated ? (killed4 & cancel_enable) : '0;
+    stage_in.session       = key.session;
   end
 
   pbr_stage_pipe #(
@@ -202,13 +244,70 @@ module pbr_hierarchy
   // ---------------------------------------------------------------------------
   // Kill registers, sampled at c4
   // ---------------------------------------------------------------------------
+  // The account bits copy those of the static checks, which sample them at c2
+  // for the KILL_ACCOUNT check. These serve the scope test only.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      firm_kill   <= '0;
-      trader_kill <= '0;
+      firm_kill    <= '0;
+      trader_kill  <= '0;
+      account_kill <= '0;
     end else begin
       if (firm_kill_we) firm_kill[FIRM_W'(cfg.index)] <= cfg.data[0];
       if (trader_kill_we) trader_kill[TRADER_W'(cfg.index)] <= cfg.data[0];
+      if (account_kill_we) account_kill[ACCOUNT_W'(cfg.index)] <= cfg.data[0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Generator FIFO credits, taken at c5
+  // ---------------------------------------------------------------------------
+  // A generated cancel in scope takes a credit of its session when one is
+  // left. A taker that does not commit gives it back a cycle after c8, so
+  // the commit drives one flop here, and the egress returns one per FIFO pop.
+  logic [        CREDIT_W-1:0] credits          [N_SESSIONS];
+  logic [(1 << SESSION_W)-1:0] room_any;
+  logic                        take5;
+  logic                        took             [    6:LAST];
+  logic                        returned;
+  logic [       SESSION_W-1:0] returned_session;
+  logic [      N_SESSIONS-1:0] take;
+  logic [      N_SESSIONS-1:0] give_back;
+
+  always_comb begin
+    room_any = '0;
+    for (int s = 0; s < N_SESSIONS; s++) cancel_room[s] = credits[s] != '0;
+    room_any[N_SESSIONS-1:0] = cancel_room;
+    take5 = active[FIRST+1] & stage[FIRST+1].generated & (stage[FIRST+1].scope != '0) &
+        room_any[stage[FIRST+1].session];
+    for (int s = 0; s < N_SESSIONS; s++) begin
+      take[s]      = take5 & (32'(stage[FIRST+1].session) == s);
+      give_back[s] = returned & (32'(returned_session) == s);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 6; s <= LAST; s++) took[s] <= 1'b0;
+      returned <= 1'b0;
+    end else begin
+      took[6] <= take5;
+      for (int s = 7; s <= LAST; s++) took[s] <= took[s-1];
+      returned <= took[LAST] & ~commit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    returned_session <= stage[LAST].session;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < N_SESSIONS; s++) credits[s] <= CREDIT_W'(GEN_FIFO_DEPTH);
+    end else begin
+      for (int s = 0; s < N_SESSIONS; s++) begin
+        credits[s] <= credits[s] - CREDIT_W'(take[s]) + CREDIT_W'(give_back[s]) +
+            CREDIT_W'(gen_credit[s]);
+      end
     end
   end
 
@@ -308,6 +407,8 @@ module pbr_hierarchy
     level_kill_fail[HIER_FIRM]     = active[LAST] & stage[LAST].firm_killed;
     level_kill_fail[HIER_TRADER]   = active[LAST] & stage[LAST].trader_killed;
     level_reserved                 = stage[LAST].read_firm ? firm_reserved : trader_reserved;
+    cancel_scope                   = active[LAST] ? stage[LAST].scope : '0;
+    room_pass                      = took[LAST];
   end
 
 endmodule

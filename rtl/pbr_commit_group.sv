@@ -18,7 +18,16 @@ module pbr_commit_group
     pbr_chan_if.src verdict,
 
     // Table commits and init sweep
-    pbr_cfg_if.unit cfg
+    pbr_cfg_if.unit cfg,
+
+    // Kill state and enables for the scope of a generated cancel
+    input logic                            kill_global,
+    input logic           [N_SESSIONS-1:0] kill_session,
+    input kill_kind_map_t                  cancel_enable,
+
+    // Generator FIFO entries freed by the egress, and sessions with room
+    input  logic [N_SESSIONS-1:0] gen_credit,
+    output logic [N_SESSIONS-1:0] cancel_room
 );
 
   // ---------------------------------------------------------------------------
@@ -60,6 +69,8 @@ module pbr_commit_group
   hier_map_t                                level_credit_fail;
   hier_map_t                                level_kill_fail;
   logic        [NOTIONAL_W-1:0]             level_reserved;
+  logic        [KILL_KINDS-1:0]             cancel_scope;
+  logic                                     room_pass;
 
   pbr_pair_if pair_bus ();
 
@@ -124,6 +135,13 @@ module pbr_commit_group
       .level_credit_fail(level_credit_fail),
       .level_kill_fail  (level_kill_fail),
       .level_reserved   (level_reserved),
+      .kill_global      (kill_global),
+      .kill_session     (kill_session),
+      .cancel_enable    (cancel_enable),
+      .gen_credit       (gen_credit),
+      .cancel_room      (cancel_room),
+      .cancel_scope     (cancel_scope),
+      .room_pass        (room_pass),
       .cfg              (cfg)
   );
 
@@ -187,6 +205,7 @@ module pbr_commit_group
       .issue            (issue),
       .stat             (stat),
       .verdict          (verdict),
+      .key              (key),
       .key_control      (key_control),
       .key_ctl          (key_ctl),
       .key_position     (key_position),
@@ -215,6 +234,8 @@ module pbr_commit_group
       .level_credit_fail(level_credit_fail),
       .level_kill_fail  (level_kill_fail),
       .level_reserved   (level_reserved),
+      .cancel_scope     (cancel_scope),
+      .room_pass        (room_pass),
       .commit_valid     (commit_valid),
       .commit           (commit)
   );

@@ -128,6 +128,12 @@ module pbr_top
   logic        [   N_PORTS-1:0] resp_credit;
   logic                         audit_credit;
   logic                         ref_dropped;
+  logic        [KILL_KINDS-1:0] cancel_enable;
+  logic        [N_SESSIONS-1:0] gen_credit;
+  // Read by the mass-cancel walker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [N_SESSIONS-1:0] cancel_room;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // Ingress adapters
@@ -219,13 +225,22 @@ module pbr_top
   // Commit group
   // ---------------------------------------------------------------------------
   pbr_commit_group u_commit_group (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .issue  (issue_c),
-      .stat   (static_c),
-      .verdict(verdict_c),
-      .cfg    (cfg_c)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .issue        (issue_c),
+      .stat         (static_c),
+      .verdict      (verdict_c),
+      .cfg          (cfg_c),
+      .kill_global  (kill_global),
+      .kill_session (kill_session),
+      .cancel_enable(cancel_enable),
+      .gen_credit   (gen_credit),
+      .cancel_room  (cancel_room)
   );
+
+  // Cancel enables and FIFO credits tied off
+  assign cancel_enable = '0;
+  assign gen_credit    = '0;
 
   // ---------------------------------------------------------------------------
   // Response generator

@@ -17,6 +17,12 @@ module pbr_verdict
     // Verdict at c9
     pbr_chan_if.src verdict,
 
+    // Book key at c4, with the order record of a generated cancel
+    // Only the recorded fields of the order are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cg_key_t key,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // Op in c4 for the risk units
     output logic                     key_control,
     output ctl_kind_e                key_ctl,
@@ -59,6 +65,10 @@ module pbr_verdict
     input hier_map_t                  level_kill_fail,
     input logic      [NOTIONAL_W-1:0] level_reserved,
 
+    // Scope and room of a generated cancel in c8
+    input kill_kind_map_t cancel_scope,
+    input logic           room_pass,
+
     // Commit of the op in c8
     output logic commit_valid,
     output logic commit
@@ -96,9 +106,24 @@ module pbr_verdict
     end
   end
 
+  // A generated cancel takes the order's own fields from the book's record
+  op_t op4_record;
+
+  always_comb begin
+    op4_record = op_q[4];
+    if ((op_q[4].kind == OP_CANCEL) && op_q[4].generated) begin
+      op4_record.session = key.session;
+      op4_record.account = key.account;
+      op4_record.side    = key.side;
+      op4_record.sym_key = key.sym_key;
+    end
+  end
+
   always_ff @(posedge clk) begin
     op_q[FIRST] <= issue.data;
-    for (int s = FIRST + 1; s <= LAST; s++) op_q[s] <= op_q[s-1];
+    op_q[4]     <= op_q[FIRST];
+    op_q[5]     <= op4_record;
+    for (int s = 6; s <= LAST; s++) op_q[s] <= op_q[s-1];
   end
 
   assign commit_valid = valid_q[LAST];
@@ -146,16 +171,20 @@ module pbr_verdict
   // ---------------------------------------------------------------------------
   // Hashes and the ingress bitmap end with the book and static checks
   /* verilator lint_off UNUSEDSIGNAL */
-  op_t        op;
+  op_t          op;
   /* verilator lint_on UNUSEDSIGNAL */
-  check_map_t raw;
-  check_map_t bitmap;
-  logic       order_kind;
-  logic       level_known;
-  hier_map_t  credit_levels;
-  hier_map_t  kill_levels;
+  check_map_t   raw;
+  check_map_t   bitmap;
+  logic         order_kind;
+  logic         generated;
+  logic         gen_pass;
+  gen_outcome_e gen_outcome;
+  logic         level_known;
+  hier_map_t    credit_levels;
+  hier_map_t    kill_levels;
 
   assign op = op_q[LAST];
+  assign generated = (op.kind == OP_CANCEL) & op.generated;
 
   // A replace or cancel of an unknown order has no recorded firm or trader
   assign level_known = (op.kind == OP_NEW) |
@@ -188,7 +217,7 @@ module pbr_verdict
     case (op.kind)
       OP_NEW:       bitmap = raw;
       OP_REPLACE:   bitmap = raw & REPLACE_MASK;
-      OP_CANCEL:    bitmap = raw & CANCEL_MASK;
+      OP_CANCEL:    bitmap = generated ? '0 : raw & CANCEL_MASK;
       OP_MALFORMED: bitmap = 32'h1;
       default:      bitmap = '0;
     endcase
@@ -200,8 +229,24 @@ module pbr_verdict
 
   assign order_kind = (op.kind == OP_NEW) | (op.kind == OP_REPLACE) | (op.kind == OP_CANCEL);
 
+  // ---------------------------------------------------------------------------
+  // Generated cancel outcome
+  // ---------------------------------------------------------------------------
+  // Only the book's live and pending bits, the scope and the room decide.
+  // Every other check, limit and kill bit is left out.
   always_comb begin
-    if (order_kind) commit = bitmap == '0;
+    if (book_fail[CHK_UNKNOWN_ID]) gen_outcome = GEN_NOT_LIVE;
+    else if (book_fail[CHK_PENDING]) gen_outcome = GEN_CANCEL_PENDING;
+    else if (cancel_scope == '0) gen_outcome = GEN_OUT_OF_SCOPE;
+    else if (!room_pass) gen_outcome = GEN_NO_ROOM;
+    else gen_outcome = GEN_SENT;
+  end
+
+  // Early terms, so the select joins the commit tree as one more input
+  assign gen_pass = ~generated | (gen_outcome == GEN_SENT);
+
+  always_comb begin
+    if (order_kind) commit = (bitmap == '0) & gen_pass;
     else commit = (op.kind == OP_REPORT) | (op.kind == OP_CONTROL);
   end
 
@@ -276,6 +321,16 @@ module pbr_verdict
     if (level_known && (bitmap & (FIELD_MASK | 32'h1)) == '0) begin
       next_verdict.firm   = firm_q[LAST];
       next_verdict.trader = trader_q[LAST];
+    end
+    if (generated) begin
+      next_verdict.notional     = '0;
+      next_verdict.qty          = '0;
+      next_verdict.price        = '0;
+      next_verdict.firm         = firm_q[LAST];
+      next_verdict.trader       = trader_q[LAST];
+      next_verdict.generated    = 1'b1;
+      next_verdict.cancel_scope = cancel_scope;
+      next_verdict.gen_outcome  = gen_outcome;
     end
     if (op.kind == OP_REPORT) begin
       next_verdict.rpt         = op.rpt;

@@ -31,13 +31,24 @@ module tb_commit_group;
   pbr_chan_if #(.T(verdict_t)) verdict ();
   pbr_cfg_if cfg ();
 
+  logic                          kill_global;
+  logic         [N_SESSIONS-1:0] kill_session;
+  kill_kind_map_t                cancel_enable;
+  logic         [N_SESSIONS-1:0] gen_credit;
+  logic         [N_SESSIONS-1:0] cancel_room;
+
   pbr_commit_group dut (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .issue  (issue),
-      .stat   (stat),
-      .verdict(verdict),
-      .cfg    (cfg)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .issue        (issue),
+      .stat         (stat),
+      .verdict      (verdict),
+      .cfg          (cfg),
+      .kill_global  (kill_global),
+      .kill_session (kill_session),
+      .cancel_enable(cancel_enable),
+      .gen_credit   (gen_credit),
+      .cancel_room  (cancel_room)
   );
 
   assign verdict.ready = 1'b1;
@@ -2131,6 +2142,10 @@ module tb_commit_group;
     cfg.table_id   = CFG_NONE;
     cfg.index      = '0;
     cfg.data       = '0;
+    kill_global    = 1'b0;
+    kill_session   = '0;
+    cancel_enable  = '0;
+    gen_credit     = '0;
     rst_n          = 1'b0;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;

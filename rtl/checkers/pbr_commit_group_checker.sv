@@ -27,7 +27,16 @@ module pbr_commit_group_checker
     input logic                  release_valid,
     input logic [NOTIONAL_W-1:0] release_notional,
     input logic [NOTIONAL_W-1:0] reserved,
-    input logic [NOTIONAL_W-1:0] reserved_next
+    input logic [NOTIONAL_W-1:0] reserved_next,
+    input logic                  probe4,
+    input logic                  key_active,
+    input logic                  key_control,
+    input logic                  probe8,
+    input logic                  commit,
+    input logic                  book_take,
+    input logic                  trader_we,
+    input logic                  firm_we,
+    input logic                  room_pass
 );
 
   // Pipeline channels never stall
@@ -69,6 +78,14 @@ module pbr_commit_group_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       account_we && release_valid |-> release_notional <= reserved);
 
+  // A probe names no risk state, so no lookup, write or credit follows it
+  a_probe_inactive :
+  assert property (@(posedge clk) disable iff (!rst_n) probe4 |-> !key_active && !key_control);
+
+  a_probe_keeps_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      probe8 |-> !commit && !book_take && !account_we && !trader_we && !firm_we && !room_pass);
+
 endmodule
 
 bind pbr_commit_group pbr_commit_group_checker u_pbr_commit_group_checker (
@@ -94,5 +111,14 @@ bind pbr_commit_group pbr_commit_group_checker u_pbr_commit_group_checker (
     .release_valid   (u_verdict.cost_q.release_valid),
     .release_notional(u_verdict.cost_q.release_notional),
     .reserved        (u_exposure.reserved),
-    .reserved_next   (u_exposure.reserved_next)
+    .reserved_next   (u_exposure.reserved_next),
+    .probe4          (u_verdict.valid_q[4] && u_verdict.op_q[4].kind == pbr_pkg::OP_PROBE),
+    .key_active      (key.active),
+    .key_control     (key_control),
+    .probe8          (u_verdict.valid_q[8] && u_verdict.op_q[8].kind == pbr_pkg::OP_PROBE),
+    .commit          (commit),
+    .book_take       (u_order_book.take),
+    .trader_we       (u_hierarchy.u_trader.level_we),
+    .firm_we         (u_hierarchy.u_firm.level_we),
+    .room_pass       (room_pass)
 );

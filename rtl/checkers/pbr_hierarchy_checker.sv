@@ -4,7 +4,9 @@
 
 module pbr_hierarchy_checker
   import pbr_pkg::*;
-(
+#(
+    parameter int unsigned CREDIT_W = 3
+) (
     input logic                        clk,
     input logic                        rst_n,
     input logic                        op_valid,
@@ -39,7 +41,18 @@ module pbr_hierarchy_checker
     input logic                        firm_active8,
     input logic                        firm_we,
     input logic       [NOTIONAL_W-1:0] firm_reserved,
-    input logic       [NOTIONAL_W-1:0] firm_next
+    input logic       [NOTIONAL_W-1:0] firm_next,
+
+    // Scope and room of generated cancels
+    input logic                                  commit,
+    input logic           [(1 << ACCOUNT_W)-1:0] account_kill,
+    input logic           [        CREDIT_W-1:0] credits     [N_SESSIONS],
+    input logic           [      N_SESSIONS-1:0] take,
+    input logic           [      N_SESSIONS-1:0] gen_credit,
+    input logic           [      N_SESSIONS-1:0] cancel_room,
+    input logic                                  generated8,
+    input kill_kind_map_t                        cancel_scope,
+    input logic                                  room_pass
 );
 
   // ---------------------------------------------------------------------------
@@ -238,6 +251,57 @@ module pbr_hierarchy_checker
   assert property (@(posedge clk) disable iff (!rst_n) firm_lookup |-> firm_in_range);
 
   // ---------------------------------------------------------------------------
+  // Account kill copy
+  // ---------------------------------------------------------------------------
+  // Written by the same commits as the static checks' copy, which the top
+  // checker compares bit for bit
+  logic [N_ACCOUNTS-1:0] shadow_account_kill;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_account_kill <= '0;
+    end else if (cfg_valid && cfg_table_id == CFG_ACCOUNT_KILL && cfg_index < N_ACCOUNTS) begin
+      shadow_account_kill[ACCOUNT_W'(cfg_index)] <= cfg_data[0];
+    end
+  end
+
+  a_account_kill_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      account_kill == (1 << ACCOUNT_W)'(shadow_account_kill));
+
+  // ---------------------------------------------------------------------------
+  // Generator FIFO credits
+  // ---------------------------------------------------------------------------
+  for (genvar s = 0; s < N_SESSIONS; s++) begin : g_session
+    a_credit_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) credits[s] <= CREDIT_W'(GEN_FIFO_DEPTH));
+
+    // A take never meets an empty count, so the count never goes below zero
+    a_credit_take :
+    assert property (@(posedge clk) disable iff (!rst_n) take[s] |-> credits[s] != '0);
+
+    // The egress frees only entries that generated cancels filled
+    a_credit_return :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        gen_credit[s] |-> credits[s] != CREDIT_W'(GEN_FIFO_DEPTH));
+
+    a_room_flag :
+    assert property (@(posedge clk) disable iff (!rst_n) cancel_room[s] == (credits[s] != '0));
+  end
+
+  // Room is taken only by a generated cancel in scope
+  a_room_in_scope :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      room_pass |-> generated8 && cancel_scope != '0);
+
+  a_scope_generated :
+  assert property (@(posedge clk) disable iff (!rst_n) cancel_scope != '0 |-> generated8);
+
+  a_generated_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      generated8 && commit |-> cancel_scope != '0 && room_pass);
+
+  // ---------------------------------------------------------------------------
   // Limit writes
   // ---------------------------------------------------------------------------
   localparam logic [96:0] NOTIONAL_MAX = (97'(1) << NOTIONAL_W) - 97'(1);
@@ -283,7 +347,9 @@ module pbr_hierarchy_checker
 
 endmodule
 
-bind pbr_hierarchy pbr_hierarchy_checker u_pbr_hierarchy_checker (
+bind pbr_hierarchy pbr_hierarchy_checker #(
+    .CREDIT_W(CREDIT_W)
+) u_pbr_hierarchy_checker (
     .clk              (clk),
     .rst_n            (rst_n),
     .op_valid         (op_valid),
@@ -318,5 +384,14 @@ bind pbr_hierarchy pbr_hierarchy_checker u_pbr_hierarchy_checker (
     .firm_active8     (u_firm.active[8]),
     .firm_we          (u_firm.level_we),
     .firm_reserved    (u_firm.reserved),
-    .firm_next        (u_firm.reserved_next)
+    .firm_next        (u_firm.reserved_next),
+    .commit           (commit),
+    .account_kill     (account_kill),
+    .credits          (credits),
+    .take             (take),
+    .gen_credit       (gen_credit),
+    .cancel_room      (cancel_room),
+    .generated8       (active[LAST] & stage[LAST].generated),
+    .cancel_scope     (cancel_scope),
+    .room_pass        (room_pass)
 );

@@ -8,7 +8,10 @@ module pbr_verdict_checker
     input logic     clk,
     input logic     rst_n,
     input logic     verdict_valid,
-    input verdict_t verdict_data
+    input verdict_t verdict_data,
+    input logic     commit_valid,
+    input op_kind_e commit_kind,
+    input logic     commit
 );
 
   logic order_kind;
@@ -39,7 +42,40 @@ module pbr_verdict_checker
   // Any failed check rejects an order message
   a_reject :
   assert property (@(posedge clk) disable iff (!rst_n)
-      verdict_valid && order_kind |-> verdict_data.approve == (verdict_data.fail == '0));
+      verdict_valid && order_kind && !verdict_data.generated |->
+      verdict_data.approve == (verdict_data.fail == '0));
+
+  // ---------------------------------------------------------------------------
+  // Probes and generated cancels
+  // ---------------------------------------------------------------------------
+  a_probe_no_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid && commit_kind == OP_PROBE |-> !commit);
+
+  a_probe_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid && verdict_data.kind == OP_PROBE |->
+      !verdict_data.approve && verdict_data.fail == '0 && !verdict_data.generated);
+
+  a_generated_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid && verdict_data.generated |-> verdict_data.kind == OP_CANCEL);
+
+  // Only a sent cancel is approved, and only in a killed scope
+  a_generated_approve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid && verdict_data.generated |->
+      verdict_data.approve == (verdict_data.gen_outcome == GEN_SENT));
+
+  a_generated_scope :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid && verdict_data.generated && verdict_data.approve |->
+      verdict_data.cancel_scope != '0);
+
+  a_generated_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid && verdict_data.generated |->
+      verdict_data.fail == '0 && verdict_data.qty == '0 && verdict_data.price == '0);
 
 endmodule
 
@@ -47,5 +83,8 @@ bind pbr_verdict pbr_verdict_checker u_pbr_verdict_checker (
     .clk          (clk),
     .rst_n        (rst_n),
     .verdict_valid(verdict_valid),
-    .verdict_data (verdict_data)
+    .verdict_data (verdict_data),
+    .commit_valid (commit_valid),
+    .commit_kind  (op.kind),
+    .commit       (commit)
 );

@@ -49,6 +49,12 @@ package cg_model_pkg;
     int unsigned      firm;
     int unsigned      trader;
     bit               level_known;
+    gen_outcome_e     gen_outcome;
+    kill_kind_map_t   cancel_scope;
+    int unsigned      session;
+    int unsigned      account;
+    bit [63:0]        sym_key;
+    side_e            side;
   } expect_t;
 
   typedef struct {
@@ -117,6 +123,13 @@ package cg_model_pkg;
     wide_t           trader_limit    [N_TRADERS];
     bit              trader_kill     [N_TRADERS];
 
+    // Kill state of generated cancels and free generator FIFO entries
+    bit              kill_global;
+    bit              kill_session    [N_SESSIONS];
+    bit              account_kill    [N_ACCOUNTS];
+    kill_kind_map_t  cancel_enable;
+    int unsigned     credits         [N_SESSIONS];
+
     order_t          orders[bit                         [63:0]];
     pair_t           pairs[bit                          [79:0]];
     int              bucket_count    [         2][int];
@@ -139,6 +152,13 @@ package cg_model_pkg;
         session_tat[s] = '{0, 0};
       end
       for (int a = 0; a < N_ACCOUNTS; a++) account_firm[a] = 0;
+      for (int a = 0; a < N_ACCOUNTS; a++) account_kill[a] = 0;
+      for (int s = 0; s < N_SESSIONS; s++) begin
+        kill_session[s] = 0;
+        credits[s]      = GEN_FIFO_DEPTH;
+      end
+      kill_global   = 0;
+      cancel_enable = '0;
       for (int f = 0; f < N_FIRMS; f++) begin
         firm_reserved[f] = 0;
         firm_limit[f]    = 0;
@@ -845,6 +865,52 @@ package cg_model_pkg;
       touched_trader = trader;
     endfunction
 
+    // -------------------------------------------------------------------------
+    // Generated cancels
+    // -------------------------------------------------------------------------
+    // Kill kinds that hold for an order with the enables of the moment
+    function kill_kind_map_t scope_of(order_t o);
+      kill_kind_map_t killed;
+      killed                    = '0;
+      killed[KILL_KIND_GLOBAL]  = kill_global;
+      killed[KILL_KIND_SESSION] = kill_session[o.session];
+      killed[KILL_KIND_ACCOUNT] = account_kill[o.account];
+      killed[KILL_KIND_FIRM]    = firm_kill[o.firm];
+      killed[KILL_KIND_TRADER]  = trader_kill[o.trader];
+      return killed & cancel_enable;
+    endfunction
+
+    // Only liveness, cancel-pending, scope and room decide, in that order
+    function void generated_op(cg_item item, inout expect_t e);
+      bit     [63:0] id;
+      order_t        o;
+      id            = order_id(item.op);
+      e.fail        = '0;
+      e.gen_outcome = GEN_NOT_LIVE;
+      if (!orders.exists(id)) return;
+      o              = orders[id];
+      e.level_known  = 1;
+      e.firm         = o.firm;
+      e.trader       = o.trader;
+      e.session      = o.session;
+      e.account      = o.account;
+      e.sym_key      = o.sym_key;
+      e.side         = o.side;
+      e.cancel_scope = scope_of(o);
+      touch(o.account, o.sym_key);
+      touch_levels(o.firm, o.trader);
+      if (o.cancel_pending) e.gen_outcome = GEN_CANCEL_PENDING;
+      else if (e.cancel_scope == '0) e.gen_outcome = GEN_OUT_OF_SCOPE;
+      else if (credits[o.session] == 0) e.gen_outcome = GEN_NO_ROOM;
+      else e.gen_outcome = GEN_SENT;
+      if (e.gen_outcome == GEN_SENT) begin
+        e.approve = 1;
+        credits[o.session]--;
+        o.cancel_pending = 1;
+        orders[id] = o;
+      end
+    endfunction
+
     function void process(cg_item item, output expect_t e);
       e.approve        = 0;
       e.fail           = 0;
@@ -869,11 +935,23 @@ package cg_model_pkg;
       e.firm           = 0;
       e.trader         = 0;
       e.level_known    = 0;
+      e.gen_outcome    = GEN_SENT;
+      e.cancel_scope   = '0;
+      e.session        = 0;
+      e.account        = 0;
+      e.sym_key        = '0;
+      e.side           = SIDE_E_BUY;
       touched = 0;
       levels_touched = 0;
+      if (item.op.kind == OP_CANCEL && item.op.generated) begin
+        generated_op(item, e);
+        return;
+      end
       case (item.op.kind)
         OP_REPORT:  report_op(item, e);
         OP_CONTROL: control_op(item, e);
+        // A probe decides nothing and changes nothing
+        OP_PROBE:   ;
         default:    order_op(item, e);
       endcase
     endfunction

@@ -195,6 +195,8 @@ module tb_commit_group;
   int                     credit_levels[     3];
   int                     kill_levels  [     3];
   int                     level_reads;
+  int                     generated_outcomes[5];
+  int                     probes;
 
   // Traders of new orders: the builders take order_trader, random traffic
   // one of trader_pool
@@ -325,6 +327,7 @@ module tb_commit_group;
         CFG_TRADER_RISK: model.set_trader_risk(c.index, c.data[95:0]);
         CFG_FIRM_KILL: model.firm_kill[c.index] = c.data[0];
         CFG_TRADER_KILL: model.trader_kill[c.index] = c.data[0];
+        CFG_ACCOUNT_KILL: model.account_kill[c.index] = c.data[0];
         default: ;
       endcase
     end
@@ -461,11 +464,34 @@ module tb_commit_group;
              v.approve, v.fail, e.approve, e.fail);
       local_errors++;
     end
-    if (v.port != it.op.port || v.coid != it.op.coid || v.qty != it.op.qty ||
-        v.price != it.op.price || v.account != it.op.account || v.sym_key != it.op.sym_key) begin
-      $error("seq %0d: op fields not copied", v.seq);
-      local_errors++;
+    if (it.op.generated) begin
+      if (v.generated !== 1'b1 || v.gen_outcome !== e.gen_outcome || v.port != it.op.port ||
+          v.coid != it.op.coid || v.qty != '0 || v.price != '0) begin
+        $error("seq %0d generated cancel %0d/%0h: outcome %0d, expected %0d", v.seq, it.op.port,
+               it.op.coid, v.gen_outcome, e.gen_outcome);
+        local_errors++;
+      end
+      if (e.level_known && (v.cancel_scope !== e.cancel_scope || v.session != SESSION_W'(e.session) ||
+          v.account != ACCOUNT_W'(e.account) || v.sym_key != e.sym_key || v.side != e.side)) begin
+        $error(
+            "seq %0d generated cancel: scope %05b session %0d account %0d key %h side %0d, expected %05b %0d %0d %h %0d",
+            v.seq, v.cancel_scope, v.session, v.account, v.sym_key, v.side, e.cancel_scope,
+            e.session, e.account, e.sym_key, e.side);
+        local_errors++;
+      end
+      generated_outcomes[e.gen_outcome]++;
+    end else begin
+      if (v.port != it.op.port || v.coid != it.op.coid || v.qty != it.op.qty ||
+          v.price != it.op.price || v.account != it.op.account || v.sym_key != it.op.sym_key) begin
+        $error("seq %0d: op fields not copied", v.seq);
+        local_errors++;
+      end
+      if (v.generated !== 1'b0 || v.cancel_scope !== '0 || v.gen_outcome !== GEN_SENT) begin
+        $error("seq %0d kind %0d: generated-cancel fields set", v.seq, v.kind);
+        local_errors++;
+      end
     end
+    if (it.op.kind == OP_PROBE) probes++;
     if (it.op.kind inside {OP_NEW, OP_REPLACE, OP_CANCEL} &&
         v.notional != NOTIONAL_W'(wide_t'(it.op.price) * wide_t'(it.op.qty))) begin
       $error("seq %0d: notional %0h", v.seq, v.notional);
@@ -2036,6 +2062,259 @@ module tb_commit_group;
     set_trader_risk(SECOND_TRADER, {96{1'b1}});
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Probes and generated cancels
+  // ---------------------------------------------------------------------------
+  localparam int GEN_ACCOUNTS[2] = '{12, 13};
+  localparam int GEN_ORDERS = 6 * N_SESSIONS;
+
+  function automatic cg_item make_generated(int port, bit [31:0] coid);
+    cg_item it;
+    it               = new();
+    it.op            = '0;
+    it.op.kind       = OP_CANCEL;
+    it.op.generated  = 1'b1;
+    it.op.port       = PORT_W'(port);
+    it.op.coid       = coid;
+    it.op.hash.book0 = hash_book(0, PORT_W'(port), coid);
+    it.op.hash.book1 = hash_book(1, PORT_W'(port), coid);
+    // The verdict of a generated cancel ignores every static bit
+    it.static_fail   = $urandom();
+    return it;
+  endfunction
+
+  function automatic cg_item make_probe(int bucket, bit cam);
+    cg_item it;
+    it               = new();
+    it.op            = '0;
+    it.op.kind       = OP_PROBE;
+    it.op.probe_cam  = cam;
+    it.op.hash.book0 = cam ? '0 : BOOK_BKT_W'(bucket);
+    it.op.hash.book1 = it.op.hash.book0;
+    it.static_fail   = $urandom();
+    return it;
+  endfunction
+
+  // Kill pins and enables change only with the pipeline empty
+  task automatic set_cancel_kills(bit all_kill, bit [N_SESSIONS-1:0] sessions,
+                                  kill_kind_map_t enable);
+    drain();
+    @(negedge clk);
+    kill_global         = all_kill;
+    kill_session        = sessions;
+    cancel_enable       = enable;
+    model.kill_global   = all_kill;
+    model.cancel_enable = enable;
+    for (int s = 0; s < N_SESSIONS; s++) model.kill_session[s] = sessions[s];
+    @(posedge clk);
+  endtask
+
+  task automatic set_account_kill(int account, bit kill);
+    bit [511:0] d;
+    drain();
+    d    = '0;
+    d[0] = kill;
+    cfg_commit(CFG_ACCOUNT_KILL, account, d);
+  endtask
+
+  // FIFO pops of the egress, one credit each
+  task automatic free_generated(int session);
+    @(negedge clk);
+    gen_credit[session] = 1'b1;
+    model.credits[session]++;
+    @(negedge clk);
+    gen_credit[session] = 1'b0;
+  endtask
+
+  task automatic free_all_generated();
+    drain();
+    for (int s = 0; s < N_SESSIONS; s++) begin
+      while (model.credits[s] < GEN_FIFO_DEPTH) free_generated(s);
+    end
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic check_room();
+    drain();
+    for (int s = 0; s < N_SESSIONS; s++) begin
+      if (cancel_room[s] !== (model.credits[s] != 0)) begin
+        $error("session %0d room %0b, model credits %0d", s, cancel_room[s], model.credits[s]);
+        errors++;
+      end
+    end
+  endtask
+
+  task automatic phase_probe();
+    bit [31:0] coid;
+    bit [63:0] key;
+    key = 64'h5052_4F42_4500_0000;
+    set_risk(GEN_ACCOUNTS[0], {96{1'b1}}, 1 << 30, 1 << 30);
+    for (int i = 0; i < 8; i++) begin
+      coid = coid_next++;
+      push(make_order(
+           OP_NEW, i % N_PORTS, coid, GEN_ACCOUNTS[0], i % N_SESSIONS, SIDE_E_BUY, key, 100, 10));
+      push(make_probe(int'(hash_book(i % 2, PORT_W'(i % N_PORTS), coid)), 0));
+      push(make_probe(0, 1));
+    end
+
+    // Probes between the ops of one order, back to back
+    coid = coid_next++;
+    push(make_order(OP_NEW, 0, coid, GEN_ACCOUNTS[0], 0, SIDE_E_BUY, key, 100, 10));
+    for (int i = 0; i < 3; i++) push(make_probe(int'(hash_book(0, PORT_W'(0), coid)), 0));
+    push(make_report(RPT_FILL, 0, coid, 4));
+    for (int i = 0; i < 3; i++) push(make_probe(int'(hash_book(1, PORT_W'(0), coid)), 0));
+    push(make_order(OP_CANCEL, 0, coid, GEN_ACCOUNTS[0], 0, SIDE_E_BUY, key, 0, 0));
+    drain();
+    compare_all();
+    cleanup();
+  endtask
+
+  task automatic generated_pass(int ports[$], bit [31:0] coids[$], int gap);
+    foreach (coids[i]) begin
+      push(make_generated(ports[i], coids[i]));
+      idle(gap);
+    end
+  endtask
+
+  // Exchange rejects of the sent cancels, so every order can be cancelled again
+  task automatic reject_generated(int ports[$], bit [31:0] coids[$]);
+    drain();
+    foreach (coids[i]) push(make_report(RPT_REJECT_CANCEL, ports[i], coids[i], 0));
+    drain();
+  endtask
+
+  task automatic phase_generated();
+    bit             [63:0] key;
+    int                    ports       [$];
+    bit             [31:0] coids       [$];
+    int                    far_session;
+    kill_kind_map_t        enable;
+
+    key         = 64'h4745_4E45_5241_5445;
+    far_session = N_SESSIONS - 1;
+    foreach (GEN_ACCOUNTS[i]) set_risk(GEN_ACCOUNTS[i], {96{1'b1}}, 1 << 30, 1 << 30);
+    set_account_firm(GEN_ACCOUNTS[1], HOT_FIRM);
+
+    // Orders spread over ports, sessions, accounts, firms, traders and sides
+    for (int i = 0; i < GEN_ORDERS; i++) begin
+      ports.push_back(i % N_PORTS);
+      coids.push_back(coid_next++);
+      order_trader = i % 4;
+      push(make_order(
+           OP_NEW,
+           ports[i],
+           coids[i],
+           GEN_ACCOUNTS[i%2],
+           (i / 2) % N_SESSIONS,
+           side_e'(i % 3),
+           key + 64'(i % 4),
+           100 + i,
+           10
+           ));
+    end
+    order_trader = 0;
+    drain();
+
+    // Enables without a kill, and kills without their enables
+    set_cancel_kills(0, '0, '1);
+    generated_pass(ports, coids, 0);
+    set_cancel_kills(1, '1, '0);
+    set_account_kill(GEN_ACCOUNTS[0], 1);
+    set_level_kill(1, HOT_FIRM, 1);
+    set_level_kill(0, 1, 1);
+    generated_pass(ports, coids, 0);
+    set_account_kill(GEN_ACCOUNTS[0], 0);
+    set_level_kill(1, HOT_FIRM, 0);
+    set_level_kill(0, 1, 0);
+
+    // Unknown orders in a global kill. The session of an unknown order is 0,
+    // so its credit comes back before the next op is checked.
+    set_cancel_kills(1, '0, '1);
+    push(make_generated(0, coid_next++));
+    push(make_generated(N_PORTS - 1, coid_next++));
+    check_room();
+
+    // One kind at a time. The first pass sends until the room of a session
+    // runs out, and the second finds the sent orders cancel-pending.
+    for (int k = 0; k < KILL_KINDS; k++) begin
+      bit [N_SESSIONS-1:0] sessions;
+      enable    = '0;
+      enable[k] = 1'b1;
+      sessions  = '0;
+      case (k)
+        KILL_KIND_GLOBAL: set_cancel_kills(1, '0, enable);
+        KILL_KIND_SESSION: begin
+          sessions[far_session] = 1'b1;
+          set_cancel_kills(0, sessions, enable);
+        end
+        KILL_KIND_ACCOUNT: begin
+          set_cancel_kills(0, '0, enable);
+          set_account_kill(GEN_ACCOUNTS[1], 1);
+        end
+        KILL_KIND_FIRM: begin
+          set_cancel_kills(0, '0, enable);
+          set_level_kill(1, HOT_FIRM, 1);
+        end
+        default: begin
+          set_cancel_kills(0, '0, enable);
+          set_level_kill(0, 1, 1);
+        end
+      endcase
+
+      // A replace leaves its order live and not cancel-pending
+      push(make_order(
+           OP_REPLACE, ports[1], coids[1], GEN_ACCOUNTS[1], 0, side_e'(1), key + 64'd1, 90, 10));
+      drain();
+      generated_pass(ports, coids, 0);
+
+      // A cancel-pending order in scope takes a credit until its c8, so the
+      // passes that can meet one leave four idle slots behind each op
+      push(make_order(OP_CANCEL, ports[0], coids[0], GEN_ACCOUNTS[0], 0, side_e'(0), key, 0, 0));
+      generated_pass(ports, coids, 5);
+      check_room();
+
+      // One pop in a session out of room, then a slow pass that sends
+      // exactly one more there
+      drain();
+      for (int s = 0; s < N_SESSIONS; s++) begin
+        if (model.credits[s] == 0) begin
+          free_generated(s);
+          break;
+        end
+      end
+      generated_pass(ports, coids, 5);
+      check_room();
+
+      // Back to back on one order at the forwarding distance
+      reject_generated(ports, coids);
+      free_all_generated();
+      push(make_generated(ports[2], coids[2]));
+      push(make_generated(ports[2], coids[2]));
+      drain();
+      push(make_report(RPT_ACK_REPLACE, ports[1], coids[1], 0));
+      reject_generated(ports, coids);
+      free_all_generated();
+      check_room();
+
+      case (k)
+        KILL_KIND_ACCOUNT: set_account_kill(GEN_ACCOUNTS[1], 0);
+        KILL_KIND_FIRM:    set_level_kill(1, HOT_FIRM, 0);
+        KILL_KIND_TRADER:  set_level_kill(0, 1, 0);
+        default:           ;
+      endcase
+    end
+
+    // Every kind at once
+    set_cancel_kills(1, '1, '1);
+    generated_pass(ports, coids, 0);
+    drain();
+    free_all_generated();
+    set_cancel_kills(0, '0, '0);
+    check_room();
+    compare_all();
+    cleanup();
+  endtask
+
   // Cancel confirms for every live order, so the book stays far from full
   task automatic cleanup();
     bit [63:0] ids[$];
@@ -2120,6 +2399,8 @@ module tb_commit_group;
     foreach (short_parts[p]) short_parts[p] = 0;
     foreach (credit_levels[l]) credit_levels[l] = 0;
     foreach (kill_levels[l]) kill_levels[l] = 0;
+    foreach (generated_outcomes[o]) generated_outcomes[o] = 0;
+    probes       = 0;
     level_reads  = 0;
     order_trader = 0;
     trader_pool.delete();
@@ -2185,12 +2466,15 @@ module tb_commit_group;
       phase_hierarchy_random(interleave_ops / 2);
       compare_all();
       phase_reset();
+    end else if (phases == "generated") begin
+      phase_probe();
+      phase_generated();
     end else if (phases == "stp") begin
       phase_stp_versions();
       phase_stp_window();
       phase_stp_ladder();
       phase_stp_random(interleave_ops / 2);
-    end else if (phases != "hier") begin
+    end else if (phases != "hier" && phases != "generated") begin
       phase_saturation();
       phase_interleave(interleave_ops / 8);
       phase_stp_versions();
@@ -2233,7 +2517,18 @@ module tb_commit_group;
       $error("a firm or trader credit fail, kill or nonzero read was not exercised");
       errors++;
     end
-    if (STP_EN && phases != "hier" &&
+    $display(
+        "generated cancels sent %0d not live %0d cancel-pending %0d out of scope %0d no room %0d, probes %0d",
+        generated_outcomes[GEN_SENT], generated_outcomes[GEN_NOT_LIVE],
+        generated_outcomes[GEN_CANCEL_PENDING], generated_outcomes[GEN_OUT_OF_SCOPE],
+        generated_outcomes[GEN_NO_ROOM], probes);
+    if (phases == "generated" && (probes == 0 || generated_outcomes[GEN_SENT] == 0 ||
+        generated_outcomes[GEN_NOT_LIVE] == 0 || generated_outcomes[GEN_CANCEL_PENDING] == 0 ||
+        generated_outcomes[GEN_OUT_OF_SCOPE] == 0 || generated_outcomes[GEN_NO_ROOM] == 0)) begin
+      $error("a probe or a generated-cancel outcome was not exercised");
+      errors++;
+    end
+    if (STP_EN && phases != "hier" && phases != "generated" &&
         (count_fail[CHK_SELF_TRADE] == 0 || level_adds[LEVELS-1] == 0 ||
          merges + model.merge_count == 0 || hand_checks == 0)) begin
       $error("self-trade checks, every level or a merge not exercised");

@@ -221,14 +221,14 @@ module pbr_hierarchy_formal
   // ---------------------------------------------------------------------------
   // Hierarchy engine
   // ---------------------------------------------------------------------------
-  logic           [    FIRM_W-1:0] level_firm;
-  logic           [  TRADER_W-1:0] level_trader;
-  hier_map_t                       level_credit_fail;
-  hier_map_t                       level_kill_fail;
-  notional_t                       level_reserved;
-  logic           [N_SESSIONS-1:0] cancel_room;
-  kill_kind_map_t                  cancel_scope;
-  logic                            room_pass;
+  logic           [    FIRM_W-1:0]                                 level_firm;
+  logic           [  TRADER_W-1:0]                                 level_trader;
+  hier_map_t                                                       level_credit_fail;
+  hier_map_t                                                       level_kill_fail;
+  notional_t                                                       level_reserved;
+  logic           [N_SESSIONS-1:0][$clog2(GEN_FIFO_DEPTH + 1)-1:0] cancel_room;
+  kill_kind_map_t                                                  cancel_scope;
+  logic                                                            room_pass;
 
   // No op here is a generated cancel, so the scope and room stay idle
   pbr_hierarchy dut (

@@ -25,9 +25,10 @@ module pbr_commit_group
     input logic           [N_SESSIONS-1:0] kill_session,
     input kill_kind_map_t                  cancel_enable,
 
-    // Generator FIFO entries freed by the egress, and sessions with room
-    input  logic [N_SESSIONS-1:0] gen_credit,
-    output logic [N_SESSIONS-1:0] cancel_room
+    // Generator FIFO entries freed by the egress, and free entries less the
+    // generated cancels in flight, per session
+    input  logic [N_SESSIONS-1:0]                                 gen_credit,
+    output logic [N_SESSIONS-1:0][$clog2(GEN_FIFO_DEPTH + 1)-1:0] cancel_room
 );
 
   // ---------------------------------------------------------------------------

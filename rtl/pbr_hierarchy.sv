@@ -34,9 +34,10 @@ module pbr_hierarchy
     input logic           [N_SESSIONS-1:0] kill_session,
     input kill_kind_map_t                  cancel_enable,
 
-    // Generator FIFO entries freed by the egress, and sessions with room
-    input  logic [N_SESSIONS-1:0] gen_credit,
-    output logic [N_SESSIONS-1:0] cancel_room,
+    // Generator FIFO entries freed by the egress, and free entries less the
+    // generated cancels in flight, per session
+    input  logic [N_SESSIONS-1:0]                                 gen_credit,
+    output logic [N_SESSIONS-1:0][$clog2(GEN_FIFO_DEPTH + 1)-1:0] cancel_room,
 
     // Firm and trader of the op at c5
     output logic [  FIRM_W-1:0] level_firm,
@@ -264,19 +265,20 @@ module pbr_hierarchy
   // A generated cancel in scope takes a credit of its session when one is
   // left. A taker that does not commit gives it back a cycle after c8, so
   // the commit drives one flop here, and the egress returns one per FIFO pop.
-  logic [        CREDIT_W-1:0] credits          [N_SESSIONS];
-  logic [(1 << SESSION_W)-1:0] room_any;
-  logic                        take5;
-  logic                        took             [    6:LAST];
-  logic                        returned;
-  logic [       SESSION_W-1:0] returned_session;
-  logic [      N_SESSIONS-1:0] take;
-  logic [      N_SESSIONS-1:0] give_back;
+  // The walker reads the count register itself, because its offer loop
+  // through the egress has no cycle to spare.
+  logic [      N_SESSIONS-1:0][CREDIT_W-1:0] credits;
+  logic [(1 << SESSION_W)-1:0]               room_any;
+  logic                                      take5;
+  logic                                      took             [6:LAST];
+  logic                                      returned;
+  logic [       SESSION_W-1:0]               returned_session;
+  logic [      N_SESSIONS-1:0]               take;
+  logic [      N_SESSIONS-1:0]               give_back;
 
   always_comb begin
     room_any = '0;
-    for (int s = 0; s < N_SESSIONS; s++) cancel_room[s] = credits[s] != '0;
-    room_any[N_SESSIONS-1:0] = cancel_room;
+    for (int s = 0; s < N_SESSIONS; s++) room_any[s] = credits[s] != '0;
     take5 = active[FIRST+1] & stage[FIRST+1].generated & (stage[FIRST+1].scope != '0) &
         room_any[stage[FIRST+1].session];
     for (int s = 0; s < N_SESSIONS; s++) begin
@@ -310,6 +312,8 @@ module pbr_hierarchy
       end
     end
   end
+
+  assign cancel_room = credits;
 
   // ---------------------------------------------------------------------------
   // Cost and release at c7

@@ -130,10 +130,6 @@ module pbr_top
   logic                         ref_dropped;
   logic        [KILL_KINDS-1:0] cancel_enable;
   logic        [N_SESSIONS-1:0] gen_credit;
-  // Read by the mass-cancel walker
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic        [N_SESSIONS-1:0] cancel_room;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // Ingress adapters
@@ -224,6 +220,11 @@ module pbr_top
   // ---------------------------------------------------------------------------
   // Commit group
   // ---------------------------------------------------------------------------
+  // Read by the mass-cancel walker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [N_SESSIONS-1:0][$clog2(GEN_FIFO_DEPTH + 1)-1:0] cancel_room;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   pbr_commit_group u_commit_group (
       .clk          (clk),
       .rst_n        (rst_n),

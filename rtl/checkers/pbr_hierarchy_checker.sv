@@ -44,15 +44,14 @@ module pbr_hierarchy_checker
     input logic       [NOTIONAL_W-1:0] firm_next,
 
     // Scope and room of generated cancels
-    input logic                                  commit,
-    input logic           [(1 << ACCOUNT_W)-1:0] account_kill,
-    input logic           [        CREDIT_W-1:0] credits     [N_SESSIONS],
-    input logic           [      N_SESSIONS-1:0] take,
-    input logic           [      N_SESSIONS-1:0] gen_credit,
-    input logic           [      N_SESSIONS-1:0] cancel_room,
-    input logic                                  generated8,
-    input kill_kind_map_t                        cancel_scope,
-    input logic                                  room_pass
+    input logic                                                commit,
+    input logic           [(1 << ACCOUNT_W)-1:0]               account_kill,
+    input logic           [      N_SESSIONS-1:0][CREDIT_W-1:0] credits,
+    input logic           [      N_SESSIONS-1:0]               take,
+    input logic           [      N_SESSIONS-1:0]               gen_credit,
+    input logic                                                generated8,
+    input kill_kind_map_t                                      cancel_scope,
+    input logic                                                room_pass
 );
 
   // ---------------------------------------------------------------------------
@@ -284,9 +283,6 @@ module pbr_hierarchy_checker
     a_credit_return :
     assert property (@(posedge clk) disable iff (!rst_n)
         gen_credit[s] |-> credits[s] != CREDIT_W'(GEN_FIFO_DEPTH));
-
-    a_room_flag :
-    assert property (@(posedge clk) disable iff (!rst_n) cancel_room[s] == (credits[s] != '0));
   end
 
   // Room is taken only by a generated cancel in scope
@@ -390,7 +386,6 @@ bind pbr_hierarchy pbr_hierarchy_checker #(
     .credits          (credits),
     .take             (take),
     .gen_credit       (gen_credit),
-    .cancel_room      (cancel_room),
     .generated8       (active[LAST] & stage[LAST].generated),
     .cancel_scope     (cancel_scope),
     .room_pass        (room_pass)

@@ -35,7 +35,7 @@ module tb_commit_group;
   logic         [N_SESSIONS-1:0] kill_session;
   kill_kind_map_t                cancel_enable;
   logic         [N_SESSIONS-1:0] gen_credit;
-  logic         [N_SESSIONS-1:0] cancel_room;
+  logic         [N_SESSIONS-1:0][$clog2(GEN_FIFO_DEPTH + 1)-1:0] cancel_room;
 
   pbr_commit_group dut (
       .clk          (clk),
@@ -2137,8 +2137,8 @@ module tb_commit_group;
   task automatic check_room();
     drain();
     for (int s = 0; s < N_SESSIONS; s++) begin
-      if (cancel_room[s] !== (model.credits[s] != 0)) begin
-        $error("session %0d room %0b, model credits %0d", s, cancel_room[s], model.credits[s]);
+      if (cancel_room[s] !== ($bits(cancel_room[s]))'(model.credits[s])) begin
+        $error("session %0d room %0d, model credits %0d", s, cancel_room[s], model.credits[s]);
         errors++;
       end
     end

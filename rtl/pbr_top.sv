@@ -128,8 +128,6 @@ module pbr_top
   logic        [   N_PORTS-1:0] resp_credit;
   logic                         audit_credit;
   logic                         ref_dropped;
-  logic        [KILL_KINDS-1:0] cancel_enable;
-  logic        [N_SESSIONS-1:0] gen_credit;
 
   // ---------------------------------------------------------------------------
   // Ingress adapters
@@ -220,6 +218,8 @@ module pbr_top
   // ---------------------------------------------------------------------------
   // Commit group
   // ---------------------------------------------------------------------------
+  logic [KILL_KINDS-1:0]                                 cancel_enable;
+  logic [N_SESSIONS-1:0]                                 gen_credit;
   // Read by the mass-cancel walker
   /* verilator lint_off UNUSEDSIGNAL */
   logic [N_SESSIONS-1:0][$clog2(GEN_FIFO_DEPTH + 1)-1:0] cancel_room;

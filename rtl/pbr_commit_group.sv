@@ -21,7 +21,17 @@ module pbr_commit_group
     output probe_result_t probe_result,
 
     // Table commits and init sweep
-    pbr_cfg_if.unit cfg
+    pbr_cfg_if.unit cfg,
+
+    // Kill state and enables for the scope of a generated cancel
+    input logic                            kill_global,
+    input logic           [N_SESSIONS-1:0] kill_session,
+    input kill_kind_map_t                  cancel_enable,
+
+    // Generator FIFO entries freed by the egress, and free entries less the
+    // generated cancels in flight, per session
+    input  logic [N_SESSIONS-1:0]                                 gen_credit,
+    output logic [N_SESSIONS-1:0][$clog2(GEN_FIFO_DEPTH + 1)-1:0] cancel_room
 );
 
   // ---------------------------------------------------------------------------
@@ -63,6 +73,8 @@ module pbr_commit_group
   hier_map_t                                level_credit_fail;
   hier_map_t                                level_kill_fail;
   logic        [NOTIONAL_W-1:0]             level_reserved;
+  logic        [KILL_KINDS-1:0]             cancel_scope;
+  logic                                     room_pass;
 
   pbr_pair_if pair_bus ();
 
@@ -128,6 +140,13 @@ module pbr_commit_group
       .level_credit_fail(level_credit_fail),
       .level_kill_fail  (level_kill_fail),
       .level_reserved   (level_reserved),
+      .kill_global      (kill_global),
+      .kill_session     (kill_session),
+      .cancel_enable    (cancel_enable),
+      .gen_credit       (gen_credit),
+      .cancel_room      (cancel_room),
+      .cancel_scope     (cancel_scope),
+      .room_pass        (room_pass),
       .cfg              (cfg)
   );
 
@@ -191,6 +210,7 @@ module pbr_commit_group
       .issue            (issue),
       .stat             (stat),
       .verdict          (verdict),
+      .key              (key),
       .key_control      (key_control),
       .key_ctl          (key_ctl),
       .key_position     (key_position),
@@ -219,6 +239,8 @@ module pbr_commit_group
       .level_credit_fail(level_credit_fail),
       .level_kill_fail  (level_kill_fail),
       .level_reserved   (level_reserved),
+      .cancel_scope     (cancel_scope),
+      .room_pass        (room_pass),
       .commit_valid     (commit_valid),
       .commit           (commit)
   );

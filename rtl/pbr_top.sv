@@ -222,15 +222,31 @@ module pbr_top
   // ---------------------------------------------------------------------------
   // Commit group
   // ---------------------------------------------------------------------------
+  logic [KILL_KINDS-1:0]                                 cancel_enable;
+  logic [N_SESSIONS-1:0]                                 gen_credit;
+  // Read by the mass-cancel walker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [N_SESSIONS-1:0][$clog2(GEN_FIFO_DEPTH + 1)-1:0] cancel_room;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   pbr_commit_group u_commit_group (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .issue       (issue_c),
-      .stat        (static_c),
-      .verdict     (verdict_c),
-      .probe_result(probe_result),
-      .cfg         (cfg_c)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .issue        (issue_c),
+      .stat         (static_c),
+      .verdict      (verdict_c),
+      .probe_result (probe_result),
+      .cfg          (cfg_c),
+      .kill_global  (kill_global),
+      .kill_session (kill_session),
+      .cancel_enable(cancel_enable),
+      .gen_credit   (gen_credit),
+      .cancel_room  (cancel_room)
   );
+
+  // Cancel enables and FIFO credits tied off
+  assign cancel_enable = '0;
+  assign gen_credit    = '0;
 
   // ---------------------------------------------------------------------------
   // Response generator

@@ -29,3 +29,4 @@ rtl/checkers/pbr_stp_checker.sv
 rtl/checkers/pbr_hierarchy_checker.sv
 rtl/checkers/pbr_hierarchy_level_checker.sv
 rtl/checkers/pbr_hierarchy_formal_props.sv
+rtl/checkers/pbr_mass_cancel_checker.sv

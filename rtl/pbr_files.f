@@ -13,6 +13,7 @@ rtl/pbr_ram_flops.sv
 rtl/pbr_sync.sv
 rtl/pbr_ingress.sv
 rtl/pbr_report_ingest.sv
+rtl/pbr_mass_cancel.sv
 rtl/pbr_sequencer.sv
 rtl/pbr_symbol_pkg.sv
 rtl/pbr_symbol_stash.sv

@@ -1,0 +1,1 @@
+dv/unit/walker/tb_walker.sv

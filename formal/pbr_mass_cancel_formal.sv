@@ -1,0 +1,201 @@
+// =============================================================================
+// pbr_mass_cancel_formal.sv : walker pass and key queue proof harness
+// =============================================================================
+
+module pbr_mass_cancel_formal
+  import pbr_pkg::*;
+(
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          walk_request,
+    input logic                          walk_ready,
+    input logic         [PROBE_KEYS-1:0] found,
+    input probe_key_t   [PROBE_KEYS-1:0] keys,
+    input logic                          verdict_valid,
+    input logic                          verdict_generated,
+    input gen_outcome_e                  verdict_outcome,
+    input logic         [ SESSION_W-1:0] verdict_session,
+    input logic         [N_SESSIONS-1:0] cancel_room
+);
+
+  localparam int unsigned POSITIONS = BOOK_BUCKETS + 1;
+  localparam int unsigned POSITION_W = $clog2(POSITIONS);
+  localparam int unsigned PASS_W = $clog2(POSITIONS + 1);
+  localparam int unsigned QUEUE_DEPTH = 32;
+  localparam int unsigned COUNT_W = 6;
+  localparam int unsigned FLIGHT_W = 3;
+
+  // ---------------------------------------------------------------------------
+  // Unit under proof
+  // ---------------------------------------------------------------------------
+  pbr_chan_if #(.T(walk_req_t)) walk_c ();
+  pbr_chan_if #(.T(verdict_t)) verdict_c ();
+
+  logic          walk_active;
+  probe_result_t probe_result;
+  verdict_t      verdict;
+
+  assign walk_c.ready    = walk_ready;
+  assign verdict_c.valid = verdict_valid;
+  assign verdict_c.ready = 1'b1;
+  assign verdict_c.data  = verdict;
+
+  always_comb begin
+    verdict             = '0;
+    verdict.generated   = verdict_generated;
+    verdict.gen_outcome = verdict_outcome;
+    verdict.session     = verdict_session;
+  end
+
+  pbr_mass_cancel dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .walk_request(walk_request),
+      .walk_active (walk_active),
+      .walk        (walk_c),
+      .probe_result(probe_result),
+      .verdict     (verdict_c),
+      .cancel_room (cancel_room)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Environment
+  // ---------------------------------------------------------------------------
+  logic started = 1'b0;
+  always_ff @(posedge clk) started <= 1'b1;
+  always_comb assume (started || !rst_n);
+
+  logic take;
+  logic take_probe;
+  logic take_cancel;
+
+  assign take        = walk_c.valid && walk_ready;
+  assign take_probe  = take && walk_c.data.probe;
+  assign take_cancel = take && !walk_c.data.probe;
+
+  // The book answers every probe three cycles after it is taken
+  logic [2:0] probe_delay;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) probe_delay <= '0;
+    else probe_delay <= {probe_delay[1:0], take_probe};
+  end
+
+  always_comb begin
+    probe_result       = '0;
+    probe_result.valid = probe_delay[2];
+    probe_result.found = probe_delay[2] ? found : '0;
+    probe_result.keys  = keys;
+  end
+
+  // A generated verdict follows a generated cancel
+  logic [4:0] cancels_out;
+  logic       generated_fire;
+
+  assign generated_fire = verdict_valid && verdict_generated;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) cancels_out <= '0;
+    else cancels_out <= cancels_out + 5'(take_cancel) - 5'(generated_fire);
+  end
+
+  always_comb assume (!generated_fire || cancels_out != '0);
+  always_comb assume (cancels_out != '1);
+
+  // ---------------------------------------------------------------------------
+  // Visits of the current pass
+  // ---------------------------------------------------------------------------
+  logic [POSITION_W-1:0] position;
+  logic [ POSITIONS-1:0] visited;
+  logic                  pass_seen;
+  logic                  pass_load;
+
+  assign position  = dut.at_cam ? POSITION_W'(POSITIONS - 1) : POSITION_W'(dut.bucket);
+  assign pass_load = dut.start || dut.extra_start;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      visited   <= '0;
+      pass_seen <= 1'b0;
+    end else if (pass_load) begin
+      visited   <= '0;
+      pass_seen <= 1'b1;
+    end else if (take_probe) begin
+      visited[position] <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (started && rst_n) begin
+      // Key queue never overflows
+      a_queue_bound : assert (dut.queue_count <= COUNT_W'(QUEUE_DEPTH));
+      a_reserved_bound : assert (dut.reserved <= COUNT_W'(QUEUE_DEPTH));
+      a_reserved :
+      assert (dut.reserved == dut.queue_count + COUNT_W'(dut.head_valid)
+              + COUNT_W'(PROBE_KEYS) * COUNT_W'(dut.probes_in_flight));
+
+      // Every bucket and the CAM once per pass
+      a_visit_once : assert (!(take_probe && !pass_load) || !visited[position]);
+      a_visit_all :
+      assert (!(take_probe && !pass_load && dut.probes_left == PASS_W'(1))
+              || (visited | (POSITIONS'(1) << position)) == '1);
+
+      // No walker op without a walk
+      a_no_op_idle : assert (!walk_c.valid || walk_active);
+    end
+  end
+
+  // Reachability, checked in cover mode
+  always_ff @(posedge clk) begin
+    if (started && rst_n) begin
+      c_pass_end : cover (take_probe && !pass_load && dut.probes_left == PASS_W'(1));
+      c_queue_full :
+      cover (dut.reserved == COUNT_W'(QUEUE_DEPTH) && dut.queue_count > COUNT_W'(16));
+      c_extra_pass : cover (dut.extra_start);
+      c_extended : cover (dut.start && dut.probes_left != '0 && pass_seen);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Inductive strengthening
+  // ---------------------------------------------------------------------------
+  logic [PASS_W-1:0] done;
+
+  assign done = pass_seen ? PASS_W'(POSITIONS) - dut.probes_left : '0;
+
+  always_ff @(posedge clk) begin
+    if (started && rst_n) begin
+      h_flight :
+      assert (dut.probes_in_flight == FLIGHT_W'(probe_delay[0]) + FLIGHT_W'(probe_delay[1])
+              + FLIGHT_W'(probe_delay[2]));
+      h_pass : assert (dut.probes_left <= PASS_W'(POSITIONS));
+      h_pass_seen : assert (pass_seen || dut.probes_left == '0);
+      h_cam : assert (!dut.at_cam || dut.bucket == '0);
+      h_bucket : assert (POSITION_W'(dut.bucket) < POSITION_W'(BOOK_BUCKETS));
+      h_cancels : assert (dut.cancels_in_flight == cancels_out);
+      h_count : assert (dut.write_pointer - dut.read_pointer == 5'(dut.queue_count));
+      h_offer_probe : assert (!(dut.offer_held && dut.offer_probe_held) || dut.probe_allowed);
+      h_offer_cancel : assert (!(dut.offer_held && !dut.offer_probe_held) || dut.head_valid);
+    end
+  end
+
+  // The last `done` probes named the positions just behind the pointer
+  for (genvar p = 0; p < POSITIONS; p++) begin : g_visit
+    logic [POSITION_W-1:0] behind;
+
+    always_comb begin
+      if (position > POSITION_W'(p)) behind = position - POSITION_W'(p) - 1'b1;
+      else behind = POSITION_W'(POSITIONS) + position - POSITION_W'(p) - 1'b1;
+    end
+
+    always_ff @(posedge clk) begin
+      if (started && rst_n) begin
+        h_visited : assert (visited[p] == (PASS_W'(behind) < done));
+      end
+    end
+  end
+
+endmodule

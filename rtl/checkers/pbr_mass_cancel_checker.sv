@@ -1,0 +1,250 @@
+// =============================================================================
+// pbr_mass_cancel_checker.sv : walker pass, key queue and status assertions
+// =============================================================================
+
+module pbr_mass_cancel_checker
+  import pbr_pkg::*;
+#(
+    parameter int unsigned POSITIONS       = BOOK_BUCKETS + 1,
+    parameter int unsigned PASS_W          = 14,
+    parameter int unsigned START_DELAY     = 6,
+    parameter int unsigned QUEUE_DEPTH     = 32,
+    parameter int unsigned COUNT_W         = 6,
+    parameter int unsigned FLIGHT_W        = 3,
+    parameter int unsigned CANCEL_FLIGHT_W = 5
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Ports
+    input logic                           walk_request,
+    input logic                           walk_active,
+    input logic                           walk_valid,
+    input logic                           walk_ready,
+    input walk_req_t                      walk_data,
+    input probe_result_t                  probe_result,
+    input logic                           verdict_generated,
+    input logic          [N_SESSIONS-1:0] cancel_room,
+
+    // Walker state
+    input logic                       at_cam,
+    input logic [     BOOK_BKT_W-1:0] bucket,
+    input logic [         PASS_W-1:0] probes_left,
+    input logic [        COUNT_W-1:0] reserved,
+    input logic [       FLIGHT_W-1:0] probes_in_flight,
+    input logic [        COUNT_W-1:0] queue_count,
+    input logic                       head_valid,
+    input logic [CANCEL_FLIGHT_W-1:0] cancels_in_flight,
+    input logic [     N_SESSIONS-1:0] marked,
+    input logic                       start,
+    input logic                       extra_start,
+    input logic                       walk_idle
+);
+
+  // Result of a probe, in c4, three cycles after the walker's handshake in c1
+  localparam int unsigned PROBE_LATENCY = 3;
+
+  logic take;
+  logic take_probe;
+  logic busy;
+
+  assign take = walk_valid && walk_ready;
+  assign take_probe = take && walk_data.probe;
+  assign busy = (probes_left != '0) || (probes_in_flight != '0) || (queue_count != '0) ||
+      head_valid || (cancels_in_flight != '0) || (marked != '0);
+
+  // ---------------------------------------------------------------------------
+  // Handshake
+  // ---------------------------------------------------------------------------
+  a_offer_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_valid && !walk_ready |=> walk_valid && walk_data == $past(
+      walk_data
+  ));
+
+  a_probe_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_valid && walk_data.probe |-> walk_data.port == '0 && walk_data.coid == '0
+      && walk_data.book0 == '0 && walk_data.book1 == '0 && (!walk_data.cam
+      || walk_data.bucket == '0));
+
+  a_cancel_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_valid && !walk_data.probe |-> !walk_data.cam && walk_data.bucket == '0
+      && walk_data.book0 == hash_book(
+      1'b0, walk_data.port, walk_data.coid
+  ) && walk_data.book1 == hash_book(
+      1'b1, walk_data.port, walk_data.coid
+  ));
+
+  // ---------------------------------------------------------------------------
+  // Key queue room
+  // ---------------------------------------------------------------------------
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= COUNT_W'(QUEUE_DEPTH));
+
+  a_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reserved == queue_count + COUNT_W'(head_valid)
+      + COUNT_W'(PROBE_KEYS) * COUNT_W'(probes_in_flight) && reserved <= COUNT_W'(QUEUE_DEPTH));
+
+  a_probe_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_valid && walk_data.probe |-> probes_left != '0
+      && reserved <= COUNT_W'(QUEUE_DEPTH - PROBE_KEYS));
+
+  a_cancel_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_valid && !walk_data.probe |-> head_valid);
+
+  // One result per probe, at a fixed distance
+  a_result_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      probe_result.valid |-> probes_in_flight != '0);
+
+  a_result_timing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_probe |-> ##PROBE_LATENCY probe_result.valid);
+
+  a_result_matched :
+  assert property (@(posedge clk) disable iff (!rst_n) probe_result.valid |-> $past(
+      take_probe, PROBE_LATENCY
+  ));
+
+  // ---------------------------------------------------------------------------
+  // Pointer and walk end
+  // ---------------------------------------------------------------------------
+  a_cam_bucket :
+  assert property (@(posedge clk) disable iff (!rst_n) at_cam |-> bucket == '0);
+
+  a_probe_names_pointer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_valid && walk_data.probe |-> walk_data.cam == at_cam && walk_data.bucket == bucket);
+
+  a_pointer_step :
+  assert property (@(posedge clk) disable iff (!rst_n) take_probe |=> ($past(
+      at_cam
+  ) ? (!at_cam && bucket == '0) : ($past(
+      bucket
+  ) == BOOK_BKT_W'(BOOK_BUCKETS - 1)) ? (at_cam && bucket == '0) : (!at_cam && bucket == $past(
+      bucket
+  ) + 1'b1)));
+
+  a_pointer_still :
+  assert property (@(posedge clk) disable iff (!rst_n) !take_probe |=> at_cam == $past(
+      at_cam
+  ) && bucket == $past(
+      bucket
+  ));
+
+  a_pass_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) probes_left <= PASS_W'(POSITIONS));
+
+  a_start_point :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_request |-> ##START_DELAY probes_left == PASS_W'(POSITIONS));
+
+  a_pass_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start || extra_start |=> probes_left == PASS_W'(POSITIONS));
+
+  a_pass_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !start && !extra_start |=> probes_left == $past(
+      probes_left
+  ) - PASS_W'($past(
+      take_probe
+  )));
+
+  // Every bucket and the CAM exactly once per pass
+  logic [POSITIONS-1:0] visited;
+  logic [   PASS_W-1:0] visited_count;
+  logic [   PASS_W-1:0] position;
+
+  assign position = at_cam ? PASS_W'(POSITIONS - 1) : PASS_W'(bucket);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start || extra_start) begin
+      visited       <= '0;
+      visited_count <= '0;
+    end else if (take_probe) begin
+      visited[position] <= 1'b1;
+      visited_count     <= visited_count + 1'b1;
+    end
+  end
+
+  a_visit_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_probe && !start && !extra_start |-> !visited[position]);
+
+  a_visit_all :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_probe && !start && !extra_start && probes_left == PASS_W'(1)
+      |-> visited_count == PASS_W'(POSITIONS - 1));
+
+  // ---------------------------------------------------------------------------
+  // Extra pass and status
+  // ---------------------------------------------------------------------------
+  a_cancel_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_generated |-> cancels_in_flight != '0);
+
+  a_extra_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      extra_start |-> walk_idle && marked != '0 && (marked & ~cancel_room) == '0);
+
+  a_active_request :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_request |=> walk_active);
+
+  a_active_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) busy |=> walk_active);
+
+  a_idle_when_inactive :
+  assert property (@(posedge clk) disable iff (!rst_n) !walk_active |-> !busy);
+
+  a_no_op_without_walk :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_valid |-> walk_active);
+
+  // Reachability
+  c_pass_end :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      take_probe && probes_left == PASS_W'(1) && !start);
+  c_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) reserved == COUNT_W'(QUEUE_DEPTH));
+  c_extra_pass :
+  cover property (@(posedge clk) disable iff (!rst_n) extra_start);
+
+endmodule
+
+bind pbr_mass_cancel pbr_mass_cancel_checker #(
+    .POSITIONS      (POSITIONS),
+    .PASS_W         (PASS_W),
+    .START_DELAY    (START_DELAY),
+    .QUEUE_DEPTH    (QUEUE_DEPTH),
+    .COUNT_W        (COUNT_W),
+    .FLIGHT_W       (FLIGHT_W),
+    .CANCEL_FLIGHT_W(CANCEL_FLIGHT_W)
+) u_pbr_mass_cancel_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .walk_request     (walk_request),
+    .walk_active      (walk_active),
+    .walk_valid       (walk.valid),
+    .walk_ready       (walk.ready),
+    .walk_data        (walk.data),
+    .probe_result     (probe_result),
+    .verdict_generated(verdict_generated),
+    .cancel_room      (cancel_room),
+    .at_cam           (at_cam),
+    .bucket           (bucket),
+    .probes_left      (probes_left),
+    .reserved         (reserved),
+    .probes_in_flight (probes_in_flight),
+    .queue_count      (queue_count),
+    .head_valid       (head_valid),
+    .cancels_in_flight(cancels_in_flight),
+    .marked           (marked),
+    .start            (start),
+    .extra_start      (extra_start),
+    .walk_idle        (walk_idle)
+);

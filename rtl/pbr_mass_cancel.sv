@@ -1,0 +1,308 @@
+// =============================================================================
+// pbr_mass_cancel.sv : mass-cancel walker over the book index
+// =============================================================================
+
+module pbr_mass_cancel
+  import pbr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Walk request from control and walk status
+    input  logic walk_request,
+    output logic walk_active,
+
+    // Probes and generated cancels to the sequencer
+    pbr_chan_if.src walk,
+
+    // Probe results, one per probe in probe order
+    input probe_result_t probe_result,
+
+    // Verdict tap
+    pbr_chan_if.tap verdict,
+
+    // Generator FIFO room per session
+    input logic [N_SESSIONS-1:0] cancel_room
+);
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  // Every bucket of the index, then the overflow CAM
+  localparam int unsigned POSITIONS = BOOK_BUCKETS + 1;
+  localparam int unsigned PASS_W = $clog2(POSITIONS + 1);
+
+  // The request pulse comes one cycle after the kill takes effect. The first
+  // probe of its pass is issued START_DELAY cycles after the pulse, when every
+  // order approved before the kill has written its index way.
+  localparam int unsigned START_DELAY = 6;
+
+  localparam int unsigned QUEUE_DEPTH = 4 * PROBE_KEYS;
+  localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH);
+  localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned RANK_W = $clog2(PROBE_KEYS + 1);
+  localparam int unsigned FLIGHT_W = $clog2(QUEUE_DEPTH / PROBE_KEYS + 1);
+
+  // Generated cancels between issue and verdict, bounded by the pipeline depth
+  localparam int unsigned CANCEL_FLIGHT_W = 5;
+
+  // ---------------------------------------------------------------------------
+  // Offer to the sequencer
+  // ---------------------------------------------------------------------------
+  logic                        at_cam;
+  logic       [BOOK_BKT_W-1:0] bucket;
+  logic       [    PASS_W-1:0] probes_left;
+  logic       [   COUNT_W-1:0] reserved;
+  logic                        head_valid;
+  probe_key_t                  head_key;
+  logic       [BOOK_BKT_W-1:0] head_book0;
+  logic       [BOOK_BKT_W-1:0] head_book1;
+  logic                        offer_held;
+  logic                        offer_probe_held;
+
+  logic                        probe_allowed;
+  logic                        offer_probe;
+  logic                        take;
+  logic                        take_probe;
+  logic                        take_cancel;
+
+  // A probe goes only when the queue has room for every key that it and the
+  // probes in flight can return
+  assign probe_allowed = (probes_left != '0) && (reserved <= COUNT_W'(QUEUE_DEPTH - PROBE_KEYS));
+
+  // An offer that was not taken keeps its kind, because a result landing in
+  // the queue can change which kind is allowed
+  assign offer_probe = offer_held ? offer_probe_held : probe_allowed;
+
+  assign walk.valid = probe_allowed || head_valid;
+
+  always_comb begin
+    walk.data = '0;
+    if (offer_probe) begin
+      walk.data.probe  = 1'b1;
+      walk.data.cam    = at_cam;
+      walk.data.bucket = bucket;
+    end else begin
+      walk.data.port  = head_key.port;
+      walk.data.coid  = head_key.coid;
+      walk.data.book0 = head_book0;
+      walk.data.book1 = head_book1;
+    end
+  end
+
+  assign take        = walk.valid && walk.ready;
+  assign take_probe  = take && offer_probe;
+  assign take_cancel = take && !offer_probe;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offer_held       <= 1'b0;
+      offer_probe_held <= 1'b0;
+    end else begin
+      offer_held       <= walk.valid && !walk.ready;
+      offer_probe_held <= offer_probe;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Start point and walk end
+  // ---------------------------------------------------------------------------
+  logic [START_DELAY-2:0] request_delay;
+  logic                   start;
+  logic                   extra_start;
+  logic                   walk_idle;
+
+  assign start = request_delay[START_DELAY-2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      request_delay <= '0;
+    end else begin
+      request_delay <= {request_delay[START_DELAY-3:0], walk_request};
+    end
+  end
+
+  // A request moves the end to one whole pass from its start point, so the
+  // probe taken in the start cycle itself is not counted
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      probes_left <= '0;
+    end else if (start || extra_start) begin
+      probes_left <= PASS_W'(POSITIONS);
+    end else if (take_probe) begin
+      probes_left <= probes_left - 1'b1;
+    end
+  end
+
+  // Bucket pointer, the CAM after the last bucket
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bucket <= '0;
+      at_cam <= 1'b0;
+    end else if (take_probe) begin
+      if (at_cam) begin
+        at_cam <= 1'b0;
+      end else if (bucket == BOOK_BKT_W'(BOOK_BUCKETS - 1)) begin
+        bucket <= '0;
+        at_cam <= 1'b1;
+      end else begin
+        bucket <= bucket + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Probes in flight and key room
+  // ---------------------------------------------------------------------------
+  logic [FLIGHT_W-1:0] probes_in_flight;
+  logic [  RANK_W-1:0] key_rank         [PROBE_KEYS];
+  logic [  RANK_W-1:0] found_count;
+  logic                pop;
+
+  always_comb begin
+    found_count = '0;
+    for (int k = 0; k < PROBE_KEYS; k++) begin
+      key_rank[k] = found_count;
+      found_count = found_count + RANK_W'(probe_result.found[k]);
+    end
+    if (!probe_result.valid) found_count = '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      probes_in_flight <= '0;
+    end else begin
+      probes_in_flight <= probes_in_flight + FLIGHT_W'(take_probe) - FLIGHT_W'(probe_result.valid);
+    end
+  end
+
+  // Keys returned and not yet sent, the one on offer included, plus the most
+  // that the probes in flight can still return
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reserved <= '0;
+    end else begin
+      reserved <= reserved + (take_probe ? COUNT_W'(PROBE_KEYS) : '0)
+                - (probe_result.valid ? COUNT_W'(PROBE_KEYS) - COUNT_W'(found_count) : '0)
+                - COUNT_W'(take_cancel);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Key queue
+  // ---------------------------------------------------------------------------
+  probe_key_t               keys          [QUEUE_DEPTH];
+  logic       [QUEUE_W-1:0] write_pointer;
+  logic       [QUEUE_W-1:0] read_pointer;
+  logic       [COUNT_W-1:0] queue_count;
+
+  // The found keys of one result land in consecutive entries, in way order
+  for (genvar e = 0; e < QUEUE_DEPTH; e++) begin : g_entry
+    logic       [QUEUE_W-1:0] offset;
+    logic                     write;
+    probe_key_t               data;
+
+    assign offset = QUEUE_W'(e) - write_pointer;
+
+    always_comb begin
+      write = 1'b0;
+      data  = '0;
+      for (int k = 0; k < PROBE_KEYS; k++) begin
+        if (probe_result.found[k] && QUEUE_W'(key_rank[k]) == offset) begin
+          write = probe_result.valid;
+          data  = probe_result.keys[k];
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (write) keys[e] <= data;
+    end
+  end
+
+  assign pop = (queue_count != '0) && (!head_valid || take_cancel);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_pointer <= '0;
+      read_pointer  <= '0;
+      queue_count   <= '0;
+    end else begin
+      write_pointer <= write_pointer + QUEUE_W'(found_count);
+      read_pointer  <= read_pointer + QUEUE_W'(pop);
+      queue_count   <= queue_count + COUNT_W'(found_count) - COUNT_W'(pop);
+    end
+  end
+
+  // Head key and its buckets, registered ahead of the offer
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_valid <= 1'b0;
+    end else if (pop) begin
+      head_valid <= 1'b1;
+    end else if (take_cancel) begin
+      head_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop) begin
+      head_key   <= keys[read_pointer];
+      head_book0 <= hash_book(1'b0, keys[read_pointer].port, keys[read_pointer].coid);
+      head_book1 <= hash_book(1'b1, keys[read_pointer].port, keys[read_pointer].coid);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Generated cancels in flight and sessions without room
+  // ---------------------------------------------------------------------------
+  logic                       verdict_generated;
+  logic [CANCEL_FLIGHT_W-1:0] cancels_in_flight;
+  logic [     N_SESSIONS-1:0] marked;
+  logic [     N_SESSIONS-1:0] mark;
+
+  assign verdict_generated = verdict.valid && verdict.ready && verdict.data.generated;
+
+  always_comb begin
+    mark = '0;
+    if (verdict_generated && verdict.data.gen_outcome == GEN_NO_ROOM) begin
+      mark[verdict.data.session] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cancels_in_flight <= '0;
+    end else begin
+      cancels_in_flight <= cancels_in_flight + CANCEL_FLIGHT_W'(take_cancel)
+                         - CANCEL_FLIGHT_W'(verdict_generated);
+    end
+  end
+
+  // The extra pass waits until nothing of the walk is left, so no later
+  // verdict of it can mark a session that the pass has already cleared
+  assign walk_idle = (request_delay == '0) && (probes_left == '0) && (probes_in_flight == '0) &&
+      (queue_count == '0) && !head_valid && (cancels_in_flight == '0);
+
+  assign extra_start = walk_idle && (marked != '0) && ((marked & ~cancel_room) == '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      marked <= '0;
+    end else begin
+      marked <= (extra_start ? '0 : marked) | mark;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Status
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_active <= 1'b0;
+    end else begin
+      walk_active <= walk_request || !walk_idle || (marked != '0);
+    end
+  end
+
+endmodule

@@ -5,17 +5,17 @@
 module pbr_mass_cancel_formal
   import pbr_pkg::*;
 (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          walk_request,
-    input logic                          walk_ready,
-    input logic         [PROBE_KEYS-1:0] found,
-    input probe_key_t   [PROBE_KEYS-1:0] keys,
-    input logic                          verdict_valid,
-    input logic                          verdict_generated,
-    input gen_outcome_e                  verdict_outcome,
-    input logic         [ SESSION_W-1:0] verdict_session,
-    input logic         [N_SESSIONS-1:0] cancel_room
+    input logic                                                        clk,
+    input logic                                                        rst_n,
+    input logic                                                        walk_request,
+    input logic                                                        walk_ready,
+    input logic         [PROBE_KEYS-1:0]                               found,
+    input probe_key_t   [PROBE_KEYS-1:0]                               keys,
+    input logic                                                        verdict_valid,
+    input logic                                                        verdict_generated,
+    input gen_outcome_e                                                verdict_outcome,
+    input logic         [ SESSION_W-1:0]                               verdict_session,
+    input logic         [N_SESSIONS-1:0][$clog2(GEN_FIFO_DEPTH+1)-1:0] cancel_room
 );
 
   localparam int unsigned POSITIONS = BOOK_BUCKETS + 1;
@@ -32,6 +32,7 @@ module pbr_mass_cancel_formal
   pbr_chan_if #(.T(verdict_t)) verdict_c ();
 
   logic          walk_active;
+  logic          pass_waiting;
   probe_result_t probe_result;
   verdict_t      verdict;
 
@@ -52,6 +53,7 @@ module pbr_mass_cancel_formal
       .rst_n       (rst_n),
       .walk_request(walk_request),
       .walk_active (walk_active),
+      .pass_waiting(pass_waiting),
       .walk        (walk_c),
       .probe_result(probe_result),
       .verdict     (verdict_c),
@@ -143,8 +145,9 @@ module pbr_mass_cancel_formal
       assert (!(take_probe && !pass_load && dut.probes_left == PASS_W'(1))
               || (visited | (POSITIONS'(1) << position)) == '1);
 
-      // No walker op without a walk
+      // No walker op without a walk, and no wait for room during one
       a_no_op_idle : assert (!walk_c.valid || walk_active);
+      a_status : assert (!(walk_active && pass_waiting));
     end
   end
 

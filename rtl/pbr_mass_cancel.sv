@@ -11,6 +11,7 @@ module pbr_mass_cancel
     // Walk request from control and walk status
     input  logic walk_request,
     output logic walk_active,
+    output logic pass_waiting,
 
     // Probes and generated cancels to the sequencer
     pbr_chan_if.src walk,
@@ -21,8 +22,8 @@ module pbr_mass_cancel
     // Verdict tap
     pbr_chan_if.tap verdict,
 
-    // Generator FIFO room per session
-    input logic [N_SESSIONS-1:0] cancel_room
+    // Generator FIFO room count per session
+    input logic [N_SESSIONS-1:0][$clog2(GEN_FIFO_DEPTH+1)-1:0] cancel_room
 );
 
   // ---------------------------------------------------------------------------
@@ -46,6 +47,14 @@ module pbr_mass_cancel
   // Generated cancels between issue and verdict, bounded by the pipeline depth
   localparam int unsigned CANCEL_FLIGHT_W = 5;
 
+  // Room is taken four cycles after issue and shows on cancel_room one cycle
+  // later, so the cancels of the last four cycles are not in the count yet
+  localparam int unsigned ROOM_W = $clog2(GEN_FIFO_DEPTH + 1);
+  localparam int unsigned UNTESTED_SLOTS = 4;
+  localparam int unsigned UNTESTED_W = $clog2(UNTESTED_SLOTS + 1);
+  localparam int unsigned STALL_TIME = 2048;
+  localparam int unsigned STALL_W = $clog2(STALL_TIME + 1);
+
   // ---------------------------------------------------------------------------
   // Offer to the sequencer
   // ---------------------------------------------------------------------------
@@ -61,6 +70,7 @@ module pbr_mass_cancel
   logic                        offer_probe_held;
 
   logic                        probe_allowed;
+  logic                        cancel_allowed;
   logic                        offer_probe;
   logic                        take;
   logic                        take_probe;
@@ -74,7 +84,7 @@ module pbr_mass_cancel
   // the queue can change which kind is allowed
   assign offer_probe = offer_held ? offer_probe_held : probe_allowed;
 
-  assign walk.valid = probe_allowed || head_valid;
+  assign walk.valid = probe_allowed || cancel_allowed;
 
   always_comb begin
     walk.data = '0;
@@ -254,6 +264,48 @@ module pbr_mass_cancel
   end
 
   // ---------------------------------------------------------------------------
+  // Room hold
+  // ---------------------------------------------------------------------------
+  // A generated cancel waits while a session that is not stalled is out of
+  // room. Its own session is not known before the book reads the record.
+  logic [UNTESTED_SLOTS-1:0]              untested_history;
+  logic [    UNTESTED_W-1:0]              untested;
+  logic [    N_SESSIONS-1:0]              out_of_room;
+  logic [    N_SESSIONS-1:0]              stalled;
+  logic [    N_SESSIONS-1:0][STALL_W-1:0] stall_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      untested_history <= '0;
+    end else begin
+      untested_history <= {untested_history[UNTESTED_SLOTS-2:0], take_cancel};
+    end
+  end
+
+  always_comb begin
+    untested = '0;
+    for (int slot = 0; slot < UNTESTED_SLOTS; slot++) begin
+      untested = untested + UNTESTED_W'(untested_history[slot]);
+    end
+  end
+
+  for (genvar s = 0; s < N_SESSIONS; s++) begin : g_session
+    assign out_of_room[s] = (ROOM_W + UNTESTED_W)'(cancel_room[s])
+        <= (ROOM_W + UNTESTED_W)'(untested);
+    assign stalled[s] = (stall_count[s] == STALL_W'(STALL_TIME));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !out_of_room[s]) begin
+        stall_count[s] <= '0;
+      end else if (!stalled[s]) begin
+        stall_count[s] <= stall_count[s] + 1'b1;
+      end
+    end
+  end
+
+  assign cancel_allowed = head_valid && ((out_of_room & ~stalled) == '0);
+
+  // ---------------------------------------------------------------------------
   // Generated cancels in flight and sessions without room
   // ---------------------------------------------------------------------------
   logic                       verdict_generated;
@@ -284,7 +336,11 @@ module pbr_mass_cancel
   assign walk_idle = (request_delay == '0) && (probes_left == '0) && (probes_in_flight == '0) &&
       (queue_count == '0) && !head_valid && (cancels_in_flight == '0);
 
-  assign extra_start = walk_idle && (marked != '0) && ((marked & ~cancel_room) == '0);
+  always_comb begin
+    logic [N_SESSIONS-1:0] has_room;
+    for (int s = 0; s < N_SESSIONS; s++) has_room[s] = (cancel_room[s] != '0);
+    extra_start = walk_idle && (marked != '0) && ((marked & ~has_room) == '0);
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -297,11 +353,15 @@ module pbr_mass_cancel
   // ---------------------------------------------------------------------------
   // Status
   // ---------------------------------------------------------------------------
+  // An extra pass that starts at once shows as active from the next cycle,
+  // so both bits are never 0 between a walk and its extra pass
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      walk_active <= 1'b0;
+      walk_active  <= 1'b0;
+      pass_waiting <= 1'b0;
     end else begin
-      walk_active <= walk_request || !walk_idle || (marked != '0);
+      walk_active  <= walk_request || !walk_idle || extra_start;
+      pass_waiting <= walk_idle && (marked != '0) && !extra_start && !walk_request;
     end
   end
 

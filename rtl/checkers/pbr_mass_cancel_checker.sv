@@ -11,20 +11,22 @@ module pbr_mass_cancel_checker
     parameter int unsigned QUEUE_DEPTH     = 32,
     parameter int unsigned COUNT_W         = 6,
     parameter int unsigned FLIGHT_W        = 3,
-    parameter int unsigned CANCEL_FLIGHT_W = 5
+    parameter int unsigned CANCEL_FLIGHT_W = 5,
+    parameter int unsigned ROOM_W          = 3
 ) (
     input logic clk,
     input logic rst_n,
 
     // Ports
-    input logic                           walk_request,
-    input logic                           walk_active,
-    input logic                           walk_valid,
-    input logic                           walk_ready,
-    input walk_req_t                      walk_data,
-    input probe_result_t                  probe_result,
-    input logic                           verdict_generated,
-    input logic          [N_SESSIONS-1:0] cancel_room,
+    input logic                                       walk_request,
+    input logic                                       walk_active,
+    input logic                                       pass_waiting,
+    input logic                                       walk_valid,
+    input logic                                       walk_ready,
+    input walk_req_t                                  walk_data,
+    input probe_result_t                              probe_result,
+    input logic                                       verdict_generated,
+    input logic          [N_SESSIONS-1:0][ROOM_W-1:0] cancel_room,
 
     // Walker state
     input logic                       at_cam,
@@ -38,7 +40,10 @@ module pbr_mass_cancel_checker
     input logic [     N_SESSIONS-1:0] marked,
     input logic                       start,
     input logic                       extra_start,
-    input logic                       walk_idle
+    input logic                       walk_idle,
+    input logic [     N_SESSIONS-1:0] out_of_room,
+    input logic [     N_SESSIONS-1:0] stalled,
+    input logic                       offer_held
 );
 
   // Result of a probe, in c4, three cycles after the walker's handshake in c1
@@ -51,7 +56,7 @@ module pbr_mass_cancel_checker
   assign take = walk_valid && walk_ready;
   assign take_probe = take && walk_data.probe;
   assign busy = (probes_left != '0) || (probes_in_flight != '0) || (queue_count != '0) ||
-      head_valid || (cancels_in_flight != '0) || (marked != '0);
+      head_valid || (cancels_in_flight != '0);
 
   // ---------------------------------------------------------------------------
   // Handshake
@@ -189,18 +194,37 @@ module pbr_mass_cancel_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       verdict_generated |-> cancels_in_flight != '0);
 
+  // A generated cancel is offered only while every session that is not
+  // stalled has room, unless it was offered before and not yet taken
+  a_room_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_valid && !walk_data.probe && !offer_held |-> (out_of_room & ~stalled) == '0);
+
+  logic [N_SESSIONS-1:0] has_room;
+
+  for (genvar s = 0; s < N_SESSIONS; s++) begin : g_room
+    assign has_room[s] = cancel_room[s] != '0;
+  end
+
   a_extra_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
-      extra_start |-> walk_idle && marked != '0 && (marked & ~cancel_room) == '0);
+      extra_start |-> walk_idle && marked != '0 && (marked & ~has_room) == '0);
 
   a_active_request :
   assert property (@(posedge clk) disable iff (!rst_n) walk_request |=> walk_active);
 
   a_active_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) busy |=> walk_active);
+  assert property (@(posedge clk) disable iff (!rst_n) busy || extra_start |=> walk_active);
 
   a_idle_when_inactive :
-  assert property (@(posedge clk) disable iff (!rst_n) !walk_active |-> !busy);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !walk_active && !pass_waiting |-> !busy && marked == '0);
+
+  a_waiting_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_waiting |-> marked != '0);
+
+  a_waiting_not_active :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pass_waiting && walk_active));
 
   a_no_op_without_walk :
   assert property (@(posedge clk) disable iff (!rst_n) walk_valid |-> walk_active);
@@ -223,12 +247,14 @@ bind pbr_mass_cancel pbr_mass_cancel_checker #(
     .QUEUE_DEPTH    (QUEUE_DEPTH),
     .COUNT_W        (COUNT_W),
     .FLIGHT_W       (FLIGHT_W),
-    .CANCEL_FLIGHT_W(CANCEL_FLIGHT_W)
+    .CANCEL_FLIGHT_W(CANCEL_FLIGHT_W),
+    .ROOM_W         (ROOM_W)
 ) u_pbr_mass_cancel_checker (
     .clk              (clk),
     .rst_n            (rst_n),
     .walk_request     (walk_request),
     .walk_active      (walk_active),
+    .pass_waiting     (pass_waiting),
     .walk_valid       (walk.valid),
     .walk_ready       (walk.ready),
     .walk_data        (walk.data),
@@ -246,5 +272,8 @@ bind pbr_mass_cancel pbr_mass_cancel_checker #(
     .marked           (marked),
     .start            (start),
     .extra_start      (extra_start),
-    .walk_idle        (walk_idle)
+    .walk_idle        (walk_idle),
+    .out_of_room      (out_of_room),
+    .stalled          (stalled),
+    .offer_held       (offer_held)
 );

@@ -15,6 +15,8 @@ module tb_walker;
   localparam int VERDICT_LATENCY = 8;
   localparam int QUEUE_KEYS = 32;
   localparam int CAM_ENTRIES = 8;
+  localparam int STALL_TIME = 2048;
+  localparam int ROOM_W = $clog2(GEN_FIFO_DEPTH + 1);
   localparam longint WATCHDOG = 2000000;
 
   typedef struct {
@@ -33,15 +35,15 @@ module tb_walker;
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
   // ---------------------------------------------------------------------------
-  logic                           clk = 1'b0;
-  logic                           rst_n;
-  logic                           walk_request;
-  logic                           walk_active;
-  logic                           walk_ready;
-  probe_result_t                  probe_result;
-  logic                           verdict_valid;
-  verdict_t                       verdict_data;
-  logic          [N_SESSIONS-1:0] cancel_room;
+  logic                                       clk = 1'b0;
+  logic                                       rst_n;
+  logic                                       walk_request;
+  logic                                       walk_active;
+  logic                                       walk_ready;
+  probe_result_t                              probe_result;
+  logic                                       verdict_valid;
+  verdict_t                                   verdict_data;
+  logic          [N_SESSIONS-1:0][ROOM_W-1:0] cancel_room;
 
   always #5 clk = ~clk;
 
@@ -58,6 +60,7 @@ module tb_walker;
       .rst_n       (rst_n),
       .walk_request(walk_request),
       .walk_active (walk_active),
+      .pass_waiting(pass_waiting),
       .walk        (walk_c),
       .probe_result(probe_result),
       .verdict     (verdict_c),
@@ -135,10 +138,39 @@ module tb_walker;
   // ---------------------------------------------------------------------------
   // Test settings
   // ---------------------------------------------------------------------------
-  string         test_name;
-  int            ready_percent;
-  int            orders;
-  int            stalled_session;
+  string test_name;
+  int    ready_percent;
+  int    orders;
+  int    stalled_session;
+
+  // ---------------------------------------------------------------------------
+  // Room credits, generator FIFOs and session links
+  // ---------------------------------------------------------------------------
+  // Room is taken four cycles after a cancel's issue when a credit is free,
+  // returned in its verdict cycle when it does not commit, and returned by
+  // the FIFO once its message has taken four cycles on the link.
+  typedef struct {
+    longint cycle;
+    int     session;
+    string  name;
+    bit     took;
+    bit     pending;
+  } cancel_t;
+
+  int            credits          [N_SESSIONS];
+  longint        written          [N_SESSIONS] [$];
+  longint        credit_due       [N_SESSIONS] [$];
+  longint        link_free        [N_SESSIONS];
+  int            committed        [N_SESSIONS];
+  longint        last_beat;
+  bit            link_up          [N_SESSIONS];
+  int            stall_cycles     [N_SESSIONS];
+  bit            stall_seen       [N_SESSIONS];
+  cancel_t       cancels          [         $];
+  longint        pick_cycles      [         $];
+  int            sent_count       [string];
+  bit            pending_order    [string];
+  bit            offer_waiting;
 
   // ---------------------------------------------------------------------------
   // Scoreboard
@@ -156,11 +188,10 @@ module tb_walker;
   int            last_position;
   int            probes_total;
   int            cancels_total;
-  int            issued_count     [string];
   int            no_room_count;
   int            extra_passes;
   int            cancels_flight;
-  int            idle_offers;
+  int            held_cycles;
   bit            marked           [N_SESSIONS];
   longint        active_cycles;
 
@@ -184,8 +215,47 @@ module tb_walker;
   endfunction
 
   function automatic bit marked_have_room();
-    foreach (marked[s]) if (marked[s] && !cancel_room[s]) return 0;
+    foreach (marked[s]) if (marked[s] && cancel_room[s] == '0) return 0;
     return 1;
+  endfunction
+
+  // Generated cancels issued in the four cycles before this one
+  function automatic int untested();
+    int count;
+    count = 0;
+    foreach (pick_cycles[k]) if (pick_cycles[k] >= cycle - 4) count++;
+    return count;
+  endfunction
+
+  function automatic bit room_blocks();
+    for (int s = 0; s < N_SESSIONS; s++) begin
+      if (int'(cancel_room[s]) <= untested() && stall_cycles[s] < STALL_TIME) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic void reset_model();
+    pending_results.delete();
+    pending_cycles.delete();
+    expected_keys.delete();
+    pending_verdicts.delete();
+    verdict_cycles.delete();
+    request_cycles.delete();
+    cancels.delete();
+    pick_cycles.delete();
+    probes_in_flight = 0;
+    probes_left      = 0;
+    cancels_flight   = 0;
+    last_position    = -1;
+    offer_waiting    = 0;
+    foreach (marked[s]) begin
+      marked[s]  = 0;
+      credits[s] = GEN_FIFO_DEPTH;
+      written[s].delete();
+      credit_due[s].delete();
+      link_free[s]    = 0;
+      stall_cycles[s] = 0;
+    end
   endfunction
 
   // Model of this cycle, compared with the DUT at the falling edge. The
@@ -194,21 +264,14 @@ module tb_walker;
     bit take;
     bit start_now;
     bit extra_now;
+    bit blocked;
+    int untested_now;
     if (!rst_n) begin
-      pending_results.delete();
-      pending_cycles.delete();
-      expected_keys.delete();
-      pending_verdicts.delete();
-      verdict_cycles.delete();
-      request_cycles.delete();
-      probes_in_flight = 0;
-      probes_left      = 0;
-      cancels_flight   = 0;
-      last_position    = -1;
-      foreach (marked[s]) marked[s] = 0;
+      reset_model();
     end else begin
       cycle++;
       if (cycle > WATCHDOG) $fatal(1, "watchdog: no end after %0d cycles", WATCHDOG);
+      while (pick_cycles.size() > 0 && pick_cycles[0] < cycle - 4) void'(pick_cycles.pop_front());
 
       // Start point of a request, and the extra pass once the walk is over
       start_now = 0;
@@ -220,15 +283,26 @@ module tb_walker;
       extra_now = !start_now && request_cycles.size() == 0 && walk_idle() && any_marked()
           && marked_have_room();
 
-      // No op without a walk, and no idle slot while a probe is allowed
+      // No op without a walk, no idle slot while a probe is allowed, and a
+      // generated cancel only while every session that is not stalled has room
+      untested_now = untested();
+      blocked = room_blocks();
+      if (blocked && expected_keys.size() > 0) held_cycles++;
       if (walk_c.valid && !walk_active) fail("walker op while no walk is active");
       if (!walk_c.valid && probes_left > 0 &&
           expected_keys.size() + PROBE_KEYS * (probes_in_flight + 1) <= QUEUE_KEYS) begin
-        idle_offers++;
         fail("no probe offered while the queue has room");
+      end
+      if (walk_c.valid && !walk_c.data.probe && !offer_waiting && blocked) begin
+        fail("generated cancel offered while a session that is not stalled is out of room");
+      end
+      if (!walk_c.valid && !blocked && expected_keys.size() > 0 &&
+          expected_keys[0].cycle + 2 <= cycle) begin
+        fail("no generated cancel offered while a key waits and every session has room");
       end
 
       take = walk_c.valid && walk_ready;
+      offer_waiting = walk_c.valid && !walk_ready;
       if (take && walk_c.data.probe) begin
         int position;
         position = position_of(walk_c.data);
@@ -253,9 +327,8 @@ module tb_walker;
         pending_results.push_back(answer(walk_c.data));
         pending_cycles.push_back(cycle + PROBE_LATENCY);
       end else if (take) begin
-        key_t   want;
-        entry_t e;
-        string  name;
+        key_t  want;
+        string name;
         name = key_name(walk_c.data.port, walk_c.data.coid);
         if (expected_keys.size() == 0) begin
           fail($sformatf("generated cancel for %s with no key returned", name));
@@ -273,28 +346,51 @@ module tb_walker;
             )) begin
           fail($sformatf("generated cancel for %s names the wrong buckets", name));
         end
-        if (!issued_count.exists(name)) issued_count[name] = 0;
-        issued_count[name]++;
         cancels_total++;
         cancels_flight++;
+        pick_cycles.push_back(cycle);
         if (by_key.exists(name)) begin
-          verdict_t v;
-          e = by_key[name];
-          v = '0;
-          v.kind = OP_CANCEL;
-          v.generated = 1'b1;
-          v.port = e.port;
-          v.coid = e.coid;
-          v.session = e.session;
-          v.gen_outcome = cancel_room[e.session] ? GEN_SENT : GEN_NO_ROOM;
-          v.approve = cancel_room[e.session];
-          pending_verdicts.push_back(v);
-          verdict_cycles.push_back(cycle + VERDICT_LATENCY);
+          cancels.push_back('{cycle, int'(by_key[name].session), name, 1'b0, 1'b0});
         end else begin
           fail($sformatf("generated cancel for %s, which is not in the book", name));
         end
       end
       if (walk_active) active_cycles++;
+
+      // Room test four cycles after issue, verdict eight cycles after it
+      foreach (cancels[k]) begin
+        if (cancels[k].cycle + 4 == cycle) begin
+          cancels[k].pending = pending_order.exists(cancels[k].name);
+          cancels[k].took    = credits[cancels[k].session] > 0;
+          if (cancels[k].took) credits[cancels[k].session]--;
+        end
+        if (cancels[k].cycle + VERDICT_LATENCY - 1 == cycle) begin
+          verdict_t v;
+          v = '0;
+          v.kind = OP_CANCEL;
+          v.generated = 1'b1;
+          v.session = SESSION_W'(cancels[k].session);
+          if (cancels[k].pending) v.gen_outcome = GEN_CANCEL_PENDING;
+          else if (!cancels[k].took) v.gen_outcome = GEN_NO_ROOM;
+          else v.gen_outcome = GEN_SENT;
+          v.approve = (v.gen_outcome == GEN_SENT);
+          pending_verdicts.push_back(v);
+          verdict_cycles.push_back(cycle + 1);
+        end
+      end
+      while (cancels.size() > 0 && cancels[0].cycle + VERDICT_LATENCY <= cycle) begin
+        cancel_t done;
+        done = cancels.pop_front();
+        if (done.took && !done.pending) begin
+          written[done.session].push_back(cycle);
+          committed[done.session]++;
+          pending_order[done.name] = 1;
+          if (!sent_count.exists(done.name)) sent_count[done.name] = 0;
+          sent_count[done.name]++;
+        end else if (done.took) begin
+          credits[done.session]++;
+        end
+      end
 
       // Result and verdict of this cycle, taken in at its end
       if (probe_result.valid) begin
@@ -317,10 +413,33 @@ module tb_walker;
         foreach (marked[s]) marked[s] = 0;
         extra_passes++;
       end
+
+      // Session links: a message written in its verdict cycle has its four
+      // beats from two cycles later, and its entry is freed in the cycle after
+      // the last beat
+      for (int s = 0; s < N_SESSIONS; s++) begin
+        if (written[s].size() > 0 && link_up[s] && cycle >= written[s][0] + 2 &&
+            cycle >= link_free[s]) begin
+          void'(written[s].pop_front());
+          link_free[s] = cycle + 4;
+          last_beat = cycle + 3;
+          credit_due[s].push_back(cycle + 4);
+        end
+        if (credit_due[s].size() > 0 && credit_due[s][0] == cycle) begin
+          void'(credit_due[s].pop_front());
+          credits[s]++;
+        end
+        if (int'(cancel_room[s]) <= untested_now) begin
+          if (stall_cycles[s] < STALL_TIME) stall_cycles[s]++;
+          if (stall_cycles[s] == STALL_TIME) stall_seen[s] = 1;
+        end else begin
+          stall_cycles[s] = 0;
+        end
+      end
     end
   end
 
-  // Results and verdicts driven for the next cycle
+  // Results, verdicts and room counts driven for the next cycle
   always @(posedge clk) begin
     probe_result  <= '0;
     verdict_valid <= 1'b0;
@@ -331,12 +450,13 @@ module tb_walker;
         void'(pending_cycles.pop_front());
       end
       if (verdict_cycles.size() > 0 && verdict_cycles[0] == cycle + 1) begin
-        verdict_t v;
-        v = pending_verdicts.pop_front();
-        void'(verdict_cycles.pop_front());
         verdict_valid <= 1'b1;
-        verdict_data  <= v;
+        verdict_data  <= pending_verdicts.pop_front();
+        void'(verdict_cycles.pop_front());
       end
+    end
+    for (int s = 0; s < N_SESSIONS; s++) begin
+      cancel_room[s] <= rst_n ? ROOM_W'(credits[s]) : ROOM_W'(GEN_FIFO_DEPTH);
     end
     walk_ready <= ($urandom_range(99) < ready_percent);
   end
@@ -353,22 +473,22 @@ module tb_walker;
   endtask
 
   task automatic wait_walk_end();
-    do @(posedge clk); while (walk_active || request_cycles.size() > 0);
+    do @(posedge clk); while (walk_active || pass_waiting || request_cycles.size() > 0);
     repeat (4) @(posedge clk);
-    if (!walk_idle()) fail("walk status fell while the walk had work left");
+    if (!walk_idle() || any_marked()) fail("walk status fell while the walk had work left");
   endtask
 
-  // Every order in the book issued the given number of times
-  task automatic check_issued(input int times, input string what);
+  // Every order in the book sent the given number of times
+  task automatic check_sent(input int times, input string what);
     foreach (by_key[name]) begin
       int seen;
-      seen = issued_count.exists(name) ? issued_count[name] : 0;
+      seen = sent_count.exists(name) ? sent_count[name] : 0;
       if (seen != times) begin
-        fail($sformatf("%s: order %s issued %0d times, expected %0d", what, name, seen, times));
+        fail($sformatf("%s: order %s sent %0d times, expected %0d", what, name, seen, times));
         break;
       end
     end
-    issued_count.delete();
+    sent_count.delete();
   endtask
 
   task automatic apply_reset();
@@ -378,12 +498,36 @@ module tb_walker;
     @(posedge clk);
   endtask
 
-  // One whole pass from a request, with the given share of ready cycles
+  // One whole pass from a request, with the given share of ready cycles.
+  // With every cycle free for the walker, the walk time is held to the
+  // specification's bound.
   task automatic test_pass();
+    longint request_cycle;
+    longint bound;
+    longint issue_bound;
+    longint egress_bound;
     fill_book(orders);
+    foreach (committed[s]) committed[s] = 0;
+    last_beat = 0;
     request_walk();
+    request_cycle = cycle - 1;
     wait_walk_end();
-    check_issued(1, "one pass");
+    while (last_beat >= cycle) @(posedge clk);
+    check_sent(1, "one pass");
+    if (ready_percent == 100) begin
+      issue_bound  = POSITIONS + cancels_total;
+      egress_bound = 0;
+      foreach (committed[s]) begin
+        if (4 * committed[s] > egress_bound) egress_bound = 4 * committed[s];
+      end
+      bound = 7 + ((issue_bound > egress_bound) ? issue_bound : egress_bound) + 256 + 64 * N_PORTS;
+      $display("walk time %0d cycles, bound %0d (issue %0d, egress %0d)",
+               last_beat - request_cycle, bound, issue_bound, egress_bound);
+      if (last_beat - request_cycle > bound) begin
+        fail($sformatf(
+             "walk time %0d cycles over the bound of %0d", last_beat - request_cycle, bound));
+      end
+    end
   endtask
 
   // A request during a walk runs one whole pass from its own start point
@@ -395,32 +539,36 @@ module tb_walker;
     repeat ($urandom_range(10, POSITIONS / 2)) @(posedge clk);
     request_walk();
     wait_walk_end();
-    if (probes_total < POSITIONS + 2)
+    if (probes_total < POSITIONS + 2) begin
       fail($sformatf("extended walk took %0d probes", probes_total));
-    issued_count.delete();
+    end
+    check_sent(1, "extended walk");
 
-    // A second walk, later, visits every order once more
+    // A second walk, later, finds every order cancel-pending
     request_walk();
     wait_walk_end();
-    check_issued(1, "walk after the extended one");
+    check_sent(0, "walk after the extended one");
   endtask
 
-  // A session without room is marked, and the extra pass follows its room
-  task automatic test_no_room();
+  // A session whose link stops holds the walk back for the stall time, is
+  // then passed over and marked, and the extra pass follows its room
+  task automatic test_stall();
     fill_book(orders);
-    cancel_room <= ~(N_SESSIONS'(1) << stalled_session);
+    link_up[stalled_session] = 0;
     request_walk();
     wait (probes_total > 0);
     do @(posedge clk); while (!(probes_left == 0 && walk_idle()));
-    repeat (50) @(posedge clk);
-    if (!walk_active) fail("walk status low while a session is marked");
-    if (probes_total != POSITIONS) fail($sformatf("%0d probes before room returned", probes_total));
-    if (no_room_count == 0) fail("no generated cancel met a full session");
-    issued_count.delete();
-    cancel_room <= '1;
+    repeat (20) @(posedge clk);
+    if (!stall_seen[stalled_session]) fail("the stopped session never stalled");
+    if (held_cycles < STALL_TIME) fail($sformatf("walk held for %0d cycles only", held_cycles));
+    if (no_room_count == 0) fail("no generated cancel met the stalled session");
+    if (walk_active || !pass_waiting) begin
+      fail($sformatf("status %b%b while the extra pass waits", pass_waiting, walk_active));
+    end
+    link_up[stalled_session] = 1;
     wait_walk_end();
-    if (extra_passes != 1) fail($sformatf("%0d extra passes", extra_passes));
-    check_issued(1, "extra pass");
+    if (extra_passes == 0) fail("no extra pass");
+    check_sent(1, "walk and extra pass");
   endtask
 
   // Reset in the middle of a walk, then a walk from a clean state
@@ -430,11 +578,12 @@ module tb_walker;
     repeat (POSITIONS / 2) @(posedge clk);
     apply_reset();
     if (walk_active) fail("walk status survived reset");
-    issued_count.delete();
+    sent_count.delete();
+    pending_order.delete();
     probes_total = 0;
     request_walk();
     wait_walk_end();
-    check_issued(1, "walk after reset");
+    check_sent(1, "walk after reset");
   endtask
 
   function automatic void configure();
@@ -443,7 +592,7 @@ module tb_walker;
     orders          = 2 * BOOK_BUCKETS;
     stalled_session = N_SESSIONS - 1;
     case (test_name)
-      "pass":    ;
+      "pass":   ;
       "dense": begin
         ready_percent = 100;
         orders        = N_ORDERS;
@@ -452,10 +601,10 @@ module tb_walker;
         ready_percent = 100;
         orders        = BOOK_BUCKETS / 8;
       end
-      "extend":  ready_percent = 70;
-      "no_room": ready_percent = 80;
-      "reset":   ;
-      default:   $fatal(1, "unknown test %s", test_name);
+      "extend": ready_percent = 70;
+      "stall":  ready_percent = 80;
+      "reset":  ;
+      default:  $fatal(1, "unknown test %s", test_name);
     endcase
   endfunction
 
@@ -468,11 +617,14 @@ module tb_walker;
     cancels_total = 0;
     no_room_count = 0;
     extra_passes  = 0;
-    idle_offers   = 0;
+    held_cycles   = 0;
     active_cycles = 0;
     walk_request  = 1'b0;
     walk_ready    = 1'b0;
-    cancel_room   = '1;
+    foreach (link_up[s]) begin
+      link_up[s]    = 1;
+      stall_seen[s] = 0;
+    end
     clear_book();
     apply_reset();
     repeat (10) @(posedge clk);
@@ -481,15 +633,16 @@ module tb_walker;
     case (test_name)
       "pass", "dense", "sparse": test_pass();
       "extend": test_extend();
-      "no_room": test_no_room();
+      "stall": test_stall();
       "reset": test_reset();
       default: ;
     endcase
 
     $display("%0d orders in the book, %0d probes, %0d generated cancels, %0d without room",
              by_key.size(), probes_total, cancels_total, no_room_count);
-    $display("%0d cycles with the walk active, %0.2f cycles per op", active_cycles,
-             real'(active_cycles) / real'(probes_total + cancels_total));
+    $display("%0d cycles with the walk active, %0.2f cycles per op, %0d held for room",
+             active_cycles, real'(active_cycles) / real'(probes_total + cancels_total),
+             held_cycles);
     if (errors == 0) $display("TEST PASSED %s", test_name);
     else $display("TEST FAILED %s with %0d errors", test_name, errors);
     $finish;

@@ -5,20 +5,22 @@
 module pbr_sequencer_formal
   import pbr_pkg::*;
 (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   enable,
-    input logic     [ TIME_W-1:0] tod,
-    input logic     [N_PORTS-1:0] req_valid,
-    input req_t     [N_PORTS-1:0] req_data,
-    input logic                   report_valid,
-    input rpt_req_t               report_data,
-    input logic                   control_valid,
-    input ctl_req_t               control_data,
-    input logic                   issue_ready,
-    input logic     [N_PORTS-1:0] resp_credit,
-    input logic                   audit_credit,
-    input logic                   pick
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    enable,
+    input logic      [ TIME_W-1:0] tod,
+    input logic      [N_PORTS-1:0] req_valid,
+    input req_t      [N_PORTS-1:0] req_data,
+    input logic                    report_valid,
+    input rpt_req_t                report_data,
+    input logic                    control_valid,
+    input ctl_req_t                control_data,
+    input logic                    walk_valid,
+    input walk_req_t               walk_data,
+    input logic                    issue_ready,
+    input logic      [N_PORTS-1:0] resp_credit,
+    input logic                    audit_credit,
+    input logic                    pick
 );
 
   localparam int unsigned REPORT_DEPTH = 16;
@@ -32,6 +34,7 @@ module pbr_sequencer_formal
   pbr_chan_if #(.T(req_t)) req_c[N_PORTS] ();
   pbr_chan_if #(.T(rpt_req_t)) report_c ();
   pbr_chan_if #(.T(ctl_req_t)) control_c ();
+  pbr_chan_if #(.T(walk_req_t)) walk_c ();
   pbr_chan_if #(.T(op_t)) issue_c ();
 
   logic [N_PORTS-1:0] req_ready;
@@ -47,6 +50,8 @@ module pbr_sequencer_formal
   assign report_c.data   = report_data;
   assign control_c.valid = control_valid;
   assign control_c.data  = control_data;
+  assign walk_c.valid    = walk_valid;
+  assign walk_c.data     = walk_data;
   assign issue_c.ready   = issue_ready;
 
   pbr_sequencer dut (
@@ -57,6 +62,7 @@ module pbr_sequencer_formal
       .req         (req_c),
       .report      (report_c),
       .control     (control_c),
+      .walk        (walk_c),
       .issue       (issue_c),
       .resp_credit (resp_credit),
       .audit_credit(audit_credit),
@@ -98,14 +104,15 @@ module pbr_sequencer_formal
   logic               takes_audit;
 
   assign issue_fire = issue_c.valid && issue_ready;
-  assign issue_order = issue_fire
+  assign issue_order = issue_fire && !issue_c.data.generated
                     && issue_c.data.kind inside {OP_NEW, OP_CANCEL, OP_REPLACE, OP_MALFORMED};
   assign issue_report = issue_fire && issue_c.data.kind == OP_REPORT;
   assign issue_control = issue_fire && issue_c.data.kind == OP_CONTROL;
   assign req_fire = req_valid & req_ready;
   assign report_fire = report_valid && report_c.ready;
   assign control_fire = control_valid && control_c.ready;
-  assign takes_audit = AUDIT_EN && (dut.pick_order || dut.pick_report);
+  assign takes_audit = AUDIT_EN && (dut.pick_order || dut.pick_report
+                    || (dut.pick_walk && dut.walk_cancel));
 
   // ---------------------------------------------------------------------------
   // Ops in flight, accepted but not yet issued
@@ -323,7 +330,8 @@ module pbr_sequencer_formal
 
   function automatic logic from_port(input logic valid, input op_t op,
                                      input logic [PORT_W-1:0] port);
-    return valid && op.kind inside {OP_NEW, OP_CANCEL, OP_REPLACE, OP_MALFORMED} && op.port == port;
+    return valid && !op.generated && op.kind inside {OP_NEW, OP_CANCEL, OP_REPLACE, OP_MALFORMED}
+        && op.port == port;
   endfunction
 
   // The watched op is in the issue buffer, or still in the report queue

@@ -18,7 +18,19 @@ module pbr_commit_group
     pbr_chan_if.src verdict,
 
     // Table commits and init sweep
-    pbr_cfg_if.unit cfg
+    pbr_cfg_if.unit cfg,
+
+    // Kill state for the scope test of generated cancels
+    // Tied off until the scope test, the probe bus and the room are built
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                            kill_global,
+    input logic           [N_SESSIONS-1:0] kill_session,
+    input kill_kind_map_t                  cancel_enable,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Probe results and generator FIFO room counts to the walker
+    output probe_result_t                                                probe_result,
+    output logic          [N_SESSIONS-1:0][$clog2(GEN_FIFO_DEPTH+1)-1:0] cancel_room
 );
 
   // ---------------------------------------------------------------------------
@@ -176,6 +188,14 @@ module pbr_commit_group
     assign notional_fail = 1'b0;
     assign rate_fail     = '0;
     assign account_tat   = '0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Walker bus
+  // ---------------------------------------------------------------------------
+  assign probe_result = '0;
+  for (genvar s = 0; s < N_SESSIONS; s++) begin : g_room
+    assign cancel_room[s] = ($clog2(GEN_FIFO_DEPTH + 1))'(GEN_FIFO_DEPTH);
   end
 
   // ---------------------------------------------------------------------------

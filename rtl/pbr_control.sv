@@ -48,6 +48,12 @@ module pbr_control
     output logic                     kill_global,
     output logic [N_SESSIONS-1:0]    kill_session,
 
+    // Generated cancels on kill
+    output kill_kind_map_t           cancel_enable,
+    output logic                     walk_request,
+    input  logic                     walk_active,
+    input  logic                     pass_waiting,
+
     // Symbol commands and the index clear of an insert
     pbr_chan_if.src                  sym_cmd,
     input  sym_status_e              sym_status,
@@ -123,6 +129,8 @@ module pbr_control
       .init_done     (init_done),
       .cfg_busy      (cfg_busy),
       .sym_status    (sym_status),
+      .walk_active   (walk_active),
+      .pass_waiting  (pass_waiting),
       .write         (write),
       .events        (events),
       .commands      (commands),
@@ -139,6 +147,8 @@ module pbr_control
       .kill_in      (kill_in),
       .kill_global  (kill_global),
       .kill_session (kill_session),
+      .cancel_enable(cancel_enable),
+      .walk_request (walk_request),
       .write        (write),
       .events       (events),
       .symbol_record(symbol_record),

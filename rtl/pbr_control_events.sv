@@ -20,6 +20,10 @@ module pbr_control_events
     output logic                  kill_global,
     output logic [N_SESSIONS-1:0] kill_session,
 
+    // Generated cancels on kill
+    output kill_kind_map_t        cancel_enable,
+    output logic                  walk_request,
+
     // Register writes, sequencer status and symbol records
     pbr_control_write_if.unit     write,
     pbr_control_event_if.events   events,
@@ -153,6 +157,47 @@ module pbr_control_events
   assign kill_session = session_kill_reg;
 
   // ---------------------------------------------------------------------------
+  // Cancel on kill
+  // ---------------------------------------------------------------------------
+  kill_kind_map_t cancel_on_kill;
+  kill_kind_map_t kill_set;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cancel_on_kill <= '0;
+    end else if (write.start && write.select_cancel_on_kill) begin
+      cancel_on_kill <= (cancel_on_kill & ~write.cancel_mask_enable) |
+          (write.cancel_mask & write.cancel_mask_enable);
+    end
+  end
+
+  assign cancel_enable = cancel_on_kill;
+
+  // Kinds of kill set in this cycle, written again or not
+  always_comb begin
+    kill_set = '0;
+    kill_set[KILL_KIND_GLOBAL] = (write.start && write.select_kill && write.kill_enable &&
+                                  write.kill_value) || (kill_pin && !kill_pin_previous);
+    kill_set[KILL_KIND_SESSION] = write.start && write.select_session_kill &&
+        ((write.session_mask & write.session_enable) != '0);
+    kill_set[KILL_KIND_ACCOUNT] = write.commit_valid && write.value &&
+        (write.table_id == CFG_ACCOUNT_KILL);
+    kill_set[KILL_KIND_FIRM] = write.commit_valid && write.value &&
+        (write.table_id == CFG_FIRM_KILL);
+    kill_set[KILL_KIND_TRADER] = write.commit_valid && write.value &&
+        (write.table_id == CFG_TRADER_KILL);
+  end
+
+  // The request is registered, so it follows the kill by one cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_request <= 1'b0;
+    end else begin
+      walk_request <= (kill_set & cancel_on_kill) != '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Record slots
   // ---------------------------------------------------------------------------
   logic                    write_slot_valid;
@@ -223,6 +268,7 @@ module pbr_control_events
   assign events.kill_bit        = kill_reg;
   assign events.session_kill    = session_kill_reg;
   assign events.kill_pin        = kill_pin;
+  assign events.cancel_enable   = cancel_on_kill;
   assign events.global_change   = kill_next != kill_reg;
   assign events.global_hold     = global_hold;
   assign events.session_change  = session_kill_next != session_kill_reg;

@@ -39,6 +39,8 @@ module pbr_control_regs
     input  logic                     init_done,
     input  logic                     cfg_busy,
     input  sym_status_e              sym_status,
+    input  logic                     walk_active,
+    input  logic                     pass_waiting,
     pbr_control_write_if.regs        write,
     pbr_control_event_if.sequencer   events,
     pbr_control_command_if.sequencer commands,
@@ -66,6 +68,7 @@ module pbr_control_regs
   localparam logic [AXIL_ADDR_W-1:0] ADDR_ACCOUNT_KILL = 16'h002C;
   localparam logic [AXIL_ADDR_W-1:0] ADDR_FIRM_KILL = 16'h0030;
   localparam logic [AXIL_ADDR_W-1:0] ADDR_TRADER_KILL = 16'h0034;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_CANCEL_ON_KILL = 16'h0038;
   localparam logic [AXIL_ADDR_W-1:0] ADDR_SHADOW = 16'h0040;
   localparam logic [AXIL_ADDR_W-1:0] ADDR_COMMIT = 16'h0080;
   localparam logic [AXIL_ADDR_W-1:0] ADDR_SYM_CMD = 16'h0090;
@@ -75,10 +78,10 @@ module pbr_control_regs
   localparam logic [AXIL_ADDR_W-1:0] ADDR_CTL_RESULT = 16'h00C0;
   localparam logic [AXIL_ADDR_W-1:0] ADDR_PORT_COUNT = 16'h0100;
   localparam logic [AXIL_ADDR_W-1:0] ADDR_REASON_COUNT = 16'h0200;
-  localparam logic [AXIL_ADDR_W-1:0] ADDR_DROPPED_COUNT = 16'h0290;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_GEN_CANCEL_COUNT = 16'h0294;
 
   localparam logic [AXIL_DATA_W-1:0] ID_VALUE = 32'h5042_5452;
-  localparam logic [AXIL_DATA_W-1:0] VERSION_VALUE = 32'h0001_0003;
+  localparam logic [AXIL_DATA_W-1:0] VERSION_VALUE = 32'h0001_0004;
 
   localparam int unsigned SHADOW_WORDS = 16;
   localparam int unsigned RESULT_WORDS = 8;
@@ -109,10 +112,11 @@ module pbr_control_regs
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
+  // Account kills are written through ACCOUNT_KILL only, so COMMIT refuses
+  // their table ID
   function automatic logic commit_index_ok(input cfg_table_e table_id, input logic [23:0] index);
     case (table_id)
-      CFG_ACCOUNT_ORDER, CFG_ACCOUNT_RISK, CFG_ACCOUNT_THROTTLE, CFG_ACCOUNT_KILL:
-      return index < 24'(N_ACCOUNTS);
+      CFG_ACCOUNT_ORDER, CFG_ACCOUNT_RISK, CFG_ACCOUNT_THROTTLE: return index < 24'(N_ACCOUNTS);
       CFG_SESSION_THROTTLE: return index < 24'(N_SESSIONS);
       CFG_SYMBOL_ATTR, CFG_REF_INVALIDATE: return index < 24'(N_SYMBOLS);
       CFG_TICK_CLASS, CFG_LOT_CLASS: return index < 24'(CLASS_ENTRIES);
@@ -125,7 +129,7 @@ module pbr_control_regs
 
   function automatic logic counter_address(input logic [AXIL_ADDR_W-1:0] addr);
     return (addr >= ADDR_PORT_COUNT && addr < ADDR_PORT_COUNT + 16'(8 * N_PORTS)) ||
-        (addr >= ADDR_REASON_COUNT && addr <= ADDR_DROPPED_COUNT);
+        (addr >= ADDR_REASON_COUNT && addr <= ADDR_GEN_CANCEL_COUNT);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -333,7 +337,7 @@ module pbr_control_regs
               end else begin
                 b_resp <= RESP_SLVERR;
               end
-            end else if (!wr_read_only) begin
+            end else if (!wr_read_only && wr_addr != ADDR_CANCEL_ON_KILL) begin
               b_resp <= RESP_SLVERR;
             end
           end
@@ -426,28 +430,31 @@ module pbr_control_regs
     end
   end
 
-  assign write.start               = wr_state == WR_IDLE && aw_held && w_held;
-  assign write.command             = wr_data[2:0];
-  assign write.kill_value          = wr_data[0];
-  assign write.kill_enable         = wr_strb[0];
-  assign write.session_mask        = wr_data[N_SESSIONS-1:0];
-  assign write.session_enable      = bit_enable[N_SESSIONS-1:0];
-  assign write.select_kill         = wr_addr == ADDR_KILL;
-  assign write.select_session_kill = wr_addr == ADDR_SESSION_KILL;
-  assign write.commit_cycle        = wr_state == WR_COMMIT_CYCLE;
-  assign write.settle              = wr_state == WR_SETTLE;
-  assign write.symbol_wait         = wr_state == WR_SYMBOL_WAIT;
-  assign write.symbol_send         = wr_state == WR_SYMBOL_SEND;
-  assign write.control_wait        = wr_state == WR_CONTROL_WAIT;
-  assign write.commit_valid        = cfg_valid_q;
-  assign write.table_id            = cfg_table_q;
-  assign write.index               = cfg_index_q;
-  assign write.from_shadow         = cfg_from_shadow;
-  assign write.value               = cfg_value;
-  assign write.class_commit        = class_commit;
-  assign write.class_wait          = class_wait;
-  assign write.launch_ok           = cfg_launch_ok;
-  assign write.commit_launch       = commit_launch;
+  assign write.start                 = wr_state == WR_IDLE && aw_held && w_held;
+  assign write.command               = wr_data[2:0];
+  assign write.kill_value            = wr_data[0];
+  assign write.kill_enable           = wr_strb[0];
+  assign write.session_mask          = wr_data[N_SESSIONS-1:0];
+  assign write.session_enable        = bit_enable[N_SESSIONS-1:0];
+  assign write.select_kill           = wr_addr == ADDR_KILL;
+  assign write.select_session_kill   = wr_addr == ADDR_SESSION_KILL;
+  assign write.select_cancel_on_kill = wr_addr == ADDR_CANCEL_ON_KILL;
+  assign write.cancel_mask           = wr_data[KILL_KINDS-1:0];
+  assign write.cancel_mask_enable    = bit_enable[KILL_KINDS-1:0];
+  assign write.commit_cycle          = wr_state == WR_COMMIT_CYCLE;
+  assign write.settle                = wr_state == WR_SETTLE;
+  assign write.symbol_wait           = wr_state == WR_SYMBOL_WAIT;
+  assign write.symbol_send           = wr_state == WR_SYMBOL_SEND;
+  assign write.control_wait          = wr_state == WR_CONTROL_WAIT;
+  assign write.commit_valid          = cfg_valid_q;
+  assign write.table_id              = cfg_table_q;
+  assign write.index                 = cfg_index_q;
+  assign write.from_shadow           = cfg_from_shadow;
+  assign write.value                 = cfg_value;
+  assign write.class_commit          = class_commit;
+  assign write.class_wait            = class_wait;
+  assign write.launch_ok             = cfg_launch_ok;
+  assign write.commit_launch         = commit_launch;
 
   // ---------------------------------------------------------------------------
   // Counters
@@ -457,18 +464,19 @@ module pbr_control_regs
   word_t                   counter_data;
 
   pbr_counter_bank u_counter_bank (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .verdict_valid  (verdict.valid && verdict.ready),
-      .verdict_kind   (verdict.data.kind),
-      .verdict_approve(verdict.data.approve),
-      .verdict_port   (verdict.data.port),
-      .verdict_fail   (verdict.data.fail),
-      .verdict_outcome(verdict.data.rpt_outcome),
-      .ref_dropped    (ref_dropped),
-      .rd_addr        (rd_addr),
-      .rd_hit         (counter_hit),
-      .rd_data        (counter_data)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .verdict_valid    (verdict.valid && verdict.ready),
+      .verdict_kind     (verdict.data.kind),
+      .verdict_approve  (verdict.data.approve),
+      .verdict_generated(verdict.data.generated),
+      .verdict_port     (verdict.data.port),
+      .verdict_fail     (verdict.data.fail),
+      .verdict_outcome  (verdict.data.rpt_outcome),
+      .ref_dropped      (ref_dropped),
+      .rd_addr          (rd_addr),
+      .rd_hit           (counter_hit),
+      .rd_data          (counter_data)
   );
 
   // ---------------------------------------------------------------------------
@@ -516,9 +524,17 @@ module pbr_control_regs
         ADDR_N_ORDERS: rd_value = N_ORDERS;
         ADDR_N_PAIRS: rd_value = N_PAIRS;
         ADDR_STATUS:
-        rd_value = {29'd0, events.kill_bit | events.kill_pin, events.kill_pin, init_done};
+        rd_value = {
+          27'd0,
+          pass_waiting,
+          walk_active,
+          events.kill_bit | events.kill_pin,
+          events.kill_pin,
+          init_done
+        };
         ADDR_KILL: rd_value = {31'd0, events.kill_bit};
         ADDR_SESSION_KILL: rd_value = 32'(events.session_kill);
+        ADDR_CANCEL_ON_KILL: rd_value = 32'(events.cancel_enable);
         ADDR_SYM_STATUS: rd_value = 32'(symbol_status_shown);
         ADDR_CTL_STATUS: rd_value = {30'd0, commands.control_ok, commands.control_busy};
         ADDR_ACCOUNT_KILL, ADDR_FIRM_KILL, ADDR_TRADER_KILL, ADDR_COMMIT, ADDR_SYM_CMD, ADDR_CTL_OP:

@@ -15,6 +15,9 @@ interface pbr_control_write_if;
   logic                        select_session_kill;
   logic       [N_SESSIONS-1:0] session_mask;
   logic       [N_SESSIONS-1:0] session_enable;
+  logic                        select_cancel_on_kill;
+  logic       [KILL_KINDS-1:0] cancel_mask;
+  logic       [KILL_KINDS-1:0] cancel_mask_enable;
 
   // Shadow entry, word k in bits 32k+31 to 32k
   logic       [CFG_DATA_W-1:0] shadow;
@@ -46,6 +49,9 @@ interface pbr_control_write_if;
       output session_enable,
       output select_kill,
       output select_session_kill,
+      output select_cancel_on_kill,
+      output cancel_mask,
+      output cancel_mask_enable,
       output shadow,
       output commit_cycle,
       output settle,
@@ -72,6 +78,9 @@ interface pbr_control_write_if;
       input session_enable,
       input select_kill,
       input select_session_kill,
+      input select_cancel_on_kill,
+      input cancel_mask,
+      input cancel_mask_enable,
       input shadow,
       input commit_cycle,
       input settle,

@@ -12,6 +12,7 @@ module pbr_counter_bank
     input logic                      verdict_valid,
     input op_kind_e                  verdict_kind,
     input logic                      verdict_approve,
+    input logic                      verdict_generated,
     input logic         [PORT_W-1:0] verdict_port,
     input check_map_t                verdict_fail,
     input rpt_outcome_e              verdict_outcome,
@@ -30,6 +31,7 @@ module pbr_counter_bank
   localparam logic [AXIL_ADDR_W-1:0] ADDR_REASON_BASE = 16'h0200;
   localparam logic [AXIL_ADDR_W-1:0] ADDR_REPORT_BASE = 16'h0280;
   localparam logic [AXIL_ADDR_W-1:0] ADDR_REF_DROPPED = 16'h0290;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_GEN_CANCELS = 16'h0294;
 
   localparam int unsigned N_REASONS = 32;
   localparam int unsigned N_OUTCOMES = 4;
@@ -47,9 +49,12 @@ module pbr_counter_bank
   logic [ N_REASONS-1:0] reason_event;
   logic [N_OUTCOMES-1:0] outcome_event;
   logic                  dropped_event;
+  logic                  generated_event;
 
+  // A generated cancel belongs to no port and is counted on its own
   always_comb begin
-    order_op = verdict_valid && (verdict_kind inside {OP_NEW, OP_CANCEL, OP_REPLACE, OP_MALFORMED});
+    order_op = verdict_valid && !verdict_generated &&
+        (verdict_kind inside {OP_NEW, OP_CANCEL, OP_REPLACE, OP_MALFORMED});
     report_op = verdict_valid && (verdict_kind == OP_REPORT);
   end
 
@@ -57,10 +62,11 @@ module pbr_counter_bank
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       approve_event <= '0;
-      reject_event  <= '0;
-      reason_event  <= '0;
+      reject_event <= '0;
+      reason_event <= '0;
       outcome_event <= '0;
       dropped_event <= 1'b0;
+      generated_event <= 1'b0;
     end else begin
       approve_event <= '0;
       reject_event  <= '0;
@@ -76,7 +82,8 @@ module pbr_counter_bank
       if (report_op) begin
         outcome_event[verdict_outcome] <= 1'b1;
       end
-      dropped_event <= ref_dropped;
+      dropped_event   <= ref_dropped;
+      generated_event <= verdict_valid && verdict_generated && verdict_approve;
     end
   end
 
@@ -88,6 +95,7 @@ module pbr_counter_bank
   count_t reason_count[N_REASONS];
   count_t outcome_count[N_OUTCOMES];
   count_t dropped_count;
+  count_t generated_count;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -101,7 +109,8 @@ module pbr_counter_bank
       for (int o = 0; o < N_OUTCOMES; o++) begin
         outcome_count[o] <= '0;
       end
-      dropped_count <= '0;
+      dropped_count   <= '0;
+      generated_count <= '0;
     end else begin
       for (int p = 0; p < N_PORTS; p++) begin
         if (approve_event[p]) approve_count[p] <= approve_count[p] + 1'b1;
@@ -114,6 +123,7 @@ module pbr_counter_bank
         if (outcome_event[o]) outcome_count[o] <= outcome_count[o] + 1'b1;
       end
       if (dropped_event) dropped_count <= dropped_count + 1'b1;
+      if (generated_event) generated_count <= generated_count + 1'b1;
     end
   end
 
@@ -147,6 +157,9 @@ module pbr_counter_bank
     end else if (rd_addr[AXIL_ADDR_W-1:2] == ADDR_REF_DROPPED[AXIL_ADDR_W-1:2]) begin
       rd_hit  = 1'b1;
       rd_data = dropped_count;
+    end else if (rd_addr[AXIL_ADDR_W-1:2] == ADDR_GEN_CANCELS[AXIL_ADDR_W-1:2]) begin
+      rd_hit  = 1'b1;
+      rd_data = generated_count;
     end
   end
 

@@ -14,6 +14,7 @@ module pbr_sequencer
     pbr_chan_if.dst req[N_PORTS],
     pbr_chan_if.dst report,
     pbr_chan_if.dst control,
+    pbr_chan_if.dst walk,
 
     // Issue channel, op valid at c2
     pbr_chan_if.src issue,
@@ -37,6 +38,11 @@ module pbr_sequencer
   localparam int unsigned HAZARD_SLOTS = 3;
   localparam int unsigned RESP_CREDIT_W = $clog2(RESP_DEPTH + 1);
   localparam int unsigned AUDIT_CREDIT_W = $clog2(AUDIT_DEPTH + 1);
+
+  // Walker share: slots lost before the walker goes ahead of the ports
+  localparam int unsigned WALK_SHARE = 4;
+  localparam int unsigned WALK_SHARE_REPORT = 8;
+  localparam int unsigned WALK_WAIT_W = $clog2(WALK_SHARE_REPORT);
 
   typedef struct packed {
     logic              valid;
@@ -119,6 +125,8 @@ module pbr_sequencer
   logic [N_PORTS-1:0][RESP_CREDIT_W-1:0] resp_credits;
   logic                                  audit_ok;
   logic                                  pick_report;
+  logic                                  pick_walk;
+  logic                                  walk_cancel;
 
   for (genvar p = 0; p < N_PORTS; p++) begin : g_resp_credit
     always_ff @(posedge clk) begin
@@ -133,13 +141,16 @@ module pbr_sequencer
 
   if (AUDIT_EN) begin : g_audit_credit
     logic [AUDIT_CREDIT_W-1:0] audit_credits;
+    logic                      takes_audit;
+
+    assign takes_audit = pick_order || pick_report || (pick_walk && walk_cancel);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         audit_credits <= AUDIT_CREDIT_W'(AUDIT_DEPTH);
       end else begin
         audit_credits <= audit_credits + AUDIT_CREDIT_W'(audit_credit)
-                       - AUDIT_CREDIT_W'(pick_order | pick_report);
+                       - AUDIT_CREDIT_W'(takes_audit);
       end
     end
     assign audit_ok = (audit_credits != '0);
@@ -157,6 +168,7 @@ module pbr_sequencer
   logic         [N_PORTS-1:0] order_held;
   logic                       report_held;
   logic                       control_held;
+  logic                       walk_held;
 
   for (genvar p = 0; p < N_PORTS; p++) begin : g_hold
     assign order_held[p] = (request[p].kind != OP_MALFORMED) && key_held(
@@ -171,6 +183,10 @@ module pbr_sequencer
       history, control.data.port, control.data.coid
   );
 
+  // A generated cancel is held like a strategy op, a probe names no order
+  assign walk_cancel = !walk.data.probe;
+  assign walk_held = walk_cancel && key_held(history, walk.data.port, walk.data.coid);
+
   // ---------------------------------------------------------------------------
   // Source selection
   // ---------------------------------------------------------------------------
@@ -180,8 +196,11 @@ module pbr_sequencer
   logic               any_order;
   logic               control_ok;
   logic               report_ok;
+  logic               report_urgent;
   logic               report_first;
   logic               last_was_report;
+  logic               walk_ok;
+  logic               walk_due;
   logic               pick_control;
   logic               pick_any;
 
@@ -193,24 +212,52 @@ module pbr_sequencer
   assign any_order = |order_ok;
   assign control_ok = control.valid && !control_held;
   assign report_ok = report_valid && !report_held && audit_ok;
+  assign walk_ok = walk.valid && !walk_held && (!walk_cancel || audit_ok);
 
   // Report priority
-  assign report_first = !any_order || (report_age == AGE_W'(AGE_LIMIT))
-                     || (report_count > REPORT_COUNT_W'(REPORT_HALF) && !last_was_report);
+  assign report_urgent = (report_age == AGE_W'(AGE_LIMIT))
+                      || (report_count > REPORT_COUNT_W'(REPORT_HALF) && !last_was_report);
+  assign report_first = !any_order || report_urgent;
 
+  // Control first, then the report rules, then a walker op that is due, then
+  // the ports, then any report, and the walker last
   assign pick_control = can_issue && control_ok;
-  assign pick_report = can_issue && !control_ok && report_ok && report_first;
-  assign pick_order = can_issue && !control_ok && !(report_ok && report_first) && any_order;
-  assign pick_any = pick_control || pick_report || pick_order;
+  assign pick_report = can_issue && !control_ok && report_ok && (report_urgent
+                    || (!any_order && !walk_due));
+  assign pick_walk = can_issue && !control_ok && walk_ok && !(report_ok && report_urgent)
+                  && (walk_due || (!any_order && !report_ok));
+  assign pick_order = can_issue && !control_ok && !(report_ok && report_first) && !walk_due
+                   && any_order;
+  assign pick_any = pick_control || pick_report || pick_walk || pick_order;
 
   assign control.ready = pick_control;
   assign report_take = pick_report;
+  assign walk.ready = pick_walk;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       last_was_report <= 1'b0;
     end else begin
       last_was_report <= pick_report;
+    end
+  end
+
+  // Walker share
+  // Slots in which the walker had an issuable op and another source went.
+  // The walker is due after three of them, or seven while the report queue
+  // is more than half full.
+  logic [WALK_WAIT_W-1:0] walk_wait;
+
+  assign walk_due = walk_ok && (walk_wait >= ((report_count > REPORT_COUNT_W'(REPORT_HALF)) ?
+      WALK_WAIT_W'(WALK_SHARE_REPORT - 1) : WALK_WAIT_W'(WALK_SHARE - 1)));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_wait <= '0;
+    end else if (pick_walk) begin
+      walk_wait <= '0;
+    end else if (can_issue && walk_ok && walk_wait != WALK_WAIT_W'(WALK_SHARE_REPORT - 1)) begin
+      walk_wait <= walk_wait + 1'b1;
     end
   end
 
@@ -267,6 +314,10 @@ module pbr_sequencer
       issued_key.valid = !report_head.malformed;
       issued_key.port  = report_head.port;
       issued_key.coid  = report_head.coid;
+    end else if (pick_walk) begin
+      issued_key.valid = walk_cancel;
+      issued_key.port  = walk.data.port;
+      issued_key.coid  = walk.data.coid;
     end
   end
 
@@ -308,6 +359,18 @@ module pbr_sequencer
       op.hash.book0          = report_head.hash.book0;
       op.hash.book1          = report_head.hash.book1;
       op.fail[CHK_MALFORMED] = report_head.malformed;
+    end else if (pick_walk && !walk_cancel) begin
+      op.kind       = OP_PROBE;
+      op.probe_cam  = walk.data.cam;
+      op.hash.book0 = walk.data.bucket;
+      op.hash.book1 = walk.data.bucket;
+    end else if (pick_walk) begin
+      op.kind       = OP_CANCEL;
+      op.generated  = 1'b1;
+      op.port       = walk.data.port;
+      op.coid       = walk.data.coid;
+      op.hash.book0 = walk.data.book0;
+      op.hash.book1 = walk.data.book1;
     end else begin
       op.kind         = granted.kind;
       op.port         = granted.port;

@@ -109,6 +109,7 @@ module pbr_top
   pbr_chan_if #(.T(beat_t)) payload_c[N_PORTS] ();
   pbr_chan_if #(.T(rpt_req_t)) rpt_c ();
   pbr_chan_if #(.T(ctl_req_t)) ctl_c ();
+  pbr_chan_if #(.T(walk_req_t)) walk_c ();
   pbr_chan_if #(.T(op_t)) issue_c ();
   pbr_chan_if #(.T(sym_res_t)) sym_c ();
   pbr_chan_if #(.T(static_res_t)) static_c ();
@@ -117,17 +118,23 @@ module pbr_top
   pbr_chan_if #(.T(audit_evt_t)) evt_c ();
   pbr_cfg_if cfg_c ();
 
-  logic                         cfg_busy;
-  logic                         kill_global;
-  logic        [N_SESSIONS-1:0] kill_session;
-  sym_status_e                  sym_status;
-  logic                         sym_clear_valid;
-  logic        [ SYM_IDX_W-1:0] sym_clear_index;
-  logic                         sym_clear_done;
-  logic        [     SEQ_W-1:0] next_seq;
-  logic        [   N_PORTS-1:0] resp_credit;
-  logic                         audit_credit;
-  logic                         ref_dropped;
+  logic                                                          cfg_busy;
+  logic                                                          kill_global;
+  logic           [N_SESSIONS-1:0]                               kill_session;
+  sym_status_e                                                   sym_status;
+  logic                                                          sym_clear_valid;
+  logic           [ SYM_IDX_W-1:0]                               sym_clear_index;
+  logic                                                          sym_clear_done;
+  logic           [     SEQ_W-1:0]                               next_seq;
+  logic           [   N_PORTS-1:0]                               resp_credit;
+  logic                                                          audit_credit;
+  logic                                                          ref_dropped;
+  logic                                                          walk_request;
+  logic                                                          walk_active;
+  logic                                                          pass_waiting;
+  kill_kind_map_t                                                cancel_enable;
+  probe_result_t                                                 probe_result;
+  logic           [N_SESSIONS-1:0][$clog2(GEN_FIFO_DEPTH+1)-1:0] cancel_room;
 
   // ---------------------------------------------------------------------------
   // Ingress adapters
@@ -173,10 +180,26 @@ module pbr_top
       .req         (req_c),
       .report      (rpt_c),
       .control     (ctl_c),
+      .walk        (walk_c),
       .issue       (issue_c),
       .resp_credit (resp_credit),
       .audit_credit(audit_credit),
       .next_seq    (next_seq)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Mass-cancel walker
+  // ---------------------------------------------------------------------------
+  pbr_mass_cancel u_mass_cancel (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .walk_request(walk_request),
+      .walk_active (walk_active),
+      .pass_waiting(pass_waiting),
+      .walk        (walk_c),
+      .probe_result(probe_result),
+      .verdict     (verdict_c),
+      .cancel_room (cancel_room)
   );
 
   // ---------------------------------------------------------------------------
@@ -219,12 +242,17 @@ module pbr_top
   // Commit group
   // ---------------------------------------------------------------------------
   pbr_commit_group u_commit_group (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .issue  (issue_c),
-      .stat   (static_c),
-      .verdict(verdict_c),
-      .cfg    (cfg_c)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .issue        (issue_c),
+      .stat         (static_c),
+      .verdict      (verdict_c),
+      .cfg          (cfg_c),
+      .kill_global  (kill_global),
+      .kill_session (kill_session),
+      .cancel_enable(cancel_enable),
+      .probe_result (probe_result),
+      .cancel_room  (cancel_room)
   );
 
   // ---------------------------------------------------------------------------
@@ -309,6 +337,10 @@ module pbr_top
       .cfg_busy      (cfg_busy),
       .kill_global   (kill_global),
       .kill_session  (kill_session),
+      .cancel_enable (cancel_enable),
+      .walk_request  (walk_request),
+      .walk_active   (walk_active),
+      .pass_waiting  (pass_waiting),
       .sym_cmd       (sym_cmd_c),
       .sym_status    (sym_status),
       .clear_valid   (sym_clear_valid),

@@ -20,7 +20,7 @@
 #define PBR_REG_N_PAIRS               0x001Cu
 
 #define PBR_ID_VALUE                  0x50425452u
-#define PBR_VERSION_VALUE             0x00010003u /* release 1.3 */
+#define PBR_VERSION_VALUE             0x00010004u /* release 1.4 */
 
 #define PBR_BUILD0_N_PORTS_SHIFT      0u
 #define PBR_BUILD0_N_PORTS_MASK       0x000000FFu
@@ -49,6 +49,8 @@
 #define PBR_STATUS_INIT_DONE          0x00000001u
 #define PBR_STATUS_KILL_PIN           0x00000002u
 #define PBR_STATUS_KILL_GLOBAL        0x00000004u
+#define PBR_STATUS_WALK_ACTIVE        0x00000008u
+#define PBR_STATUS_PASS_WAITING       0x00000010u
 
 #define PBR_REG_KILL                  0x0024u
 #define PBR_KILL_GLOBAL               0x00000001u
@@ -66,6 +68,14 @@
 #define PBR_REG_TRADER_KILL           0x0034u
 #define PBR_TRADER_KILL_TRADER_MASK   0x7FFFFFFFu
 #define PBR_TRADER_KILL_VALUE         0x80000000u
+
+/* Kinds of kill that send generated cancels */
+#define PBR_REG_CANCEL_ON_KILL        0x0038u
+#define PBR_CANCEL_ON_KILL_GLOBAL     0x00000001u
+#define PBR_CANCEL_ON_KILL_SESSION    0x00000002u
+#define PBR_CANCEL_ON_KILL_ACCOUNT    0x00000004u
+#define PBR_CANCEL_ON_KILL_FIRM       0x00000008u
+#define PBR_CANCEL_ON_KILL_TRADER     0x00000010u
 
 /* Kill record scopes, audit lane 2 */
 #define PBR_KILL_SCOPE_GLOBAL         0u
@@ -97,7 +107,6 @@
 #define PBR_TABLE_LOT_CLASS           0x7u
 #define PBR_TABLE_STALE_LIMIT         0x8u
 #define PBR_TABLE_REF_INVALIDATE      0x9u
-#define PBR_TABLE_ACCOUNT_KILL        0xAu
 #define PBR_TABLE_TRADER_RISK         0xCu
 #define PBR_TABLE_FIRM_RISK           0xDu
 
@@ -167,6 +176,7 @@
 #define PBR_REG_REPORTS_OVERFILL      0x0288u
 #define PBR_REG_REPORTS_MALFORMED     0x028Cu
 #define PBR_REG_REF_DROPPED           0x0290u
+#define PBR_REG_GEN_CANCELS           0x0294u
 
 /* -----------------------------------------------------------------------------
  * Failed-check bitmap bits, also the reason codes
@@ -253,6 +263,7 @@
 #define PBR_ORDER_FLAGS_SHIFT         24u
 #define PBR_ORDER_FLAG_LOCATE         0x01u
 #define PBR_ORDER_FLAG_SHORT_EXEMPT   0x02u
+#define PBR_ORDER_FLAG_GENERATED      0x80u
 
 /* Trader of a new order, beat 0 bits 63:48 */
 #define PBR_ORDER_TRADER_SHIFT        48u

@@ -20,7 +20,7 @@ package pbr_tb_regs_pkg;
   localparam reg_addr_t REG_STATUS = 16'h0020;
 
   localparam logic [31:0] ID_VALUE = 32'h5042_5452;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0003;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0004;
 
   // ---------------------------------------------------------------------------
   // Kill

@@ -27,7 +27,11 @@ module pbr_control_events_checker
     // Audit channel
     input logic       event_valid,
     input logic       event_ready,
-    input audit_evt_t event_data
+    input audit_evt_t event_data,
+
+    // Walk requests
+    input kill_kind_map_t cancel_enable,
+    input logic           walk_request
 );
 
   localparam int unsigned TOTAL_W = 64;
@@ -119,6 +123,13 @@ module pbr_control_events_checker
   a_symbol_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n) symbol_valid |-> symbol_ready);
 
+  // ---------------------------------------------------------------------------
+  // Walk requests
+  // ---------------------------------------------------------------------------
+  // With every enable clear no walk is requested, so the walker stays idle
+  a_no_walk_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_request |-> $past(cancel_enable) != '0);
+
 endmodule
 
 bind pbr_control_events pbr_control_events_checker u_pbr_control_events_checker (
@@ -136,5 +147,7 @@ bind pbr_control_events pbr_control_events_checker u_pbr_control_events_checker 
     .symbol_ready     (symbol_record.ready),
     .event_valid      (evt.valid),
     .event_ready      (evt.ready),
-    .event_data       (evt.data)
+    .event_data       (evt.data),
+    .cancel_enable    (cancel_on_kill),
+    .walk_request     (walk_request)
 );

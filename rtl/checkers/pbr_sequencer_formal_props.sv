@@ -17,6 +17,8 @@ module pbr_sequencer_formal_props
     input logic     [N_PORTS-1:0] order_grant,
     input logic                   pick_order,
     input logic                   pick_report,
+    input logic                   pick_walk,
+    input logic                   walk_cancel,
     input logic                   pick_any,
     input logic                   report_in_valid,
     input logic                   report_in_ready,
@@ -60,7 +62,7 @@ module pbr_sequencer_formal_props
   assign control_fire   = control_valid && control_ready;
 
   for (genvar p = 0; p < N_PORTS; p++) begin : g_leaves
-    assign port_leaves[p] = issue_fire && issue_data.port == PORT_W'(p)
+    assign port_leaves[p] = issue_fire && issue_data.port == PORT_W'(p) && !issue_data.generated
                          && issue_data.kind inside {OP_NEW, OP_CANCEL, OP_REPLACE, OP_MALFORMED};
   end
 
@@ -192,7 +194,8 @@ module pbr_sequencer_formal_props
   always_ff @(posedge clk) begin
     if (!rst_n) audit_out <= '0;
     else
-      audit_out <= audit_out + COUNT_W'(AUDIT_EN && (pick_order || pick_report))
+      audit_out <= audit_out + COUNT_W'(AUDIT_EN && (pick_order || pick_report
+                 || (pick_walk && walk_cancel)))
                  - COUNT_W'(AUDIT_EN && audit_credit);
   end
 
@@ -258,6 +261,8 @@ bind pbr_sequencer pbr_sequencer_formal_props u_pbr_sequencer_formal_props (
     .order_grant    (order_grant),
     .pick_order     (pick_order),
     .pick_report    (pick_report),
+    .pick_walk      (pick_walk),
+    .walk_cancel    (walk_cancel),
     .pick_any       (pick_any),
     .report_in_valid(report.valid),
     .report_in_ready(report.ready),

@@ -23,6 +23,7 @@ module tb_pbr_control;
   localparam logic [15:0] R_ACCOUNT_KILL = 16'h002C;
   localparam logic [15:0] R_FIRM_KILL = 16'h0030;
   localparam logic [15:0] R_TRADER_KILL = 16'h0034;
+  localparam logic [15:0] R_CANCEL_ON_KILL = 16'h0038;
   localparam logic [15:0] R_SHADOW0 = 16'h0040;
   localparam logic [15:0] R_COMMIT = 16'h0080;
   localparam logic [15:0] R_SYM_CMD = 16'h0090;
@@ -34,6 +35,7 @@ module tb_pbr_control;
   localparam logic [15:0] R_REASON_COUNT = 16'h0200;
   localparam logic [15:0] R_REPORT_COUNT = 16'h0280;
   localparam logic [15:0] R_REF_DROPPED = 16'h0290;
+  localparam logic [15:0] R_GEN_CANCELS = 16'h0294;
 
   localparam logic [1:0] OKAY = 2'd0;
   localparam logic [1:0] SLVERR = 2'd2;
@@ -66,6 +68,10 @@ module tb_pbr_control;
   logic clear_done;
   logic [SEQ_W-1:0] next_seq;
   logic ref_dropped;
+  kill_kind_map_t cancel_enable;
+  logic walk_request;
+  logic walk_active;
+  logic pass_waiting;
 
   always #5 clk = ~clk;
 
@@ -103,6 +109,10 @@ module tb_pbr_control;
       .cfg_busy      (cfg_busy),
       .kill_global   (kill_global),
       .kill_session  (kill_session),
+      .cancel_enable (cancel_enable),
+      .walk_request  (walk_request),
+      .walk_active   (walk_active),
+      .pass_waiting  (pass_waiting),
       .sym_cmd       (sym_cmd),
       .sym_status    (sym_status),
       .clear_valid   (clear_valid),
@@ -126,6 +136,7 @@ module tb_pbr_control;
   logic [31:0] reason_model[32];
   logic [31:0] outcome_model[4];
   logic [31:0] dropped_model;
+  logic [31:0] generated_model;
 
   int unsigned errors;
 
@@ -148,8 +159,7 @@ module tb_pbr_control;
 
   function automatic int unsigned table_depth(input cfg_table_e table_id);
     case (table_id)
-      CFG_ACCOUNT_ORDER, CFG_ACCOUNT_RISK, CFG_ACCOUNT_THROTTLE, CFG_ACCOUNT_KILL:
-      return N_ACCOUNTS;
+      CFG_ACCOUNT_ORDER, CFG_ACCOUNT_RISK, CFG_ACCOUNT_THROTTLE: return N_ACCOUNTS;
       CFG_SESSION_THROTTLE: return N_SESSIONS;
       CFG_SYMBOL_ATTR, CFG_REF_INVALIDATE: return N_SYMBOLS;
       CFG_TICK_CLASS, CFG_LOT_CLASS: return 16;
@@ -468,7 +478,18 @@ module tb_pbr_control;
       v.kind = op_kind_e'($urandom_range(1, 5));
       v.port = PORT_W'($urandom_range(N_PORTS - 1));
       v.seq  = $urandom;
-      if (v.kind == OP_REPORT) begin
+
+      // Walker ops: a probe counts nowhere, a generated cancel only when sent
+      if ($urandom_range(9) == 0) begin
+        v.kind = OP_PROBE;
+      end else if ($urandom_range(9) == 0) begin
+        v.kind        = OP_CANCEL;
+        v.generated   = 1'b1;
+        v.gen_outcome = gen_outcome_e'($urandom_range(4));
+        v.approve     = (v.gen_outcome == GEN_SENT);
+        v.session     = SESSION_W'($urandom_range(N_SESSIONS - 1));
+        if (v.approve) generated_model++;
+      end else if (v.kind == OP_REPORT) begin
         v.rpt_outcome = rpt_outcome_e'($urandom_range(3));
         v.approve     = 1'b1;
       end else begin
@@ -482,7 +503,7 @@ module tb_pbr_control;
           reason_model[lowest_bit(v.fail)]++;
         end
       end
-      if (v.kind == OP_REPORT) outcome_model[v.rpt_outcome]++;
+      if (v.kind == OP_REPORT && !v.generated) outcome_model[v.rpt_outcome]++;
       verdict.valid <= 1'b1;
     end
     verdict.data  <= v;
@@ -684,7 +705,9 @@ module tb_pbr_control;
     end
     for (int r = 0; r < 32; r++) reason_model[r] = '0;
     for (int o = 0; o < 4; o++) outcome_model[o] = '0;
-    dropped_model = '0;
+    dropped_model   = '0;
+    generated_model = '0;
+    walk_pulses.delete();
     commit_queue.delete();
     record_queue.delete();
     clear_request_queue.delete();
@@ -754,7 +777,7 @@ module tb_pbr_control;
   task automatic test_reset_values();
     logic [31:0] build1;
     check_read(R_ID, 32'h5042_5452);
-    check_read(R_VERSION, 32'h0001_0003);
+    check_read(R_VERSION, 32'h0001_0004);
     check_read(R_BUILD0, {8'(QTY_W), 8'(PRICE_W), 8'(N_SESSIONS), 8'(N_PORTS)});
     build1 = {
       16'(N_TRADERS), 8'(N_FIRMS), 4'(STP_LEVELS), 1'b0, AUDIT_EN, PAIR_LIMIT_EN, THROTTLE_EN
@@ -770,6 +793,7 @@ module tb_pbr_control;
     check_read(R_ACCOUNT_KILL, 32'h0);
     check_read(R_FIRM_KILL, 32'h0);
     check_read(R_TRADER_KILL, 32'h0);
+    check_read(R_CANCEL_ON_KILL, 32'h0);
     for (int k = 0; k < 16; k++) check_read(R_SHADOW0 + 16'(4 * k), 32'h0, OKAY, "shadow");
     check_read(R_COMMIT, 32'h0);
     check_read(R_SYM_CMD, 32'h0);
@@ -784,6 +808,7 @@ module tb_pbr_control;
     for (int r = 0; r < 32; r++) check_read(R_REASON_COUNT + 16'(4 * r), 32'h0, OKAY, "reason");
     for (int o = 0; o < 4; o++) check_read(R_REPORT_COUNT + 16'(4 * o), 32'h0, OKAY, "report");
     check_read(R_REF_DROPPED, 32'h0);
+    check_read(R_GEN_CANCELS, 32'h0);
   endtask
 
   task automatic test_access();
@@ -822,14 +847,15 @@ module tb_pbr_control;
     check_write(R_PORT_COUNT, 32'hFFFF_FFFF);
     check_write(R_REASON_COUNT + 16'd124, 32'hFFFF_FFFF);
     check_write(R_REF_DROPPED, 32'hFFFF_FFFF);
+    check_write(R_GEN_CANCELS, 32'hFFFF_FFFF);
     check_read(R_ID, 32'h5042_5452);
+    check_read(R_GEN_CANCELS, 32'h0);
     check_read(R_CTL_RESULT0 + 16'd28, 32'h0);
     check_read(R_PORT_COUNT, 32'h0);
     check_read(R_REF_DROPPED, 32'h0);
 
     // Unmapped addresses answer SLVERR and read zero
     unmapped = '{
-        16'h0038,
         16'h003C,
         16'h0084,
         16'h008C,
@@ -838,7 +864,7 @@ module tb_pbr_control;
         16'h00BC,
         16'h00E0,
         16'h00FC,
-        16'h0294,
+        16'h0298,
         16'h0300,
         16'h1000,
         16'hFFFC
@@ -960,6 +986,8 @@ module tb_pbr_control;
     check_write(R_COMMIT, (32'd16 << 8) | 32'(CFG_TICK_CLASS), SLVERR);
     check_write(R_COMMIT, (32'd1 << 8) | 32'(CFG_STALE_LIMIT), SLVERR);
     check_write(R_COMMIT, 32'h0000_000E, SLVERR);
+    check_write(R_COMMIT, 32'(CFG_ACCOUNT_KILL), SLVERR);
+    check_write(R_COMMIT, (32'(N_ACCOUNTS - 1) << 8) | 32'(CFG_ACCOUNT_KILL), SLVERR);
     check_write(R_COMMIT, (32'(N_TRADERS) << 8) | 32'(CFG_TRADER_RISK), SLVERR);
     check_write(R_COMMIT, (32'h00FF_FFFF << 8) | 32'(CFG_TRADER_RISK), SLVERR);
     check_write(R_COMMIT, (32'(N_FIRMS) << 8) | 32'(CFG_FIRM_RISK), SLVERR);
@@ -1224,6 +1252,160 @@ module tb_pbr_control;
     foreach (refused[k]) check_write(R_TRADER_KILL, refused[k], SLVERR);
     settle();
     if (commit_queue.size() != 0 || record_queue.size() != 0) fail("refused level kill had effect");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Walk requests of CANCEL_ON_KILL
+  // ---------------------------------------------------------------------------
+  // A write that sets a kill of an enabled kind requests a walk in the cycle
+  // after the kill is committed, which for KILL and SESSION_KILL is the first
+  // cycle that shows the kill. A rising pin edge requests one a cycle after it
+  // shows.
+  longint walk_pulses[$];
+
+  always @(posedge clk) if (rst_n && walk_request) walk_pulses.push_back(bus.cycle);
+
+  task automatic expect_walks(input longint expected[$], input string what);
+    settle(4);
+    if (walk_pulses.size() != expected.size()) begin
+      fail($sformatf(
+           "%s: %0d walk requests, expected %0d", what, walk_pulses.size(), expected.size()));
+    end else begin
+      foreach (expected[k]) begin
+        if (expected[k] >= 0 && walk_pulses[k] != expected[k]) begin
+          fail($sformatf(
+               "%s: walk request in cycle %0d, expected %0d", what, walk_pulses[k], expected[k]));
+        end
+      end
+    end
+    walk_pulses.delete();
+  endtask
+
+  task automatic cancel_on_kill_write(input kill_kind_map_t enable);
+    check_write(R_CANCEL_ON_KILL, 32'(enable) | 32'hFFFF_FF00);
+    check_read(R_CANCEL_ON_KILL, 32'(enable));
+    if (cancel_enable !== enable)
+      fail($sformatf("cancel_enable %05b, expected %05b", cancel_enable, enable));
+  endtask
+
+  // Kill of one account, firm or trader through its register, and the cycle
+  // of its table commit
+  task automatic table_kill(input logic [15:0] addr, input logic [31:0] word, output longint c);
+    commit_t commit;
+    check_write(addr, word);
+    c = -1;
+    if (commit_queue.size() != 1) begin
+      fail($sformatf("kill write %04h made %0d commits", addr, commit_queue.size()));
+    end else begin
+      commit = commit_queue.pop_front();
+      c = commit.cycle;
+    end
+    commit_queue.delete();
+  endtask
+
+  task automatic test_walk_requests();
+    longint v;
+    longint c;
+    longint none[$];
+    logic [31:0] status;
+    logic [1:0] resp;
+
+    settle(8);
+    walk_pulses.delete();
+
+    // Nothing is requested while every enable is clear
+    check_read(R_CANCEL_ON_KILL, 32'h0);
+    check_write(R_KILL, 32'h1);
+    check_write(R_KILL, 32'h0);
+    check_write(R_SESSION_KILL, 32'h1);
+    check_write(R_SESSION_KILL, 32'h0);
+    table_kill(R_ACCOUNT_KILL, 32'h8000_0000, c);
+    table_kill(R_FIRM_KILL, 32'h8000_0000, c);
+    table_kill(R_TRADER_KILL, 32'h8000_0000, c);
+    expect_walks(none, "kills with every enable clear");
+
+    // Enables: byte strobe, no request from the write itself
+    check_write(R_CANCEL_ON_KILL, 32'h1F, OKAY, 4'h0);
+    check_read(R_CANCEL_ON_KILL, 32'h0, OKAY, "cancel on kill with no strobe");
+    cancel_on_kill_write(5'h1E);
+
+    // Global kill with only the other kinds enabled requests nothing
+    check_write(R_KILL, 32'h1);
+    check_write(R_KILL, 32'h0);
+    expect_walks(none, "global kill, its enable clear");
+
+    // Global kill set, set again, cleared, and written with no strobe
+    cancel_on_kill_write(5'h01);
+    check_write(R_KILL, 32'h1);
+    settle(2);
+    v = kill_global_change(write_taken(), 1'b1);
+    expect_walks('{v}, "global kill set");
+    check_write(R_KILL, 32'h1);
+    expect_walks('{-1}, "global kill set again");
+    check_write(R_KILL, 32'h0);
+    check_write(R_KILL, 32'h1, OKAY, 4'h0);
+    expect_walks(none, "global kill cleared");
+
+    // Session kill: a set bit requests, a clear does not
+    cancel_on_kill_write(5'h02);
+    check_write(R_SESSION_KILL, 32'h1);
+    settle(2);
+    v = kill_session_change(write_taken(), N_SESSIONS'(1));
+    expect_walks('{v}, "session kill set");
+    check_write(R_SESSION_KILL, 32'h0);
+    expect_walks(none, "session kill cleared");
+
+    // Account, firm and trader kills request in the cycle after their commit
+    cancel_on_kill_write(5'h04);
+    table_kill(R_ACCOUNT_KILL, 32'h8000_0000 | 32'(N_ACCOUNTS - 1), c);
+    expect_walks('{c + 1}, "account kill set");
+    table_kill(R_ACCOUNT_KILL, 32'(N_ACCOUNTS - 1), c);
+    check_write(R_ACCOUNT_KILL, 32'h8000_0000 | 32'(N_ACCOUNTS), SLVERR);
+    expect_walks(none, "account kill cleared or refused");
+
+    cancel_on_kill_write(5'h08);
+    table_kill(R_FIRM_KILL, 32'h8000_0000 | 32'(N_FIRMS - 1), c);
+    expect_walks('{c + 1}, "firm kill set");
+    table_kill(R_FIRM_KILL, 32'(N_FIRMS - 1), c);
+    expect_walks(none, "firm kill cleared");
+
+    cancel_on_kill_write(5'h10);
+    table_kill(R_TRADER_KILL, 32'h8000_0000 | 32'(N_TRADERS - 1), c);
+    expect_walks('{c + 1}, "trader kill set");
+    table_kill(R_TRADER_KILL, 32'(N_TRADERS - 1), c);
+    expect_walks(none, "trader kill cleared");
+
+    // Pin: a rising edge requests while bit 0 is set, a falling one never
+    cancel_on_kill_write(5'h1E);
+    pin_edge(1'b1, v);
+    pin_edge(1'b0, v);
+    expect_walks(none, "pin edges, global enable clear");
+    cancel_on_kill_write(5'h01);
+    pin_edge(1'b1, v);
+    expect_walks('{v + 1}, "pin set");
+    pin_edge(1'b0, v);
+    expect_walks(none, "pin release");
+    cancel_on_kill_write(5'h00);
+
+    // Walk status
+    walk_active = 1'b1;
+    bus.read(R_STATUS, status, resp);
+    if (status[3] !== 1'b1) fail("status does not show an active walk");
+    walk_active = 1'b0;
+    bus.read(R_STATUS, status, resp);
+    if (status[3] !== 1'b0) fail("status shows a walk after it ended");
+    pass_waiting = 1'b1;
+    bus.read(R_STATUS, status, resp);
+    if (status[4:3] !== 2'b10) fail("status does not show a waiting pass");
+    pass_waiting = 1'b0;
+    bus.read(R_STATUS, status, resp);
+    if (status[4] !== 1'b0) fail("status shows a waiting pass after it started");
+
+    settle(20);
+    record_queue.delete();
+    commit_queue.delete();
+    kill_model = 1'b0;
+    session_kill_model = '0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1938,6 +2120,7 @@ module tb_pbr_control;
     end
     for (int o = 0; o < 4; o++) check_read(R_REPORT_COUNT + 16'(4 * o), outcome_model[o]);
     check_read(R_REF_DROPPED, dropped_model);
+    check_read(R_GEN_CANCELS, generated_model);
   endtask
 
   task automatic test_counters();
@@ -2021,6 +2204,8 @@ module tb_pbr_control;
     control_ok_next = 1'b0;
     control_data_next = '0;
     ref_dropped = 1'b0;
+    walk_active = 1'b0;
+    pass_waiting = 1'b0;
     evt.ready = 1'b1;
     sym_cmd.ready = 1'b0;
     ctl.ready = 1'b0;
@@ -2047,6 +2232,7 @@ module tb_pbr_control;
     test_pin_stall();
     test_pin_edge_at_take();
     test_pin_reset();
+    test_walk_requests();
     bus.order_mode = 3;
     bus.max_gap = 3;
     bus.ready_percent = 60;

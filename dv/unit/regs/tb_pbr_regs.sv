@@ -38,6 +38,10 @@ module tb_pbr_regs;
   logic [N_SESSIONS-1:0] kill_session;
   sym_status_e sym_status;
   logic clear_done;
+  kill_kind_map_t cancel_enable;
+  logic walk_request;
+  logic walk_active;
+  logic pass_waiting;
 
   always #5 clk = ~clk;
 
@@ -75,6 +79,10 @@ module tb_pbr_regs;
       .cfg_busy      (1'b0),
       .kill_global   (kill_global),
       .kill_session  (kill_session),
+      .cancel_enable (cancel_enable),
+      .walk_request  (walk_request),
+      .walk_active   (walk_active),
+      .pass_waiting  (pass_waiting),
       .sym_cmd       (sym_cmd),
       .sym_status    (sym_status),
       .clear_valid   (1'b0),
@@ -249,6 +257,7 @@ module tb_pbr_regs;
       if (reg_access[name] == ACCESS_RW) begin
         if (name == "KILL") mask = value_of("KILL_GLOBAL");
         else if (name == "SESSION_KILL") mask = (32'd1 << N_SESSIONS) - 1;
+        else if (name == "CANCEL_ON_KILL") mask = (32'd1 << KILL_KINDS) - 1;
         else mask = 32'hFFFF_FFFF;
         for (int round = 0; round < 3; round++) begin
           pattern = (round == 0) ? 32'hFFFF_FFFF : (round == 1) ? 32'h0 : $urandom;
@@ -278,15 +287,30 @@ module tb_pbr_regs;
     expect_equal("STATUS pin", data & value_of("STATUS_KILL_PIN"), value_of("STATUS_KILL_PIN"));
     kill_in = 1'b0;
     repeat (4) @(posedge clk);
+    walk_active = 1'b1;
+    read_reg(offset_of("STATUS"), data);
+    expect_equal("STATUS walk", data & value_of("STATUS_WALK_ACTIVE"), value_of("STATUS_WALK_ACTIVE"
+                 ));
+    walk_active = 1'b0;
+    read_reg(offset_of("STATUS"), data);
+    expect_equal("STATUS walk idle", data & value_of("STATUS_WALK_ACTIVE"), 0);
+    pass_waiting = 1'b1;
+    read_reg(offset_of("STATUS"), data);
+    expect_equal("STATUS pass waiting", data & value_of("STATUS_PASS_WAITING"), value_of(
+                 "STATUS_PASS_WAITING"));
+    pass_waiting = 1'b0;
+    read_reg(offset_of("STATUS"), data);
+    expect_equal("STATUS no pass waiting", data & value_of("STATUS_PASS_WAITING"), 0);
   endtask
 
   // ---------------------------------------------------------------------------
   // Commands with the header codes
   // ---------------------------------------------------------------------------
   task automatic check_commits();
-    string names[12];
-    cfg_table_e tables[12];
+    string names[11];
+    cfg_table_e tables[11];
     int unsigned commits_before;
+    logic [1:0] resp;
     names = '{
         "TABLE_ACCOUNT_ORDER",
         "TABLE_ACCOUNT_RISK",
@@ -297,7 +321,6 @@ module tb_pbr_regs;
         "TABLE_LOT_CLASS",
         "TABLE_STALE_LIMIT",
         "TABLE_REF_INVALIDATE",
-        "TABLE_ACCOUNT_KILL",
         "TABLE_TRADER_RISK",
         "TABLE_FIRM_RISK"
     };
@@ -311,7 +334,6 @@ module tb_pbr_regs;
         CFG_LOT_CLASS,
         CFG_STALE_LIMIT,
         CFG_REF_INVALIDATE,
-        CFG_ACCOUNT_KILL,
         CFG_TRADER_RISK,
         CFG_FIRM_RISK
     };
@@ -328,6 +350,13 @@ module tb_pbr_regs;
         fail($sformatf("COMMIT with %s gave table %0d", names[k], last_table));
       end
     end
+
+    // Account kills have their own register, so COMMIT refuses their table
+    commits_before = commits;
+    bus.write(offset_of("COMMIT"), (32'(CFG_ACCOUNT_KILL) << value_of("COMMIT_TABLE_SHIFT"
+              )) & value_of("COMMIT_TABLE_MASK"), resp);
+    expect_equal("COMMIT of the account kill table", resp, value_of("RESP_SLVERR"));
+    if (commits != commits_before) fail("COMMIT of the account kill table committed");
 
     // Index field at its highest account
     commits_before = commits;
@@ -392,6 +421,67 @@ module tb_pbr_regs;
     repeat (4) @(posedge clk);
     expect_kill_record("KILL_SCOPE_PIN", 1);
     kill_in = 1'b0;
+    repeat (8) @(posedge clk);
+  endtask
+
+  // Each enable bit of CANCEL_ON_KILL reaches its kind, and a kill of that
+  // kind then requests a walk
+  int unsigned walk_requests;
+
+  always @(posedge clk) if (rst_n && walk_request) walk_requests <= walk_requests + 1;
+
+  task automatic check_cancel_on_kill();
+    string names[KILL_KINDS];
+    int    kinds[KILL_KINDS];
+    int unsigned requests_before;
+    names = '{
+        "CANCEL_ON_KILL_GLOBAL",
+        "CANCEL_ON_KILL_SESSION",
+        "CANCEL_ON_KILL_ACCOUNT",
+        "CANCEL_ON_KILL_FIRM",
+        "CANCEL_ON_KILL_TRADER"
+    };
+    kinds = '{
+        KILL_KIND_GLOBAL,
+        KILL_KIND_SESSION,
+        KILL_KIND_ACCOUNT,
+        KILL_KIND_FIRM,
+        KILL_KIND_TRADER
+    };
+
+    // Every kill so far was written with CANCEL_ON_KILL at 0
+    expect_equal("walk requests with every enable clear", walk_requests, 0);
+    foreach (names[k]) begin
+      expect_equal(names[k], value_of(names[k]), 32'd1 << kinds[k]);
+      write_reg(offset_of("CANCEL_ON_KILL"), value_of(names[k]));
+      expect_equal({names[k], " output"}, 32'(cancel_enable), 32'd1 << kinds[k]);
+      requests_before = walk_requests;
+      case (kinds[k])
+        KILL_KIND_GLOBAL: begin
+          write_reg(offset_of("KILL"), value_of("KILL_GLOBAL"));
+          write_reg(offset_of("KILL"), 0);
+        end
+        KILL_KIND_SESSION: begin
+          write_reg(offset_of("SESSION_KILL"), 1);
+          write_reg(offset_of("SESSION_KILL"), 0);
+        end
+        KILL_KIND_ACCOUNT: begin
+          write_reg(offset_of("ACCOUNT_KILL"), value_of("ACCOUNT_KILL_VALUE"));
+          write_reg(offset_of("ACCOUNT_KILL"), 0);
+        end
+        KILL_KIND_FIRM: begin
+          write_reg(offset_of("FIRM_KILL"), value_of("FIRM_KILL_VALUE"));
+          write_reg(offset_of("FIRM_KILL"), 0);
+        end
+        default: begin
+          write_reg(offset_of("TRADER_KILL"), value_of("TRADER_KILL_VALUE"));
+          write_reg(offset_of("TRADER_KILL"), 0);
+        end
+      endcase
+      repeat (3) @(posedge clk);
+      expect_equal({names[k], " walk requests"}, walk_requests - requests_before, 1);
+    end
+    write_reg(offset_of("CANCEL_ON_KILL"), 0);
     repeat (8) @(posedge clk);
   endtask
 
@@ -480,6 +570,7 @@ module tb_pbr_regs;
     expect_equal("ORDER_FLAG_LOCATE", value_of("ORDER_FLAG_LOCATE"), 32'd1 << FLAG_LOCATE);
     expect_equal("ORDER_FLAG_SHORT_EXEMPT", value_of("ORDER_FLAG_SHORT_EXEMPT"),
                  32'd1 << FLAG_SHORT_EXEMPT);
+    expect_equal("ORDER_FLAG_GENERATED", value_of("ORDER_FLAG_GENERATED"), 32'd1 << FLAG_GENERATED);
 
     // Trader of a new order in beat 0 bits 63:48
     expect_equal("ORDER_TRADER_SHIFT", value_of("ORDER_TRADER_SHIFT"), 48);
@@ -685,7 +776,23 @@ module tb_pbr_regs;
       end
     end
     verdict.valid <= 1'b0;
+
+    // Generated cancels count on their own counter when sent, and on no port
+    for (int n = 0; n < 5; n++) begin
+      v = '0;
+      v.kind = OP_CANCEL;
+      v.port = PORT_W'(n % N_PORTS);
+      v.generated = 1'b1;
+      v.approve = (n % 2 == 0);
+      v.gen_outcome = v.approve ? GEN_SENT : GEN_NO_ROOM;
+      verdict.data  <= v;
+      verdict.valid <= 1'b1;
+      @(posedge clk);
+    end
+    verdict.valid <= 1'b0;
     repeat (4) @(posedge clk);
+    read_reg(offset_of("GEN_CANCELS"), data);
+    expect_equal("GEN_CANCELS", data, 3);
     for (int p = 0; p < N_PORTS; p++) begin
       read_reg(16'(pbr_regs_port_approved(p)), data);
       expect_equal("PORT_APPROVED", data, p + 1);
@@ -714,6 +821,9 @@ module tb_pbr_regs;
     kill_in = 1'b0;
     sym_status = SYM_ST_IDLE;
     commits = 0;
+    walk_requests = 0;
+    walk_active = 1'b0;
+    pass_waiting = 1'b0;
     verdict.valid = 1'b0;
     verdict.data = '0;
 
@@ -736,6 +846,7 @@ module tb_pbr_regs;
     check_status();
     check_commits();
     check_kills();
+    check_cancel_on_kill();
     check_firm_field();
     check_stp_enable();
     check_order_exempt();

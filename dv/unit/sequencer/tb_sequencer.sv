@@ -13,13 +13,16 @@ module tb_sequencer;
   localparam int REPORT_HALF = 8;
   localparam int AGE_LIMIT = 16;
   localparam int HOLD_SLOTS = 3;
+  localparam int WALK_SHARE = 4;
+  localparam int WALK_SHARE_REPORT = 8;
   localparam int WATCHDOG = 400000;
 
   typedef enum int {
     SRC_NONE,
     SRC_CONTROL,
     SRC_REPORT,
-    SRC_ORDER
+    SRC_ORDER,
+    SRC_WALK
   } source_e;
 
   typedef struct {
@@ -40,6 +43,9 @@ module tb_sequencer;
     int                last_port;
     bit         [31:0] seq;
     order_key_t        history         [HOLD_SLOTS];
+    int                walk_wait;
+    bit                walk_ok;
+    int                walk_held_count;
 
     // Outcome of the last pick
     source_e           source;
@@ -61,6 +67,9 @@ module tb_sequencer;
       seq             = 0;
       foreach (history[i]) history[i].valid = 0;
       held_count = 0;
+      walk_wait  = 0;
+      walk_ok    = 0;
+      walk_held_count = 0;
     endfunction
 
     function bit hit(int key_port, bit [31:0] key_coid);
@@ -78,12 +87,14 @@ module tb_sequencer;
 
     // Choose the op of this cycle
     function void pick(bit enable, logic [N_PORTS-1:0] head_valid, req_t heads[N_PORTS],
-                       bit control_valid, ctl_req_t control, bit [TIME_W-1:0] now);
+                       bit control_valid, ctl_req_t control, bit walk_valid, walk_req_t walk,
+                       bit [TIME_W-1:0] now);
       bit order_ok[N_PORTS];
       bit any_order;
       bit control_ok;
       bit report_ok;
-      bit report_first;
+      bit report_urgent;
+      bit walk_due;
 
       any_order = 0;
       for (int p = 0; p < N_PORTS; p++) begin
@@ -97,16 +108,23 @@ module tb_sequencer;
           !(control.ctl == CTL_READ_ORDER && hit(int'(control.port), control.coid));
       report_ok = queue.size() > 0 && audit_ok() &&
           !(!queue[0].malformed && hit(int'(queue[0].port), queue[0].coid));
-      report_first = !any_order || age >= AGE_LIMIT
-          || (queue.size() > REPORT_HALF && !last_was_report);
+      report_urgent = age >= AGE_LIMIT || (queue.size() > REPORT_HALF && !last_was_report);
+
+      // Walker: a cancel is held and needs an audit credit, a probe neither
+      walk_ok = walk_valid && (walk.probe || (!hit(int'(walk.port), walk.coid) && audit_ok()));
+      if (walk_valid && !walk.probe && hit(int'(walk.port), walk.coid)) walk_held_count++;
+      walk_due = walk_ok &&
+          walk_wait >= ((queue.size() > REPORT_HALF) ? WALK_SHARE_REPORT - 1 : WALK_SHARE - 1);
 
       source = SRC_NONE;
       port = 0;
       if (enable) begin
         if (control_ok) begin
           source = SRC_CONTROL;
-        end else if (report_ok && report_first) begin
+        end else if (report_ok && report_urgent) begin
           source = SRC_REPORT;
+        end else if (walk_due) begin
+          source = SRC_WALK;
         end else if (any_order) begin
           source = SRC_ORDER;
           for (int step = 1; step <= N_PORTS; step++) begin
@@ -117,6 +135,10 @@ module tb_sequencer;
               break;
             end
           end
+        end else if (report_ok) begin
+          source = SRC_REPORT;
+        end else if (walk_ok) begin
+          source = SRC_WALK;
         end
       end
 
@@ -162,13 +184,28 @@ module tb_sequencer;
           op.fail    = heads[port].fail;
           op.hash    = heads[port].hash;
         end
+        SRC_WALK: begin
+          if (walk.probe) begin
+            op.kind       = OP_PROBE;
+            op.probe_cam  = walk.cam;
+            op.hash.book0 = walk.bucket;
+            op.hash.book1 = walk.bucket;
+          end else begin
+            op.kind       = OP_CANCEL;
+            op.generated  = 1;
+            op.port       = walk.port;
+            op.coid       = walk.coid;
+            op.hash.book0 = walk.book0;
+            op.hash.book1 = walk.book1;
+          end
+        end
         default: ;
       endcase
     endfunction
 
     // Advance to the next cycle
     function void update(logic [N_PORTS-1:0] resp_pulse, bit audit_pulse, bit pushed,
-                         rpt_req_t push_data);
+                         rpt_req_t push_data, bit enable);
       order_key_t key;
       bit popped;
       key.valid = 0;
@@ -191,8 +228,21 @@ module tb_sequencer;
           void'(queue.pop_front());
           popped = 1;
         end
+        SRC_WALK: begin
+          if (op.generated) begin
+            if (AUDIT_EN) audit_credits--;
+            key.valid = 1;
+            key.port  = int'(op.port);
+            key.coid  = op.coid;
+          end
+        end
         default: ;
       endcase
+
+      // Slots that the walker could have taken and lost
+      if (source == SRC_WALK) walk_wait = 0;
+      else if (enable && walk_ok && walk_wait < WALK_SHARE_REPORT - 1) walk_wait++;
+
       if (source != SRC_NONE) seq++;
       if (source == SRC_ORDER) last_port = port;
       last_was_report = (source == SRC_REPORT);
@@ -214,26 +264,29 @@ module tb_sequencer;
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
   // ---------------------------------------------------------------------------
-  logic                   clk;
-  logic                   rst_n;
-  logic                   enable;
-  logic     [ TIME_W-1:0] tod;
-  logic                   s_tvalid;
-  logic                   s_tready;
-  logic     [  RPT_W-1:0] s_tdata;
-  logic     [N_PORTS-1:0] resp_credit;
-  logic                   audit_credit;
-  logic     [  SEQ_W-1:0] next_seq;
+  logic                    clk;
+  logic                    rst_n;
+  logic                    enable;
+  logic      [ TIME_W-1:0] tod;
+  logic                    s_tvalid;
+  logic                    s_tready;
+  logic      [  RPT_W-1:0] s_tdata;
+  logic      [N_PORTS-1:0] resp_credit;
+  logic                    audit_credit;
+  logic      [  SEQ_W-1:0] next_seq;
 
-  logic     [N_PORTS-1:0] req_valid;
-  req_t                   req_data      [N_PORTS];
-  logic     [N_PORTS-1:0] req_ready;
-  logic                   control_valid;
-  ctl_req_t               control_data;
+  logic      [N_PORTS-1:0] req_valid;
+  req_t                    req_data      [N_PORTS];
+  logic      [N_PORTS-1:0] req_ready;
+  logic                    control_valid;
+  ctl_req_t                control_data;
+  logic                    walk_valid;
+  walk_req_t               walk_data;
 
   pbr_chan_if #(.T(req_t)) req_c[N_PORTS] ();
   pbr_chan_if #(.T(rpt_req_t)) report_c ();
   pbr_chan_if #(.T(ctl_req_t)) control_c ();
+  pbr_chan_if #(.T(walk_req_t)) walk_c ();
   pbr_chan_if #(.T(op_t)) issue_c ();
 
   for (genvar p = 0; p < N_PORTS; p++) begin : g_port
@@ -244,6 +297,8 @@ module tb_sequencer;
 
   assign control_c.valid = control_valid;
   assign control_c.data  = control_data;
+  assign walk_c.valid    = walk_valid;
+  assign walk_c.data     = walk_data;
   assign issue_c.ready   = 1'b1;
 
   initial begin
@@ -269,6 +324,7 @@ module tb_sequencer;
       .req         (req_c),
       .report      (report_c),
       .control     (control_c),
+      .walk        (walk_c),
       .issue       (issue_c),
       .resp_credit (resp_credit),
       .audit_credit(audit_credit),
@@ -294,6 +350,9 @@ module tb_sequencer;
   int    hold_audit_from;
   int    hold_audit_until;
   int    enable_cycle;
+  int    walks_total;
+  int    walk_gap_percent;
+  int    walk_probe_percent;
 
   function automatic bit [31:0] random_range(int low, int high);
     return low + ($urandom % (high - low + 1));
@@ -302,11 +361,12 @@ module tb_sequencer;
   // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
-  req_t                 port_queue     [N_PORTS] [$];
-  logic     [RPT_W-1:0] report_records [      $];
-  rpt_req_t             report_expected[      $];
-  ctl_req_t             control_queue  [      $];
-  int                   report_wait;
+  req_t                  port_queue     [N_PORTS] [$];
+  logic      [RPT_W-1:0] report_records [      $];
+  rpt_req_t              report_expected[      $];
+  ctl_req_t              control_queue  [      $];
+  walk_req_t             walk_queue     [      $];
+  int                    report_wait;
 
   function automatic bit [31:0] pick_coid();
     return (coid_pool > 0) ? random_range(1, coid_pool) : $urandom;
@@ -408,6 +468,23 @@ module tb_sequencer;
     return c;
   endfunction
 
+  // Probe of a bucket or the CAM, or a generated cancel on a pool key
+  function automatic walk_req_t make_walk(int p, bit [31:0] coid);
+    walk_req_t w;
+    w = '0;
+    if ($urandom % 100 < walk_probe_percent) begin
+      w.probe = 1'b1;
+      w.cam   = ($urandom % 8 == 0);
+      if (!w.cam) w.bucket = BOOK_BKT_W'($urandom);
+    end else begin
+      w.port  = PORT_W'(p);
+      w.coid  = coid;
+      w.book0 = hash_book(1'b0, PORT_W'(p), coid);
+      w.book1 = hash_book(1'b1, PORT_W'(p), coid);
+    end
+    return w;
+  endfunction
+
   // Same order key several times in a row on the first and last port
   function automatic void fill_hazard_traffic();
     for (int p = 0; p < N_PORTS; p++) begin
@@ -441,6 +518,9 @@ module tb_sequencer;
     for (int i = 0; i < controls_total; i++) begin
       control_queue.push_back(make_control($urandom % N_PORTS, pick_coid()));
     end
+    for (int i = 0; i < walks_total; i++) begin
+      walk_queue.push_back(make_walk($urandom % N_PORTS, pick_coid()));
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -467,6 +547,10 @@ module tb_sequencer;
   int                           issued_total;
   int                           issued_reports;
   int                           issued_controls;
+  int                           issued_walks;
+  int                           walk_run;
+  int                           walk_run_max;
+  int                           walk_run_report_max;
   int                           grants                [N_PORTS];
   int                           max_spread;
   int                           report_age_max;
@@ -479,6 +563,7 @@ module tb_sequencer;
   longint                       last_issue_of         [string];
   bit                           next_req_valid        [N_PORTS];
   bit                           next_control_valid;
+  bit                           next_walk_valid;
   bit                           next_s_tvalid;
   logic           [N_PORTS-1:0] next_resp_credit;
   bit                           next_audit_credit;
@@ -557,6 +642,8 @@ module tb_sequencer;
     audit_due.delete();
     for (int p = 0; p < N_PORTS; p++) next_req_valid[p] = port_queue[p].size() > 0;
     next_control_valid = control_queue.size() > 0;
+    next_walk_valid    = walk_queue.size() > 0;
+    walk_run           = 0;
     next_s_tvalid      = report_records.size() > 0;
     next_resp_credit   = '0;
     next_audit_credit  = 0;
@@ -588,7 +675,8 @@ module tb_sequencer;
       end
 
       // Pick of this cycle
-      model.pick(enable, req_valid, req_data, control_valid, control_data, tod);
+      model.pick(enable, req_valid, req_data, control_valid, control_data, walk_valid, walk_data,
+                 tod);
       ready_expected = '0;
       if (model.source == SRC_ORDER) ready_expected[model.port] = 1'b1;
       if (req_ready !== ready_expected) begin
@@ -597,6 +685,11 @@ module tb_sequencer;
       end
       if (control_c.ready !== (model.source == SRC_CONTROL)) begin
         $error("cycle %0d: control ready %b, model source %s", cycle, control_c.ready,
+               model.source.name());
+        errors++;
+      end
+      if (walk_c.ready !== (model.source == SRC_WALK)) begin
+        $error("cycle %0d: walk ready %b, model source %s", cycle, walk_c.ready,
                model.source.name());
         errors++;
       end
@@ -616,6 +709,20 @@ module tb_sequencer;
         end
       end
       if (model.source == SRC_CONTROL) issued_controls++;
+
+      // Walker share, measured on the DUT's own handshakes: slots in a row
+      // in which a probe waited while a port op went
+      if (walk_c.ready) issued_walks++;
+      if (enable && walk_valid && walk_data.probe && !walk_c.ready && !control_valid) begin
+        walk_run++;
+        if (model.queue.size() > REPORT_HALF) begin
+          if (walk_run > walk_run_report_max) walk_run_report_max = walk_run;
+        end else if (walk_run > walk_run_max) begin
+          walk_run_max = walk_run;
+        end
+      end else begin
+        walk_run = 0;
+      end
       if (model.source == SRC_ORDER) begin
         int low;
         int high;
@@ -641,11 +748,12 @@ module tb_sequencer;
         resp_due[model.port].push_back(cycle + longint'(random_range(
                                        credit_delay_min, credit_delay_max)));
       end
-      if (model.source inside {SRC_ORDER, SRC_REPORT}) begin
+      if (model.source inside {SRC_ORDER, SRC_REPORT} || (model.source == SRC_WALK
+          && model.op.generated)) begin
         audit_due.push_back(cycle + longint'(random_range(credit_delay_min, credit_delay_max)));
       end
 
-      model.update(resp_credit, audit_credit, report_push, report_c.data);
+      model.update(resp_credit, audit_credit, report_push, report_c.data, enable);
 
       plan_next_cycle();
     end
@@ -667,6 +775,10 @@ module tb_sequencer;
     end
     next_audit_credit = !audit_held && audit_due.size() > 0 && audit_due[0] <= cycle;
     if (next_audit_credit) void'(audit_due.pop_front());
+
+    if (walk_valid && walk_c.ready) void'(walk_queue.pop_front());
+    if (walk_valid && !walk_c.ready) next_walk_valid = 1;
+    else next_walk_valid = walk_queue.size() > 0 && ($urandom % 100 >= walk_gap_percent);
 
     if (control_valid && control_c.ready) void'(control_queue.pop_front());
     if (control_valid && !control_c.ready) next_control_valid = 1;
@@ -699,6 +811,8 @@ module tb_sequencer;
       req_valid     <= '0;
       control_valid <= 1'b0;
       control_data  <= '0;
+      walk_valid    <= 1'b0;
+      walk_data     <= '0;
       s_tvalid      <= 1'b0;
       s_tdata       <= '0;
       resp_credit   <= '0;
@@ -711,6 +825,8 @@ module tb_sequencer;
         if (port_queue[p].size() > 0) req_data[p] <= port_queue[p][0];
       end
       control_valid <= next_control_valid;
+      walk_valid    <= next_walk_valid;
+      walk_data     <= (walk_queue.size() > 0) ? walk_queue[0] : '0;
       control_data  <= (control_queue.size() > 0) ? control_queue[0] : '0;
       s_tvalid      <= next_s_tvalid;
       s_tdata       <= (report_records.size() > 0) ? report_records[0] : '0;
@@ -742,6 +858,9 @@ module tb_sequencer;
     hold_audit_until    = 0;
     enable_cycle        = 30;
     reset_at            = 0;
+    walks_total         = 0;
+    walk_gap_percent    = 0;
+    walk_probe_percent  = 50;
     case (test_name)
       "fairness": begin
         order_gap_percent    = 0;
@@ -801,13 +920,50 @@ module tb_sequencer;
         coid_pool         = 16;
         order_gap_percent = 40;
       end
+      "walk": begin
+        controls_total    = 60;
+        coid_pool         = 12;
+        order_gap_percent = 30;
+        walks_total       = 500;
+        walk_gap_percent  = 20;
+      end
+      "walk_share": begin
+        order_gap_percent  = 0;
+        orders_per_port    = 1600 / N_PORTS;
+        reports_total      = 0;
+        credit_delay_min   = 2;
+        credit_delay_max   = 2;
+        walks_total        = 300;
+        walk_probe_percent = 100;
+      end
+      "walk_report": begin
+        order_gap_percent  = 0;
+        orders_per_port    = 1600 / N_PORTS;
+        reports_total      = 400;
+        report_gap_min     = 0;
+        report_gap_max     = 1;
+        credit_delay_min   = 2;
+        credit_delay_max   = 2;
+        walks_total        = 150;
+        walk_probe_percent = 100;
+      end
+      "walk_reset": begin
+        controls_total    = 60;
+        coid_pool         = 16;
+        order_gap_percent = 10;
+        report_gap_max    = 2;
+        reset_at          = 400;
+        enable_cycle      = 0;
+        walks_total       = 300;
+        walk_gap_percent  = 10;
+      end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endfunction
 
   function automatic void final_checks();
     int expected_total;
-    expected_total = N_PORTS * orders_per_port + reports_total + controls_total;
+    expected_total = N_PORTS * orders_per_port + reports_total + controls_total + walks_total;
     if (test_name == "hazard") begin
       expected_total = ((N_PORTS > 1) ? 2 : 1) * (orders_per_port / 5) * 5 + reports_total;
     end
@@ -851,7 +1007,27 @@ module tb_sequencer;
           errors++;
         end
       end
-      "reset": begin
+      "walk": begin
+        if (issued_walks != walks_total || model.walk_held_count == 0) begin
+          $error("%0d walker ops issued of %0d, %0d walker holds", issued_walks, walks_total,
+                 model.walk_held_count);
+          errors++;
+        end
+      end
+      "walk_share": begin
+        if (walk_run_max > WALK_SHARE - 1 || walk_run_max == 0) begin
+          $error("walker waited %0d slots in a row behind the ports", walk_run_max);
+          errors++;
+        end
+      end
+      "walk_report": begin
+        if (walk_run_report_max > WALK_SHARE_REPORT || walk_run_report_max < WALK_SHARE) begin
+          $error("walker waited %0d slots in a row with the report queue over half",
+                 walk_run_report_max);
+          errors++;
+        end
+      end
+      "reset", "walk_reset": begin
         if (lost_total == 0 || issued_since_reset == 0) begin
           $error("reset hit no traffic (lost %0d, issued after %0d)", lost_total,
                  issued_since_reset);
@@ -879,7 +1055,7 @@ module tb_sequencer;
     for (int p = 0; p < N_PORTS; p++) begin
       if (port_queue[p].size() > 0) return 0;
     end
-    return report_records.size() == 0 && control_queue.size() == 0
+    return report_records.size() == 0 && control_queue.size() == 0 && walk_queue.size() == 0
         && model.queue.size() == 0 && !report_c.valid;
   endfunction
 
@@ -897,19 +1073,27 @@ module tb_sequencer;
     hold_distance_min  = 1000;
     foreach (grants[p]) grants[p] = 0;
     foreach (next_req_valid[p]) next_req_valid[p] = 0;
-    next_control_valid = 0;
-    next_s_tvalid      = 0;
-    next_resp_credit   = '0;
-    next_audit_credit  = 0;
-    report_wait        = 0;
-    rst_n              = 1'b0;
+    next_control_valid  = 0;
+    next_walk_valid     = 0;
+    walk_run            = 0;
+    walk_run_max        = 0;
+    walk_run_report_max = 0;
+    issued_walks        = 0;
+    next_s_tvalid       = 0;
+    next_resp_credit    = '0;
+    next_audit_credit   = 0;
+    report_wait         = 0;
+    rst_n               = 1'b0;
     fill_traffic();
 
     do @(posedge clk); while (!(cycle > longint'(enable_cycle) && traffic_done()));
     repeat (20) @(posedge clk);
     final_checks();
-    $display("issued %0d ops (%0d reports, %0d control), hold min distance %0d, spread %0d",
-             issued_total, issued_reports, issued_controls, hold_distance_min, max_spread);
+    $display(
+        "issued %0d ops (%0d reports, %0d control, %0d walker), hold min distance %0d, spread %0d",
+        issued_total, issued_reports, issued_controls, issued_walks, hold_distance_min, max_spread);
+    $display("walker longest wait %0d slots, %0d with the report queue over half", walk_run_max,
+             walk_run_report_max);
     if (errors == 0) $display("TEST PASSED %s", test_name);
     else $display("TEST FAILED %s with %0d errors", test_name, errors);
     $finish;

@@ -226,7 +226,7 @@ module pbr_hierarchy_formal
   hier_map_t                                                       level_credit_fail;
   hier_map_t                                                       level_kill_fail;
   notional_t                                                       level_reserved;
-  logic           [N_SESSIONS-1:0][$clog2(GEN_FIFO_DEPTH + 1)-1:0] cancel_room;
+  logic           [N_SESSIONS-1:0][GEN_ROOM_W-1:0] cancel_room;
   kill_kind_map_t                                                  cancel_scope;
   logic                                                            room_pass;
 

@@ -15,7 +15,7 @@ module pbr_mass_cancel_formal
     input logic                                                        verdict_generated,
     input gen_outcome_e                                                verdict_outcome,
     input logic         [ SESSION_W-1:0]                               verdict_session,
-    input logic         [N_SESSIONS-1:0][$clog2(GEN_FIFO_DEPTH+1)-1:0] cancel_room
+    input logic         [N_SESSIONS-1:0][GEN_ROOM_W-1:0] cancel_room
 );
 
   localparam int unsigned POSITIONS = BOOK_BUCKETS + 1;

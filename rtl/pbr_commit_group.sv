@@ -31,7 +31,7 @@ module pbr_commit_group
     // Generator FIFO entries freed by the egress, and free entries less the
     // generated cancels in flight, per session
     input  logic [N_SESSIONS-1:0]                                 gen_credit,
-    output logic [N_SESSIONS-1:0][$clog2(GEN_FIFO_DEPTH + 1)-1:0] cancel_room
+    output logic [N_SESSIONS-1:0][GEN_ROOM_W-1:0] cancel_room
 );
 
   // ---------------------------------------------------------------------------

@@ -37,7 +37,7 @@ module pbr_hierarchy
     // Generator FIFO entries freed by the egress, and free entries less the
     // generated cancels in flight, per session
     input  logic [N_SESSIONS-1:0]                                 gen_credit,
-    output logic [N_SESSIONS-1:0][$clog2(GEN_FIFO_DEPTH + 1)-1:0] cancel_room,
+    output logic [N_SESSIONS-1:0][GEN_ROOM_W-1:0] cancel_room,
 
     // Firm and trader of the op at c5
     output logic [  FIRM_W-1:0] level_firm,
@@ -63,7 +63,7 @@ module pbr_hierarchy
 
   localparam int unsigned FIRST = 4;
   localparam int unsigned LAST = 8;
-  localparam int unsigned CREDIT_W = $clog2(GEN_FIFO_DEPTH + 1);
+  localparam int unsigned CREDIT_W = GEN_ROOM_W;
 
   typedef struct packed {
     logic                new_order;

@@ -23,7 +23,7 @@ module pbr_mass_cancel
     pbr_chan_if.tap verdict,
 
     // Generator FIFO room count per session
-    input logic [N_SESSIONS-1:0][$clog2(GEN_FIFO_DEPTH+1)-1:0] cancel_room
+    input logic [N_SESSIONS-1:0][GEN_ROOM_W-1:0] cancel_room
 );
 
   // ---------------------------------------------------------------------------
@@ -49,7 +49,7 @@ module pbr_mass_cancel
 
   // Room is taken four cycles after issue and shows on cancel_room one cycle
   // later, so the cancels of the last four cycles are not in the count yet
-  localparam int unsigned ROOM_W = $clog2(GEN_FIFO_DEPTH + 1);
+  localparam int unsigned ROOM_W = GEN_ROOM_W;
   localparam int unsigned UNTESTED_SLOTS = 4;
   localparam int unsigned UNTESTED_W = $clog2(UNTESTED_SLOTS + 1);
   localparam int unsigned STALL_TIME = 2048;

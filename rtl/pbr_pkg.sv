@@ -391,7 +391,8 @@ package pbr_pkg;
   // Keys that one probe can return: both banks of one bucket, or the CAM
   localparam int unsigned PROBE_KEYS     = 2 * BOOK_WAYS;
   // Generated cancels held per session in the egress switch
-  localparam int unsigned GEN_FIFO_DEPTH = 4;
+  localparam int unsigned GEN_FIFO_DEPTH = 16;
+  localparam int unsigned GEN_ROOM_W     = $clog2(GEN_FIFO_DEPTH + 1);
 
   typedef struct packed {
     logic [PORT_W-1:0] port;

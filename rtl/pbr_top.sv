@@ -134,7 +134,7 @@ module pbr_top
   logic                                                          pass_waiting;
   kill_kind_map_t                                                cancel_enable;
   probe_result_t                                                 probe_result;
-  logic           [N_SESSIONS-1:0][$clog2(GEN_FIFO_DEPTH+1)-1:0] cancel_room;
+  logic           [N_SESSIONS-1:0][GEN_ROOM_W-1:0] cancel_room;
 
   // ---------------------------------------------------------------------------
   // Ingress adapters

@@ -35,7 +35,7 @@ module tb_commit_group;
   logic         [N_SESSIONS-1:0] kill_session;
   kill_kind_map_t                cancel_enable;
   logic         [N_SESSIONS-1:0] gen_credit;
-  logic         [N_SESSIONS-1:0][$clog2(GEN_FIFO_DEPTH + 1)-1:0] cancel_room;
+  logic         [N_SESSIONS-1:0][GEN_ROOM_W-1:0] cancel_room;
 
   // The probe result is checked by the order book testbench
   /* verilator lint_off UNUSEDSIGNAL */

@@ -16,7 +16,7 @@ module tb_walker;
   localparam int QUEUE_KEYS = 32;
   localparam int CAM_ENTRIES = 8;
   localparam int STALL_TIME = 2048;
-  localparam int ROOM_W = $clog2(GEN_FIFO_DEPTH + 1);
+  localparam int ROOM_W = GEN_ROOM_W;
   localparam longint WATCHDOG = 2000000;
 
   typedef struct {

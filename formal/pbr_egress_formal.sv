@@ -54,6 +54,7 @@ module pbr_egress_formal
   logic     [N_SESSIONS-1:0][AXIS_KEEP_W-1:0] m_tkeep;
   logic     [N_SESSIONS-1:0]                  m_tlast;
   logic     [N_SESSIONS-1:0][      TID_W-1:0] m_tid;
+  logic     [N_SESSIONS-1:0]                  gen_credit;
 
   for (genvar p = 0; p < N_PORTS; p++) begin : g_payload
     assign payload_c[p].valid = payload_valid[p];
@@ -77,16 +78,17 @@ module pbr_egress_formal
   pbr_egress #(
       .BUFFER_BEATS(BUFFER_BEATS)
   ) dut (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .payload (payload_c),
-      .verdict (verdict_c),
-      .m_tvalid(m_tvalid),
-      .m_tready(m_tready),
-      .m_tdata (m_tdata),
-      .m_tkeep (m_tkeep),
-      .m_tlast (m_tlast),
-      .m_tid   (m_tid)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .payload   (payload_c),
+      .verdict   (verdict_c),
+      .m_tvalid  (m_tvalid),
+      .m_tready  (m_tready),
+      .m_tdata   (m_tdata),
+      .m_tkeep   (m_tkeep),
+      .m_tlast   (m_tlast),
+      .m_tid     (m_tid),
+      .gen_credit(gen_credit)
   );
 
   // ---------------------------------------------------------------------------
@@ -382,6 +384,7 @@ module pbr_egress_formal
   localparam int unsigned SOURCES = N_PORTS * LANES;
 
   typedef struct packed {
+    logic              generated;
     logic [TID_W-1:0]  tid;
     logic              last;
     logic [AXIS_W-1:0] data;
@@ -427,6 +430,12 @@ module pbr_egress_formal
 
     always_ff @(posedge clk) begin
       if (started && rst_n) begin
+        // Verdicts here are never generated, so the generator source stays
+        // idle
+        h_gen_idle :
+        assert (dut.gen_count[s] == '0 && !dut.gen_busy_q[s] && !gen_credit[s]
+                && !(main_valid[s] && main_beat[s].generated)
+                && !(skid_valid[s] && skid_beat[s].generated));
         h_skid : assert (!skid_valid[s] || main_valid[s]);
         h_owner_one :
         assert (!busy_view[s] || (owner_view[s] != '0

@@ -127,6 +127,10 @@ module pbr_top
   logic        [     SEQ_W-1:0] next_seq;
   logic        [   N_PORTS-1:0] resp_credit;
   logic                         audit_credit;
+  // Not yet taken by the commit group
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [N_SESSIONS-1:0] gen_credit;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                         ref_dropped;
 
   // ---------------------------------------------------------------------------
@@ -267,16 +271,17 @@ module pbr_top
   // Egress switch
   // ---------------------------------------------------------------------------
   pbr_egress u_egress (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .payload (payload_c),
-      .verdict (verdict_c),
-      .m_tvalid(m_sess_tvalid),
-      .m_tready(m_sess_tready),
-      .m_tdata (m_sess_tdata),
-      .m_tkeep (m_sess_tkeep),
-      .m_tlast (m_sess_tlast),
-      .m_tid   (m_sess_tid)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .payload   (payload_c),
+      .verdict   (verdict_c),
+      .m_tvalid  (m_sess_tvalid),
+      .m_tready  (m_sess_tready),
+      .m_tdata   (m_sess_tdata),
+      .m_tkeep   (m_sess_tkeep),
+      .m_tlast   (m_sess_tlast),
+      .m_tid     (m_sess_tid),
+      .gen_credit(gen_credit)
   );
 
   // ---------------------------------------------------------------------------

@@ -7,8 +7,10 @@ module pbr_egress_checker
 #(
     parameter int unsigned BUFFER_BEATS   = 64,
     parameter int unsigned LANES          = 2,
-    // Session beats are packed as tid, last and data from the top bit down
-    parameter int unsigned SESSION_BEAT_W = TID_W + 1 + AXIS_W
+    // Session beats are packed as generated, tid, last and data from the top
+    // bit down
+    parameter int unsigned SESSION_BEAT_W = 1 + TID_W + 1 + AXIS_W,
+    parameter int unsigned GEN_COUNT_W    = $clog2(GEN_FIFO_DEPTH + 1)
 ) (
     input logic                                             clk,
     input logic                                             rst_n,
@@ -20,6 +22,7 @@ module pbr_egress_checker
     input op_kind_e                                         verdict_kind,
     input logic     [        PORT_W-1:0]                    verdict_port,
     input logic                                             verdict_approve,
+    input verdict_t                                         verdict_data,
     input logic     [       N_PORTS-1:0]                    offer,
     input logic     [       N_PORTS-1:0][   N_SESSIONS-1:0] offer_session,
     input logic     [ N_PORTS*LANES-1:0]                    take,
@@ -31,8 +34,17 @@ module pbr_egress_checker
     input logic     [    N_SESSIONS-1:0][       AXIS_W-1:0] m_tdata,
     input logic     [    N_SESSIONS-1:0][  AXIS_KEEP_W-1:0] m_tkeep,
     input logic     [    N_SESSIONS-1:0]                    m_tlast,
-    input logic     [    N_SESSIONS-1:0][        TID_W-1:0] m_tid
+    input logic     [    N_SESSIONS-1:0][        TID_W-1:0] m_tid,
+    input logic     [    N_SESSIONS-1:0]                    out_generated,
+    input logic     [    N_SESSIONS-1:0][  GEN_COUNT_W-1:0] gen_count,
+    input logic     [    N_SESSIONS-1:0]                    gen_write,
+    input logic     [    N_SESSIONS-1:0]                    gen_pop,
+    input logic     [    N_SESSIONS-1:0]                    gen_credit
 );
+
+  localparam int unsigned BEAT_GENERATED = SESSION_BEAT_W - 1;
+  localparam int unsigned BEAT_TID = SESSION_BEAT_W - 2;
+  localparam int unsigned BEAT_LAST = AXIS_W;
 
   // Port of a one-hot port lane select
   function automatic logic [TID_W-1:0] port_of(input logic [N_PORTS*LANES-1:0] one_hot);
@@ -98,7 +110,8 @@ module pbr_egress_checker
     assert property (p_write_takes);
 
     property p_write_tid;
-      @(posedge clk) disable iff (!rst_n) write[s] |-> write_beat[s][SESSION_BEAT_W-1-:TID_W] == port_of(
+      @(posedge clk) disable iff (!rst_n)
+        write[s] && !write_beat[s][BEAT_GENERATED] |-> write_beat[s][BEAT_TID-:TID_W] == port_of(
           select[s]
       );
     endproperty
@@ -156,7 +169,8 @@ module pbr_egress_checker
   // Each frame ahead of the followed one and the frame itself start after at
   // most one message of every port on their session, and then it takes its
   // own beats
-  localparam int unsigned WAIT_BOUND = FRAME_SLOTS * (N_PORTS * BEATS_LONG + 2) + BEATS_LONG;
+  localparam int unsigned WAIT_BOUND = FRAME_SLOTS * (N_PORTS * BEATS_LONG + BEATS_SHORT + 2)
+                                    + BEATS_LONG;
   localparam int unsigned WAIT_W = $clog2(WAIT_BOUND + 2);
 
   typedef struct packed {
@@ -181,7 +195,7 @@ module pbr_egress_checker
   logic [N_SESSIONS-1:0]                              message_start;
   logic [   N_PORTS-1:0][N_SESSIONS-1:0]              start_from;
 
-  assign frame_verdict = verdict_valid && verdict_ready
+  assign frame_verdict = verdict_valid && verdict_ready && !verdict_data.generated
                       && verdict_kind inside {OP_NEW, OP_CANCEL, OP_REPLACE, OP_MALFORMED};
   assign out_fire = m_tvalid & m_tready;
   assign message_start = out_fire & ~in_message;
@@ -269,7 +283,7 @@ module pbr_egress_checker
     // Approved messages per session not yet started
     for (genvar s = 0; s < N_SESSIONS; s++) begin : g_session
       assign approved_for[p][s] = pop && verdict_approve && waiting[0].session == SESSION_W'(s);
-      assign start_from[p][s]   = message_start[s] && m_tid[s] == TID_W'(p);
+      assign start_from[p][s]   = message_start[s] && !out_generated[s] && m_tid[s] == TID_W'(p);
 
       always_ff @(posedge clk) begin
         if (!rst_n) begin
@@ -419,6 +433,307 @@ module pbr_egress_checker
     assert property (p_start_known_port);
   end
 
+  // ---------------------------------------------------------------------------
+  // Generated cancels
+  // ---------------------------------------------------------------------------
+  // Each session keeps its own copy of the approved generated cancels in
+  // verdict order. The cancel at its head must be the next generated message
+  // written on the session, built from the verdict's fields, and it may start
+  // only when no older approved message of its order's port waits for a
+  // grant. Port messages are followed by sequence number for that test.
+  localparam int unsigned SHADOW_DEPTH = GEN_FIFO_DEPTH + 1;
+  localparam int unsigned SHADOW_W = $clog2(SHADOW_DEPTH + 1);
+  localparam int unsigned PENDING_W = $clog2(FRAME_SLOTS + OUT_SLOTS + 1);
+
+  typedef struct packed {
+    logic [SEQ_W-1:0]     seq;
+    logic [PORT_W-1:0]    port;
+    side_e                side;
+    logic [ACCOUNT_W-1:0] account;
+    logic [TRADER_W-1:0]  trader;
+    logic [KEY_W-1:0]     sym_key;
+    logic [COID_W-1:0]    coid;
+  } shadow_t;
+
+  function automatic logic [AXIS_W-1:0] expected_beat(input shadow_t entry, input int session,
+                                                      input int index);
+    logic [AXIS_W-1:0] beat;
+    beat = '0;
+    if (index == 0) begin
+      beat[7:0]   = MSG_CANCEL;
+      beat[15:8]  = 8'(session);
+      beat[23:16] = 8'(entry.side);
+      beat[31]    = 1'b1;
+      beat[47:32] = 16'(entry.account);
+      beat[63:48] = 16'(entry.trader);
+    end else if (index == 1) begin
+      beat = entry.sym_key;
+    end else if (index == 2) begin
+      beat[31:0] = entry.coid;
+    end
+    return beat;
+  endfunction
+
+  logic                                approved_generated;
+  shadow_t                             verdict_shadow;
+  logic    [N_SESSIONS-1:0]            write_open;
+  logic    [N_SESSIONS-1:0]            write_start;
+  logic    [N_SESSIONS-1:0]            gen_start;
+  logic    [N_SESSIONS-1:0]            port_start;
+  logic    [N_SESSIONS-1:0]            gen_last;
+  logic    [   N_PORTS-1:0]            port_started;
+  logic    [   N_PORTS-1:0]            port_approved;
+  logic    [   N_PORTS-1:0]            pending_any;
+  logic    [   N_PORTS-1:0][SEQ_W-1:0] pending_oldest;
+
+  assign approved_generated = verdict_valid && verdict_ready && verdict_data.generated
+                           && verdict_kind == OP_CANCEL && verdict_approve;
+  assign verdict_shadow = '{
+          seq: verdict_data.seq,
+          port: verdict_data.port,
+          side: verdict_data.side,
+          account: verdict_data.account,
+          trader: verdict_data.trader,
+          sym_key: verdict_data.sym_key,
+          coid: verdict_data.coid
+      };
+
+  for (genvar s = 0; s < N_SESSIONS; s++) begin : g_write_side
+    assign write_start[s] = write[s] && !write_open[s];
+    assign gen_start[s]   = write_start[s] && write_beat[s][BEAT_GENERATED];
+    assign port_start[s]  = write_start[s] && !write_beat[s][BEAT_GENERATED];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        write_open[s] <= 1'b0;
+      end else if (write[s]) begin
+        write_open[s] <= !write_beat[s][BEAT_LAST];
+      end
+    end
+  end
+
+  // Older approved port messages not yet granted, oldest first
+  for (genvar p = 0; p < N_PORTS; p++) begin : g_pending
+    logic [SEQ_W-1:0] pending_seq[FRAME_SLOTS + OUT_SLOTS];
+    logic [PENDING_W-1:0] pending_count;
+
+    assign pending_any[p] = pending_count != '0;
+    assign pending_oldest[p] = pending_seq[0];
+    assign port_approved[p] = frame_verdict && verdict_approve && verdict_port == PORT_W'(p);
+
+    always_comb begin
+      port_started[p] = 1'b0;
+      for (int s = 0; s < N_SESSIONS; s++) begin
+        if (port_start[s] && write_beat[s][BEAT_TID-:TID_W] == TID_W'(p)) port_started[p] = 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        pending_count <= '0;
+      end else begin
+        if (port_started[p]) begin
+          for (int i = 0; i + 1 < FRAME_SLOTS + OUT_SLOTS; i++) pending_seq[i] <= pending_seq[i+1];
+        end
+        if (port_approved[p]) begin
+          for (int i = 0; i < FRAME_SLOTS + OUT_SLOTS; i++) begin
+            if (32'(pending_count) - 32'(port_started[p]) == i) pending_seq[i] <= verdict_data.seq;
+          end
+        end
+        pending_count <= pending_count + PENDING_W'(port_approved[p]) - PENDING_W'(port_started[p]);
+      end
+    end
+
+    property p_port_start_pending;
+      @(posedge clk) disable iff (!rst_n) port_started[p] |-> pending_count != '0 || port_approved[p];
+    endproperty
+    a_port_start_pending :
+    assert property (p_port_start_pending);
+  end
+
+  for (genvar s = 0; s < N_SESSIONS; s++) begin : g_generated
+    shadow_t                shadow           [SHADOW_DEPTH];
+    logic    [SHADOW_W-1:0] shadow_count;
+    logic                   shadow_push;
+    logic    [  BEAT_W-1:0] gen_index;
+    logic                   in_generated;
+    logic    [  PORT_W-1:0] head_port;
+    logic    [   SEQ_W-1:0] head_seq;
+    logic                   head_older;
+    logic                   stream_generated;
+
+    assign shadow_push = approved_generated && verdict_data.session == SESSION_W'(s);
+    assign gen_last[s] = write[s] && (gen_start[s] || in_generated) && write_beat[s][BEAT_LAST];
+    assign head_port = shadow[0].port;
+    assign head_seq = shadow[0].seq;
+
+    // Oldest waiting message of the head's port, against the head's number
+    always_comb begin
+      head_older = 1'b0;
+      for (int p = 0; p < N_PORTS; p++) begin
+        if (PORT_W'(p) == head_port && pending_any[p] && $signed(
+                pending_oldest[p] - head_seq
+            ) < 0) begin
+          head_older = 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        shadow_count <= '0;
+        in_generated <= 1'b0;
+        gen_index <= '0;
+        stream_generated <= 1'b0;
+      end else begin
+        if (out_fire[s]) stream_generated <= out_generated[s];
+        if (gen_last[s]) begin
+          for (int i = 0; i + 1 < SHADOW_DEPTH; i++) shadow[i] <= shadow[i+1];
+        end
+        if (shadow_push) begin
+          for (int i = 0; i < SHADOW_DEPTH; i++) begin
+            if (32'(shadow_count) - 32'(gen_last[s]) == i) shadow[i] <= verdict_shadow;
+          end
+        end
+        shadow_count <= shadow_count + SHADOW_W'(shadow_push) - SHADOW_W'(gen_last[s]);
+        if (write[s]) begin
+          if (write_start[s]) begin
+            in_generated <= write_beat[s][BEAT_GENERATED] && !write_beat[s][BEAT_LAST];
+            gen_index    <= BEAT_W'(1);
+          end else begin
+            in_generated <= in_generated && !write_beat[s][BEAT_LAST];
+            gen_index    <= gen_index + 1'b1;
+          end
+        end
+      end
+    end
+
+    // FIFO bounds
+    property p_gen_not_full;
+      @(posedge clk) disable iff (!rst_n) gen_write[s] |-> gen_count[s] < GEN_COUNT_W'(GEN_FIFO_DEPTH);
+    endproperty
+    a_gen_not_full :
+    assert property (p_gen_not_full);
+
+    property p_gen_not_empty;
+      @(posedge clk) disable iff (!rst_n) gen_pop[s] |-> gen_count[s] != '0;
+    endproperty
+    a_gen_not_empty :
+    assert property (p_gen_not_empty);
+
+    property p_gen_count_bound;
+      @(posedge clk) disable iff (!rst_n) gen_count[s] <= GEN_COUNT_W'(GEN_FIFO_DEPTH);
+    endproperty
+    a_gen_count_bound :
+    assert property (p_gen_count_bound);
+
+    property p_gen_write_approved;
+      @(posedge clk) disable iff (!rst_n) gen_write[s] == shadow_push;
+    endproperty
+    a_gen_write_approved :
+    assert property (p_gen_write_approved);
+
+    // Nothing lost or made up, in verdict order
+    property p_gen_start_known;
+      @(posedge clk) disable iff (!rst_n) gen_start[s] |-> shadow_count != '0;
+    endproperty
+    a_gen_start_known :
+    assert property (p_gen_start_known);
+
+    property p_gen_pop_last;
+      @(posedge clk) disable iff (!rst_n) gen_pop[s] == gen_last[s];
+    endproperty
+    a_gen_pop_last :
+    assert property (p_gen_pop_last);
+
+    // Head hold
+    property p_gen_head_hold;
+      @(posedge clk) disable iff (!rst_n) gen_start[s] |-> !head_older;
+    endproperty
+    a_gen_head_hold :
+    assert property (p_gen_head_hold);
+
+    // Framing: four beats from the head's fields, TID its order's port
+    property p_gen_tid;
+      @(posedge clk) disable iff (!rst_n)
+        write[s] && (gen_start[s] || in_generated) |-> write_beat[s][BEAT_TID-:TID_W] == TID_W'(
+          head_port
+      );
+    endproperty
+    a_gen_tid :
+    assert property (p_gen_tid);
+
+    property p_gen_marked;
+      @(posedge clk) disable iff (!rst_n)
+        write[s] && write_open[s] |-> write_beat[s][BEAT_GENERATED] == in_generated;
+    endproperty
+    a_gen_marked :
+    assert property (p_gen_marked);
+
+    property p_gen_data;
+      @(posedge clk) disable iff (!rst_n)
+        write[s] && (gen_start[s] || in_generated) |->
+          write_beat[s][AXIS_W-1:0] == expected_beat(
+          shadow[0], s, gen_start[s] ? 0 : int'(gen_index)
+      );
+    endproperty
+    a_gen_data :
+    assert property (p_gen_data);
+
+    property p_gen_last;
+      @(posedge clk) disable iff (!rst_n)
+        write[s] && (gen_start[s] || in_generated) |->
+          write_beat[s][BEAT_LAST] == (!gen_start[s] && gen_index == BEAT_W'(BEATS_SHORT - 1));
+    endproperty
+    a_gen_last :
+    assert property (p_gen_last);
+
+    // One credit pulse per cancel, in the cycle after its last beat is sent
+    logic gen_sent;
+
+    assign gen_sent = out_fire[s] && out_generated[s] && m_tlast[s];
+
+    property p_credit_after_sent;
+      @(posedge clk) disable iff (!rst_n) gen_sent |=> gen_credit[s];
+    endproperty
+    a_credit_after_sent :
+    assert property (p_credit_after_sent);
+
+    property p_credit_only_after_sent;
+      @(posedge clk) disable iff (!rst_n) gen_credit[s] |-> $past(
+          gen_sent
+      );
+    endproperty
+    a_credit_only_after_sent :
+    assert property (p_credit_only_after_sent);
+
+    // A message is marked generated on all of its beats or on none
+    property p_out_marked;
+      @(posedge clk) disable iff (!rst_n)
+        m_tvalid[s] && in_message[s] |-> out_generated[s] == stream_generated;
+    endproperty
+    a_out_marked :
+    assert property (p_out_marked);
+
+    // Cancels approved and not yet credited fit in the FIFO, as the
+    // hierarchy engine's credits guarantee
+    logic [SHADOW_W:0] uncredited;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        uncredited <= '0;
+      end else begin
+        uncredited <= uncredited + (SHADOW_W + 1)'(shadow_push) - (SHADOW_W + 1)'(gen_credit[s]);
+      end
+    end
+
+    property p_gen_room;
+      @(posedge clk) disable iff (!rst_n) uncredited <= (SHADOW_W + 1)'(GEN_FIFO_DEPTH);
+    endproperty
+    a_gen_room :
+    assert property (p_gen_room);
+  end
+
 endmodule
 
 bind pbr_egress pbr_egress_checker #(
@@ -435,6 +750,7 @@ bind pbr_egress pbr_egress_checker #(
     .verdict_kind   (verdict.data.kind),
     .verdict_port   (verdict.data.port),
     .verdict_approve(verdict.data.approve),
+    .verdict_data   (verdict.data),
     .offer          (offer),
     .offer_session  (offer_session),
     .take           (take),
@@ -446,5 +762,10 @@ bind pbr_egress pbr_egress_checker #(
     .m_tdata        (m_tdata),
     .m_tkeep        (m_tkeep),
     .m_tlast        (m_tlast),
-    .m_tid          (m_tid)
+    .m_tid          (m_tid),
+    .out_generated  (out_generated),
+    .gen_count      (gen_count),
+    .gen_write      (gen_write),
+    .gen_pop        (gen_pop),
+    .gen_credit     (gen_credit)
 );

@@ -51,7 +51,7 @@ module pbr_response_formal
   logic [N_PORTS-1:0]             second_beat;
   logic [N_PORTS-1:0][HELD_W-1:0] held;
 
-  assign answered = verdict_valid
+  assign answered = verdict_valid && !verdict_data.generated
                  && verdict_data.kind inside {OP_NEW, OP_CANCEL, OP_REPLACE, OP_MALFORMED};
 
   for (genvar p = 0; p < N_PORTS; p++) begin : g_held

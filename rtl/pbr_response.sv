@@ -46,8 +46,10 @@ module pbr_response
   assign verdict.ready = 1'b1;
 
   always_comb begin
-    record   = '0;
-    answered = verdict.data.kind inside {OP_NEW, OP_CANCEL, OP_REPLACE, OP_MALFORMED};
+    record = '0;
+    // A generated cancel has no strategy port to answer
+    answered = verdict.data.kind inside {OP_NEW, OP_CANCEL, OP_REPLACE, OP_MALFORMED}
+             && !verdict.data.generated;
     case (verdict.data.kind)
       OP_NEW:     record.msg_type = MSG_NEW;
       OP_CANCEL:  record.msg_type = MSG_CANCEL;

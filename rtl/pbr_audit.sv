@@ -89,6 +89,29 @@ module pbr_audit
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Generated cancel that committed
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic record_t gen_cancel_record(input verdict_t v);
+    record_t r;
+    r                    = '0;
+    r[0][7:0]            = AUD_GEN_CANCEL;
+    r[0][15:8]           = 8'(v.kind);
+    r[0][23:16]          = 8'(v.port);
+    r[0][31:24]          = 8'(v.session);
+    r[0][63:32]          = v.seq;
+    r[1]                 = v.now;
+    r[2][KILL_KINDS-1:0] = v.cancel_scope;
+    r[2][47:32]          = 16'(v.account);
+    r[2][55:48]          = 8'(v.side);
+    r[2][63]             = 1'b1;
+    r[3]                 = v.sym_key;
+    r[4][31:0]           = v.coid;
+    r[7][43:32]          = 12'(v.trader);
+    r[7][63:58]          = 6'(v.firm);
+    return r;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Lane 2 takes the index (or kill scope) and lane 3 the first event word
   // (symbol key or kill value). A limit write fills lanes 4 to 6, a symbol
   // record lane 4.
@@ -127,10 +150,20 @@ module pbr_audit
   logic    [PREFETCH_COUNT_W-1:0] prefetch_count;
   logic                           prefetch_take;
 
-  assign store = verdict.valid && (verdict.data.kind inside {OP_NEW, OP_CANCEL, OP_REPLACE,
-                                                             OP_MALFORMED, OP_REPORT});
+  // A generated cancel is recorded only when it commits. Probes are never
+  // recorded.
+  logic                           verdict_generated;
 
-  assign store_record = decision_record(verdict.data);
+  assign verdict_generated = verdict.data.generated && (verdict.data.kind == OP_CANCEL);
+  assign store = verdict.valid && (verdict.data.kind inside {OP_NEW, OP_CANCEL, OP_REPLACE,
+                                                             OP_MALFORMED, OP_REPORT})
+              && (!verdict_generated || verdict.data.approve);
+
+  assign store_record = verdict_generated ? gen_cancel_record(
+      verdict.data
+  ) : decision_record(
+      verdict.data
+  );
 
   // Read ahead only while the prefetch buffer, less the record leaving now, has
   // room for the word in flight and the new one.
@@ -252,7 +285,32 @@ module pbr_audit
     end
   end
 
-  assign m_tdata      = out_record;
-  assign audit_credit = m_tvalid && m_tready && out_credited;
+  assign m_tdata = out_record;
+
+  // ---------------------------------------------------------------------------
+  // Credit return
+  // ---------------------------------------------------------------------------
+  // A generated cancel that did not commit leaves no record, but the
+  // sequencer took a credit for it. Such credits are owed and returned in
+  // cycles when no credited record leaves, because the return is one pulse
+  // per cycle. They hold no buffer entry, so the delay only slows issue.
+  logic                record_credit;
+  logic                owe;
+  logic [STORED_W-1:0] owed;
+  logic                owed_return;
+
+  assign record_credit = m_tvalid && m_tready && out_credited;
+  assign owe           = verdict.valid && verdict_generated && !verdict.data.approve;
+  assign owed_return   = (owed != '0) && !record_credit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owed <= '0;
+    end else begin
+      owed <= owed + STORED_W'(owe) - STORED_W'(owed_return);
+    end
+  end
+
+  assign audit_credit = record_credit || owed_return;
 
 endmodule

@@ -5,20 +5,29 @@
 module pbr_audit_checker
   import pbr_pkg::*;
 #(
-    parameter int unsigned STORED_W = 5
+    parameter int unsigned STORED_W         = 5,
+    parameter int unsigned PREFETCH_COUNT_W = 2
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                verdict_valid,
-    input logic                verdict_ready,
-    input logic                store,
-    input logic [STORED_W-1:0] stored,
-    input logic                fetch_pending,
-    input logic                prefetch_room,
-    input logic                event_ready,
-    input logic                m_tvalid,
-    input logic                m_tready,
-    input logic [ AUDIT_W-1:0] m_tdata
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            verdict_valid,
+    input logic                            verdict_ready,
+    input op_kind_e                        verdict_kind,
+    input logic                            verdict_generated,
+    input logic                            verdict_approve,
+    input logic                            store,
+    input logic     [         AUDIT_W-1:0] store_record,
+    input logic     [        STORED_W-1:0] stored,
+    input logic                            fetch_pending,
+    input logic     [PREFETCH_COUNT_W-1:0] prefetch_count,
+    input logic                            out_credited,
+    input logic     [        STORED_W-1:0] owed,
+    input logic                            audit_credit,
+    input logic                            prefetch_room,
+    input logic                            event_ready,
+    input logic                            m_tvalid,
+    input logic                            m_tready,
+    input logic     [         AUDIT_W-1:0] m_tdata
 );
 
   // Verdict tap never stalls
@@ -47,7 +56,46 @@ module pbr_audit_checker
   a_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_tvalid |-> m_tdata[7:0] inside {AUD_DECISION, AUD_REPORT, AUD_LIMIT_WRITE, AUD_KILL,
-                                        AUD_SYMBOL});
+                                        AUD_SYMBOL, AUD_GEN_CANCEL});
+
+  // A probe leaves no record. A generated cancel leaves its own kind of
+  // record when it commits and none otherwise.
+  a_no_probe_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid && verdict_kind == OP_PROBE |-> !store);
+
+  a_generated_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid && verdict_generated |->
+      store == verdict_approve && (!store || store_record[7:0] == AUD_GEN_CANCEL));
+
+  a_generated_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store && store_record[7:0] == AUD_GEN_CANCEL |-> verdict_generated);
+
+  // Every credit the sequencer took comes back once: credited records still
+  // held, and owed credits of generated cancels that did not commit
+  logic [STORED_W+1:0] credits_out;
+  logic                takes_credit;
+
+  assign takes_credit = verdict_valid && (store || (verdict_generated && !verdict_approve));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      credits_out <= '0;
+    end else begin
+      credits_out <= credits_out + (STORED_W + 2)'(takes_credit) - (STORED_W + 2)'(audit_credit);
+    end
+  end
+
+  a_credit_balance :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      credits_out == (STORED_W + 2)'(stored) + (STORED_W + 2)'(fetch_pending)
+                   + (STORED_W + 2)'(prefetch_count) + (STORED_W + 2)'(m_tvalid && out_credited)
+                   + (STORED_W + 2)'(owed));
+
+  a_owed_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) owed <= STORED_W'(AUDIT_DEPTH));
 
   // Bucket field of a decision follows RATE
   localparam int unsigned RATE_BIT = 2 * 64 + CHK_RATE;
@@ -112,18 +160,27 @@ module pbr_audit_checker
 endmodule
 
 bind pbr_audit pbr_audit_checker #(
-    .STORED_W(STORED_W)
+    .STORED_W        (STORED_W),
+    .PREFETCH_COUNT_W(PREFETCH_COUNT_W)
 ) u_pbr_audit_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .verdict_valid(verdict.valid),
-    .verdict_ready(verdict.ready),
-    .store        (store),
-    .stored       (stored),
-    .fetch_pending(fetch_pending),
-    .prefetch_room(prefetch_room),
-    .event_ready  (evt.ready),
-    .m_tvalid     (m_tvalid),
-    .m_tready     (m_tready),
-    .m_tdata      (m_tdata)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .verdict_valid    (verdict.valid),
+    .verdict_ready    (verdict.ready),
+    .verdict_kind     (verdict.data.kind),
+    .verdict_generated(verdict_generated),
+    .verdict_approve  (verdict.data.approve),
+    .store            (store),
+    .store_record     (store_record),
+    .stored           (stored),
+    .fetch_pending    (fetch_pending),
+    .prefetch_count   (prefetch_count),
+    .out_credited     (out_credited),
+    .owed             (owed),
+    .audit_credit     (audit_credit),
+    .prefetch_room    (prefetch_room),
+    .event_ready      (evt.ready),
+    .m_tvalid         (m_tvalid),
+    .m_tready         (m_tready),
+    .m_tdata          (m_tdata)
 );

@@ -12,6 +12,7 @@ class egress_frame;
   logic        [63:0] beats         [$];
   longint             done_cycle;
   longint             verdict_cycle;
+  int unsigned        verdict_seq;
   int unsigned        verdict_delay;
   bit                 started;
   bit                 finished;
@@ -66,10 +67,86 @@ class egress_generator;
         beat[7:0]   = 8'($urandom);
         beat[15:8]  = session_byte;
         beat[31:16] = 16'($urandom);
+        // Flag bit 7 marks the cancels that the gate generates
+        beat[31]    = 1'b0;
       end
       frame.beats.push_back(beat);
     end
     return frame;
+  endfunction
+
+  // Frame of a given session, length and verdict
+  function egress_frame directed(int unsigned port, int unsigned session, int unsigned length,
+                                 bit approve);
+    egress_frame frame;
+    frame = null;
+    while (frame == null || frame.beats.size() != length) frame = next(port);
+    frame.session        = session;
+    frame.session_ok     = 1'b1;
+    frame.kind           = OP_NEW;
+    frame.approve        = approve;
+    frame.beats[0][15:8] = 8'(session);
+    return frame;
+  endfunction
+endclass
+
+// Generated cancel, written from its verdict
+class egress_cancel;
+  int unsigned        seq;
+  int unsigned        port;
+  int unsigned        session;
+  side_e              side;
+  logic        [15:0] account;
+  logic        [15:0] trader;
+  logic        [63:0] sym_key;
+  logic        [31:0] coid;
+  longint             verdict_cycle;
+
+  function new(int unsigned port, int unsigned session);
+    this.port    = port;
+    this.session = session;
+    side         = side_e'($urandom_range(2));
+    account      = 16'($urandom_range(N_ACCOUNTS - 1));
+    trader       = 16'($urandom_range(N_TRADERS - 1));
+    sym_key      = {$urandom, $urandom};
+    coid         = $urandom;
+  endfunction
+
+  function verdict_t verdict(int unsigned seq_number, bit approve);
+    verdict_t v;
+    v              = '0;
+    seq            = seq_number;
+    v.seq          = SEQ_W'(seq_number);
+    v.kind         = OP_CANCEL;
+    v.generated    = 1'b1;
+    v.approve      = approve;
+    v.port         = PORT_W'(port);
+    v.session      = SESSION_W'(session);
+    v.side         = side;
+    v.account      = ACCOUNT_W'(account);
+    v.trader       = TRADER_W'(trader);
+    v.sym_key      = sym_key;
+    v.coid         = coid;
+    v.cancel_scope = kill_kind_map_t'($urandom_range(31, 1));
+    v.gen_outcome  = approve ? GEN_SENT : gen_outcome_e'($urandom_range(4, 1));
+    // Fields a cancel leaves out of its message
+    v.qty          = QTY_W'($urandom);
+    v.price        = PRICE_W'({$urandom, $urandom});
+    v.firm         = FIRM_W'($urandom);
+    return v;
+  endfunction
+
+  // The 32-byte cancel in the internal format
+  function logic [63:0] beat(int unsigned index);
+    logic [63:0] data;
+    data = '0;
+    case (index)
+      0: data = {trader, account, 8'h80, 6'd0, side, 8'(session), MSG_CANCEL};
+      1: data = sym_key;
+      2: data = {32'd0, coid};
+      default: data = '0;
+    endcase
+    return data;
   endfunction
 endclass
 
@@ -77,26 +154,34 @@ endclass
 class egress_model;
   localparam longint NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
 
-  egress_frame queued          [   N_PORTS] [$];
-  egress_frame undecided       [   N_PORTS] [$];
-  egress_frame decided         [   N_PORTS] [$];
-  int unsigned sent_beats      [   N_PORTS];
+  egress_frame  queued             [   N_PORTS] [$];
+  egress_frame  undecided          [   N_PORTS] [$];
+  egress_frame  decided            [   N_PORTS] [$];
+  int unsigned  sent_beats         [   N_PORTS];
 
   // Timing of the frames already removed from the front of decided
-  longint      base_dispatch   [   N_PORTS];
-  longint      base_latest     [   N_PORTS];
-  longint      base_older      [   N_PORTS];
+  longint       base_dispatch      [   N_PORTS];
+  longint       base_latest        [   N_PORTS];
+  longint       base_older         [   N_PORTS];
 
-  egress_frame current         [N_SESSIONS];
-  int unsigned beat_index      [N_SESSIONS];
+  egress_frame  current            [N_SESSIONS];
+  int unsigned  beat_index         [N_SESSIONS];
 
-  int unsigned errors;
-  int unsigned frames_in;
-  int unsigned frames_approved;
-  int unsigned frames_rejected;
-  int unsigned messages_out;
-  int unsigned beats_out;
-  int unsigned prompt_out;
+  // Generated cancels per session in verdict order
+  egress_cancel cancels            [N_SESSIONS] [$];
+  egress_cancel current_cancel     [N_SESSIONS];
+  int unsigned  cancels_in;
+  int unsigned  cancels_out;
+  int unsigned  cancels_out_session[N_SESSIONS];
+  int unsigned  credits            [N_SESSIONS];
+
+  int unsigned  errors;
+  int unsigned  frames_in;
+  int unsigned  frames_approved;
+  int unsigned  frames_rejected;
+  int unsigned  messages_out;
+  int unsigned  beats_out;
+  int unsigned  prompt_out;
 
   function new();
     errors          = 0;
@@ -115,7 +200,12 @@ class egress_model;
     for (int s = 0; s < N_SESSIONS; s++) begin
       current[s]    = null;
       beat_index[s] = 0;
+      current_cancel[s] = null;
+      cancels_out_session[s] = 0;
+      credits[s] = GEN_FIFO_DEPTH;
     end
+    cancels_in  = 0;
+    cancels_out = 0;
   endfunction
 
   function void fail(string text);
@@ -153,10 +243,11 @@ class egress_model;
     return undecided[port][0].done_cycle + longint'(undecided[port][0].verdict_delay) <= cycle;
   endfunction
 
-  function egress_frame decide(int unsigned port, longint cycle);
+  function egress_frame decide(int unsigned port, longint cycle, int unsigned seq);
     egress_frame frame;
     frame = undecided[port].pop_front();
     frame.verdict_cycle = cycle;
+    frame.verdict_seq = seq;
     decided[port].push_back(frame);
     if (frame.approve) frames_approved++;
     else frames_rejected++;
@@ -172,6 +263,11 @@ class egress_model;
     int unsigned port;
     beats_out++;
     if (keep != '1) fail($sformatf("session %0d tkeep %h", session, keep));
+
+    if (current_cancel[session] != null || (current[session] == null && data[31])) begin
+      cancel_beat(session, data, last, tid, cycle);
+      return;
+    end
 
     if (current[session] == null) begin
       port = 32'(tid);
@@ -236,6 +332,96 @@ class egress_model;
       current[session] = null;
       messages_out++;
       retire(frame.port);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Generated cancels
+  // ---------------------------------------------------------------------------
+  function bit has_credit(int unsigned session);
+    return credits[session] != 0;
+  endfunction
+
+  function void cancel_decided(egress_cancel cancel, longint cycle);
+    cancel.verdict_cycle = cycle;
+    if (credits[cancel.session] == 0)
+      fail($sformatf("session %0d cancel without room", cancel.session));
+    else credits[cancel.session]--;
+    cancels[cancel.session].push_back(cancel);
+    cancels_in++;
+  endfunction
+
+  // The credit comes back once the last beat has left the session
+  function void credit_returned(int unsigned session);
+    credits[session]++;
+    if (credits[session] > GEN_FIFO_DEPTH) begin
+      fail($sformatf("session %0d credit returned twice", session));
+    end
+    if (cancels[session].size() > GEN_FIFO_DEPTH - credits[session]) begin
+      fail($sformatf("session %0d credit returned before its cancel was sent", session));
+    end
+  endfunction
+
+  function void cancel_beat(int unsigned session, logic [63:0] data, bit last,
+                            logic [TID_W-1:0] tid, longint cycle);
+    egress_cancel cancel;
+    if (current_cancel[session] == null) begin
+      if (cancels[session].size() == 0) begin
+        fail($sformatf("session %0d sent a generated cancel with none approved", session));
+        return;
+      end
+      cancel = cancels[session][0];
+      if (cycle <= cancel.verdict_cycle)
+        fail($sformatf("cancel %0d left before its verdict", cancel.seq));
+
+      // An older approved message of the order's port on this session
+      // must have started before the cancel
+      for (int i = 0; i < decided[cancel.port].size(); i++) begin
+        egress_frame frame;
+        frame = decided[cancel.port][i];
+        if (frame.approve && !frame.started && frame.session == session
+            && frame.verdict_seq < cancel.seq) begin
+          fail($sformatf(
+               "session %0d: cancel %0d of port %0d passed frame %0d approved before it",
+               session,
+               cancel.seq,
+               cancel.port,
+               frame.serial
+               ));
+        end
+      end
+      current_cancel[session] = cancel;
+      beat_index[session] = 0;
+    end
+
+    cancel = current_cancel[session];
+    if (tid != TID_W'(cancel.port)) begin
+      fail($sformatf(
+           "session %0d cancel %0d TID %0d, port %0d", session, cancel.seq, tid, cancel.port));
+    end
+    if (data != cancel.beat(beat_index[session])) begin
+      fail($sformatf(
+           "session %0d cancel %0d beat %0d: got %h expected %h",
+           session,
+           cancel.seq,
+           beat_index[session],
+           data,
+           cancel.beat(
+               beat_index[session]
+           )
+           ));
+    end
+    beat_index[session]++;
+    if (last != (beat_index[session] == BEATS_SHORT)) begin
+      fail($sformatf(
+           "session %0d cancel %0d tlast on beat %0d", session, cancel.seq, beat_index[session] - 1
+           ));
+    end
+    if (last || beat_index[session] == BEATS_SHORT) begin
+      void'(cancels[session].pop_front());
+      current_cancel[session] = null;
+      cancels_out++;
+      cancels_out_session[session]++;
     end
   endfunction
 
@@ -329,6 +515,10 @@ class egress_model;
     for (int s = 0; s < N_SESSIONS; s++) begin
       current[s]    = null;
       beat_index[s] = 0;
+      cancels_in -= cancels[s].size();
+      cancels[s].delete();
+      current_cancel[s] = null;
+      credits[s] = GEN_FIFO_DEPTH;
     end
   endfunction
 
@@ -350,6 +540,9 @@ class egress_model;
         return 1'b0;
       end
     end
+    for (int s = 0; s < N_SESSIONS; s++) begin
+      if (cancels[s].size() != 0) return 1'b0;
+    end
     return 1'b1;
   endfunction
 
@@ -369,6 +562,19 @@ class egress_model;
     end
     for (int s = 0; s < N_SESSIONS; s++) begin
       if (current[s] != null) fail($sformatf("session %0d stopped inside a message", s));
+    end
+    for (int s = 0; s < N_SESSIONS; s++) begin
+      if (current_cancel[s] != null) fail($sformatf("session %0d stopped inside a cancel", s));
+      if (cancels[s].size() != 0) begin
+        fail($sformatf("session %0d: %0d generated cancels never left", s, cancels[s].size()));
+      end
+      if (credits[s] != GEN_FIFO_DEPTH) begin
+        fail($sformatf(
+             "session %0d: %0d generator credits not returned", s, GEN_FIFO_DEPTH - credits[s]));
+      end
+    end
+    if (cancels_out != cancels_in) begin
+      fail($sformatf("%0d generated cancels left for %0d approved", cancels_out, cancels_in));
     end
     if (messages_out != frames_approved) begin
       fail($sformatf("%0d messages left for %0d approved frames", messages_out, frames_approved));

@@ -33,6 +33,7 @@ module tb_egress;
   logic     [N_SESSIONS-1:0][AXIS_KEEP_W-1:0] m_tkeep;
   logic     [N_SESSIONS-1:0]                  m_tlast;
   logic     [N_SESSIONS-1:0][      TID_W-1:0] m_tid;
+  logic     [N_SESSIONS-1:0]                  gen_credit;
 
   logic     [   N_PORTS-1:0]                  payload_valid;
   logic     [   N_PORTS-1:0]                  payload_ready;
@@ -53,16 +54,17 @@ module tb_egress;
   pbr_egress #(
       .BUFFER_BEATS(`TB_EGRESS_BUFFER_BEATS)
   ) dut (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .payload (payload_c),
-      .verdict (verdict_c),
-      .m_tvalid(m_tvalid),
-      .m_tready(m_tready),
-      .m_tdata (m_tdata),
-      .m_tkeep (m_tkeep),
-      .m_tlast (m_tlast),
-      .m_tid   (m_tid)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .payload   (payload_c),
+      .verdict   (verdict_c),
+      .m_tvalid  (m_tvalid),
+      .m_tready  (m_tready),
+      .m_tdata   (m_tdata),
+      .m_tkeep   (m_tkeep),
+      .m_tlast   (m_tlast),
+      .m_tid     (m_tid),
+      .gen_credit(gen_credit)
   );
 
   // ---------------------------------------------------------------------------
@@ -83,6 +85,14 @@ module tb_egress;
   bit              first_after_reset;
   int unsigned     resets_checked;
   int unsigned     full_cycles       [   N_PORTS];
+
+  // Generated cancels and probes among the verdicts
+  int unsigned     gen_percent;
+  int unsigned     verdict_seq;
+  egress_cancel    directed_cancels  [         $];
+  int unsigned     probes;
+  int unsigned     cancels_refused;
+  int unsigned     head_hold_runs;
 
   // ---------------------------------------------------------------------------
   // Drivers, monitors and model, in one process so the order is fixed
@@ -121,6 +131,11 @@ module tb_egress;
       end
       first_after_reset = 1'b0;
 
+      // Generator credits
+      for (int s = 0; s < N_SESSIONS; s++) begin
+        if (gen_credit[s]) model.credit_returned(s);
+      end
+
       // Session monitors
       for (int s = 0; s < N_SESSIONS; s++) begin
         if (m_tvalid[s] && m_tready[s]) begin
@@ -153,9 +168,9 @@ module tb_egress;
           if (model.can_decide(p, cycle + 1)) begin
             egress_frame frame;
             verdict_t    verdict;
-            frame           = model.decide(p, cycle + 1);
+            frame           = model.decide(p, cycle + 1, verdict_seq);
             verdict         = '0;
-            verdict.seq     = SEQ_W'(frame.serial);
+            verdict.seq     = SEQ_W'(verdict_seq);
             verdict.kind    = frame.kind;
             verdict.port    = PORT_W'(p);
             verdict.approve = frame.approve;
@@ -167,16 +182,49 @@ module tb_egress;
           end
         end
       end
-      // Reports and control ops carry no frame and must be ignored
+
+      // Generated cancels, directed first. One that finds no room ends
+      // without a commit, as in the hierarchy engine.
+      if (!issued && (directed_cancels.size() != 0 || $urandom_range(99) < gen_percent)) begin
+        egress_cancel cancel;
+        bit           approve;
+        if (directed_cancels.size() != 0) begin
+          cancel  = directed_cancels.pop_front();
+          approve = 1'b1;
+        end else begin
+          cancel  = new($urandom_range(N_PORTS - 1), $urandom_range(N_SESSIONS - 1));
+          approve = $urandom_range(9) != 0;
+        end
+        approve = approve && model.has_credit(cancel.session);
+        verdict_valid <= 1'b1;
+        verdict_data  <= cancel.verdict(verdict_seq, approve);
+        if (approve) model.cancel_decided(cancel, cycle + 1);
+        else cancels_refused++;
+        issued = 1'b1;
+      end
+
+      // Reports, control ops and probes carry no frame and must be ignored
       if (!issued && $urandom_range(99) < other_percent) begin
         verdict_t verdict;
-        verdict         = verdict_t'({$urandom, $urandom, $urandom, $urandom});
-        verdict.kind    = ($urandom_range(1) == 0) ? OP_REPORT : OP_CONTROL;
-        verdict.port    = PORT_W'($urandom_range(N_PORTS - 1));
+        verdict      = verdict_t'({$urandom, $urandom, $urandom, $urandom});
+        verdict.seq  = SEQ_W'(verdict_seq);
+        verdict.port = PORT_W'($urandom_range(N_PORTS - 1));
+        case ($urandom_range(
+            2
+        ))
+          0: verdict.kind = OP_REPORT;
+          1: verdict.kind = OP_CONTROL;
+          default: begin
+            verdict.kind = OP_PROBE;
+            probes++;
+          end
+        endcase
         verdict.approve = 1'($urandom);
         verdict_valid <= 1'b1;
         verdict_data  <= verdict;
+        issued = 1'b1;
       end
+      if (issued) verdict_seq++;
 
       // Payload drivers
       for (int p = 0; p < N_PORTS; p++) begin
@@ -238,6 +286,120 @@ module tb_egress;
     set_ready(100);
   endtask
 
+  // One session stops while generated cancels for every session arrive.
+  // The stopped session's FIFO fills and the others keep sending.
+  task automatic run_cancel_stall(input int unsigned length);
+    int unsigned stalled;
+    int unsigned moving_before;
+    int unsigned moving_after;
+    bit          filled;
+    stalled         = $urandom_range(N_SESSIONS - 1);
+    payload_percent = 90;
+    verdict_percent = 60;
+    gen_percent     = 40;
+    set_ready(90);
+    ready_percent[stalled] = 0;
+    moving_before = moved_cancels(stalled);
+    filled = 1'b0;
+    repeat (length) begin
+      @(posedge clk);
+      if (!model.has_credit(stalled)) filled = 1'b1;
+    end
+    moving_after = moved_cancels(stalled);
+    if (!filled) begin
+      $error("the stopped session's generator FIFO never filled");
+      model.errors++;
+    end
+    if (N_SESSIONS > 1 && moving_after == moving_before) begin
+      $error("no generated cancel left the running sessions during the stall");
+      model.errors++;
+    end
+    set_ready(100);
+    gen_percent = 10;
+  endtask
+
+  function automatic int unsigned moved_cancels(input int unsigned stalled);
+    int unsigned count;
+    count = 0;
+    for (int s = 0; s < N_SESSIONS; s++) begin
+      if (s != stalled) count += model.cancels_out_session[s];
+    end
+    return count;
+  endfunction
+
+  task automatic drain();
+    bit saved;
+    saved           = generating;
+    generating      = 1'b0;
+    gen_percent     = 0;
+    payload_percent = 100;
+    verdict_percent = 100;
+    delay_min       = 1;
+    delay_max       = 1;
+    set_ready(100);
+    while (!model.empty() && cycle < WATCHDOG_CYCLES) @(posedge clk);
+    repeat (20) @(posedge clk);
+    generating = saved;
+  endtask
+
+  // A port's order for a stopped session, then its order for another
+  // session, both approved before a generated cancel of the second order.
+  // The cancel must wait until both orders have been granted, so it leaves
+  // its session after the order it cancels.
+  task automatic run_head_hold();
+    int unsigned  port;
+    int unsigned  other_port;
+    int unsigned  stopped;
+    int unsigned  target;
+    int unsigned  out_before;
+    egress_frame  blocker;
+    egress_frame  first;
+    egress_frame  second;
+    egress_cancel cancel;
+    drain();
+    generating = 1'b0;
+    port       = N_PORTS - 1;
+    other_port = 0;
+    stopped    = 0;
+    target     = N_SESSIONS - 1;
+    delay_min  = 9;
+    delay_max  = 9;
+    set_ready(100);
+    ready_percent[stopped] = 0;
+
+    // A long message holds the stopped session
+    blocker = generator.directed(other_port, stopped, BEATS_LONG, 1'b1);
+    blocker.verdict_delay = 9;
+    model.queued[other_port].push_back(blocker);
+    repeat (30) @(posedge clk);
+
+    first = generator.directed(port, stopped, BEATS_SHORT, 1'b1);
+    second = generator.directed(port, target, BEATS_SHORT, 1'b1);
+    first.verdict_delay = 9;
+    second.verdict_delay = 9;
+    model.queued[port].push_back(first);
+    model.queued[port].push_back(second);
+    while (model.queued[port].size() != 0 || model.undecided[port].size() != 0) @(posedge clk);
+
+    cancel = new(port, target);
+    out_before = model.cancels_out;
+    directed_cancels.push_back(cancel);
+    repeat (60) @(posedge clk);
+    if (model.cancels_out != out_before || first.started || second.started) begin
+      $error("the generated cancel or the orders behind the stopped session moved");
+      model.errors++;
+    end
+
+    set_ready(100);
+    while (!model.empty() && cycle < WATCHDOG_CYCLES) @(posedge clk);
+    if (model.cancels_out != out_before + 1 || !second.finished) begin
+      $error("the held cancel or its order did not leave");
+      model.errors++;
+    end
+    head_hold_runs++;
+    generating = 1'b1;
+  endtask
+
   // Reset in mid-traffic loses every buffered frame and open message
   task automatic reset_mid_traffic();
     @(negedge clk);
@@ -257,6 +419,11 @@ module tb_egress;
     payload_percent   = 0;
     verdict_percent   = 0;
     other_percent     = 10;
+    gen_percent       = 0;
+    verdict_seq       = 0;
+    probes            = 0;
+    cancels_refused   = 0;
+    head_hold_runs    = 0;
     back_to_back      = 0;
     resets_checked    = 0;
     first_after_reset = 1'b0;
@@ -285,15 +452,23 @@ module tb_egress;
     run_phase(50, 80, 50, 1, 12, 4000);
     run_phase(100, 100, 100, 9, 9, 2000);
 
+    // Generated cancels among the messages
+    gen_percent = 10;
+    run_phase(90, 60, 80, 1, 20, 3000);
+    run_phase(100, 100, 100, 9, 9, 2000);
+    gen_percent = 60;
+    run_phase(60, 40, 70, 1, 12, 3000);
+    run_cancel_stall(3000);
+    run_head_hold();
+    gen_percent = 20;
+    run_phase(100, 70, 60, 1, 30, 3000);
+    reset_mid_traffic();
+    run_phase(80, 70, 90, 1, 12, 2000);
+    run_head_hold();
+
     // Drain
     generating = 1'b0;
-    payload_percent = 100;
-    verdict_percent = 100;
-    delay_min = 1;
-    delay_max = 1;
-    set_ready(100);
-    while (!model.empty() && cycle < WATCHDOG_CYCLES) @(posedge clk);
-    repeat (20) @(posedge clk);
+    drain();
 
     model.final_check();
     errors = model.errors;
@@ -303,8 +478,16 @@ module tb_egress;
         errors++;
       end
     end
-    if (resets_checked != 1) begin
+    if (resets_checked != 2) begin
       $error("the reset in traffic was not followed by an access");
+      errors++;
+    end
+    if (model.cancels_in == 0 || cancels_refused == 0 || probes == 0) begin
+      $error("generated cancels, refused cancels or probes were not all seen");
+      errors++;
+    end
+    if (head_hold_runs != 2) begin
+      $error("the head-hold case did not run");
       errors++;
     end
     if (back_to_back == 0 && N_PORTS > 1) begin
@@ -312,9 +495,10 @@ module tb_egress;
       errors++;
     end
     $display(
-        "tb_egress: %0d frames, %0d approved, %0d rejected, %0d messages (%0d in the cycle after the verdict), %0d beats, %0d back to back",
+        "tb_egress: %0d frames, %0d approved, %0d rejected, %0d messages (%0d in the cycle after the verdict), %0d beats, %0d back to back, %0d generated cancels (%0d refused), %0d probes",
         model.frames_in, model.frames_approved, model.frames_rejected, model.messages_out,
-        model.prompt_out, model.beats_out, back_to_back);
+        model.prompt_out, model.beats_out, back_to_back, model.cancels_out, cancels_refused,
+        probes);
     if (errors == 0) $display("TEST PASSED tb_egress");
     $finish;
   end

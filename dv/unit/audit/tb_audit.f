@@ -1,0 +1,1 @@
+dv/unit/audit/tb_audit.sv

@@ -21,14 +21,16 @@ number.
 The block has one clock (``clk``) and one synchronous active-low reset
 (``rst_n``). The kill pin is the only asynchronous input.
 
-This specification describes version 1.3 of the block, whose VERSION register
-reads 0x00010003 (major version in bits 31:16, minor in bits 15:0). Version 1.1
+This specification describes version 1.4 of the block, whose VERSION register
+reads 0x00010004 (major version in bits 31:16, minor in bits 15:0). Version 1.1
 added self-trade prevention (section 6.5) to version 1.0 and renumbered check
 bits 30 and 31 (section 5.1). Version 1.2 added the short-sale price test
 (section 7.3), which widens check bit 12 from LOCATE to SHORT_SALE and adds
 quote records to the reference stream (section 7.2). Version 1.3 adds firm and
 trader limits (section 6.6), which give every new order a trader in beat 0
-and widen CREDIT and KILL_ACCOUNT to three levels.
+and widen CREDIT and KILL_ACCOUNT to three levels. Version 1.4 adds mass cancel
+on kill (section 11): when enabled, a kill makes the gate send a cancel of its
+own for every live order in the killed scope.
 
 Parameters and Builds
 =====================
@@ -253,7 +255,8 @@ Cancels
 A cancel passes every kill, limit, throttle and symbol check. Only a malformed
 frame, a field error (bits 1 to 3), an unknown order ID or a mismatch rejects
 it. An approved cancel marks the order cancel-pending. A cancel of an order
-that is already cancel-pending is approved and changes nothing.
+that is already cancel-pending is approved and changes nothing. The gate's
+own generated cancels are not checked at all (section 11.5).
 
 Risk State
 ==========
@@ -363,8 +366,8 @@ same symbol key, whichever port or session either came from. A buy at P
 crosses a live sell or sell short at Q when Q <= P, and a sell or sell short at
 P crosses a live buy at Q when Q >= P. A replace is tested at its new price.
 Cancels are never tested. Every session counts as the same market. The STP
-enable is bit 0 of shadow word 3 of the ACCOUNT_RISK entry (section 12.1). It
-is 0 after reset and is governed by the 16-cycle rule of section 11 like every
+enable is bit 0 of shadow word 3 of the ACCOUNT_RISK entry (section 13.1). It
+is 0 after reset and is governed by the 16-cycle rule of section 12 like every
 risk limit.
 
 A version (section 6.1) is live from the approval of the message that created
@@ -432,12 +435,12 @@ Firm and Trader Limits
 
 Reserved notional and credit are also kept at two levels above and beside the
 account. Every account belongs to one firm, given by the firm field of its
-ACCOUNT_RISK entry (section 12.1). Every new order names a trader in beat 0.
+ACCOUNT_RISK entry (section 13.1). Every new order names a trader in beat 0.
 A trader can send orders for accounts of any firm, and no entitlement between
 traders, accounts and firms is checked. Each firm and each trader has a
 reserved notional (NOTIONAL_W bits, unsigned), a credit limit (FIRM_RISK and
-TRADER_RISK, section 12.1) and a kill bit (FIRM_KILL and TRADER_KILL, section
-12.2).
+TRADER_RISK, section 13.1) and a kill bit (FIRM_KILL and TRADER_KILL, section
+13.2).
 
 The firm and trader of an order are fixed when its new order is approved: the
 message's trader and the firm that the account's entry names at that
@@ -573,7 +576,7 @@ short. It fails when either of the two parts below fails.
 The restriction is in effect when the stored quote has restricted set, and
 also when no quote has been stored since the index was last cleared. The bid
 is usable when a quote has been stored since the clear, its bid valid is set
-and now - bid time <= stale limit, with the stale limit of section 12.1 and
+and now - bid time <= stale limit, with the stale limit of section 13.1 and
 the subtraction of the STALE check. A replace is tested at its new price.
 Buys and sells are never tested, and cancels pass as for every other check.
 
@@ -631,8 +634,9 @@ Beat   Bits     Field
 ====== ======== ==========================================================
 
 The decision sequence number is 0 for the first decision after reset and
-increases by one for every decision of any kind, including reports and
-control operations, so the numbers on one port have gaps.
+increases by one for every decision of any kind, including reports, control
+operations and the ops of the mass-cancel walker (section 11.4), so the
+numbers on one port have gaps.
 
 Session Streams
 ---------------
@@ -641,22 +645,24 @@ An approved message leaves on the session stream named by its session field
 with every beat unchanged, ``tkeep`` 0xFF, ``tlast`` on its last beat and
 ``tid`` equal to its source port. A message holds its session from its first
 to its last beat. The order-entry engines echo ``tid`` as the port of their
-reports.
+reports. Generated cancels (section 11.5) leave on the same streams, and each
+session's arbiter serves the ports and the session's generator round-robin.
 
 Audit Stream
 ------------
 
 With AUDIT_EN = 1 every decision on an order message, every execution report,
-every limit write, every kill change and every completed symbol command
-produces one 512-bit record, one record per transfer. Decision and report
-records leave in sequence number order, and the records of control writes
+every generated cancel that commits (section 11.6), every limit write, every
+kill change and every completed symbol command produces one 512-bit record, one record per transfer. Decision, report and
+generated-cancel records leave in sequence number order, and the records of control writes
 and kills are placed between them. The fields are given by 64-bit lane (lane
 k is bits 64k+63 to 64k).
 
 ====== ======== ==============================================================
 Lane   Bits     Field
 ====== ======== ==============================================================
-0      7:0      Kind: 1 decision, 2 report, 3 limit write, 4 kill, 5 symbol
+0      7:0      Kind: 1 decision, 2 report, 3 limit write, 4 kill, 5 symbol,
+                6 generated cancel (section 11.6)
 0      15:8     Op kind (decision: 1 new, 2 cancel, 3 replace, 4 malformed;
                 report: report type) or table ID (limit write)
 0      23:16    Port
@@ -666,14 +672,14 @@ Lane   Bits     Field
                 A pin record takes that of its first edge.
 1      63:0     Time of day
 2      31:0     Failed-check bitmap (decision), table index (limit write,
-                symbol) or kill scope (0 global, 1 session, 2 account, 3 pin,
-                4 firm, 5 trader)
+                symbol), kill scope (0 global, 1 session, 2 account, 3 pin,
+                4 firm, 5 trader) or matched kill kinds (generated cancel)
 2      47:32    Account
 2      55:48    Side
 2      60:56    Reason code
 2      63       Approved
 3      63:0     Symbol key (decision, symbol command) or kill value (section
-                12.2)
+                13.2)
 4      31:0     Client order ID
 4      63:32    Quantity
 5      63:0     Price
@@ -735,6 +741,364 @@ A report is malformed when its type is outside 1 to 7, its port is N_PORTS or
 more, or it is a fill of quantity 0 or of 2^QTY_W or more. A malformed report
 is counted and audited and changes nothing.
 
+Mass Cancel on Kill
+===================
+
+Operation
+---------
+
+When a kill is set and cancel on kill is enabled for its kind, the gate sends
+a cancel of its own for every live order in a killed scope that is not
+already cancel-pending. It finds the orders by walking the book index through
+the decision pipeline, and it decides each generated cancel like a strategy
+cancel that passes every check. The kill itself acts on new orders, replaces
+and its audit record exactly as section 5.1 and section 13.2 describe.
+
+CANCEL_ON_KILL (section 13) holds one enable per kind of kill. The table
+lists its bits, whose order is also used by the matched kinds of the audit
+record (section 11.6).
+
+=== ======= ================================================================
+Bit Kind    Kill of that kind
+=== ======= ================================================================
+0   Global  The KILL register or the kill pin
+1   Session SESSION_KILL bit of the order's session
+2   Account ACCOUNT_KILL bit of the order's account
+3   Firm    FIRM_KILL bit of the order's firm
+4   Trader  TRADER_KILL bit of the order's trader
+=== ======= ================================================================
+
+An order is in a killed scope when the global kill or the kill pin is set and
+bit 0 is set, or when the kill of its session, account, firm or trader is set
+and that kind's bit is set. The session, account, firm and trader are those
+kept with the order (section 6.6), never those of a later message.
+
+Walk Requests
+-------------
+
+A walk is requested by each of the events below, provided that the enable of
+its kind is set in the cycle of the event.
+
+* A KILL write with bit 0 written as 1 (byte strobe 0 set).
+* A SESSION_KILL write that writes 1 to the bit of a session below
+  N_SESSIONS, with that bit's byte strobe set (session kind).
+* An ACCOUNT_KILL, FIRM_KILL or TRADER_KILL write with kill value 1 that is
+  answered OKAY.
+* A rising edge of the synchronized kill pin (section 13.2), global kind.
+
+A write that sets a kill requests a walk whether or not the kill was already
+set, so rewriting a kill is the way to run a walk again. A write that clears a
+kill, a write answered SLVERR and every CANCEL_ON_KILL write request nothing.
+An enable that is set after its kill therefore cancels nothing until the next
+request. The request cycle of a write is the cycle in which its write response
+is first valid, and that of a pin edge is the cycle in which global kill
+follows the synchronized pin. The enable of a write is the value in force in
+its request cycle, and a CANCEL_ON_KILL write is in force from the cycle in
+which its write response is first valid.
+
+While CANCEL_ON_KILL is 0 no walk is requested and the walker issues no op, so
+every decision, record and sequence number is that of version 1.3. A request
+made before ``init_done`` rises is served after the init sweep, as no op is
+issued before then.
+
+Walk
+----
+
+A walk visits the book index one bucket position at a time. There are
+BOOK_BUCKETS + 1 positions: bucket positions 0 to BOOK_BUCKETS - 1, which
+name one bucket index in both banks of the index (section 6.4), and position
+BOOK_BUCKETS, which names the overflow store. BOOK_BUCKETS is N_ORDERS/2. A
+pass is BOOK_BUCKETS + 1 consecutive probes, so it visits every way of the
+index and every entry of the overflow store exactly once.
+
+The walker keeps a position pointer, which is 0 after reset. Each probe names
+the pointer's position, and the pointer then moves to the next position,
+wrapping from BOOK_BUCKETS to 0. A walk starts wherever the pointer rests, so
+the first walk after reset starts at bucket 0 and each later walk starts where
+the previous one ended.
+
+The start point of a request is the cycle 16 cycles after its request cycle.
+A walk runs until one whole pass of probes has been issued in or after the
+start point of its latest request, so a request that arrives during a walk
+extends it to one whole pass from the new start point. Until that start point
+the walker goes on with the pass under way. The walk ends when the last of
+these probes has been issued, the key queue is empty and every generated
+cancel issued from its keys has been decided. The start point is late enough for every order approved before its
+kill took effect to have written its index way before any probe of the pass
+reads the index. After the kill has taken effect no order of the killed scope
+can enter the index, because its new orders are rejected.
+
+Cycles in this section are counted from an op's issue cycle, the cycle in
+which the sequencer picks it and whose time of day its records carry. A probe
+reads the index one cycle after its issue cycle, a generated cancel reads the
+order record three cycles after it, and a new order writes its index way
+eight cycles after it.
+
+The table gives the sizes of the walker. None of them is a build parameter.
+
+======================== =================== ===================================
+Quantity                 Value               At the default build
+======================== =================== ===================================
+Positions per pass       BOOK_BUCKETS + 1    8,193 (513 minimum, 32,769 maximum)
+Start point              16 cycles after the 16 cycles
+                         request cycle
+Keys per probe, at most  8                   8
+Key queue                16 keys             16
+Generator FIFO           4 cancels per       4
+                         session
+Stall time               256 cycles          256
+======================== =================== ===================================
+
+Walker Ops
+----------
+
+The walker issues two kinds of op. Each takes one issue slot and one decision
+sequence number, so both leave gaps in the sequence numbers of the response
+and audit streams.
+
+A probe reads the bucket of its position in both banks, or the overflow
+store, and returns the key (port and client order ID) of each valid way to the
+key queue, bank 0 ways 0 to 3 first, then bank 1 ways 0 to 3, or overflow
+entries 0 to 7. A way or overflow entry written in the cycle after the
+probe's issue cycle or in the cycle after that is left out of its result,
+rather than returned with the key it held before. Such a write either removes
+an order or enters a new order that was decided after the request of the
+pass's start point, which is outside every scope killed up to that request,
+and a later kill requests a new walk. The way of a live order never moves. A probe makes no decision and no state
+change, and produces no response, audit record, counter change or session
+message.
+
+A generated cancel takes the key at the head of the key queue. It is decided
+as section 11.5 describes. A probe is issued only when the free places of the
+key queue, less 8 for every probe whose result has not yet been written, are
+8 or more. Keys leave the queue in order, and a generated cancel is issued
+ahead of a probe whenever both are ready.
+
+A probe is ready when the pass has probes left to issue, the start point has
+come and the key queue rule above allows it. A generated cancel is ready when
+the key queue holds a key, an audit credit is free (AUDIT_EN = 1), no op one
+to three slots ahead has the same port and client order ID (section 12), and
+no session that is not stalled is out of room. A session is out of room when
+its room (section 11.8) less the walker's
+generated cancels that have been issued but not yet tested for room is 0 or
+less, and a session is stalled once it has been out of room for 256
+consecutive cycles, until it has room again. The walker therefore waits while
+a working session drains its generated cancels, and goes on past a session
+whose link is stopped.
+
+The sequencer takes ops from control, reports, the walker and the ports in
+the order below, in each cycle the first that has a ready op.
+
+1. A control op.
+2. A report that is due under the every-other-cycle rule or the 16-cycle rule
+   of section 12.
+3. A walker op, when no walker op was issued in the previous three cycles, or
+   in the previous seven while the report queue is more than half full.
+4. A port request, round-robin.
+5. A report.
+6. A walker op.
+
+So walker ops take every cycle in which nothing else is ready, and at least
+one cycle in four while a walk has a ready op (one in eight while the report
+queue is more than half full), not counting cycles taken by control ops and
+by reports due under the 16-cycle rule.
+
+Generated Cancels
+-----------------
+
+A generated cancel commits when all of the following hold in the cycle in
+which it reads the order record, three cycles after its issue cycle.
+
+1. The order is live.
+2. The order is not cancel-pending.
+3. The order is in a killed scope.
+4. The order's session has room for one more generated cancel (section 11.8).
+
+Otherwise it ends with no state change, no session message and no record,
+and leaves a gap in the audit sequence numbers as a probe does. The kill bits
+and enables that the scope test uses are those in force in that cycle. A
+generated cancel issued before a write's address and data have both been
+accepted (for the pin, more than three cycles before the edge) sees the old
+value, one issued eight or more cycles after the write's request cycle (after
+the edge) sees the new value, and one issued in between may see either.
+
+A generated cancel that commits marks the order cancel-pending and changes
+nothing else. It releases nothing, is charged to no throttle and is not
+tested against any limit, kill, field check or MISMATCH. It sends no
+response record to any port and is not counted in APPROVED_p. It leaves on
+the order's session stream as the message below, produces one audit record
+(section 11.6) and adds one to GEN_CANCELS. The exchange's CANCEL_CONFIRM or
+REJECT_CANCEL is applied to it as to a strategy cancel (section 6.3).
+
+The generated cancel message is a 32-byte CANCEL in the format of section
+4.1, four beats with ``tkeep`` 0xFF and ``tlast`` on beat 3, with ``tid`` set
+to the order's port. Its fields are given below.
+
+====== ======== ==============================================================
+Beat   Bits     Field
+====== ======== ==============================================================
+0      7:0      Type, 0x02
+0      15:8     Session of the order
+0      23:16    Side of the order
+0      31:24    Flags, 0x80: bit 7 (beat 0 bit 31) marks a generated
+                cancel, every other flag bit 0
+0      47:32    Account of the order
+0      63:48    Trader kept with the order
+1      63:0     Symbol key of the order
+2      31:0     Client order ID
+2      63:32    Quantity, 0
+3      63:0     Price, 0
+====== ======== ==============================================================
+
+Strategy messages are forwarded with their flags unchanged, so flags bit 7
+identifies a generated cancel only while the strategies keep it clear. The
+gate does not check it.
+
+The generator holds, for each session, a FIFO of four generated cancel
+messages, written in decision order. Its head is one more requester on the
+session's round-robin arbiter beside the ports. A head is not offered to the
+arbiter while the port named by its ``tid`` holds an approved message with a
+smaller sequence number that has not yet been granted on its own session.
+A generated cancel therefore never reaches the exchange ahead of the order
+that it cancels, when that order waits in its port's buffer behind a message
+for a slower session.
+
+Audit Record of a Generated Cancel
+----------------------------------
+
+With AUDIT_EN = 1 every generated cancel that commits produces one 512-bit
+record of kind 6, placed in sequence number order among the decision and
+report records. Its fields sit where those of a decision record do (section
+9.3), as the table lists. A probe and a generated cancel that does not commit
+produce no record.
+
+====== ======== ==============================================================
+Lane   Bits     Field
+====== ======== ==============================================================
+0      7:0      Kind, 6
+0      15:8     Op kind, 2 (cancel)
+0      23:16    Port of the order
+0      31:24    Session of the order
+0      63:32    Sequence number
+1      63:0     Time of day of the issue cycle
+2      4:0      Matched kill kinds, one bit per kind in the bit order of
+                CANCEL_ON_KILL: the kinds whose kill and enable are both set
+                for the order
+2      47:32    Account of the order
+2      55:48    Side of the order
+2      63       Approved, 1
+3      63:0     Symbol key of the order
+4      31:0     Client order ID
+7      43:32    Trader kept with the order
+7      63:58    Firm kept with the order
+====== ======== ==============================================================
+
+Every other bit is 0, the reason code, quantity, price and notional
+included.
+
+Rules of the Walk
+-----------------
+
+Every walk keeps the two rules below, and the testbench checks both.
+
+1. Every order that is live and in a killed scope from the walk's start point
+   to its end, and is not made cancel-pending by another op in that time, is
+   sent exactly one generated cancel, or more than one only as the next
+   paragraph allows.
+2. Every generated cancel that is sent names an order that was live, not
+   cancel-pending and in a killed scope when its op read the record.
+
+A generated cancel is sent when it commits, which the testbench sees as its
+session message and, with AUDIT_EN = 1, its audit record. In rule 1 the start
+point is that of the walk's latest request. A walk includes the extra passes
+that follow it (section 11.8), so its end is the first cycle after the
+request in which STATUS bits 3 and 4 are both 0, and rule 1 binds only a walk
+that has ended. An order that is cancel-pending at the start point counts as
+made cancel-pending by another op. An order whose generated cancel
+is rejected by the exchange (REJECT_CANCEL, which clears cancel-pending) can
+be sent another generated cancel when a later request extends the walk over
+it again, or by a later walk. That is the only way in which one walk sends
+one order more than one generated cancel, and each further one follows a
+REJECT_CANCEL of the one before. Which orders are cancelled is decided when
+each is visited, from the kill state and the enables of that cycle, so a kill
+or an enable that is cleared before the visit cancels nothing more.
+
+Room and the Extra Pass
+-----------------------
+
+The room of a session is the number of free entries of its generator FIFO
+less the generated cancels for that session that have taken room and have
+not yet been written into it. A generated cancel takes room for its session
+in the cycle of its test and gives it back at once if it does not commit. An
+entry is freed when the last beat of its message is sent.
+
+A generated cancel that ends only because its session has no room marks that
+session. When the walk ends with any session marked, the walker runs one more
+whole pass, with no start delay, as soon as every marked session has room,
+and the marks are cleared when that pass starts. It repeats after any pass
+that ends with a session marked. A stalled session (section 11.4) therefore
+holds back only its own generated cancels, and its orders are cancelled once
+its link moves again. While the extra pass waits for room STATUS bit 4 is set.
+A request that arrives while the extra pass waits starts a walk at its own
+start point, and the marks are kept until a pass starts with no start delay.
+
+Walk Time
+---------
+
+The walk time is counted from the request cycle of the walk's latest request
+to the cycle in which the last beat of its last generated cancel leaves its
+session stream. It is bounded by two limits. The issue bound counts the
+walker's ops.
+
+   T_I = k x (BOOK_BUCKETS + 1 + V)
+
+V is the number of generated cancels issued by the walk, at most one per
+order live at its probe. k is 1 when no port request and no report is ready
+during the walk, 4 when ports send requests, and 8 when the report queue is
+more than half full at any time in the walk. The egress bound counts the
+generated cancels of the busiest session s.
+
+   T_E = max over s of G_s x (4 + 8 x P_s)
+
+G_s is the number of generated cancels committed for session s, each of which
+takes four cycles on the link. P_s is the number of ports that send messages
+to session s during the walk (0 with idle ports), each of which can be granted
+one message of at most eight beats before the generator's turn.
+
+With random client order IDs, every output stream ready and no session
+stalled, the walk time is at most 16 + max(T_I, T_E) + T_L cycles, where
+T_L = 256 + 64 x N_PORTS covers the pipeline and the older messages that the
+head rule waits for (768 cycles at the default build). For any placement of
+orders it is at most 16 + T_I + T_E + T_L. An extra pass adds its own issue
+and egress bounds from the cycle in which it starts. The table gives the
+bound at the default build with a full book of 16,384 orders.
+
+============================================ ========= ========== ==========
+Case                                         T_I       T_E        Bound
+============================================ ========= ========== ==========
+Idle ports, every order on one session       24,577    65,536     66,320
+Idle ports, orders spread over four sessions 24,577    16,384     25,361
+Full order load, every order on one session  98,308    1,114,112  1,114,896
+============================================ ========= ========== ==========
+
+At 360 MHz the first row is 184 us.
+
+Status, Counter and Reset
+-------------------------
+
+STATUS bit 3 (walk active) is set from the cycle after a request until the
+walk ends, and while an extra pass runs. STATUS bit 4 (pass waiting) is set
+while an extra pass waits for room. GEN_CANCELS counts the generated
+cancels that commit. Like every counter it is 32 bits wide and wraps.
+
+A reset of the block ends a walk in mid-pass. It clears the walker's pointer,
+key queue, pass count, marks and stalled sessions, every generator FIFO (the
+generated cancels in them are lost with the other messages inside the
+block), CANCEL_ON_KILL and GEN_CANCELS. The block has one clock domain, so
+there is no reset of the walker alone. Because CANCEL_ON_KILL is 0 after
+reset, the pin edge that follows a reset with the pin held high requests no
+walk.
+
 Ordering and Races
 ==================
 
@@ -794,6 +1158,51 @@ Fill and replace of one order               Applied in sequence number order, wi
                                             of section 6.3.
 Two operations on one order close together  Decided in sequence number order. The later one
                                             may be delayed by up to three issue slots.
+Generated cancel and a strategy cancel of   Decided in sequence number order, held when one
+the same order                              to three slots apart and forwarded from four.
+                                            Strategy cancel first: it is approved and marks
+                                            the order cancel-pending, and the generated
+                                            cancel ends with nothing. Generated cancel first:
+                                            it commits, and the strategy cancel is approved,
+                                            changes nothing and leaves on the session too.
+Generated cancel and a replace of the same  Replace first: decided as usual (a replace in a
+order                                       killed scope fails its kill check), and an
+                                            approved one leaves the order live, so the
+                                            generated cancel commits with the replace
+                                            pending. Generated cancel first: it commits, and
+                                            the replace is rejected PENDING.
+Generated cancel and a fill of the same     Fill first: applied as section 6.3 says, and
+order                                       when it removes the order the generated cancel
+                                            ends with nothing. Generated cancel first: it
+                                            commits, and the fill is applied to the
+                                            cancel-pending order as usual.
+Generated cancel and a CANCEL_CONFIRM of    Confirm first: the order is removed and the
+the same order                              generated cancel ends with nothing. Generated
+                                            cancel first: it commits only if the order was
+                                            not cancel-pending, and the confirm then removes
+                                            the order.
+Generated cancel and a REJECT_CANCEL of     Reject first: cancel-pending is cleared and the
+the same order                              generated cancel commits if the order is in a
+                                            killed scope. Generated cancel first: it commits
+                                            only if the order was not cancel-pending, and the
+                                            reject then clears cancel-pending, so a later
+                                            walk or an extension of this one can cancel the
+                                            order again.
+Generated cancel and older messages of the  The generated cancel is not granted on its
+order's port                                session before every approved message of the
+                                            port named by its ``tid`` with a smaller
+                                            sequence number has been granted on its own
+                                            session.
+Kill with cancel enabled against orders     Every order approved before the kill took effect
+decided close to it                         is in the index when the walk's pass reads it. A
+                                            later order of the killed scope is rejected.
+Kill or enable cleared during a walk        Orders visited before the clear are cancelled
+                                            and orders visited after it are not (section
+                                            11.5 gives the cycles in which either is seen).
+Request during a walk                       The walk is extended to one whole pass from the
+                                            new start point. No order is sent a second
+                                            generated cancel unless a REJECT_CANCEL of the
+                                            first one came between.
 =========================================== ==================================================
 
 Register Map
@@ -808,7 +1217,7 @@ lists the registers.
 Offset     Name             Type Content
 ========== ================ ==== ==============================================
 0x0000     ID               RO   0x50425452
-0x0004     VERSION          RO   0x00010003
+0x0004     VERSION          RO   0x00010004
 0x0008     BUILD0           RO   [7:0] N_PORTS, [15:8] N_SESSIONS,
                                  [23:16] PRICE_W, [31:24] QTY_W
 0x000C     BUILD1           RO   [0] THROTTLE_EN, [1] PAIR_LIMIT_EN,
@@ -819,12 +1228,16 @@ Offset     Name             Type Content
 0x0018     N_ORDERS         RO   Parameter value
 0x001C     N_PAIRS          RO   Parameter value
 0x0020     STATUS           RO   [0] init_done, [1] kill pin (synchronized),
-                                 [2] global kill in force
+                                 [2] global kill in force, [3] walk active,
+                                 [4] extra pass waiting for room (section
+                                 11.10)
 0x0024     KILL             RW   [0] global kill
 0x0028     SESSION_KILL     RW   One kill bit per session
 0x002C     ACCOUNT_KILL     WO   [30:0] account, [31] kill value
 0x0030     FIRM_KILL        WO   [30:0] firm, [31] kill value
 0x0034     TRADER_KILL      WO   [30:0] trader, [31] kill value
+0x0038     CANCEL_ON_KILL   RW   [0] global, [1] session, [2] account,
+                                 [3] firm, [4] trader (section 11.1)
 0x0040+4k  SHADOW0-15       RW   Shadow entry, word k (k = 0 to 15)
 0x0080     COMMIT           WO   [3:0] table ID, [31:8] index
 0x0090     SYM_CMD          WO   [1:0] 0 insert, 1 delete, 2 set class
@@ -840,6 +1253,7 @@ Offset     Name             Type Content
 0x0288     RPT_OVERFILL     RO   Reports with overfill
 0x028C     RPT_MALFORMED    RO   Malformed reports
 0x0290     REF_DROPPED      RO   Reference records dropped, of both kinds
+0x0294     GEN_CANCELS      RO   Generated cancels committed (section 11.5)
 ========== ================ ==== ==============================================
 
 All registers reset to 0 except ID, VERSION and the build registers. Counters
@@ -848,7 +1262,9 @@ ignored, and byte strobes apply to SHADOW0-15, KILL and SESSION_KILL only. A
 write to a read-only register is answered OKAY and ignored, and a write-only
 register reads as 0. The writes below are answered SLVERR and change nothing.
 
-* COMMIT with an undefined table ID or an index past the table's depth
+* COMMIT with an undefined table ID or an index past the table's depth. ID
+  0xA is undefined, because an account's kill is written through ACCOUNT_KILL
+  alone.
 * COMMIT of ACCOUNT_RISK with a firm field of N_FIRMS or more
 * ACCOUNT_KILL with an account of N_ACCOUNTS or more, FIRM_KILL with a firm
   of N_FIRMS or more and TRADER_KILL with a trader of N_TRADERS or more
@@ -860,6 +1276,8 @@ register reads as 0. The writes below are answered SLVERR and change nothing.
 
 Write responses follow the rules below.
 
+* CANCEL_ON_KILL takes effect and is answered at once, and makes no audit
+  record.
 * KILL and SESSION_KILL take effect and are answered at once, unless the
   previous audit record of the same register has not yet left, in which case
   the change still takes effect at once and the response waits for that
@@ -918,7 +1336,9 @@ Kill
 Kill takes effect at once. Global kill is the KILL register or the kill pin.
 SESSION_KILL holds one bit per session, and a write of ACCOUNT_KILL, FIRM_KILL
 or TRADER_KILL sets or clears the kill bit of one account, firm or trader.
-The kill bits of firms and traders act as section 6.6 describes.
+The kill bits of firms and traders act as section 6.6 describes. A write that
+sets a kill, and a rising edge of the pin, also request a walk of the book
+when cancel on kill is enabled for its kind (section 11.2).
 
 The kill pin passes through a two-flop synchronizer, and each change of the
 synchronized pin is an edge. Global kill follows the synchronized pin from the
@@ -1035,7 +1455,8 @@ from the first cycle after reset. A COMMIT written during the sweep takes
 effect after it, and its write response waits. Messages already inside the
 block when reset is asserted are lost with their responses. After the sweep
 every symbol's quote is cleared, so every symbol is restricted with no usable
-bid until its first quote (section 7.2).
+bid until its first quote (section 7.2). A reset ends a mass-cancel walk and
+clears the generated cancels not yet sent (section 11.10).
 
 Latency and Throughput
 ======================
@@ -1044,5 +1465,9 @@ Uncontended, the first response beat and the first session beat of a message
 are valid 10 cycles after the cycle in which its last beat is accepted, for
 every message of every type, approved or rejected. Under contention a message
 can wait for its port's turn, for credits or for its session. The decision
-pipeline takes one decision per cycle from any mix of ports, reports and
-control operations.
+pipeline takes one decision per cycle from any mix of ports, reports, control
+operations and walker ops. A walk adds no stage, so strategy messages keep
+the latency of 10 cycles during a walk. Walker ops take issue slots and
+generated cancels take turns on the session streams only while a walk is
+active (section 11.4). With no walk the issue order, the latency and the
+throughput are those of version 1.3.

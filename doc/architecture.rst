@@ -9,9 +9,10 @@ Design
 
 Pittsboro-PTRC is built around one decision pipeline that accepts one
 operation (op) per clock and does not stall once the op is issued. An op is an
-order message, an execution report or a control operation. The ingress
-adapters turn each strategy frame into one request, and the sequencer merges
-requests, reports and control operations into a single issue stream. The
+order message, an execution report, a control operation or an op of the
+mass-cancel walker. The ingress adapters turn each strategy frame into one
+request, and the sequencer merges requests, reports, control operations and
+walker ops into a single issue stream. The
 symbol resolver, the static checks and the commit group then work on each op
 at fixed cycles after issue. The commit group holds the order book, the
 exposure engine and the throttles. Its verdict goes to the response generator,
@@ -96,6 +97,7 @@ Reference entry and quote                     4     Reference table
 Account risk limits and throttle parameters   4     Commit group
 Trader and firm credit limits                 4     Commit group
 Trader and firm kill                          4     Commit group
+Kill bits and CANCEL_ON_KILL, scope test      4     Commit group
 ============================================= ===== ===============
 
 Units
@@ -130,7 +132,8 @@ Sequencer
 first. A report goes next when no order is issuable, when the head report has
 waited 16 cycles, or when the queue holds more than 8 reports and the previous
 op was not a report. Otherwise the ports are served round-robin from the port
-after the last one served. The report queue (``u_report_queue``, a 16-entry
+after the last one served. Walker ops take their turn as the Mass-Cancel
+Walker section describes. The report queue (``u_report_queue``, a 16-entry
 ``pbr_fifo``) sits here rather than in the report ingest, because its fill and
 the age of its head decide the issue order.
 
@@ -767,6 +770,107 @@ stamped one cycle after ``cfg_busy`` falls. The counters are in
 ``pbr_counter_bank``, which registers the decoded verdict events so that each
 increment is a plain 32-bit add.
 
+Mass-Cancel Walker
+------------------
+
+``pbr_mass_cancel`` (``u_mass_cancel``) walks the book index after a kill
+with cancel on kill enabled, and feeds the sequencer as its fourth source
+beside the ports, the reports and control. It sends walker ops on the
+``walk`` channel (``pbr_chan_if`` of ``walk_req_t``) and takes probe results
+back from the book. The rest of the feature is spread over the units that
+already hold the state it needs, so no stage is added and strategy ops keep
+their latency and rate. The table lists the signals between the units.
+
+======================= ================================= ================================= ===================================================
+Signal                  From                              To                                Use
+======================= ================================= ================================= ===================================================
+``walk``                ``pbr_mass_cancel``               ``pbr_sequencer``                 Probes and generated cancels
+``walk_request``        ``pbr_control``                   ``pbr_mass_cancel``               One-cycle pulse in the request cycle
+``walk_active``         ``pbr_mass_cancel``               ``pbr_control``                   STATUS bit 3
+``pass_waiting``        ``pbr_mass_cancel``               ``pbr_control``                   STATUS bit 4
+``cancel_enable``       ``pbr_control``                   ``pbr_hierarchy``                 CANCEL_ON_KILL, for the scope test
+``kill_global``,        ``pbr_control``                   ``pbr_static_check``,             Global and session kill, for the scope test as well
+``kill_session``                                          ``pbr_hierarchy``
+``probe_result``        ``pbr_order_book``                ``pbr_mass_cancel``               Keys of one probed bucket or the overflow store, c4
+``cancel_room``         ``pbr_hierarchy``                 ``pbr_mass_cancel``               Room count of each session
+``gen_credit``          ``pbr_egress``                    ``pbr_hierarchy``                 One pulse per generated cancel sent, per session
+``verdict``             ``pbr_top``                       ``pbr_mass_cancel``               Tap of the verdict channel, for the room marks
+======================= ================================= ================================= ===================================================
+
+The walker keeps the position pointer, the count of probes left in the pass,
+a five-bit start counter loaded with 16 by each ``walk_request``, and the key
+queue, a 16-entry ``pbr_fifo`` of ``probe_key_t``. When the start counter runs
+out the probe count is loaded with ``BOOK_BUCKETS`` + 1, so a request during a
+walk extends it by reloading the count. A probe is offered while the count is
+above 0 and the key queue has 8 free places beyond 8 for each probe whose
+result is still on its way, and a generated cancel while the queue holds a
+key and no session that is not stalled is out of room. A session is out of
+room when its ``cancel_room`` count, less the walker's generated cancels of
+the last three issue cycles, is 0. A per-session counter of cycles out of
+room marks the session stalled at 256. The walk ends when the probe count is
+0, the queue is empty and the last generated cancel has passed c9. A
+generated cancel that the verdict tap shows with ``GEN_NO_ROOM`` marks
+``verdict.session``, and a walk that ends with marks starts a pass of its own
+once every marked session's ``cancel_room`` is above 0.
+
+The sequencer takes the ``walk`` channel as a source between the due reports
+and the ports when no walker op was picked in the last three cycles (seven
+while the report queue holds more than 8 reports), and after every other
+source otherwise. A probe becomes ``OP_PROBE`` with both book hashes set to
+the bucket, or ``probe_cam`` set for the overflow store, and takes no credit
+and no history entry. A generated cancel becomes ``OP_CANCEL`` with
+``generated`` set, its port and client order ID from the key and its book
+hashes from ``hash_book``. It takes an audit credit and no response credit,
+enters the key history and is held by it like a strategy op.
+
+The order book reads the probed bucket in both banks at c2 as for any op. At
+c3 it masks the ways that the write-back of c2 and c3 touched in that bucket,
+with the same patch that corrects bucket occupancy, takes the overflow store
+in the same way, and registers the result onto ``probe_result`` for c4. A
+probe is never live and changes nothing. A generated cancel is looked up,
+forwarded and passed down the key bus exactly as a strategy cancel, which
+gives the hierarchy engine and the verdict the order's session, account,
+firm, trader, side and symbol key at c4. The book ignores MISMATCH for it,
+and ``pbr_lifecycle`` treats it as a cancel.
+
+The hierarchy engine holds the scope test and the room credits, because it
+already samples the firm and trader kills at c4 with the recorded levels. It
+keeps its own copy of the account kill bits (N_ACCOUNTS flops), written by
+the same ``CFG_ACCOUNT_KILL`` commit as the static checks' copy, which stays
+sampled at c2 for strategy ops. A bound checker asserts that the two copies
+agree. At c4 a generated cancel forms ``cancel_scope`` from the global and
+session kills, the three level kills and ``cancel_enable``, and takes a room
+credit of its session when the credit count is above 0. The counts start at
+``GEN_FIFO_DEPTH``. A credit comes back at c8 when the op does not commit, and
+on each ``gen_credit`` pulse. ``cancel_room`` carries the counts themselves,
+registered, because the walker's hold needs a count and not only a bit.
+
+``pbr_verdict`` commits a generated cancel on live, not cancel-pending, in a
+killed scope and room, and ignores the static result and every limit. It
+sets ``gen_outcome`` to the first test that failed in that order, or
+``GEN_SENT``, and ``approve`` to the commit. ``pbr_response`` ignores probes
+and generated cancels. ``pbr_audit`` writes an ``AUD_GEN_CANCEL`` record for
+an approved generated cancel and returns the audit credit of one that is not
+approved. Control counts approved generated cancels in GEN_CANCELS.
+
+The egress switch holds one FIFO of ``GEN_FIFO_DEPTH`` generated cancels per
+session, written from the verdict at c9 with the fields that build the
+message, and each FIFO head is one more requester of its session arbiter.
+The head is held while the port named by its ``tid`` has an approved frame
+that is not yet granted and has a smaller sequence number. Frames of a port
+are granted in order, so the egress compares the head's sequence number with
+that of the oldest approved frame of that port, one compare per session. A
+``gen_credit`` pulse leaves with the last beat of each generated cancel. The
+credit loop from a room take at c4 to the next take of the same credit is 14
+cycles at best, within the 16 that four credits allow at one cancel per four
+cycles.
+
+Control adds CANCEL_ON_KILL, the two STATUS bits and GEN_CANCELS, and raises
+``walk_request`` in the cycle in which the write response of a kill-setting
+write is first valid, or in the cycle of a rising pin edge, when the kind's
+enable is set. COMMIT with table ID 0xA is refused, so an account kill enters
+only through ACCOUNT_KILL and always meets the request rule.
+
 Memories
 ========
 
@@ -853,11 +957,13 @@ Array                          Module                   Depth Width
 ============================== ======================== ===== =====
 Symbol stash                   ``pbr_symbol_stash``     16    87
 Book overflow store            ``pbr_order_book``       8     49
+Walker key queue               ``pbr_mass_cancel``      16    35
 Tick classes                   ``pbr_divisibility``     16    135
 Lot classes                    ``pbr_divisibility``     16    70
 Account kill bits              ``pbr_static_check``     1,024 1
 Firm kill bits                 ``pbr_hierarchy``        16    1
 Trader kill bits               ``pbr_hierarchy``        1,024 1
+Account kill bits, scope copy  ``pbr_hierarchy``        1,024 1
 Session throttle parameters    ``pbr_throttle``         4     105
 Session throttle times         ``pbr_throttle``         4     128
 ============================== ======================== ===== =====
@@ -905,7 +1011,8 @@ Reset and Init Sweep
 Reset is synchronous and active low. It clears the control state of the units,
 including the pointers and counts of the buffers, the stage valid bits, the
 stash valid bits, the book overflow store, the session throttle state, the
-account, firm and trader kill bits and the class words. Table contents, FIFO storage and egress
+account, firm and trader kill bits and the class words, the walker's pointer,
+counts, marks and key queue, the room credits and the generator FIFOs. Table contents, FIFO storage and egress
 beats are not reset, and their pointers say what is valid.
 
 Control starts the init sweep in the first cycle after reset. ``cfg.sweep``
@@ -955,6 +1062,7 @@ Unit                      Instance below ``pbr_top``                Register-fil
 ``pbr_audit``             ``g_audit.u_audit``                       8
 ``pbr_egress``            ``u_egress``                              0
 ``pbr_control``           ``u_control``                             0
+``pbr_mass_cancel``       ``u_mass_cancel``                         0
 ========================= ========================================= ============================
 
 The pair table holds 256 macros for the pair ways and 320 for the self-trade

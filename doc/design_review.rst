@@ -14,7 +14,8 @@ implementation six more (R3 rows). A code review of the finished block added
 five (R4 rows). The self-trade prevention plan of release 1.1 was reviewed in
 the same way by one reviewer who had no part in it (DR-13 to DR-17), and so
 was the short-sale price test of release 1.2 (DR-18 to DR-21) and the firm
-and trader limits of release 1.3 (DR-22 to DR-25). Each
+and trader limits of release 1.3 (DR-22 to DR-25) and mass cancel on kill
+of release 1.4 (DR-26 to DR-30). Each
 finding below is a case that failed on the plan or the design, with its
 severity, the change made to the design and the test or run that covers it. The tests named are registered in the lists under dv/lists and
 run by ``make test``, and the proofs by ``make formal``.
@@ -421,3 +422,87 @@ run by ``make test``, and the proofs by ``make formal``.
        every level and loads positions only, so every change of a level's
        reserved notional comes from the decision pipeline.
      - None, because no such operation exists.
+   * - DR-26
+     - Port 3 sends an order for a busy session 1 and then order N for
+       session 0, and both are approved just before an enabled account kill.
+       N waits in port 3's buffer behind the first order. The plan's
+       generator, ordered with nothing on the port, sent the cancel of N to
+       session 0 at once, the exchange rejected it as unknown, N went live
+       after it, and the walk had already passed N.
+     - High
+     - The head of a generator FIFO is not offered to its session arbiter
+       while the port named by its ``tid`` holds an approved message with a
+       smaller sequence number that has not been granted. The egress
+       compares the head's sequence number with that of the port's oldest
+       approved frame.
+     - Top-level ``mc_head_hold`` (an order for a stalled session and then an
+       order for another session on the same port, both approved just before
+       an enabled kill; the generated cancel leaves its session only after
+       the order it cancels).
+   * - DR-27
+     - The first plan had one generator FIFO. A global kill with cancel
+       enabled while session 2 held ``tready`` low, a common reason for a
+       kill, put a cancel for session 2 at the head, the cancels for the
+       other sessions queued behind it, the credits ran out and the walk
+       stopped with the orders of working sessions still live.
+     - High
+     - One generator FIFO per session. Room is tested at c4 against the
+       free entries less the generated cancels of that session in flight.
+       A generated cancel without room ends with no change and marks its
+       session, and once the walk ends the walker runs one more whole pass
+       as soon as every marked session has room. The walker goes on past a
+       session that has had no room for 256 cycles.
+     - Top-level ``mc_stalled_session`` (a global kill with cancel enabled
+       while one session is stalled; every order of the other sessions is
+       cancelled and the walk ends; the stalled session's orders are
+       cancelled once it resumes, each exactly once).
+   * - DR-28
+     - The first plan's walk time, about 20,500 issue slots or 57 us at the
+       default build, left out the egress. Generated cancels leave at four
+       cycles each on a session, so a full default book on one session takes
+       at least 65,536 cycles (182 us), and under full load each cancel
+       waits for its round-robin turn. Its claim that ports keep three slots
+       in four ignored the report rule, and its probe count of 4,097 per pass
+       was half the true BOOK_BUCKETS + 1 = 8,193.
+     - Medium
+     - The interface specification states the walk time as the larger of
+       an issue bound and an egress bound, with the share of one slot in
+       four, or one in eight while the report queue is more than half full.
+       A generated cancel waits while a session that is not stalled has no
+       room, so a session that drains at its link rate loses no cancel to
+       lack of room and needs no extra pass, and the egress bound holds.
+     - Top-level ``mc_walk_time`` (a full default book on one session with
+       idle ports, and a walk under full order load, each measured against
+       the bound).
+   * - DR-29
+     - The first plan promised that every cancelled order stayed not
+       cancel-pending until the walk's end, which no cancelled order meets.
+       It also forbade cancels of orders whose kill was cleared later in the
+       walk, and it contradicted the visit rule after an exchange cancel
+       reject. A scoreboard written from it would fail a correct design.
+     - Medium
+     - Two rules. Every order that is live and in a killed scope from the
+       start point to the end of the walk, and is not made cancel-pending by
+       another op, is sent exactly one generated cancel. Every generated
+       cancel that is sent names an order that was live, not cancel-pending
+       and in a killed scope when its op read the record. An extended walk
+       may cancel again an order whose generated cancel was rejected.
+     - Top-level ``mc_reject_cancel`` and ``mc_midwalk`` (a kill cleared in
+       mid-walk, a strategy cancel rejected by the exchange before the
+       visit, a rejected generated cancel followed by a second kill), with
+       the scoreboard checking both rules in every mass-cancel test.
+   * - DR-30
+     - With CANCEL_ON_KILL at 0 the first plan still walked on every kill,
+       so sequence numbers jumped by thousands and ports lost slots. It also
+       moved the account kill's sample from c2 to c4, so an order whose c2
+       and c4 fell on either side of a kill was decided differently from
+       release 1.3.
+     - Low
+     - A walk is requested only by a kill-setting write or a pin edge whose
+       kind has its enable set. The static checks keep sampling the account
+       kill at c2, and the hierarchy engine keeps its own copy, written by
+       the same commit, for the scope test.
+     - Top-level ``mc_disabled`` (a kill with the enable at 0 issues no
+       walker op, and audit sequence numbers stay consecutive), every
+       release 1.3 test unchanged, and the bound checker of the hierarchy
+       engine asserting that the two account kill copies agree.

@@ -490,7 +490,9 @@ run by ``make test``, and the proofs by ``make formal``.
      - Top-level ``mc_reject_cancel`` and ``mc_midwalk`` (a kill cleared in
        mid-walk, a strategy cancel rejected by the exchange before the
        visit, a rejected generated cancel followed by a second kill), with
-       the scoreboard checking both rules in every mass-cancel test.
+       the scoreboard checking both rules in every mass-cancel test, and
+       proof ``pbr_mass_cancel`` (every bucket and the overflow store are
+       probed exactly once per pass).
    * - DR-30
      - With CANCEL_ON_KILL at 0 the first plan still walked on every kill,
        so sequence numbers jumped by thousands and ports lost slots. It also

@@ -1047,7 +1047,7 @@ Walk Time
 
 The walk time is counted from the request cycle of the walk's latest request
 to the cycle in which the last beat of its last generated cancel leaves its
-session stream. It is bounded by two limits. The issue bound counts the
+session stream, or to the walk's end when it sends none. It is bounded by two limits. The issue bound counts the
 walker's ops.
 
    T_I = k x (BOOK_BUCKETS + 1 + V)
@@ -1116,14 +1116,15 @@ Messages of one port                        Responses in arrival order. Session 
 Messages of several ports to one session    Session order is the grant order of the session's
                                             round-robin arbiter. It is free, but a message is
                                             never split.
-Messages, reports and control operations    Decided in the order of the decision sequence
-arriving in the same cycle                  number. Control operations go first, then reports
-                                            under the rule below, then ports round-robin.
+Messages, reports, control operations and  Decided in the order of the decision sequence
+walker ops arriving in the same cycle       number. Control operations go first, then reports
+                                            under the rule below, then walker ops on their
+                                            turn, then ports round-robin (section 11.4).
 Reports under a full order load             A report is issued in any cycle without an
-                                            issuable order, in every other cycle while the
-                                            report queue is more than half full, and in the
-                                            next cycle once the head report has waited 16
-                                            cycles.
+                                            issuable order or walker op on its turn, in
+                                            every other cycle while the report queue is more
+                                            than half full, and in the next cycle once the
+                                            head report has waited 16 cycles.
 Limit write, kill, attribute write, last     Governs every order whose first beat arrives 16 or
 sale or quote against an order              more cycles after the write response (the record's
                                             transfer, or the kill pin's assertion). An earlier

@@ -1116,8 +1116,8 @@ Messages of one port                        Responses in arrival order. Session 
 Messages of several ports to one session    Session order is the grant order of the session's
                                             round-robin arbiter. It is free, but a message is
                                             never split.
-Messages, reports, control operations and  Decided in the order of the decision sequence
-walker ops arriving in the same cycle       number. Control operations go first, then reports
+Messages, reports, control operations      Decided in the order of the decision sequence
+and walker ops arriving in the same cycle   number. Control operations go first, then reports
                                             under the rule below, then walker ops on their
                                             turn, then ports round-robin (section 11.4).
 Reports under a full order load             A report is issued in any cycle without an

@@ -1116,7 +1116,7 @@ Messages of one port                        Responses in arrival order. Session 
 Messages of several ports to one session    Session order is the grant order of the session's
                                             round-robin arbiter. It is free, but a message is
                                             never split.
-Messages, reports, control operations      Decided in the order of the decision sequence
+Messages, reports, control operations       Decided in the order of the decision sequence
 and walker ops arriving in the same cycle   number. Control operations go first, then reports
                                             under the rule below, then walker ops on their
                                             turn, then ports round-robin (section 11.4).

@@ -805,8 +805,8 @@ walk extends it by reloading the count. A probe is offered while the count is
 above 0 and the key queue has 8 free places beyond 8 for each probe whose
 result is still on its way, and a generated cancel while the queue holds a
 key and no session that is not stalled is out of room. A session is out of
-room when its ``cancel_room`` count, less the walker's generated cancels of
-the last three issue cycles, is 0. A per-session counter of cycles out of
+room when its ``cancel_room`` count, less the walker's generated cancels whose
+take the count does not yet show, is 0. A per-session counter of cycles out of
 room marks the session stalled at 256. The walk ends when the probe count is
 0, the queue is empty and the last generated cancel has passed c9. A
 generated cancel that the verdict tap shows with ``GEN_NO_ROOM`` marks

@@ -879,12 +879,12 @@ come and the key queue rule above allows it. A generated cancel is ready when
 the key queue holds a key, an audit credit is free (AUDIT_EN = 1), no op one
 to three slots ahead has the same port and client order ID (section 12), and
 no session that is not stalled is out of room. A session is out of room when
-its room (section 11.8) less the walker's
-generated cancels that have been issued but not yet tested for room is 0 or
-less, and a session is stalled once it has been out of room for 256
-consecutive cycles, until it has room again. The walker therefore waits while
-a working session drains its generated cancels, and goes on past a session
-whose link is stopped.
+its room (section 11.8), less the walker's generated cancels that have been
+issued and whose room test that room does not yet count, is 0 or less. A
+session is stalled once it has been out of room for 256 consecutive cycles,
+until it has room again. So the walker waits while a working session drains
+its generated cancels and goes on past a session whose link has stopped, and
+no generated cancel ends for lack of room unless its session is stalled.
 
 The sequencer takes ops from control, reports, the walker and the ports in
 the order below, in each cycle the first that has a ready op.

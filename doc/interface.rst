@@ -823,10 +823,11 @@ start point of its latest request, so a request that arrives during a walk
 extends it to one whole pass from the new start point. Until that start point
 the walker goes on with the pass under way. The walk ends when the last of
 these probes has been issued, the key queue is empty and every generated
-cancel issued from its keys has been decided. The start point is late enough for every order approved before its
-kill took effect to have written its index way before any probe of the pass
-reads the index. After the kill has taken effect no order of the killed scope
-can enter the index, because its new orders are rejected.
+cancel issued from its keys has been decided. The start point is late enough
+for every order approved before its kill took effect to have written its
+index way before any probe of the pass reads the index. After the kill has
+taken effect no order of the killed scope can enter the index, because its
+new orders are rejected.
 
 Cycles in this section are counted from an op's issue cycle, the cycle in
 which the sequencer picks it and whose time of day its records carry. A probe
@@ -864,27 +865,29 @@ probe's issue cycle or in the cycle after that is left out of its result,
 rather than returned with the key it held before. Such a write either removes
 an order or enters a new order that was decided after the request of the
 pass's start point, which is outside every scope killed up to that request,
-and a later kill requests a new walk. The way of a live order never moves. A probe makes no decision and no state
-change, and produces no response, audit record, counter change or session
-message.
+and a later kill requests a new walk. The way of a live order never moves. A
+probe makes no decision and no state change, and produces no response, audit
+record, counter change or session message.
 
-A generated cancel takes the key at the head of the key queue. It is decided
-as section 11.5 describes. A probe is issued only when the free places of the
-key queue, less 8 for every probe whose result has not yet been written, are
-8 or more. Keys leave the queue in order, and a generated cancel is issued
-ahead of a probe whenever both are ready.
+A generated cancel takes the key at the head of the key queue, so keys are
+cancelled in the order in which the probes returned them. It is decided as
+section 11.5 describes.
 
-A probe is ready when the pass has probes left to issue, the start point has
-come and the key queue rule above allows it. A generated cancel is ready when
-the key queue holds a key, an audit credit is free (AUDIT_EN = 1), no op one
-to three slots ahead has the same port and client order ID (section 12), and
-no session that is not stalled is out of room. A session is out of room when
-its room (section 11.8), less the walker's generated cancels that have been
-issued and whose room test that room does not yet count, is 0 or less. A
-session is stalled once it has been out of room for 256 consecutive cycles,
-until it has room again. So the walker waits while a working session drains
-its generated cancels and goes on past a session whose link has stopped, and
-no generated cancel ends for lack of room unless its session is stalled.
+A probe is ready when the pass has probes left to issue, its start point has
+come, and the free places of the key queue, less 8 for every probe whose
+result has not yet been written into it, are 8 or more. A generated cancel is
+ready when the key queue holds a key, an audit credit is free (AUDIT_EN = 1),
+no op one to three slots ahead has the same port and client order ID (section
+12), and no session that is not stalled is out of room. A generated cancel
+goes ahead of a probe when both are ready.
+
+A session is out of room when its room (section 11.8), less the walker's
+generated cancels that have been issued and whose room test that room does
+not yet count, is 0 or less. A session is stalled once it has been out of
+room for 256 consecutive cycles, until it has room again. So the walker waits
+while a working session drains its generated cancels and goes on past a
+session whose link has stopped, and no generated cancel ends for lack of room
+unless its session is stalled.
 
 The sequencer takes ops from control, reports, the walker and the ports in
 the order below, in each cycle the first that has a ready op.

@@ -909,8 +909,10 @@ by reports due under the 16-cycle rule.
 Generated Cancels
 -----------------
 
-A generated cancel commits when all of the following hold in the cycle in
-which it reads the order record, three cycles after its issue cycle.
+A generated cancel sees the order as every op with a smaller sequence number
+has left it, like every other op. It commits when all of the following hold
+in the cycle in which it reads the order record, three cycles after its issue
+cycle.
 
 1. The order is live.
 2. The order is not cancel-pending.

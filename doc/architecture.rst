@@ -798,30 +798,34 @@ Signal                  From                              To                    
 ======================= ================================= ================================= ===================================================
 
 The walker keeps the position pointer, the count of probes left in the pass,
-a five-bit start counter loaded with 16 by each ``walk_request``, and the key
-queue, a 16-entry ``pbr_fifo`` of ``probe_key_t``. When the start counter runs
-out the probe count is loaded with ``BOOK_BUCKETS`` + 1, so a request during a
-walk extends it by reloading the count. A probe is offered while the count is
-above 0 and the key queue has 8 free places beyond 8 for each probe whose
-result is still on its way, and a generated cancel while the queue holds a
-key and no session that is not stalled is out of room. A session is out of
-room when its ``cancel_room`` count, less the walker's generated cancels whose
-take the count does not yet show, is 0. A per-session counter of cycles out of
-room marks the session stalled at 256. The walk ends when the probe count is
-0, the queue is empty and the last generated cancel has passed c9. A
-generated cancel that the verdict tap shows with ``GEN_NO_ROOM`` marks
-``verdict.session``, and a walk that ends with marks starts a pass of its own
-once every marked session's ``cancel_room`` is above 0.
+a start counter and the key queue, 32 keys of ``probe_key_t`` and a register
+for the key on offer. Control raises ``walk_request`` one cycle after the
+request cycle, and six cycles later the probe count is loaded with
+``BOOK_BUCKETS`` + 1, so a request during a walk extends it by reloading the
+count. A probe is offered while the count is above 0 and the queued keys plus
+8 for each probe in flight and for the new one come to 32 or fewer. A
+generated cancel is offered while a key waits and no session that is not
+stalled is out of room, and a probe goes first when both can be offered. A
+session is out of room when its ``cancel_room`` count, less the walker's
+generated cancels whose take the count does not yet show, is 0. A
+per-session counter of cycles out of room marks the session stalled at 256.
+The walk ends when the probe count is 0, no probe is in flight, the queue is
+empty and the last generated cancel has passed c9. A generated cancel that
+the verdict tap shows with ``GEN_NO_ROOM`` marks ``verdict.session``. A walk
+that ends with marks drops ``walk_active``, raises ``pass_waiting`` and
+starts a pass of its own once every marked session's ``cancel_room`` is above
+0, clearing the marks.
 
-The sequencer takes the ``walk`` channel as a source between the due reports
-and the ports when no walker op was picked in the last three cycles (seven
-while the report queue holds more than 8 reports), and after every other
-source otherwise. A probe becomes ``OP_PROBE`` with both book hashes set to
-the bucket, or ``probe_cam`` set for the overflow store, and takes no credit
-and no history entry. A generated cancel becomes ``OP_CANCEL`` with
-``generated`` set, its port and client order ID from the key and its book
-hashes from ``hash_book``. It takes an audit credit and no response credit,
-enters the key history and is held by it like a strategy op.
+The sequencer takes the ``walk`` channel between the due reports and the
+ports once the walker has had an issuable op for three slots since its last
+op without being picked (seven while the report queue holds more than 8
+reports), and after every other source otherwise. A probe becomes
+``OP_PROBE`` with both book hashes set to the bucket, or ``probe_cam`` set
+for the overflow store, and takes no credit and no history entry. A generated
+cancel becomes ``OP_CANCEL`` with ``generated`` set, its port and client
+order ID from the key and its book hashes from ``hash_book``. It takes an
+audit credit and no response credit, enters the key history and is held by
+it like a strategy op.
 
 The order book reads the probed bucket in both banks at c2 as for any op. At
 c3 it masks the ways that the write-back of c2 and c3 touched in that bucket,
@@ -865,10 +869,11 @@ credit loop from a room take at c4 to the next take of the same credit is 14
 cycles at best, within the 16 that four credits allow at one cancel per four
 cycles.
 
-Control adds CANCEL_ON_KILL, the two STATUS bits and GEN_CANCELS, and raises
-``walk_request`` in the cycle in which the write response of a kill-setting
-write is first valid, or in the cycle of a rising pin edge, when the kind's
-enable is set. COMMIT with table ID 0xA is refused, so an account kill enters
+Control adds CANCEL_ON_KILL, the two STATUS bits and GEN_CANCELS. It raises
+``walk_request`` in the cycle after a kill-setting KILL or SESSION_KILL write
+takes effect, after the commit of a kill-setting ACCOUNT_KILL, FIRM_KILL or
+TRADER_KILL write, or after a rising pin edge, when the kind's enable is set
+in that cycle. COMMIT with table ID 0xA is refused, so an account kill enters
 only through ACCOUNT_KILL and always meets the request rule.
 
 Memories

@@ -777,7 +777,7 @@ Walk Requests
 -------------
 
 A walk is requested by each of the events below, provided that the enable of
-its kind is set in the cycle of the event.
+its kind is set in the cycle in which the event takes effect.
 
 * A KILL write with bit 0 written as 1 (byte strobe 0 set).
 * A SESSION_KILL write that writes 1 to the bit of a session below
@@ -790,11 +790,24 @@ A write that sets a kill requests a walk whether or not the kill was already
 set, so rewriting a kill is the way to run a walk again. A write that clears a
 kill, a write answered SLVERR and every CANCEL_ON_KILL write request nothing.
 An enable that is set after its kill therefore cancels nothing until the next
-request. The request cycle of a write is the cycle in which its write response
-is first valid, and that of a pin edge is the cycle in which global kill
-follows the synchronized pin. The enable of a write is the value in force in
-its request cycle, and a CANCEL_ON_KILL write is in force from the cycle in
-which its write response is first valid.
+request.
+
+The request cycle is the cycle in which the event takes effect. The table
+gives that cycle for each kind of write and for the pin, and it also applies
+to writes that clear a kill and to CANCEL_ON_KILL writes.
+
+=============================== ===============================================
+Event                           Takes effect in
+=============================== ===============================================
+KILL, SESSION_KILL or           The cycle after the later of its address and
+CANCEL_ON_KILL write            data handshakes, which is the cycle before its
+                                write response is first valid unless the
+                                response waits for an earlier record
+ACCOUNT_KILL, FIRM_KILL or      The cycle of its table commit, two or more
+TRADER_KILL write               cycles before its write response is first valid
+Edge of the kill pin            The cycle in which the synchronized pin changes
+                                (STATUS bit 1 and the pin record's time of day)
+=============================== ===============================================
 
 While CANCEL_ON_KILL is 0 no walk is requested and the walker issues no op, so
 every decision, record and sequence number is that of version 1.3. A request
@@ -817,15 +830,19 @@ wrapping from BOOK_BUCKETS to 0. A walk starts wherever the pointer rests, so
 the first walk after reset starts at bucket 0 and each later walk starts where
 the previous one ended.
 
-The start point of a request is the cycle 16 cycles after its request cycle.
-A walk runs until one whole pass of probes has been issued in or after the
+The start point of a request is the cycle seven cycles after its request
+cycle, so it is never more than six cycles after the write response of a
+write is first valid. A walk runs until one whole pass of probes has been issued in or after the
 start point of its latest request, so a request that arrives during a walk
 extends it to one whole pass from the new start point. Until that start point
 the walker goes on with the pass under way. The walk ends when the last of
 these probes has been issued, the key queue is empty and every generated
 cancel issued from its keys has been decided. The start point is late enough
 for every order approved before its kill took effect to have written its
-index way before any probe of the pass reads the index. After the kill has
+index way before any probe of the pass reads the index. The last order that
+can miss the kill is issued in the cycle before the request cycle and writes
+its index way in the start point, and the first probe of the pass reads the
+index one cycle later. After the kill has
 taken effect no order of the killed scope can enter the index, because its
 new orders are rejected.
 
@@ -841,10 +858,10 @@ The table gives the sizes of the walker. None of them is a build parameter.
 Quantity                 Value               At the default build
 ======================== =================== ===================================
 Positions per pass       BOOK_BUCKETS + 1    8,193 (513 minimum, 32,769 maximum)
-Start point              16 cycles after the 16 cycles
+Start point              7 cycles after the  7 cycles
                          request cycle
 Keys per probe, at most  8                   8
-Key queue                16 keys             16
+Key queue                32 keys             32
 Generator FIFO           4 cancels per       4
                          session
 Stall time               256 cycles          256
@@ -874,12 +891,15 @@ cancelled in the order in which the probes returned them. It is decided as
 section 11.5 describes.
 
 A probe is ready when the pass has probes left to issue, its start point has
-come, and the free places of the key queue, less 8 for every probe whose
-result has not yet been written into it, are 8 or more. A generated cancel is
+come, and the keys in the queue plus 8 for every probe in flight and 8 for
+the probe itself come to 32 or fewer. A probe is in flight from the cycle
+after its issue cycle until its result is written into the queue, three
+cycles after its issue cycle. A generated cancel is
 ready when the key queue holds a key, an audit credit is free (AUDIT_EN = 1),
 no op one to three slots ahead has the same port and client order ID (section
-12), and no session that is not stalled is out of room. A generated cancel
-goes ahead of a probe when both are ready.
+12), and no session that is not stalled is out of room. A probe goes ahead
+of a generated cancel when both are ready, so the walk goes on while
+generated cancels wait for room.
 
 A session is out of room when its room (section 11.8), less the walker's
 generated cancels that have been issued and whose room test that room does
@@ -895,8 +915,9 @@ the order below, in each cycle the first that has a ready op.
 1. A control op.
 2. A report that is due under the every-other-cycle rule or the 16-cycle rule
    of section 12.
-3. A walker op, when no walker op was issued in the previous three cycles, or
-   in the previous seven while the report queue is more than half full.
+3. A walker op, once the walker has had a ready op in three cycles since its
+   last op without being picked (seven cycles while the report queue is more
+   than half full).
 4. A port request, round-robin.
 5. A report.
 6. A walker op.
@@ -922,10 +943,10 @@ cycle.
 Otherwise it ends with no state change, no session message and no record,
 and leaves a gap in the audit sequence numbers as a probe does. The kill bits
 and enables that the scope test uses are those in force in that cycle. A
-generated cancel issued before a write's address and data have both been
-accepted (for the pin, more than three cycles before the edge) sees the old
-value, one issued eight or more cycles after the write's request cycle (after
-the edge) sees the new value, and one issued in between may see either.
+generated cancel issued three or more cycles before the cycle in which a
+kill or enable change takes effect (section 11.2) sees the old value, one
+issued four or more cycles after it sees the new value, and one issued in
+between may see either.
 
 A generated cancel that commits marks the order cancel-pending and changes
 nothing else. It releases nothing, is charged to no throttle and is not
@@ -1071,19 +1092,19 @@ to session s during the walk (0 with idle ports), each of which can be granted
 one message of at most eight beats before the generator's turn.
 
 With random client order IDs, every output stream ready and no session
-stalled, the walk time is at most 16 + max(T_I, T_E) + T_L cycles, where
+stalled, the walk time is at most 7 + max(T_I, T_E) + T_L cycles, where
 T_L = 256 + 64 x N_PORTS covers the pipeline and the older messages that the
 head rule waits for (768 cycles at the default build). For any placement of
-orders it is at most 16 + T_I + T_E + T_L. An extra pass adds its own issue
+orders it is at most 7 + T_I + T_E + T_L. An extra pass adds its own issue
 and egress bounds from the cycle in which it starts. The table gives the
 bound at the default build with a full book of 16,384 orders.
 
 ============================================ ========= ========== ==========
 Case                                         T_I       T_E        Bound
 ============================================ ========= ========== ==========
-Idle ports, every order on one session       24,577    65,536     66,320
-Idle ports, orders spread over four sessions 24,577    16,384     25,361
-Full order load, every order on one session  98,308    1,114,112  1,114,896
+Idle ports, every order on one session       24,577    65,536     66,311
+Idle ports, orders spread over four sessions 24,577    16,384     25,352
+Full order load, every order on one session  98,308    1,114,112  1,114,887
 ============================================ ========= ========== ==========
 
 At 360 MHz the first row is 184 us.
@@ -1091,8 +1112,9 @@ At 360 MHz the first row is 184 us.
 Status, Counter and Reset
 -------------------------
 
-STATUS bit 3 (walk active) is set from the cycle after a request until the
-walk ends, and while an extra pass runs. STATUS bit 4 (pass waiting) is set
+STATUS bit 3 (walk active) is set from the second cycle after a request
+cycle until the walk ends, and while an extra pass runs, so a STATUS read
+sent after the write response of a request reads it set. STATUS bit 4 (pass waiting) is set
 while an extra pass waits for room. GEN_CANCELS counts the generated
 cancels that commit. Like every counter it is 32 bits wide and wraps.
 
@@ -1264,7 +1286,8 @@ Offset     Name             Type Content
 
 All registers reset to 0 except ID, VERSION and the build registers. Counters
 are 32 bits, wrap, and are cleared by reset only. Address bits 1:0 are
-ignored, and byte strobes apply to SHADOW0-15, KILL and SESSION_KILL only. A
+ignored, and byte strobes apply to SHADOW0-15, KILL, SESSION_KILL and
+CANCEL_ON_KILL only. A
 write to a read-only register is answered OKAY and ignored, and a write-only
 register reads as 0. The writes below are answered SLVERR and change nothing.
 

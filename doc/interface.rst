@@ -830,27 +830,28 @@ wrapping from BOOK_BUCKETS to 0. A walk starts wherever the pointer rests, so
 the first walk after reset starts at bucket 0 and each later walk starts where
 the previous one ended.
 
-The start point of a request is the cycle seven cycles after its request
-cycle, so it is never more than six cycles after the write response of a
-write is first valid. A walk runs until one whole pass of probes has been issued in or after the
-start point of its latest request, so a request that arrives during a walk
-extends it to one whole pass from the new start point. Until that start point
-the walker goes on with the pass under way. The walk ends when the last of
-these probes has been issued, the key queue is empty and every generated
-cancel issued from its keys has been decided. The start point is late enough
-for every order approved before its kill took effect to have written its
-index way before any probe of the pass reads the index. The last order that
-can miss the kill is issued in the cycle before the request cycle and writes
-its index way in the start point, and the first probe of the pass reads the
-index one cycle later. After the kill has
-taken effect no order of the killed scope can enter the index, because its
-new orders are rejected.
-
 Cycles in this section are counted from an op's issue cycle, the cycle in
 which the sequencer picks it and whose time of day its records carry. A probe
 reads the index one cycle after its issue cycle, a generated cancel reads the
 order record three cycles after it, and a new order writes its index way
 eight cycles after it.
+
+The start point of a request is the cycle seven cycles after its request
+cycle, so it is never more than six cycles after the write response of a
+write is first valid. A walk runs until one whole pass of probes has been
+issued in or after the start point of its latest request, so a request that
+arrives during a walk extends it to one whole pass from the new start point.
+Until that start point the walker goes on with the pass under way. The walk
+ends when the last of these probes has been issued, the key queue is empty
+and every generated cancel issued from its keys has been decided.
+
+The start point is late enough for every order approved before its kill took
+effect to have written its index way before any probe of the pass reads the
+index. The last order that can miss the kill is issued in the cycle before
+the request cycle and writes its index way in the start point, and the first
+probe of the pass reads the index one cycle later. After the kill has taken
+effect no order of the killed scope can enter the index, because its new
+orders are rejected.
 
 The table gives the sizes of the walker. None of them is a build parameter.
 

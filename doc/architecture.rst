@@ -808,7 +808,7 @@ generated cancel is offered while a key waits and no session that is not
 stalled is out of room, and a probe goes first when both can be offered. A
 session is out of room when its ``cancel_room`` count, less the walker's
 generated cancels whose take the count does not yet show, is 0. A
-per-session counter of cycles out of room marks the session stalled at 256.
+per-session counter of cycles out of room marks the session stalled at 2,048.
 The walk ends when the probe count is 0, no probe is in flight, the queue is
 empty and the last generated cancel has passed c9. A generated cancel that
 the verdict tap shows with ``GEN_NO_ROOM`` marks ``verdict.session``. A walk

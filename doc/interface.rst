@@ -865,7 +865,7 @@ Keys per probe, at most  8                   8
 Key queue                32 keys             32
 Generator FIFO           4 cancels per       4
                          session
-Stall time               256 cycles          256
+Stall time               2,048 cycles        2,048
 ======================== =================== ===================================
 
 Walker Ops
@@ -903,12 +903,14 @@ of a generated cancel when both are ready, so the walk goes on while
 generated cancels wait for room.
 
 A session is out of room when its room (section 11.8), less the walker's
-generated cancels that have been issued and whose room test that room does
-not yet count, is 0 or less. A session is stalled once it has been out of
-room for 256 consecutive cycles, until it has room again. So the walker waits
-while a working session drains its generated cancels and goes on past a
-session whose link has stopped, and no generated cancel ends for lack of room
-unless its session is stalled.
+generated cancels that have been issued and whose room test that room does not
+yet count, is 0 or less. A session is stalled once it has been out of room for
+2,048 consecutive cycles, until it has room again. So the walker waits while a
+working session drains its generated cancels and goes on past a session whose
+link has stopped, and no generated cancel ends for lack of room unless its
+session is stalled. The stall time is longer than any wait of a working session
+for its round-robin turns and for the older messages of the ports (section
+11.5), at every build.
 
 The sequencer takes ops from control, reports, the walker and the ports in
 the order below, in each cycle the first that has a ready op.
@@ -1072,10 +1074,10 @@ start point, and the marks are kept until a pass starts with no start delay.
 Walk Time
 ---------
 
-The walk time is counted from the request cycle of the walk's latest request
-to the cycle in which the last beat of its last generated cancel leaves its
-session stream, or to the walk's end when it sends none. It is bounded by two limits. The issue bound counts the
-walker's ops.
+The walk time is counted from the request cycle of the walk's latest request to
+the cycle in which the last beat of its last generated cancel leaves its
+session stream, or to the walk's end when it sends none. It is bounded by two
+limits. The issue bound counts the walker's ops.
 
    T_I = k x (BOOK_BUCKETS + 1 + V)
 
@@ -1113,10 +1115,10 @@ At 360 MHz the first row is 184 us.
 Status, Counter and Reset
 -------------------------
 
-STATUS bit 3 (walk active) is set from the second cycle after a request
-cycle until the walk ends, and while an extra pass runs, so a STATUS read
-sent after the write response of a request reads it set. STATUS bit 4 (pass waiting) is set
-while an extra pass waits for room. GEN_CANCELS counts the generated
+STATUS bit 3 (walk active) is set from the second cycle after a request cycle
+until the walk ends, and while an extra pass runs, so a STATUS read sent after
+the write response of a request reads it set. STATUS bit 4 (pass waiting) is
+set while an extra pass waits for room. GEN_CANCELS counts the generated
 cancels that commit. Like every counter it is 32 bits wide and wraps.
 
 A reset of the block ends a walk in mid-pass. It clears the walker's pointer,

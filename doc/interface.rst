@@ -1058,8 +1058,9 @@ Room and the Extra Pass
 The room of a session is the number of free entries of its generator FIFO
 less the generated cancels for that session that have taken room and have
 not yet been written into it. A generated cancel takes room for its session
-in the cycle of its test and gives it back at once if it does not commit. An
-entry is freed when the last beat of its message is sent.
+in the cycle of its test, three cycles after its issue cycle, and gives it
+back four cycles later if it does not commit. An entry is freed when the last
+beat of its message is sent.
 
 A generated cancel that ends only because its session has no room marks that
 session. When the walk ends with any session marked, the walker runs one more
@@ -1070,6 +1071,7 @@ holds back only its own generated cancels, and its orders are cancelled once
 its link moves again. While the extra pass waits for room STATUS bit 4 is set.
 A request that arrives while the extra pass waits starts a walk at its own
 start point, and the marks are kept until a pass starts with no start delay.
+A request during an extra pass extends it as it extends a walk.
 
 Walk Time
 ---------

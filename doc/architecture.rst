@@ -785,7 +785,7 @@ their latency and rate. The table lists the signals between the units.
 Signal                  From                              To                                Use
 ======================= ================================= ================================= ===================================================
 ``walk``                ``pbr_mass_cancel``               ``pbr_sequencer``                 Probes and generated cancels
-``walk_request``        ``pbr_control``                   ``pbr_mass_cancel``               One-cycle pulse in the request cycle
+``walk_request``        ``pbr_control``                   ``pbr_mass_cancel``               One-cycle pulse after the request cycle
 ``walk_active``         ``pbr_mass_cancel``               ``pbr_control``                   STATUS bit 3
 ``pass_waiting``        ``pbr_mass_cancel``               ``pbr_control``                   STATUS bit 4
 ``cancel_enable``       ``pbr_control``                   ``pbr_hierarchy``                 CANCEL_ON_KILL, for the scope test

@@ -853,14 +853,13 @@ probe of the pass reads the index one cycle later. After the kill has taken
 effect no order of the killed scope can enter the index, because its new
 orders are rejected.
 
-The table gives the sizes of the walker. None of them is a build parameter.
+The table gives the sizes of the walker, which the rules below refer to by
+name. None of them is a build parameter.
 
 ======================== =================== ===================================
 Quantity                 Value               At the default build
 ======================== =================== ===================================
 Positions per pass       BOOK_BUCKETS + 1    8,193 (513 minimum, 32,769 maximum)
-Start point              7 cycles after the  7 cycles
-                         request cycle
 Keys per probe, at most  8                   8
 Key queue                32 keys             32
 Generator FIFO           4 cancels per       4
@@ -892,25 +891,25 @@ cancelled in the order in which the probes returned them. It is decided as
 section 11.5 describes.
 
 A probe is ready when the pass has probes left to issue, its start point has
-come, and the keys in the queue plus 8 for every probe in flight and 8 for
-the probe itself come to 32 or fewer. A probe is in flight from the cycle
-after its issue cycle until its result is written into the queue, three
-cycles after its issue cycle. A generated cancel is
-ready when the key queue holds a key, an audit credit is free (AUDIT_EN = 1),
-no op one to three slots ahead has the same port and client order ID (section
-12), and no session that is not stalled is out of room. A probe goes ahead
-of a generated cancel when both are ready, so the walk goes on while
-generated cancels wait for room.
+come, and the keys in the queue plus 8 for every probe in flight and 8 for the
+probe itself come to no more than the key queue's size. A probe is in flight
+from the cycle after its issue cycle until its result is written into the
+queue, three cycles after its issue cycle. A generated cancel is ready when the
+key queue holds a key, an audit credit is free (AUDIT_EN = 1), no op one to
+three slots ahead has the same port and client order ID (section 12), and no
+session that is not stalled is out of room. A probe goes ahead of a generated
+cancel when both are ready, so the walk goes on while generated cancels wait
+for room.
 
 A session is out of room when its room (section 11.8), less the walker's
 generated cancels that have been issued and whose room test that room does not
 yet count, is 0 or less. A session is stalled once it has been out of room for
-2,048 consecutive cycles, until it has room again. So the walker waits while a
-working session drains its generated cancels and goes on past a session whose
-link has stopped, and no generated cancel ends for lack of room unless its
-session is stalled. The stall time is longer than any wait of a working session
-for its round-robin turns and for the older messages of the ports (section
-11.5), at every build.
+the stall time in consecutive cycles, until it has room again. So the walker
+waits while a working session drains its generated cancels and goes on past a
+session whose link has stopped, and no generated cancel ends for lack of room
+unless its session is stalled. The stall time is longer than any wait of a
+working session for its round-robin turns and for the older messages of the
+ports (section 11.5), at every build.
 
 The sequencer takes ops from control, reports, the walker and the ports in
 the order below, in each cycle the first that has a ready op.
@@ -983,8 +982,8 @@ Strategy messages are forwarded with their flags unchanged, so flags bit 7
 identifies a generated cancel only while the strategies keep it clear. The
 gate does not check it.
 
-The generator holds, for each session, a FIFO of four generated cancel
-messages, written in decision order. Its head is one more requester on the
+The generator holds, for each session, a FIFO of generated cancel messages
+(section 11.3 gives its depth), written in decision order. Its head is one more requester on the
 session's round-robin arbiter beside the ports. A head is not offered to the
 arbiter while the port named by its ``tid`` holds an approved message with a
 smaller sequence number that has not yet been granted on its own session.

@@ -1235,6 +1235,12 @@ Request during a walk                       The walk is extended to one whole pa
                                             new start point. No order is sent a second
                                             generated cancel unless a REJECT_CANCEL of the
                                             first one came between.
+Reset during a walk                         The walk ends and the generated cancels not yet
+                                            sent are lost. CANCEL_ON_KILL is 0 after reset,
+                                            so no walk runs until it is written and a kill
+                                            is set again. A kill set during the init sweep
+                                            with its enable set is walked after the sweep,
+                                            over an empty book.
 =========================================== ==================================================
 
 Register Map

@@ -945,7 +945,7 @@ cycle.
 Otherwise it ends with no state change, no session message and no record,
 and leaves a gap in the audit sequence numbers as a probe does. The kill bits
 and enables that the scope test uses are those in force in that cycle. A
-generated cancel issued three or more cycles before the cycle in which a
+generated cancel issued four or more cycles before the cycle in which a
 kill or enable change takes effect (section 11.2) sees the old value, one
 issued four or more cycles after it sees the new value, and one issued in
 between may see either.
@@ -983,13 +983,13 @@ identifies a generated cancel only while the strategies keep it clear. The
 gate does not check it.
 
 The generator holds, for each session, a FIFO of generated cancel messages
-(section 11.3 gives its depth), written in decision order. Its head is one more requester on the
-session's round-robin arbiter beside the ports. A head is not offered to the
-arbiter while the port named by its ``tid`` holds an approved message with a
-smaller sequence number that has not yet been granted on its own session.
-A generated cancel therefore never reaches the exchange ahead of the order
-that it cancels, when that order waits in its port's buffer behind a message
-for a slower session.
+(section 11.3 gives its depth), written in decision order. Its head is one more
+requester on the session's round-robin arbiter beside the ports. A head is not
+offered to the arbiter while the port named by its ``tid`` holds an approved
+message with a smaller sequence number that has not yet been granted on its own
+session. A generated cancel therefore never reaches the exchange ahead of the
+order that it cancels, when that order waits in its port's buffer behind a
+message for a slower session.
 
 Audit Record of a Generated Cancel
 ----------------------------------

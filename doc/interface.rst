@@ -29,8 +29,8 @@ bits 30 and 31 (section 5.1). Version 1.2 added the short-sale price test
 quote records to the reference stream (section 7.2). Version 1.3 adds firm and
 trader limits (section 6.6), which give every new order a trader in beat 0
 and widen CREDIT and KILL_ACCOUNT to three levels. Version 1.4 adds mass cancel
-on kill (section 11): when enabled, a kill makes the gate send a cancel of its
-own for every live order in the killed scope.
+on kill (section 11), in which a kill whose enable is set makes the gate send
+a cancel of its own for every live order in the killed scope.
 
 Parameters and Builds
 =====================
@@ -1010,8 +1010,8 @@ Lane   Bits     Field
 0      63:32    Sequence number
 1      63:0     Time of day of the issue cycle
 2      4:0      Matched kill kinds, one bit per kind in the bit order of
-                CANCEL_ON_KILL: the kinds whose kill and enable are both set
-                for the order
+                CANCEL_ON_KILL, set for each kind whose kill and enable are
+                both set for the order
 2      47:32    Account of the order
 2      55:48    Side of the order
 2      63       Approved, 1

@@ -827,15 +827,18 @@ order ID from the key and its book hashes from ``hash_book``. It takes an
 audit credit and no response credit, enters the key history and is held by
 it like a strategy op.
 
-The order book reads the probed bucket in both banks at c2 as for any op. At
-c3 it masks the ways that the write-back of c2 and c3 touched in that bucket,
-with the same patch that corrects bucket occupancy, takes the overflow store
-in the same way, and registers the result onto ``probe_result`` for c4. A
-probe is never live and changes nothing. A generated cancel is looked up,
+The order book reads the probed bucket in both banks at c2 as for any op.
+At c3 it lays the two index write-backs that the read misses (the c9 of the
+ops six and seven slots ahead) over the ways read, samples the overflow
+store, and registers the result onto ``probe_result`` for c4. The result is
+the bucket as committed by every op whose c8 falls in or before the probe's
+c2, so no key is stale and none is missing. A probe is never live and changes
+nothing. A generated cancel is looked up,
 forwarded and passed down the key bus exactly as a strategy cancel, which
 gives the hierarchy engine and the verdict the order's session, account,
-firm, trader, side and symbol key at c4. The book ignores MISMATCH for it,
-and ``pbr_lifecycle`` treats it as a cancel.
+firm, trader, side and symbol key at c4. The book never sets MISMATCH for it,
+sets UNKNOWN_ID when the order is not live and PENDING when it is
+cancel-pending, and ``pbr_lifecycle`` treats it as a cancel.
 
 The hierarchy engine holds the scope test and the room credits, because it
 already samples the firm and trader kills at c4 with the recorded levels. It
@@ -843,15 +846,16 @@ keeps its own copy of the account kill bits (N_ACCOUNTS flops), written by
 the same ``CFG_ACCOUNT_KILL`` commit as the static checks' copy, which stays
 sampled at c2 for strategy ops. A bound checker asserts that the two copies
 agree. At c4 a generated cancel forms ``cancel_scope`` from the global and
-session kills, the three level kills and ``cancel_enable``, and takes a room
-credit of its session when the credit count is above 0. The counts start at
-``GEN_FIFO_DEPTH``. A credit comes back at c8 when the op does not commit, and
-on each ``gen_credit`` pulse. ``cancel_room`` carries the counts themselves,
+session kills, the three level kills and ``cancel_enable``, and at c5 one
+that is in scope takes a room credit of its session when the credit count is
+above 0. The counts start at ``GEN_FIFO_DEPTH``. A credit comes back at c9
+when the op does not commit, and in the cycle of each ``gen_credit`` pulse. ``cancel_room`` carries the counts themselves,
 registered, because the walker's hold needs a count and not only a bit.
 
 ``pbr_verdict`` commits a generated cancel on live, not cancel-pending, in a
 killed scope and room, and ignores the static result and every limit. It
-sets ``gen_outcome`` to the first test that failed in that order, or
+sets ``gen_outcome`` to the first test that failed in that order (UNKNOWN_ID
+from the book gives ``GEN_NOT_LIVE`` and PENDING ``GEN_CANCEL_PENDING``), or
 ``GEN_SENT``, and ``approve`` to the commit. ``pbr_response`` ignores probes
 and generated cancels. ``pbr_audit`` writes an ``AUD_GEN_CANCEL`` record for
 an approved generated cancel and returns the audit credit of one that is not
@@ -860,14 +864,19 @@ approved. Control counts approved generated cancels in GEN_CANCELS.
 The egress switch holds one FIFO of ``GEN_FIFO_DEPTH`` generated cancels per
 session, written from the verdict at c9 with the fields that build the
 message, and each FIFO head is one more requester of its session arbiter.
-The head is held while the port named by its ``tid`` has an approved frame
-that is not yet granted and has a smaller sequence number. Frames of a port
-are granted in order, so the egress compares the head's sequence number with
-that of the oldest approved frame of that port, one compare per session. A
-``gen_credit`` pulse leaves with the last beat of each generated cancel. The
-credit loop from a room take at c4 to the next take of the same credit is 14
-cycles at best, within the 16 that four credits allow at one cancel per four
-cycles.
+Uncontended, the head is granted at c10 and its beats leave in c11 to c14,
+one cycle later than a strategy message. The head is held while the port
+named by its ``tid`` has an approved frame with a smaller sequence number
+that is not yet granted. The egress counts, per port, the approved frames not
+yet granted. A generated cancel copies its port's count when it is written,
+and its head is offered once that many grants of the port have happened,
+which is the sequence number rule because verdicts arrive in sequence order.
+A ``gen_credit`` pulse follows in the cycle after the last beat. From a room
+take at c5 to the next take of the same credit the loop is 16 cycles when the
+hierarchy adds the pulse into the count at once and the count reaches the
+walker through one register. That is exactly the loop that four credits
+allow at one cancel per four cycles, so no further register may be added on
+it.
 
 Control adds CANCEL_ON_KILL, the two STATUS bits and GEN_CANCELS. It raises
 ``walk_request`` in the cycle after a kill-setting KILL or SESSION_KILL write

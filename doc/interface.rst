@@ -831,10 +831,9 @@ the first walk after reset starts at bucket 0 and each later walk starts where
 the previous one ended.
 
 Cycles in this section are counted from an op's issue cycle, the cycle in
-which the sequencer picks it and whose time of day its records carry. A probe
-reads the index one cycle after its issue cycle, a generated cancel reads the
-order record three cycles after it, and a new order writes its index way
-eight cycles after it.
+which the sequencer picks it and whose time of day its records carry. An op
+commits seven cycles after its issue cycle and is decided (its verdict) eight
+cycles after it.
 
 The start point of a request is the cycle seven cycles after its request
 cycle, so it is never more than six cycles after the write response of a
@@ -848,8 +847,8 @@ and every generated cancel issued from its keys has been decided.
 The start point is late enough for every order approved before its kill took
 effect to have written its index way before any probe of the pass reads the
 index. The last order that can miss the kill is issued in the cycle before
-the request cycle and writes its index way in the start point, and the first
-probe of the pass reads the index one cycle later. After the kill has taken
+the request cycle, eight cycles before the first probe of the pass, and a
+probe sees every op issued six or more cycles before it (section 11.4). After the kill has taken
 effect no order of the killed scope can enter the index, because its new
 orders are rejected.
 
@@ -877,14 +876,11 @@ and audit streams.
 A probe reads the bucket of its position in both banks, or the overflow
 store, and returns the key (port and client order ID) of each valid way to the
 key queue, bank 0 ways 0 to 3 first, then bank 1 ways 0 to 3, or overflow
-entries 0 to 7. A way or overflow entry written in the cycle after the
-probe's issue cycle or in the cycle after that is left out of its result,
-rather than returned with the key it held before. Such a write either removes
-an order or enters a new order that was decided after the request of the
-pass's start point, which is outside every scope killed up to that request,
-and a later kill requests a new walk. The way of a live order never moves. A
-probe makes no decision and no state change, and produces no response, audit
-record, counter change or session message.
+entries 0 to 7. The result is the bucket or the store exactly as every op
+issued six or more cycles before the probe has left it, and as no later op
+has, so it holds no stale key and misses no order committed by then. The way
+of a live order never moves. A probe makes no decision and no state change,
+and produces no response, audit record, counter change or session message.
 
 A generated cancel takes the key at the head of the key queue, so keys are
 cancelled in the order in which the probes returned them. It is decided as
@@ -933,9 +929,9 @@ Generated Cancels
 -----------------
 
 A generated cancel sees the order as every op with a smaller sequence number
-has left it, like every other op. It commits when all of the following hold
-in the cycle in which it reads the order record, three cycles after its issue
-cycle.
+has left it, like every other op. It commits when all of the following hold.
+The scope is tested three cycles after its issue cycle, and room one cycle
+later.
 
 1. The order is live.
 2. The order is not cancel-pending.
@@ -944,7 +940,7 @@ cycle.
 
 Otherwise it ends with no state change, no session message and no record,
 and leaves a gap in the audit sequence numbers as a probe does. The kill bits
-and enables that the scope test uses are those in force in that cycle. A
+and enables that the scope test uses are those in force in its cycle. A
 generated cancel issued four or more cycles before the cycle in which a
 kill or enable change takes effect (section 11.2) sees the old value, one
 issued four or more cycles after it sees the new value, and one issued in
@@ -1056,10 +1052,10 @@ Room and the Extra Pass
 
 The room of a session is the number of free entries of its generator FIFO
 less the generated cancels for that session that have taken room and have
-not yet been written into it. A generated cancel takes room for its session
-in the cycle of its test, three cycles after its issue cycle, and gives it
-back four cycles later if it does not commit. An entry is freed when the last
-beat of its message is sent.
+not yet been written into it. A generated cancel in a killed scope takes room
+for its session when room is tested, four cycles after its issue cycle, and
+gives it back in its verdict cycle if it does not commit. An entry is freed
+in the cycle after the last beat of its message is sent.
 
 A generated cancel that ends only because its session has no room marks that
 session. When the walk ends with any session marked, the walker runs one more

@@ -446,7 +446,7 @@ run by ``make test``, and the proofs by ``make formal``.
        other sessions queued behind it, the credits ran out and the walk
        stopped with the orders of working sessions still live.
      - High
-     - One generator FIFO per session. Room is tested at c4 against the
+     - One generator FIFO per session. Room is tested at c5 against the
        free entries less the generated cancels of that session in flight.
        A generated cancel without room ends with no change and marks its
        session, and once the walk ends the walker runs one more whole pass

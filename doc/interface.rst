@@ -846,11 +846,11 @@ and every generated cancel issued from its keys has been decided.
 
 The start point is late enough for every order approved before its kill took
 effect to have written its index way before any probe of the pass reads the
-index. The last order that can miss the kill is issued in the cycle before
-the request cycle, eight cycles before the first probe of the pass, and a
-probe sees every op issued six or more cycles before it (section 11.4). After the kill has taken
-effect no order of the killed scope can enter the index, because its new
-orders are rejected.
+index. The last order that can miss the kill is issued in the cycle before the
+request cycle, eight cycles before the first probe of the pass, and a probe
+sees every op issued six or more cycles before it (section 11.4). After the
+kill has taken effect no order of the killed scope can enter the index, because
+its new orders are rejected.
 
 The table gives the sizes of the walker, which the rules below refer to by
 name. None of them is a build parameter.

@@ -1035,18 +1035,18 @@ Every walk keeps the two rules below, and the testbench checks both.
 A generated cancel is sent when it commits, which the testbench sees as its
 session message and, with AUDIT_EN = 1, its audit record. In rule 1 the start
 point is that of the walk's latest request. A walk includes the extra passes
-that follow it (section 11.8), so its end is the first cycle after the request
-in which STATUS bits 3 and 4 are both 0, and rule 1 binds only a walk that has
-ended. An order that is cancel-pending at the start point counts as made
-cancel-pending by another op. An order whose generated cancel is rejected by
-the exchange (REJECT_CANCEL, which clears cancel-pending) can be sent another
-generated cancel when a later request extends the walk over it again, when an
-extra pass (section 11.8) visits it again, or by a later walk. That is the only
-way in which one walk sends one order more than one generated cancel, and each
-further one follows a REJECT_CANCEL of the one before. Which orders are
-cancelled is decided when each is visited, from the kill state and the enables
-of that cycle, so a kill or an enable that is cleared before the visit cancels
-nothing more.
+that follow it (section 11.8), so its end is the first cycle, after STATUS bit
+3 has been set for the request, in which STATUS bits 3 and 4 are both 0, and
+rule 1 binds only a walk that has ended. An order that is cancel-pending at the
+start point counts as made cancel-pending by another op. An order whose
+generated cancel is rejected by the exchange (REJECT_CANCEL, which clears
+cancel-pending) can be sent another generated cancel when a later request
+extends the walk over it again, when an extra pass (section 11.8) visits it
+again, or by a later walk. That is the only way in which one walk sends one
+order more than one generated cancel, and each further one follows a
+REJECT_CANCEL of the one before. Which orders are cancelled is decided when
+each is visited, from the kill state and the enables of that cycle, so a kill
+or an enable that is cleared before the visit cancels nothing more.
 
 Room and the Extra Pass
 -----------------------

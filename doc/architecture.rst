@@ -872,11 +872,14 @@ yet granted. A generated cancel copies its port's count when it is written,
 and its head is offered once that many grants of the port have happened,
 which is the sequence number rule because verdicts arrive in sequence order.
 A ``gen_credit`` pulse follows in the cycle after the last beat. From a room
-take at c5 to the next take of the same credit the loop is 16 cycles when the
-hierarchy adds the pulse into the count at once and the count reaches the
-walker through one register. That is exactly the loop that four credits
-allow at one cancel per four cycles, so no further register may be added on
-it.
+take at c5 to the next take of the same credit the loop is about 16 cycles.
+``GEN_FIFO_DEPTH`` is 16 rather than 4 because the walker cannot tell a key's
+session before its op reads the record, so while any session that is not
+stalled is out of room it holds back every generated cancel. With four
+entries a book spread over four sessions walked in 44,904 cycles against a
+bound of 25,352 in the walker's unit test, because the links then ran well
+below one cancel per four cycles each. With 16 entries the same test takes
+24,610 cycles.
 
 Control adds CANCEL_ON_KILL, the two STATUS bits and GEN_CANCELS. It raises
 ``walk_request`` in the cycle after a kill-setting KILL or SESSION_KILL write

@@ -470,7 +470,9 @@ run by ``make test``, and the proofs by ``make formal``.
        four, or one in eight while the report queue is more than half full.
        A generated cancel waits while a session that is not stalled has no
        room, so a session that drains at its link rate loses no cancel to
-       lack of room and needs no extra pass, and the egress bound holds.
+       lack of room and needs no extra pass. Each generator FIFO holds 16
+       cancels, so that this hold does not slow the other sessions' links
+       and the egress bound holds for a book spread over several sessions.
      - Top-level ``mc_walk_time`` (a full default book on one session with
        idle ports, and a walk under full order load, each measured against
        the bound).

@@ -861,7 +861,7 @@ Quantity                 Value               At the default build
 Positions per pass       BOOK_BUCKETS + 1    8,193 (513 minimum, 32,769 maximum)
 Keys per probe, at most  8                   8
 Key queue                32 keys             32
-Generator FIFO           4 cancels per       4
+Generator FIFO           16 cancels per      16
                          session
 Stall time               2,048 cycles        2,048
 ======================== =================== ===================================
@@ -985,7 +985,11 @@ offered to the arbiter while the port named by its ``tid`` holds an approved
 message with a smaller sequence number that has not yet been granted on its own
 session. A generated cancel therefore never reaches the exchange ahead of the
 order that it cancels, when that order waits in its port's buffer behind a
-message for a slower session.
+message for a slower session. At the ports, every approved message of that port
+with a smaller sequence number for the same session leaves before the generated
+cancel. One for another session has been granted there by the time the
+generated cancel's first beat leaves, but it can still wait unseen in that
+session's output buffer while that session holds ``tready`` low.
 
 Audit Record of a Generated Cancel
 ----------------------------------
@@ -1221,7 +1225,8 @@ Generated cancel and older messages of the  The generated cancel is not granted 
 order's port                                session before every approved message of the
                                             port named by its ``tid`` with a smaller
                                             sequence number has been granted on its own
-                                            session.
+                                            session. At the ports, those for the same
+                                            session leave before it (section 11.5).
 Kill with cancel enabled against orders     Every order approved before the kill took effect
 decided close to it                         is in the index when the walk's pass reads it. A
                                             later order of the killed scope is rejected.
@@ -1326,7 +1331,8 @@ Write responses follow the rules below.
 * SYM_CMD is answered once the command has started. A new SYM_CMD waits until
   the previous command has completed.
 * CTL_OP is answered once the operation has been handed to the decision
-  pipeline.
+  pipeline. The operation is issued in the cycle before its write response
+  is first valid.
 
 Limit Tables
 ------------

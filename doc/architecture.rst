@@ -848,8 +848,8 @@ sampled at c2 for strategy ops. A bound checker asserts that the two copies
 agree. At c4 a generated cancel forms ``cancel_scope`` from the global and
 session kills, the three level kills and ``cancel_enable``, and at c5 one
 that is in scope takes a room credit of its session when the credit count is
-above 0. The counts start at ``GEN_FIFO_DEPTH``. A credit comes back at c9
-when the op does not commit, and in the cycle of each ``gen_credit`` pulse. ``cancel_room`` carries the counts themselves,
+above 0. The counts start at ``GEN_FIFO_DEPTH``. A credit comes back after
+c8 when the op does not commit, and in the cycle of each ``gen_credit`` pulse. ``cancel_room`` carries the counts themselves,
 registered, because the walker's hold needs a count and not only a bit.
 
 ``pbr_verdict`` commits a generated cancel on live, not cancel-pending, in a

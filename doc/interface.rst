@@ -1055,12 +1055,12 @@ or an enable that is cleared before the visit cancels nothing more.
 Room and the Extra Pass
 -----------------------
 
-The room of a session is the number of free entries of its generator FIFO
-less the generated cancels for that session that have taken room and have
-not yet been written into it. A generated cancel in a killed scope takes room
-for its session when room is tested, four cycles after its issue cycle, and
-gives it back in its verdict cycle if it does not commit. An entry is freed
-in the cycle after the last beat of its message is sent.
+The room of a session is the number of free entries of its generator FIFO less
+the generated cancels for that session that have taken room and have not yet
+been written into it. A generated cancel in a killed scope takes room for its
+session when room is tested, four cycles after its issue cycle, and gives it
+back after its verdict if it does not commit. An entry is freed in the cycle
+after the last beat of its message is sent.
 
 A generated cancel that ends only because its session has no room marks that
 session. When the walk ends with any session marked, the walker runs one more

@@ -887,15 +887,16 @@ cancelled in the order in which the probes returned them. It is decided as
 section 11.5 describes.
 
 A probe is ready when the pass has probes left to issue, its start point has
-come, and the keys in the queue plus 8 for every probe in flight and 8 for the
-probe itself come to no more than the key queue's size. A probe is in flight
-from the cycle after its issue cycle until its result is written into the
-queue, three cycles after its issue cycle. A generated cancel is ready when the
-key queue holds a key, an audit credit is free (AUDIT_EN = 1), no op one to
-three slots ahead has the same port and client order ID (section 12), and no
-session that is not stalled is out of room. A probe goes ahead of a generated
-cancel when both are ready, so the walk goes on while generated cancels wait
-for room.
+come, and the keys in the queue, the key on offer included, plus 8 for every
+probe in flight and 8 for the probe itself come to no more than the key queue's
+size. A probe is in flight from the cycle after its issue cycle until its
+result is written into the queue, three cycles after its issue cycle. A
+generated cancel is ready when the key queue holds a key, an audit credit is
+free (AUDIT_EN = 1), no op one to three slots ahead has the same port and
+client order ID (section 12), and no session that is not stalled is out of
+room. A probe goes ahead of a generated cancel when both are ready, so the walk
+goes on while generated cancels wait for room, and a walker op once offered
+stays offered until it is picked.
 
 A session is out of room when its room (section 11.8), less the walker's
 generated cancels that have been issued and whose room test that room does not

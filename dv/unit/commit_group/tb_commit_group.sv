@@ -2228,7 +2228,9 @@ module tb_commit_group;
   // Probes and generated cancels
   // ---------------------------------------------------------------------------
   localparam int GEN_ACCOUNTS[2] = '{12, 13};
-  localparam int GEN_ORDERS = 6 * N_SESSIONS;
+  // More orders per session than its generator FIFO holds, so that a pass runs
+  // out of room
+  localparam int GEN_ORDERS = (GEN_FIFO_DEPTH + 2) * N_SESSIONS;
 
   function automatic cg_item make_generated(int port, bit [31:0] coid);
     cg_item it;

@@ -1006,7 +1006,22 @@ of its unit. The table lists each registered name.
      - default, min, max, layout
      - Egress switch with random verdicts, per-port order, session
        arbitration, a long stall of one session and reset in mid-traffic.
-       The small runs use eight-beat port buffers, as the proof does.
+       Generated cancels, probes and cancels refused for lack of room are
+       mixed in: each session's cancels leave in verdict order with their
+       beats, TID and framing checked, none passes an older approved message
+       of its port on its session, and the generator credits are mirrored.
+       One session stops while its generator FIFO fills and the others keep
+       sending, and a port's order for a stopped session followed by its
+       order for another session holds back the second order's cancel until
+       both have been granted (design review DR-26). The small runs use
+       eight-beat port buffers, as the proof does.
+   * - audit_random, audit_random_max
+     - default, max
+     - Audit generator with a stand-in sequencer that takes a credit for each
+       credited op: records in sequence order, generated-cancel records bit
+       by bit, no record for a probe or an uncommitted generated cancel,
+       every credit returned exactly once, kill events, backpressure and
+       reset in mid-traffic.
    * - seq_fairness, seq_fairness_min
      - default, min
      - Round-robin spread of at most one between ports under equal load.
@@ -1300,7 +1315,8 @@ properties, the job that proves each and the concurrent assertion in
      - a_track_data
    * - a_track_progress
      - With every session ready since its verdict, it leaves within
-       FRAME_SLOTS x (N_PORTS x 8 + 2) + 8 cycles.
+       FRAME_SLOTS x (N_PORTS x 8 + 6) + 8 cycles, which allows one generated
+       cancel per turn of the session's arbiter.
      - none
      - a_track_progress
 
@@ -1313,10 +1329,84 @@ invariants as assumptions. ``pbr_egress_cover`` shows that a long tracked
 message leaves, a rejected one is dropped, the later frame follows it and
 both lanes of a port are busy.
 
-The progress bound (44 cycles at the proof's sizes) is checked in simulation
+The progress bound (52 cycles at the proof's sizes) is checked in simulation
 only. A k-induction needs a length past the bound, and neither that nor abc
 pdr closed within the time allowed for a job, so a lost message is excluded
 by ``a_track_held`` but a stalled one is not excluded by any proof.
+
+Generated-Cancel Proof
+======================
+
+The generator source of the egress switch is proved by a second harness
+(``formal/pbr_egress_gen_formal.sv``) at one port, two sessions and eight-beat
+port buffers, with the other sizes of the minimum build. It keeps the contract
+of the egress proof and adds generated cancels among the verdicts: a
+generated cancel names a valid port and session, and an approved one finds
+room, because the approved cancels of a session less its credit pulses never
+exceed the FIFO depth (the hierarchy engine's credits). Strategy frames keep
+flags bit 7 of their first beat clear, which is how a generated cancel is
+told apart on the session stream. One approved cancel, chosen freely, is
+tracked.
+
+The order job fixes every data bit that the switch does not read and marks
+the tracked cancel alone in bit 0 of its client order ID, so a beat with that
+bit is a beat of the tracked cancel. The beats job leaves the ports idle and
+the cancel's fields free. The table lists the properties and the concurrent
+assertion of ``pbr_egress_checker`` that checks each in every simulation.
+
+.. list-table:: Generated-cancel proof properties
+   :header-rows: 1
+   :widths: 22 42 14 22
+
+   * - Property
+     - Meaning
+     - Job
+     - Simulation
+   * - a_gen_known
+     - A generated cancel leaves a session only when one was approved for it
+       and has not yet left, so none is made up or sent twice.
+     - pbr_egress_gen
+     - a_gen_start_known, a_gen_write_approved
+   * - a_frame_known
+     - A strategy message starts only when one of its port was approved for
+       the session and has not yet left.
+     - pbr_egress_gen
+     - a_start_approved
+   * - a_track_data, a_mark_once
+     - The tracked cancel is the next generated message of its session once
+       the cancels approved before it have left, and its marked beat leaves
+       once, in its place, so cancels keep verdict order and none is lost.
+     - pbr_egress_gen
+     - a_gen_data
+   * - a_track_whole, a_track_tid, a_track_last
+     - It holds its session for four beats, with its order's port on TID and
+       tlast on the fourth beat only.
+     - pbr_egress_gen
+     - a_gen_tid, a_gen_last
+   * - a_track_after_older, a_track_after_granted
+     - It starts only after the older approved messages of its port for its
+       session have started, and is granted only after every older approved
+       message of its port has been granted.
+     - pbr_egress_gen
+     - a_gen_head_hold
+   * - a_credit
+     - gen_credit pulses exactly in the cycle after the last beat of a
+       generated cancel is accepted.
+     - pbr_egress_gen
+     - a_credit_after_sent, a_credit_only_after_sent
+   * - a_track_data
+     - Its four beats are the 32-byte cancel built from its verdict.
+     - pbr_egress_gen_beats
+     - a_gen_data
+
+Both jobs are bounded, because the generator's state was not given
+strengthening invariants. ``pbr_egress_gen`` is a BMC of depth 11 and
+``pbr_egress_gen_beats`` a BMC of depth 12. ``pbr_egress_gen_cover`` shows
+within 30 cycles a tracked cancel sent whole, one that waited for an older
+message of its port on its session, one that waited only for a message of its
+port on another session, and a full FIFO. The FIFO bounds (never written full,
+never read empty) are checked in simulation only (a_gen_not_full,
+a_gen_not_empty).
 
 RAM Wrapper Proof
 =================

@@ -66,6 +66,30 @@ module pbr_symbol_resolver
   logic       [STASH_POSITION_W-1:0] stash_write_position;
   sym_entry_t                        stash_wdata;
 
+  // Own copy of the init sweep
+  logic                              sweep;
+  logic       [         SWEEP_W-1:0] sweep_addr;
+
+  // ---------------------------------------------------------------------------
+  // Init sweep
+  // ---------------------------------------------------------------------------
+  // The sweep is registered here and clears the tables one cycle behind
+  // control. Taken straight from control, it reached the owner flops through
+  // one unbuffered net across the unit border, the slowest path of the layout
+  // build before placement. The last write lands in the cycle in which
+  // init_done rises, and the earliest lookup reads the ways two cycles later.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweep <= 1'b0;
+    end else begin
+      sweep <= cfg.sweep;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sweep_addr <= cfg.sweep_addr;
+  end
+
   // ---------------------------------------------------------------------------
   // c2: way reads
   // ---------------------------------------------------------------------------
@@ -124,7 +148,7 @@ module pbr_symbol_resolver
   pbr_symbol_stash u_stash (
       .clk           (clk),
       .rst_n         (rst_n),
-      .sweep         (cfg.sweep),
+      .sweep         (sweep),
       .lookup_key    (c3_key),
       .lookup_hit    (stash_hit),
       .lookup_idx    (stash_idx),
@@ -199,8 +223,8 @@ module pbr_symbol_resolver
       .clear_valid         (clear_valid),
       .clear_index         (clear_index),
       .clear_done          (clear_done),
-      .sweep               (cfg.sweep),
-      .sweep_addr          (cfg.sweep_addr),
+      .sweep               (sweep),
+      .sweep_addr          (sweep_addr),
       .way_we              (way_we),
       .way_waddr           (way_waddr),
       .way_wdata           (way_wdata),

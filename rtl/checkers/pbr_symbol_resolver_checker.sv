@@ -98,6 +98,13 @@ module pbr_symbol_resolver_checker
   a_result_seq :
   assert property (p_result_seq);
 
+  // The ways and the stash are cleared before the first lookup reads them
+  property p_no_lookup_in_sweep;
+    @(posedge clk) disable iff (!rst_n) issue_fire && issue_lookup |-> !sweep;
+  endproperty
+  a_no_lookup_in_sweep :
+  assert property (p_no_lookup_in_sweep);
+
   // Only orders with a symbol can hit
   property p_no_hit_without_lookup;
     @(posedge clk) disable iff (!rst_n) issue_fire && !issue_lookup |-> ##2 !result_data.hit;
@@ -223,7 +230,7 @@ endmodule
 bind pbr_symbol_resolver pbr_symbol_resolver_checker u_pbr_symbol_resolver_checker (
     .clk           (clk),
     .rst_n         (rst_n),
-    .sweep         (cfg.sweep),
+    .sweep         (sweep),
     .issue_valid   (issue.valid),
     .issue_ready   (issue.ready),
     .issue_data    (issue.data),

@@ -456,7 +456,9 @@ module tb_symbol_resolver;
       cfg_c.sweep_addr = SWEEP_W'(a);
     end
 
-    // The held command is taken in the first cycle after the sweep
+    // The resolver registers the sweep, so the held command is taken in the
+    // second cycle after it
+    @(negedge clk);
     #1;
     fire_next = cmd_c.valid && cmd_c.ready;
     if (!fire_next) begin

@@ -919,9 +919,16 @@ wrapper table except three. The free slot ring is loaded with the slot numbers
 because the order array is read only through a valid index way and the audit
 RAM only behind its reset pointers.
 
+The symbol resolver registers ``cfg.sweep`` and ``sweep_addr`` at its border
+and clears its ways, directory and stash one cycle behind the other units, so
+its last sweep write lands in the cycle in which ``init_done`` rises. A lookup
+reads the ways at c2, at least two cycles after the first beat that an enabled
+adapter can accept, and the resolver's checker asserts that no lookup reads
+while its own sweep runs.
+
 The ingress adapters, the report ingest and the sequencer are enabled by
 ``init_done``, and the reference ingest waits until it has seen the sweep end.
-The symbol inserter takes commands only after the sweep, and control launches
+The symbol inserter takes commands only after its own sweep, and control launches
 no table commit before ``init_done``. A COMMIT written during the sweep
 therefore takes effect after it. The AXI4-Lite port answers from the first
 cycle after reset.

@@ -45,7 +45,7 @@ UNIT_LISTS = [
     ("pbr_report_ingest", "sequencer"), ("pbr_response", "sequencer"),
     ("pbr_audit", "sequencer"), ("pbr_control", "control"), ("pbr_counter_bank", "control"),
     ("pbr_eb2", "primitives"), ("pbr_fifo", "primitives"), ("pbr_ram_1r1w", "primitives"),
-    ("pbr_sync", "control"),
+    ("pbr_sync", "control"), ("pbr_mass_cancel", "walker"),
 ]
 
 

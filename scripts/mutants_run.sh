@@ -5,7 +5,8 @@
 # Usage: scripts/mutants_run.sh SIM_RUN OUTDIR
 # A mutant is killed when its test fails in simulation, the testbench's cycle
 # watchdog included. A build error, a wall-clock time-out or a row whose old
-# text is not at its line is no kill and fails the run.
+# text is not at its line is no kill and fails the run. ROWS, a list of row
+# ids separated by spaces, runs only those rows.
 set -u
 sim_run=$1 out=$2
 table=dv/mutants/mutants.tsv
@@ -13,6 +14,8 @@ waivers=dv/mutants/waivers.tsv
 jobs=${JOBS:-$(nproc)}
 mkdir -p "$out"
 [ -f "$table" ] || { echo "missing $table"; exit 1; }
+rows='^[^#]'
+[ -n "${ROWS:-}" ] && rows="^($(echo $ROWS | tr ' ' '|'))"$'\t'
 
 run_one() {
   IFS=$'\t' read -r id file line kind op old new test <<<"$1"
@@ -55,7 +58,7 @@ export -f run_one
 export out sim_run
 
 rm -f "$out"/*.result
-grep -v '^#' "$table" | tr '\n' '\0' | xargs -0 -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
+grep -E "$rows" "$table" | tr '\n' '\0' | xargs -0 -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
 
 killed=0 survived=0 waived=0 other=0
 for result in "$out"/*.result; do
@@ -72,7 +75,7 @@ for result in "$out"/*.result; do
     *) other=$((other + 1)); echo "NOT RUN $id: $status $test" ;;
   esac
 done
-expected=$(grep -vc '^#' "$table")
+expected=$(grep -Ec "$rows" "$table")
 missing=$((expected - killed - survived - waived - other))
 if [ "$missing" -ne 0 ]; then
   echo "NOT RUN: $missing rows of $table gave no result"

@@ -257,6 +257,30 @@ module tb_egress;
   end
 
   // ---------------------------------------------------------------------------
+  // Generator state after reset
+  // ---------------------------------------------------------------------------
+  // Checked on the state itself because a hold flag is only read with its
+  // entry in the FIFO, which a reset empties
+  logic        reset_edge;
+  int unsigned gen_resets_checked;
+  int unsigned gen_reset_errors;
+
+  for (genvar s = 0; s < N_SESSIONS; s++) begin : g_gen_reset
+    always @(posedge clk) begin
+      if (reset_edge === 1'b1 &&
+          (dut.g_generator[s].ahead_q !== '0 || dut.g_generator[s].clear_q !== '1)) begin
+        $error("session %0d generated cancels wait behind a port after reset", s);
+        gen_reset_errors++;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (reset_edge === 1'b1 && rst_n === 1'b1) gen_resets_checked++;
+    reset_edge <= !rst_n;
+  end
+
+  // ---------------------------------------------------------------------------
   // Phases
   // ---------------------------------------------------------------------------
   task automatic set_ready(input int unsigned percent);
@@ -412,24 +436,26 @@ module tb_egress;
 
   initial begin
     int unsigned errors;
-    model             = new();
-    generator         = new();
-    rst_n             = 1'b0;
-    generating        = 1'b0;
-    payload_percent   = 0;
-    verdict_percent   = 0;
-    other_percent     = 10;
-    gen_percent       = 0;
-    verdict_seq       = 0;
-    probes            = 0;
-    cancels_refused   = 0;
-    head_hold_runs    = 0;
-    back_to_back      = 0;
-    resets_checked    = 0;
-    first_after_reset = 1'b0;
-    cycle             = 0;
-    delay_min         = 9;
-    delay_max         = 9;
+    model              = new();
+    generator          = new();
+    rst_n              = 1'b0;
+    generating         = 1'b0;
+    payload_percent    = 0;
+    verdict_percent    = 0;
+    other_percent      = 10;
+    gen_percent        = 0;
+    verdict_seq        = 0;
+    probes             = 0;
+    cancels_refused    = 0;
+    head_hold_runs     = 0;
+    back_to_back       = 0;
+    resets_checked     = 0;
+    first_after_reset  = 1'b0;
+    gen_resets_checked = 0;
+    gen_reset_errors   = 0;
+    cycle              = 0;
+    delay_min          = 9;
+    delay_max          = 9;
     set_ready(0);
     for (int p = 0; p < N_PORTS; p++) begin
       full_cycles[p] = 0;
@@ -480,6 +506,11 @@ module tb_egress;
     end
     if (resets_checked != 2) begin
       $error("the reset in traffic was not followed by an access");
+      errors++;
+    end
+    errors += gen_reset_errors;
+    if (gen_resets_checked != 3) begin
+      $error("generator state checked after %0d resets, expected 3", gen_resets_checked);
       errors++;
     end
     if (model.cancels_in == 0 || cancels_refused == 0 || probes == 0) begin

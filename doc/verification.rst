@@ -1990,8 +1990,9 @@ row, and it is killed when a test of that list fails. The rows are kept in
 ``dv/mutants/mutants.tsv``, each with its file, line, class (control or
 data), operator, old text, new text and test list. ``make mutants`` runs every
 row, and fails on a survivor that is not waived, on a row that does not build
-and on a row whose old text is not at its line. At most two rows may be
-waived, each with its reason in ``dv/mutants/waivers.tsv``.
+and on a row whose old text is not at its line. ``ROWS`` (row ids separated
+by spaces) limits a run to those rows. At most two rows may be waived, each
+with its reason in ``dv/mutants/waivers.tsv``.
 
 The rows are drawn by ``scripts/mutants_draw.py``. The candidates are the
 statements of the unit RTL files, without packages, interfaces, the top and
@@ -2259,8 +2260,104 @@ M63. The table gives the result of each row of the fourth draw.
      - data
      - Killed by cg_random
 
-The run of ``make mutants`` recorded with this plan ran the 58 rows of the
-table: 56 were killed and M17 and M18 are waived, with no survivor.
+Mass cancel on kill added a fifth draw, made with ``--since 893e47a`` (the
+revision that added the shared records of mass cancel, ahead of its unit
+RTL) and the script's default seed of 20261220. The walker's file maps to
+the walker list, and the book's probe file to the order book list. Ten rows
+(M67 to M76) were drawn, five control and five data, and all of them build.
+Each drawn line was read to confirm that it lies in unit logic that every
+build elaborates, outside the checkers. The table was committed before any
+of its rows was run. The relocation after the change moved M07, M09, M13,
+M31, M56, M57, M58, M61, M62, M63, M64 and M65. The old text of M59 and M66
+now stands at several lines, so each was moved by hand to the statement it
+was drawn on (the firm and trader kill write and the trader and firm read).
+No row left the table. The table gives the result of each row of the fifth
+draw.
+
+.. list-table:: Rows drawn over the mass-cancel lines
+   :header-rows: 1
+   :widths: 8 30 16 10 36
+
+   * - Row
+     - File
+     - Operator
+     - Class
+     - Result
+   * - M67
+     - pbr_sequencer.sv
+     - drop_not
+     - data
+     - Killed by seq_walk
+   * - M68
+     - pbr_control_events.sv
+     - and_to_or
+     - control
+     - Killed by control_min
+   * - M69
+     - pbr_mass_cancel.sv
+     - one_to_zero
+     - control
+     - Killed by walker_stall
+   * - M70
+     - pbr_control_events.sv
+     - and_to_or
+     - control
+     - Killed by control_min
+   * - M71
+     - pbr_mass_cancel.sv
+     - zero_to_one
+     - data
+     - Killed by walker_pass (walker checker)
+   * - M72
+     - pbr_sequencer.sv
+     - and_to_or
+     - control
+     - Killed by seq_fairness
+   * - M73
+     - pbr_egress.sv
+     - one_to_zero
+     - data
+     - Killed by egress_random (state check after reset)
+   * - M74
+     - pbr_mass_cancel.sv
+     - or_to_and
+     - data
+     - Killed by walker_pass
+   * - M75
+     - pbr_egress.sv
+     - minus_to_plus
+     - data
+     - Killed by egress_random
+   * - M76
+     - pbr_counter_bank.sv
+     - one_to_zero
+     - control
+     - Killed by control_min
+
+M71 sets the walker's waiting-pass status during reset. The walker checker
+(a_waiting_marked) fails in the first cycle after reset, because the status
+is then set with no session marked.
+
+M73 changes the reset value of a generated-cancel entry's clear flag in the
+egress switch from 1 to 0. The flag is read only while its entry is in the
+generator FIFO. A reset empties the FIFO, and the flag takes its value from
+the entry's wait count from the first cycle after reset, before any entry
+can be written and read. No output can show the fault, so it survived the
+first run. The egress testbench now checks, in the cycle after every reset
+cycle, that every entry of every session has a wait count of 0 and its clear
+flag set, and that this check ran after exactly three resets. It kills M73,
+in the same way as the reset-state check that kills M38.
+
+The run of ``make mutants`` recorded with the fourth draw ran the 58 rows of
+the table then: 56 were killed and M17 and M18 are waived, with no survivor.
+On the mass-cancel RTL, the ten rows of the fifth draw and the fourteen
+moved rows were run against their lists, and all 24 are killed once the
+egress reset check is in place. The ten older rows that stayed at their
+lines in files that mass cancel changed (M02, M10, M12, M25, M29, M32, M36,
+M39, M41 and M43) were run as well and are all killed. The other 34 rows
+were not run again. They are M18, which is waived and still stands at its
+line of the lifecycle, and 33 rows in files that mass cancel did not
+change, M17 among them.
 
 Known Failures
 ==============

@@ -38,8 +38,10 @@ module pbr_response_formal_props
   logic [2*AXIS_W-1:0] expected;
 
   always_comb begin
+    // Generated cancels are answered on no port
     answered = verdict_valid
-            && verdict_data.kind inside {OP_NEW, OP_CANCEL, OP_REPLACE, OP_MALFORMED};
+            && verdict_data.kind inside {OP_NEW, OP_CANCEL, OP_REPLACE, OP_MALFORMED}
+            && !verdict_data.generated;
     expected = '0;
     expected[7:0] = verdict_data.approve ? 8'h01 : 8'h02;
     expected[15:8] = verdict_data.approve ? 8'd0 : {3'd0, lowest_set(verdict_data.fail)};

@@ -20,7 +20,7 @@ package pbr_tb_regs_pkg;
   localparam reg_addr_t REG_STATUS = 16'h0020;
 
   localparam logic [31:0] ID_VALUE = 32'h5042_5452;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0003;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0004;
 
   // ---------------------------------------------------------------------------
   // Kill
@@ -30,6 +30,22 @@ package pbr_tb_regs_pkg;
   localparam reg_addr_t REG_ACCOUNT_KILL = 16'h002C;
   localparam reg_addr_t REG_FIRM_KILL = 16'h0030;
   localparam reg_addr_t REG_TRADER_KILL = 16'h0034;
+  localparam reg_addr_t REG_CANCEL_ON_KILL = 16'h0038;
+
+  // STATUS bits
+  localparam int unsigned STATUS_INIT_DONE = 0;
+  localparam int unsigned STATUS_KILL_PIN = 1;
+  localparam int unsigned STATUS_GLOBAL_KILL = 2;
+  localparam int unsigned STATUS_WALK_ACTIVE = 3;
+  localparam int unsigned STATUS_PASS_WAITING = 4;
+
+  // CANCEL_ON_KILL enables, one per kind of kill
+  localparam int unsigned CANCEL_ENABLE_GLOBAL = 0;
+  localparam int unsigned CANCEL_ENABLE_SESSION = 1;
+  localparam int unsigned CANCEL_ENABLE_ACCOUNT = 2;
+  localparam int unsigned CANCEL_ENABLE_FIRM = 3;
+  localparam int unsigned CANCEL_ENABLE_TRADER = 4;
+  localparam int unsigned CANCEL_ENABLES = 5;
 
   // ---------------------------------------------------------------------------
   // Shadow words and table commit
@@ -47,7 +63,8 @@ package pbr_tb_regs_pkg;
   localparam int unsigned TABLE_LOT_CLASS = 'h7;
   localparam int unsigned TABLE_STALE_LIMIT = 'h8;
   localparam int unsigned TABLE_REF_INVALIDATE = 'h9;
-  localparam int unsigned TABLE_ACCOUNT_KILL = 'hA;
+  // Table ID 0xA is undefined, and a COMMIT naming it is refused
+  localparam int unsigned TABLE_UNDEFINED = 'hA;
   localparam int unsigned TABLE_TRADER_RISK = 'hC;
   localparam int unsigned TABLE_FIRM_RISK = 'hD;
 
@@ -99,6 +116,7 @@ package pbr_tb_regs_pkg;
   localparam reg_addr_t REG_RPT_OVERFILL = 16'h0288;
   localparam reg_addr_t REG_RPT_MALFORMED = 16'h028C;
   localparam reg_addr_t REG_REF_DROPPED = 16'h0290;
+  localparam reg_addr_t REG_GEN_CANCELS = 16'h0294;
 
   // ---------------------------------------------------------------------------
   // Execution report types and outcomes

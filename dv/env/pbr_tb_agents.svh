@@ -250,7 +250,7 @@ class pbr_tb_axis_monitor;
         beats.push_back(vif.data);
         beats_seen = beats.size();
         if (vif.last === 1'b1) begin
-          if (is_session) deliver_copy(beats, tid, framing_ok, first_cycle);
+          if (is_session) deliver_copy(beats, tid, framing_ok, first_cycle, valid_cycle);
           else deliver_response(beats, framing_ok, first_cycle, valid_cycle, stalled);
           beats.delete();
           beats_seen  = 0;
@@ -263,8 +263,9 @@ class pbr_tb_axis_monitor;
   endtask
 
   function void deliver_copy(logic [63:0] beats[$], int unsigned tid, bit framing_ok,
-                             longint first_cycle);
+                             longint first_cycle, longint valid_cycle);
     pbr_tb_copy copy = new();
+    copy.valid_cycle = valid_cycle;
     copy.session = index;
     copy.tid = tid;
     copy.beats = beats;
@@ -338,6 +339,9 @@ class pbr_tb_axil_master;
   semaphore                     lock;
   logic                  [31:0] shadow          [SHADOW_WORDS];
   longint                       last_resp_cycle;
+
+  // Cycle in which the last write's address and data were both taken
+  longint                       last_accept_cycle;
   int unsigned                  timeout                         = 200000;
 
   function new(virtual pbr_tb_axil_if vif, virtual pbr_tb_sys_if sys);
@@ -364,6 +368,7 @@ class pbr_tb_axil_master;
     bit w_done = 0;
     int unsigned wait_cycles = 0;
     lock.get();
+    last_accept_cycle = -1;
     vif.awvalid <= 1'b1;
     vif.awaddr  <= addr;
     vif.wvalid  <= 1'b1;
@@ -380,12 +385,14 @@ class pbr_tb_axil_master;
         w_done = 1;
         vif.wvalid <= 1'b0;
       end
+      if (aw_done && w_done && last_accept_cycle < 0) last_accept_cycle = sys.cycle;
       if (vif.bvalid === 1'b1) break;
       if (++wait_cycles > timeout) $fatal(1, "AXI4-Lite write %04h got no response", addr);
     end
     if (!aw_done || !w_done) $error("AXI4-Lite write %04h: response before address and data", addr);
     response_code   = vif.bresp;
     last_resp_cycle = sys.cycle;
+    if (last_accept_cycle < 0) last_accept_cycle = sys.cycle;
     if (response_code == AXI_OKAY && addr >= REG_SHADOW0 &&
         32'(addr) < 32'(REG_SHADOW0) + 4 * SHADOW_WORDS)
       for (int b = 0; b < 4; b++)

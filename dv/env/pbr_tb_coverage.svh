@@ -29,6 +29,9 @@ class pbr_tb_coverage;
   int unsigned      trader_distance;
   int unsigned      firm_distance;
   moved_op_e        moved_op;
+  int unsigned      request_kind;
+  int unsigned      cancel_kind;
+  walk_event_e      walk_event;
 
   // ---------------------------------------------------------------------------
   // Decisions
@@ -300,6 +303,7 @@ class pbr_tb_coverage;
       bins limit_write = {AUD_LIMIT_WRITE};
       bins kill = {AUD_KILL};
       bins symbol = {AUD_SYMBOL};
+      bins generated = {AUDIT_KIND_GENERATED};
     }
     audit_waited: coverpoint stalled {bins at_once = {0}; bins after_stall = {1};}
     kind_by_wait: cross audit_kind, audit_waited;
@@ -317,7 +321,55 @@ class pbr_tb_coverage;
     }
   endgroup
 
+  // ---------------------------------------------------------------------------
+  // Mass cancel on kill
+  // ---------------------------------------------------------------------------
+  // Walk requests by the kind of kill that made them, the pin apart from
+  // the KILL register
+  localparam int unsigned REQUEST_PIN = CANCEL_ENABLES;
+
+  covergroup walk_request_cg;
+    walk_request: coverpoint request_kind {
+      bins global_register = {CANCEL_ENABLE_GLOBAL};
+      bins session = {CANCEL_ENABLE_SESSION};
+      bins account = {CANCEL_ENABLE_ACCOUNT};
+      bins firm = {CANCEL_ENABLE_FIRM};
+      bins trader = {CANCEL_ENABLE_TRADER};
+      bins pin = {REQUEST_PIN};
+    }
+  endgroup
+
+  // Kinds of kill that held the order of a generated cancel in scope
+  covergroup cancel_kind_cg;
+    cancel_kind: coverpoint cancel_kind {
+      bins global = {CANCEL_ENABLE_GLOBAL};
+      bins session = {CANCEL_ENABLE_SESSION};
+      bins account = {CANCEL_ENABLE_ACCOUNT};
+      bins firm = {CANCEL_ENABLE_FIRM};
+      bins trader = {CANCEL_ENABLE_TRADER};
+    }
+  endgroup
+
+  // Generated cancels sent, sequence numbers left by probes and by
+  // generated cancels that did not commit, and the walk cases the
+  // specification makes visible
+  covergroup walk_event_cg;
+    walk_event: coverpoint walk_event {
+      bins sent = {WALK_SENT};
+      bins gap = {WALK_GAP};
+      bins skipped_pending = {WALK_SKIPPED_PENDING};
+      bins left_scope = {WALK_LEFT_SCOPE};
+      bins extended = {WALK_EXTENDED};
+      bins extra_pass = {WALK_EXTRA_PASS};
+      bins head_hold = {WALK_HEAD_HOLD};
+      bins cancelled_again = {WALK_CANCELLED_AGAIN};
+    }
+  endgroup
+
   function new();
+    walk_request_cg = new();
+    cancel_kind_cg = new();
+    walk_event_cg = new();
     reject_reason_cg = new();
     check_with_other_cg = new();
     message_outcome_cg = new();
@@ -477,6 +529,21 @@ class pbr_tb_coverage;
     record_kind = 32'(kind);
     stalled = held;
     audit_stall_cg.sample();
+  endfunction
+
+  function void sample_request(int unsigned kind, bit pin);
+    request_kind = pin ? REQUEST_PIN : kind;
+    walk_request_cg.sample();
+  endfunction
+
+  function void sample_cancel_kind(int unsigned kind);
+    cancel_kind = kind;
+    cancel_kind_cg.sample();
+  endfunction
+
+  function void sample_walk(walk_event_e event_kind);
+    walk_event = event_kind;
+    walk_event_cg.sample();
   endfunction
 
   function void sample_reset(stream_e kind);

@@ -193,8 +193,13 @@ class pbr_tb_env;
   endtask
 
   task kill_register(logic [15:0] addr, int unsigned table_id, int unsigned index,
-                     logic [7:0] scope, logic [31:0] value, logic [511:0] data);
+                     logic [7:0] scope, logic [31:0] value, logic [511:0] data,
+                     int unsigned kind, bit sets);
     pbr_tb_change change = new();
+    bit requests = sets && model.latest(TABLE_CANCEL_ON_KILL, 0) [kind];
+    if (kind == CANCEL_ENABLE_ACCOUNT && index >= N_ACCOUNTS) requests = 0;
+    if (kind == CANCEL_ENABLE_FIRM && index >= N_FIRMS) requests = 0;
+    if (kind == CANCEL_ENABLE_TRADER && index >= N_TRADERS) requests = 0;
 
     // Every account, firm and trader kill write is audited, the other
     // registers only on a change
@@ -210,32 +215,143 @@ class pbr_tb_env;
     model.add_change(change);
     write(addr, value);
     change.response_cycle = axil.last_resp_cycle;
+    change.effect_first = axil.last_accept_cycle;
+    change.effect_last = axil.last_resp_cycle;
+    if (requests)
+      scoreboard.walks.request(kind, 0, axil.last_accept_cycle, axil.last_resp_cycle);
   endtask
 
+  // A write that sets a kill of a kind whose cancel enable is set requests
+  // a walk, even when the kill was set already
   task set_global_kill(bit value);
-    kill_register(REG_KILL, TABLE_GLOBAL_KILL, 0, AUDIT_SCOPE_GLOBAL, 32'(value), 512'(value));
+    kill_register(REG_KILL, TABLE_GLOBAL_KILL, 0, AUDIT_SCOPE_GLOBAL, 32'(value), 512'(value),
+                  CANCEL_ENABLE_GLOBAL, value);
   endtask
 
   task set_session_kill(logic [7:0] mask);
     logic [7:0] kept = mask & 8'((1 << N_SESSIONS) - 1);
     kill_register(REG_SESSION_KILL, TABLE_SESSION_KILL, 0, AUDIT_SCOPE_SESSION, 32'(mask),
-                  512'(kept));
+                  512'(kept), CANCEL_ENABLE_SESSION, kept != 0);
   endtask
 
   task set_account_kill(int unsigned account, bit value);
     kill_register(REG_ACCOUNT_KILL, TABLE_ACCOUNT_KILL, account, AUDIT_SCOPE_ACCOUNT, {
-                  value, 31'(account)}, 512'(value));
+                  value, 31'(account)}, 512'(value), CANCEL_ENABLE_ACCOUNT, value);
   endtask
 
   task set_firm_kill(int unsigned firm, bit value);
     kill_register(REG_FIRM_KILL, TABLE_FIRM_KILL, firm, AUDIT_SCOPE_FIRM, {value, 31'(firm)},
-                  512'(value));
+                  512'(value), CANCEL_ENABLE_FIRM, value);
   endtask
 
   task set_trader_kill(int unsigned trader, bit value);
     kill_register(REG_TRADER_KILL, TABLE_TRADER_KILL, trader, AUDIT_SCOPE_TRADER, {
-                  value, 31'(trader)}, 512'(value));
+                  value, 31'(trader)}, 512'(value), CANCEL_ENABLE_TRADER, value);
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Mass cancel
+  // ---------------------------------------------------------------------------
+  task set_cancel_on_kill(logic [CANCEL_ENABLES-1:0] enables);
+    pbr_tb_change change = new();
+    change.table_id = TABLE_CANCEL_ON_KILL;
+    change.index = 0;
+    change.data = 512'(enables);
+    change.issue_cycle = sys.cycle;
+    model.add_change(change);
+    write(REG_CANCEL_ON_KILL, 32'(enables));
+    change.response_cycle = axil.last_resp_cycle;
+    change.effect_first = axil.last_accept_cycle;
+    change.effect_last = axil.last_resp_cycle;
+  endtask
+
+  task walk_active(output bit active);
+    logic [31:0] status;
+    read(REG_STATUS, status);
+    active = status[STATUS_WALK_ACTIVE];
+  endtask
+
+  // Polls the walk status until walk active and pass waiting both read 0,
+  // which is the walk's end, within the specification's walk time bound
+  // from the latest request plus a margin (for tests that stall a session
+  // on purpose). It then waits for the scoreboard to apply every op issued
+  // by then, and checks that each order owed a generated cancel had one.
+  // Tight takes the bound for random client order IDs, ready outputs and
+  // no stalled session.
+  task wait_walk_end(longint margin = 0, bit tight = 0);
+    logic [31:0] status;
+    longint from = scoreboard.walks.last_request_cycle;
+    longint end_cycle;
+    longint waiting = 0;
+    longint bound;
+    if (from < 0) from = sys.cycle;
+    while (sys.cycle < from + WALK_STATUS_DELAY + 1) @(posedge sys.clk);
+    forever begin
+      read(REG_STATUS, status);
+      if (!status[STATUS_WALK_ACTIVE] && !status[STATUS_PASS_WAITING]) break;
+      if (status[STATUS_PASS_WAITING]) begin
+        waiting += WALK_POLL_CYCLES;
+        if (!scoreboard.walks.saw_waiting) scoreboard.coverage.sample_walk(WALK_EXTRA_PASS);
+        scoreboard.walks.saw_waiting = 1;
+      end
+      if (!scoreboard.walks.any_open()) begin
+        control_error("walk active with no walk requested since the last end");
+        break;
+      end
+
+      // An extra pass adds its own bound from its start
+      from  = scoreboard.walks.last_request_cycle;
+      bound = scoreboard.walks.walk_bound(tight);
+      if (scoreboard.walks.saw_waiting) bound = 2 * bound + waiting;
+      if (sys.cycle - from > bound + margin + WALK_POLL_CYCLES) begin
+        control_error($sformatf(
+                      "walk still active %0d cycles after its latest request, bound %0d and margin %0d",
+                      sys.cycle - from, bound, margin));
+        break;
+      end
+      cycles(WALK_POLL_CYCLES);
+    end
+    end_cycle = sys.cycle;
+    settle_walk(end_cycle);
+    bound = scoreboard.walks.walk_bound(tight);
+    if (scoreboard.walks.saw_waiting) bound = 2 * bound + waiting;
+    if (scoreboard.walks.last_generated_beat - from > bound + margin)
+      control_error($sformatf(
+                    "last generated cancel of the walk left %0d cycles after its latest request, bound %0d and margin %0d",
+                    scoreboard.walks.last_generated_beat - from, bound, margin));
+    scoreboard.walks.walk_cycles = end_cycle - from;
+    if (scoreboard.verbose)
+      $display("[%0d] walk ended, %0d cycles after its latest request, bound %0d", sys.cycle,
+               end_cycle - from, bound);
+    scoreboard.walks.close(end_cycle);
+    scoreboard.report_violations();
+  endtask
+
+  // Waits until every op issued by a cycle has been applied, and without
+  // audit until the session streams have run empty, because the generated
+  // cancels are seen only there
+  task settle_walk(longint end_cycle);
+    int unsigned waited = 0;
+    int unsigned empty = 0;
+    while (1) begin
+      @(posedge sys.clk);
+      scoreboard.advance();
+      empty = sessions_empty() ? empty + 1 : 0;
+      if (AUDIT_EN && scoreboard.last_issue_cycle >= end_cycle) break;
+      if (empty >= 64 && scoreboard.idle() && scoreboard.audits.size() == 0 &&
+          sys.cycle > end_cycle + 64)
+        break;
+      if (++waited > 20000) begin
+        control_error($sformatf("scoreboard never reached the walk end at cycle %0d", end_cycle));
+        break;
+      end
+    end
+  endtask
+
+  function bit sessions_empty();
+    foreach (session_monitors[s]) if (session_monitors[s].vif.valid === 1'b1) return 0;
+    return 1;
+  endfunction
 
   // Each edge is a change seen from the cycle after it is driven. An edge
   // driven in reset is not seen, but a pin high when reset ends gives a
@@ -244,7 +360,10 @@ class pbr_tb_env;
     if (value == pin_level) return;
     pin_level = value;
     sys.kill <= value;
-    if (!in_reset) pin_edge(value);
+    if (in_reset) return;
+    pin_edge(value);
+    if (value && model.latest(TABLE_CANCEL_ON_KILL, 0) [CANCEL_ENABLE_GLOBAL])
+      scoreboard.walks.request(CANCEL_ENABLE_GLOBAL, 1, sys.cycle + 1, sys.cycle + 3);
   endtask
 
   function void pin_edge(bit value);
@@ -258,6 +377,8 @@ class pbr_tb_env;
     change.audit_value = 64'(value);
     change.issue_cycle = sys.cycle;
     change.response_cycle = sys.cycle + 1;
+    change.effect_first = sys.cycle + 1;
+    change.effect_last = sys.cycle + 3;
     model.add_change(change);
     scoreboard.pin_edge(change);
   endfunction
@@ -804,6 +925,8 @@ class pbr_tb_env;
   task check_access_rules();
     logic [1:0] response_code;
     expect_write_response(REG_COMMIT, 32'h0000_000B, AXI_SLVERR);
+    expect_write_response(REG_COMMIT, {24'h0, 4'h0, 4'(TABLE_UNDEFINED)}, AXI_SLVERR);
+    expect_read(REG_CANCEL_ON_KILL, 32'h0, "CANCEL_ON_KILL");
     expect_write_response(REG_COMMIT, {24'(N_ACCOUNTS), 4'h0, 4'(TABLE_ACCOUNT_ORDER)}, AXI_SLVERR);
     expect_write_response(REG_COMMIT, {24'(16), 4'h0, 4'(TABLE_TICK_CLASS)}, AXI_SLVERR);
     expect_write_response(REG_ACCOUNT_KILL, 32'h8000_0000 | N_ACCOUNTS, AXI_SLVERR);
@@ -838,6 +961,7 @@ class pbr_tb_env;
   // Counters and identification
   // ---------------------------------------------------------------------------
   task check_counters();
+    if (scoreboard.walks.any_open()) wait_walk_end();
     wait_quiet(16);
     for (int p = 0; p < N_PORTS; p++) begin
       logic [15:0] offset = 16'(PORT_STRIDE * p);
@@ -851,6 +975,7 @@ class pbr_tb_env;
     expect_read(REG_RPT_OVERFILL, 32'(model.reports_overfill), "RPT_OVERFILL");
     expect_read(REG_RPT_MALFORMED, 32'(model.reports_malformed), "RPT_MALFORMED");
     expect_read(REG_REF_DROPPED, 32'(model.references_dropped), "REF_DROPPED");
+    expect_read(REG_GEN_CANCELS, 32'(model.generated_cancels), "GEN_CANCELS");
   endtask
 
   task check_identity();

@@ -16,7 +16,7 @@ class pbr_tb_frame;
   longint             last_cycle;
   logic        [63:0] last_tod;
   longint             response_cycle;
-  longint             copy_cycle;
+  longint             copy_cycle     = -1;
   longint             waiting_from;
   longint             seq            = -1;
 
@@ -174,6 +174,7 @@ class pbr_tb_copy;
   logic        [63:0] beats       [$];
   bit                 framing_ok;
   longint             first_cycle;
+  longint             valid_cycle;
 endclass
 
 // -----------------------------------------------------------------------------
@@ -368,6 +369,37 @@ class pbr_tb_audit;
 endclass
 
 // -----------------------------------------------------------------------------
+// Figures of the walk
+// -----------------------------------------------------------------------------
+// Cycles from the kill taking effect to the start point of its walk
+localparam longint WALK_START_CYCLES = 7;
+
+// Cycles from a request to walk-active reading 1
+localparam longint WALK_STATUS_DELAY = 2;
+
+// Flag bit of beat 0 that marks a generated cancel, and the record kind of
+// one on the audit stream
+localparam int unsigned GENERATED_FLAG_BIT = 7;
+localparam logic [7:0] AUDIT_KIND_GENERATED = 8'd6;
+
+// Walk time terms: the pipeline and older messages, and the cycles a
+// generated cancel and a strategy message of at most eight beats take on a
+// session link
+localparam longint WALK_LATENCY_BASE = 256;
+localparam longint WALK_LATENCY_PER_PORT = 64;
+localparam longint GENERATED_LINK_CYCLES = 4;
+localparam longint MESSAGE_LINK_CYCLES = 8;
+
+// Cycles between two reads of the walk status
+localparam longint WALK_POLL_CYCLES = 16;
+
+// Kill kinds matched by the order of a generated cancel, in the bit order
+// of CANCEL_ON_KILL
+function automatic logic [CANCEL_ENABLES-1:0] record_kinds(pbr_tb_audit record);
+  return record.raw[128+:CANCEL_ENABLES];
+endfunction
+
+// -----------------------------------------------------------------------------
 // Cover point codes
 // -----------------------------------------------------------------------------
 typedef enum int {
@@ -395,6 +427,18 @@ typedef enum int {
   MOVED_RELEASE,
   MOVED_NEW
 } moved_op_e;
+
+// Mass cancel events seen or inferred by the scoreboard
+typedef enum int {
+  WALK_SENT,
+  WALK_GAP,
+  WALK_SKIPPED_PENDING,
+  WALK_LEFT_SCOPE,
+  WALK_EXTENDED,
+  WALK_EXTRA_PASS,
+  WALK_HEAD_HOLD,
+  WALK_CANCELLED_AGAIN
+} walk_event_e;
 
 typedef enum int {
   STREAM_ORDER,

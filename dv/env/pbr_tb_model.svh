@@ -5,6 +5,8 @@
 typedef logic [127:0] wide_t;
 typedef logic signed [127:0] signed_wide_t;
 
+// Model-only keys of state that no COMMIT writes
+localparam int unsigned TABLE_ACCOUNT_KILL = 'hA;
 localparam int unsigned TABLE_GLOBAL_KILL = 'h10;
 localparam int unsigned TABLE_SESSION_KILL = 'h11;
 localparam int unsigned TABLE_KILL_PIN = 'h12;
@@ -12,6 +14,11 @@ localparam int unsigned TABLE_REFERENCE = 'h13;
 localparam int unsigned TABLE_QUOTE = 'h14;
 localparam int unsigned TABLE_FIRM_KILL = 'h15;
 localparam int unsigned TABLE_TRADER_KILL = 'h16;
+localparam int unsigned TABLE_CANCEL_ON_KILL = 'h17;
+
+// A generated cancel issued this many cycles or more from a kill or enable
+// change sees the side of it where it was issued
+localparam longint SCOPE_SKEW = 4;
 
 // Stored quote: [0] seen, [1] restricted, [2] bid valid, bid and bid time
 localparam int unsigned QUOTE_SEEN = 0;
@@ -60,6 +67,12 @@ class pbr_tb_change;
 
   longint              issue_cycle;
   longint              response_cycle  = -1;
+
+  // Cycles between which the write takes effect, and whether the model has
+  // applied it for good
+  longint              effect_first;
+  longint              effect_last;
+  bit                  applied;
 
   // Value replaced while trying it out
   bit                  had_old;
@@ -262,6 +275,12 @@ class pbr_tb_order;
   longint             new_price;
   longint             new_total;
   bit                 cancel_pending;
+
+  // Without audit: a generated cancel inferred from a decision, whose
+  // message is still owed, and the last cycle the order was seen in a
+  // killed scope
+  bit                 generated_owed;
+  longint             scope_cycle     = -1;
   int unsigned        current_level;
   int unsigned        pending_level;
 
@@ -455,6 +474,10 @@ class pbr_tb_model;
     reports_overfill = 0;
     reports_malformed = 0;
     references_dropped = 0;
+    generated_cancels = 0;
+    removed_orders.delete();
+    cancelled_orders.delete();
+    scope_history.delete();
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -478,6 +501,15 @@ class pbr_tb_model;
     config_entries[entry_key(table_id, index)] = data;
   endfunction
 
+  // Bumped whenever a kill or CANCEL_ON_KILL change is applied for good
+  longint unsigned scope_epoch;
+
+  static function bit scope_table(int unsigned table_id);
+    return table_id inside {TABLE_GLOBAL_KILL, TABLE_KILL_PIN, TABLE_SESSION_KILL,
+                            TABLE_ACCOUNT_KILL, TABLE_FIRM_KILL, TABLE_TRADER_KILL,
+                            TABLE_CANCEL_ON_KILL};
+  endfunction
+
   function void apply_change(pbr_tb_change change);
     longint key = entry_key(change.table_id, change.index);
     change.had_old = config_entries.exists(key);
@@ -492,6 +524,7 @@ class pbr_tb_model;
   endfunction
 
   function void add_change(pbr_tb_change change);
+    scope_cache_cycle = -1;
     pending.push_back(change);
   endfunction
 
@@ -595,6 +628,131 @@ class pbr_tb_model;
 
   function bit trader_kill(int unsigned trader);
     return word(TABLE_TRADER_KILL, trader, 0) [0];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Mass cancel scope
+  // ---------------------------------------------------------------------------
+  function logic [CANCEL_ENABLES-1:0] cancel_enables();
+    logic [31:0] value = word(TABLE_CANCEL_ON_KILL, 0, 0);
+    return value[CANCEL_ENABLES-1:0];
+  endfunction
+
+  // Kinds of kill, enabled for cancel, that hold a live order in a killed
+  // scope. The firm and trader are those kept with the order.
+  function logic [CANCEL_ENABLES-1:0] killed_kinds(pbr_tb_order order);
+    logic [CANCEL_ENABLES-1:0] kinds = '0;
+    logic [CANCEL_ENABLES-1:0] enables = cancel_enables();
+    kinds[CANCEL_ENABLE_GLOBAL]  = enables[CANCEL_ENABLE_GLOBAL] && global_kill();
+    kinds[CANCEL_ENABLE_SESSION] = enables[CANCEL_ENABLE_SESSION] && session_kill(order.session);
+    kinds[CANCEL_ENABLE_ACCOUNT] = enables[CANCEL_ENABLE_ACCOUNT] && account_kill(order.account);
+    kinds[CANCEL_ENABLE_FIRM]    = enables[CANCEL_ENABLE_FIRM] && firm_kill(order.firm);
+    kinds[CANCEL_ENABLE_TRADER]  = enables[CANCEL_ENABLE_TRADER] && trader_kill(order.trader);
+    return kinds;
+  endfunction
+
+  // Kill and enable writes applied for good, newest last, so that their
+  // values can be looked up by cycle after they have been applied
+  pbr_tb_change scope_history[$];
+
+  function void scope_applied(pbr_tb_change change);
+    if (!scope_table(change.table_id)) return;
+    scope_epoch++;
+    scope_cache_cycle = -1;
+    scope_history.push_back(change);
+    if (scope_history.size() > 256) void'(scope_history.pop_front());
+  endfunction
+
+  // Writes of one kill or enable entry in order: those applied and still
+  // remembered, then those pending
+  function void entry_changes(int unsigned table_id, int unsigned index,
+                              ref pbr_tb_change changes[$]);
+    changes.delete();
+    foreach (scope_history[i])
+    if (scope_history[i].table_id == table_id && scope_history[i].index == index)
+      changes.push_back(scope_history[i]);
+    foreach (pending[i])
+    if (pending[i].table_id == table_id && pending[i].index == index) changes.push_back(pending[i]);
+  endfunction
+
+  // Earliest and latest value an op reading the entry in a cycle can see.
+  // A write within SCOPE_SKEW cycles of its effect may be seen or not.
+  // Lookups of one cycle are kept, because a walk judges every live order
+  // against the same few entries
+  longint      scope_cache_cycle = -1;
+  logic [63:0] scope_cache[longint];
+
+  function void entry_at(int unsigned table_id, int unsigned index, longint cycle,
+                         output logic [31:0] earliest, output logic [31:0] latest);
+    pbr_tb_change changes[$];
+    logic [511:0] value;
+    longint key = entry_key(table_id, index);
+    if (cycle != scope_cache_cycle) begin
+      scope_cache.delete();
+      scope_cache_cycle = cycle;
+    end
+    if (scope_cache.exists(key)) begin
+      {latest, earliest} = scope_cache[key];
+      return;
+    end
+    entry_changes(table_id, index, changes);
+    if (changes.size() > 0 && changes[0].applied)
+      value = changes[0].had_old ? changes[0].old_data : '0;
+    else value = entry(table_id, index);
+    earliest = value[31:0];
+    latest   = value[31:0];
+    foreach (changes[i]) begin
+      if (cycle >= changes[i].effect_last + SCOPE_SKEW) earliest = changes[i].data[31:0];
+      if (cycle > changes[i].effect_first - SCOPE_SKEW) latest = changes[i].data[31:0];
+    end
+    scope_cache[key] = {latest, earliest};
+  endfunction
+
+  // Whether a kill or enable write may still read differently by cycle
+  function bit scope_unsettled(longint cycle);
+    foreach (pending[i]) if (scope_table(pending[i].table_id)) return 1;
+    foreach (scope_history[i]) if (scope_history[i].effect_last + SCOPE_SKEW > cycle) return 1;
+    return 0;
+  endfunction
+
+  // Kill kinds of an order that may be set (may) and that are set in every
+  // reading (must) for an op reading the scope in a cycle
+  function void scope_bits(pbr_tb_order order, longint cycle, output logic [CANCEL_ENABLES-1:0] may,
+                           output logic [CANCEL_ENABLES-1:0] must);
+    logic [31:0] enable_early, enable_late, early, late, pin_early, pin_late;
+    logic [CANCEL_ENABLES-1:0] kill_may, kill_must;
+    entry_at(TABLE_CANCEL_ON_KILL, 0, cycle, enable_early, enable_late);
+    entry_at(TABLE_GLOBAL_KILL, 0, cycle, early, late);
+    entry_at(TABLE_KILL_PIN, 0, cycle, pin_early, pin_late);
+    kill_may[CANCEL_ENABLE_GLOBAL]  = early[0] | late[0] | pin_early[0] | pin_late[0];
+    kill_must[CANCEL_ENABLE_GLOBAL] = (early[0] & late[0]) | (pin_early[0] & pin_late[0]);
+    entry_at(TABLE_SESSION_KILL, 0, cycle, early, late);
+    kill_may[CANCEL_ENABLE_SESSION]  = early[order.session] | late[order.session];
+    kill_must[CANCEL_ENABLE_SESSION] = early[order.session] & late[order.session];
+    entry_at(TABLE_ACCOUNT_KILL, order.account, cycle, early, late);
+    kill_may[CANCEL_ENABLE_ACCOUNT]  = early[0] | late[0];
+    kill_must[CANCEL_ENABLE_ACCOUNT] = early[0] & late[0];
+    entry_at(TABLE_FIRM_KILL, order.firm, cycle, early, late);
+    kill_may[CANCEL_ENABLE_FIRM]  = early[0] | late[0];
+    kill_must[CANCEL_ENABLE_FIRM] = early[0] & late[0];
+    entry_at(TABLE_TRADER_KILL, order.trader, cycle, early, late);
+    kill_may[CANCEL_ENABLE_TRADER]  = early[0] | late[0];
+    kill_must[CANCEL_ENABLE_TRADER] = early[0] & late[0];
+    may  = kill_may & (enable_early[CANCEL_ENABLES-1:0] | enable_late[CANCEL_ENABLES-1:0]);
+    must = kill_must & enable_early[CANCEL_ENABLES-1:0] & enable_late[CANCEL_ENABLES-1:0];
+  endfunction
+
+  // Orders removed, and orders made cancel-pending by a strategy cancel,
+  // since the walk checks last looked
+  longint removed_orders[$];
+  longint cancelled_orders[$];
+
+  // Generated cancels applied, as the GEN_CANCELS counter counts them
+  longint unsigned generated_cancels;
+
+  function void apply_generated(pbr_tb_order order);
+    order.cancel_pending = 1;
+    generated_cancels++;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -1125,6 +1283,7 @@ class pbr_tb_model;
         order.new_total = longint'(frame.quantity());
       end
       default: begin
+        if (!orders[order_id].cancel_pending) cancelled_orders.push_back(order_id);
         orders[order_id].cancel_pending = 1;
         return;
       end
@@ -1206,6 +1365,8 @@ class pbr_tb_model;
       end
       if (must_see) begin
         apply_change(change);
+        change.applied = 1;
+        scope_applied(change);
         if (change.table_id == TABLE_REFERENCE && !change.data[0]) invalidates.push_back(change);
         drop_older(keep, change);
       end else begin
@@ -1288,6 +1449,8 @@ class pbr_tb_model;
       if (result.accept(observed_fail, record)) begin
         foreach (open_changes[i])
         if (rank[i] < choice[group_of[i]]) begin
+          open_changes[i].applied = 1;
+          scope_applied(open_changes[i]);
           drop_change(open_changes[i]);
           discard_overtaken(open_changes[i]);
         end
@@ -1493,6 +1656,7 @@ class pbr_tb_model;
     if (order.side == SIDE_BUY) pair.open_buys -= (open_before - open_after);
     else pair.open_sells -= (open_before - open_after);
     if (remove) begin
+      removed_orders.push_back(order_key(order.port, order.client_order_id));
       orders.delete(order_key(order.port, order.client_order_id));
       live_by_firm[order.account][order.firm]--;
       if (live_by_firm[order.account][order.firm] == 0)

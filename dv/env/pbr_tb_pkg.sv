@@ -17,6 +17,7 @@ package pbr_tb_pkg;
   // Covergroups are declared after the first use of semaphore, because a
   // covergroup ahead of it hides the std package from Verilator 5.052
   `include "pbr_tb_coverage.svh"
+  `include "pbr_tb_walks.svh"
   `include "pbr_tb_scoreboard.svh"
   `include "pbr_tb_env.svh"
 

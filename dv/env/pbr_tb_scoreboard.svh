@@ -17,6 +17,7 @@ endclass
 class pbr_tb_scoreboard;
   pbr_tb_model                  model;
   pbr_tb_coverage               coverage;
+  pbr_tb_walks                  walks;
   int unsigned                  errors;
   int unsigned                  max_errors                                              = 30;
 
@@ -95,8 +96,13 @@ class pbr_tb_scoreboard;
   logic                 [ 63:0] pin_record_time;
   longint                       pin_record_seq;
 
-  // Time of day by cycle, for the issue window of a decision
+  // Time of day by cycle, for the issue window of a decision, and back
   logic                 [ 63:0] tod_history[longint];
+  longint                       cycle_of_tod[logic                [63:0]];
+
+  // Issue cycle (or its earliest bound) of the last op applied in
+  // sequence order
+  longint                       last_issue_cycle;
   pbr_tb_latency                latency;
   bit                           measure_latency;
   bit                           measure_egress;
@@ -111,6 +117,8 @@ class pbr_tb_scoreboard;
     this.sys = sys;
     model = new();
     coverage = new();
+    walks = new(model, coverage, sys);
+    walks.scoreboard = this;
     latency = new();
     verbose = $test$plusargs("VERBOSE");
     void'($value$plusargs("MAX_ERRORS=%d", max_errors));
@@ -145,6 +153,8 @@ class pbr_tb_scoreboard;
     max_seen_seq = -1;
     max_audit_seq = -1;
     next_seq = 0;
+    last_issue_cycle = -1;
+    walks.reset();
   endfunction
 
   function void fail(string text);
@@ -154,7 +164,19 @@ class pbr_tb_scoreboard;
 
   function void record_tod();
     tod_history[sys.cycle] = sys.tod;
-    if (tod_history.exists(sys.cycle - 400_000)) tod_history.delete(sys.cycle - 400_000);
+    cycle_of_tod[sys.tod]  = sys.cycle;
+    if (tod_history.exists(sys.cycle - 400_000)) begin
+      cycle_of_tod.delete(tod_history[sys.cycle-400_000]);
+      tod_history.delete(sys.cycle - 400_000);
+    end
+  endfunction
+
+  // Issue cycle of a decision or report record, from its time of day
+  function longint issue_cycle_of(pbr_tb_audit record);
+    if (cycle_of_tod.exists(record.time_of_day())) return cycle_of_tod[record.time_of_day()];
+    fail($sformatf("seq %0d: audit time %0d is the time of no cycle", record.seq(),
+                   record.time_of_day()));
+    return record.cycle;
   endfunction
 
   function logic [63:0] tod_at(longint cycle);
@@ -167,10 +189,12 @@ class pbr_tb_scoreboard;
   // ---------------------------------------------------------------------------
   function void frame_sent(pbr_tb_frame frame);
     inflight[frame.port].push_back(frame);
+    walks.frame_sent(frame);
   endfunction
 
   function void report_sent(pbr_tb_report report);
     reports.push_back(report);
+    walks.report_sent();
     advance();
   endfunction
 
@@ -188,6 +212,7 @@ class pbr_tb_scoreboard;
 
   function void control_issued(pbr_tb_control op = null);
     control_cycles.push_back(sys.cycle);
+    walks.control_issued();
     control_ops.push_back(op);
   endfunction
 
@@ -242,8 +267,21 @@ class pbr_tb_scoreboard;
       fail($sformatf("session %0d: TID %0d out of range", copy.session, copy.tid));
       return;
     end
+    if (pbr_tb_walks::is_generated(copy.beats) && !strategy_head(copy)) begin
+      walks.message_seen(copy);
+      return;
+    end
     seen_copies[copy.session][copy.tid].push_back(copy);
     match_copies(copy.session, copy.tid);
+  endfunction
+
+  // Whether a message is the next approved strategy message of its port
+  // and session
+  function bit strategy_head(pbr_tb_copy copy);
+    if (!expected_copies.exists(copy.session) || !expected_copies[copy.session].exists(copy.tid))
+      return 0;
+    if (expected_copies[copy.session][copy.tid].size() == 0) return 0;
+    return expected_copies[copy.session][copy.tid][0].beats == copy.beats;
   endfunction
 
   function void audit_seen(pbr_tb_audit record);
@@ -253,7 +291,7 @@ class pbr_tb_scoreboard;
     end
     coverage.sample_audit(record.kind(), record.waited);
     case (record.kind())
-      AUD_DECISION, AUD_REPORT: begin
+      AUD_DECISION, AUD_REPORT, AUDIT_KIND_GENERATED: begin
         if (audits.exists(longint'(record.seq())))
           fail($sformatf("audit sequence %0d twice", record.seq()));
         audits[longint'(record.seq())] = record;
@@ -527,34 +565,115 @@ class pbr_tb_scoreboard;
     return 0;
   endfunction
 
+  // Issue window of a control op around the CTL_OP write response, and the
+  // longest a report can wait in its queue
+  localparam longint CONTROL_ISSUE_EARLY = 8;
+  localparam longint CONTROL_ISSUE_LATE = 4;
+  localparam longint REPORT_WAIT_MAX = 300;
+
+  // Cycles in which the decision at n can have been issued
+  function void decision_window(longint n, output longint first, output longint last);
+    pbr_tb_decision decision = decided[n];
+    if (AUDIT_EN) begin
+      first = issue_cycle_of(audits[n]);
+      last  = first;
+      return;
+    end
+    first = decision.frame.last_cycle + 1;
+    last  = decision.response.valid_cycle - longint'(STAGE_OUTPUT) + 1;
+    if (last < first) last = first;
+  endfunction
+
+  // Cycles in which an op with no record at n can have been issued: after
+  // the last op applied and before the next one seen
+  function void gap_window(longint n, output longint first, output longint last);
+    longint k = n;
+    first = last_issue_cycle;
+    last  = sys.cycle;
+    if (AUDIT_EN) begin
+      if (audits.next(k) != 0) last = issue_cycle_of(audits[k]);
+    end else if (decided.next(k) != 0) begin
+      longint unused;
+      decision_window(k, unused, last);
+    end
+  endfunction
+
+  // Bookkeeping after each op applied in sequence order
+  function void applied(longint cycle);
+    walks.after_op(cycle);
+    if (cycle > last_issue_cycle) last_issue_cycle = cycle;
+    if (!AUDIT_EN) walks.place_messages();
+  endfunction
+
   function void advance();
     forever begin
       longint n = next_seq;
+      longint first, last;
       if (decided.exists(n)) begin
         if (AUDIT_EN && !audits.exists(n)) return;
         if (waiting_for_audit()) return;
+        decision_window(n, first, last);
+        walks.before_op(last);
         process_decision(decided[n], n);
         decided.delete(n);
+        applied(first);
       end else if (AUDIT_EN && audits.exists(n)) begin
-        if (audits[n].kind() != AUD_REPORT) return;
-        if (reports.size() == 0) begin
+        if (audits[n].kind() == AUDIT_KIND_GENERATED) begin
+          if (waiting_for_audit()) return;
+          first = issue_cycle_of(audits[n]);
+          walks.before_op(first);
+          walks.process_record(audits[n], n, first);
+          audits.delete(n);
+          applied(first);
+        end else if (audits[n].kind() != AUD_REPORT) begin
+          return;
+        end else if (reports.size() == 0) begin
           fail($sformatf("audit report record %0d with no report sent", n));
           audits.delete(n);
         end else begin
           if (waiting_for_audit()) return;
+          first = issue_cycle_of(audits[n]);
+          walks.before_op(first);
           process_report(reports.pop_front(), n);
+          applied(first);
         end
-      end else if (invisible(
-              n
-          ) && (control_cycles.size() > 0 || (!AUDIT_EN && reports.size() > 0))) begin
-        if (waiting_for_audit()) return;
-        if (control_cycles.size() > 0 && (AUDIT_EN || reports.size() == 0 ||
-                                          control_cycles[0] < reports[0].accept_cycle))
+      end else if (invisible(n)) begin
+        bit walk, control_first;
+        gap_window(n, first, last);
+        walk = walks.possible(first, last);
+        control_first = control_cycles.size() > 0 &&
+            (AUDIT_EN || reports.size() == 0 || control_cycles[0] < reports[0].accept_cycle);
+
+        // While a walk can be active, a number with no record is a control
+        // op or a report only when its issue window allows, and otherwise
+        // a probe or a generated cancel that did not commit
+        if (control_first && (!walk || (first <= control_cycles[0] + CONTROL_ISSUE_LATE &&
+                                        last >= control_cycles[0] - CONTROL_ISSUE_EARLY))) begin
+          if (waiting_for_audit()) return;
+          first = control_cycles[0];
+          walks.before_op(first + CONTROL_ISSUE_LATE);
           place_control(n);
-        else process_report(reports.pop_front(), n);
+          applied(first - CONTROL_ISSUE_EARLY);
+        end else if (!AUDIT_EN && reports.size() > 0 && (!walk || last > reports[0].accept_cycle)) begin
+          if (waiting_for_audit()) return;
+          first = reports[0].accept_cycle + 1;
+          walks.before_op(first + REPORT_WAIT_MAX);
+          process_report(reports.pop_front(), n);
+          applied(first);
+        end else if (walk) begin
+          walks.sequence_gaps++;
+          coverage.sample_walk(WALK_GAP);
+        end else return;
       end else return;
       next_seq++;
     end
+  endfunction
+
+  // Whether every decision issued before a cycle has been applied
+  function bit reached(longint cycle);
+    foreach (inflight[p]) if (inflight[p].size() > 0 && inflight[p][0].last_cycle < cycle) return 0;
+    foreach (decided[n]) if (decided[n].frame.last_cycle < cycle) return 0;
+    return 1;
   endfunction
 
   // With nothing in flight, trailing reports and control ops come in order
@@ -579,6 +698,7 @@ class pbr_tb_scoreboard;
   endfunction
 
   function bit idle();
+    if (!walks.idle()) return 0;
     foreach (inflight[p]) if (inflight[p].size() > 0) return 0;
     foreach (expected_copies[s, p]) if (expected_copies[s][p].size() > 0) return 0;
     return decided.size() == 0 && reports.size() == 0;
@@ -623,6 +743,7 @@ class pbr_tb_scoreboard;
       model.other_issue_times.push_back(tod_at(c));
     end
 
+    walks.infer_pending(frame, response.fail, first_issue, last_issue);
     if (AUDIT_EN)
       result = model.decide(frame, seq, response.valid_cycle, now, response.fail, ambiguous,
                             audits[seq]);
@@ -688,6 +809,7 @@ class pbr_tb_scoreboard;
       coverage.sample_route(frame.port, frame.session());
       if (check_fairness) approved_frames.push_back(frame);
       expected_copies[frame.session()][frame.port].push_back(frame);
+      walks.approved(frame);
       match_copies(frame.session(), frame.port);
     end
     model.commit(frame, result, now);
@@ -931,6 +1053,7 @@ class pbr_tb_scoreboard;
   // ---------------------------------------------------------------------------
   function void final_check();
     drain();
+    walks.final_check();
     foreach (inflight[p])
     if (inflight[p].size() > 0)
       fail($sformatf("port %0d: %0d frames never answered", p, inflight[p].size()));

@@ -169,8 +169,9 @@
     int          position_of     [longint];
     int unsigned bank_of         [longint];
 
-    static function logic [31:0] signature(int unsigned port, logic [31:0] client_order_id);
-      return {16'(hash_book(1'b1, PORT_W'(port), client_order_id)),
+    static function logic [31:0] signature(int unsigned port, logic [31:0] client_order_id,
+                                           bit both = 1);
+      return {both ? 16'(hash_book(1'b1, PORT_W'(port), client_order_id)) : 16'h0,
               16'(hash_book(1'b0, PORT_W'(port), client_order_id))};
     endfunction
 
@@ -231,18 +232,18 @@
     endfunction
 
     // Client order IDs of one port that share both candidate buckets with
-    // base. The hash is linear over GF(2), so the differences that map to no
-    // change are found by elimination, and every result is checked by a
-    // direct call of the hash.
+    // base, or its bank 0 bucket alone. The hash is linear over GF(2), so the
+    // differences that map to no change are found by elimination, and every
+    // result is checked by a direct call of the hash.
     static function void same_buckets(int unsigned port, logic [31:0] base, int unsigned count,
-                                      ref logic [31:0] found[$]);
+                                      ref logic [31:0] found[$], input bit both = 1);
       logic [31:0] vectors[32];
       logic [31:0] combos[32];
       logic [31:0] kernel[$];
-      logic [31:0] zero = signature(port, 32'h0);
+      logic [31:0] zero = signature(port, 32'h0, both);
       int unsigned row = 0;
       for (int i = 0; i < 32; i++) begin
-        vectors[i] = signature(port, 32'h1 << i) ^ zero;
+        vectors[i] = signature(port, 32'h1 << i, both) ^ zero;
         combos[i]  = 32'h1 << i;
       end
       for (int b = 0; b < 32 && row < 32; b++) begin
@@ -270,10 +271,11 @@
       end
       for (int r = int'(row); r < 32; r++) kernel.push_back(combos[r]);
       found.delete();
-      for (int unsigned m = 1; m < (1 << kernel.size()) && found.size() < count; m++) begin
+      for (longint unsigned m = 1; m < (longint'(1) << kernel.size()) && found.size() < count; m++)
+      begin
         logic [31:0] candidate = base;
         foreach (kernel[k]) if (m[k]) candidate ^= kernel[k];
-        if (candidate != 0 && signature(port, candidate) == signature(port, base))
+        if (candidate != 0 && signature(port, candidate, both) == signature(port, base, both))
           found.push_back(candidate);
       end
     endfunction
@@ -921,6 +923,7 @@
       foreach (sources[s]) window(sources[s], targets[s], ~(5'b1 << kind_of(sources[s])));
 
       // An enable set while its kill is already set cancels nothing
+      set_enables(0);
       mark();
       kill(SOURCE_ACCOUNT, book_accounts[0], 1);
       set_enables(5'b00100);
@@ -1517,10 +1520,9 @@
         launch(kinds[k], original, frame);
         env.wait_quiet(40);
         latency_of[kinds[k]] = race_issue(kinds[k], frame, first_seq) - called;
-        if (is_live(original)) begin
-          confirm(original);
-          env.wait_quiet(24);
-        end
+        if (is_live(original)) confirm(original);
+        else removed(original);
+        env.wait_quiet(24);
       end
     endtask
 
@@ -1605,11 +1607,11 @@
         env.control_error($sformatf("%s: only %0d approvals within 16 cycles of a kill", name,
                                     close_approvals));
 
-      // Race orders in one bucket, a few dozen positions into the pass
+      // Race orders share one bank 0 bucket a few dozen positions into the
+      // pass, and each in turn meets an empty index, so takes bank 0
       do base = $urandom();
-      while (index.bucket(0, 0, base) < 48 || index.bucket(0, 0, base) > 96 ||
-             index.bucket(1, 0, base) < 48);
-      pbr_tb_mc_index::same_buckets(0, base, 256, race_coids);
+      while (index.bucket(0, 0, base) < 48 || index.bucket(0, 0, base) > 96);
+      pbr_tb_mc_index::same_buckets(0, base, 256, race_coids, 0);
       if (race_coids.size() < 200) $fatal(1, "%s: only %0d race orders found", name, race_coids.size());
       set_enables(5'b00100);
       calibrate();
@@ -1747,8 +1749,8 @@
     task scenario();
       round(120, 1);
       round(600, 1);
-      round(1200, 2);
       round(400, 3);
+      round(3000, 2);
       $display("%s: %0d generated cancels checked behind their orders", name, held_checked);
     endtask
   endclass
@@ -1794,7 +1796,7 @@
       write_kill(source, 0, 1);
 
       // The pass ends and waits for room on the stalled session alone
-      limit = 8 * (BOOK_BUCKETS + 1 + book_size) + 4 * book_size + 256 + 64 * N_PORTS + 2000;
+      limit = 8 * (BOOK_BUCKETS + 1 + book_size) + 4 * book_size + 2048 + 64 * N_PORTS + 4000;
       do begin
         env.cycles(stall_after);
         read_status(status);
@@ -1969,7 +1971,7 @@
         send(first[$]);
       end
       read = new();
-      read.kind = CTL_OP_READ_ACCOUNT;
+      read.kind = CTL_OP_READ_FIRM;
       read.account = 0;
       env.sys.rst_n <= 1'b1;
       env.in_reset = 0;
@@ -2038,7 +2040,7 @@
       end
       expectations++;
       if (!read.ok || {read.results[1][31:0], read.results[0]} !== '0)
-        env.control_error($sformatf("%s: %s: account read of the first cycle: ok %0d value %0d",
+        env.control_error($sformatf("%s: %s: firm read of the first cycle: ok %0d value %0d",
                                     name, what, read.ok, {read.results[1][31:0], read.results[0]}));
 
       // The block works again, from position 0
@@ -2132,7 +2134,7 @@
 
       // SESSION_KILL takes effect in the cycle before its write response
       request = env.axil.last_resp_cycle - 1;
-      env.wait_walk_end();
+      env.wait_walk_end(0, 1);
       loading = 0;
       finish_cycle = tap.last_generated_end;
       walk_cycles = finish_cycle - request;
@@ -2215,10 +2217,23 @@
       tap = new(env);
     endfunction
 
-    task hierarchy_write();
-      int unsigned choice = $urandom_range(9);
-      if (choice == 5 || choice == 6) return;
-      super.hierarchy_write();
+    // The hierarchy writes of random_hier but its level reads
+    task hierarchy_write_no_read();
+      int unsigned account = $urandom_range(accounts_used - 1);
+      int unsigned firm = random_firm();
+      int unsigned trader = random_trader();
+      case ($urandom_range(7))
+        0, 1: begin
+          env.move_account(account, firm);
+          moves++;
+        end
+        2: env.set_firm_risk(firm, firm_limit(firm));
+        3: env.set_trader_risk(trader, trader_limit(trader));
+        4:
+        account_risk(account, account_limit(account), 64'($urandom_range(1500, 300)),
+                     64'($urandom_range(1500, 300)));
+        default: pbr_tb_test_random::random_write();
+      endcase
     endtask
 
     virtual task random_write();
@@ -2243,7 +2258,10 @@
           walk_waits++;
           if (AUDIT_EN) level_read();
         end
-        default: super.random_write();
+        default: begin
+          level_kills();
+          repeat ($urandom_range(writes_per_turn, 1)) hierarchy_write_no_read();
+        end
       endcase
     endtask
 

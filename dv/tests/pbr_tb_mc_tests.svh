@@ -941,6 +941,7 @@
       if (tap.generated_total != 0)
         env.control_error($sformatf("%s: %0d generated cancels with no enabled kill", name,
                                     tap.generated_total));
+      env.expect_read(REG_GEN_CANCELS, 32'h0, "GEN_CANCELS with no enabled kill");
       clear_book();
       check_levels();
       $display("%s: %0d windows with consecutive sequence numbers", name, windows);
@@ -2152,40 +2153,55 @@
       kill(SOURCE_SESSION, 0, 0);
     endtask
 
-    // Every port sends cancels of its own anchor back to back. A cancel of
-    // a cancel-pending order is approved and leaves on the anchor's session,
-    // so the load never reaches session 0 nor fills the book.
-    task load();
+    // Every port sends cancels of one order of its own back to back. A
+    // cancel of a cancel-pending order is approved and leaves on the
+    // order's session, so the load never fills the book.
+    task load(pbr_tb_frame targets[$]);
       foreach (env.ports[p]) env.ports[p].back_to_back = 1;
       while (loading) begin
         foreach (env.ports[p])
-          if (env.ports[p].queue.size() < 2)
-            send(follow_up(anchor_frames[p], MSG_CANCEL, 0, 0));
+          if (env.ports[p].queue.size() < 2) send(follow_up(targets[p], MSG_CANCEL, 0, 0));
         env.cycles(1);
       end
       foreach (env.ports[p]) env.ports[p].back_to_back = 0;
     endtask
 
+    // The exchange rejects every generated cancel of the book, so the same
+    // book can be walked again
+    task reject_all();
+      foreach (book[k])
+        if (is_pending(book[k])) begin
+          while (env.report_driver.reports.size() > 8) env.cycles(1);
+          reject_cancel(book[k]);
+        end
+      env.wait_quiet(64);
+    endtask
+
+    task loaded(string what, pbr_tb_frame targets[$], int unsigned ports_on_session);
+      loading = 1;
+      fork
+        load(targets);
+      join_none
+      env.cycles(200);
+      measure(what, 4, ports_on_session);
+      wait (!env.ports[0].back_to_back);
+      env.wait_quiet(64);
+    endtask
+
     task scenario();
+      pbr_tb_frame own[$];
       fill();
       set_enables(5'b00010);
       measure("full book on one session, idle ports", 1, 0);
 
-      // The exchange rejects every generated cancel, so the same book is
-      // walked again under load
-      foreach (book[k]) begin
-        while (env.report_driver.reports.size() > 8) env.cycles(1);
-        reject_cancel(book[k]);
-      end
-      env.wait_quiet(64);
-      loading = 1;
-      fork
-        load();
-      join_none
-      env.cycles(200);
-      measure("full book on one session, every port loaded", 4, 0);
-      wait (!env.ports[0].back_to_back);
-      env.wait_quiet(64);
+      // Every port loaded with messages for the other sessions, then with
+      // messages for the walked session itself
+      reject_all();
+      loaded("full book on one session, every port loaded on the other sessions",
+             anchor_frames, 0);
+      reject_all();
+      for (int unsigned p = 0; p < N_PORTS; p++) own.push_back(book[p]);
+      loaded("full book on one session, every port loaded on that session", own, N_PORTS);
       set_enables(0);
       clear_book();
       check_levels();

@@ -568,8 +568,15 @@
     // Walk end by STATUS, with the scoreboard's check of rule 1 and the
     // spec's walk-time bound (plus margin for a stall made on purpose)
     task walk_end(int unsigned margin = 0);
+      int unsigned empty = 0;
       env.wait_walk_end(longint'(margin));
       env.wait_quiet(32);
+
+      // The last generated cancels can still be on their way out
+      for (int unsigned waited = 0; empty < 64 && waited < 8000; waited++) begin
+        env.cycles(1);
+        empty = env.sessions_empty() ? empty + 1 : 0;
+      end
     endtask
 
     task read_status(output logic [31:0] value);
@@ -658,7 +665,7 @@
         for (int unsigned m = first; m < tap.generated_of[key].size(); m++)
           check_message(tap.generated_of[key][m], what);
         if (!expected.exists(key) || expected[key] == 0)
-          env.control_error($sformatf("%s: %s: %0d generated cancels of an order bystanders the expected set (%s)",
+          env.control_error($sformatf("%s: %s: %0d generated cancels of an order outside the expected set (%s)",
                                       name, what, count,
                                       placed.exists(key) ? placed[key].describe() : "unknown"));
       end
@@ -1080,7 +1087,7 @@
       end
       foreach (bystanders[k]) expected[key_of_frame(bystanders[k])] = 0;
       foreach (targets[k]) expected[key_of_frame(targets[k])] = sent_since_mark(key_of_frame(targets[k]));
-      expect_cancels(expected, {what, ", bystanders the scope"}, 0);
+      expect_cancels(expected, {what, ", outside the scope"}, 0);
       $display("%s: %s: %0d of %0d orders cancelled, %0d past the clear", name, what, cancelled,
                targets.size(), late);
       early_cancelled += cancelled;

@@ -197,13 +197,15 @@ class pbr_tb_env;
                      int unsigned kind, bit sets);
     pbr_tb_change change = new();
     bit requests = sets && model.latest(TABLE_CANCEL_ON_KILL, 0) [kind];
-    if (kind == CANCEL_ENABLE_ACCOUNT && index >= N_ACCOUNTS) requests = 0;
-    if (kind == CANCEL_ENABLE_FIRM && index >= N_FIRMS) requests = 0;
-    if (kind == CANCEL_ENABLE_TRADER && index >= N_TRADERS) requests = 0;
 
     // Every account, firm and trader kill write is audited, the other
     // registers only on a change
     bit every_write = table_id inside {TABLE_ACCOUNT_KILL, TABLE_FIRM_KILL, TABLE_TRADER_KILL};
+
+    // A write out of range is answered SLVERR and requests nothing
+    if (kind == CANCEL_ENABLE_ACCOUNT && index >= N_ACCOUNTS) requests = 0;
+    if (kind == CANCEL_ENABLE_FIRM && index >= N_FIRMS) requests = 0;
+    if (kind == CANCEL_ENABLE_TRADER && index >= N_TRADERS) requests = 0;
     change.table_id = table_id;
     change.index = index;
     change.data = data;
@@ -309,7 +311,7 @@ class pbr_tb_env;
                       sys.cycle - from, bound, margin));
         break;
       end
-      cycles(WALK_POLL_CYCLES);
+      cycles(32'(WALK_POLL_CYCLES));
     end
     end_cycle = sys.cycle;
     settle_walk(end_cycle);
@@ -327,16 +329,17 @@ class pbr_tb_env;
     scoreboard.report_violations();
   endtask
 
-  // Waits until every op issued by a cycle has been applied, and without
-  // audit until the session streams have run empty, because the generated
-  // cancels are seen only there
+  // Waits until every op issued by a cycle has been applied, or until the
+  // session and audit streams have run empty and the scoreboard has nothing
+  // left, because without audit the generated cancels are seen only on the
+  // session streams
   task settle_walk(longint end_cycle);
     int unsigned waited = 0;
     int unsigned empty = 0;
     while (1) begin
       @(posedge sys.clk);
       scoreboard.advance();
-      empty = sessions_empty() ? empty + 1 : 0;
+      empty = outputs_empty() ? empty + 1 : 0;
       if (AUDIT_EN && scoreboard.last_issue_cycle >= end_cycle) break;
       if (empty >= 64 && scoreboard.idle() && scoreboard.audits.size() == 0 &&
           sys.cycle > end_cycle + 64)
@@ -348,9 +351,9 @@ class pbr_tb_env;
     end
   endtask
 
-  function bit sessions_empty();
+  function bit outputs_empty();
     foreach (session_monitors[s]) if (session_monitors[s].vif.valid === 1'b1) return 0;
-    return 1;
+    return audit_monitor.vif.valid !== 1'b1;
   endfunction
 
   // Each edge is a change seen from the cycle after it is driven. An edge

@@ -17,6 +17,7 @@ class pbr_tb_frame;
   logic        [63:0] last_tod;
   longint             response_cycle;
   longint             copy_cycle     = -1;
+  longint             copy_valid_cycle = -1;
   longint             waiting_from;
   longint             seq            = -1;
 
@@ -389,6 +390,10 @@ localparam longint WALK_LATENCY_BASE = 256;
 localparam longint WALK_LATENCY_PER_PORT = 64;
 localparam longint GENERATED_LINK_CYCLES = 4;
 localparam longint MESSAGE_LINK_CYCLES = 8;
+
+// Cycles from a generated cancel's issue after which a grant of an older
+// message of its port shows that the cancel was held back
+localparam longint HEAD_OFFER_CYCLES = 12;
 
 // Cycles between two reads of the walk status
 localparam longint WALK_POLL_CYCLES = 16;

@@ -476,6 +476,7 @@ class pbr_tb_model;
     references_dropped = 0;
     generated_cancels = 0;
     removed_orders.delete();
+    removed_records.delete();
     cancelled_orders.delete();
     scope_history.delete();
   endfunction
@@ -525,6 +526,7 @@ class pbr_tb_model;
 
   function void add_change(pbr_tb_change change);
     scope_cache_cycle = -1;
+    if (scope_table(change.table_id)) scope_epoch++;
     pending.push_back(change);
   endfunction
 
@@ -708,9 +710,11 @@ class pbr_tb_model;
     scope_cache[key] = {latest, earliest};
   endfunction
 
-  // Whether a kill or enable write may still read differently by cycle
+  // Whether a kill or enable write is near enough to a cycle to read
+  // either way then
   function bit scope_unsettled(longint cycle);
-    foreach (pending[i]) if (scope_table(pending[i].table_id)) return 1;
+    foreach (pending[i])
+    if (scope_table(pending[i].table_id) && pending[i].effect_last + SCOPE_SKEW > cycle) return 1;
     foreach (scope_history[i]) if (scope_history[i].effect_last + SCOPE_SKEW > cycle) return 1;
     return 0;
   endfunction
@@ -745,6 +749,7 @@ class pbr_tb_model;
   // Orders removed, and orders made cancel-pending by a strategy cancel,
   // since the walk checks last looked
   longint removed_orders[$];
+  pbr_tb_order removed_records[longint];
   longint cancelled_orders[$];
 
   // Generated cancels applied, as the GEN_CANCELS counter counts them
@@ -1657,6 +1662,7 @@ class pbr_tb_model;
     else pair.open_sells -= (open_before - open_after);
     if (remove) begin
       removed_orders.push_back(order_key(order.port, order.client_order_id));
+      removed_records[order_key(order.port, order.client_order_id)] = order;
       orders.delete(order_key(order.port, order.client_order_id));
       live_by_firm[order.account][order.firm]--;
       if (live_by_firm[order.account][order.firm] == 0)

@@ -512,6 +512,7 @@ class pbr_tb_scoreboard;
       pbr_tb_copy  copy = seen_copies[session][port].pop_front();
       copies_checked++;
       expected.copy_cycle = copy.first_cycle;
+      expected.copy_valid_cycle = copy.valid_cycle;
       if (copy.beats != expected.beats) begin
         int first = 0;
         while (first < copy.beats.size() && first < expected.beats.size() &&
@@ -598,10 +599,13 @@ class pbr_tb_scoreboard;
     end
   endfunction
 
-  // Bookkeeping after each op applied in sequence order
-  function void applied(longint cycle);
+  // Bookkeeping after each op applied in sequence order. Only an op whose
+  // issue cycle is known from its record or response moves the start of the
+  // next gap's window, because a control op or a report without audit is
+  // placed at the first gap it fits.
+  function void applied(longint cycle, bit known = 1);
     walks.after_op(cycle);
-    if (cycle > last_issue_cycle) last_issue_cycle = cycle;
+    if (known && cycle > last_issue_cycle) last_issue_cycle = cycle;
     if (!AUDIT_EN) walks.place_messages();
   endfunction
 
@@ -653,13 +657,13 @@ class pbr_tb_scoreboard;
           first = control_cycles[0];
           walks.before_op(first + CONTROL_ISSUE_LATE);
           place_control(n);
-          applied(first - CONTROL_ISSUE_EARLY);
+          applied(first - CONTROL_ISSUE_EARLY, 0);
         end else if (!AUDIT_EN && reports.size() > 0 && (!walk || last > reports[0].accept_cycle)) begin
           if (waiting_for_audit()) return;
           first = reports[0].accept_cycle + 1;
           walks.before_op(first + REPORT_WAIT_MAX);
           process_report(reports.pop_front(), n);
-          applied(first);
+          applied(first, 0);
         end else if (walk) begin
           walks.sequence_gaps++;
           coverage.sample_walk(WALK_GAP);

@@ -91,6 +91,11 @@ class pbr_tb_walks;
   longint               walk_begin_cycle   = -1;
   longint               strategy_cancel_cycle[longint];
 
+  // Without audit: orders removed during a walk, because a fill or confirm
+  // decided after a generated cancel may be applied before its message is
+  // judged
+  pbr_tb_order          recently_removed[longint];
+
   // Walk time terms, counted from the latest request
   longint               orders_at_request;
   longint               approvals_since;
@@ -117,7 +122,6 @@ class pbr_tb_walks;
   longint unsigned      skipped_pending;
   longint unsigned      left_scope;
   longint unsigned      head_holds;
-  longint unsigned      after_stall;
 
   function new(pbr_tb_model model, pbr_tb_coverage coverage, virtual pbr_tb_sys_if sys);
     this.model = model;
@@ -138,6 +142,7 @@ class pbr_tb_walks;
     ungranted.delete();
     walk_begin_cycle = -1;
     strategy_cancel_cycle.delete();
+    recently_removed.delete();
     restart_terms();
   endfunction
 
@@ -294,6 +299,9 @@ class pbr_tb_walks;
     bit any[longint];
     bit all[longint];
     foreach (model.removed_orders[i]) begin
+      longint id = model.removed_orders[i];
+      if (!AUDIT_EN && model.removed_records.exists(id) && open_requests.size() > 0)
+        recently_removed[id] = model.removed_records[id];
       last_cancel_cycle.delete(model.removed_orders[i]);
       strategy_cancel_cycle.delete(model.removed_orders[i]);
       release_owed(model.removed_orders[i]);
@@ -303,6 +311,7 @@ class pbr_tb_walks;
       strategy_cancel_cycle[model.cancelled_orders[i]] = cycle;
     end
     model.removed_orders.delete();
+    model.removed_records.delete();
     model.cancelled_orders.delete();
     if (open_requests.size() == 0) return;
     unsettled = model.scope_unsettled(cycle);
@@ -510,7 +519,7 @@ class pbr_tb_walks;
   // An order cancelled again needs a request since its last generated
   // cancel, and the exchange's reject of that one in between
   function void repeat_check(longint id, longint cycle, string where);
-    if (last_cancel_cycle.exists(id)) begin
+    if (AUDIT_EN && last_cancel_cycle.exists(id)) begin
       bit extended = 0;
       foreach (requests[r])
       if (requests[r].response_cycle >= last_cancel_cycle[id] - WALK_START_CYCLES) extended = 1;
@@ -540,8 +549,6 @@ class pbr_tb_walks;
     if (open_requests.size() > 0 && frame.message_type() == MSG_NEW) approvals_since++;
   endfunction
 
-
-  // ---------------------------------------------------------------------------
   function void message_seen(pbr_tb_copy copy);
     pbr_tb_generated message = new();
     message.session = copy.session;
@@ -552,7 +559,7 @@ class pbr_tb_walks;
     if (open_requests.size() > 0) begin
       generated_since[copy.session] = generated_since.exists(copy.session) ?
           generated_since[copy.session] + 1 : 1;
-      last_generated_beat = copy.first_cycle + copy.beats.size() - 1;
+      last_generated_beat = copy.first_cycle + longint'(copy.beats.size()) - 1;
     end
     if (AUDIT_EN) begin
       seen[copy.session].push_back(message);
@@ -593,27 +600,43 @@ class pbr_tb_walks;
     end
   endfunction
 
-  // The cancel leaves only after every approved message of its port with
-  // an older sequence number has been granted
+  // The cancel is granted only after every approved message of its port
+  // with a smaller sequence number has been granted on its own session. A
+  // grant shows as the first cycle of valid on the session stream.
   function void head_check(pbr_tb_generated want, pbr_tb_generated got);
     bit held = 0;
     if (!ungranted.exists(want.port)) return;
     foreach (ungranted[want.port][i]) begin
       pbr_tb_frame frame = ungranted[want.port][i];
       if (frame.seq < 0 || frame.seq > want.seq) continue;
-      if (frame.copy_cycle < 0 || frame.copy_cycle > got.first_cycle)
+      if (frame.copy_valid_cycle < 0 || frame.copy_valid_cycle > got.valid_cycle)
         fail($sformatf(
-             "%s left in cycle %0d ahead of the older approved message of its port, seq %0d",
+             "%s was granted in cycle %0d ahead of the older approved message of its port, seq %0d (%s)",
              want.describe(),
-             got.first_cycle,
-             frame.seq
+             got.valid_cycle,
+             frame.seq,
+             (frame.copy_valid_cycle < 0) ? "not yet granted" :
+                 $sformatf("granted in cycle %0d", frame.copy_valid_cycle)
              ));
-      else if (want.issue_cycle >= 0 && frame.copy_cycle > want.issue_cycle) held = 1;
+      else if (frame.copy_valid_cycle > want.issue_cycle + HEAD_OFFER_CYCLES) held = 1;
     end
     if (held) begin
       head_holds++;
       coverage.sample_walk(WALK_HEAD_HOLD);
     end
+  endfunction
+
+  // Without audit the sequence number of a generated cancel is unknown, but
+  // the new order it cancels is always older
+  function void order_first(longint id, pbr_tb_generated got, string where);
+    pbr_tb_frame latest;
+    if (!ungranted.exists(got.port)) return;
+    foreach (ungranted[got.port][i]) begin
+      pbr_tb_frame frame = ungranted[got.port][i];
+      if (frame.message_type() == MSG_NEW && frame.client_order_id() == id[31:0]) latest = frame;
+    end
+    if (latest != null && (latest.copy_valid_cycle < 0 || latest.copy_valid_cycle > got.valid_cycle))
+      fail($sformatf("%s: granted ahead of the new order it cancels, seq %0d", where, latest.seq));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -699,11 +722,17 @@ class pbr_tb_walks;
     if (!possible(last_end_cycle, got.first_cycle))
       fail($sformatf("%s: no walk can be active", where));
     if (!model.orders.exists(id)) begin
-      fail($sformatf("%s: no such live order", where));
+      if (recently_removed.exists(id)) begin
+        order = recently_removed[id];
+        recently_removed.delete(id);
+        if (got.beats != build(order).beats) fail($sformatf("%s: fields differ from the order", where));
+        model.generated_cancels++;
+      end else fail($sformatf("%s: no such live order", where));
       return;
     end
     order = model.orders[id];
     want  = build(order);
+    order_first(id, got, where);
     if (got.beats != want.beats || got.session != want.session)
       fail($sformatf(
            "%s: beats %h %h %h %h, expected %h %h %h %h on session %0d",

@@ -601,24 +601,28 @@ class pbr_tb_walks;
   endfunction
 
   // The cancel is granted only after every approved message of its port
-  // with a smaller sequence number has been granted on its own session. A
-  // grant shows as the first cycle of valid on the session stream.
+  // with a smaller sequence number has been granted on its own session.
+  // Each session's output buffer keeps grant order, so on the cancel's own
+  // session such a message must be seen first. On another session a grant
+  // can sit unseen in that session's buffer, so a late message there is
+  // only counted as a hold.
   function void head_check(pbr_tb_generated want, pbr_tb_generated got);
     bit held = 0;
     if (!ungranted.exists(want.port)) return;
     foreach (ungranted[want.port][i]) begin
       pbr_tb_frame frame = ungranted[want.port][i];
       if (frame.seq < 0 || frame.seq > want.seq) continue;
-      if (frame.copy_valid_cycle < 0 || frame.copy_valid_cycle > got.valid_cycle)
+      if (frame.session() == want.session &&
+          (frame.copy_cycle < 0 || frame.copy_cycle > got.first_cycle))
         fail($sformatf(
-             "%s was granted in cycle %0d ahead of the older approved message of its port, seq %0d (%s)",
+             "%s was sent in cycle %0d ahead of the older approved message of its port on its session, seq %0d (%s)",
              want.describe(),
-             got.valid_cycle,
+             got.first_cycle,
              frame.seq,
-             (frame.copy_valid_cycle < 0) ? "not yet granted" :
-                 $sformatf("granted in cycle %0d", frame.copy_valid_cycle)
+             (frame.copy_cycle < 0) ? "not yet sent" : $sformatf("sent in cycle %0d", frame.copy_cycle)
              ));
-      else if (frame.copy_valid_cycle > want.issue_cycle + HEAD_OFFER_CYCLES) held = 1;
+      if (frame.copy_valid_cycle < 0 || frame.copy_valid_cycle > want.issue_cycle + HEAD_OFFER_CYCLES)
+        held = 1;
     end
     if (held) begin
       head_holds++;
@@ -627,7 +631,7 @@ class pbr_tb_walks;
   endfunction
 
   // Without audit the sequence number of a generated cancel is unknown, but
-  // the new order it cancels is always older
+  // the new order it cancels is older and on the same session
   function void order_first(longint id, pbr_tb_generated got, string where);
     pbr_tb_frame latest;
     if (!ungranted.exists(got.port)) return;
@@ -635,8 +639,8 @@ class pbr_tb_walks;
       pbr_tb_frame frame = ungranted[got.port][i];
       if (frame.message_type() == MSG_NEW && frame.client_order_id() == id[31:0]) latest = frame;
     end
-    if (latest != null && (latest.copy_valid_cycle < 0 || latest.copy_valid_cycle > got.valid_cycle))
-      fail($sformatf("%s: granted ahead of the new order it cancels, seq %0d", where, latest.seq));
+    if (latest != null && (latest.copy_cycle < 0 || latest.copy_cycle > got.first_cycle))
+      fail($sformatf("%s: sent ahead of the new order it cancels, seq %0d", where, latest.seq));
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -339,6 +339,38 @@ class pbr_tb_walks;
     end
   endfunction
 
+  // An owed order out of scope in some reading at any cycle from the start
+  // point to the end is no longer owed. The scope changes only at kill and
+  // enable writes, so it is judged on each side of every write in that time.
+  function void judge_interval(pbr_tb_walk_request walk_request, longint end_cycle);
+    longint cycles[$];
+    longint ids[$];
+    pbr_tb_change changes[$];
+    foreach (model.scope_history[i]) changes.push_back(model.scope_history[i]);
+    foreach (model.pending[i])
+    if (pbr_tb_model::scope_table(model.pending[i].table_id)) changes.push_back(model.pending[i]);
+    foreach (changes[i]) begin
+      longint early = changes[i].effect_first - SCOPE_SKEW + 1;
+      longint late = changes[i].effect_last + SCOPE_SKEW;
+      if (late < walk_request.start_cycle || early > end_cycle) continue;
+      cycles.push_back((early < walk_request.start_cycle) ? walk_request.start_cycle : early);
+      cycles.push_back((late > end_cycle) ? end_cycle : late);
+    end
+    cycles.push_back(end_cycle);
+    foreach (walk_request.owed[id]) if (walk_request.owed[id] == OWED) ids.push_back(id);
+    foreach (cycles[c]) begin
+      bit any[longint];
+      bit all[longint];
+      scope_at(cycles[c], ids, any, all);
+      foreach (ids[i])
+      if (walk_request.owed.exists(ids[i]) && !all[ids[i]] && model.orders.exists(ids[i])) begin
+        walk_request.owed.delete(ids[i]);
+        left_scope++;
+        coverage.sample_walk(WALK_LEFT_SCOPE);
+      end
+    end
+  endfunction
+
   function void release_owed(longint id);
     foreach (open_requests[r])
     if (open_requests[r].owed.exists(id) && open_requests[r].owed[id] == OWED)
@@ -365,6 +397,7 @@ class pbr_tb_walks;
         continue;
       end
       if (!walk_request.taken) take_owed(walk_request);
+      judge_interval(walk_request, end_cycle);
       walk_request.closed = 1;
       walk_request.end_cycle = end_cycle;
       rule_one_walks++;

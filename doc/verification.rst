@@ -45,6 +45,8 @@ pbr_tb_model           Transaction-level model: configuration tables, symbol
 pbr_tb_scoreboard      Puts responses, audit records, reports and control
                        operations into sequence-number order and checks each
                        against the model.
+pbr_tb_walks           Mass-cancel walk requests, the orders each owes a
+                       generated cancel, and the checks of generated cancels.
 pbr_tb_coverage        Covergroups of the test plan, sampled by the scoreboard
                        and the monitors.
 pbr_tb_env             Builds the above, gives register access by name and
@@ -220,6 +222,90 @@ and the others from then on, by the 16-cycle rule at the latest. The record's
 value must equal the pin after its last edge, and its time of day must be
 that of the second cycle after its first edge was sampled, which is the
 cycle in which global kill changed behind the two-flop synchronizer.
+
+Mass Cancel on Kill
+-------------------
+
+The model holds CANCEL_ON_KILL as a pending change like the kill registers,
+and a live order is in a killed scope when a kill of its session, account,
+kept firm or kept trader, or the global kill or pin, is set with that kind's
+enable. Because the walker reads the scope three cycles after issue, the
+model gives each kill and enable write the cycles between which it takes
+effect (from the address and data handshake to the write response, or the
+second and fourth cycle after a pin edge is driven). An op issued four or
+more cycles after that window sees the new value, one issued four or more
+cycles before it the old value, and one in between either. A scope is judged
+in both readings: a kind may be matched when one reading sets it, and must
+be when both do.
+
+The environment records a walk request for each write that sets a kill in
+range, and each rising pin edge, while the enable of that kind is set, as
+the specification defines them. The start point is counted seven cycles from
+the earliest cycle in which the kill can have taken effect. When the
+scoreboard reaches the first op that may have been issued at or after the
+start point, the request takes its owed orders: every live order that is not
+cancel-pending and is in a killed scope in both readings. An owed order is
+released when it is removed, when a strategy cancel makes it cancel-pending,
+or when it leaves the scope in either reading at any kill or enable change
+before the walk ends. ``env.wait_walk_end`` polls STATUS until walk active
+and pass waiting are both 0, waits until every op issued by then has been
+applied, and then fails each order still owed that has had no generated
+cancel (rule 1). It also fails a walk that outlasts the bound of the
+specification, 7 + T_I + T_E + T_L cycles from the latest request, with the
+issue factor taken from the traffic seen (8 with any report, 4 with any
+message, else 1) and each session's generated cancels and sending ports
+counted as they are seen.
+
+With AUDIT_EN = 1 each generated-cancel record (kind 6) is applied at its
+sequence number: its order must be live, not cancel-pending and in a killed
+scope in some reading at its issue cycle (rule 2), and every field of the
+record must equal the order's, with the matched kinds between the two
+readings. The order then becomes cancel-pending, and the generated cancel is
+expected on the order's session, in record order, with ``tid`` equal to the
+port and every beat built from the order record. On its own session every
+approved message of that port with a smaller sequence number must have been
+sent first. With AUDIT_EN = 0 a generated cancel is judged from its message
+once every decision issued before it has been applied: the order must be
+live (or removed during the walk, by a report that followed the cancel),
+not cancel-pending unless a strategy cancel of the same walk got there first,
+and in a killed scope at some time in the walk. A replace rejected PENDING on
+an order that the model holds not cancel-pending, in a killed scope during a
+walk, is taken as a generated cancel whose message must follow. A second
+generated cancel of one order needs a walk request after the first.
+
+A sequence number that no response or record takes is a probe or a generated
+cancel that did not commit only while a walk can be active, from a request
+until the end that ``env.wait_walk_end`` has seen. Outside a walk such a
+number must be a control operation, or without audit a report, as in
+release 1.3, so with every enable at 0 the numbers stay consecutive. During
+a walk a control operation is placed at the first gap whose issue window
+meets the cycles around its CTL_OP write response, and without audit a
+report at the first gap that the next decision's issue window allows. The
+model's GEN_CANCELS count is compared with the counter at the end of each
+test.
+
+The table lists what the environment gives the tests for mass cancel.
+
+================================ ===============================================
+Call                             Use
+================================ ===============================================
+env.set_cancel_on_kill(e)        Writes CANCEL_ON_KILL (bits CANCEL_ENABLE_*).
+env.set_global_kill(k) and the   Write a kill as before, and record a walk
+other kill tasks, set_kill_pin   request when the specification makes one.
+env.wait_walk_end(m, tight)      Waits for the walk's end within its bound plus
+                                 m cycles (tight: the bound for random client
+                                 order IDs and no stalled session) and checks
+                                 rule 1.
+env.walk_active(a)               One read of STATUS bit 3.
+model.scope_bits(o, c, may,      Kill kinds of order o that may be and must be
+must)                            matched by an op issued in cycle c.
+scoreboard.walks.requests[$]     Requests with their start points and owed
+                                 orders.
+scoreboard.walks counters        walk_requests, walk_extensions,
+                                 generated_checked, generated_records,
+                                 sequence_gaps, rule_one_checked,
+                                 left_scope, skipped_pending, head_holds.
+================================ ===============================================
 
 Time of Day and Staleness
 -------------------------
@@ -1854,7 +1940,7 @@ crosses only. The table lists them.
      - 4
      - Response and session records first presented with ready high or low.
    * - audit_stall_cg.kind_by_wait
-     - 10
+     - 12
      - Each audit record kind accepted with the stream flowing, or while the
        backlog of a stall drains.
    * - reset_mid_frame_cg.reset_stream
@@ -1916,6 +2002,21 @@ crosses only. The table lists them.
      - A replace, a cancel and a releasing report of an order kept with a
        firm its account has left, and a new order of such an account at its
        new firm. The minimum build has one firm and reaches none of them.
+   * - walk_request_cg.walk_request
+     - 6
+     - Each walk request by the kind of kill that made it: the KILL
+       register, the pin, a session, an account, a firm and a trader.
+   * - cancel_kind_cg.cancel_kind
+     - 5
+     - Each kill kind matched in a generated-cancel record (AUDIT_EN = 1).
+   * - walk_event_cg.walk_event
+     - 8
+     - A generated cancel sent, a sequence gap left in a walk by a probe or
+       an uncommitted generated cancel, an order skipped at the start point
+       as cancel-pending, an owed order that left its scope, a walk
+       extended, an extra pass seen waiting (STATUS bit 4), a generated
+       cancel issued while an older message of its port was not yet sent,
+       and an order sent a second generated cancel.
 
 The coverage run recorded with this plan (``make coverage``, the 132 tests
 then registered in ``dv/lists/top.list``, ``dv/lists/stp.list``,

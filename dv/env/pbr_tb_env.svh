@@ -76,11 +76,20 @@ class pbr_tb_env;
   // Time of day by cycle, and the streams caught by a reset
   task watch();
     logic was_running = 1'b0;
+    longint held[N_SESSIONS];
+    foreach (held[s]) held[s] = 0;
     forever begin
       @(posedge sys.clk);
       scoreboard.record_tod();
       if (was_running === 1'b1 && sys.rst_n === 1'b0) sample_reset();
       was_running = sys.rst_n;
+
+      // A session link held off for the stall time may make the walker
+      // mark it and run an extra pass
+      foreach (session_monitors[s]) begin
+        held[s] = (session_monitors[s].vif.ready === 1'b1) ? 0 : held[s] + 1;
+        if (held[s] >= WALK_STALL_CYCLES) scoreboard.walks.last_stall_cycle = sys.cycle;
+      end
     end
   endtask
 

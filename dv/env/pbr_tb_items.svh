@@ -395,6 +395,9 @@ localparam longint MESSAGE_LINK_CYCLES = 8;
 // message of its port shows that the cancel was held back
 localparam longint HEAD_OFFER_CYCLES = 12;
 
+// Cycles a session must be out of room before the walker passes it by
+localparam longint WALK_STALL_CYCLES = 2048;
+
 // Cycles between two reads of the walk status
 localparam longint WALK_POLL_CYCLES = 16;
 

@@ -111,6 +111,10 @@ class pbr_tb_walks;
   bit                   saw_waiting;
   longint               walk_cycles;
 
+  // Last cycle in which a session link had been held off for the stall
+  // time or longer
+  longint               last_stall_cycle   = -1;
+
   // Results
   longint unsigned      walk_requests;
   longint unsigned      walk_extensions;
@@ -143,6 +147,7 @@ class pbr_tb_walks;
     walk_begin_cycle = -1;
     strategy_cancel_cycle.delete();
     recently_removed.delete();
+    last_stall_cycle = -1;
     restart_terms();
   endfunction
 
@@ -549,16 +554,18 @@ class pbr_tb_walks;
            ));
   endfunction
 
-  // An order cancelled again needs a request since its last generated
-  // cancel, and the exchange's reject of that one in between
+  // An order cancelled again needs a request or an extra pass since its
+  // last generated cancel. An extra pass follows only a session that was
+  // out of room for the stall time, so a session link held off that long
+  // stands for one.
   function void repeat_check(longint id, longint cycle, string where);
     if (AUDIT_EN && last_cancel_cycle.exists(id)) begin
-      bit extended = 0;
+      bit again = last_stall_cycle >= last_cancel_cycle[id];
       foreach (requests[r])
-      if (requests[r].response_cycle >= last_cancel_cycle[id] - WALK_START_CYCLES) extended = 1;
-      if (!extended)
+      if (requests[r].response_cycle >= last_cancel_cycle[id] - WALK_START_CYCLES) again = 1;
+      if (!again)
         fail($sformatf(
-             "%s: second generated cancel, the first in cycle %0d, with no walk request since",
+             "%s: second generated cancel, the first in cycle %0d, with no walk request or stalled session since",
              where,
              last_cancel_cycle[id]
              ));

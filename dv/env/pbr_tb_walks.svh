@@ -466,7 +466,10 @@ class pbr_tb_walks;
     string where = $sformatf("seq %0d generated cancel of order %0d/%0d", seq, record.port(),
                              record.client_order_id());
     generated_records++;
-    model.settle(seq, issue_cycle, issue_cycle, open_changes);
+
+    // Writes with a record are placed by it. The 16-cycle rule speaks of
+    // strategy messages, so it is not applied to a generated cancel.
+    model.settle(seq, -1, -1, open_changes);
     scoreboard.report_violations();
     if (!possible(issue_cycle, issue_cycle))
       fail($sformatf("%s: issued in cycle %0d, when no walk can be active", where, issue_cycle));

@@ -938,7 +938,16 @@ class pbr_tb_env;
     logic [1:0] response_code;
     expect_write_response(REG_COMMIT, 32'h0000_000B, AXI_SLVERR);
     expect_write_response(REG_COMMIT, {24'h0, 4'h0, 4'(TABLE_UNDEFINED)}, AXI_SLVERR);
+
+    // CANCEL_ON_KILL keeps bits 4:0 under byte strobe 0 alone, and no kill
+    // is set here, so none of these writes requests a walk
     expect_read(REG_CANCEL_ON_KILL, 32'h0, "CANCEL_ON_KILL");
+    axil.write(REG_CANCEL_ON_KILL, 32'hFFFF_FFFF, response_code, 4'b1110);
+    expect_read(REG_CANCEL_ON_KILL, 32'h0, "CANCEL_ON_KILL after a write without byte 0");
+    axil.write(REG_CANCEL_ON_KILL, 32'hFFFF_FFFF, response_code, 4'b0001);
+    expect_read(REG_CANCEL_ON_KILL, 32'h1F, "CANCEL_ON_KILL after a write of byte 0");
+    set_cancel_on_kill('0);
+    expect_read(REG_CANCEL_ON_KILL, 32'h0, "CANCEL_ON_KILL cleared");
     expect_write_response(REG_COMMIT, {24'(N_ACCOUNTS), 4'h0, 4'(TABLE_ACCOUNT_ORDER)}, AXI_SLVERR);
     expect_write_response(REG_COMMIT, {24'(16), 4'h0, 4'(TABLE_TICK_CLASS)}, AXI_SLVERR);
     expect_write_response(REG_ACCOUNT_KILL, 32'h8000_0000 | N_ACCOUNTS, AXI_SLVERR);

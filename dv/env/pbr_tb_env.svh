@@ -76,11 +76,20 @@ class pbr_tb_env;
   // Time of day by cycle, and the streams caught by a reset
   task watch();
     logic was_running = 1'b0;
+    longint held[N_SESSIONS];
+    foreach (held[s]) held[s] = 0;
     forever begin
       @(posedge sys.clk);
       scoreboard.record_tod();
       if (was_running === 1'b1 && sys.rst_n === 1'b0) sample_reset();
       was_running = sys.rst_n;
+
+      // A session link held off for the stall time may make the walker
+      // mark it and run an extra pass
+      foreach (session_monitors[s]) begin
+        held[s] = (session_monitors[s].vif.ready === 1'b1) ? 0 : held[s] + 1;
+        if (held[s] >= WALK_STALL_CYCLES) scoreboard.walks.last_stall_cycle = sys.cycle;
+      end
     end
   endtask
 
@@ -197,13 +206,15 @@ class pbr_tb_env;
                      int unsigned kind, bit sets);
     pbr_tb_change change = new();
     bit requests = sets && model.latest(TABLE_CANCEL_ON_KILL, 0) [kind];
-    if (kind == CANCEL_ENABLE_ACCOUNT && index >= N_ACCOUNTS) requests = 0;
-    if (kind == CANCEL_ENABLE_FIRM && index >= N_FIRMS) requests = 0;
-    if (kind == CANCEL_ENABLE_TRADER && index >= N_TRADERS) requests = 0;
 
     // Every account, firm and trader kill write is audited, the other
     // registers only on a change
     bit every_write = table_id inside {TABLE_ACCOUNT_KILL, TABLE_FIRM_KILL, TABLE_TRADER_KILL};
+
+    // A write out of range is answered SLVERR and requests nothing
+    if (kind == CANCEL_ENABLE_ACCOUNT && index >= N_ACCOUNTS) requests = 0;
+    if (kind == CANCEL_ENABLE_FIRM && index >= N_FIRMS) requests = 0;
+    if (kind == CANCEL_ENABLE_TRADER && index >= N_TRADERS) requests = 0;
     change.table_id = table_id;
     change.index = index;
     change.data = data;
@@ -309,7 +320,7 @@ class pbr_tb_env;
                       sys.cycle - from, bound, margin));
         break;
       end
-      cycles(WALK_POLL_CYCLES);
+      cycles(32'(WALK_POLL_CYCLES));
     end
     end_cycle = sys.cycle;
     settle_walk(end_cycle);
@@ -327,16 +338,17 @@ class pbr_tb_env;
     scoreboard.report_violations();
   endtask
 
-  // Waits until every op issued by a cycle has been applied, and without
-  // audit until the session streams have run empty, because the generated
-  // cancels are seen only there
+  // Waits until every op issued by a cycle has been applied, or until the
+  // session and audit streams have run empty and the scoreboard has nothing
+  // left, because without audit the generated cancels are seen only on the
+  // session streams
   task settle_walk(longint end_cycle);
     int unsigned waited = 0;
     int unsigned empty = 0;
     while (1) begin
       @(posedge sys.clk);
       scoreboard.advance();
-      empty = sessions_empty() ? empty + 1 : 0;
+      empty = outputs_empty() ? empty + 1 : 0;
       if (AUDIT_EN && scoreboard.last_issue_cycle >= end_cycle) break;
       if (empty >= 64 && scoreboard.idle() && scoreboard.audits.size() == 0 &&
           sys.cycle > end_cycle + 64)
@@ -348,9 +360,9 @@ class pbr_tb_env;
     end
   endtask
 
-  function bit sessions_empty();
+  function bit outputs_empty();
     foreach (session_monitors[s]) if (session_monitors[s].vif.valid === 1'b1) return 0;
-    return 1;
+    return audit_monitor.vif.valid !== 1'b1;
   endfunction
 
   // Each edge is a change seen from the cycle after it is driven. An edge
@@ -926,7 +938,16 @@ class pbr_tb_env;
     logic [1:0] response_code;
     expect_write_response(REG_COMMIT, 32'h0000_000B, AXI_SLVERR);
     expect_write_response(REG_COMMIT, {24'h0, 4'h0, 4'(TABLE_UNDEFINED)}, AXI_SLVERR);
+
+    // CANCEL_ON_KILL keeps bits 4:0 under byte strobe 0 alone, and no kill
+    // is set here, so none of these writes requests a walk
     expect_read(REG_CANCEL_ON_KILL, 32'h0, "CANCEL_ON_KILL");
+    axil.write(REG_CANCEL_ON_KILL, 32'hFFFF_FFFF, response_code, 4'b1110);
+    expect_read(REG_CANCEL_ON_KILL, 32'h0, "CANCEL_ON_KILL after a write without byte 0");
+    axil.write(REG_CANCEL_ON_KILL, 32'hFFFF_FFFF, response_code, 4'b0001);
+    expect_read(REG_CANCEL_ON_KILL, 32'h1F, "CANCEL_ON_KILL after a write of byte 0");
+    set_cancel_on_kill('0);
+    expect_read(REG_CANCEL_ON_KILL, 32'h0, "CANCEL_ON_KILL cleared");
     expect_write_response(REG_COMMIT, {24'(N_ACCOUNTS), 4'h0, 4'(TABLE_ACCOUNT_ORDER)}, AXI_SLVERR);
     expect_write_response(REG_COMMIT, {24'(16), 4'h0, 4'(TABLE_TICK_CLASS)}, AXI_SLVERR);
     expect_write_response(REG_ACCOUNT_KILL, 32'h8000_0000 | N_ACCOUNTS, AXI_SLVERR);

@@ -91,6 +91,11 @@ class pbr_tb_walks;
   longint               walk_begin_cycle   = -1;
   longint               strategy_cancel_cycle[longint];
 
+  // Without audit: orders removed during a walk, because a fill or confirm
+  // decided after a generated cancel may be applied before its message is
+  // judged
+  pbr_tb_order          recently_removed[longint];
+
   // Walk time terms, counted from the latest request
   longint               orders_at_request;
   longint               approvals_since;
@@ -106,6 +111,10 @@ class pbr_tb_walks;
   bit                   saw_waiting;
   longint               walk_cycles;
 
+  // Last cycle in which a session link had been held off for the stall
+  // time or longer
+  longint               last_stall_cycle   = -1;
+
   // Results
   longint unsigned      walk_requests;
   longint unsigned      walk_extensions;
@@ -117,7 +126,6 @@ class pbr_tb_walks;
   longint unsigned      skipped_pending;
   longint unsigned      left_scope;
   longint unsigned      head_holds;
-  longint unsigned      after_stall;
 
   function new(pbr_tb_model model, pbr_tb_coverage coverage, virtual pbr_tb_sys_if sys);
     this.model = model;
@@ -138,6 +146,8 @@ class pbr_tb_walks;
     ungranted.delete();
     walk_begin_cycle = -1;
     strategy_cancel_cycle.delete();
+    recently_removed.delete();
+    last_stall_cycle = -1;
     restart_terms();
   endfunction
 
@@ -294,6 +304,9 @@ class pbr_tb_walks;
     bit any[longint];
     bit all[longint];
     foreach (model.removed_orders[i]) begin
+      longint id = model.removed_orders[i];
+      if (!AUDIT_EN && model.removed_records.exists(id) && open_requests.size() > 0)
+        recently_removed[id] = model.removed_records[id];
       last_cancel_cycle.delete(model.removed_orders[i]);
       strategy_cancel_cycle.delete(model.removed_orders[i]);
       release_owed(model.removed_orders[i]);
@@ -303,6 +316,7 @@ class pbr_tb_walks;
       strategy_cancel_cycle[model.cancelled_orders[i]] = cycle;
     end
     model.removed_orders.delete();
+    model.removed_records.delete();
     model.cancelled_orders.delete();
     if (open_requests.size() == 0) return;
     unsettled = model.scope_unsettled(cycle);
@@ -324,6 +338,38 @@ class pbr_tb_walks;
       if (open_requests[r].owed[id] == OWED && all.exists(id) && !all[id]) dropped.push_back(id);
       foreach (dropped[i]) begin
         open_requests[r].owed.delete(dropped[i]);
+        left_scope++;
+        coverage.sample_walk(WALK_LEFT_SCOPE);
+      end
+    end
+  endfunction
+
+  // An owed order out of scope in some reading at any cycle from the start
+  // point to the end is no longer owed. The scope changes only at kill and
+  // enable writes, so it is judged on each side of every write in that time.
+  function void judge_interval(pbr_tb_walk_request walk_request, longint end_cycle);
+    longint cycles[$];
+    longint ids[$];
+    pbr_tb_change changes[$];
+    foreach (model.scope_history[i]) changes.push_back(model.scope_history[i]);
+    foreach (model.pending[i])
+    if (pbr_tb_model::scope_table(model.pending[i].table_id)) changes.push_back(model.pending[i]);
+    foreach (changes[i]) begin
+      longint early = changes[i].effect_first - SCOPE_SKEW + 1;
+      longint late = changes[i].effect_last + SCOPE_SKEW;
+      if (late < walk_request.start_cycle || early > end_cycle) continue;
+      cycles.push_back((early < walk_request.start_cycle) ? walk_request.start_cycle : early);
+      cycles.push_back((late > end_cycle) ? end_cycle : late);
+    end
+    cycles.push_back(end_cycle);
+    foreach (walk_request.owed[id]) if (walk_request.owed[id] == OWED) ids.push_back(id);
+    foreach (cycles[c]) begin
+      bit any[longint];
+      bit all[longint];
+      scope_at(cycles[c], ids, any, all);
+      foreach (ids[i])
+      if (walk_request.owed.exists(ids[i]) && !all[ids[i]] && model.orders.exists(ids[i])) begin
+        walk_request.owed.delete(ids[i]);
         left_scope++;
         coverage.sample_walk(WALK_LEFT_SCOPE);
       end
@@ -356,6 +402,7 @@ class pbr_tb_walks;
         continue;
       end
       if (!walk_request.taken) take_owed(walk_request);
+      judge_interval(walk_request, end_cycle);
       walk_request.closed = 1;
       walk_request.end_cycle = end_cycle;
       rule_one_walks++;
@@ -419,7 +466,10 @@ class pbr_tb_walks;
     string where = $sformatf("seq %0d generated cancel of order %0d/%0d", seq, record.port(),
                              record.client_order_id());
     generated_records++;
-    model.settle(seq, issue_cycle, issue_cycle, open_changes);
+
+    // Writes with a record are placed by it. The 16-cycle rule speaks of
+    // strategy messages, so it is not applied to a generated cancel.
+    model.settle(seq, -1, -1, open_changes);
     scoreboard.report_violations();
     if (!possible(issue_cycle, issue_cycle))
       fail($sformatf("%s: issued in cycle %0d, when no walk can be active", where, issue_cycle));
@@ -507,16 +557,18 @@ class pbr_tb_walks;
            ));
   endfunction
 
-  // An order cancelled again needs a request since its last generated
-  // cancel, and the exchange's reject of that one in between
+  // An order cancelled again needs a request or an extra pass since its
+  // last generated cancel. An extra pass follows only a session that was
+  // out of room for the stall time, so a session link held off that long
+  // stands for one.
   function void repeat_check(longint id, longint cycle, string where);
-    if (last_cancel_cycle.exists(id)) begin
-      bit extended = 0;
+    if (AUDIT_EN && last_cancel_cycle.exists(id)) begin
+      bit again = last_stall_cycle >= last_cancel_cycle[id];
       foreach (requests[r])
-      if (requests[r].response_cycle >= last_cancel_cycle[id] - WALK_START_CYCLES) extended = 1;
-      if (!extended)
+      if (requests[r].response_cycle >= last_cancel_cycle[id] - WALK_START_CYCLES) again = 1;
+      if (!again)
         fail($sformatf(
-             "%s: second generated cancel, the first in cycle %0d, with no walk request since",
+             "%s: second generated cancel, the first in cycle %0d, with no walk request or stalled session since",
              where,
              last_cancel_cycle[id]
              ));
@@ -540,8 +592,6 @@ class pbr_tb_walks;
     if (open_requests.size() > 0 && frame.message_type() == MSG_NEW) approvals_since++;
   endfunction
 
-
-  // ---------------------------------------------------------------------------
   function void message_seen(pbr_tb_copy copy);
     pbr_tb_generated message = new();
     message.session = copy.session;
@@ -552,7 +602,7 @@ class pbr_tb_walks;
     if (open_requests.size() > 0) begin
       generated_since[copy.session] = generated_since.exists(copy.session) ?
           generated_since[copy.session] + 1 : 1;
-      last_generated_beat = copy.first_cycle + copy.beats.size() - 1;
+      last_generated_beat = copy.first_cycle + longint'(copy.beats.size()) - 1;
     end
     if (AUDIT_EN) begin
       seen[copy.session].push_back(message);
@@ -593,27 +643,47 @@ class pbr_tb_walks;
     end
   endfunction
 
-  // The cancel leaves only after every approved message of its port with
-  // an older sequence number has been granted
+  // The cancel is granted only after every approved message of its port
+  // with a smaller sequence number has been granted on its own session.
+  // Each session's output buffer keeps grant order, so on the cancel's own
+  // session such a message must be seen first. On another session a grant
+  // can sit unseen in that session's buffer, so a late message there is
+  // only counted as a hold.
   function void head_check(pbr_tb_generated want, pbr_tb_generated got);
     bit held = 0;
     if (!ungranted.exists(want.port)) return;
     foreach (ungranted[want.port][i]) begin
       pbr_tb_frame frame = ungranted[want.port][i];
       if (frame.seq < 0 || frame.seq > want.seq) continue;
-      if (frame.copy_cycle < 0 || frame.copy_cycle > got.first_cycle)
+      if (frame.session() == want.session &&
+          (frame.copy_cycle < 0 || frame.copy_cycle > got.first_cycle))
         fail($sformatf(
-             "%s left in cycle %0d ahead of the older approved message of its port, seq %0d",
+             "%s was sent in cycle %0d ahead of the older approved message of its port on its session, seq %0d (%s)",
              want.describe(),
              got.first_cycle,
-             frame.seq
+             frame.seq,
+             (frame.copy_cycle < 0) ? "not yet sent" : $sformatf("sent in cycle %0d", frame.copy_cycle)
              ));
-      else if (want.issue_cycle >= 0 && frame.copy_cycle > want.issue_cycle) held = 1;
+      if (frame.copy_valid_cycle < 0 || frame.copy_valid_cycle > want.issue_cycle + HEAD_OFFER_CYCLES)
+        held = 1;
     end
     if (held) begin
       head_holds++;
       coverage.sample_walk(WALK_HEAD_HOLD);
     end
+  endfunction
+
+  // Without audit the sequence number of a generated cancel is unknown, but
+  // the new order it cancels is older and on the same session
+  function void order_first(longint id, pbr_tb_generated got, string where);
+    pbr_tb_frame latest;
+    if (!ungranted.exists(got.port)) return;
+    foreach (ungranted[got.port][i]) begin
+      pbr_tb_frame frame = ungranted[got.port][i];
+      if (frame.message_type() == MSG_NEW && frame.client_order_id() == id[31:0]) latest = frame;
+    end
+    if (latest != null && (latest.copy_cycle < 0 || latest.copy_cycle > got.first_cycle))
+      fail($sformatf("%s: sent ahead of the new order it cancels, seq %0d", where, latest.seq));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -699,11 +769,17 @@ class pbr_tb_walks;
     if (!possible(last_end_cycle, got.first_cycle))
       fail($sformatf("%s: no walk can be active", where));
     if (!model.orders.exists(id)) begin
-      fail($sformatf("%s: no such live order", where));
+      if (recently_removed.exists(id)) begin
+        order = recently_removed[id];
+        recently_removed.delete(id);
+        if (got.beats != build(order).beats) fail($sformatf("%s: fields differ from the order", where));
+        model.generated_cancels++;
+      end else fail($sformatf("%s: no such live order", where));
       return;
     end
     order = model.orders[id];
     want  = build(order);
+    order_first(id, got, where);
     if (got.beats != want.beats || got.session != want.session)
       fail($sformatf(
            "%s: beats %h %h %h %h, expected %h %h %h %h on session %0d",

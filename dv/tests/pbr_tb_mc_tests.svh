@@ -307,10 +307,10 @@
     } source_e;
 
     // Kills and enables as written
-    logic        [4:0] enables;
+    logic        [4:0] enables = '0;
     bit                global_set;
     bit                pin_set;
-    logic        [7:0] session_mask;
+    logic        [7:0] session_mask = '0;
     bit                account_killed   [int unsigned];
     bit                firm_killed      [int unsigned];
     bit                trader_killed    [int unsigned];

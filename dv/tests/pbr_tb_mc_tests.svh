@@ -567,6 +567,11 @@
 
     // Walk end by STATUS, with the scoreboard's check of rule 1 and the
     // spec's walk-time bound (plus margin for a stall made on purpose)
+    function bit sessions_idle();
+      foreach (env.session_monitors[s]) if (env.session_monitors[s].vif.valid === 1'b1) return 0;
+      return 1;
+    endfunction
+
     task walk_end(int unsigned margin = 0);
       int unsigned empty = 0;
       env.wait_walk_end(longint'(margin));
@@ -575,7 +580,7 @@
       // The last generated cancels can still be on their way out
       for (int unsigned waited = 0; empty < 64 && waited < 8000; waited++) begin
         env.cycles(1);
-        empty = env.sessions_empty() ? empty + 1 : 0;
+        empty = sessions_idle() ? empty + 1 : 0;
       end
     endtask
 

@@ -13,6 +13,7 @@ rtl/pbr_ram_flops.sv
 rtl/pbr_sync.sv
 rtl/pbr_ingress.sv
 rtl/pbr_report_ingest.sv
+rtl/pbr_mass_cancel.sv
 rtl/pbr_sequencer.sv
 rtl/pbr_symbol_pkg.sv
 rtl/pbr_symbol_stash.sv
@@ -37,6 +38,7 @@ rtl/pbr_lifecycle.sv
 rtl/pbr_csa_tree.sv
 rtl/pbr_csa_mult.sv
 rtl/pbr_prefix_adder.sv
+rtl/pbr_book_probe.sv
 rtl/pbr_order_book.sv
 rtl/pbr_verdict.sv
 rtl/pbr_commit_group.sv

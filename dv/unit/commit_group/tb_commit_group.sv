@@ -31,13 +31,30 @@ module tb_commit_group;
   pbr_chan_if #(.T(verdict_t)) verdict ();
   pbr_cfg_if cfg ();
 
+  logic                          kill_global;
+  logic         [N_SESSIONS-1:0] kill_session;
+  kill_kind_map_t                cancel_enable;
+  logic         [N_SESSIONS-1:0] gen_credit;
+  logic         [N_SESSIONS-1:0][GEN_ROOM_W-1:0] cancel_room;
+
+  // The probe result is checked by the order book testbench
+  /* verilator lint_off UNUSEDSIGNAL */
+  probe_result_t probe_result;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   pbr_commit_group dut (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .issue  (issue),
-      .stat   (stat),
-      .verdict(verdict),
-      .cfg    (cfg)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .issue        (issue),
+      .stat         (stat),
+      .verdict      (verdict),
+      .probe_result (probe_result),
+      .cfg          (cfg),
+      .kill_global  (kill_global),
+      .kill_session (kill_session),
+      .cancel_enable(cancel_enable),
+      .gen_credit   (gen_credit),
+      .cancel_room  (cancel_room)
   );
 
   assign verdict.ready = 1'b1;
@@ -176,20 +193,22 @@ module tb_commit_group;
   int                     approved;
   int                     rejected;
   int                     forward_hits [1:WINDOW];
-  int                     level_adds   [     8];
+  int                     level_adds   [       8];
   int                     merges;
   int                     hand_checks;
   int                     order_checks;
-  int                     short_parts  [     8];
-  int                     credit_levels[     3];
-  int                     kill_levels  [     3];
+  int                     short_parts  [       8];
+  int                     credit_levels[       3];
+  int                     kill_levels  [       3];
   int                     level_reads;
+  int                     generated_outcomes[5];
+  int                     probes;
 
   // Traders of new orders: the builders take order_trader, random traffic
   // one of trader_pool
   localparam int DEFAULT_TRADERS = (N_TRADERS < 8) ? N_TRADERS : 8;
   int order_trader;
-  int trader_pool[$];
+  int trader_pool  [$];
 
   // Config commits queued for the driver
   typedef struct {
@@ -314,6 +333,7 @@ module tb_commit_group;
         CFG_TRADER_RISK: model.set_trader_risk(c.index, c.data[95:0]);
         CFG_FIRM_KILL: model.firm_kill[c.index] = c.data[0];
         CFG_TRADER_KILL: model.trader_kill[c.index] = c.data[0];
+        CFG_ACCOUNT_KILL: model.account_kill[c.index] = c.data[0];
         default: ;
       endcase
     end
@@ -340,10 +360,10 @@ module tb_commit_group;
 
   // Level change, stored level and self-trade check against the model
   function automatic int check_levels(cg_item it, expect_t e);
-    bit [SEQ_W-1:0] seq;
-    stp_change_t    change;
-    commit_probe_t  probe;
-    int             n;
+    bit            [SEQ_W-1:0] seq;
+    stp_change_t               change;
+    commit_probe_t             probe;
+    int                        n;
     seq = SEQ_W'(it.op.seq);
     n   = 0;
     if (!level_change.exists(seq) || !commit_probe.exists(seq)) begin
@@ -392,8 +412,8 @@ module tb_commit_group;
       level_adds[e.add_level]++;
       if (change.sell !== e.sell || change.price !== PRICE_W'(it.op.price) ||
           probe.level !== LEVEL_W'(e.add_level)) begin
-        $error("seq %0d: add side %0b price %0d level %0d, expected %0b %0d %0d", seq,
-               change.sell, change.price, probe.level, e.sell, it.op.price, e.add_level);
+        $error("seq %0d: add side %0b price %0d level %0d, expected %0b %0d %0d", seq, change.sell,
+               change.price, probe.level, e.sell, it.op.price, e.add_level);
         n++;
       end
     end
@@ -450,11 +470,34 @@ module tb_commit_group;
              v.approve, v.fail, e.approve, e.fail);
       local_errors++;
     end
-    if (v.port != it.op.port || v.coid != it.op.coid || v.qty != it.op.qty ||
-        v.price != it.op.price || v.account != it.op.account || v.sym_key != it.op.sym_key) begin
-      $error("seq %0d: op fields not copied", v.seq);
-      local_errors++;
+    if (it.op.generated) begin
+      if (v.generated !== 1'b1 || v.gen_outcome !== e.gen_outcome || v.port != it.op.port ||
+          v.coid != it.op.coid || v.qty != '0 || v.price != '0) begin
+        $error("seq %0d generated cancel %0d/%0h: outcome %0d, expected %0d", v.seq, it.op.port,
+               it.op.coid, v.gen_outcome, e.gen_outcome);
+        local_errors++;
+      end
+      if (e.level_known && (v.cancel_scope !== e.cancel_scope || v.session != SESSION_W'(e.session) ||
+          v.account != ACCOUNT_W'(e.account) || v.sym_key != e.sym_key || v.side != e.side)) begin
+        $error(
+            "seq %0d generated cancel: scope %05b session %0d account %0d key %h side %0d, expected %05b %0d %0d %h %0d",
+            v.seq, v.cancel_scope, v.session, v.account, v.sym_key, v.side, e.cancel_scope,
+            e.session, e.account, e.sym_key, e.side);
+        local_errors++;
+      end
+      generated_outcomes[e.gen_outcome]++;
+    end else begin
+      if (v.port != it.op.port || v.coid != it.op.coid || v.qty != it.op.qty ||
+          v.price != it.op.price || v.account != it.op.account || v.sym_key != it.op.sym_key) begin
+        $error("seq %0d: op fields not copied", v.seq);
+        local_errors++;
+      end
+      if (v.generated !== 1'b0 || v.cancel_scope !== '0 || v.gen_outcome !== GEN_SENT) begin
+        $error("seq %0d kind %0d: generated-cancel fields set", v.seq, v.kind);
+        local_errors++;
+      end
     end
+    if (it.op.kind == OP_PROBE) probes++;
     if (it.op.kind inside {OP_NEW, OP_REPLACE, OP_CANCEL} &&
         v.notional != NOTIONAL_W'(wide_t'(it.op.price) * wide_t'(it.op.qty))) begin
       $error("seq %0d: notional %0h", v.seq, v.notional);
@@ -471,9 +514,10 @@ module tb_commit_group;
     end
     if (it.op.kind == OP_CONTROL) begin
       if (v.ctl != it.op.ctl || v.ctl_ok != e.ctl_ok || v.ctl_data != e.ctl_data) begin
-        $error("seq %0d control %0d (account %0d trader %0d firm %0d): ok %0b data %h, expected %0b %h",
-               v.seq, it.op.ctl, it.op.account, it.op.trader, it.op.firm, v.ctl_ok, v.ctl_data,
-               e.ctl_ok, e.ctl_data);
+        $error(
+            "seq %0d control %0d (account %0d trader %0d firm %0d): ok %0b data %h, expected %0b %h",
+            v.seq, it.op.ctl, it.op.account, it.op.trader, it.op.firm, v.ctl_ok, v.ctl_data,
+            e.ctl_ok, e.ctl_data);
         local_errors++;
       end
     end
@@ -512,8 +556,11 @@ module tb_commit_group;
       f = model.touched_firm;
       t = model.touched_trader;
       local_errors += model.check_levels(f, t);
-      if (wide_t'(rtl_firm_reserved(f)) != model.firm_reserved[f] ||
-          wide_t'(rtl_trader_reserved(t)) != model.trader_reserved[t]) begin
+      if (wide_t'(rtl_firm_reserved(
+              f
+          )) != model.firm_reserved[f] || wide_t'(rtl_trader_reserved(
+              t
+          )) != model.trader_reserved[t]) begin
         $error("seq %0d: firm %0d reserved %0h trader %0d reserved %0h, model %0h %0h", v.seq, f,
                rtl_firm_reserved(f), t, rtl_trader_reserved(t), model.firm_reserved[f],
                model.trader_reserved[t]);
@@ -802,7 +849,8 @@ module tb_commit_group;
   // Parts with the locate and at most one bid part
   function automatic short_map_t rand_short();
     short_map_t parts;
-    do parts = short_map_t'($urandom_range(1, 7));
+    do
+    parts = short_map_t'($urandom_range(1, 7));
     while (parts[SHORT_AT_BID] && parts[SHORT_NO_BID]);
     return parts;
   endfunction
@@ -847,7 +895,7 @@ module tb_commit_group;
                 1, max_qty)
         );
         it.op.session = SESSION_W'($urandom_range(0, N_SESSIONS - 1));
-        it.op.trader  = TRADER_W'(trader_pool[$urandom_range(0, trader_pool.size() - 1)]);
+        it.op.trader = TRADER_W'(trader_pool[$urandom_range(0, trader_pool.size()-1)]);
         issued_coids.push_back(coid_next);
         issued_ports.push_back(port);
         coid_next++;
@@ -928,7 +976,7 @@ module tb_commit_group;
                   0, max_qty)) - position_t'(max_qty / 2)
           );
           if (ctl == CTL_LOAD_POSITION && $urandom_range(0, 1)) it.op.position = '0;
-          it.op.trader = TRADER_W'(trader_pool[$urandom_range(0, trader_pool.size() - 1)]);
+          it.op.trader = TRADER_W'(trader_pool[$urandom_range(0, trader_pool.size()-1)]);
           it.op.firm   = FIRM_W'($urandom_range(0, N_FIRMS - 1));
         end
       end
@@ -1471,8 +1519,8 @@ module tb_commit_group;
   task automatic expect_pair_gone(int account, bit [63:0] key, string what);
     position_t rp, rb, rs;
     if (model.pair_exists(account, key) || rtl_pair(account, key, rp, rb, rs) != 0) begin
-      $error("%s: pair (%0d, %h) still held, model %0b", what, account, key,
-             model.pair_exists(account, key));
+      $error("%s: pair (%0d, %h) still held, model %0b", what, account, key, model.pair_exists(
+             account, key));
       errors++;
     end
   endtask
@@ -1498,57 +1546,73 @@ module tb_commit_group;
             push(make_order(OP_REPLACE, 0, c, 15, 0, side, key, mirror(sell, 1005), 50));
             push(make_report(RPT_FILL, 0, c, 60));
             push(make_report(RPT_ACK_REPLACE, 0, c, 0));
-            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1005), 5), 0));
-            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1000), 5), 0));
+            push(hand(
+                 make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1005), 5), 0));
+            push(hand(
+                 make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1000), 5), 0));
           end
           1: begin
             push(make_order(OP_REPLACE, 0, c, 15, 0, side, key, mirror(sell, 1005), 50));
             push(make_report(RPT_FILL, 0, c, 60));
             push(make_report(RPT_REJECT_REPLACE, 0, c, 0));
-            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1005), 5), 0));
-            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1000), 5), 1));
+            push(hand(
+                 make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1005), 5), 0));
+            push(hand(
+                 make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1000), 5), 1));
             push(make_report(RPT_CANCEL_CONFIRM, 0, c, 0));
-            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1000), 5), 0));
+            push(hand(
+                 make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1000), 5), 0));
           end
           2: begin
             // A fill that empties the current version removes both
             push(make_order(OP_REPLACE, 0, c, 15, 0, side, key, mirror(sell, 1010), 150));
-            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1008), 5), 1));
+            push(hand(
+                 make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1008), 5), 1));
             push(make_report(RPT_FILL, 0, c, 100));
-            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1010), 5), 0));
-            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1000), 5), 0));
+            push(hand(
+                 make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1010), 5), 0));
+            push(hand(
+                 make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1000), 5), 0));
           end
           3: begin
             push(make_order(OP_REPLACE, 0, c, 15, 0, side, key, mirror(sell, 990), 50));
             push(make_report(RPT_FILL, 0, c, 120));
-            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 990), 5), 0));
+            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 990), 5), 0
+                 ));
           end
           4: begin
             push(make_order(OP_REPLACE, 0, c, 15, 0, side, key, mirror(sell, 1020), 80));
             push(make_report(RPT_REJECT_NEW, 0, c, 0));
-            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1000), 5), 0));
+            push(hand(
+                 make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1000), 5), 0));
           end
           5: begin
             // A cancel-pending order stays live until its confirm
             push(make_order(OP_REPLACE, 0, c, 15, 0, side, key, mirror(sell, 1020), 80));
             push(make_order(OP_CANCEL, 0, c, 15, 0, side, key, 0, 0));
-            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1015), 5), 1));
+            push(hand(
+                 make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1015), 5), 1));
             push(make_report(RPT_CANCEL_CONFIRM, 0, c, 0));
-            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1000), 5), 0));
+            push(hand(
+                 make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1000), 5), 0));
           end
           6: begin
             push(make_order(OP_REPLACE, 0, c, 15, 0, side, key, mirror(sell, 1020), 100));
-            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 995), 5), 1));
+            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 995), 5), 1
+                 ));
             push(make_report(RPT_ACK_REPLACE, 0, c, 0));
-            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1010), 5), 1));
-            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1021), 5), 0));
+            push(hand(
+                 make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1010), 5), 1));
+            push(hand(
+                 make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1021), 5), 0));
             push(make_report(RPT_CANCEL_CONFIRM, 0, c, 0));
           end
           default: begin
             // Both versions on one level, removed together
             push(make_order(OP_REPLACE, 0, c, 15, 0, side, key, mirror(sell, 1000), 70));
             push(make_report(RPT_CANCEL_CONFIRM, 0, c, 0));
-            push(hand(make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1000), 5), 0));
+            push(hand(
+                 make_order(OP_NEW, 0, coid_next++, 15, 0, other, key, mirror(sell, 1000), 5), 0));
           end
         endcase
         drain();
@@ -1587,11 +1651,11 @@ module tb_commit_group;
           bit [31:0] c;
           side_e side, other;
           taker_account = (how == 1) ? 15 : 0;
-          freed = key_in_bucket(0, 0, bucket);
-          taker = key_in_bucket(taker_account, 0, bucket);
-          side  = sell ? SIDE_E_SELL : SIDE_E_BUY;
-          other = opposite(sell, d);
-          c     = coid_next++;
+          freed         = key_in_bucket(0, 0, bucket);
+          taker         = key_in_bucket(taker_account, 0, bucket);
+          side          = sell ? SIDE_E_SELL : SIDE_E_BUY;
+          other         = opposite(sell, d);
+          c             = coid_next++;
 
           // The fill case starts from the opposite position, so the fill frees it
           if (how == 2) push(make_control(CTL_LOAD_POSITION, 0, freed, 0, 0, sell ? 10 : -10));
@@ -1603,17 +1667,57 @@ module tb_commit_group;
             default: push(make_report(RPT_FILL, 0, c, 10));
           endcase
           idle(d - 1);
-          push(hand(make_order(OP_NEW, 1 % N_PORTS, coid_next++, taker_account, 0, other, taker,
-                               mirror(sell, 990), 10), 0));
-          push(hand(make_order(OP_NEW, 1 % N_PORTS, coid_next++, taker_account, 0, other, taker,
-                               mirror(sell, 1000), 10), 0));
+          push(hand(
+               make_order(
+                   OP_NEW,
+                   1 % N_PORTS,
+                   coid_next++,
+                   taker_account,
+                   0,
+                   other,
+                   taker,
+                   mirror(
+                       sell, 990
+                   ),
+                   10
+               ),
+               0
+               ));
+          push(hand(
+               make_order(
+                   OP_NEW,
+                   1 % N_PORTS,
+                   coid_next++,
+                   taker_account,
+                   0,
+                   other,
+                   taker,
+                   mirror(
+                       sell, 1000
+                   ),
+                   10
+               ),
+               0
+               ));
           drain();
-          push(hand(make_order(OP_NEW, 0, coid_next++, taker_account, 0, other, taker,
-                               mirror(sell, 1000), 3), 0));
-          push(hand(make_order(OP_NEW, 0, coid_next++, taker_account, 0, side, taker,
-                               mirror(sell, 980), 3), 0));
-          push(hand(make_order(OP_NEW, 0, coid_next++, taker_account, 0, side, taker,
-                               mirror(sell, 990), 3), 1));
+          push(hand(
+               make_order(
+                   OP_NEW, 0, coid_next++, taker_account, 0, other, taker, mirror(sell, 1000), 3
+               ),
+               0
+               ));
+          push(hand(
+               make_order(
+                   OP_NEW, 0, coid_next++, taker_account, 0, side, taker, mirror(sell, 980), 3
+               ),
+               0
+               ));
+          push(hand(
+               make_order(
+                   OP_NEW, 0, coid_next++, taker_account, 0, side, taker, mirror(sell, 990), 3
+               ),
+               1
+               ));
           cleanup();
           expect_pair_gone(0, freed, $sformatf("freed pair, distance %0d", d));
           expect_pair_gone(taker_account, taker, $sformatf("taking pair, distance %0d", d));
@@ -1658,29 +1762,73 @@ module tb_commit_group;
 
           // A merge never lifts a level past the best price
           if (stp) begin
-            push(hand(make_order(OP_NEW, 0, coid_next++, account, 0, opposite(sell, 0), key,
-                                 mirror(sell, best + 1), 1), 0));
-            push(hand(make_order(OP_NEW, 0, coid_next++, account, 0, opposite(sell, 1), key,
-                                 mirror(sell, best), 1), 1));
+            push(hand(
+                 make_order(
+                     OP_NEW,
+                     0,
+                     coid_next++,
+                     account,
+                     0,
+                     opposite(
+                         sell, 0
+                     ),
+                     key,
+                     mirror(
+                         sell, best + 1
+                     ),
+                     1
+                 ),
+                 0
+                 ));
+            push(hand(
+                 make_order(
+                     OP_NEW,
+                     0,
+                     coid_next++,
+                     account,
+                     0,
+                     opposite(
+                         sell, 1
+                     ),
+                     key,
+                     mirror(
+                         sell, best
+                     ),
+                     1
+                 ),
+                 1
+                 ));
           end
 
           // Replaces before their acks, so both versions count
           for (int i = 0; i < STP_LEVELS + 2; i += 3)
-            push(make_order(OP_REPLACE, 0, first + i, account, 0, side, key,
-                            mirror(sell, 905 + 7 * i), 6));
-          push(hand(make_order(OP_NEW, 0, coid_next++, account, 0, opposite(sell, 1), key,
-                               mirror(sell, best), 1), stp));
-          push(hand(make_order(OP_NEW, 0, coid_next++, account, 0, opposite(sell, 0), key,
-                               mirror(sell, 899), 1), stp));
-          push(make_order(OP_NEW, 0, coid_next++, account, 0, opposite(sell, 0), key,
-                          mirror(sell, 950), 1));
+          push(make_order(
+               OP_REPLACE, 0, first + i, account, 0, side, key, mirror(sell, 905 + 7 * i), 6));
+          push(hand(
+               make_order(
+                   OP_NEW, 0, coid_next++, account, 0, opposite(sell, 1), key, mirror(sell, best), 1
+               ),
+               stp
+               ));
+          push(hand(
+               make_order(
+                   OP_NEW, 0, coid_next++, account, 0, opposite(sell, 0), key, mirror(sell, 899), 1
+               ),
+               stp
+               ));
+          push(make_order(
+               OP_NEW, 0, coid_next++, account, 0, opposite(sell, 0), key, mirror(sell, 950), 1));
           for (int i = 0; i < STP_LEVELS + 2; i += 3)
-            push(make_report((i % 2) ? RPT_REJECT_REPLACE : RPT_ACK_REPLACE, 0, first + i, 0));
-          push(make_order(OP_NEW, 0, coid_next++, account, 0, opposite(sell, 1), key,
-                          mirror(sell, 930), 1));
+          push(make_report((i % 2) ? RPT_REJECT_REPLACE : RPT_ACK_REPLACE, 0, first + i, 0));
+          push(make_order(
+               OP_NEW, 0, coid_next++, account, 0, opposite(sell, 1), key, mirror(sell, 930), 1));
           cleanup();
-          push(hand(make_order(OP_NEW, 0, coid_next++, account, 0, opposite(sell, 0), key,
-                               mirror(sell, 899), 1), 0));
+          push(hand(
+               make_order(
+                   OP_NEW, 0, coid_next++, account, 0, opposite(sell, 0), key, mirror(sell, 899), 1
+               ),
+               0
+               ));
           cleanup();
         end
 
@@ -1691,13 +1839,56 @@ module tb_commit_group;
           key   = 64'h4C41_4444_4558_0000 + 64'(stp * 2 + sell);
           first = coid_next;
           for (int i = 0; i < STP_LEVELS; i++)
-            push(make_order(OP_NEW, 0, coid_next++, stp ? 15 : 0, 0,
-                            sell ? SIDE_E_SHORT : SIDE_E_BUY, key, mirror(sell, 990 - 10 * i), 5));
+          push(make_order(
+               OP_NEW,
+               0,
+               coid_next++,
+               stp ? 15 : 0,
+               0,
+               sell ? SIDE_E_SHORT : SIDE_E_BUY,
+               key,
+               mirror(
+                   sell, 990 - 10 * i
+               ),
+               5
+               ));
           push(make_report(RPT_CANCEL_CONFIRM, 0, first, 0));
-          push(hand(make_order(OP_NEW, 0, coid_next++, stp ? 15 : 0, 0, opposite(sell, 0), key,
-                               mirror(sell, 985), 1), 0));
-          push(hand(make_order(OP_NEW, 0, coid_next++, stp ? 15 : 0, 0, opposite(sell, 1), key,
-                               mirror(sell, 980), 1), stp));
+          push(hand(
+               make_order(
+                   OP_NEW,
+                   0,
+                   coid_next++,
+                   stp ? 15 : 0,
+                   0,
+                   opposite(
+                       sell, 0
+                   ),
+                   key,
+                   mirror(
+                       sell, 985
+                   ),
+                   1
+               ),
+               0
+               ));
+          push(hand(
+               make_order(
+                   OP_NEW,
+                   0,
+                   coid_next++,
+                   stp ? 15 : 0,
+                   0,
+                   opposite(
+                       sell, 1
+                   ),
+                   key,
+                   mirror(
+                       sell, 980
+                   ),
+                   1
+               ),
+               stp
+               ));
           cleanup();
         end
       end
@@ -1784,7 +1975,7 @@ module tb_commit_group;
     bit         [31:0] live_sell;
     short_map_t        legal      [5];
     check_map_t        beside     [5];
-    legal  = '{3'b001, 3'b010, 3'b100, 3'b011, 3'b101};
+    legal = '{3'b001, 3'b010, 3'b100, 3'b011, 3'b101};
     beside = '{
         32'h0,
         32'h1 << CHK_RESTRICTED,
@@ -1807,24 +1998,30 @@ module tb_commit_group;
     for (int pass = 0; pass < 2; pass++) begin
       foreach (legal[p]) begin
         short_map_t parts;
-        parts = legal[(p + pass) % 5];
-        push(short_sale(make_order(OP_NEW, 0, coid_next++, 2, 0, SIDE_E_SHORT, key, 100, 10), parts,
-                        beside[p]));
+        parts = legal[(p+pass)%5];
+        push(short_sale(
+             make_order(OP_NEW, 0, coid_next++, 2, 0, SIDE_E_SHORT, key, 100, 10), parts, beside[p]
+             ));
         push(make_order(OP_NEW, 1 % N_PORTS, coid_next++, 2, 0, SIDE_E_SHORT, key, 100, 10));
-        push(short_sale(make_order(OP_NEW, 0, live_short, 2, 0, SIDE_E_SHORT, key, 100, 10), parts,
-                        0));
+        push(short_sale(
+             make_order(OP_NEW, 0, live_short, 2, 0, SIDE_E_SHORT, key, 100, 10), parts, 0));
         push(make_report(RPT_ACK_NEW, 0, live_sell, 0));
-        push(short_sale(make_order(OP_NEW, 0, coid_next++, 1, 0, SIDE_E_SHORT, key, 100, 10), parts,
-                        0));
+        push(short_sale(
+             make_order(OP_NEW, 0, coid_next++, 1, 0, SIDE_E_SHORT, key, 100, 10), parts, 0));
         push(make_control(CTL_READ_ACCOUNT, 2, key, 0, 0, 0));
-        push(short_sale(make_order(OP_REPLACE, 0, live_short, 2, 0, SIDE_E_SHORT, key, 101, 12),
-                        parts, beside[p]));
+        push(short_sale(
+             make_order(
+                 OP_REPLACE, 0, live_short, 2, 0, SIDE_E_SHORT, key, 101, 12
+             ),
+             parts,
+             beside[p]
+             ));
         push(make_order(OP_CANCEL, 0, coid_next++, 2, 0, SIDE_E_SHORT, key, 0, 0));
-        push(short_sale(make_order(OP_REPLACE, 0, coid_next++, 2, 0, SIDE_E_SHORT, key, 100, 10),
-                        parts, 0));
+        push(short_sale(
+             make_order(OP_REPLACE, 0, coid_next++, 2, 0, SIDE_E_SHORT, key, 100, 10), parts, 0));
         push(make_order(OP_MALFORMED, 0, coid_next++, 2, 0, SIDE_E_SHORT, key, 100, 10));
-        push(short_sale(make_order(OP_REPLACE, 0, live_sell, 2, 0, SIDE_E_SHORT, key, 100, 10),
-                        parts, 0));
+        push(short_sale(
+             make_order(OP_REPLACE, 0, live_sell, 2, 0, SIDE_E_SHORT, key, 100, 10), parts, 0));
       end
     end
     cleanup();
@@ -1984,7 +2181,7 @@ module tb_commit_group;
     foreach (HIER_ACCOUNTS[i]) accounts.push_back(HIER_ACCOUNTS[i]);
     keys.push_back(64'h4849_4552_0001);
     keys.push_back(64'h4849_4552_0002);
-    saved_pool = trader_pool;
+    saved_pool  = trader_pool;
     trader_pool = '{HOT_TRADER, SECOND_TRADER, 0};
     set_trader_risk(HOT_TRADER, 20_000);
     set_trader_risk(SECOND_TRADER, 15_000);
@@ -1997,13 +2194,15 @@ module tb_commit_group;
           case ($urandom_range(
               0, 5
           ))
-            0: set_trader_risk($urandom_range(0, 1) ? HOT_TRADER : SECOND_TRADER,
-                               wide_t'(rand_range(0, 30_000)));
+            0:
+            set_trader_risk($urandom_range(0, 1) ? HOT_TRADER : SECOND_TRADER, wide_t'(rand_range(
+                            0, 30_000)));
             1: set_firm_risk(HOT_FIRM, wide_t'(rand_range(0, 40_000)));
             2: set_account_firm(accounts[$urandom_range(0, 2)], $urandom_range(0, N_FIRMS - 1));
             3: set_level_kill(1, HOT_FIRM, $urandom_range(0, 3) == 0);
-            4: set_level_kill(0, $urandom_range(0, 1) ? HOT_TRADER : SECOND_TRADER,
-                              $urandom_range(0, 3) == 0);
+            4:
+            set_level_kill(0, $urandom_range(0, 1) ? HOT_TRADER : SECOND_TRADER, $urandom_range(0, 3
+                           ) == 0);
             default: begin
               bit firm_level;
               firm_level = $urandom_range(0, 1);
@@ -2023,6 +2222,259 @@ module tb_commit_group;
     open_levels();
     set_trader_risk(HOT_TRADER, {96{1'b1}});
     set_trader_risk(SECOND_TRADER, {96{1'b1}});
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Probes and generated cancels
+  // ---------------------------------------------------------------------------
+  localparam int GEN_ACCOUNTS[2] = '{12, 13};
+  localparam int GEN_ORDERS = 6 * N_SESSIONS;
+
+  function automatic cg_item make_generated(int port, bit [31:0] coid);
+    cg_item it;
+    it               = new();
+    it.op            = '0;
+    it.op.kind       = OP_CANCEL;
+    it.op.generated  = 1'b1;
+    it.op.port       = PORT_W'(port);
+    it.op.coid       = coid;
+    it.op.hash.book0 = hash_book(0, PORT_W'(port), coid);
+    it.op.hash.book1 = hash_book(1, PORT_W'(port), coid);
+    // The verdict of a generated cancel ignores every static bit
+    it.static_fail   = $urandom();
+    return it;
+  endfunction
+
+  function automatic cg_item make_probe(int bucket, bit cam);
+    cg_item it;
+    it               = new();
+    it.op            = '0;
+    it.op.kind       = OP_PROBE;
+    it.op.probe_cam  = cam;
+    it.op.hash.book0 = cam ? '0 : BOOK_BKT_W'(bucket);
+    it.op.hash.book1 = it.op.hash.book0;
+    it.static_fail   = $urandom();
+    return it;
+  endfunction
+
+  // Kill pins and enables change only with the pipeline empty
+  task automatic set_cancel_kills(bit all_kill, bit [N_SESSIONS-1:0] sessions,
+                                  kill_kind_map_t enable);
+    drain();
+    @(negedge clk);
+    kill_global         = all_kill;
+    kill_session        = sessions;
+    cancel_enable       = enable;
+    model.kill_global   = all_kill;
+    model.cancel_enable = enable;
+    for (int s = 0; s < N_SESSIONS; s++) model.kill_session[s] = sessions[s];
+    @(posedge clk);
+  endtask
+
+  task automatic set_account_kill(int account, bit kill);
+    bit [511:0] d;
+    drain();
+    d    = '0;
+    d[0] = kill;
+    cfg_commit(CFG_ACCOUNT_KILL, account, d);
+  endtask
+
+  // FIFO pops of the egress, one credit each
+  task automatic free_generated(int session);
+    @(negedge clk);
+    gen_credit[session] = 1'b1;
+    model.credits[session]++;
+    @(negedge clk);
+    gen_credit[session] = 1'b0;
+  endtask
+
+  task automatic free_all_generated();
+    drain();
+    for (int s = 0; s < N_SESSIONS; s++) begin
+      while (model.credits[s] < GEN_FIFO_DEPTH) free_generated(s);
+    end
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic check_room();
+    drain();
+    for (int s = 0; s < N_SESSIONS; s++) begin
+      if (cancel_room[s] !== ($bits(cancel_room[s]))'(model.credits[s])) begin
+        $error("session %0d room %0d, model credits %0d", s, cancel_room[s], model.credits[s]);
+        errors++;
+      end
+    end
+  endtask
+
+  task automatic phase_probe();
+    bit [31:0] coid;
+    bit [63:0] key;
+    key = 64'h5052_4F42_4500_0000;
+    set_risk(GEN_ACCOUNTS[0], {96{1'b1}}, 1 << 30, 1 << 30);
+    for (int i = 0; i < 8; i++) begin
+      coid = coid_next++;
+      push(make_order(
+           OP_NEW, i % N_PORTS, coid, GEN_ACCOUNTS[0], i % N_SESSIONS, SIDE_E_BUY, key, 100, 10));
+      push(make_probe(int'(hash_book(i % 2, PORT_W'(i % N_PORTS), coid)), 0));
+      push(make_probe(0, 1));
+    end
+
+    // Probes between the ops of one order, back to back
+    coid = coid_next++;
+    push(make_order(OP_NEW, 0, coid, GEN_ACCOUNTS[0], 0, SIDE_E_BUY, key, 100, 10));
+    for (int i = 0; i < 3; i++) push(make_probe(int'(hash_book(0, PORT_W'(0), coid)), 0));
+    push(make_report(RPT_FILL, 0, coid, 4));
+    for (int i = 0; i < 3; i++) push(make_probe(int'(hash_book(1, PORT_W'(0), coid)), 0));
+    push(make_order(OP_CANCEL, 0, coid, GEN_ACCOUNTS[0], 0, SIDE_E_BUY, key, 0, 0));
+    drain();
+    compare_all();
+    cleanup();
+  endtask
+
+  task automatic generated_pass(int ports[$], bit [31:0] coids[$], int gap);
+    foreach (coids[i]) begin
+      push(make_generated(ports[i], coids[i]));
+      idle(gap);
+    end
+  endtask
+
+  // Exchange rejects of the sent cancels, so every order can be cancelled again
+  task automatic reject_generated(int ports[$], bit [31:0] coids[$]);
+    drain();
+    foreach (coids[i]) push(make_report(RPT_REJECT_CANCEL, ports[i], coids[i], 0));
+    drain();
+  endtask
+
+  task automatic phase_generated();
+    bit             [63:0] key;
+    int                    ports       [$];
+    bit             [31:0] coids       [$];
+    int                    far_session;
+    kill_kind_map_t        enable;
+
+    key         = 64'h4745_4E45_5241_5445;
+    far_session = N_SESSIONS - 1;
+    foreach (GEN_ACCOUNTS[i]) set_risk(GEN_ACCOUNTS[i], {96{1'b1}}, 1 << 30, 1 << 30);
+    set_account_firm(GEN_ACCOUNTS[1], HOT_FIRM);
+
+    // Orders spread over ports, sessions, accounts, firms, traders and sides
+    for (int i = 0; i < GEN_ORDERS; i++) begin
+      ports.push_back(i % N_PORTS);
+      coids.push_back(coid_next++);
+      order_trader = i % 4;
+      push(make_order(
+           OP_NEW,
+           ports[i],
+           coids[i],
+           GEN_ACCOUNTS[i%2],
+           (i / 2) % N_SESSIONS,
+           side_e'(i % 3),
+           key + 64'(i % 4),
+           100 + i,
+           10
+           ));
+    end
+    order_trader = 0;
+    drain();
+
+    // Enables without a kill, and kills without their enables
+    set_cancel_kills(0, '0, '1);
+    generated_pass(ports, coids, 0);
+    set_cancel_kills(1, '1, '0);
+    set_account_kill(GEN_ACCOUNTS[0], 1);
+    set_level_kill(1, HOT_FIRM, 1);
+    set_level_kill(0, 1, 1);
+    generated_pass(ports, coids, 0);
+    set_account_kill(GEN_ACCOUNTS[0], 0);
+    set_level_kill(1, HOT_FIRM, 0);
+    set_level_kill(0, 1, 0);
+
+    // Unknown orders in a global kill. The session of an unknown order is 0,
+    // so its credit comes back before the next op is checked.
+    set_cancel_kills(1, '0, '1);
+    push(make_generated(0, coid_next++));
+    push(make_generated(N_PORTS - 1, coid_next++));
+    check_room();
+
+    // One kind at a time. The first pass sends until the room of a session
+    // runs out, and the second finds the sent orders cancel-pending.
+    for (int k = 0; k < KILL_KINDS; k++) begin
+      bit [N_SESSIONS-1:0] sessions;
+      enable    = '0;
+      enable[k] = 1'b1;
+      sessions  = '0;
+      case (k)
+        KILL_KIND_GLOBAL: set_cancel_kills(1, '0, enable);
+        KILL_KIND_SESSION: begin
+          sessions[far_session] = 1'b1;
+          set_cancel_kills(0, sessions, enable);
+        end
+        KILL_KIND_ACCOUNT: begin
+          set_cancel_kills(0, '0, enable);
+          set_account_kill(GEN_ACCOUNTS[1], 1);
+        end
+        KILL_KIND_FIRM: begin
+          set_cancel_kills(0, '0, enable);
+          set_level_kill(1, HOT_FIRM, 1);
+        end
+        default: begin
+          set_cancel_kills(0, '0, enable);
+          set_level_kill(0, 1, 1);
+        end
+      endcase
+
+      // A replace leaves its order live and not cancel-pending
+      push(make_order(
+           OP_REPLACE, ports[1], coids[1], GEN_ACCOUNTS[1], 0, side_e'(1), key + 64'd1, 90, 10));
+      drain();
+      generated_pass(ports, coids, 0);
+
+      // A cancel-pending order in scope takes a credit until its c8, so the
+      // passes that can meet one leave four idle slots behind each op
+      push(make_order(OP_CANCEL, ports[0], coids[0], GEN_ACCOUNTS[0], 0, side_e'(0), key, 0, 0));
+      generated_pass(ports, coids, 5);
+      check_room();
+
+      // One pop in a session out of room, then a slow pass that sends
+      // exactly one more there
+      drain();
+      for (int s = 0; s < N_SESSIONS; s++) begin
+        if (model.credits[s] == 0) begin
+          free_generated(s);
+          break;
+        end
+      end
+      generated_pass(ports, coids, 5);
+      check_room();
+
+      // Back to back on one order at the forwarding distance
+      reject_generated(ports, coids);
+      free_all_generated();
+      push(make_generated(ports[2], coids[2]));
+      push(make_generated(ports[2], coids[2]));
+      drain();
+      push(make_report(RPT_ACK_REPLACE, ports[1], coids[1], 0));
+      reject_generated(ports, coids);
+      free_all_generated();
+      check_room();
+
+      case (k)
+        KILL_KIND_ACCOUNT: set_account_kill(GEN_ACCOUNTS[1], 0);
+        KILL_KIND_FIRM:    set_level_kill(1, HOT_FIRM, 0);
+        KILL_KIND_TRADER:  set_level_kill(0, 1, 0);
+        default:           ;
+      endcase
+    end
+
+    // Every kind at once
+    set_cancel_kills(1, '1, '1);
+    generated_pass(ports, coids, 0);
+    drain();
+    free_all_generated();
+    set_cancel_kills(0, '0, '0);
+    check_room();
+    compare_all();
+    cleanup();
   endtask
 
   // Cancel confirms for every live order, so the book stays far from full
@@ -2109,6 +2561,8 @@ module tb_commit_group;
     foreach (short_parts[p]) short_parts[p] = 0;
     foreach (credit_levels[l]) credit_levels[l] = 0;
     foreach (kill_levels[l]) kill_levels[l] = 0;
+    foreach (generated_outcomes[o]) generated_outcomes[o] = 0;
+    probes       = 0;
     level_reads  = 0;
     order_trader = 0;
     trader_pool.delete();
@@ -2131,6 +2585,10 @@ module tb_commit_group;
     cfg.table_id   = CFG_NONE;
     cfg.index      = '0;
     cfg.data       = '0;
+    kill_global    = 1'b0;
+    kill_session   = '0;
+    cancel_enable  = '0;
+    gen_credit     = '0;
     rst_n          = 1'b0;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
@@ -2170,12 +2628,15 @@ module tb_commit_group;
       phase_hierarchy_random(interleave_ops / 2);
       compare_all();
       phase_reset();
+    end else if (phases == "generated") begin
+      phase_probe();
+      phase_generated();
     end else if (phases == "stp") begin
       phase_stp_versions();
       phase_stp_window();
       phase_stp_ladder();
       phase_stp_random(interleave_ops / 2);
-    end else if (phases != "hier") begin
+    end else if (phases != "hier" && phases != "generated") begin
       phase_saturation();
       phase_interleave(interleave_ops / 8);
       phase_stp_versions();
@@ -2208,17 +2669,28 @@ module tb_commit_group;
       $error("no credit rejection was exercised");
       errors++;
     end
-    $display("credit levels account %0d firm %0d trader %0d, kill levels %0d %0d %0d, level reads %0d",
-             credit_levels[HIER_ACCOUNT], credit_levels[HIER_FIRM], credit_levels[HIER_TRADER],
-             kill_levels[HIER_ACCOUNT], kill_levels[HIER_FIRM], kill_levels[HIER_TRADER],
-             level_reads);
+    $display(
+        "credit levels account %0d firm %0d trader %0d, kill levels %0d %0d %0d, level reads %0d",
+        credit_levels[HIER_ACCOUNT], credit_levels[HIER_FIRM], credit_levels[HIER_TRADER],
+        kill_levels[HIER_ACCOUNT], kill_levels[HIER_FIRM], kill_levels[HIER_TRADER], level_reads);
     if ((phases == "all" || phases == "hier") && (credit_levels[HIER_FIRM] == 0 ||
         credit_levels[HIER_TRADER] == 0 || kill_levels[HIER_FIRM] == 0 ||
         kill_levels[HIER_TRADER] == 0 || level_reads == 0)) begin
       $error("a firm or trader credit fail, kill or nonzero read was not exercised");
       errors++;
     end
-    if (STP_EN && phases != "hier" &&
+    $display(
+        "generated cancels sent %0d not live %0d cancel-pending %0d out of scope %0d no room %0d, probes %0d",
+        generated_outcomes[GEN_SENT], generated_outcomes[GEN_NOT_LIVE],
+        generated_outcomes[GEN_CANCEL_PENDING], generated_outcomes[GEN_OUT_OF_SCOPE],
+        generated_outcomes[GEN_NO_ROOM], probes);
+    if (phases == "generated" && (probes == 0 || generated_outcomes[GEN_SENT] == 0 ||
+        generated_outcomes[GEN_NOT_LIVE] == 0 || generated_outcomes[GEN_CANCEL_PENDING] == 0 ||
+        generated_outcomes[GEN_OUT_OF_SCOPE] == 0 || generated_outcomes[GEN_NO_ROOM] == 0)) begin
+      $error("a probe or a generated-cancel outcome was not exercised");
+      errors++;
+    end
+    if (STP_EN && phases != "hier" && phases != "generated" &&
         (count_fail[CHK_SELF_TRADE] == 0 || level_adds[LEVELS-1] == 0 ||
          merges + model.merge_count == 0 || hand_checks == 0)) begin
       $error("self-trade checks, every level or a merge not exercised");

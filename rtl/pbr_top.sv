@@ -118,22 +118,23 @@ module pbr_top
   pbr_chan_if #(.T(audit_evt_t)) evt_c ();
   pbr_cfg_if cfg_c ();
 
-  logic                                                          cfg_busy;
-  logic                                                          kill_global;
-  logic           [N_SESSIONS-1:0]                               kill_session;
-  sym_status_e                                                   sym_status;
-  logic                                                          sym_clear_valid;
-  logic           [ SYM_IDX_W-1:0]                               sym_clear_index;
-  logic                                                          sym_clear_done;
-  logic           [     SEQ_W-1:0]                               next_seq;
-  logic           [   N_PORTS-1:0]                               resp_credit;
-  logic                                                          audit_credit;
-  logic                                                          ref_dropped;
-  logic                                                          walk_request;
-  logic                                                          walk_active;
-  logic                                                          pass_waiting;
-  kill_kind_map_t                                                cancel_enable;
-  probe_result_t                                                 probe_result;
+  logic                                            cfg_busy;
+  logic                                            kill_global;
+  logic           [N_SESSIONS-1:0]                 kill_session;
+  sym_status_e                                     sym_status;
+  logic                                            sym_clear_valid;
+  logic           [ SYM_IDX_W-1:0]                 sym_clear_index;
+  logic                                            sym_clear_done;
+  logic           [     SEQ_W-1:0]                 next_seq;
+  logic           [   N_PORTS-1:0]                 resp_credit;
+  logic                                            audit_credit;
+  logic                                            ref_dropped;
+  logic                                            walk_request;
+  logic                                            walk_active;
+  logic                                            pass_waiting;
+  kill_kind_map_t                                  cancel_enable;
+  probe_result_t                                   probe_result;
+  logic           [N_SESSIONS-1:0]                 gen_credit;
   logic           [N_SESSIONS-1:0][GEN_ROOM_W-1:0] cancel_room;
 
   // ---------------------------------------------------------------------------
@@ -241,8 +242,6 @@ module pbr_top
   // ---------------------------------------------------------------------------
   // Commit group
   // ---------------------------------------------------------------------------
-  logic [N_SESSIONS-1:0] gen_credit;
-
   pbr_commit_group u_commit_group (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -258,8 +257,6 @@ module pbr_top
       .cancel_room  (cancel_room)
   );
 
-  // FIFO credits tied off
-  assign gen_credit = '0;
 
   // ---------------------------------------------------------------------------
   // Response generator
@@ -301,16 +298,17 @@ module pbr_top
   // Egress switch
   // ---------------------------------------------------------------------------
   pbr_egress u_egress (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .payload (payload_c),
-      .verdict (verdict_c),
-      .m_tvalid(m_sess_tvalid),
-      .m_tready(m_sess_tready),
-      .m_tdata (m_sess_tdata),
-      .m_tkeep (m_sess_tkeep),
-      .m_tlast (m_sess_tlast),
-      .m_tid   (m_sess_tid)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .payload   (payload_c),
+      .verdict   (verdict_c),
+      .m_tvalid  (m_sess_tvalid),
+      .m_tready  (m_sess_tready),
+      .m_tdata   (m_sess_tdata),
+      .m_tkeep   (m_sess_tkeep),
+      .m_tlast   (m_sess_tlast),
+      .m_tid     (m_sess_tid),
+      .gen_credit(gen_credit)
   );
 
   // ---------------------------------------------------------------------------

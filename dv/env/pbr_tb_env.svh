@@ -314,7 +314,7 @@ class pbr_tb_env;
       from  = scoreboard.walks.last_request_cycle;
       bound = scoreboard.walks.walk_bound(tight);
       if (scoreboard.walks.saw_waiting) bound = 2 * bound + waiting;
-      if (sys.cycle - from > bound + margin + WALK_POLL_CYCLES) begin
+      if (sys.cycle - from > bound + margin + WALK_POLL_CYCLES + WALK_READ_CYCLES) begin
         control_error($sformatf(
                       "walk still active %0d cycles after its latest request, bound %0d and margin %0d",
                       sys.cycle - from, bound, margin));

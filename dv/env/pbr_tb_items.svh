@@ -398,8 +398,9 @@ localparam longint HEAD_OFFER_CYCLES = 12;
 // Cycles a session must be out of room before the walker passes it by
 localparam longint WALK_STALL_CYCLES = 2048;
 
-// Cycles between two reads of the walk status
+// Cycles between two reads of the walk status, and the most a read takes
 localparam longint WALK_POLL_CYCLES = 16;
+localparam longint WALK_READ_CYCLES = 8;
 
 // Kill kinds matched by the order of a generated cancel, in the bit order
 // of CANCEL_ON_KILL

@@ -154,8 +154,11 @@ class pbr_tb_walks;
   function void restart_terms();
     orders_at_request = longint'(model.orders.size()) + longint'(scoreboard.unanswered());
     approvals_since = 0;
-    frames_since = 0;
-    reports_since = 0;
+
+    // Messages and reports still waiting for their slot are ready during
+    // the walk too
+    frames_since = longint'(scoreboard.unanswered());
+    reports_since = longint'(scoreboard.reports.size());
     controls_since = 0;
     generated_since.delete();
     ports_since.delete();

@@ -278,8 +278,8 @@ cancel that did not commit only while a walk can be active, from a request
 until the end that ``env.wait_walk_end`` has seen. Outside a walk such a
 number must be a control operation, or without audit a report, as in
 release 1.3, so with every enable at 0 the numbers stay consecutive. During
-a walk a control operation is placed at the first gap whose issue window
-meets the cycles around its CTL_OP write response, and without audit a
+a walk a control operation is placed among the gaps by its issue cycle, the
+cycle before its CTL_OP write response is first valid, and without audit a
 report at the first gap that the next decision's issue window allows. The
 model's GEN_CANCELS count is compared with the counter at the end of each
 test.

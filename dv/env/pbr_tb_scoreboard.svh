@@ -566,10 +566,10 @@ class pbr_tb_scoreboard;
     return 0;
   endfunction
 
-  // Issue window of a control op around the CTL_OP write response, and the
-  // longest a report can wait in its queue
-  localparam longint CONTROL_ISSUE_EARLY = 8;
-  localparam longint CONTROL_ISSUE_LATE = 4;
+  // A control op is issued in the cycle before its CTL_OP write response is
+  // first valid. A report can wait this long in its queue.
+  localparam longint CONTROL_ISSUE_EARLY = 1;
+  localparam longint CONTROL_ISSUE_LATE = -1;
   localparam longint REPORT_WAIT_MAX = 300;
 
   // Cycles in which the decision at n can have been issued

@@ -1261,7 +1261,7 @@
       pbr_tb_frame frame, first, second;
 
       // Identification
-      env.expect_read(REG_VERSION, 32'h0001_0003, "VERSION");
+      env.expect_read(REG_VERSION, VERSION_VALUE, "VERSION");
       env.expect_read(REG_BUILD1, {16'(N_TRADERS), 8'(N_FIRMS), 4'(STP_LEVELS), 1'b0, AUDIT_EN,
                                    PAIR_LIMIT_EN, THROTTLE_EN}, "BUILD1");
       env.expect_read(REG_FIRM_KILL, 32'h0, "FIRM_KILL");

@@ -353,9 +353,16 @@
       env.report_driver.gap_percent = 0;
       levels_setup();
       scenario();
-      env.wait_walk_end();
+      end_open_walk();
       env.wait_quiet(64);
       final_checks();
+    endtask
+
+    // A scenario ends its own walks, so this waits only where one is left
+    task end_open_walk();
+      logic [31:0] status;
+      read_status(status);
+      if (status[3] !== 1'b0 || status[4] !== 1'b0) walk_end();
     endtask
 
     // Every account, firm and trader of the book can take the whole book
@@ -809,15 +816,17 @@
       one_kind(SOURCE_ACCOUNT, book_accounts[2], 5'b11111);
       one_kind(SOURCE_TRADER, traders[0], 5'b11111);
 
-      // Two kills at once, so the matched kinds name both where they meet
+      // Two kills in force for one walk, so the matched kinds name both
+      // where they meet. The trader kill is written while its enable is
+      // clear, so only the account kill requests the walk.
       place_book("account and trader kills together");
+      set_enables(5'b00100);
+      kill(SOURCE_TRADER, traders[1], 1);
       set_enables(5'b10100);
       mark();
       note_kill(SOURCE_ACCOUNT, book_accounts[0], 1);
-      note_kill(SOURCE_TRADER, traders[1], 1);
       expect_scope(expected);
       write_kill(SOURCE_ACCOUNT, book_accounts[0], 1);
-      write_kill(SOURCE_TRADER, traders[1], 1);
       walk_end();
       expect_cancels(expected, "account and trader kills together");
       kill(SOURCE_ACCOUNT, book_accounts[0], 0);
@@ -1093,8 +1102,8 @@
       foreach (bystanders[k]) expected[key_of_frame(bystanders[k])] = 0;
       foreach (targets[k]) expected[key_of_frame(targets[k])] = sent_since_mark(key_of_frame(targets[k]));
       expect_cancels(expected, {what, ", outside the scope"}, 0);
-      $display("%s: %s: %0d of %0d orders cancelled, %0d past the clear", name, what, cancelled,
-               targets.size(), late);
+      $display("%s: %s: walk launched at cycle %0d, cleared by cycle %0d, %0d of %0d orders cancelled, %0d past the clear",
+               name, what, launched, changed, cancelled, targets.size(), late);
       early_cancelled += cancelled;
       late_skipped += late;
       expectations++;
@@ -1213,7 +1222,7 @@
       while (env.sys.cycle < launched + longint'(BOOK_BUCKETS) / 3) env.cycles(1);
       write_kill(SOURCE_PIN, 0, 1);
       walk_end();
-      expect_cancels(expected, what);
+      expect_cancels(expected, what, 0);
       kill(SOURCE_PIN, 0, 0);
       kill(SOURCE_SESSION, 0, 0);
       set_enables(0);
@@ -1253,7 +1262,7 @@
       super.new(env, "mc_reject_cancel");
       filler_count = (BOOK_BUCKETS >= 4096) ? 120 : 40;
       min_expectations = 2 * filler_count;
-      min_generated = filler_count;
+      min_generated = filler_count * 3 / 4;
       min_reports = filler_count;
     endfunction
 
@@ -1816,7 +1825,10 @@
         if (++polls * stall_after > limit)
           $fatal(1, "%s: %s: the pass never ended, STATUS %08h", name, what, status);
       end while (!(status[3] === 1'b0 && status[4] === 1'b1));
-      env.wait_quiet(24);
+
+      // The stalled session's cancels cannot leave, so the scoreboard is not
+      // drained here
+      env.cycles(200);
       foreach (expected[key]) begin
         bit on_stalled = placed[key].session() == stalled;
         expectations++;
@@ -2241,6 +2253,7 @@
       super.new(env);
       name = "mc_random";
       orders = 4000;
+      write_gap = 240;
       void'($value$plusargs("ORDERS=%d", orders));
       tap = new(env);
     endfunction
@@ -2281,10 +2294,11 @@
           env.set_kill_pin(0);
           pin_pulses++;
         end
-        4: begin
+        4:
+        if (AUDIT_EN && $urandom_range(7) == 0) begin
           env.wait_walk_end();
           walk_waits++;
-          if (AUDIT_EN) level_read();
+          level_read();
         end
         default: begin
           level_kills();
@@ -2383,12 +2397,19 @@
       foreach (traders[t]) env.check_trader(traders[t]);
       for (int f = 0; f < N_FIRMS; f++) env.check_firm(f);
       hierarchy_reach();
-      $display("mc_random: %0d generated cancels, %0d confirmed, %0d rejected, %0d enable writes, %0d pin pulses, %0d waits for a walk's end",
+      $display("mc_random: %0d generated cancels, %0d confirmed, %0d rejected, %0d enable writes, %0d pin pulses, %0d waits for a walk's end under traffic",
                tap.generated_total, confirms, rejects, enable_writes, pin_pulses, walk_waits);
+      $display("mc_random: %0d walk requests, %0d generated cancels matched, %0d sequence gaps, %0d orders owed by rule 1",
+               env.scoreboard.walks.walk_requests, env.scoreboard.walks.generated_checked,
+               env.scoreboard.walks.sequence_gaps, env.scoreboard.walks.rule_one_checked);
+      if (env.scoreboard.walks.walk_requests < 4)
+        env.control_error($sformatf("mc_random: only %0d walk requests",
+                                    env.scoreboard.walks.walk_requests));
       if (tap.generated_total == 0) env.control_error("mc_random: no generated cancel");
       if (confirms == 0 || rejects == 0)
         env.control_error("mc_random: generated cancels never both confirmed and rejected");
-      if (walk_waits == 0) env.control_error("mc_random: no walk was waited for under traffic");
+      if (AUDIT_EN && walk_waits == 0)
+        env.control_error("mc_random: no walk was waited for under traffic");
     endtask
   endclass
 

@@ -1365,7 +1365,7 @@ assertion of ``pbr_egress_checker`` that checks each in every simulation.
    * - a_gen_known
      - A generated cancel leaves a session only when one was approved for it
        and has not yet left, so none is made up or sent twice.
-     - pbr_egress_gen
+     - pbr_egress_gen, pbr_egress_gen_alone
      - a_gen_start_known, a_gen_write_approved
    * - a_frame_known
      - A strategy message starts only when one of its port was approved for
@@ -1376,12 +1376,12 @@ assertion of ``pbr_egress_checker`` that checks each in every simulation.
      - The tracked cancel is the next generated message of its session once
        the cancels approved before it have left, and its marked beat leaves
        once, in its place, so cancels keep verdict order and none is lost.
-     - pbr_egress_gen
+     - pbr_egress_gen, pbr_egress_gen_alone
      - a_gen_data
    * - a_track_whole, a_track_tid, a_track_last
      - It holds its session for four beats, with its order's port on TID and
        tlast on the fourth beat only.
-     - pbr_egress_gen
+     - pbr_egress_gen, pbr_egress_gen_alone
      - a_gen_tid, a_gen_last
    * - a_track_after_older, a_track_after_granted
      - It starts only after the older approved messages of its port for its
@@ -1392,16 +1392,21 @@ assertion of ``pbr_egress_checker`` that checks each in every simulation.
    * - a_credit
      - gen_credit pulses exactly in the cycle after the last beat of a
        generated cancel is accepted.
-     - pbr_egress_gen
+     - pbr_egress_gen, pbr_egress_gen_alone
      - a_credit_after_sent, a_credit_only_after_sent
    * - a_track_data
      - Its four beats are the 32-byte cancel built from its verdict.
      - pbr_egress_gen_beats
      - a_gen_data
 
-Both jobs are bounded, because the generator's state was not given
-strengthening invariants. ``pbr_egress_gen`` is a BMC of depth 11 and
-``pbr_egress_gen_beats`` a BMC of depth 12. ``pbr_egress_gen_cover`` shows
+``pbr_egress_gen`` is a BMC of depth 11 and ``pbr_egress_gen_beats`` a BMC
+of depth 12, because the port side with generated cancels was not given
+strengthening invariants. ``pbr_egress_gen_alone`` proves the properties of
+the order job without a bound for generated cancels alone, with the ports
+idle: it is a k-induction of length 4 over the strengthening invariants
+(``h_*``) of the harness, which relate the FIFO, the beat counter and the
+output buffer to the cancels approved, sent and credited. The head hold is
+therefore proved only to depth 11. ``pbr_egress_gen_cover`` shows
 within 30 cycles a tracked cancel sent whole, one that waited for an older
 message of its port on its session, one that waited only for a message of its
 port on another session, and a full FIFO. The FIFO bounds (never written full,

@@ -6,10 +6,11 @@ module pbr_egress_gen_formal
   import pbr_pkg::*;
 #(
     parameter int unsigned BUFFER_BEATS = 8,
-    // Order (0) or beats (1). The order job fixes every data bit that the
-    // switch does not read and marks the tracked cancel in its client order
-    // ID. The beats job follows one cancel with free fields through idle
-    // ports.
+    // Order (0), beats (1) or generator alone (2). The order job fixes every
+    // data bit that the switch does not read and marks the tracked cancel in
+    // its client order ID. The beats job follows one cancel with free fields
+    // through idle ports. The generator job is the order job with idle ports
+    // and strengthening invariants, for an unbounded proof.
     parameter int unsigned JOB          = 0
 ) (
     input logic                   clk,
@@ -34,6 +35,7 @@ module pbr_egress_gen_formal
 
   localparam int unsigned JOB_ORDER = 0;
   localparam int unsigned JOB_BEATS = 1;
+  localparam int unsigned JOB_ALONE = 2;
   localparam int unsigned MARK_BIT = B2_COID_LSB;
 
   localparam int unsigned FRAME_SLOTS = BUFFER_BEATS / BEATS_SHORT;
@@ -41,6 +43,7 @@ module pbr_egress_gen_formal
   localparam int unsigned BEAT_W = $clog2(BEATS_LONG);
   localparam int unsigned GEN_BEAT_W = $clog2(BEATS_SHORT);
   localparam int unsigned GEN_COUNT_W = $clog2(GEN_FIFO_DEPTH + 1);
+  localparam int unsigned GEN_INDEX_W = $clog2(GEN_FIFO_DEPTH);
 
   // ---------------------------------------------------------------------------
   // Unit under proof
@@ -174,16 +177,17 @@ module pbr_egress_gen_formal
   // cancel of a valid port and session, and an approved one has room, which
   // the hierarchy engine's credits guarantee: approved cancels of a session
   // less its credit pulses stay within the FIFO depth.
-  logic                               approved_generated;
-  logic [N_SESSIONS-1:0][COUNT_W-1:0] uncredited;
-  logic [N_SESSIONS-1:0][COUNT_W-1:0] gen_unsent;
-  logic [N_SESSIONS-1:0]              out_fire;
-  logic [N_SESSIONS-1:0]              in_message;
-  logic [N_SESSIONS-1:0]              message_start;
-  logic [N_SESSIONS-1:0]              gen_start;
-  logic [N_SESSIONS-1:0]              in_generated;
-  logic [N_SESSIONS-1:0][COUNT_W-1:0] gen_ungranted;
-  logic [N_SESSIONS-1:0]              gen_ended;
+  logic                                  approved_generated;
+  logic [N_SESSIONS-1:0][   COUNT_W-1:0] uncredited;
+  logic [N_SESSIONS-1:0][   COUNT_W-1:0] gen_unsent;
+  logic [N_SESSIONS-1:0]                 out_fire;
+  logic [N_SESSIONS-1:0]                 in_message;
+  logic [N_SESSIONS-1:0]                 message_start;
+  logic [N_SESSIONS-1:0]                 gen_start;
+  logic [N_SESSIONS-1:0]                 in_generated;
+  logic [N_SESSIONS-1:0][   COUNT_W-1:0] gen_ungranted;
+  logic [N_SESSIONS-1:0]                 gen_ended;
+  logic [N_SESSIONS-1:0][GEN_BEAT_W-1:0] out_count;
 
   assign frame_verdict = verdict_valid && !verdict_generated
                       && verdict_kind inside {OP_NEW, OP_CANCEL, OP_REPLACE, OP_MALFORMED};
@@ -218,7 +222,9 @@ module pbr_egress_gen_formal
         gen_unsent[s]   <= '0;
         gen_ungranted[s] <= '0;
         gen_ended[s]    <= 1'b0;
+        out_count[s]    <= '0;
       end else begin
+        if (out_fire[s]) out_count[s] <= m_tlast[s] ? '0 : out_count[s] + 1'b1;
         gen_ended[s] <= out_fire[s] && m_tlast[s] && (in_generated[s] || gen_start[s]);
         gen_ungranted[s] <= gen_ungranted[s] + COUNT_W'(push) - COUNT_W'(dut.gen_grant[s]);
         if (out_fire[s]) begin
@@ -378,7 +384,7 @@ module pbr_egress_gen_formal
   end
 
   // Inputs of each job
-  if (JOB == JOB_ORDER) begin : g_order_inputs
+  if (JOB != JOB_BEATS) begin : g_order_inputs
     // Only the session field and the flag of a first beat are free, and
     // only the tracked cancel carries the mark
     for (genvar p = 0; p < N_PORTS; p++) begin : g_port
@@ -447,7 +453,7 @@ module pbr_egress_gen_formal
 
   // Only the tracked cancel's third beat carries the mark, and it leaves
   // once, in its place
-  if (JOB == JOB_ORDER) begin : g_mark
+  if (JOB != JOB_BEATS) begin : g_mark
     for (genvar s = 0; s < N_SESSIONS; s++) begin : g_session
       always_ff @(posedge clk) begin
         if (started && rst_n) begin
@@ -456,6 +462,158 @@ module pbr_egress_gen_formal
                   || (track_out && SESSION_W'(s) == track_session
                       && out_position == GEN_BEAT_W'(2)));
         end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Generator alone, unbounded
+  // ---------------------------------------------------------------------------
+  if (JOB == JOB_ALONE) begin : g_alone
+    always_comb assume (payload_valid == '0 && !frame_verdict);
+
+    for (genvar p = 0; p < N_PORTS; p++) begin : g_port
+      always_ff @(posedge clk) begin
+        if (started && rst_n) begin
+          h_port_idle :
+          assert (dut.g_port[p].u_port.tail_ptr == dut.g_port[p].u_port.head_ptr
+                  && dut.g_port[p].u_port.decide_ptr == dut.g_port[p].u_port.head_ptr
+                  && dut.g_port[p].u_port.dispatch_ptr == dut.g_port[p].u_port.head_ptr
+                  && dut.g_port[p].u_port.write_ptr == dut.g_port[p].u_port.free_ptr
+                  && !dut.g_port[p].u_port.open && dut.g_port[p].u_port.lane_busy == '0
+                  && !dut.g_port[p].u_port.dispatch_closed && dut.port_waiting[p] == '0
+                  && waiting_count[p] == '0 && frames_ungranted[p] == '0
+                  && frames_unsent[p] == '0 && beat_count[p] == '0);
+        end
+      end
+    end
+
+    for (genvar s = 0; s < N_SESSIONS; s++) begin : g_session
+      localparam int unsigned ENTRY_W = PORT_W + $bits(
+          side_e
+      ) + ACCOUNT_W + TRADER_W + KEY_W + COID_W;
+
+      logic [ GEN_COUNT_W-1:0] count;
+      logic [  GEN_BEAT_W-1:0] written;
+      logic [  GEN_BEAT_W-1:0] sent;
+      logic                    busy;
+      logic                    main_valid;
+      logic                    skid_valid;
+      logic [AXIS_W+1+TID_W:0] main_beat;
+      logic [AXIS_W+1+TID_W:0] skid_beat;
+      logic [             1:0] held;
+      logic                    head_started;
+      logic                    last_held;
+      logic                    tracked_here;
+      logic [     COUNT_W-1:0] track_position;
+      logic [  GEN_BEAT_W-1:0] sent_next;
+      logic                    mark_main;
+      logic                    mark_skid;
+
+      assign count = dut.gen_count[s];
+      assign busy = dut.gen_busy_q[s];
+      assign written = dut.gen_beat_q[s];
+      assign sent = GEN_BEAT_W'(out_count[s]);
+      assign sent_next = sent + 1'b1;
+      assign main_valid = dut.g_session[s].u_out_buffer.main_valid;
+      assign skid_valid = dut.g_session[s].u_out_buffer.skid_valid;
+      assign main_beat = dut.g_session[s].u_out_buffer.main_data;
+      assign skid_beat = dut.g_session[s].u_out_buffer.skid_data;
+      assign held = 2'(main_valid) + 2'(skid_valid);
+      assign head_started = busy && in_message[s] && sent <= written;
+      assign last_held = (main_valid && main_beat[AXIS_W]) || (skid_valid && skid_beat[AXIS_W]);
+      assign tracked_here = track_session == SESSION_W'(s);
+      assign mark_main = tracked_here && track_state == TRACK_SENDING && sent == GEN_BEAT_W'(2);
+      assign mark_skid = tracked_here && track_state == TRACK_SENDING
+                      && sent_next == GEN_BEAT_W'(2);
+      assign track_position = track_ahead + COUNT_W'(head_started);
+
+      // Beat of a cancel by its place in the message, with the mark when it
+      // is the tracked cancel's third beat
+      function automatic logic [AXIS_W-1:0] plain_beat(input logic [GEN_BEAT_W-1:0] index);
+        logic [AXIS_W-1:0] beat;
+        beat = '0;
+        if (index == 0) begin
+          beat[7:0]   = MSG_CANCEL;
+          beat[15:8]  = 8'(s);
+          beat[31:24] = 8'h80;
+        end
+        return beat;
+      endfunction
+
+      always_ff @(posedge clk) begin
+        if (started && rst_n) begin
+          h_count : assert (count <= GEN_COUNT_W'(GEN_FIFO_DEPTH));
+          h_pointers :
+          assert (GEN_COUNT_W'(2'(dut.g_generator[s].tail_q - dut.g_generator[s].head_q))
+                  == (count & GEN_COUNT_W'(GEN_FIFO_DEPTH - 1)));
+          h_busy : assert (busy ? (written != '0 && count != '0) : written == '0);
+          h_no_port : assert (!dut.g_session[s].busy_q);
+          h_skid : assert (!skid_valid || main_valid);
+          h_marked :
+          assert ((!main_valid || main_beat[AXIS_W+1+TID_W])
+                  && (!skid_valid || skid_beat[AXIS_W+1+TID_W]));
+          h_stream : assert (in_message[s] == in_generated[s]);
+          h_sent : assert (in_message[s] == (sent != '0));
+          h_held : assert (GEN_BEAT_W'(written - sent) == GEN_BEAT_W'(held));
+          h_main_last : assert (!main_valid || main_beat[AXIS_W] == (sent == GEN_BEAT_W'(3)));
+          h_skid_last : assert (!skid_valid || skid_beat[AXIS_W] == (sent_next == GEN_BEAT_W'(3)));
+          h_main_data :
+          assert (!main_valid || (main_beat[AXIS_W-1:0] == (plain_beat(
+              sent
+          ) | AXIS_W'(mark_main)) && main_beat[AXIS_W+1+:TID_W] == '0));
+          h_skid_data :
+          assert (!skid_valid || (skid_beat[AXIS_W-1:0] == (plain_beat(
+              sent_next
+          ) | AXIS_W'(mark_skid)) && skid_beat[AXIS_W+1+:TID_W] == '0));
+          h_track_sending :
+          assert (!(tracked_here && track_state == TRACK_SENDING)
+                  || (in_message[s] && sent == track_sent));
+          h_unsent : assert (gen_unsent[s] == COUNT_W'(count) - COUNT_W'(head_started));
+          h_ungranted : assert (gen_ungranted[s] == COUNT_W'(count) - COUNT_W'(busy));
+          h_uncredited :
+          assert (uncredited[s] == COUNT_W'(count) + COUNT_W'(last_held) + COUNT_W'(gen_credit[s]));
+          h_ended : assert (gen_credit[s] == gen_ended[s]);
+          h_track_queued :
+          assert (!(tracked_here && track_state == TRACK_QUEUED) || track_ahead < gen_unsent[s]);
+          h_clear : assert (dut.g_generator[s].clear_q == '1 && dut.g_generator[s].ahead_q == '0);
+        end
+      end
+
+      // Stored entries: fields 0, the mark on the tracked cancel alone
+      for (genvar i = 0; i < GEN_FIFO_DEPTH; i++) begin : g_entry
+        logic [ENTRY_W-1:0] entry;
+        logic [COUNT_W-1:0] position;
+        logic               valid;
+
+        assign entry = dut.g_generator[s].u_entries.mem[i];
+        assign position = COUNT_W'(2'(GEN_INDEX_W'(i) - dut.g_generator[s].head_q));
+        assign valid = position < COUNT_W'(count);
+
+        always_ff @(posedge clk) begin
+          if (started && rst_n) begin
+            h_entry_fields : assert (!valid || entry[ENTRY_W-1:1] == '0);
+            h_entry_mark :
+            assert (!valid || entry[MARK_BIT] == (tracked_here
+                                                  && ((track_state == TRACK_QUEUED
+                                                       && position == track_position)
+                                                      || (track_state == TRACK_SENDING
+                                                          && position == '0 && head_started))));
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (started && rst_n) begin
+        h_track_frames : assert (track_older == '0 && track_ungranted == '0);
+        h_track_verdict :
+        assert (track_state == TRACK_IDLE
+                || (track_verdict.session == track_session && track_verdict.port == track_port
+                    && 32'(track_port) < N_PORTS
+                    && track_verdict.side == SIDE_E_BUY && track_verdict.account == '0
+                    && track_verdict.trader == '0 && track_verdict.sym_key == '0
+                    && track_verdict.coid == (COID_W'(1) << MARK_BIT)));
       end
     end
   end

@@ -545,7 +545,7 @@ module pbr_egress_gen_formal
         if (started && rst_n) begin
           h_count : assert (count <= GEN_COUNT_W'(GEN_FIFO_DEPTH));
           h_pointers :
-          assert (GEN_COUNT_W'(2'(dut.g_generator[s].tail_q - dut.g_generator[s].head_q))
+          assert (GEN_COUNT_W'(GEN_INDEX_W'(dut.g_generator[s].tail_q - dut.g_generator[s].head_q))
                   == (count & GEN_COUNT_W'(GEN_FIFO_DEPTH - 1)));
           h_busy : assert (busy ? (written != '0 && count != '0) : written == '0);
           h_no_port : assert (!dut.g_session[s].busy_q);
@@ -587,7 +587,7 @@ module pbr_egress_gen_formal
         logic               valid;
 
         assign entry = dut.g_generator[s].u_entries.mem[i];
-        assign position = COUNT_W'(2'(GEN_INDEX_W'(i) - dut.g_generator[s].head_q));
+        assign position = COUNT_W'(GEN_INDEX_W'(GEN_INDEX_W'(i) - dut.g_generator[s].head_q));
         assign valid = position < COUNT_W'(count);
 
         always_ff @(posedge clk) begin

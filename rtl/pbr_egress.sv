@@ -463,4 +463,9 @@ module pbr_egress
     end
   end
 
+  // Generator FIFO pointers wrap naturally
+  if ((GEN_FIFO_DEPTH & (GEN_FIFO_DEPTH - 1)) != 0) begin : g_bad_gen_depth
+    $error("the generator FIFO depth must be a power of two");
+  end
+
 endmodule

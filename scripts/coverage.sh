@@ -5,7 +5,7 @@
 # Usage: scripts/coverage.sh OUTDIR
 # Builds the top-level testbench under Verilator with line and branch
 # coverage for the minimum and default builds, runs every top-level,
-# self-trade, short-sale and hierarchy test of those builds and summarizes
+# self-trade, short-sale, hierarchy and mass-cancel test of those builds and summarizes
 # the RTL's coverage against 90 percent. The maximum build adds no RTL lines and its long tests run only
 # in make test.
 # The build has every warning on. A warning in the testbench fails the run;
@@ -15,7 +15,7 @@ out=$1
 jobs=${JOBS:-$(nproc)}
 mkdir -p "$out"
 command -v verilator >/dev/null || { echo "missing tool: verilator"; exit 1; }
-lists=${COVERAGE_LISTS:-dv/lists/top.list dv/lists/stp.list dv/lists/short_sale.list dv/lists/hierarchy.list dv/lists/hierarchy_race.list}
+lists=${COVERAGE_LISTS:-dv/lists/top.list dv/lists/stp.list dv/lists/short_sale.list dv/lists/hierarchy.list dv/lists/hierarchy_race.list dv/lists/mass_cancel.list}
 for list in $lists; do
   [ -f "$list" ] || { echo "FAIL: missing test list $list"; exit 1; }
 done

@@ -7,8 +7,8 @@ order book, throttles, per-account and per-pair exposure, firm and trader
 credit limits, self-trade prevention and the short-sale price test, makes one
 risk decision per clock, and forwards approved messages unchanged. It is
 written in SystemVerilog for one clock at 360 MHz in the ASAP7 reference flow.
-This is release 1.3 (the VERSION register reads 0x00010003), which adds the
-firm, account and trader limit hierarchy to release 1.2.
+This is release 1.4 (the VERSION register reads 0x00010004), which adds mass
+cancel on kill to release 1.3.
 
 ## Block diagram
 
@@ -20,17 +20,18 @@ firm, account and trader limit hierarchy to release 1.2.
                                                                    s_ref (last sales, quotes)
                                                                          |
   s_rpt --> report --> sequencer --issue--+--> symbol resolver --> static checks --+
-            ingest         ^              |    (cuckoo + stash)    (reference,     |
-  AXI4-Lite --> control ---+              |                         quotes, band,  |
-                                          |                         limits)        |
-   kill_in      and kill   ctl ops        +--> commit group <-----------------------+
-                   |                           (order book, exposure, throttles,
-                   |                            self-trade levels, firm and
-                   |                            trader limits)
-                   | table commits                 | verdict
-                   +---> every unit                +--> response --> m_resp[N_PORTS]
+            ingest         ^  ^           |    (cuckoo + stash)    (reference,     |
+  AXI4-Lite --> control ---+  |           |                         quotes, band,  |
+                 |            |           |                         limits)        |
+   kill_in   and kill    mass-cancel      +--> commit group <-----------------------+
+                 |       walker <--probe results-- (order book, exposure, throttles,
+                 |    walk request                  self-trade levels, firm and
+                 |                                  trader limits, kill scope)
+                 | table commits                   | verdict
+                 +---> every unit                  +--> response --> m_resp[N_PORTS]
                                                    +--> audit    --> m_audit
-                                                   +--> egress switch, control
+                                                   +--> egress switch (and its
+                                                        generated cancels), control
 ```
 
 ## Features
@@ -70,6 +71,15 @@ firm, account and trader limit hierarchy to release 1.2.
   returns to the level that reserved it, also after the account has moved to
   another firm. CREDIT and KILL_ACCOUNT name the failed levels in the audit
   record, and control reads each level's reserved notional.
+- Mass cancel on kill. CANCEL_ON_KILL enables it for each kind of kill
+  (global and the pin, session, account, firm, trader). A kill of an enabled
+  kind makes the gate walk the book index through the decision pipeline and
+  send its own cancel, on the order's session with the order's port on TID,
+  for every live order in a killed scope that is not already cancel-pending.
+  Each generated cancel is decided in order with all other traffic, marks
+  the order cancel-pending, leaves an audit record naming the matched kill
+  kinds and sends no response. Strategy ops keep their latency of 10 cycles,
+  and with every enable at 0 the gate decides exactly as release 1.3.
 - AXI4-Lite control with shadowed limit tables committed atomically, global,
   session, account, firm and trader kill and a kill pin, control reads of
   committed state, counters, and a 512-bit audit stream in which every kill

@@ -127,30 +127,39 @@ with each, except where a row says otherwise. Targets are the requirements'.
 | Cycles from the last ingress beat to the first response or session beat, uncontended | at most 10, equal per length | 10 for every new, replace and cancel, approved or rejected, at the minimum, default and maximum builds, with STP on at the default and min_stp builds, SELF_TRADE rejects included, with the short-sale restriction on at the minimum, default and maximum builds, SHORT_SALE rejects included, and with firm and trader limits in force at the same builds, CREDIT and KILL_ACCOUNT rejects from each level included | `make test`, tests `latency`, `latency_min`, `latency_max`, `stp_latency`, `stp_latency_min_stp`, `ssr_latency`, `ssr_latency_min`, `ssr_latency_max`, `hier_latency`, `hier_latency_min`, `hier_latency_max` |
 | Limit write governs orders whose first beat arrives 16 or more cycles after the write response | 16 cycles, no stall | holds at offsets -4 to +25 cycles, boundary matched to the audit record, and for the short-exempt permission at -4 to +35 cycles. A quote governs every sell short whose first beat arrives 16 or more cycles after its transfer, at -35 to +26 cycles. TRADER_RISK, FIRM_RISK, FIRM_KILL and TRADER_KILL writes and an ACCOUNT_RISK commit that changes the firm and the credit limit hold at -4 to +25 cycles against orders on every port, each order judged exactly by the audit record's boundary at the builds with audit | `make test`, tests `limit_update*`, `ssr_permission*`, `ssr_race*`, `hier_limit_update*`, `hier_account_risk_update*` |
 | Longest wait of a report under full order load, transfer to audit record | bounded | 30 cycles | `make test`, test `throughput` |
-| RTL line and branch coverage of the top-level, self-trade, short-sale and hierarchy tests, minimum and default builds | 90%, every cover point | 97.0% of lines (745 of 768), 95.7% of branches (946 of 988), 251 of 251 cover-point bins, on the RTL before the last clean-up of the hierarchy engine, which removed two lines | `make coverage` |
+| RTL line and branch coverage of the top-level, self-trade, short-sale and hierarchy tests, minimum and default builds | 90%, every cover point | 97.0% of lines (745 of 768), 95.7% of branches (946 of 988), 251 of 251 cover-point bins, on the RTL before the last clean-up of the hierarchy engine, which removed two lines, and before the symbol resolver registered its init sweep | `make coverage` |
 | Deliberate test bugs | 30, at most 2 waived | 58 rows (29 of release 1.0, 9 over the self-trade lines, 10 over the short-sale lines and 10 over the hierarchy lines): 56 killed, 2 waived (M17, M18), none surviving | `make mutants` |
 | Formal proofs | | 39 jobs pass: the firm and trader reserved notional of the hierarchy engine against abstract counters through its forwarding, with its credit decisions and level reads (unbounded, 2 firms, 2 traders), elastic buffer, FIFO, the request buffer FIFO against the elastic buffer it replaced (unbounded), sequencer order, credits and report age bound, response records, egress order, framing and contents (unbounded, 2 ports, 2 sessions, 8-beat buffers), order book free slots and index ways (unbounded), whole order book with its level removals (22 cycles) and pair table ownership (12 cycles), the self-trade level update at two and three levels (unbounded) and the level table pipeline (16 cycles), and the RAM wrapper against its contract in flops and on both register files (unbounded), the quote path of the reference unit for one tracked index (stored word, discard by an insert, REF_INVALIDATE leaving quotes alone, write within 3 cycles plus holds, one cycle of tready hold, unbounded), each with its covers | `make formal` |
 | Worst setup slack of the default build at the ASAP7 slow corner, 360 MHz, before layout | 0 or more | +277.6 ps, TNS 0 | `make synth` |
-| Layout of the layout build unit by unit at 360 MHz: every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, each routed unit equal to the RTL | every unit | met by the 15 units laid out on the release 1.3 RTL, the hierarchy engine one clean-up before the final RTL. The pair table was not laid out again (its release 1.1 row stands) and the order book's second budget run did not route (known issues) (table below) | `make pnr` |
-| Worst setup slack of the layout build at the slow corner before placement, units kept with their ports, 360 MHz | 0 or more | -46.3 ps, TNS -8,283.4 ps (388,288 cells, 800 macros), on the init sweep into the symbol resolver (known issues) | `make pnr-synth` |
-| Synthesized layout netlist from an unknown state, and the smoke test on it | every control output known after reset, test passes | both pass | `make pnr-gate` |
+| Layout of the layout build unit by unit at 360 MHz: every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, each routed unit equal to the RTL | every unit | met by 15 of the 16 units. The symbol resolver, order book and hierarchy engine were laid out on the current RTL, and the other twelve met units on the release 1.3 RTL before the shared records of mass cancel (known issues). The pair table routes clean and is equal to the RTL, but misses setup at WC by 150.5 ps (known issues) (table below) | `make pnr` |
+| Worst setup slack of the layout build at the slow corner before placement, units kept with their ports, 360 MHz | 0 or more | +253.8 ps, TNS 0 (387,848 cells, 800 macros), on a path from the order book into the throttles | `make pnr-synth` |
+| Synthesized layout netlist from an unknown state, and the smoke test on it | every control output known after reset, test passes | both pass, on the netlist of the row above | `make pnr-gate` |
 
 The layout figures of each unit, as printed by `make pnr`, are given below.
 Cells are the standard cells of the routed unit, hold buffers included and
-tap and filler cells left out. The units were cut from one `make pnr-synth`
-of the release 1.3 RTL and laid out with the committed constraints, and
-`make pnr-gate` ran on that netlist. The RTL then changed in the hierarchy
-engine alone, whose kill vectors took one entry per index value (known
-issues). The commit group had one budget round: every unit was laid out
-(`make pnr`), the port budgets were regenerated from the routed units
-(`make pnr-budgets`), and the order book, exposure engine, hierarchy engine,
+tap and filler cells left out. WNS and TNS are the setup figures at WC, and
+hold is the worst hold slack at BC, in picoseconds.
+
+The rows come from two rounds. In the release 1.3 round every unit was cut
+from one `make pnr-synth` of the release 1.3 RTL and laid out with the
+committed constraints (`make pnr`). The port budgets were then regenerated
+from the routed units (`make pnr-budgets`), and the exposure engine,
 throttles and verdict were laid out again with the new budgets (`make pnr
-UNIT=...`). The rows of those units give the second run, except for the
-order book, whose second run stopped in global routing (known issues), so
-its row gives the first, whose area figures were not kept. The pair table was
-not laid out on the release 1.3 RTL. Its RTL has not changed since release
-1.1, and its row is that of its release 1.1 run. WNS and TNS are the setup
-figures at WC, and hold is the worst hold slack at BC, in picoseconds.
+UNIT=...`). The rows of those three units give that second run, and the rows
+of the ingress adapters, report ingest, sequencer, static checks, response,
+audit, egress and control give the first.
+
+The symbol resolver, order book and hierarchy engine were then laid out
+again on the current RTL, which adds the shared records of mass cancel and
+registers the init sweep inside the symbol resolver. They were cut from one
+`make pnr-synth` of that RTL and laid out with the committed constraints,
+settings and budgets (`make pnr UNIT=...`), and `make pnr-gate` ran on the
+same netlist. The pair table, whose RTL has not changed since release 1.1,
+was cut from a `make pnr-synth` of the current RTL before the symbol resolver
+change, because its run was started first. Its row is the run with the
+committed settings. A second run at a placement density of 0.60, which is
+not committed, is given in the known issues. The port budgets were not
+regenerated after this round.
 
 | Unit | Cells | Macros | Core (um2) | Utilization | WNS WC | TNS WC | Hold BC | DRC violations | Every net routed | Equal to RTL |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -158,16 +167,16 @@ figures at WC, and hold is the worst hold slack at BC, in picoseconds.
 | `pbr_ingress__46a09cf5` | 3,827 | 0 | 1,653 | 32.8% | +1248.6 | 0.0 | +34.3 | 0 | yes | pass |
 | `pbr_report_ingest` | 937 | 0 | 359 | 34.7% | +1302.5 | 0.0 | +24.7 | 0 | yes | pass |
 | `pbr_sequencer` | 11,403 | 0 | 4,611 | 33.7% | +726.2 | 0.0 | +24.4 | 0 | yes | pass |
-| `pbr_symbol_resolver` | 33,222 | 24 | 32,481 | 31.1% | +1249.7 | 0.0 | +9.6 | 0 | yes | pass |
+| `pbr_symbol_resolver` | 33,380 | 24 | 32,491 | 31.1% | +1345.6 | 0.0 | +6.2 | 0 | yes | pass |
 | `pbr_static_check` | 79,312 | 24 | 52,732 | 31.5% | +625.8 | 0.0 | +13.8 | 0 | yes | pass |
 | `pbr_response` | 6,647 | 0 | 2,983 | 31.8% | +1280.6 | 0.0 | +33.4 | 0 | yes | pass |
 | `pbr_audit` | 10,696 | 8 | 10,175 | 32.0% | +1296.8 | 0.0 | +9.7 | 0 | yes | pass |
 | `pbr_egress` | 39,195 | 0 | 17,740 | 31.7% | +1246.3 | 0.0 | +37.3 | 0 | yes | pass |
 | `pbr_control` | 19,833 | 0 | 7,757 | 32.9% | +1264.2 | 0.0 | +19.8 | 0 | yes | pass |
-| `pbr_order_book` (first run) | 78,803 | 164 | not kept | not kept | +162.5 | 0.0 | +17.9 | 0 | yes | pass |
+| `pbr_order_book` | 77,279 | 164 | 150,599 | 31.4% | +161.5 | 0.0 | +19.2 | 0 | yes | pass |
 | `pbr_exposure` | 32,730 | 0 | 13,877 | 32.1% | +5.0 | 0.0 | +19.5 | 0 | yes | pass |
-| `pbr_hierarchy` | 19,791 | 4 | 10,705 | 31.0% | +410.1 | 0.0 | +24.8 | 0 | yes | pass |
-| `pbr_pair_table` (release 1.1) | 136,947 | 576 | 467,068 | 31.5% | +25.7 | 0.0 | +22.7 | 0 | yes | pass |
+| `pbr_hierarchy` | 19,598 | 4 | 10,705 | 31.0% | +426.6 | 0.0 | +19.1 | 0 | yes | pass |
+| `pbr_pair_table` | 144,543 | 576 | 466,773 | 31.6% | -150.5 | -4062.3 | +22.2 | 0 | yes | pass |
 | `pbr_throttle` | 37,745 | 0 | 16,601 | 31.1% | +402.1 | 0.0 | +20.6 | 0 | yes | pass |
 | `pbr_verdict` | 8,802 | 0 | 5,139 | 24.0% | +82.9 | 0.0 | +20.6 | 0 | yes | pass |
 
@@ -210,31 +219,26 @@ Each line is a known issue with its reason. None of them fails CI.
   order of an STP-enabled account can be rejected as SELF_TRADE although it
   crosses no live order (interface specification, Self-Trade Prevention). A
   cross is never missed, and accounts with STP off are not affected.
-- Before placement the layout build misses setup by 46.3 ps (TNS -8,283.4
-  ps, 365 endpoints, `make pnr-synth`). Every failing endpoint is an owner
-  flop of the symbol resolver, reached from the init sweep of control over
-  unbuffered nets of high fanout. The routed symbol resolver meets timing
-  (+1249.7 ps), so only the estimate before placement misses. The path
-  first missed (-246.0 ps) when the shared definitions of release 1.3 were
-  added to the release 1.2 RTL, and it has not been mended in the RTL yet.
-- The pair table was not laid out on the release 1.3 synthesis, because its
-  run could not finish in the time of the round. Its RTL is that of release
-  1.1, its row is its release 1.1 run, and its port budgets keep their
-  release 1.2 corrections, so the pair-table side of the exposure engine's
-  borders is not checked on this synthesis. The exposure engine now closes
-  at +5.0 ps without a change to the pair table. The registered pair match
-  inside the pair table was tried twice more and is not in this release.
-  Both attempts routed clean but missed setup at WC on the pair table's
-  budgeted ports (best -83.6 ps on `bus.commit` at a placement density of
-  0.62, which is not committed).
-- The order book's second run of the budget round stopped in global routing
-  on congestion (146% at its worst spot). Its row is the first run, which met
-  every criterion under the budgets before the round.
-- The hierarchy engine was laid out on the RTL before its firm and trader
-  kill vectors took one entry per index value and lost their index range
-  test, which no reachable op needed. At the layout build (4 firms, 64
-  traders) both vectors keep their size, but the routed unit was not proved
-  equal to the final RTL.
+- The pair table misses setup at WC after routing by 150.5 ps (TNS -4,062.3
+  ps, 86 endpoints, `make pnr UNIT=pbr_pair_table` with the committed
+  settings), on its budgeted ports. The worst paths run from `bus.commit`
+  into `last_write` and from `view_q` out to `bus.long_fail`. Its clock tree
+  inserts up to about 1,120 ps at WC against the 350 ps that the port
+  constraints assume, so hold repair pads its input paths with up to about
+  1.2 ns of buffers, and its output paths start about 770 ps later than the
+  constraints allow for. A second run at a placement density of 0.60, which
+  is not committed, missed by 151.7 ps (TNS -2,718.2 ps, 50 endpoints, worst
+  from `last_write` out to `bus.full`), also with every net routed, no DRC
+  violation and the unit equal to the RTL. Its RTL is that of release 1.1,
+  and its port budgets keep their release 1.2 corrections, so the pair-table
+  side of the exposure engine's borders is not checked on this synthesis. A
+  registered pair match inside the pair table was tried twice in the release
+  1.3 round and is not in this release (best -83.6 ps on `bus.commit` at a
+  placement density of 0.62).
+- The shared records of mass cancel widen the ports of every unit a little.
+  Only the symbol resolver, order book, hierarchy engine and pair table were
+  laid out on them. The rows of the other twelve units are from the release
+  1.3 RTL before those records, and those units were not laid out again.
 - The minimum builds have one firm, so an account moved to another firm is
   tested only at the default, maximum and layout builds, which all have the
   audit stream. No build with two or more firms and no audit is tested, and
@@ -294,11 +298,11 @@ Each line is a known issue with its reason. None of them fails CI.
   units of the last `make pnr`), so the budgets settle over layout rounds
   rather than in one. The whole of each such path is timed only before
   placement.
-- The pair table's own clock tree inserts about 960 to 1,100 ps at WC, far
+- The pair table's own clock tree inserts about 960 to 1,120 ps at WC, far
   more than the 350 ps that the port constraints take for every unit, so the
   budgets of its ports do not see the skew between its tree and its
-  neighbours'. Hold repair at WC padded a late port path of the changed pair
-  table with about 30 hold buffers for that reason.
+  neighbours'. Hold repair at WC pads its late port paths with hold buffers
+  for that reason.
 - The virtual port clock has one latency, the WC insertion of 350 ps, at both
   corners. At BC the tree inserts about half of that, so input hold at BC is
   checked about 175 ps optimistic. Output hold takes the BC tree into account
@@ -309,7 +313,7 @@ Each line is a known issue with its reason. None of them fails CI.
   interface ports as its top. A difference at a unit port that the wiring
   above it hides would pass.
 - The two ingress adapters are laid out as two variants whose names carry a
-  hash of their parameters (`pbr_ingress__455752eb`, `pbr_ingress__d6a6dc34`),
+  hash of their parameters (`pbr_ingress__c289c747`, `pbr_ingress__46a09cf5`),
   so the names given to `make pnr UNIT=...` change when their RTL changes.
 - The test `symbol_reuse` runs at the minimum and layout builds only, and
   `book_wrap` is not run at the maximum build, because reusing every symbol

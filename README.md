@@ -140,7 +140,7 @@ with each, except where a row says otherwise. Targets are the requirements'.
 | RTL line and branch coverage of the top-level, self-trade, short-sale and hierarchy tests, minimum and default builds | 90%, every cover point | 97.0% of lines (745 of 768), 95.7% of branches (946 of 988), 251 of 251 cover-point bins, on the RTL before the last clean-up of the hierarchy engine, which removed two lines, and before the symbol resolver registered its init sweep | `make coverage` |
 | Deliberate test bugs | 30, at most 2 waived | 58 rows (29 of release 1.0, 9 over the self-trade lines, 10 over the short-sale lines and 10 over the hierarchy lines): 56 killed, 2 waived (M17, M18), none surviving | `make mutants` |
 | Formal proofs | | 39 jobs pass: the firm and trader reserved notional of the hierarchy engine against abstract counters through its forwarding, with its credit decisions and level reads (unbounded, 2 firms, 2 traders), elastic buffer, FIFO, the request buffer FIFO against the elastic buffer it replaced (unbounded), sequencer order, credits and report age bound, response records, egress order, framing and contents (unbounded, 2 ports, 2 sessions, 8-beat buffers), order book free slots and index ways (unbounded), whole order book with its level removals (22 cycles) and pair table ownership (12 cycles), the self-trade level update at two and three levels (unbounded) and the level table pipeline (16 cycles), and the RAM wrapper against its contract in flops and on both register files (unbounded), the quote path of the reference unit for one tracked index (stored word, discard by an insert, REF_INVALIDATE leaving quotes alone, write within 3 cycles plus holds, one cycle of tready hold, unbounded), each with its covers | `make formal` |
-| Worst setup slack of the default build at the ASAP7 slow corner, 360 MHz, before layout | 0 or more | +277.6 ps, TNS 0 | `make synth` |
+| Worst setup slack of the default build at the ASAP7 slow corner, 360 MHz, before layout | 0 or more | +218.4 ps, TNS 0, on the release 1.4 RTL before the symbol resolver registered its init sweep | `make synth` |
 | Layout of the layout build unit by unit at 360 MHz: every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, each routed unit equal to the RTL | every unit | met by 15 of the 16 units. The symbol resolver, order book and hierarchy engine were laid out on the current RTL, and the other twelve met units on the release 1.3 RTL before the shared records of mass cancel (known issues). The pair table routes clean and is equal to the RTL, but misses setup at WC by 150.5 ps (known issues) (table below) | `make pnr` |
 | Worst setup slack of the layout build at the slow corner before placement, units kept with their ports, 360 MHz | 0 or more | +253.8 ps, TNS 0 (387,848 cells, 800 macros), on a path from the order book into the throttles | `make pnr-synth` |
 | Synthesized layout netlist from an unknown state, and the smoke test on it | every control output known after reset, test passes | both pass, on the netlist of the row above | `make pnr-gate` |
@@ -193,9 +193,14 @@ regenerated after this round.
 The size of the default build, of the default build with each option left
 out, and of the layout build with eight self-trade levels, synthesized by
 `make synth` at the slow corner, is given below. The default row is the
-release 1.3 RTL. The other rows were synthesized on the release 1.2 RTL and
-were not run again, so they leave out the firm and trader limits. Every row
-has a TNS of 0. At the default build the trader state and trader limits
+release 1.4 RTL before the symbol resolver registered its init sweep, which
+adds a register stage of the sweep's enable and address. The other rows were
+synthesized on the release 1.2 RTL and were not run again, so they leave out
+the firm and trader limits and mass cancel. Every row has a TNS of 0. Mass
+cancel adds 11,320 registers and no macros to the default build of release
+1.3, most of them in the generator FIFOs (16 cancels for each of the 4
+sessions), the walker's key queue of 32 keys and the hierarchy engine's copy
+of the 1,024 account kill bits. At the default build the trader state and trader limits
 (1,024 words of 96 bits each) take 64 register-file macros, the firm map
 (1,024 entries of 4 bits) and the firm tables (16 words of 96 bits each) stay
 in flops, and the order record grows by 14 bits to 381, which still fits six
@@ -213,7 +218,7 @@ words now take about twice the macros (architecture document, Memories).
 
 | Build | Cells | Registers | Register-file macros (64 by 64) | Worst slack | Command |
 |---|---|---|---|---|---|
-| default | 1,183,747 | 103,990 | 20,440 (10,240 of them the self-trade levels, 768 the quote table and 64 the trader tables) | +277.6 ps | `make synth` |
+| default | 1,243,178 | 115,310 | 20,440 (10,240 of them the self-trade levels, 768 the quote table and 64 the trader tables) | +218.4 ps | `make synth` |
 | default, throttles left out | 1,102,617 | 89,497 | 20,312 | +318.6 ps | `make synth SYNTH_OPTIONS="PBR_THROTTLE_EN=0"` |
 | default, pair limits and self-trade levels left out | 586,332 | 85,632 | 6,024 | +345.1 ps | `make synth SYNTH_OPTIONS="PBR_PAIR_LIMIT_EN=0 PBR_STP_LEVELS=0"` |
 | default, audit left out | 1,112,682 | 89,035 | 20,368 | +184.5 ps | `make synth SYNTH_OPTIONS="PBR_AUDIT_EN=0"` |

@@ -400,7 +400,9 @@ module pbr_order_book
   end
 
   // Account, pair and recorded levels. A generated cancel carries no order
-  // fields of its own and takes them all from the record.
+  // fields of its own and takes them all from the record, the pair buckets
+  // included, because the pair table matches an op to the older ops in its
+  // window by account and symbol and expects the buckets of that pair.
   logic generated4;
 
   assign generated4 = (op4.kind == OP_CANCEL) && op4.generated;
@@ -437,6 +439,8 @@ module pbr_order_book
         key.account = status4.flags.live ? entry4.account : '0;
         key.sym_key = status4.flags.live ? entry4.sym_key : '0;
         key.side    = status4.flags.live ? entry4.side : SIDE_E_BUY;
+        key.pair0   = status4.flags.live ? entry4.pair0 : '0;
+        key.pair1   = status4.flags.live ? entry4.pair1 : '0;
       end
     end
   end

@@ -223,6 +223,10 @@ class pbr_tb_env;
     change.audit_sub_kind = scope;
     change.audit_value = every_write ? 64'(value) : data[63:0];
     change.issue_cycle = sys.cycle;
+
+    // In force at the latest once answered, and in the meantime possibly
+    change.effect_first = sys.cycle;
+    change.effect_last = WRITE_UNANSWERED;
     model.add_change(change);
     write(addr, value);
     change.response_cycle = axil.last_resp_cycle;
@@ -269,6 +273,8 @@ class pbr_tb_env;
     change.index = 0;
     change.data = 512'(enables);
     change.issue_cycle = sys.cycle;
+    change.effect_first = sys.cycle;
+    change.effect_last = WRITE_UNANSWERED;
     model.add_change(change);
     write(REG_CANCEL_ON_KILL, 32'(enables));
     change.response_cycle = axil.last_resp_cycle;
@@ -347,7 +353,7 @@ class pbr_tb_env;
     int unsigned empty = 0;
     while (1) begin
       @(posedge sys.clk);
-      scoreboard.advance();
+      scoreboard.drain();
       empty = outputs_empty() ? empty + 1 : 0;
       if (AUDIT_EN && scoreboard.last_issue_cycle >= end_cycle) break;
       if (empty >= 64 && scoreboard.idle() && scoreboard.audits.size() == 0 &&

@@ -20,6 +20,9 @@ localparam int unsigned TABLE_CANCEL_ON_KILL = 'h17;
 // change sees the side of it where it was issued
 localparam longint SCOPE_SKEW = 4;
 
+// Last cycle of effect of a write not yet answered
+localparam longint WRITE_UNANSWERED = 64'h7FFF_FFFF_FFFF_0000;
+
 // Stored quote: [0] seen, [1] restricted, [2] bid valid, bid and bid time
 localparam int unsigned QUOTE_SEEN = 0;
 localparam int unsigned QUOTE_RESTRICTED = 1;

@@ -673,10 +673,12 @@ class pbr_tb_scoreboard;
     end
   endfunction
 
-  // Whether every decision issued before a cycle has been applied
+  // Whether every decision and report that arrived before a cycle has been
+  // applied
   function bit reached(longint cycle);
     foreach (inflight[p]) if (inflight[p].size() > 0 && inflight[p][0].last_cycle < cycle) return 0;
     foreach (decided[n]) if (decided[n].frame.last_cycle < cycle) return 0;
+    if (reports.size() > 0 && reports[0].accept_cycle < cycle) return 0;
     return 1;
   endfunction
 
@@ -687,12 +689,21 @@ class pbr_tb_scoreboard;
     foreach (inflight[p]) if (inflight[p].size() > 0) return;
     if (decided.size() > 0) return;
     while (reports.size() > 0 || control_cycles.size() > 0) begin
+      longint cycle;
       if (control_cycles.size() > 0 &&
-          (reports.size() == 0 || control_cycles[0] < reports[0].accept_cycle))
+          (reports.size() == 0 || control_cycles[0] < reports[0].accept_cycle)) begin
+        cycle = control_cycles[0] - CONTROL_ISSUE_EARLY;
+        walks.before_op(cycle);
         place_control(next_seq);
-      else process_report(reports.pop_front(), next_seq);
+      end else begin
+        cycle = reports[0].accept_cycle + 1;
+        walks.before_op(cycle + REPORT_WAIT_MAX);
+        process_report(reports.pop_front(), next_seq);
+      end
+      applied(cycle, 0);
       next_seq++;
     end
+    walks.place_messages();
   endfunction
 
   function int unsigned unanswered();

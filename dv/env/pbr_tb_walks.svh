@@ -19,6 +19,10 @@ class pbr_tb_walk_request;
   longint      response_cycle;
   longint      start_cycle;
 
+  // The kill is surely in force in every reading from this cycle, which is
+  // no earlier than the start point. Scopes are judged from here.
+  longint      judge_from;
+
   bit          taken;
   bit          closed;
   longint      end_cycle         = -1;
@@ -217,6 +221,9 @@ class pbr_tb_walks;
     walk_request.cycle = cycle;
     walk_request.response_cycle = response_cycle;
     walk_request.start_cycle = cycle + WALK_START_CYCLES;
+    walk_request.judge_from = response_cycle + SCOPE_SKEW;
+    if (walk_request.judge_from < walk_request.start_cycle)
+      walk_request.judge_from = walk_request.start_cycle;
     if (open_requests.size() > 0) begin
       walk_extensions++;
       coverage.sample_walk(WALK_EXTENDED);
@@ -282,10 +289,10 @@ class pbr_tb_walks;
     bit all[longint];
     walk_request.taken = 1;
     foreach (model.orders[id]) ids.push_back(id);
-    scope_at(walk_request.start_cycle, ids, any, all);
+    scope_at(walk_request.judge_from, ids, any, all);
     foreach (ids[i]) begin
       pbr_tb_order order = model.orders[ids[i]];
-      if (any[ids[i]]) order.scope_cycle = walk_request.start_cycle;
+      if (any[ids[i]]) order.scope_cycle = walk_request.judge_from;
       if (!all[ids[i]]) continue;
       if (order.cancel_pending) begin
         skipped_pending++;
@@ -337,6 +344,7 @@ class pbr_tb_walks;
     if (!AUDIT_EN) foreach (ids[i]) if (any[ids[i]]) model.orders[ids[i]].scope_cycle = cycle;
     foreach (open_requests[r]) begin
       longint dropped[$];
+      if (cycle < open_requests[r].judge_from) continue;
       foreach (open_requests[r].owed[id])
       if (open_requests[r].owed[id] == OWED && all.exists(id) && !all[id]) dropped.push_back(id);
       foreach (dropped[i]) begin
@@ -360,8 +368,8 @@ class pbr_tb_walks;
     foreach (changes[i]) begin
       longint early = changes[i].effect_first - SCOPE_SKEW + 1;
       longint late = changes[i].effect_last + SCOPE_SKEW;
-      if (late < walk_request.start_cycle || early > end_cycle) continue;
-      cycles.push_back((early < walk_request.start_cycle) ? walk_request.start_cycle : early);
+      if (late < walk_request.judge_from || early > end_cycle) continue;
+      cycles.push_back((early < walk_request.judge_from) ? walk_request.judge_from : early);
       cycles.push_back((late > end_cycle) ? end_cycle : late);
     end
     cycles.push_back(end_cycle);
@@ -377,6 +385,36 @@ class pbr_tb_walks;
         coverage.sample_walk(WALK_LEFT_SCOPE);
       end
     end
+  endfunction
+
+  // Whether an order was in a killed scope in some reading at some cycle
+  // from first to last: at either end, at every start point, or on either
+  // side of a kill or enable write in between
+  function bit in_scope_since(pbr_tb_order order, longint first, longint last);
+    longint cycles[$];
+    pbr_tb_change changes[$];
+    if (order.scope_cycle >= first) return 1;
+    foreach (model.scope_history[i]) changes.push_back(model.scope_history[i]);
+    foreach (model.pending[i])
+    if (pbr_tb_model::scope_table(model.pending[i].table_id)) changes.push_back(model.pending[i]);
+    cycles.push_back(first);
+    cycles.push_back(last);
+    foreach (requests[r])
+    if (requests[r].judge_from >= first && requests[r].judge_from <= last)
+      cycles.push_back(requests[r].judge_from);
+    foreach (changes[i]) begin
+      longint early = changes[i].effect_first - SCOPE_SKEW + 1;
+      longint late = changes[i].effect_last + SCOPE_SKEW;
+      if (early - 1 >= first && early - 1 <= last) cycles.push_back(early - 1);
+      if (early >= first && early <= last) cycles.push_back(early);
+      if (late >= first && late <= last) cycles.push_back(late);
+    end
+    foreach (cycles[c]) begin
+      logic [CANCEL_ENABLES-1:0] may, must;
+      model.scope_bits(order, cycles[c], may, must);
+      if (may != 0) return 1;
+    end
+    return 0;
   endfunction
 
   function void release_owed(longint id);
@@ -764,11 +802,11 @@ class pbr_tb_walks;
     pbr_tb_generated want;
     string where = $sformatf("session %0d: generated cancel of order %0d/%0d in cycle %0d",
                              got.session, got.port, got.beats[2][31:0], got.first_cycle);
-    longint ids[$];
-    bit any[longint];
-    bit all[longint];
     generated_checked++;
     coverage.sample_walk(WALK_SENT);
+
+    // The cancel may follow a start point that no op has passed yet
+    before_op(got.first_cycle);
     if (!possible(last_end_cycle, got.first_cycle))
       fail($sformatf("%s: no walk can be active", where));
     if (!model.orders.exists(id)) begin
@@ -802,9 +840,7 @@ class pbr_tb_walks;
     if (order.cancel_pending && !order.generated_owed &&
         !(strategy_cancel_cycle.exists(id) && strategy_cancel_cycle[id] >= walk_begin_cycle))
       fail($sformatf("%s: the order is already cancel-pending", where));
-    ids.push_back(id);
-    scope_at(got.first_cycle, ids, any, all);
-    if (!any[id] && order.scope_cycle < walk_begin_cycle)
+    if (!in_scope_since(order, walk_begin_cycle, got.first_cycle))
       fail($sformatf("%s: the order was in no killed scope during the walk", where));
     if (order.generated_owed) order.generated_owed = 0;
     else model.apply_generated(order);

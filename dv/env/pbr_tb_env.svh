@@ -301,7 +301,14 @@ class pbr_tb_env;
     longint end_cycle;
     longint waiting = 0;
     longint bound;
-    if (from < 0) from = sys.cycle;
+
+    // With no request open there is no walk to wait for, and none may run
+    if (!scoreboard.walks.any_open()) begin
+      read(REG_STATUS, status);
+      if (status[STATUS_WALK_ACTIVE] || status[STATUS_PASS_WAITING])
+        control_error($sformatf("STATUS %08h: walk active with no walk requested", status));
+      return;
+    end
     while (sys.cycle < from + WALK_STATUS_DELAY + 1) @(posedge sys.clk);
     forever begin
       read(REG_STATUS, status);
@@ -329,7 +336,9 @@ class pbr_tb_env;
       cycles(32'(WALK_POLL_CYCLES));
     end
     end_cycle = sys.cycle;
-    settle_walk(end_cycle);
+    bound = scoreboard.walks.walk_bound(tight);
+    if (scoreboard.walks.saw_waiting) bound = 2 * bound + waiting;
+    settle_walk(end_cycle, from + bound + margin);
     bound = scoreboard.walks.walk_bound(tight);
     if (scoreboard.walks.saw_waiting) bound = 2 * bound + waiting;
     if (scoreboard.walks.last_generated_beat - from > bound + margin)
@@ -346,20 +355,28 @@ class pbr_tb_env;
 
   // Waits until every op issued by a cycle has been applied, or until the
   // session and audit streams have run empty and the scoreboard has nothing
-  // left, because without audit the generated cancels are seen only on the
-  // session streams
-  task settle_walk(longint end_cycle);
+  // left. Without audit a generated cancel is seen only on its session, so
+  // the wait also lasts until every owed order has had its cancel or the
+  // walk time bound for the last beat has passed.
+  task settle_walk(longint end_cycle, longint deadline);
     int unsigned waited = 0;
     int unsigned empty = 0;
     while (1) begin
       @(posedge sys.clk);
-      scoreboard.drain();
+
+      // Trailing reports are placed only once no message can still come
+      // ahead of them
       empty = outputs_empty() ? empty + 1 : 0;
+      if (empty >= 64 && drivers_idle()) scoreboard.drain();
+      else scoreboard.advance();
       if (AUDIT_EN && scoreboard.last_issue_cycle >= end_cycle) break;
-      if (empty >= 64 && scoreboard.idle() && scoreboard.audits.size() == 0 &&
+      if (!AUDIT_EN && scoreboard.reached(end_cycle) && scoreboard.walks.idle() &&
+          (scoreboard.walks.unpaid(end_cycle) == 0 || sys.cycle > deadline))
+        break;
+      if (empty >= 64 && drivers_idle() && scoreboard.idle() && scoreboard.audits.size() == 0 &&
           sys.cycle > end_cycle + 64)
         break;
-      if (++waited > 20000) begin
+      if (++waited > 20000 && sys.cycle > deadline) begin
         control_error($sformatf("scoreboard never reached the walk end at cycle %0d", end_cycle));
         break;
       end

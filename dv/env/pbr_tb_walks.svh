@@ -417,6 +417,19 @@ class pbr_tb_walks;
     return 0;
   endfunction
 
+  // Owed orders still without a generated cancel, of requests that a walk
+  // end seen in a cycle closes. A request that has not taken its orders yet
+  // counts as one.
+  function int unsigned unpaid(longint end_cycle);
+    int unsigned count = 0;
+    foreach (open_requests[r])
+    if (open_requests[r].response_cycle + WALK_STATUS_DELAY <= end_cycle) begin
+      if (!open_requests[r].taken) count++;
+      foreach (open_requests[r].owed[id]) if (open_requests[r].owed[id] == OWED) count++;
+    end
+    return count;
+  endfunction
+
   function void release_owed(longint id);
     foreach (open_requests[r])
     if (open_requests[r].owed.exists(id) && open_requests[r].owed[id] == OWED)

@@ -617,6 +617,7 @@ class pbr_tb_scoreboard;
         if (AUDIT_EN && !audits.exists(n)) return;
         if (waiting_for_audit()) return;
         decision_window(n, first, last);
+        if (!AUDIT_EN) place_held_reports(first);
         walks.before_op(last);
         process_decision(decided[n], n);
         decided.delete(n);
@@ -658,7 +659,7 @@ class pbr_tb_scoreboard;
           walks.before_op(first + CONTROL_ISSUE_LATE);
           place_control(n);
           applied(first - CONTROL_ISSUE_EARLY, 0);
-        end else if (!AUDIT_EN && reports.size() > 0 && (!walk || last > reports[0].accept_cycle)) begin
+        end else if (!AUDIT_EN && reports.size() > 0 && !walk) begin
           if (waiting_for_audit()) return;
           first = reports[0].accept_cycle + 1;
           walks.before_op(first + REPORT_WAIT_MAX);
@@ -670,6 +671,32 @@ class pbr_tb_scoreboard;
         end else return;
       end else return;
       next_seq++;
+    end
+  endfunction
+
+  // Whether a report acts on the order of a frame or on an order of the
+  // same account, trader or firm
+  function bit touches(pbr_tb_report report, pbr_tb_frame frame, pbr_tb_evaluation result);
+    longint id = pbr_tb_model::order_key(report.port, report.client_order_id);
+    pbr_tb_order order;
+    if (report.malformed() || !model.orders.exists(id)) return 0;
+    if (id == pbr_tb_model::order_key(frame.port, frame.client_order_id())) return 1;
+    order = model.orders[id];
+    return order.account == frame.account() || order.trader == result.trader ||
+        order.firm == result.firm;
+  endfunction
+
+  // Without audit, reports are held during a walk instead of taking the
+  // first gap, because the walker's ops take gaps too. A held report is
+  // applied once a decision is issued too late for the report to follow
+  // it, or when a decision needs it (process_decision), or at the end.
+  function void place_held_reports(longint first_issue);
+    while (reports.size() > 0 && reports[0].accept_cycle + REPORT_WAIT_MAX < first_issue &&
+           walks.possible(reports[0].accept_cycle, first_issue)) begin
+      longint cycle = reports[0].accept_cycle + 1;
+      walks.before_op(cycle + REPORT_WAIT_MAX);
+      process_report(reports.pop_front(), next_seq);
+      applied(cycle, 0);
     end
   endfunction
 
@@ -763,6 +790,26 @@ class pbr_tb_scoreboard;
       result = model.decide(frame, seq, response.valid_cycle, now, response.fail, ambiguous,
                             audits[seq]);
     else result = model.decide(frame, seq, response.valid_cycle, now, response.fail, ambiguous);
+
+    // Without audit a report held during a walk may have come ahead of this
+    // decision. Held reports that can have, and that touch the decision's
+    // order, account, trader or firm, are applied first, one at a time,
+    // while the decision does not match without them. Reports of other
+    // orders commute with it and stay held.
+    if (!AUDIT_EN && result.fail !== response.fail && walks.possible(first_issue, last_issue)) begin
+      int unsigned r = 0;
+      while (r < reports.size() && result.fail !== response.fail) begin
+        pbr_tb_report report = reports[r];
+        if (report.accept_cycle >= last_issue || !touches(report, frame, result)) begin
+          r++;
+          continue;
+        end
+        reports.delete(r);
+        process_report(report, seq);
+        walks.after_op(first_issue);
+        result = model.decide(frame, seq, response.valid_cycle, now, response.fail, ambiguous);
+      end
+    end
     report_violations();
     if (ambiguous) ambiguous_decisions++;
     if (result.free[CHK_STALE]) stale_from_range++;

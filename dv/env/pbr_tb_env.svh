@@ -373,8 +373,8 @@ class pbr_tb_env;
       if (!AUDIT_EN && scoreboard.reached(end_cycle) && scoreboard.walks.idle() &&
           (scoreboard.walks.unpaid(end_cycle) == 0 || sys.cycle > deadline))
         break;
-      if (empty >= 64 && drivers_idle() && scoreboard.idle() && scoreboard.audits.size() == 0 &&
-          sys.cycle > end_cycle + 64)
+      if (empty >= 64 && drivers_idle() && scoreboard.idle() && scoreboard.walks.idle() &&
+          scoreboard.audits.size() == 0 && sys.cycle > end_cycle + 64)
         break;
       if (++waited > 20000 && sys.cycle > deadline) begin
         control_error($sformatf("scoreboard never reached the walk end at cycle %0d", end_cycle));

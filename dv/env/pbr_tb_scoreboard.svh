@@ -739,8 +739,9 @@ class pbr_tb_scoreboard;
     return count;
   endfunction
 
+  // Generated cancels still owed on a session are left out, because a test
+  // may hold a session off on purpose while it waits for the rest
   function bit idle();
-    if (!walks.idle()) return 0;
     foreach (inflight[p]) if (inflight[p].size() > 0) return 0;
     foreach (expected_copies[s, p]) if (expected_copies[s][p].size() > 0) return 0;
     return decided.size() == 0 && reports.size() == 0;

@@ -107,6 +107,10 @@ class pbr_tb_walks;
   longint               reports_since;
   longint               controls_since;
   longint               generated_since[int unsigned];
+
+  // Most generated cancels a session can take: its live orders at the
+  // latest request and its new orders since
+  longint               session_orders[int unsigned];
   bit                   ports_since[int unsigned][int unsigned];
   longint               last_generated_beat;
 
@@ -165,6 +169,16 @@ class pbr_tb_walks;
     reports_since = longint'(scoreboard.reports.size());
     controls_since = 0;
     generated_since.delete();
+    session_orders.delete();
+    foreach (model.orders[id])
+    session_orders[model.orders[id].session] = session_orders.exists(model.orders[id].session) ?
+        session_orders[model.orders[id].session] + 1 : 1;
+    foreach (scoreboard.inflight[p])
+    foreach (scoreboard.inflight[p][f])
+    if (!scoreboard.inflight[p][f].malformed())
+      session_orders[scoreboard.inflight[p][f].session()] =
+          session_orders.exists(scoreboard.inflight[p][f].session()) ?
+          session_orders[scoreboard.inflight[p][f].session()] + 1 : 1;
     ports_since.delete();
     last_generated_beat = -1;
     saw_waiting = 0;
@@ -193,11 +207,17 @@ class pbr_tb_walks;
     longint issue = k * (longint'(N_ORDERS) / 2 + 1 + orders_at_request + approvals_since);
     longint egress = 0;
     longint latency = WALK_LATENCY_BASE + WALK_LATENCY_PER_PORT * longint'(N_PORTS);
-    foreach (generated_since[session]) begin
+    // A session's count of generated cancels is known only at the end, so
+    // it is taken as the most its orders allow
+    for (int unsigned session = 0; session < N_SESSIONS; session++) begin
       longint ports = 0;
+      longint cancels = 0;
       longint term;
+      if (session_orders.exists(session)) cancels = session_orders[session];
+      if (generated_since.exists(session) && generated_since[session] > cancels)
+        cancels = generated_since[session];
       if (ports_since.exists(session)) ports = longint'(ports_since[session].size());
-      term = generated_since[session] * (GENERATED_LINK_CYCLES + MESSAGE_LINK_CYCLES * ports);
+      term = cancels * (GENERATED_LINK_CYCLES + MESSAGE_LINK_CYCLES * ports);
       if (term > egress) egress = term;
     end
 
@@ -643,7 +663,11 @@ class pbr_tb_walks;
            ungranted[frame.port][0].copy_cycle + 20000 < sys.cycle)
     void'(ungranted[frame.port].pop_front());
     ungranted[frame.port].push_back(frame);
-    if (open_requests.size() > 0 && frame.message_type() == MSG_NEW) approvals_since++;
+    if (open_requests.size() > 0 && frame.message_type() == MSG_NEW) begin
+      approvals_since++;
+      session_orders[frame.session()] = session_orders.exists(frame.session()) ?
+          session_orders[frame.session()] + 1 : 1;
+    end
   endfunction
 
   function void message_seen(pbr_tb_copy copy);

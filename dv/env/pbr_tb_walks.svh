@@ -799,6 +799,11 @@ class pbr_tb_walks;
   // ---------------------------------------------------------------------------
   function void final_check();
     while (unplaced.size() > 0) place(unplaced.pop_front());
+    if (walk_requests > 0)
+      $display(
+          "mass cancel: %0d walk requests (%0d extending a walk), %0d generated cancels checked, %0d records, %0d sequence gaps, %0d owed orders found cancelled in %0d closed requests, %0d left a scope, %0d skipped as cancel-pending, %0d head holds",
+          walk_requests, walk_extensions, generated_checked, generated_records, sequence_gaps,
+          rule_one_checked, rule_one_walks, left_scope, skipped_pending, head_holds);
     foreach (expected[s])
     if (expected[s].size() > 0)
       fail($sformatf("session %0d: %0d generated cancels never seen, first %s", s, expected[s].size(),

@@ -342,7 +342,7 @@ class pbr_tb_coverage;
   // Kinds of kill that held the order of a generated cancel in scope
   covergroup cancel_kind_cg;
     cancel_kind: coverpoint cancel_kind {
-      bins global = {CANCEL_ENABLE_GLOBAL};
+      bins global_kill = {CANCEL_ENABLE_GLOBAL};
       bins session = {CANCEL_ENABLE_SESSION};
       bins account = {CANCEL_ENABLE_ACCOUNT};
       bins firm = {CANCEL_ENABLE_FIRM};

@@ -173,12 +173,13 @@ class pbr_tb_walks;
     foreach (model.orders[id])
     session_orders[model.orders[id].session] = session_orders.exists(model.orders[id].session) ?
         session_orders[model.orders[id].session] + 1 : 1;
-    foreach (scoreboard.inflight[p])
-    foreach (scoreboard.inflight[p][f])
-    if (!scoreboard.inflight[p][f].malformed())
-      session_orders[scoreboard.inflight[p][f].session()] =
-          session_orders.exists(scoreboard.inflight[p][f].session()) ?
-          session_orders[scoreboard.inflight[p][f].session()] + 1 : 1;
+    foreach (scoreboard.inflight[p]) begin
+      pbr_tb_frame frames[$] = scoreboard.inflight[p];
+      foreach (frames[f])
+      if (!frames[f].malformed())
+        session_orders[frames[f].session()] = session_orders.exists(frames[f].session()) ?
+            session_orders[frames[f].session()] + 1 : 1;
+    end
     ports_since.delete();
     last_generated_beat = -1;
     saw_waiting = 0;
@@ -729,9 +730,11 @@ class pbr_tb_walks;
   // only counted as a hold.
   function void head_check(pbr_tb_generated want, pbr_tb_generated got);
     bit held = 0;
+    pbr_tb_frame frames[$];
     if (!ungranted.exists(want.port)) return;
-    foreach (ungranted[want.port][i]) begin
-      pbr_tb_frame frame = ungranted[want.port][i];
+    frames = ungranted[want.port];
+    foreach (frames[i]) begin
+      pbr_tb_frame frame = frames[i];
       if (frame.seq < 0 || frame.seq > want.seq) continue;
       if (frame.session() == want.session &&
           (frame.copy_cycle < 0 || frame.copy_cycle > got.first_cycle))
@@ -755,9 +758,11 @@ class pbr_tb_walks;
   // the new order it cancels is older and on the same session
   function void order_first(longint id, pbr_tb_generated got, string where);
     pbr_tb_frame latest;
+    pbr_tb_frame frames[$];
     if (!ungranted.exists(got.port)) return;
-    foreach (ungranted[got.port][i]) begin
-      pbr_tb_frame frame = ungranted[got.port][i];
+    frames = ungranted[got.port];
+    foreach (frames[i]) begin
+      pbr_tb_frame frame = frames[i];
       if (frame.message_type() == MSG_NEW && frame.client_order_id() == id[31:0]) latest = frame;
     end
     if (latest != null && (latest.copy_cycle < 0 || latest.copy_cycle > got.first_cycle))

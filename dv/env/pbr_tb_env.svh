@@ -301,6 +301,7 @@ class pbr_tb_env;
     longint end_cycle;
     longint waiting = 0;
     longint bound;
+    bit over = 0;
 
     // With no request open there is no walk to wait for, and none may run
     if (!scoreboard.walks.any_open()) begin
@@ -327,15 +328,25 @@ class pbr_tb_env;
       from  = scoreboard.walks.last_request_cycle;
       bound = scoreboard.walks.walk_bound(tight);
       if (scoreboard.walks.saw_waiting) bound = 2 * bound + waiting;
-      if (sys.cycle - from > bound + margin + WALK_POLL_CYCLES + WALK_READ_CYCLES) begin
+      // A walk past its bound is still waited for, so that rule 1 is
+      // judged at its real end and the time it took is reported
+      if (!over && sys.cycle - from > bound + margin + WALK_POLL_CYCLES + WALK_READ_CYCLES) begin
         control_error($sformatf(
                       "walk still active %0d cycles after its latest request, bound %0d and margin %0d",
                       sys.cycle - from, bound, margin));
+        over = 1;
+      end
+      if (over && sys.cycle - from > 4 * (bound + margin) + WALK_STALL_CYCLES) begin
+        control_error($sformatf("walk never ended, %0d cycles after its latest request",
+                                sys.cycle - from));
         break;
       end
       cycles(32'(WALK_POLL_CYCLES));
     end
     end_cycle = sys.cycle;
+    if (over)
+      control_error($sformatf("walk ended %0d cycles after its latest request, bound %0d and margin %0d",
+                              end_cycle - from, bound, margin));
     bound = scoreboard.walks.walk_bound(tight);
     if (scoreboard.walks.saw_waiting) bound = 2 * bound + waiting;
     settle_walk(end_cycle, from + bound + margin);

@@ -617,7 +617,7 @@ class pbr_tb_scoreboard;
         if (AUDIT_EN && !audits.exists(n)) return;
         if (waiting_for_audit()) return;
         decision_window(n, first, last);
-        if (!AUDIT_EN) place_held_reports(first);
+        if (!AUDIT_EN) place_held_reports(first, last);
         walks.before_op(last);
         process_decision(decided[n], n);
         decided.delete(n);
@@ -690,9 +690,14 @@ class pbr_tb_scoreboard;
   // first gap, because the walker's ops take gaps too. A held report is
   // applied once a decision is issued too late for the report to follow
   // it, or when a decision needs it (process_decision), or at the end.
-  function void place_held_reports(longint first_issue);
-    while (reports.size() > 0 && reports[0].accept_cycle + REPORT_WAIT_MAX < first_issue &&
-           walks.possible(reports[0].accept_cycle, first_issue)) begin
+  function bit held(pbr_tb_report report);
+    return walks.possible(report.accept_cycle, report.accept_cycle + REPORT_WAIT_MAX);
+  endfunction
+
+  function void place_held_reports(longint first_issue, longint last_issue);
+    while (reports.size() > 0 && held(reports[0]) &&
+           (reports[0].accept_cycle + REPORT_WAIT_MAX < first_issue ||
+            !walks.possible(first_issue, last_issue))) begin
       longint cycle = reports[0].accept_cycle + 1;
       walks.before_op(cycle + REPORT_WAIT_MAX);
       process_report(reports.pop_front(), next_seq);
@@ -797,11 +802,11 @@ class pbr_tb_scoreboard;
     // order, account, trader or firm, are applied first, one at a time,
     // while the decision does not match without them. Reports of other
     // orders commute with it and stay held.
-    if (!AUDIT_EN && result.fail !== response.fail && walks.possible(first_issue, last_issue)) begin
+    if (!AUDIT_EN && result.fail !== response.fail) begin
       int unsigned r = 0;
       while (r < reports.size() && result.fail !== response.fail) begin
         pbr_tb_report report = reports[r];
-        if (report.accept_cycle >= last_issue || !touches(report, frame, result)) begin
+        if (report.accept_cycle >= last_issue || !held(report) || !touches(report, frame, result)) begin
           r++;
           continue;
         end

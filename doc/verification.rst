@@ -253,8 +253,10 @@ applied, and then fails each order still owed that has had no generated
 cancel (rule 1). It also fails a walk that outlasts the bound of the
 specification, 7 + T_I + T_E + T_L cycles from the latest request, with the
 issue factor taken from the traffic seen (8 with any report, 4 with any
-message, else 1) and each session's generated cancels and sending ports
-counted as they are seen.
+message, else 1), each session's generated cancels taken as the most its
+orders allow and its sending ports counted as they are seen. A walk past its
+bound is still waited for, up to four times the bound, so that rule 1 is
+judged at its real end and its length is reported.
 
 With AUDIT_EN = 1 each generated-cancel record (kind 6) is applied at its
 sequence number: its order must be live, not cancel-pending and in a killed
@@ -279,10 +281,16 @@ until the end that ``env.wait_walk_end`` has seen. Outside a walk such a
 number must be a control operation, or without audit a report, as in
 release 1.3, so with every enable at 0 the numbers stay consecutive. During
 a walk a control operation is placed among the gaps by its issue cycle, the
-cycle before its CTL_OP write response is first valid, and without audit a
-report at the first gap that the next decision's issue window allows. The
-model's GEN_CANCELS count is compared with the counter at the end of each
-test.
+cycle before its CTL_OP write response is first valid. Without audit a report
+accepted while a walk can run is held instead of taking a gap. It is applied
+ahead of the first decision outside the walk, ahead of a decision issued more
+than 300 cycles after it, or ahead of a decision on the same order, account,
+trader or firm that matches the model only with it. Reports of other orders
+commute with a decision, so their place among the gaps does not matter. This
+placement is a heuristic: a report backlog of hundreds of cycles during a
+walk, at the minimum build, can still be placed on the wrong side of a
+decision. The model's GEN_CANCELS count is compared with the counter at the
+end of each test.
 
 The table lists what the environment gives the tests for mass cancel.
 

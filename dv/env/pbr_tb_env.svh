@@ -223,6 +223,10 @@ class pbr_tb_env;
     change.audit_sub_kind = scope;
     change.audit_value = every_write ? 64'(value) : data[63:0];
     change.issue_cycle = sys.cycle;
+
+    // In force at the latest once answered, and in the meantime possibly
+    change.effect_first = sys.cycle;
+    change.effect_last = WRITE_UNANSWERED;
     model.add_change(change);
     write(addr, value);
     change.response_cycle = axil.last_resp_cycle;
@@ -269,6 +273,8 @@ class pbr_tb_env;
     change.index = 0;
     change.data = 512'(enables);
     change.issue_cycle = sys.cycle;
+    change.effect_first = sys.cycle;
+    change.effect_last = WRITE_UNANSWERED;
     model.add_change(change);
     write(REG_CANCEL_ON_KILL, 32'(enables));
     change.response_cycle = axil.last_resp_cycle;
@@ -295,7 +301,15 @@ class pbr_tb_env;
     longint end_cycle;
     longint waiting = 0;
     longint bound;
-    if (from < 0) from = sys.cycle;
+    bit over = 0;
+
+    // With no request open there is no walk to wait for, and none may run
+    if (!scoreboard.walks.any_open()) begin
+      read(REG_STATUS, status);
+      if (status[STATUS_WALK_ACTIVE] || status[STATUS_PASS_WAITING])
+        control_error($sformatf("STATUS %08h: walk active with no walk requested", status));
+      return;
+    end
     while (sys.cycle < from + WALK_STATUS_DELAY + 1) @(posedge sys.clk);
     forever begin
       read(REG_STATUS, status);
@@ -314,16 +328,28 @@ class pbr_tb_env;
       from  = scoreboard.walks.last_request_cycle;
       bound = scoreboard.walks.walk_bound(tight);
       if (scoreboard.walks.saw_waiting) bound = 2 * bound + waiting;
-      if (sys.cycle - from > bound + margin + WALK_POLL_CYCLES + WALK_READ_CYCLES) begin
+      // A walk past its bound is still waited for, so that rule 1 is
+      // judged at its real end and the time it took is reported
+      if (!over && sys.cycle - from > bound + margin + WALK_POLL_CYCLES + WALK_READ_CYCLES) begin
         control_error($sformatf(
                       "walk still active %0d cycles after its latest request, bound %0d and margin %0d",
                       sys.cycle - from, bound, margin));
+        over = 1;
+      end
+      if (over && sys.cycle - from > 4 * (bound + margin) + WALK_STALL_CYCLES) begin
+        control_error($sformatf("walk never ended, %0d cycles after its latest request",
+                                sys.cycle - from));
         break;
       end
       cycles(32'(WALK_POLL_CYCLES));
     end
     end_cycle = sys.cycle;
-    settle_walk(end_cycle);
+    if (over)
+      control_error($sformatf("walk ended %0d cycles after its latest request, bound %0d and margin %0d",
+                              end_cycle - from, bound, margin));
+    bound = scoreboard.walks.walk_bound(tight);
+    if (scoreboard.walks.saw_waiting) bound = 2 * bound + waiting;
+    settle_walk(end_cycle, from + bound + margin);
     bound = scoreboard.walks.walk_bound(tight);
     if (scoreboard.walks.saw_waiting) bound = 2 * bound + waiting;
     if (scoreboard.walks.last_generated_beat - from > bound + margin)
@@ -340,20 +366,28 @@ class pbr_tb_env;
 
   // Waits until every op issued by a cycle has been applied, or until the
   // session and audit streams have run empty and the scoreboard has nothing
-  // left, because without audit the generated cancels are seen only on the
-  // session streams
-  task settle_walk(longint end_cycle);
+  // left. Without audit a generated cancel is seen only on its session, so
+  // the wait also lasts until every owed order has had its cancel or the
+  // walk time bound for the last beat has passed.
+  task settle_walk(longint end_cycle, longint deadline);
     int unsigned waited = 0;
     int unsigned empty = 0;
     while (1) begin
       @(posedge sys.clk);
-      scoreboard.advance();
+
+      // Trailing reports are placed only once no message can still come
+      // ahead of them
       empty = outputs_empty() ? empty + 1 : 0;
+      if (empty >= 64 && drivers_idle()) scoreboard.drain();
+      else scoreboard.advance();
       if (AUDIT_EN && scoreboard.last_issue_cycle >= end_cycle) break;
-      if (empty >= 64 && scoreboard.idle() && scoreboard.audits.size() == 0 &&
-          sys.cycle > end_cycle + 64)
+      if (!AUDIT_EN && scoreboard.reached(end_cycle) && scoreboard.walks.idle() &&
+          (scoreboard.walks.unpaid(end_cycle) == 0 || sys.cycle > deadline))
         break;
-      if (++waited > 20000) begin
+      if (empty >= 64 && drivers_idle() && scoreboard.idle() && scoreboard.walks.idle() &&
+          scoreboard.audits.size() == 0 && sys.cycle > end_cycle + 64)
+        break;
+      if (++waited > 20000 && sys.cycle > deadline) begin
         control_error($sformatf("scoreboard never reached the walk end at cycle %0d", end_cycle));
         break;
       end

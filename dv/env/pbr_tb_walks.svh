@@ -19,6 +19,10 @@ class pbr_tb_walk_request;
   longint      response_cycle;
   longint      start_cycle;
 
+  // The kill is surely in force in every reading from this cycle, which is
+  // no earlier than the start point. Scopes are judged from here.
+  longint      judge_from;
+
   bit          taken;
   bit          closed;
   longint      end_cycle         = -1;
@@ -103,6 +107,10 @@ class pbr_tb_walks;
   longint               reports_since;
   longint               controls_since;
   longint               generated_since[int unsigned];
+
+  // Most generated cancels a session can take: its live orders at the
+  // latest request and its new orders since
+  longint               session_orders[int unsigned];
   bit                   ports_since[int unsigned][int unsigned];
   longint               last_generated_beat;
 
@@ -161,6 +169,17 @@ class pbr_tb_walks;
     reports_since = longint'(scoreboard.reports.size());
     controls_since = 0;
     generated_since.delete();
+    session_orders.delete();
+    foreach (model.orders[id])
+    session_orders[model.orders[id].session] = session_orders.exists(model.orders[id].session) ?
+        session_orders[model.orders[id].session] + 1 : 1;
+    foreach (scoreboard.inflight[p]) begin
+      pbr_tb_frame frames[$] = scoreboard.inflight[p];
+      foreach (frames[f])
+      if (!frames[f].malformed())
+        session_orders[frames[f].session()] = session_orders.exists(frames[f].session()) ?
+            session_orders[frames[f].session()] + 1 : 1;
+    end
     ports_since.delete();
     last_generated_beat = -1;
     saw_waiting = 0;
@@ -189,11 +208,17 @@ class pbr_tb_walks;
     longint issue = k * (longint'(N_ORDERS) / 2 + 1 + orders_at_request + approvals_since);
     longint egress = 0;
     longint latency = WALK_LATENCY_BASE + WALK_LATENCY_PER_PORT * longint'(N_PORTS);
-    foreach (generated_since[session]) begin
+    // A session's count of generated cancels is known only at the end, so
+    // it is taken as the most its orders allow
+    for (int unsigned session = 0; session < N_SESSIONS; session++) begin
       longint ports = 0;
+      longint cancels = 0;
       longint term;
+      if (session_orders.exists(session)) cancels = session_orders[session];
+      if (generated_since.exists(session) && generated_since[session] > cancels)
+        cancels = generated_since[session];
       if (ports_since.exists(session)) ports = longint'(ports_since[session].size());
-      term = generated_since[session] * (GENERATED_LINK_CYCLES + MESSAGE_LINK_CYCLES * ports);
+      term = cancels * (GENERATED_LINK_CYCLES + MESSAGE_LINK_CYCLES * ports);
       if (term > egress) egress = term;
     end
 
@@ -217,6 +242,9 @@ class pbr_tb_walks;
     walk_request.cycle = cycle;
     walk_request.response_cycle = response_cycle;
     walk_request.start_cycle = cycle + WALK_START_CYCLES;
+    walk_request.judge_from = response_cycle + SCOPE_SKEW;
+    if (walk_request.judge_from < walk_request.start_cycle)
+      walk_request.judge_from = walk_request.start_cycle;
     if (open_requests.size() > 0) begin
       walk_extensions++;
       coverage.sample_walk(WALK_EXTENDED);
@@ -282,10 +310,10 @@ class pbr_tb_walks;
     bit all[longint];
     walk_request.taken = 1;
     foreach (model.orders[id]) ids.push_back(id);
-    scope_at(walk_request.start_cycle, ids, any, all);
+    scope_at(walk_request.judge_from, ids, any, all);
     foreach (ids[i]) begin
       pbr_tb_order order = model.orders[ids[i]];
-      if (any[ids[i]]) order.scope_cycle = walk_request.start_cycle;
+      if (any[ids[i]]) order.scope_cycle = walk_request.judge_from;
       if (!all[ids[i]]) continue;
       if (order.cancel_pending) begin
         skipped_pending++;
@@ -337,6 +365,7 @@ class pbr_tb_walks;
     if (!AUDIT_EN) foreach (ids[i]) if (any[ids[i]]) model.orders[ids[i]].scope_cycle = cycle;
     foreach (open_requests[r]) begin
       longint dropped[$];
+      if (cycle < open_requests[r].judge_from) continue;
       foreach (open_requests[r].owed[id])
       if (open_requests[r].owed[id] == OWED && all.exists(id) && !all[id]) dropped.push_back(id);
       foreach (dropped[i]) begin
@@ -360,8 +389,8 @@ class pbr_tb_walks;
     foreach (changes[i]) begin
       longint early = changes[i].effect_first - SCOPE_SKEW + 1;
       longint late = changes[i].effect_last + SCOPE_SKEW;
-      if (late < walk_request.start_cycle || early > end_cycle) continue;
-      cycles.push_back((early < walk_request.start_cycle) ? walk_request.start_cycle : early);
+      if (late < walk_request.judge_from || early > end_cycle) continue;
+      cycles.push_back((early < walk_request.judge_from) ? walk_request.judge_from : early);
       cycles.push_back((late > end_cycle) ? end_cycle : late);
     end
     cycles.push_back(end_cycle);
@@ -377,6 +406,49 @@ class pbr_tb_walks;
         coverage.sample_walk(WALK_LEFT_SCOPE);
       end
     end
+  endfunction
+
+  // Whether an order was in a killed scope in some reading at some cycle
+  // from first to last: at either end, at every start point, or on either
+  // side of a kill or enable write in between
+  function bit in_scope_since(pbr_tb_order order, longint first, longint last);
+    longint cycles[$];
+    pbr_tb_change changes[$];
+    if (order.scope_cycle >= first) return 1;
+    foreach (model.scope_history[i]) changes.push_back(model.scope_history[i]);
+    foreach (model.pending[i])
+    if (pbr_tb_model::scope_table(model.pending[i].table_id)) changes.push_back(model.pending[i]);
+    cycles.push_back(first);
+    cycles.push_back(last);
+    foreach (requests[r])
+    if (requests[r].judge_from >= first && requests[r].judge_from <= last)
+      cycles.push_back(requests[r].judge_from);
+    foreach (changes[i]) begin
+      longint early = changes[i].effect_first - SCOPE_SKEW + 1;
+      longint late = changes[i].effect_last + SCOPE_SKEW;
+      if (early - 1 >= first && early - 1 <= last) cycles.push_back(early - 1);
+      if (early >= first && early <= last) cycles.push_back(early);
+      if (late >= first && late <= last) cycles.push_back(late);
+    end
+    foreach (cycles[c]) begin
+      logic [CANCEL_ENABLES-1:0] may, must;
+      model.scope_bits(order, cycles[c], may, must);
+      if (may != 0) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Owed orders still without a generated cancel, of requests that a walk
+  // end seen in a cycle closes. A request that has not taken its orders yet
+  // counts as one.
+  function int unsigned unpaid(longint end_cycle);
+    int unsigned count = 0;
+    foreach (open_requests[r])
+    if (open_requests[r].response_cycle + WALK_STATUS_DELAY <= end_cycle) begin
+      if (!open_requests[r].taken) count++;
+      foreach (open_requests[r].owed[id]) if (open_requests[r].owed[id] == OWED) count++;
+    end
+    return count;
   endfunction
 
   function void release_owed(longint id);
@@ -592,7 +664,11 @@ class pbr_tb_walks;
            ungranted[frame.port][0].copy_cycle + 20000 < sys.cycle)
     void'(ungranted[frame.port].pop_front());
     ungranted[frame.port].push_back(frame);
-    if (open_requests.size() > 0 && frame.message_type() == MSG_NEW) approvals_since++;
+    if (open_requests.size() > 0 && frame.message_type() == MSG_NEW) begin
+      approvals_since++;
+      session_orders[frame.session()] = session_orders.exists(frame.session()) ?
+          session_orders[frame.session()] + 1 : 1;
+    end
   endfunction
 
   function void message_seen(pbr_tb_copy copy);
@@ -654,9 +730,11 @@ class pbr_tb_walks;
   // only counted as a hold.
   function void head_check(pbr_tb_generated want, pbr_tb_generated got);
     bit held = 0;
+    pbr_tb_frame frames[$];
     if (!ungranted.exists(want.port)) return;
-    foreach (ungranted[want.port][i]) begin
-      pbr_tb_frame frame = ungranted[want.port][i];
+    frames = ungranted[want.port];
+    foreach (frames[i]) begin
+      pbr_tb_frame frame = frames[i];
       if (frame.seq < 0 || frame.seq > want.seq) continue;
       if (frame.session() == want.session &&
           (frame.copy_cycle < 0 || frame.copy_cycle > got.first_cycle))
@@ -680,9 +758,11 @@ class pbr_tb_walks;
   // the new order it cancels is older and on the same session
   function void order_first(longint id, pbr_tb_generated got, string where);
     pbr_tb_frame latest;
+    pbr_tb_frame frames[$];
     if (!ungranted.exists(got.port)) return;
-    foreach (ungranted[got.port][i]) begin
-      pbr_tb_frame frame = ungranted[got.port][i];
+    frames = ungranted[got.port];
+    foreach (frames[i]) begin
+      pbr_tb_frame frame = frames[i];
       if (frame.message_type() == MSG_NEW && frame.client_order_id() == id[31:0]) latest = frame;
     end
     if (latest != null && (latest.copy_cycle < 0 || latest.copy_cycle > got.first_cycle))
@@ -724,6 +804,11 @@ class pbr_tb_walks;
   // ---------------------------------------------------------------------------
   function void final_check();
     while (unplaced.size() > 0) place(unplaced.pop_front());
+    if (walk_requests > 0)
+      $display(
+          "mass cancel: %0d walk requests (%0d extending a walk), %0d generated cancels checked, %0d records, %0d sequence gaps, %0d owed orders found cancelled in %0d closed requests, %0d left a scope, %0d skipped as cancel-pending, %0d head holds",
+          walk_requests, walk_extensions, generated_checked, generated_records, sequence_gaps,
+          rule_one_checked, rule_one_walks, left_scope, skipped_pending, head_holds);
     foreach (expected[s])
     if (expected[s].size() > 0)
       fail($sformatf("session %0d: %0d generated cancels never seen, first %s", s, expected[s].size(),
@@ -764,11 +849,11 @@ class pbr_tb_walks;
     pbr_tb_generated want;
     string where = $sformatf("session %0d: generated cancel of order %0d/%0d in cycle %0d",
                              got.session, got.port, got.beats[2][31:0], got.first_cycle);
-    longint ids[$];
-    bit any[longint];
-    bit all[longint];
     generated_checked++;
     coverage.sample_walk(WALK_SENT);
+
+    // The cancel may follow a start point that no op has passed yet
+    before_op(got.first_cycle);
     if (!possible(last_end_cycle, got.first_cycle))
       fail($sformatf("%s: no walk can be active", where));
     if (!model.orders.exists(id)) begin
@@ -802,9 +887,7 @@ class pbr_tb_walks;
     if (order.cancel_pending && !order.generated_owed &&
         !(strategy_cancel_cycle.exists(id) && strategy_cancel_cycle[id] >= walk_begin_cycle))
       fail($sformatf("%s: the order is already cancel-pending", where));
-    ids.push_back(id);
-    scope_at(got.first_cycle, ids, any, all);
-    if (!any[id] && order.scope_cycle < walk_begin_cycle)
+    if (!in_scope_since(order, walk_begin_cycle, got.first_cycle))
       fail($sformatf("%s: the order was in no killed scope during the walk", where));
     if (order.generated_owed) order.generated_owed = 0;
     else model.apply_generated(order);

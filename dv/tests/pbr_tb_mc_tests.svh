@@ -1388,6 +1388,8 @@
     longint      latency_of[race_e];
     longint      cancel_delay;
     bit          reached[string];
+    bit          measured[string];
+    int unsigned both_issued;
     int unsigned close_approvals;
 
     function new(pbr_tb_env env);
@@ -1556,8 +1558,10 @@
       pbr_tb_frame frame;
       longint launched;
       longint first_seq;
+      longint called;
       longint op_issue;
       longint generated_issue = -1;
+      longint planned;
       int unsigned count;
       send_wait(original);
       if (race == RACE_REJECT_CANCEL) send_wait(follow_up(original, MSG_CANCEL, 0, 0));
@@ -1570,6 +1574,7 @@
         write_kill(SOURCE_ACCOUNT, account, 1);
         begin
           while (env.sys.cycle < launched + cancel_delay + longint'(offset) - latency_of[race]) env.cycles(1);
+          called = env.sys.cycle;
           launch(race, original, frame);
         end
       join
@@ -1579,12 +1584,22 @@
         logic [511:0] record = tap.records_of[key_of_frame(original)][$];
         generated_issue = issue_cycle(longint'(record[63:32]));
       end
+      // The distance at which the op was driven is that of its own issue
+      // without a hold, against the generated cancel's issue alone
+      planned = called + latency_of[race] - (launched + cancel_delay);
+      if (planned >= -longint'(DISTANCE) && planned <= longint'(DISTANCE))
+        reached[$sformatf("%0d:%0d", race, planned)] = 1;
+
+      // Two ops of one order are never issued one to three slots apart
       op_issue = race_issue(race, frame, first_seq);
-      if (op_issue >= 0) begin
-        longint distance = op_issue - ((generated_issue >= 0) ? generated_issue :
-                                       launched + cancel_delay);
-        if (distance >= -longint'(DISTANCE) && distance <= longint'(DISTANCE))
-          reached[$sformatf("%0d:%0d", race, distance)] = 1;
+      if (op_issue >= 0 && generated_issue >= 0) begin
+        longint distance = op_issue - generated_issue;
+        both_issued++;
+        measured[$sformatf("%0d:%0d", race, distance)] = 1;
+        expectations++;
+        if (distance >= -3 && distance <= 3)
+          env.control_error($sformatf("%s: %s: issued %0d cycles from the generated cancel of its order",
+                                      name, what, distance));
       end
 
       // Outcomes that do not depend on the order of the two
@@ -1666,17 +1681,22 @@
 
       // Every distance from 0 to 8 on both sides, for every kind of op
       foreach (kinds[k]) begin
-        string line = $sformatf("%s: %s reached distances", name, race_name(kinds[k]));
+        string line = $sformatf("%s: %s driven at distances", name, race_name(kinds[k]));
+        string seen = "; issued at";
         int unsigned missing = 0;
         for (int d = -DISTANCE; d <= DISTANCE; d++)
           if (reached.exists($sformatf("%0d:%0d", kinds[k], d))) line = {line, $sformatf(" %0d", d)};
-          else if (d != 0) missing++;
-        $display("%s", line);
+          else missing++;
+        for (int d = -3 * DISTANCE; d <= 3 * DISTANCE; d++)
+          if (measured.exists($sformatf("%0d:%0d", kinds[k], d))) seen = {seen, $sformatf(" %0d", d)};
+        $display("%s%s", line, seen);
         expectations++;
         if (missing != 0)
-          env.control_error($sformatf("%s: %s missed %0d distances from 1 to 8", name,
+          env.control_error($sformatf("%s: %s missed %0d distances from -8 to 8", name,
                                       race_name(kinds[k]), missing));
       end
+      $display("%s: %0d trials with both the op and the generated cancel issued", name,
+               both_issued);
     endtask
   endclass
 
@@ -2152,13 +2172,21 @@
       longint walk_cycles;
       longint limit;
       longint decisions;
+      logic [31:0] status;
       mark();
       note_kill(SOURCE_SESSION, 0, 1);
       expect_scope(expected);
       write_kill(SOURCE_SESSION, 0, 1);
 
-      // SESSION_KILL takes effect in the cycle before its write response
+      // SESSION_KILL takes effect in the cycle before its write response.
+      // The walk's end is polled here with no limit, so that a walk past the
+      // bound is still measured, and the environment then checks the bound
+      // and rule 1.
       request = env.axil.last_resp_cycle - 1;
+      do begin
+        env.cycles(16);
+        read_status(status);
+      end while (status[3] !== 1'b0 || status[4] !== 1'b0);
       env.wait_walk_end(0, 1);
       loading = 0;
       finish_cycle = tap.last_generated_end;

@@ -1451,7 +1451,7 @@ assertion of ``pbr_egress_checker`` that checks each in every simulation.
    * - a_gen_known
      - A generated cancel leaves a session only when one was approved for it
        and has not yet left, so none is made up or sent twice.
-     - pbr_egress_gen
+     - pbr_egress_gen, pbr_egress_gen_alone
      - a_gen_start_known, a_gen_write_approved
    * - a_frame_known
      - A strategy message starts only when one of its port was approved for
@@ -1462,12 +1462,12 @@ assertion of ``pbr_egress_checker`` that checks each in every simulation.
      - The tracked cancel is the next generated message of its session once
        the cancels approved before it have left, and its marked beat leaves
        once, in its place, so cancels keep verdict order and none is lost.
-     - pbr_egress_gen
+     - pbr_egress_gen, pbr_egress_gen_alone
      - a_gen_data
    * - a_track_whole, a_track_tid, a_track_last
      - It holds its session for four beats, with its order's port on TID and
        tlast on the fourth beat only.
-     - pbr_egress_gen
+     - pbr_egress_gen, pbr_egress_gen_alone
      - a_gen_tid, a_gen_last
    * - a_track_after_older, a_track_after_granted
      - It starts only after the older approved messages of its port for its
@@ -1478,16 +1478,21 @@ assertion of ``pbr_egress_checker`` that checks each in every simulation.
    * - a_credit
      - gen_credit pulses exactly in the cycle after the last beat of a
        generated cancel is accepted.
-     - pbr_egress_gen
+     - pbr_egress_gen, pbr_egress_gen_alone
      - a_credit_after_sent, a_credit_only_after_sent
    * - a_track_data
      - Its four beats are the 32-byte cancel built from its verdict.
      - pbr_egress_gen_beats
      - a_gen_data
 
-Both jobs are bounded, because the generator's state was not given
-strengthening invariants. ``pbr_egress_gen`` is a BMC of depth 11 and
-``pbr_egress_gen_beats`` a BMC of depth 12. ``pbr_egress_gen_cover`` shows
+``pbr_egress_gen`` is a BMC of depth 11 and ``pbr_egress_gen_beats`` a BMC
+of depth 12, because the port side with generated cancels was not given
+strengthening invariants. ``pbr_egress_gen_alone`` proves the properties of
+the order job without a bound for generated cancels alone, with the ports
+idle: it is a k-induction of length 4 over the strengthening invariants
+(``h_*``) of the harness, which relate the FIFO, the beat counter and the
+output buffer to the cancels approved, sent and credited. The head hold is
+therefore proved only to depth 11. ``pbr_egress_gen_cover`` shows
 within 30 cycles a tracked cancel sent whole, one that waited for an older
 message of its port on its session, one that waited only for a message of its
 port on another session, and a full FIFO. The FIFO bounds (never written full,
@@ -2181,8 +2186,9 @@ row, and it is killed when a test of that list fails. The rows are kept in
 ``dv/mutants/mutants.tsv``, each with its file, line, class (control or
 data), operator, old text, new text and test list. ``make mutants`` runs every
 row, and fails on a survivor that is not waived, on a row that does not build
-and on a row whose old text is not at its line. At most two rows may be
-waived, each with its reason in ``dv/mutants/waivers.tsv``.
+and on a row whose old text is not at its line. ``ROWS`` (row ids separated
+by spaces) limits a run to those rows. At most two rows may be waived, each
+with its reason in ``dv/mutants/waivers.tsv``.
 
 The rows are drawn by ``scripts/mutants_draw.py``. The candidates are the
 statements of the unit RTL files, without packages, interfaces, the top and
@@ -2450,8 +2456,104 @@ M63. The table gives the result of each row of the fourth draw.
      - data
      - Killed by cg_random
 
-The run of ``make mutants`` recorded with this plan ran the 58 rows of the
-table: 56 were killed and M17 and M18 are waived, with no survivor.
+Mass cancel on kill added a fifth draw, made with ``--since 893e47a`` (the
+revision that added the shared records of mass cancel, ahead of its unit
+RTL) and the script's default seed of 20261220. The walker's file maps to
+the walker list, and the book's probe file to the order book list. Ten rows
+(M67 to M76) were drawn, five control and five data, and all of them build.
+Each drawn line was read to confirm that it lies in unit logic that every
+build elaborates, outside the checkers. The table was committed before any
+of its rows was run. The relocation after the change moved M07, M09, M13,
+M31, M56, M57, M58, M61, M62, M63, M64 and M65. The old text of M59 and M66
+now stands at several lines, so each was moved by hand to the statement it
+was drawn on (the firm and trader kill write and the trader and firm read).
+No row left the table. The table gives the result of each row of the fifth
+draw.
+
+.. list-table:: Rows drawn over the mass-cancel lines
+   :header-rows: 1
+   :widths: 8 30 16 10 36
+
+   * - Row
+     - File
+     - Operator
+     - Class
+     - Result
+   * - M67
+     - pbr_sequencer.sv
+     - drop_not
+     - data
+     - Killed by seq_walk
+   * - M68
+     - pbr_control_events.sv
+     - and_to_or
+     - control
+     - Killed by control_min
+   * - M69
+     - pbr_mass_cancel.sv
+     - one_to_zero
+     - control
+     - Killed by walker_stall
+   * - M70
+     - pbr_control_events.sv
+     - and_to_or
+     - control
+     - Killed by control_min
+   * - M71
+     - pbr_mass_cancel.sv
+     - zero_to_one
+     - data
+     - Killed by walker_pass (walker checker)
+   * - M72
+     - pbr_sequencer.sv
+     - and_to_or
+     - control
+     - Killed by seq_fairness
+   * - M73
+     - pbr_egress.sv
+     - one_to_zero
+     - data
+     - Killed by egress_random (state check after reset)
+   * - M74
+     - pbr_mass_cancel.sv
+     - or_to_and
+     - data
+     - Killed by walker_pass
+   * - M75
+     - pbr_egress.sv
+     - minus_to_plus
+     - data
+     - Killed by egress_random
+   * - M76
+     - pbr_counter_bank.sv
+     - one_to_zero
+     - control
+     - Killed by control_min
+
+M71 sets the walker's waiting-pass status during reset. The walker checker
+(a_waiting_marked) fails in the first cycle after reset, because the status
+is then set with no session marked.
+
+M73 changes the reset value of a generated-cancel entry's clear flag in the
+egress switch from 1 to 0. The flag is read only while its entry is in the
+generator FIFO. A reset empties the FIFO, and the flag takes its value from
+the entry's wait count from the first cycle after reset, before any entry
+can be written and read. No output can show the fault, so it survived the
+first run. The egress testbench now checks, in the cycle after every reset
+cycle, that every entry of every session has a wait count of 0 and its clear
+flag set, and that this check ran after exactly three resets. It kills M73,
+in the same way as the reset-state check that kills M38.
+
+The run of ``make mutants`` recorded with the fourth draw ran the 58 rows of
+the table then: 56 were killed and M17 and M18 are waived, with no survivor.
+On the mass-cancel RTL, the ten rows of the fifth draw and the fourteen
+moved rows were run against their lists, and all 24 are killed once the
+egress reset check is in place. The ten older rows that stayed at their
+lines in files that mass cancel changed (M02, M10, M12, M25, M29, M32, M36,
+M39, M41 and M43) were run as well and are all killed. The other 34 rows
+were not run again. They are M18, which is waived and still stands at its
+line of the lifecycle, and 33 rows in files that mass cancel did not
+change, M17 among them.
 
 Known Failures
 ==============

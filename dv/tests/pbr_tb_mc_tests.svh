@@ -2322,8 +2322,10 @@
           env.set_kill_pin(0);
           pin_pulses++;
         end
+        // A walk under load lasts four times its pass, so the writes wait
+        // for one only where the pass is short
         4:
-        if (AUDIT_EN && $urandom_range(7) == 0) begin
+        if (AUDIT_EN && BOOK_BUCKETS <= 1024 && $urandom_range(7) == 0) begin
           env.wait_walk_end();
           walk_waits++;
           level_read();
@@ -2415,6 +2417,7 @@
       env.audit_monitor.sink.mode = READY_ALWAYS;
       env.wait_walk_end();
       env.wait_quiet(64);
+      if (AUDIT_EN) repeat (2) level_read();
       for (int a = 0; a < accounts_used; a++) begin
         env.check_account(a);
         for (int s = 0; s < random_symbols; s++) env.check_pair(a, key_of(s));
@@ -2436,7 +2439,7 @@
       if (tap.generated_total == 0) env.control_error("mc_random: no generated cancel");
       if (confirms == 0 || rejects == 0)
         env.control_error("mc_random: generated cancels never both confirmed and rejected");
-      if (AUDIT_EN && walk_waits == 0)
+      if (AUDIT_EN && BOOK_BUCKETS <= 1024 && walk_waits == 0)
         env.control_error("mc_random: no walk was waited for under traffic");
     endtask
   endclass

@@ -2409,8 +2409,17 @@
       end
       wait (!writing);
 
-      // Every walk ends before the state is read back
+      // Every walk ends before the state is read back. A global kill with
+      // its enable then cancels every order still live, which at the larger
+      // builds is where most generated cancels come from, because their walks
+      // outlast the kills written under traffic.
       env.wait_walk_end();
+      env.wait_quiet(300);
+      env.set_cancel_on_kill(5'h01);
+      env.set_global_kill(1);
+      env.wait_walk_end();
+      env.set_global_kill(0);
+      env.set_cancel_on_kill(5'h00);
       env.wait_quiet(300);
       foreach (env.response_monitors[p]) env.response_monitors[p].sink.mode = READY_ALWAYS;
       foreach (env.session_monitors[s]) env.session_monitors[s].sink.mode = READY_ALWAYS;

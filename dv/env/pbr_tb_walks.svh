@@ -107,6 +107,10 @@ class pbr_tb_walks;
   longint               reports_since;
   longint               controls_since;
   longint               generated_since[int unsigned];
+
+  // Most generated cancels a session can take: its live orders at the
+  // latest request and its new orders since
+  longint               session_orders[int unsigned];
   bit                   ports_since[int unsigned][int unsigned];
   longint               last_generated_beat;
 
@@ -165,6 +169,17 @@ class pbr_tb_walks;
     reports_since = longint'(scoreboard.reports.size());
     controls_since = 0;
     generated_since.delete();
+    session_orders.delete();
+    foreach (model.orders[id])
+    session_orders[model.orders[id].session] = session_orders.exists(model.orders[id].session) ?
+        session_orders[model.orders[id].session] + 1 : 1;
+    foreach (scoreboard.inflight[p]) begin
+      pbr_tb_frame frames[$] = scoreboard.inflight[p];
+      foreach (frames[f])
+      if (!frames[f].malformed())
+        session_orders[frames[f].session()] = session_orders.exists(frames[f].session()) ?
+            session_orders[frames[f].session()] + 1 : 1;
+    end
     ports_since.delete();
     last_generated_beat = -1;
     saw_waiting = 0;
@@ -193,11 +208,17 @@ class pbr_tb_walks;
     longint issue = k * (longint'(N_ORDERS) / 2 + 1 + orders_at_request + approvals_since);
     longint egress = 0;
     longint latency = WALK_LATENCY_BASE + WALK_LATENCY_PER_PORT * longint'(N_PORTS);
-    foreach (generated_since[session]) begin
+    // A session's count of generated cancels is known only at the end, so
+    // it is taken as the most its orders allow
+    for (int unsigned session = 0; session < N_SESSIONS; session++) begin
       longint ports = 0;
+      longint cancels = 0;
       longint term;
+      if (session_orders.exists(session)) cancels = session_orders[session];
+      if (generated_since.exists(session) && generated_since[session] > cancels)
+        cancels = generated_since[session];
       if (ports_since.exists(session)) ports = longint'(ports_since[session].size());
-      term = generated_since[session] * (GENERATED_LINK_CYCLES + MESSAGE_LINK_CYCLES * ports);
+      term = cancels * (GENERATED_LINK_CYCLES + MESSAGE_LINK_CYCLES * ports);
       if (term > egress) egress = term;
     end
 
@@ -643,7 +664,11 @@ class pbr_tb_walks;
            ungranted[frame.port][0].copy_cycle + 20000 < sys.cycle)
     void'(ungranted[frame.port].pop_front());
     ungranted[frame.port].push_back(frame);
-    if (open_requests.size() > 0 && frame.message_type() == MSG_NEW) approvals_since++;
+    if (open_requests.size() > 0 && frame.message_type() == MSG_NEW) begin
+      approvals_since++;
+      session_orders[frame.session()] = session_orders.exists(frame.session()) ?
+          session_orders[frame.session()] + 1 : 1;
+    end
   endfunction
 
   function void message_seen(pbr_tb_copy copy);
@@ -705,9 +730,11 @@ class pbr_tb_walks;
   // only counted as a hold.
   function void head_check(pbr_tb_generated want, pbr_tb_generated got);
     bit held = 0;
+    pbr_tb_frame frames[$];
     if (!ungranted.exists(want.port)) return;
-    foreach (ungranted[want.port][i]) begin
-      pbr_tb_frame frame = ungranted[want.port][i];
+    frames = ungranted[want.port];
+    foreach (frames[i]) begin
+      pbr_tb_frame frame = frames[i];
       if (frame.seq < 0 || frame.seq > want.seq) continue;
       if (frame.session() == want.session &&
           (frame.copy_cycle < 0 || frame.copy_cycle > got.first_cycle))
@@ -731,9 +758,11 @@ class pbr_tb_walks;
   // the new order it cancels is older and on the same session
   function void order_first(longint id, pbr_tb_generated got, string where);
     pbr_tb_frame latest;
+    pbr_tb_frame frames[$];
     if (!ungranted.exists(got.port)) return;
-    foreach (ungranted[got.port][i]) begin
-      pbr_tb_frame frame = ungranted[got.port][i];
+    frames = ungranted[got.port];
+    foreach (frames[i]) begin
+      pbr_tb_frame frame = frames[i];
       if (frame.message_type() == MSG_NEW && frame.client_order_id() == id[31:0]) latest = frame;
     end
     if (latest != null && (latest.copy_cycle < 0 || latest.copy_cycle > got.first_cycle))
@@ -775,6 +804,11 @@ class pbr_tb_walks;
   // ---------------------------------------------------------------------------
   function void final_check();
     while (unplaced.size() > 0) place(unplaced.pop_front());
+    if (walk_requests > 0)
+      $display(
+          "mass cancel: %0d walk requests (%0d extending a walk), %0d generated cancels checked, %0d records, %0d sequence gaps, %0d owed orders found cancelled in %0d closed requests, %0d left a scope, %0d skipped as cancel-pending, %0d head holds",
+          walk_requests, walk_extensions, generated_checked, generated_records, sequence_gaps,
+          rule_one_checked, rule_one_walks, left_scope, skipped_pending, head_holds);
     foreach (expected[s])
     if (expected[s].size() > 0)
       fail($sformatf("session %0d: %0d generated cancels never seen, first %s", s, expected[s].size(),

@@ -278,6 +278,8 @@ package book_model_pkg;
           e.key.account = found ? o.account : '0;
           e.key.sym_key = found ? o.sym_key : '0;
           e.key.side    = found ? o.side : SIDE_E_BUY;
+          e.key.pair0   = found ? o.pair0 : '0;
+          e.key.pair1   = found ? o.pair1 : '0;
         end
       end
 

@@ -231,58 +231,108 @@ and a live order is in a killed scope when a kill of its session, account,
 kept firm or kept trader, or the global kill or pin, is set with that kind's
 enable. Because the walker reads the scope three cycles after issue, the
 model gives each kill and enable write the cycles between which it takes
-effect (from the address and data handshake to the write response, or the
-second and fourth cycle after a pin edge is driven). An op issued four or
-more cycles after that window sees the new value, one issued four or more
-cycles before it the old value, and one in between either. A scope is judged
-in both readings: a kind may be matched when one reading sets it, and must
-be when both do.
+effect. For a register write these run from the address and data handshake
+to the write response, and for the pin from the first to the third cycle
+after the edge is driven. An op issued four or more cycles after that window
+sees the new value, one issued four or more cycles before it the old value,
+and one in between either. A scope is judged in both readings: a kind may be
+matched when one reading sets it, and must be when both do.
 
 The environment records a walk request for each write that sets a kill in
 range, and each rising pin edge, while the enable of that kind is set, as
 the specification defines them. The start point is counted seven cycles from
 the earliest cycle in which the kill can have taken effect. When the
 scoreboard reaches the first op that may have been issued at or after the
-start point, the request takes its owed orders: every live order that is not
-cancel-pending and is in a killed scope in both readings. An owed order is
-released when it is removed, when a strategy cancel makes it cancel-pending,
-or when it leaves the scope in either reading at any kill or enable change
-before the walk ends. ``env.wait_walk_end`` polls STATUS until walk active
-and pass waiting are both 0, waits until every op issued by then has been
-applied, and then fails each order still owed that has had no generated
-cancel (rule 1). It also fails a walk that outlasts the bound of the
-specification, 7 + T_I + T_E + T_L cycles from the latest request, with the
-issue factor taken from the traffic seen (8 with any report, 4 with any
-message, else 1) and each session's generated cancels and sending ports
-counted as they are seen.
+start point, the request takes its owed orders. These are the live orders
+that are not cancel-pending and are in a killed scope in both readings at
+the cycle from which the kill is surely in force, four cycles after its write
+response and never before the start point. An owed order is released when
+it is removed, when a strategy cancel makes it cancel-pending, or when it
+leaves the scope in either reading at any kill or enable change before the
+walk ends.
 
-With AUDIT_EN = 1 each generated-cancel record (kind 6) is applied at its
-sequence number: its order must be live, not cancel-pending and in a killed
-scope in some reading at its issue cycle (rule 2), and every field of the
-record must equal the order's, with the matched kinds between the two
-readings. The order then becomes cancel-pending, and the generated cancel is
-expected on the order's session, in record order, with ``tid`` equal to the
-port and every beat built from the order record. On its own session every
+Rule 1 is checked at the end of each walk. ``env.wait_walk_end`` reads STATUS
+every 16 cycles, from the third cycle after the latest request, until walk
+active and pass waiting are both 0. It then waits until every op issued by
+that cycle has been applied. Without audit that wait also lasts until every
+owed order has had its generated cancel on its session or the walk's bound
+has passed, because the session streams are the only sign of a generated
+cancel there. Each order still owed without a generated cancel then fails,
+and with audit so does one whose generated cancel was issued after the end.
+With no request open the task reads STATUS once, and a walk active or pass
+waiting there fails.
+
+The same task fails a walk that ends, or whose last generated cancel leaves
+its session, later than the bound of the specification from the latest
+request. The bound is 7 + T_I + T_E + T_L, or 7 + max(T_I, T_E) + T_L when a
+test asks for the tight form (random client order IDs, ready outputs and no
+stalled session), plus a margin that a test gives when it stalls a session
+on purpose. Its terms are taken from what the testbench has seen since the
+latest request, as the table lists. When pass waiting has been read as 1 the
+bound is doubled and the cycles seen waiting are added, which allows for the
+extra pass.
+
+========= =====================================================================
+Term      Taken as
+========= =====================================================================
+k         8 with any report, 4 with any message, else 1, counting messages and
+          reports already waiting at the request
+V         Live orders and unanswered messages at the request, and new orders
+          approved since
+T_I       k x (BOOK_BUCKETS + 1 + V), plus one slot for every control op and
+          report since the request
+G_s       The live orders and unanswered messages of session s at the
+          request and its new orders approved since, or its generated cancels
+          seen when they are more
+P_s       Ports that have sent a message for session s since the request
+T_E       The largest G_s x (4 + 8 x P_s)
+T_L       256 + 64 x N_PORTS
+========= =====================================================================
+
+Rule 2 is checked at each generated cancel. With AUDIT_EN = 1 each
+generated-cancel record (kind 6) is applied at its sequence number, and its
+time of day gives its issue cycle. A walk must be possible in that cycle. The
+order must be live, not cancel-pending and in a killed scope in some reading
+at the issue cycle, and every field of the record must equal the order's,
+with the matched kinds between the two readings. The order then becomes
+cancel-pending, and the generated cancel is expected on the order's session
+in record order. Its ``tid`` must equal the order's port and its four beats
+must be the cancel built from the order record. On its own session every
 approved message of that port with a smaller sequence number must have been
-sent first. With AUDIT_EN = 0 a generated cancel is judged from its message
-once every decision issued before it has been applied: the order must be
-live (or removed during the walk, by a report that followed the cancel),
-not cancel-pending unless a strategy cancel of the same walk got there first,
-and in a killed scope at some time in the walk. A replace rejected PENDING on
-an order that the model holds not cancel-pending, in a killed scope during a
-walk, is taken as a generated cancel whose message must follow. A second
-generated cancel of one order needs a walk request after the first.
+sent first. A second generated cancel of one order fails unless a walk
+request was answered after the first (or at most seven cycles before it), or
+a session link was held off for the stall time since the first.
+
+With AUDIT_EN = 0 a generated cancel is known only from its session message,
+which is judged once every decision and report that arrived before its first
+beat has been applied. Its beats and ``tid`` must be those built from the
+order, and the new order it cancels must already have left on the session.
+The order must be live, or removed during the walk by a report that followed
+the cancel. It must not be cancel-pending unless a strategy cancel decided
+in the same walk got there first, and it must have been in a killed scope at
+some time in the walk. A replace rejected PENDING on an order that the model
+holds not cancel-pending, in a killed scope during a walk, is taken as a
+generated cancel whose message must follow. Reports are held while a walk
+can be active and applied once a decision is issued too late for the report
+to follow it, when a decision touches the report's order, account, trader or
+firm and needs it to match, or at the end. The scoreboard does not check a
+second generated cancel of one order on these builds, and the directed tests
+count them instead.
+
+A generated cancel takes no response. A response record on a port with no
+frame in flight fails, and the mass-cancel tests compare the number of
+responses with the number of frames sent. The model's GEN_CANCELS count and
+every APPROVED_p count are compared with the counters at the end of each
+test.
 
 A sequence number that no response or record takes is a probe or a generated
 cancel that did not commit only while a walk can be active, from a request
 until the end that ``env.wait_walk_end`` has seen. Outside a walk such a
 number must be a control operation, or without audit a report, as in
-release 1.3, so with every enable at 0 the numbers stay consecutive. During
-a walk a control operation is placed among the gaps by its issue cycle, the
-cycle before its CTL_OP write response is first valid, and without audit a
-report at the first gap that the next decision's issue window allows. The
-model's GEN_CANCELS count is compared with the counter at the end of each
-test.
+release 1.3. With every enable at 0 no walk is recorded, so the numbers must
+stay consecutive. During a walk a control operation is placed among the gaps
+by its issue cycle, the cycle before its CTL_OP write response is first
+valid.
 
 The table lists what the environment gives the tests for mass cancel.
 
@@ -304,7 +354,10 @@ scoreboard.walks.requests[$]     Requests with their start points and owed
 scoreboard.walks counters        walk_requests, walk_extensions,
                                  generated_checked, generated_records,
                                  sequence_gaps, rule_one_checked,
-                                 left_scope, skipped_pending, head_holds.
+                                 rule_one_walks, left_scope, skipped_pending,
+                                 head_holds.
+scoreboard.walks.walk_cycles     The last walk's length from its latest request
+                                 to its end as seen.
 ================================ ===============================================
 
 Time of Day and Staleness
@@ -332,7 +385,8 @@ The scoreboard checks the items below in all runs.
   response equal the model's.
 * An approved message appears once on its session with its beats
   unchanged, ``tkeep`` 0xFF and ``tid`` equal to its port, in port order per
-  session. No other message appears.
+  session. No other message appears, except the generated cancels checked
+  as above.
 * With AUDIT_EN = 1, each decision and report has its audit record with the
   model's fields, the failed rate buckets (lane 7 bits 51:48) included, which
   must be 0 when RATE is clear. Each limit write and kill record names the
@@ -1032,6 +1086,169 @@ All 25 tests of the list passed under the simulator against the release 1.3
 RTL. Under Verilator the six directed tests passed at the minimum and default
 builds, and hier_throughput at the default build measured the same 0.994.
 
+Mass-Cancel Tests
+-----------------
+
+The directed and random tests of mass cancel on kill are registered in
+``dv/lists/mass_cancel.list`` and are written in
+``dv/tests/pbr_tb_mc_tests.svh``. Besides the scoreboard's checks of both
+rules against the model, each directed test keeps its own record of the
+kills and enables it wrote and of the orders it placed, with the firm kept
+with each. From these it states, for every walk, how many generated cancels
+each of its orders must be sent. That is one for an order that is live, not
+cancel-pending and in a killed scope, none for every other order, and a
+second only after the exchange has rejected the first and a new request has
+come. Each
+generated cancel is compared field by field with the new order that placed
+it (session, ``tid``, four beats and framing), and with audit so is its
+record, the matched kinds included wherever the kills and enables stood still
+through the walk. A test fails when it checks fewer expectations or sees
+fewer generated cancels than it sets out to, and when the number of
+responses differs from the number of frames it sent. After each scenario the
+test confirms the cancelled orders, a third of them after a partial fill,
+and reads back every account, firm and trader it used.
+
+Some tests send their orders from port 0 one after another, so that the index
+is filled in send order. The test places each order by the rule of the
+specification (the emptier of its two buckets, bank 0 on a tie, and the
+overflow store only when both are full) and so knows the position that the
+walk visits it at. The first walk after reset starts at position 0, and a
+generated cancel of an order at position p cannot be issued earlier than
+10 + p cycles after the kill write was launched. From this the test decides
+which orders are visited surely after a change of the kill state, with a
+margin of three cycles beyond the four of the specification, and states
+their outcome exactly. Orders visited near the change may go either way.
+
+The table lists the tests, their builds and what each covers.
+
+.. list-table:: Mass-cancel tests (dv/lists/mass_cancel.list)
+   :header-rows: 1
+   :widths: 22 20 58
+
+   * - Test
+     - Builds
+     - Covers
+   * - mc_kill_kinds
+     - default, min, max, layout
+     - A book of six orders per port and session (48 to 400) on every port
+       and session, five accounts, up to four firms and four traders. A
+       session, an account, a firm and a trader kill, each with its own
+       enable alone, an account and a trader kill with every enable set,
+       the KILL register and the kill pin. Each walk cancels exactly the
+       orders in the scope, once each. An account kill and a trader kill
+       in force together, the trader kill written while its enable was
+       clear, so that only the account kill requests the walk and, with
+       audit, the records of orders in both scopes name both kinds.
+   * - mc_disabled
+     - default, min, max, layout
+     - Orders of every scope sent through each of the six kill sources,
+       first with every enable at 0 and then with every enable but the
+       kill's own. STATUS bits 3 and 4 read 0 after the kill and after the
+       time of two passes, and the sequence numbers of each window are
+       consecutive (with audit every number has a record, with reports in
+       the window, and without audit every number has a response). An
+       enable set while its kill is set cancels nothing. No generated
+       cancel is seen and GEN_CANCELS reads 0.
+   * - mc_midwalk
+     - default, min
+     - By position, 480 orders (160 at the minimum build). An account kill,
+       and a trader kill's enable, cleared half a pass after the start
+       point. No order visited surely after the clear is cancelled, none
+       is cancelled twice, and the test fails unless the clear fell inside
+       the walk. Written again, the kill cancels the rest once, and an
+       enable set again without a request cancels nothing. Strategy
+       cancels before the kill and during the walk ahead of the visit
+       leave their orders without a generated cancel. A second account
+       kill a third of a pass into a walk, and the kill pin rising during
+       a session kill's walk, extend it over every order in scope. The pin
+       alone.
+   * - mc_reject_cancel
+     - default, min
+     - By position. A strategy cancel of an order late in the pass is
+       rejected by the exchange just after the kill, so the order is
+       cancelled once. The generated cancel of an order early in the pass
+       is rejected and the kill written again during the walk, so that
+       order is sent exactly two. Generated cancels rejected after the
+       walk and a second kill cancel exactly those orders again.
+       At the default build the test fails if the walk had ended before
+       the second write.
+   * - mc_race
+     - default
+     - New orders back to back on every port with an account, session,
+       register or pin kill landing 20 to 25 cycles into the stream. Every
+       approved order in the scope is cancelled once, and at least 16
+       approvals must fall within 16 cycles before the first kill reject.
+       Then a strategy cancel, a growing replace, a partial fill, a full
+       fill, a cancel confirm and a REJECT_CANCEL of one order, each driven
+       at issue offsets of -10 to +10 cycles from its generated cancel, with
+       every offset from -8 to +8 reached. No two ops of the order are
+       issued one to three slots apart, a partial fill or replace leaves
+       exactly one generated cancel and every other op at most one. Issue
+       cycles are read from the audit records.
+   * - mc_head_hold
+     - default, layout
+     - The last port sends one to three orders for session 1, which holds
+       ``tready`` low, and then an order for session 0 whose bucket comes
+       early in the pass. All are approved just before an enabled account
+       kill, and the stall lasts 120, 600, 400 and 3,000 cycles. Every
+       order is cancelled once, and each order's own copy leaves its
+       session before its generated cancel starts (DR-26).
+   * - mc_stalled_session
+     - default, layout
+     - A book of 16 orders per port and session (at most 600), then a global
+       kill by register, twice, and by pin while one session holds
+       ``tready`` low. The pass ends with STATUS bit 4 set, every order of
+       the other sessions has had its generated cancel and none of the
+       stalled session has. Once the session resumes its orders are
+       cancelled exactly once each and the walk ends (DR-27).
+   * - mc_full_book_min
+     - min
+     - N_ORDERS orders, of which sixteen of port 0 share both buckets, so
+       that eight fill the two buckets and eight the overflow store. One
+       more order is rejected as book full. A global kill cancels every
+       order once, and the confirms leave the book empty.
+   * - mc_reset
+     - default, min
+     - Reset a third of a pass into an account kill's walk with traffic on
+       every port, the second time with the pin held high through reset. In
+       the first cycle after reset every port offers an order,
+       CANCEL_ON_KILL is written and a firm read is launched. No generated
+       cancel follows the reset, STATUS bits 3 and 4 read 0, CANCEL_ON_KILL
+       reads the value written, GEN_CANCELS reads 0, the first orders fail
+       UNKNOWN_SYMBOL and the firm reads 0. The pin high at the end of reset
+       requests no walk, because CANCEL_ON_KILL is 0 then. A walk after
+       reset cancels every order of its scope once.
+   * - mc_walk_time
+     - default
+     - A full book of random client order IDs, all on session 0 except one
+       order per port on the other sessions. A session kill is walked with
+       idle ports, then with every port sending cancels back to back for
+       the other sessions, and then for session 0 itself. The exchange
+       rejects every generated cancel between walks. Each walk time, from
+       the request cycle to the last beat of the last generated cancel, must
+       be within 7 + max(T_I, T_E) + T_L (k of 1 or 4, P_s of 0 or N_PORTS),
+       and the ports' decisions per cycle during the walk are printed
+       (DR-28).
+   * - mc_random, mc_random_min, mc_random_max, mc_random_layout,
+       mc_random_min_stp
+     - default, min, max, layout, min_stp
+     - The traffic of random_hier with every enable set at the start and
+       CANCEL_ON_KILL written again among the writes (0 one time in five),
+       global kills of 20 to 200 cycles, pin pulses of 4 to 60 cycles and
+       the firm, trader and account kills of random_hier. The exchange
+       confirms six generated cancels in ten, rejects two and leaves the
+       rest, after 2 to 200 cycles. With audit some walks are waited for
+       under traffic, followed by level reads. It fails with fewer than four
+       walk requests, without a generated cancel, without both a confirm and
+       a reject, or, with audit, without a wait under traffic. It runs
+       10,000 orders at the default build, 3,000 at the minimum builds, 1,500
+       at the maximum build, and 4,000 at the layout build with two session
+       throttles and the finer notional cost.
+
+The min and min_stp builds have no audit, so their runs of these tests are
+checked from the session streams alone. No run of this list is recorded with
+this plan.
+
 Macro-Mapped Tests
 ------------------
 
@@ -1132,6 +1349,24 @@ of its unit. The table lists each registered name.
    * - seq_random, seq_random_min, seq_random_max
      - default, min, max
      - Random ports, reports and control ops against the issue rules.
+   * - seq_walk, seq_walk_min, seq_walk_max
+     - default, min, max
+     - Walker probes and generated cancels among ports, reports and control
+       ops against the issue order of the specification, with generated
+       cancels held behind an op of the same order one to three slots ahead
+       and behind a lack of audit credit.
+   * - seq_walk_share, seq_walk_share_min
+     - default, min
+     - Ports loaded in every cycle and the walker offering probes. A probe
+       waits at most three slots in a row, and some probe waits.
+   * - seq_walk_report
+     - default
+     - The same with reports arriving every one or two cycles. While the
+       report queue is over half full a probe waits at most eight slots in
+       a row, reports included, and some probe waits four or more.
+   * - seq_walk_reset
+     - default
+     - Reset in mid-traffic with walker ops offered, and issue afterwards.
    * - resp_random, resp_random_min, resp_random_max
      - default, min, max
      - Response and audit records against reference encodings under random
@@ -1174,7 +1409,15 @@ of its unit. The table lists each registered name.
        book_random_default_s2, book_random_max
      - min, default, max
      - Order book random ops, keys sharing both buckets, races of ops on one
-       order and occupancy after reset.
+       order and occupancy after reset. Probes of either bank and of the
+       overflow store and generated cancels are mixed in, and a change of
+       one bucket pair or of the overflow store is followed by probes of all
+       three one to eleven slots behind it. Each probe result at c4 must
+       hold exactly the keys that the model has committed up to the probe's
+       c2. A run fails unless probes returned keys from both banks and the
+       overflow store, a probe came five to eight slots behind an insert
+       and a removal on its place, and generated cancels were sent, unknown
+       and refused as cancel-pending.
    * - book_full_default
      - default
      - Book filled to N_ORDERS with the overflow store in use.
@@ -1196,6 +1439,19 @@ of its unit. The table lists each registered name.
    * - cg_hier, cg_hier_min, cg_hier_max, cg_hier_layout
      - default, min, max, layout
      - The firm and trader phases of the commit group testbench alone.
+   * - cg_generated, cg_generated_min, cg_generated_max,
+       cg_generated_layout, cg_generated_min_odd
+     - default, min, max, layout, min_odd
+     - The probe and generated-cancel phases of the commit group testbench
+       alone.
+   * - walker_pass, walker_pass_default, walker_dense, walker_dense_default,
+       walker_sparse, walker_extend, walker_stall, walker_stall_max,
+       walker_reset
+     - min, default, max
+     - Walker against a stub book and a model of the room credits, generator
+       FIFOs and session links, in one whole pass, a pass extended by two
+       more requests, a stopped session link with its extra pass, and reset
+       in mid-walk (see the walker testbench below).
    * - control_min, control_min_s2, control_default, control_default_s3
      - min, default
      - Control unit registers, commits, kill and pin records, symbol commands,
@@ -1329,6 +1585,111 @@ kill, and a nonzero firm or trader read.
      - Random traffic of three accounts and three traders while the firm
        map, both limits and both kills change under it, with firm and trader
        reads.
+
+The probe and generated-cancel phases run alone in the cg_generated tests
+and are listed in the table. A generated cancel is given random static check
+bits, which its verdict must ignore. For every generated cancel the outcome
+(sent, not live, cancel-pending, out of scope or no room) is compared with
+the model, and so are the matched kinds, session, account, symbol key and
+side, with quantity and price 0. The room count of every session is compared
+with the model's credits after each pass, where the testbench returns one
+credit per FIFO pop of the egress. A run fails unless it has seen a probe and
+each of the five outcomes.
+
+.. list-table:: Probe and generated-cancel phases of the commit group testbench
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Phase
+     - Cases
+   * - Probe
+     - Eight new orders on every port and session, each followed by a probe
+       of its bucket and one of the overflow store. Probes back to back
+       between a new order, a fill and a cancel of one order. The whole
+       committed state is compared afterwards.
+   * - Generated
+     - GEN_FIFO_DEPTH + 2 orders per session, spread over ports, two
+       accounts (one of them in the last firm), four traders and three
+       sides. A pass of generated cancels with the enables set and no kill,
+       and one with the kills set and no enable. Unknown orders in a global
+       kill. Then each kind alone, with a replace that leaves its order
+       live, a pass that runs each session out of room, a pass after a
+       strategy cancel that finds the sent orders cancel-pending, one FIFO
+       pop and a slow pass that sends exactly one more in that session, two
+       generated cancels of one order back to back, and exchange rejects so
+       that the next kind can cancel again. Every kind at once.
+
+Walker Testbench
+----------------
+
+The walker testbench (``tb_walker``) drives ``pbr_mass_cancel`` alone. Its
+stub book places each order in a free way of one of its two buckets, or else
+in the overflow store, and answers each probe three cycles after it is
+taken. A model of the
+room credits, the generator FIFOs and the session links returns each verdict
+eight cycles after its generated cancel, with the outcome sent, no room or
+cancel-pending, and frees a FIFO entry after the four beats of its message.
+The walker's ready is driven at random for the share of cycles that a test
+gives. The model follows the walker cycle by cycle, and the items below are
+checked in every cycle of every test.
+
+* No walker op is offered while no walk is active, and no probe after the
+  pass has issued its last.
+* A probe is offered whenever the pass has probes left and the key queue has
+  room for it by the rule of the specification, and never without that room.
+* Probes name consecutive positions, wrapping after the overflow store, and
+  the first after reset names position 0.
+* Generated cancels name the keys returned by the probes, in order, with the
+  bucket of each bank computed from the key, and only orders of the book.
+* A generated cancel is not first offered while a session that is not
+  stalled is out of room, and is offered while a key waits and every session
+  has room.
+* Walk active does not fall while the walk has work left.
+
+At the end of each walk every order of the book must have been sent the
+number of generated cancels that the test expects. The table lists the
+tests.
+
+.. list-table:: Walker tests (dv/lists/walker.list)
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Tests
+     - Builds
+     - Covers
+   * - walker_pass, walker_pass_default
+     - min, default
+     - One walk over 2 x BOOK_BUCKETS orders with the walker picked in half
+       the cycles. Every order is sent one generated cancel.
+   * - walker_dense, walker_dense_default
+     - min, default
+     - N_ORDERS orders with the walker picked in every cycle. The walk time,
+       to the last beat of the last generated cancel, must be within
+       7 + max(T_I, T_E) + T_L with k = 1.
+   * - walker_sparse
+     - min
+     - BOOK_BUCKETS / 8 orders, with the same walk time check.
+   * - walker_extend
+     - min
+     - Two more requests during a walk, each extending it to a whole pass
+       from its own start point. Every order is sent one generated cancel,
+       and a later walk sends none, because every order is cancel-pending.
+   * - walker_stall, walker_stall_max
+     - min, max
+     - One session link stopped. The walk is held for at least the stall
+       time of 2,048 cycles, the session stalls, a generated cancel ends for
+       lack of room, and at the pass's end walk active reads 0 and pass
+       waiting 1. Once the link moves an extra pass runs, and every order is
+       sent one generated cancel.
+   * - walker_reset
+     - min
+     - Reset half a pass into a walk. Walk active reads 0 after it, and a new
+       walk from position 0 sends every order one generated cancel.
+
+For this plan the walker list, the seq_walk and cg_generated tests, the
+order book list and the egress and audit tests, 36 unit tests in all, were
+run under the simulator on the release 1.4 RTL, and every one passed. They
+were not run under Verilator.
 
 Egress Proof
 ============
@@ -1498,6 +1859,204 @@ message of its port on its session, one that waited only for a message of its
 port on another session, and a full FIFO. The FIFO bounds (never written full,
 never read empty) are checked in simulation only (a_gen_not_full,
 a_gen_not_empty).
+
+``pbr_egress_gen_alone`` was run again on the release 1.4 RTL for this plan
+and passed in 164 seconds. The other generated-cancel jobs were not run
+again.
+
+Walker Proof
+============
+
+The walker (``pbr_mass_cancel``) is proved by ``formal/pbr_mass_cancel.sby``
+at eight buckets (N_ORDERS 16), two ports and two sessions. The harness
+(``formal/pbr_mass_cancel_formal.sv``) drives the walk request, the
+walker's ready, the keys and found bits of every probe result, the verdicts
+and the room counts freely. The book answers every probe three cycles after
+it is taken, and a generated verdict comes only while a generated cancel is
+outstanding. The harness marks each position as its probe is taken and clears
+the marks when a pass is loaded, whether by a start point or by an extra
+pass. The table lists the properties and the concurrent assertion of
+``pbr_mass_cancel_checker`` that checks each in every simulation.
+
+.. list-table:: Walker proof properties
+   :header-rows: 1
+   :widths: 22 56 22
+
+   * - Property
+     - Meaning
+     - Simulation
+   * - a_queue_bound, a_reserved_bound
+     - The key queue and its reservation never pass 32 keys.
+     - a_queue_bound
+   * - a_reserved
+     - The reservation equals the keys queued, the key on offer and eight
+       keys for each probe in flight.
+     - a_reserved
+   * - a_visit_once
+     - No position is probed twice in one pass.
+     - a_visit_once
+   * - a_visit_all
+     - The last probe of a pass finds every other bucket position and the
+       overflow store already probed, so a pass probes each exactly once.
+     - a_visit_all
+   * - a_no_op_idle
+     - No walker op is offered while walk active is 0.
+     - a_no_op_without_walk
+   * - a_status
+     - Walk active and pass waiting are never set together.
+     - a_waiting_not_active
+
+The job is a k-induction of length 8 over the strengthening invariants
+(``h_*``) of the harness, which relate the probes in flight, the pass count,
+the pointer, the queue pointers and the held offer to the harness's own
+counts and marks, so it is unbounded. The cover job
+``pbr_mass_cancel_cover`` reaches, within 40 cycles, a walk extended by a
+request during its pass, a full reservation with more than 16 keys queued,
+the last probe of a pass and an extra pass. Both jobs were run on the
+release 1.4 RTL for this plan. The proof passed in about 3 seconds, and the
+covers were reached at steps 8, 14, 16 and 20.
+
+The proof leaves the room hold, the start point, the walk end and the stall
+time to simulation. The walker checker asserts that a pass is loaded
+START_DELAY cycles after each request, that the pointer moves by one position
+exactly on each probe taken, that a generated cancel is first offered only
+while every session that is not stalled has room, and that an extra pass
+starts only with the walk idle and every marked session having room. The
+walker testbench checks the order of generated cancels against the probe
+results.
+
+Probe Result Proof
+==================
+
+The probe result of the order book is proved by ``formal/pbr_book_probe.sby``
+with the book harness (``formal/pbr_book_formal.sv``, compiled with
+``PBR_BOOK_PROOF_PROBE``) at four orders, two buckets per bank and two
+ports, with the other sizes of the book proofs. The harness issues probes of
+either bank's bucket or of the overflow store and generated cancels among
+its other ops, and keeps a shadow owner of every way and overflow entry. The
+assertions that the bounded book job proves are removed from this job. The
+table lists the properties and the concurrent assertions of
+``pbr_order_book_checker`` that check them in every simulation.
+
+.. list-table:: Probe result properties
+   :header-rows: 1
+   :widths: 24 50 12 14
+
+   * - Property
+     - Meaning
+     - Job
+     - Simulation
+   * - p_probe_spacing, p_probe_idle
+     - The result is valid exactly two cycles after a probe enters the book,
+       and its found bits are 0 in every other cycle.
+     - pbr_book_probe
+     - a_probe_spacing, a_probe_idle
+   * - p_probe_found, p_probe_key
+     - The found bits and keys are exactly the ways of the probed bucket in
+       both banks, or the overflow entries, as committed up to the probe's
+       c2.
+     - pbr_book_probe
+     - a_probe_ways, a_probe_keys
+   * - p_probe_inert
+     - A probe asks for no insert, removal or write, whatever its commit.
+     - pbr_book
+     - a_probe_inert
+   * - p_generated_place
+     - A generated cancel keeps its order's place in the index.
+     - pbr_book
+     - a_generated_keeps_place
+
+Both jobs are BMCs of 22 cycles from reset, of which the first five are reset
+and the sweep. pbr_book_probe was run for this plan and passed in 96
+seconds. The bounded book job with its new properties was not run for this
+plan.
+
+The sequencer flow proof (``formal/pbr_sequencer_flow.sby``) takes walker ops
+as a fourth source. Its walker offers probes only, because with generated
+cancels as well the induction did not finish in 20 minutes. Its head-report
+bound and its spacing of ops on one order (none one to three slots apart)
+are therefore proved with probes among the ops but not with generated
+cancels. The hold of a generated cancel behind an op of its order is checked
+in simulation by the sequencer checker (a_walk_hold) and by seq_walk and
+mc_race. The job was run for this plan and passed in about 5 seconds.
+
+Mass-Cancel Checkers
+====================
+
+Besides the walker checker, mass cancel added the concurrent assertions
+below to the bound checkers of the units that probes and generated cancels
+pass through. The egress assertions are listed with the generated-cancel
+proof above. The table lists the rest.
+
+.. list-table:: Mass-cancel assertions in the unit checkers
+   :header-rows: 1
+   :widths: 28 30 42
+
+   * - Checker
+     - Assertions
+     - Meaning
+   * - pbr_sequencer_checker
+     - a_walk_due, a_walk_idle_slot, a_walk_wait, a_walk_not_early,
+       a_walk_only_when_ok
+     - A walker op is picked when it is due after three lost slots (seven
+       with the report queue over half full) and no control op or urgent
+       report is ready, or when nothing else is ready, and never before it
+       is due or ready.
+   * -
+     - a_walk_hold
+     - A generated cancel is not picked while an op of its order is one to
+       three slots ahead.
+   * - pbr_control_events_checker
+     - a_no_walk_disabled
+     - No walk request with every enable at 0.
+   * - pbr_commit_group_checker
+     - a_probe_inactive, a_probe_keeps_state
+     - A probe makes no lookup and no commit, book take, level write or
+       room take.
+   * - pbr_order_book_checker
+     - a_key_idle, a_cancel_only_flag
+     - A probe or generated cancel charges no risk unit, and the write of a
+       cancel, generated or not, changes only the cancel-pending flag.
+   * - pbr_lifecycle_checker
+     - a_probe_no_change, a_generated_cost, a_generated_entry
+     - A probe changes nothing and fails no check. A generated cancel keeps
+       its place, costs nothing and skips MISMATCH, and writes the entry
+       with cancel-pending set.
+   * - pbr_hierarchy_checker
+     - a_credit_bound, a_credit_take, a_credit_return
+     - Each session's generator credits stay between 0 and the FIFO depth.
+       A credit is taken only when one is free and returned only when one
+       is out.
+   * -
+     - a_room_in_scope, a_scope_generated, a_generated_commit
+     - Room is taken only by a generated cancel in a killed scope, and a
+       generated cancel commits only in scope and with room.
+   * -
+     - a_account_kill_copy
+     - The scope test's account kill equals a shadow of the written kills.
+   * - pbr_verdict_checker
+     - a_probe_no_commit, a_probe_verdict, a_generated_kind,
+       a_generated_approve, a_generated_scope, a_generated_fields
+     - A probe never commits or approves. A generated verdict is a cancel,
+       approved exactly when sent and then in a killed scope, with no check
+       bit, quantity or price.
+   * - pbr_response_checker
+     - a_no_probe_record, a_no_generated_record
+     - Neither op writes a response record.
+   * - pbr_audit_checker
+     - a_no_probe_record, a_generated_record, a_generated_only
+     - A probe leaves no record. A generated cancel leaves one record of
+       kind 6 exactly when it commits, and only a generated cancel leaves
+       kind 6.
+   * -
+     - a_credit_balance, a_owed_bound
+     - The audit credits out equal the records stored, fetched and on the
+       stream plus the credits owed back for generated cancels that did not
+       commit, and the owed count stays within the buffer depth.
+   * - pbr_top_checker
+     - a_account_kill_copies
+     - The account kill of the static checks and that of the scope test
+       always agree (DR-30).
 
 RAM Wrapper Proof
 =================
@@ -1890,14 +2449,17 @@ exercise each.
 
 Each reset alone, in mid-traffic and with an access in the first cycle after
 it is covered by reset, reset_min, reset_max and reset_mid at the top level,
-by hier_reset and its builds for the firm and trader state, and by the reset
-modes of the unit testbenches.
+by hier_reset and its builds for the firm and trader state, by mc_reset and
+mc_reset_min for a walk in progress, and by the reset modes of the unit
+testbenches.
 
 Design Review Findings
 ======================
 
-The design review (Pittsboro-PTRC Design Review Findings) lists twenty-nine
-findings. The table gives the tests that cover each fix.
+The design review (Pittsboro-PTRC Design Review Findings) lists forty-five
+findings. The table gives the tests that cover the fix of each DR and R2
+finding. The R3 and R4 findings, from the review of the implementation, name
+their tests in the review itself.
 
 .. list-table:: Design review findings and their tests
    :header-rows: 1
@@ -1993,6 +2555,28 @@ findings. The table gives the tests that cover each fix.
    * - DR-25
      - No control write of reserved notional or book entries
      - None, because no such operation exists
+   * - DR-26
+     - Generator head held until the older messages of its port are granted
+     - mc_head_hold, mc_head_hold_layout, the egress unit tests (the DR-26
+       case), proof pbr_egress_gen (a_track_after_granted, to
+       depth 11)
+   * - DR-27
+     - One generator FIFO per session, room test, extra pass, stall after
+       2,048 cycles
+     - mc_stalled_session, mc_stalled_session_layout, walker_stall,
+       walker_stall_max, cg_generated and its builds (no-room outcome)
+   * - DR-28
+     - Walk time as an issue and an egress bound, 16 cancels per FIFO
+     - mc_walk_time, walker_dense, walker_dense_default, walker_sparse, and
+       the walk-time bound of ``env.wait_walk_end`` in every mass-cancel test
+   * - DR-29
+     - The two rules of the walk
+     - mc_midwalk, mc_reject_cancel and their builds, the scoreboard's check
+       of both rules in every mass-cancel test, proof pbr_mass_cancel
+   * - DR-30
+     - Walks only with the enable set, the account kill still sampled at c2
+     - mc_disabled and its builds, the release 1.3 tests, the assertions
+       a_no_walk_disabled, a_account_kill_copy and a_account_kill_copies
 
 Cover Points
 ============
@@ -2106,12 +2690,25 @@ crosses only. The table lists them.
      - Each kill kind matched in a generated-cancel record (AUDIT_EN = 1).
    * - walk_event_cg.walk_event
      - 8
-     - A generated cancel sent, a sequence gap left in a walk by a probe or
-       an uncommitted generated cancel, an order skipped at the start point
-       as cancel-pending, an owed order that left its scope, a walk
-       extended, an extra pass seen waiting (STATUS bit 4), a generated
-       cancel issued while an older message of its port was not yet sent,
-       and an order sent a second generated cancel.
+     - A generated cancel sent (sent), a sequence gap left in a walk by a
+       probe or a generated cancel that did not commit (gap), an order
+       skipped at the start point as cancel-pending (skipped_pending), an
+       owed order that left its scope (left_scope), a walk extended by a
+       request (extended), an extra pass seen waiting in STATUS bit 4
+       (extra_pass), a generated cancel issued while an older approved
+       message of its port had still not appeared on its session 12 cycles
+       later (head_hold, AUDIT_EN = 1), and an order sent a second generated
+       cancel after a new request or a stalled session (cancelled_again,
+       AUDIT_EN = 1).
+
+At the top level a generated cancel that commits is seen as its message and
+record (sent), and one that does not commit only as a gap in the sequence
+numbers, which it shares with the probes. The testbench cannot tell why a
+generated cancel did not commit, so the outcomes not live, cancel-pending,
+out of scope and no room have no top-level bin. A session out of room shows
+as an extra pass. The commit group testbench counts each of the five
+outcomes of the verdict and fails a cg_generated run without every one of
+them.
 
 The coverage run recorded with this plan (``make coverage``, the 132 tests
 then registered in ``dv/lists/top.list``, ``dv/lists/stp.list``,
@@ -2125,7 +2722,9 @@ failed in that run. Tests that fail still run to their end in this run, so
 their coverage counts. A Verilator run of random_hier alone at the default
 build (seed 911) reached all 34 bins of the firm and trader limits. The
 moved_account bins need two firms or more, so the minimum build adds nothing
-to them.
+to them. The three mass-cancel covergroups (19 bins) were added after that
+run. ``make coverage`` now includes ``dv/lists/mass_cancel.list``, and no
+coverage run with it is recorded yet.
 
 Measured Targets
 ================
@@ -2176,6 +2775,12 @@ recorded with this plan.
        held for TRADER_RISK, FIRM_RISK and ACCOUNT_RISK commits with a new
        firm and for FIRM_KILL and TRADER_KILL writes, in streams on every
        port.
+
+The walk time of mass cancel, against the bound of the interface
+specification, and the ports' decisions per cycle during a walk are measured
+by mc_walk_time, which runs in ``make test``, for a full default book on one
+session with idle ports and with every port loaded. Its figures are not yet
+recorded here.
 
 Deliberate Test Bugs
 ====================

@@ -1237,10 +1237,12 @@ The table lists the tests, their builds and what each covers.
        global kills of 20 to 200 cycles, pin pulses of 4 to 60 cycles and
        the firm, trader and account kills of random_hier. The exchange
        confirms six generated cancels in ten, rejects two and leaves the
-       rest, after 2 to 200 cycles. With audit some walks are waited for
-       under traffic, followed by level reads. It fails with fewer than four
-       walk requests, without a generated cancel, without both a confirm and
-       a reject, or, with audit, without a wait under traffic. It runs
+       rest, after 2 to 200 cycles. At the layout build, the one with
+       audit and at most 1,024 buckets, some walks are waited for under
+       traffic and followed by level reads. With audit the levels are read
+       again once the last walk has ended. It fails with fewer than four walk
+       requests, without a generated cancel, without both a confirm and a
+       reject, or, at the layout build, without a wait under traffic. It runs
        10,000 orders at the default build, 3,000 at the minimum builds, 1,500
        at the maximum build, and 4,000 at the layout build with two session
        throttles and the finer notional cost.
@@ -1967,9 +1969,9 @@ table lists the properties and the concurrent assertions of
      - a_generated_keeps_place
 
 Both jobs are BMCs of 22 cycles from reset, of which the first five are reset
-and the sweep. pbr_book_probe was run for this plan and passed in 96
-seconds. The bounded book job with its new properties was not run for this
-plan.
+and the sweep. Both were run on the release 1.4 RTL for this plan and passed,
+pbr_book_probe in 96 seconds and pbr_book in 153 seconds. The book cover
+jobs were not run again.
 
 The sequencer flow proof (``formal/pbr_sequencer_flow.sby``) takes walker ops
 as a fourth source. Its walker offers probes only, because with generated

@@ -270,7 +270,9 @@ stalled session), plus a margin that a test gives when it stalls a session
 on purpose. Its terms are taken from what the testbench has seen since the
 latest request, as the table lists. When pass waiting has been read as 1 the
 bound is doubled and the cycles seen waiting are added, which allows for the
-extra pass.
+extra pass. A walk past its bound fails but is still waited for, up to four
+times the bound and margin plus the stall time, so that rule 1 is judged at
+its real end and its length is reported.
 
 ========= =====================================================================
 Term      Taken as
@@ -312,12 +314,19 @@ the cancel. It must not be cancel-pending unless a strategy cancel decided
 in the same walk got there first, and it must have been in a killed scope at
 some time in the walk. A replace rejected PENDING on an order that the model
 holds not cancel-pending, in a killed scope during a walk, is taken as a
-generated cancel whose message must follow. Reports are held while a walk
-can be active and applied once a decision is issued too late for the report
-to follow it, when a decision touches the report's order, account, trader or
-firm and needs it to match, or at the end. The scoreboard does not check a
+generated cancel whose message must follow. The scoreboard does not check a
 second generated cancel of one order on these builds, and the directed tests
 count them instead.
+
+Without audit a report accepted while a walk can run is held instead of
+taking a gap, because the walker's ops take gaps too. It is applied ahead of
+the first decision outside the walk, ahead of a decision issued more than
+300 cycles after it, or ahead of a decision on the same order, account,
+trader or firm that matches the model only with it. Reports of other orders
+commute with a decision, so their place among the gaps does not matter. This
+placement is a heuristic. A report backlog of hundreds of cycles during a
+walk, at the minimum build, can still be placed on the wrong side of a
+decision.
 
 A generated cancel takes no response. A response record on a port with no
 frame in flight fails, and the mass-cancel tests compare the number of
@@ -1237,15 +1246,17 @@ The table lists the tests, their builds and what each covers.
        global kills of 20 to 200 cycles, pin pulses of 4 to 60 cycles and
        the firm, trader and account kills of random_hier. The exchange
        confirms six generated cancels in ten, rejects two and leaves the
-       rest, after 2 to 200 cycles. At the layout build, the one with
-       audit and at most 1,024 buckets, some walks are waited for under
-       traffic and followed by level reads. With audit the levels are read
-       again once the last walk has ended. It fails with fewer than four walk
-       requests, without a generated cancel, without both a confirm and a
-       reject, or, at the layout build, without a wait under traffic. It runs
-       10,000 orders at the default build, 3,000 at the minimum builds, 1,500
-       at the maximum build, and 4,000 at the layout build with two session
-       throttles and the finer notional cost.
+       rest, after 2 to 200 cycles. At the layout build, the one with audit
+       and at most 1,024 buckets, some walks are waited for under traffic
+       and followed by level reads. At the end a global kill with its enable
+       cancels every order still live, and once every walk has ended the
+       levels are read (with audit) and every account, pair, trader and firm
+       is read back. It fails with fewer than four walk requests, without a
+       generated cancel, without both a confirm and a reject, or, at the
+       layout build, without a wait under traffic. It runs 10,000 orders at
+       the default build, 3,000 at the minimum builds, 1,500 at the maximum
+       build, and 4,000 at the layout build with two session throttles and
+       the finer notional cost.
 
 The min and min_stp builds have no audit, so their runs of these tests are
 checked from the session streams alone. No run of this list is recorded with

@@ -473,9 +473,10 @@ run by ``make test``, and the proofs by ``make formal``.
        lack of room and needs no extra pass. Each generator FIFO holds 16
        cancels, so that this hold does not slow the other sessions' links
        and the egress bound holds for a book spread over several sessions.
-     - Top-level ``mc_walk_time`` (a full default book on one session with
-       idle ports, and a walk under full order load, each measured against
-       the bound).
+     - Top-level ``mc_walk_time`` (a full default book on one session, with
+       one order of each port on the other sessions, with idle ports and
+       under full order load, each measured against the bound). The loaded
+       walk misses the bound (known issues).
    * - DR-29
      - The first plan promised that every cancelled order stayed not
        cancel-pending until the walk's end, which no cancelled order meets.
@@ -508,5 +509,6 @@ run by ``make test``, and the proofs by ``make formal``.
        the same commit, for the scope test.
      - Top-level ``mc_disabled`` (a kill with the enable at 0 issues no
        walker op, and audit sequence numbers stay consecutive), every
-       release 1.3 test unchanged, and the bound checker of the hierarchy
-       engine asserting that the two account kill copies agree.
+       release 1.3 test unchanged except ``random_hier_max`` (known issues),
+       and the top-level bound checker asserting that the two account kill
+       copies agree.

@@ -136,6 +136,7 @@ with each, except where a row says otherwise. Targets are the requirements'.
 | Decisions per cycle, 8 ports sending back-to-back 64-byte orders for one account and one symbol, 100,000 cycles | 0.95 | 0.990 (default build), 0.999 (16 ports, maximum build), 0.990 with STP on and both sides quoted (default build), 0.994 with half the orders sells short under the restriction and one reference record (quote or last sale) accepted every cycle (default build), 0.994 with one account, one trader and one firm whose credit limits each reject a share of the orders (default and maximum builds) | `make test`, tests `throughput`, `throughput_max`, `stp_throughput`, `ssr_throughput`, `hier_throughput`, `hier_throughput_max` |
 | Cycles from the last ingress beat to the first response or session beat, uncontended | at most 10, equal per length | 10 for every new, replace and cancel, approved or rejected, at the minimum, default and maximum builds, with STP on at the default and min_stp builds, SELF_TRADE rejects included, with the short-sale restriction on at the minimum, default and maximum builds, SHORT_SALE rejects included, and with firm and trader limits in force at the same builds, CREDIT and KILL_ACCOUNT rejects from each level included | `make test`, tests `latency`, `latency_min`, `latency_max`, `stp_latency`, `stp_latency_min_stp`, `ssr_latency`, `ssr_latency_min`, `ssr_latency_max`, `hier_latency`, `hier_latency_min`, `hier_latency_max` |
 | Limit write governs orders whose first beat arrives 16 or more cycles after the write response | 16 cycles, no stall | holds at offsets -4 to +25 cycles, boundary matched to the audit record, and for the short-exempt permission at -4 to +35 cycles. A quote governs every sell short whose first beat arrives 16 or more cycles after its transfer, at -35 to +26 cycles. TRADER_RISK, FIRM_RISK, FIRM_KILL and TRADER_KILL writes and an ACCOUNT_RISK commit that changes the firm and the credit limit hold at -4 to +25 cycles against orders on every port, each order judged exactly by the audit record's boundary at the builds with audit | `make test`, tests `limit_update*`, `ssr_permission*`, `ssr_race*`, `hier_limit_update*`, `hier_account_risk_update*` |
+| Walk time of mass cancel at the default build, 16,376 orders on one session and one order of each port on the others, from the kill to the end of the walk | the specification's bound (Walk Time) | idle ports: 65,528 cycles against 66,279, no port decision during the walk. Every port loaded with orders for the walked session: 589,236 cycles against 1,113,799, 0.222 decisions per cycle. Every port loaded with orders for the other sessions: 188,106 cycles against 99,051, missed (known issues), 0.750 decisions per cycle | `make test`, test `mc_walk_time` |
 | Longest wait of a report under full order load, transfer to audit record | bounded | 30 cycles | `make test`, test `throughput` |
 | RTL line and branch coverage of the top-level, self-trade, short-sale and hierarchy tests, minimum and default builds | 90%, every cover point | 97.0% of lines (745 of 768), 95.7% of branches (946 of 988), 251 of 251 cover-point bins, on the RTL before the last clean-up of the hierarchy engine, which removed two lines, and before the symbol resolver registered its init sweep | `make coverage` |
 | Deliberate test bugs | 30, at most 2 waived | 58 rows (29 of release 1.0, 9 over the self-trade lines, 10 over the short-sale lines and 10 over the hierarchy lines): 56 killed, 2 waived (M17, M18), none surviving | `make mutants` |
@@ -250,10 +251,58 @@ Each line is a known issue with its reason. None of them fails CI.
   registered pair match inside the pair table was tried twice in the release
   1.3 round and is not in this release (best -83.6 ps on `bus.commit` at a
   placement density of 0.62).
-- The shared records of mass cancel widen the ports of every unit a little.
-  Only the symbol resolver, order book, hierarchy engine and pair table were
-  laid out on them. The rows of the other twelve units are from the release
-  1.3 RTL before those records, and those units were not laid out again.
+- Mass cancel is not laid out. It adds the walker and changes the
+  sequencer, order book, hierarchy engine, verdict, response, audit, egress
+  switch and control, and none of these was laid out on the release 1.4
+  RTL. `make pnr-synth` and `make pnr-gate` were not run on it, and the port
+  budgets were not regenerated. The symbol resolver, order book, hierarchy
+  engine and pair table of the layout table were laid out on the release
+  1.3 RTL with the shared records of mass cancel (which widen the ports of
+  every unit a little) and, for the first three, the registered init sweep.
+  The rows of the other twelve units are from the release 1.3 RTL before
+  those records.
+- The test `mc_walk_time` fails. With a full default book on one session
+  and every port loaded with orders for the other sessions, the walk took
+  188,106 cycles against the specification's bound of 99,051. Each generated
+  cancel is held while its port has older approved messages waiting for the
+  busy sessions (interface specification, Generated Cancels), and the bound
+  counts that wait only once rather than for each cancel. The same test met
+  its bound with idle ports and with the ports loaded on the walked session
+  (measured results). Both rules of the walk held in every case.
+- The tests `mc_random_min` and `mc_random_min_stp` fail in the testbench.
+  The builds without the audit stream show the decision sequence numbers of
+  orders only, so the scoreboard cannot place an execution report among the
+  gaps that walker ops leave, and under a report backlog during a walk it
+  predicts a CREDIT or UNKNOWN_ID decision on the wrong side of a report.
+  The builds with audit, and the directed mass-cancel tests at the minimum
+  build, pass.
+- The test `random_hier_max` fails its own reach check: no order was
+  rejected for account credit. The classes that mass cancel added to the
+  testbench changed its random stream at that seed, and every decision and
+  record still matched the model. With the environment of release 1.3 it
+  passes on the same RTL.
+- At the ports a generated cancel that does not commit leaves only a gap in
+  the audit sequence numbers, which a probe leaves too, so the top-level
+  cover points count sent cancels, gaps, skipped cancel-pending orders and
+  orders that left a scope, and the commit group testbench alone counts every
+  outcome. The head hold and a second cancel of one order are sampled only
+  at builds with audit. No test sends a walk request before `init_done`.
+- The sequencer's flow proof offers probes only from the walker, because
+  with generated cancels it did not finish in 1,200 s. The hold of a
+  generated cancel behind an op of its own order is checked in simulation.
+  The egress head hold is proved to a depth of 11 cycles, and the unbounded
+  egress proof of generated cancels has idle ports.
+- The walk-time bound is stated for client order IDs spread by the hash,
+  ready outputs and no stalled session (interface specification, Walk
+  Time). The 2,048-cycle stall time is an estimate of the longest wait of a
+  working session at the maximum build, not a measurement.
+- Strategy messages are forwarded with flags bit 7 unchanged, so a generated
+  cancel can be told apart at the exchange only while the strategies keep
+  that bit clear. The gate does not check it.
+- The deliberate test bug M73 changes the reset value of a generator FIFO
+  entry's hold flag, which is reloaded in every cycle before it is read, so
+  no output can show it. It is killed by a check of the egress testbench
+  that reads that flag after each reset, as M38 is.
 - The minimum builds have one firm, so an account moved to another firm is
   tested only at the default, maximum and layout builds, which all have the
   audit stream. No build with two or more firms and no audit is tested, and
@@ -262,10 +311,6 @@ Each line is a known issue with its reason. None of them fails CI.
 - The hierarchy engine is proved at 2 firms, 2 traders and an 8-bit notional,
   with the order book's key as a free input, so the book and the engine
   together are checked in simulation only.
-- A COMMIT with table ID 0xA is accepted and acts as an ACCOUNT_KILL write
-  from the shadow words, as in release 1.2, although the limit table list of
-  the specification does not name ID 0xA, by which it should be answered
-  SLVERR.
 - The level table holds 2 x N_PAIRS records, one for each pair way, so it
   takes about 42 Mbit and 10,240 register-file macros at the default build,
   more than the pair ways and the order array together.

@@ -257,6 +257,26 @@
 #define PBR_LEVEL_TRADER              0x4u
 
 /* -----------------------------------------------------------------------------
+ * Audit record kinds, lane 0 bits 7:0
+ * -----------------------------------------------------------------------------
+ */
+#define PBR_AUDIT_KIND_DECISION       0x01u
+#define PBR_AUDIT_KIND_REPORT         0x02u
+#define PBR_AUDIT_KIND_LIMIT_WRITE    0x03u
+#define PBR_AUDIT_KIND_KILL           0x04u
+#define PBR_AUDIT_KIND_SYMBOL         0x05u
+#define PBR_AUDIT_KIND_GEN_CANCEL     0x06u
+
+/* -----------------------------------------------------------------------------
+ * Audit generated-cancel record, matched kill kinds in lane 2 (bits in the
+ * order of CANCEL_ON_KILL), trader and firm as in the decision record
+ * -----------------------------------------------------------------------------
+ */
+#define PBR_AUDIT_MATCHED_LANE        2u
+#define PBR_AUDIT_MATCHED_SHIFT       0u
+#define PBR_AUDIT_MATCHED_MASK        0x000000000000001Full
+
+/* -----------------------------------------------------------------------------
  * Order message flags, beat 0 bits 31:24
  * -----------------------------------------------------------------------------
  */

@@ -2791,9 +2791,22 @@ recorded with this plan.
 
 The walk time of mass cancel, against the bound of the interface
 specification, and the ports' decisions per cycle during a walk are measured
-by mc_walk_time, which runs in ``make test``, for a full default book on one
-session with idle ports and with every port loaded. Its figures are not yet
-recorded here.
+by mc_walk_time, which runs in ``make test``. Its book holds 16,376 orders on
+session 0 and one order of each port on the other sessions. The table gives
+the figures of one run at the default build.
+
+==================================== =========== ========== ================
+Ports                                Walk cycles Bound      Decisions/cycle
+==================================== =========== ========== ================
+Idle                                 65,528      66,279     0.000
+Loaded, orders for session 0         589,236     1,113,799  0.222
+Loaded, orders for other sessions    188,106     99,051     0.750
+==================================== =========== ========== ================
+
+The last case misses its bound, so mc_walk_time is a known failure. Each
+generated cancel waits for the older approved messages of its port on the
+busy sessions (the head rule), and the bound counts that wait once rather
+than for each cancel. Both rules of the walk held in all three cases.
 
 Deliberate Test Bugs
 ====================

@@ -3189,7 +3189,31 @@ change, M17 among them.
 Known Failures
 ==============
 
-No registered test is listed in dv/known_failures.list. cg_random was listed
-while the order book checker's a_new_order_level took its antecedent from a
-reset cycle, in which the array write is held off. The antecedents of that
-assertion and of a_replace_level now require a cycle out of reset.
+Four registered tests are listed in dv/known_failures.list. They run in
+``make test`` and their failure does not fail the run. The table gives the
+reason for each.
+
+==================== ==========================================================
+Test                 Reason
+==================== ==========================================================
+mc_walk_time         The walk under full order load for the other sessions
+                     takes 188,106 cycles against the bound of 99,051, because
+                     the bound counts the head-rule wait once (Measured
+                     Targets).
+mc_random_min        Without the audit stream the scoreboard cannot place an
+                     execution report among the sequence gaps of walker ops,
+                     and under a report backlog during a walk it predicts a
+                     CREDIT decision on the wrong side of a report.
+mc_random_min_stp    The same as mc_random_min, seen as an UNKNOWN_ID
+                     decision.
+random_hier_max      Its reach check finds no account credit reject. The
+                     classes added for mass cancel changed the random stream
+                     at its seed. Every decision and record still matched the
+                     model, and with the environment of release 1.3 it passes
+                     on the same RTL.
+==================== ==========================================================
+
+cg_random was listed earlier while the order book checker's
+a_new_order_level took its antecedent from a reset cycle, in which the array
+write is held off. The antecedents of that assertion and of a_replace_level
+now require a cycle out of reset.

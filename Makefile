@@ -130,7 +130,7 @@ PNR_BUILD ?= layout
 PNR_UNITS ?= pbr_ingress pbr_report_ingest pbr_sequencer pbr_symbol_resolver \
              pbr_static_check pbr_response pbr_audit pbr_egress pbr_control \
              pbr_order_book pbr_exposure pbr_hierarchy pbr_pair_table pbr_throttle \
-             pbr_verdict
+             pbr_verdict pbr_mass_cancel
 PNR_CORES ?= 4
 PNR_JOBS  ?= 2
 UNIT      ?=

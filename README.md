@@ -143,7 +143,7 @@ with each, except where a row says otherwise. Targets are the requirements'.
 | Formal proofs | | 39 jobs pass: the firm and trader reserved notional of the hierarchy engine against abstract counters through its forwarding, with its credit decisions and level reads (unbounded, 2 firms, 2 traders), elastic buffer, FIFO, the request buffer FIFO against the elastic buffer it replaced (unbounded), sequencer order, credits and report age bound, response records, egress order, framing and contents (unbounded, 2 ports, 2 sessions, 8-beat buffers), order book free slots and index ways (unbounded), whole order book with its level removals (22 cycles) and pair table ownership (12 cycles), the self-trade level update at two and three levels (unbounded) and the level table pipeline (16 cycles), and the RAM wrapper against its contract in flops and on both register files (unbounded), the quote path of the reference unit for one tracked index (stored word, discard by an insert, REF_INVALIDATE leaving quotes alone, write within 3 cycles plus holds, one cycle of tready hold, unbounded), each with its covers | `make formal` |
 | Worst setup slack of the default build at the ASAP7 slow corner, 360 MHz, before layout | 0 or more | +218.4 ps, TNS 0, on the release 1.4 RTL before the symbol resolver registered its init sweep | `make synth` |
 | Layout of the layout build unit by unit at 360 MHz: every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, each routed unit equal to the RTL | every unit | met by 15 of the 16 units. The symbol resolver, order book and hierarchy engine were laid out on the current RTL, and the other twelve met units on the release 1.3 RTL before the shared records of mass cancel (known issues). The pair table routes clean and is equal to the RTL, but misses setup at WC by 150.5 ps (known issues) (table below) | `make pnr` |
-| Worst setup slack of the layout build at the slow corner before placement, units kept with their ports, 360 MHz | 0 or more | +253.8 ps, TNS 0 (387,848 cells, 800 macros), on a path from the order book into the throttles | `make pnr-synth` |
+| Worst setup slack of the layout build at the slow corner before placement, units kept with their ports, 360 MHz | 0 or more | +130.6 ps, TNS 0 (414,685 cells, 78,162 registers, 800 macros) on the release 1.4 RTL, from the walker's probe count through the sequencer's pick into its issue buffer. The release 1.3 RTL with the registered init sweep gave +253.8 ps (387,848 cells), on a path from the order book into the throttles | `make pnr-synth` |
 | Synthesized layout netlist from an unknown state, and the smoke test on it | every control output known after reset, test passes | both pass, on the netlist of the row above | `make pnr-gate` |
 
 The layout figures of each unit, as printed by `make pnr`, are given below.

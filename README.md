@@ -144,7 +144,7 @@ with each, except where a row says otherwise. Targets are the requirements'.
 | Worst setup slack of the default build at the ASAP7 slow corner, 360 MHz, before layout | 0 or more | +218.4 ps, TNS 0, on the release 1.4 RTL before the symbol resolver registered its init sweep | `make synth` |
 | Layout of the layout build unit by unit at 360 MHz: every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, each routed unit equal to the RTL | every unit | met by 15 of the 16 units. The symbol resolver, order book and hierarchy engine were laid out on the current RTL, and the other twelve met units on the release 1.3 RTL before the shared records of mass cancel (known issues). The pair table routes clean and is equal to the RTL, but misses setup at WC by 150.5 ps (known issues) (table below) | `make pnr` |
 | Worst setup slack of the layout build at the slow corner before placement, units kept with their ports, 360 MHz | 0 or more | +130.6 ps, TNS 0 (414,685 cells, 78,162 registers, 800 macros) on the release 1.4 RTL, from the walker's probe count through the sequencer's pick into its issue buffer. The release 1.3 RTL with the registered init sweep gave +253.8 ps (387,848 cells), on a path from the order book into the throttles | `make pnr-synth` |
-| Synthesized layout netlist from an unknown state, and the smoke test on it | every control output known after reset, test passes | both pass, on the netlist of the row above | `make pnr-gate` |
+| Synthesized layout netlist from an unknown state, and the smoke test on it | every control output known after reset, test passes | both pass, on the release 1.4 netlist of the row above | `make pnr-gate` |
 
 The layout figures of each unit, as printed by `make pnr`, are given below.
 Cells are the standard cells of the routed unit, hold buffers included and
@@ -254,8 +254,11 @@ Each line is a known issue with its reason. None of them fails CI.
 - Mass cancel is not laid out. It adds the walker and changes the
   sequencer, order book, hierarchy engine, verdict, response, audit, egress
   switch and control, and none of these was laid out on the release 1.4
-  RTL. `make pnr-synth` and `make pnr-gate` were not run on it, and the port
-  budgets were not regenerated. The symbol resolver, order book, hierarchy
+  RTL (`make pnr-synth` and `make pnr-gate` pass on it). The walker's offer
+  reaches the sequencer's pick with no register at their border, and that
+  border has no port budget yet, so the walker and the sequencer cannot be
+  laid out apart until it has one. The port budgets were not regenerated.
+  The symbol resolver, order book, hierarchy
   engine and pair table of the layout table were laid out on the release
   1.3 RTL with the shared records of mass cancel (which widen the ports of
   every unit a little) and, for the first three, the registered init sweep.

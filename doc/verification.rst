@@ -3213,6 +3213,12 @@ random_hier_max      Its reach check finds no account credit reject. The
                      on the same RTL.
 ==================== ==========================================================
 
+mc_random at the default build passes in ``make test`` but fails in the
+coverage run under Verilator, where the egress checker's a_credit_after_sent
+and a_credit_only_after_sent fail from cycle 24,241 on and the scoreboard
+later misses TRADER_RISK write records. It has not been looked into. Its
+coverage is counted like that of every test in the run.
+
 cg_random was listed earlier while the order book checker's
 a_new_order_level took its antecedent from a reset cycle, in which the array
 write is held off. The antecedents of that assertion and of a_replace_level

@@ -3213,11 +3213,12 @@ random_hier_max      Its reach check finds no account credit reject. The
                      on the same RTL.
 ==================== ==========================================================
 
-mc_random at the default build passes in ``make test`` but fails in the
-coverage run under Verilator, where the egress checker's a_credit_after_sent
-and a_credit_only_after_sent fail from cycle 24,241 on and the scoreboard
-later misses TRADER_RISK write records. It has not been looked into. Its
-coverage is counted like that of every test in the run.
+mc_random and mc_race at the default build pass in ``make test`` but fail
+in the coverage run under Verilator, where the egress checker's
+a_credit_after_sent and a_credit_only_after_sent fail, often for sessions 1
+to 3 in one cycle. In mc_random the scoreboard later misses TRADER_RISK
+write records, and in mc_race it finds nothing. It has not been looked
+into. Their coverage is counted like that of every test in the run.
 
 cg_random was listed earlier while the order book checker's
 a_new_order_level took its antecedent from a reset cycle, in which the array

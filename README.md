@@ -284,15 +284,17 @@ Each line is a known issue with its reason. None of them fails CI.
   testbench changed its random stream at that seed, and every decision and
   record still matched the model. With the environment of release 1.3 it
   passes on the same RTL.
-- The test `mc_random` at the default build passes under the simulator of
-  record but fails when `make coverage` runs it under Verilator. There the
-  egress checker's assertions that a generator FIFO returns one credit in the
-  cycle after each generated cancel's last beat (`a_credit_after_sent`,
-  `a_credit_only_after_sent`) fail from cycle 24,241 on, and later the
-  scoreboard misses the audit records of TRADER_RISK writes. It has not been
-  looked into, so whether a difference between the two simulators or a
-  fault that only Verilator's run reaches is behind it is not known. Its
-  coverage is counted, as for every test in that run.
+- The tests `mc_random` and `mc_race` at the default build pass under the
+  simulator of record but fail when `make coverage` runs them under
+  Verilator. There the egress checker's assertions that a generator FIFO
+  returns one credit in the cycle after each generated cancel's last beat
+  (`a_credit_after_sent`, `a_credit_only_after_sent`) fail, often for
+  sessions 1 to 3 in the same cycle, and in `mc_random` the scoreboard later
+  misses the audit records of TRADER_RISK writes. In `mc_race` the
+  scoreboard finds nothing at the ports. It has not been looked into, so
+  whether a difference between the two simulators or a fault that only
+  Verilator's run reaches is behind it is not known. Their coverage is
+  counted, as for every test in that run.
 - At the ports a generated cancel that does not commit leaves only a gap in
   the audit sequence numbers, which a probe leaves too, so the top-level
   cover points count sent cancels, gaps, skipped cancel-pending orders and

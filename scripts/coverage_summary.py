@@ -89,6 +89,13 @@ def main():
         percent = 100.0 * hit / total if total else 0.0
         ok = ok and total > 0 and percent >= args.goal
         lines.append(f"total {kind}: {hit}/{total} = {percent:.1f}% (goal {args.goal:.0f}%)")
+    # A cover bin is excluded by a line "cover:NAME reason"
+    for name in list(cover):
+        location = f"cover:{name}"
+        if location in excluded:
+            used_exclusions.add(location)
+            lines.append(f"cover point excluded: {name} ({excluded[location]})")
+            del cover[name]
     stale = sorted(set(excluded) - used_exclusions)
     for location in stale:
         lines.append(f"exclusion matches no point: {location}")

@@ -17,10 +17,8 @@ package pbr_book_pkg;
   // ---------------------------------------------------------------------------
   // Index
   // ---------------------------------------------------------------------------
-  typedef struct packed {
-    logic [PORT_W-1:0] port;
-    logic [COID_W-1:0] coid;
-  } order_key_t;
+  // Port and client order ID, as the walker's probe results carry them
+  typedef probe_key_t order_key_t;
 
   typedef struct packed {
     logic                   valid;

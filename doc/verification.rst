@@ -477,11 +477,21 @@ name with its builds and what it covers.
        turn of writes clears the kills of the last turn and may kill one
        account, one firm and one trader, and one turn in six kills an
        account with its own firm and a trader. With audit, trader
-       and firm reads race the traffic. Every trader used and every firm
-       are read back at the end. CREDIT must have failed and a kill must
-       have rejected at each of the three levels, and, with more than one
-       firm, an account moved with live orders must have released at its
-       old firm and reserved at its new one. random_hier_s2 adds quotes,
+       and firm reads race the traffic. The first three turns are
+       directed, one level each in random order. The credit limit of a
+       random account, of its firm or of a trader is written below the
+       cost of the 2 to 5 new orders then sent for it, and the same level
+       is killed, so every one of those orders must fail CREDIT and
+       KILL_ACCOUNT at that level whatever the random stream did before.
+       A level whose turn has not come when the traffic ends gets it
+       afterwards, and with audit each directed turn also reads a level.
+       Every trader used and every firm are read back at the end. CREDIT
+       must have failed and a kill must have rejected at each of the three
+       levels, and, with more than one firm, an account moved with live
+       orders must have released at its old firm and reserved at its new
+       one. If the traffic did not reach that, an account with a live
+       order is moved once it is over, sent a new order and then a cancel
+       confirm of the live order. random_hier_s2 adds quotes,
        and random_hier_layout runs with a throttle on both sessions and
        the finer notional cost of random_layout.
    * - latency, latency_min, latency_max

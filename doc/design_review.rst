@@ -509,6 +509,7 @@ run by ``make test``, and the proofs by ``make formal``.
        the same commit, for the scope test.
      - Top-level ``mc_disabled`` (a kill with the enable at 0 issues no
        walker op, and audit sequence numbers stay consecutive), every
-       release 1.3 test unchanged except ``random_hier_max`` (known issues),
-       and the top-level bound checker asserting that the two account kill
+       release 1.3 test (``random_hier`` now directs its first write turns
+       at one hierarchy level each, so that its reach no longer rests on
+       the random stream), and the top-level bound checker asserting that the two account kill
        copies agree.

@@ -3199,7 +3199,7 @@ change, M17 among them.
 Known Failures
 ==============
 
-Four registered tests are listed in dv/known_failures.list. They run in
+Three registered tests are listed in dv/known_failures.list. They run in
 ``make test`` and their failure does not fail the run. The table gives the
 reason for each.
 
@@ -3216,11 +3216,6 @@ mc_random_min        Without the audit stream the scoreboard cannot place an
                      CREDIT decision on the wrong side of a report.
 mc_random_min_stp    The same as mc_random_min, seen as an UNKNOWN_ID
                      decision.
-random_hier_max      Its reach check finds no account credit reject. The
-                     classes added for mass cancel changed the random stream
-                     at its seed. Every decision and record still matched the
-                     model, and with the environment of release 1.3 it passes
-                     on the same RTL.
 ==================== ==========================================================
 
 mc_random and mc_race at the default build pass in ``make test`` but fail

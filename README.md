@@ -279,11 +279,6 @@ Each line is a known issue with its reason. None of them fails CI.
   predicts a CREDIT or UNKNOWN_ID decision on the wrong side of a report.
   The builds with audit, and the directed mass-cancel tests at the minimum
   build, pass.
-- The test `random_hier_max` fails its own reach check: no order was
-  rejected for account credit. The classes that mass cancel added to the
-  testbench changed its random stream at that seed, and every decision and
-  record still matched the model. With the environment of release 1.3 it
-  passes on the same RTL.
 - The tests `mc_random` and `mc_race` at the default build pass under the
   simulator of record but fail when `make coverage` runs them under
   Verilator. There the egress checker's assertions that a generator FIFO

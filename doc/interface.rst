@@ -1079,41 +1079,76 @@ Walk Time
 
 The walk time is counted from the request cycle of the walk's latest request to
 the cycle in which the last beat of its last generated cancel leaves its
-session stream, or to the walk's end when it sends none. It is bounded by two
-limits. The issue bound counts the walker's ops.
+session stream, or to the walk's end when it sends none. It is bounded by an
+issue term, which counts the walker's ops, and an egress term, which counts the
+generated cancels on the session streams.
 
    T_I = k x (BOOK_BUCKETS + 1 + V)
 
-V is the number of generated cancels issued by the walk, at most one per
-order live at its probe. k is 1 when no port request and no report is ready
-during the walk, 4 when ports send requests, and 8 when the report queue is
-more than half full at any time in the walk. The egress bound counts the
-generated cancels of the busiest session s.
+V is the number of generated cancels issued by the walk, at most one per order
+live at its probe. k is 1 when no port request and no report is ready during
+the walk, 4 when ports send requests, and 8 when the report queue is more than
+half full at any time in the walk.
 
-   T_E = max over s of G_s x (4 + 8 x P_s)
+A generated cancel takes four cycles on its link, and before its turn the
+session's arbiter can grant one message of at most eight beats to each port
+that sends to that session. Once a generated cancel at the head of its FIFO is
+clear of the head rule, its session therefore sends it within c_s cycles.
 
-G_s is the number of generated cancels committed for session s, each of which
-takes four cycles on the link. P_s is the number of ports that send messages
-to session s during the walk (0 with idle ports), each of which can be granted
-one message of at most eight beats before the generator's turn.
+   c_s = 4 + 8 x P_s
+
+P_s is the number of ports that send messages to session s during the walk,
+0 with idle ports. c is the largest c_s over the sessions that get generated
+cancels, and P the largest P_s over all sessions.
+
+The head rule (section 11.5) holds a generated cancel at the head of its FIFO
+for at most W cycles. A port holds at most 16 approved messages (64 beats)
+that no session has granted, and each of them is granted after at most one
+message of every other requester of its session.
+
+   W = 128 x (P + 1)
+
+W is 0 when no port has an approved message waiting for its grant during the
+walk. Note that a generated cancel waits for the older messages of its port as
+they stand when it is written into its FIFO. Under port traffic the hold is
+therefore paid again by later cancels, not once per walk. The room hold
+(section 11.4) keeps at most 16 generated cancels of a session between their
+issue and the last beat of their message, and issues none while a session is
+out of room, so the generated cancels of a walk go in turns of 16. A turn takes
+at most T_R cycles, of which 14 are the return of room after the last beat,
+the room test of the cancels just issued and the decision.
+
+   T_R = 14 + k + W + c
+
+The egress term is the larger of the busiest link and the turns of the room
+hold. G_s is the number of generated cancels committed for session s, and G
+their sum.
+
+   T_E = max(G_s x c_s over every session s, ceil(G / 16) x T_R)
 
 With random client order IDs, every output stream ready and no session
 stalled, the walk time is at most 7 + max(T_I, T_E) + T_L cycles, where
-T_L = 256 + 64 x N_PORTS covers the pipeline and the older messages that the
-head rule waits for (768 cycles at the default build). For any placement of
-orders it is at most 7 + T_I + T_E + T_L. An extra pass adds its own issue
-and egress bounds from the cycle in which it starts. The table gives the
-bound at the default build with a full book of 16,384 orders.
+T_L = 256 + 64 x N_PORTS + W covers the pipeline, the hold and turn of the
+first generated cancel, and the uneven spread of the keys over the pass (768
+cycles plus W at the default build). For any placement of orders it is at most
+7 + T_I + G x max(c, T_R / 16) + T_L. An extra pass adds its own bound from the
+cycle in which it starts.
 
-============================================ ========= ========== ==========
-Case                                         T_I       T_E        Bound
-============================================ ========= ========== ==========
-Idle ports, every order on one session       24,577    65,536     66,311
-Idle ports, orders spread over four sessions 24,577    16,384     25,352
-Full order load, every order on one session  98,308    1,114,112  1,114,887
-============================================ ========= ========== ==========
+The table gives the bound at the default build with a full book of 16,384
+orders. Under full order load every port sends back to back and k is 4.
 
-At 360 MHz the first row is 184 us.
+================================================ ======= ===== ========= =========
+Case                                             T_I     W     T_E       Bound
+================================================ ======= ===== ========= =========
+Idle ports, every order on one session           24,577  0     65,536    66,311
+Idle ports, orders spread over four sessions     24,577  0     19,456    25,352
+Full order load on the session of every order    98,308  1,152 1,267,712 1,269,639
+Full order load on one other session             98,308  1,152 1,202,176 1,204,103
+================================================ ======= ===== ========= =========
+
+At 360 MHz the first row is 184 us and the last 3.3 ms. In the last two rows
+the turns of the room hold set the egress term, because the head rule's hold
+is paid once in every turn of 16 generated cancels.
 
 Status, Counter and Reset
 -------------------------

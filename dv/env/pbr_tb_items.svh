@@ -383,13 +383,64 @@ localparam longint WALK_STATUS_DELAY = 2;
 localparam int unsigned GENERATED_FLAG_BIT = 7;
 localparam logic [7:0] AUDIT_KIND_GENERATED = 8'd6;
 
-// Walk time terms: the pipeline and older messages, and the cycles a
-// generated cancel and a strategy message of at most eight beats take on a
-// session link
+// Walk time terms: the pipeline and the first cancel's turn, and the
+// cycles a generated cancel and a strategy message of at most eight beats
+// take on a session link
 localparam longint WALK_LATENCY_BASE = 256;
 localparam longint WALK_LATENCY_PER_PORT = 64;
 localparam longint GENERATED_LINK_CYCLES = 4;
 localparam longint MESSAGE_LINK_CYCLES = 8;
+
+// Head rule hold per port on the busiest session (16 older messages, each
+// behind one message of eight beats of every other requester), the
+// generated cancels of one session between issue and last beat, and the
+// fixed cycles of one turn of the room hold
+localparam longint HEAD_HOLD_PER_PORT = 128;
+localparam longint ROOM_TURN_CANCELS = 16;
+localparam longint ROOM_TURN_CYCLES = 14;
+
+// Walk time bound of the interface specification. Cancels and ports are
+// counted per session, visits are the generated cancels the walk can issue,
+// and extra slots are taken by sources that the issue factor leaves out.
+// Random keys gives the bound for random client order IDs, ready outputs
+// and no stalled session, and otherwise the bound for any placement.
+function automatic longint walk_time_bound(longint k, longint visits, longint extra_slots,
+                                           longint cancels[N_SESSIONS], longint ports[N_SESSIONS],
+                                           bit ports_waiting, bit random_keys);
+  longint issue = k * (longint'(BOOK_BUCKETS) + 1 + visits) + extra_slots;
+  longint most_ports = 0;
+  longint turn_link = 0;
+  longint busiest_link = 0;
+  longint total = 0;
+  longint hold;
+  longint turn;
+  longint egress;
+  longint latency;
+
+  // Link time per generated cancel, per session
+  for (int unsigned session = 0; session < N_SESSIONS; session++) begin
+    longint link = GENERATED_LINK_CYCLES + MESSAGE_LINK_CYCLES * ports[session];
+    if (ports[session] > most_ports) most_ports = ports[session];
+    if (cancels[session] == 0) continue;
+    total += cancels[session];
+    if (link > turn_link) turn_link = link;
+    if (cancels[session] * link > busiest_link) busiest_link = cancels[session] * link;
+  end
+
+  // Head rule hold, and one turn of the room hold
+  hold = ports_waiting ? HEAD_HOLD_PER_PORT * (most_ports + 1) : 0;
+  turn = ROOM_TURN_CYCLES + k + hold + turn_link;
+  latency = WALK_LATENCY_BASE + WALK_LATENCY_PER_PORT * longint'(N_PORTS) + hold;
+
+  if (random_keys) begin
+    egress = (total + ROOM_TURN_CANCELS - 1) / ROOM_TURN_CANCELS * turn;
+    if (busiest_link > egress) egress = busiest_link;
+    return WALK_START_CYCLES + ((issue > egress) ? issue : egress) + latency;
+  end
+  egress = (total * turn + ROOM_TURN_CANCELS - 1) / ROOM_TURN_CANCELS;
+  if (total * turn_link > egress) egress = total * turn_link;
+  return WALK_START_CYCLES + issue + egress + latency;
+endfunction
 
 // Cycles from a generated cancel's issue after which a grant of an older
 // message of its port shows that the cancel was held back

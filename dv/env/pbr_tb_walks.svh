@@ -112,6 +112,7 @@ class pbr_tb_walks;
   // latest request and its new orders since
   longint               session_orders[int unsigned];
   bit                   ports_since[int unsigned][int unsigned];
+  bit                   ungranted_at_request;
   longint               last_generated_beat;
 
   // Set once pass waiting has been read as 1, and the last walk's length
@@ -181,6 +182,19 @@ class pbr_tb_walks;
             session_orders[frames[f].session()] + 1 : 1;
     end
     ports_since.delete();
+    ungranted_at_request = 0;
+    foreach (scoreboard.inflight[p]) begin
+      pbr_tb_frame frames[$] = scoreboard.inflight[p];
+      foreach (frames[f]) if (!frames[f].malformed()) ports_since[frames[f].session()][p] = 1;
+    end
+    foreach (ungranted[p]) begin
+      pbr_tb_frame frames[$] = ungranted[p];
+      foreach (frames[f])
+      if (frames[f].copy_cycle < 0) begin
+        ports_since[frames[f].session()][p] = 1;
+        ungranted_at_request = 1;
+      end
+    end
     last_generated_beat = -1;
     saw_waiting = 0;
   endfunction
@@ -205,27 +219,30 @@ class pbr_tb_walks;
   // ready outputs and no stalled session.
   function longint walk_bound(bit tight);
     longint k = (reports_since > 0) ? 8 : (frames_since > 0) ? 4 : 1;
-    longint issue = k * (longint'(N_ORDERS) / 2 + 1 + orders_at_request + approvals_since);
-    longint egress = 0;
-    longint latency = WALK_LATENCY_BASE + WALK_LATENCY_PER_PORT * longint'(N_PORTS);
+    longint cancels[N_SESSIONS];
+    longint ports[N_SESSIONS];
+
     // A session's count of generated cancels is known only at the end, so
     // it is taken as the most its orders allow
     for (int unsigned session = 0; session < N_SESSIONS; session++) begin
-      longint ports = 0;
-      longint cancels = 0;
-      longint term;
-      if (session_orders.exists(session)) cancels = session_orders[session];
-      if (generated_since.exists(session) && generated_since[session] > cancels)
-        cancels = generated_since[session];
-      if (ports_since.exists(session)) ports = longint'(ports_since[session].size());
-      term = cancels * (GENERATED_LINK_CYCLES + MESSAGE_LINK_CYCLES * ports);
-      if (term > egress) egress = term;
+      cancels[session] = 0;
+      ports[session]   = 0;
+      if (session_orders.exists(session)) cancels[session] = session_orders[session];
+      if (generated_since.exists(session) && generated_since[session] > cancels[session])
+        cancels[session] = generated_since[session];
+      if (ports_since.exists(session)) ports[session] = longint'(ports_since[session].size());
     end
 
     // Control ops and reports take slots that the issue factor leaves out
-    issue += controls_since + reports_since;
-    if (tight) return WALK_START_CYCLES + ((issue > egress) ? issue : egress) + latency;
-    return WALK_START_CYCLES + issue + egress + latency;
+    return walk_time_bound(
+        k,
+        orders_at_request + approvals_since,
+        controls_since + reports_since,
+        cancels,
+        ports,
+        frames_since > 0 || ungranted_at_request,
+        tight
+    );
   endfunction
 
   function void fail(string text);

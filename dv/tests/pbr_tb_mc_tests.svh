@@ -2131,11 +2131,22 @@
       min_reports = N_ORDERS;
     endfunction
 
-    // Walk-time bound of the specification for random placement
-    function longint bound(longint generated, int unsigned k, int unsigned ports_on_session);
-      longint issue = longint'(k) * (longint'(BOOK_BUCKETS) + 1 + generated);
-      longint egress = generated * (4 + 8 * longint'(ports_on_session));
-      return 7 + ((issue > egress) ? issue : egress) + 256 + 64 * longint'(N_PORTS);
+    // Walk time bound of the specification for random placement, from the
+    // live orders that the walk visits, the cancels expected per session and
+    // the sessions that the loaded ports send to
+    function longint bound(int unsigned expected[longint], longint live, int unsigned k,
+                           pbr_tb_frame targets[$]);
+      longint cancels[N_SESSIONS];
+      longint ports[N_SESSIONS];
+      bit sends[int unsigned][int unsigned];
+      foreach (cancels[session]) begin
+        cancels[session] = 0;
+        ports[session]   = 0;
+      end
+      foreach (expected[key]) cancels[placed[key].session()]++;
+      foreach (targets[t]) sends[targets[t].session()][targets[t].port] = 1;
+      foreach (sends[session]) ports[session] = longint'(sends[session].size());
+      return walk_time_bound(k, live, 0, cancels, ports, targets.size() > 0, 1);
     endfunction
 
     // Every order with a random client order ID, all on session 0 but one
@@ -2165,8 +2176,9 @@
 
     // Walk time from the request cycle to the last beat of the last
     // generated cancel, and the ports' decisions per cycle in that time
-    task measure(string what, int unsigned k, int unsigned ports_on_session);
+    task measure(string what, int unsigned k, pbr_tb_frame targets[$]);
       int unsigned expected[longint];
+      longint live;
       longint request;
       longint finish_cycle;
       longint walk_cycles;
@@ -2176,6 +2188,7 @@
       mark();
       note_kill(SOURCE_SESSION, 0, 1);
       expect_scope(expected);
+      live = longint'(env.model.orders.size());
       write_kill(SOURCE_SESSION, 0, 1);
 
       // SESSION_KILL takes effect in the cycle before its write response.
@@ -2192,7 +2205,7 @@
       finish_cycle = tap.last_generated_end;
       walk_cycles = finish_cycle - request;
       decisions = tap.responses_between(request, finish_cycle);
-      limit = bound(longint'(expected.size()), k, ports_on_session);
+      limit = bound(expected, live, k, targets);
       env.wait_quiet(64);
       expect_cancels(expected, what);
       $display("%s: %s: %0d generated cancels, walk time %0d cycles, bound %0d, ports' decisions per cycle during the walk %0.3f",
@@ -2229,31 +2242,32 @@
       env.wait_quiet(64);
     endtask
 
-    task loaded(string what, pbr_tb_frame targets[$], int unsigned ports_on_session);
+    task loaded(string what, pbr_tb_frame targets[$]);
       loading = 1;
       fork
         load(targets);
       join_none
       env.cycles(200);
-      measure(what, 4, ports_on_session);
+      measure(what, 4, targets);
       wait (!env.ports[0].back_to_back);
       env.wait_quiet(64);
     endtask
 
     task scenario();
       pbr_tb_frame own[$];
+      pbr_tb_frame idle[$];
       fill();
       set_enables(5'b00010);
-      measure("full book on one session, idle ports", 1, 0);
+      measure("full book on one session, idle ports", 1, idle);
 
       // Every port loaded with messages for the other sessions, then with
       // messages for the walked session itself
       reject_all();
       loaded("full book on one session, every port loaded on the other sessions",
-             anchor_frames, 0);
+             anchor_frames);
       reject_all();
       for (int unsigned p = 0; p < N_PORTS; p++) own.push_back(book[p]);
-      loaded("full book on one session, every port loaded on that session", own, N_PORTS);
+      loaded("full book on one session, every port loaded on that session", own);
       set_enables(0);
       clear_book();
       check_levels();

@@ -475,8 +475,8 @@ run by ``make test``, and the proofs by ``make formal``.
        and the egress bound holds for a book spread over several sessions.
      - Top-level ``mc_walk_time`` (a full default book on one session, with
        one order of each port on the other sessions, with idle ports and
-       under full order load, each measured against the bound). The loaded
-       walk misses the bound (known issues).
+       under full order load, each measured against the bound, which counts
+       the head rule's hold in every turn of 16 generated cancels).
    * - DR-29
      - The first plan promised that every cancelled order stayed not
        cancel-pending until the walk's end, which no cancelled order meets.

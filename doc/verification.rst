@@ -2809,14 +2809,14 @@ the figures of one run at the default build.
 Ports                                Walk cycles Bound      Decisions/cycle
 ==================================== =========== ========== ================
 Idle                                 65,528      66,279     0.000
-Loaded, orders for session 0         589,236     1,113,799  0.222
-Loaded, orders for other sessions    188,106     99,051     0.750
+Loaded, orders for session 0         589,236     1,268,401  0.222
+Loaded, orders for other sessions    188,106     548,103    0.750
 ==================================== =========== ========== ================
 
-The last case misses its bound, so mc_walk_time is a known failure. Each
-generated cancel waits for the older approved messages of its port on the
-busy sessions (the head rule), and the bound counts that wait once rather
-than for each cancel. Both rules of the walk held in all three cases.
+Every case meets its bound, and both rules of the walk held in all three.
+Under load the head rule's hold recurs in every turn of 16 generated cancels
+(interface specification, Walk Time), so the loaded walks take several times
+the link time of their cancels.
 
 Deliberate Test Bugs
 ====================
@@ -3199,17 +3199,13 @@ change, M17 among them.
 Known Failures
 ==============
 
-Three registered tests are listed in dv/known_failures.list. They run in
+Two registered tests are listed in dv/known_failures.list. They run in
 ``make test`` and their failure does not fail the run. The table gives the
 reason for each.
 
 ==================== ==========================================================
 Test                 Reason
 ==================== ==========================================================
-mc_walk_time         The walk under full order load for the other sessions
-                     takes 188,106 cycles against the bound of 99,051, because
-                     the bound counts the head-rule wait once (Measured
-                     Targets).
 mc_random_min        Without the audit stream the scoreboard cannot place an
                      execution report among the sequence gaps of walker ops,
                      and under a report backlog during a walk it predicts a

@@ -2275,6 +2275,375 @@
   endclass
 
   // ---------------------------------------------------------------------------
+  // mc_stall_time: working sessions held for room under the head rule
+  // ---------------------------------------------------------------------------
+  // The book is packed into the first positions of the pass, so the walk
+  // runs into the room hold at once. During the walk port 0 sends short
+  // messages and every other port long ones back to back to session 1, so
+  // each generated cancel of port 0 waits for the older messages of its port
+  // behind the round-robin turns of session 1. No output stream stops, so
+  // no session is ever stalled. The second round adds orders of the other
+  // ports on session 1, whose generated cancels take turns of their own there.
+  class pbr_tb_test_mc_stall_time extends pbr_tb_mc_test;
+    int unsigned book_size;
+    pbr_tb_frame anchor;
+    pbr_tb_frame marker;
+    pbr_tb_frame book[$];
+    pbr_tb_frame own_load[$];
+    bit          loading;
+    longint      request;
+    bit          waiting_seen;
+
+    // Generated cancels of the book on one session, by first beat
+    longint      issue_of[longint];
+    longint      seq_of[longint];
+    longint      last_of[longint];
+    int          position_of[longint];
+
+    function new(pbr_tb_env env);
+      super.new(env, "mc_stall_time");
+      book_size = 256;
+      void'($value$plusargs("ORDERS=%d", book_size));
+      min_expectations = 3 * book_size;
+      min_generated = 2 * book_size;
+    endfunction
+
+    function longint cycle_of_tod(logic [63:0] tod);
+      return env.sys.cycle - longint'((env.sys.tod - tod) / 64'(TOD_STEP));
+    endfunction
+
+    // Port 0 keeps one order on session 1, whose cancels are its load. The
+    // book takes only IDs that land in the first positions of the pass, and
+    // each order is decided before the next port sends, so that the index
+    // fills in the order planned. With other ports' orders, every group of
+    // 32 positions holds 15 orders of the other ports on session 1 ahead of
+    // 16 orders of port 0 on session 0. One more order of port 0 sits near
+    // the end of the pass, so that a later pass can only follow its cancel.
+    task fill(int unsigned account, bit others);
+      pbr_tb_mc_index plan = new();
+      pbr_tb_frame anchors[$];
+      int unsigned total = others ? book_size + book_size / 16 * 15 : book_size;
+      bit used[longint];
+      book.delete();
+      anchor = book_order(0, 1, book_accounts[4], traders[3], 0);
+      anchors.push_back(anchor);
+      send_wait(anchor);
+      expect_placed(anchors, "anchor", 1);
+      void'(plan.place(0, anchor.client_order_id()));
+
+      while (book.size() < total) begin
+        int unsigned group = book.size() / 31;
+        int unsigned slot = book.size() % 31;
+        int unsigned port = (others && slot < 15) ? 1 + (group * 15 + slot) % (N_PORTS - 1) : 0;
+        int unsigned session = (port == 0) ? 0 : 1;
+        int unsigned low = others ? 32 * group + ((port == 0) ? 16 : 0) : 0;
+        int unsigned high = others ? low + 16 : book_size;
+        int position;
+        logic [31:0] coid;
+        longint key;
+        do begin
+          coid = $urandom() | 32'h8000_0000;
+          key = pbr_tb_model::order_key(port, coid);
+          position = plan.would_place(port, coid);
+        end while (used.exists(key) || position < int'(low) || position >= int'(high));
+        void'(plan.place(port, coid));
+        used[key] = 1;
+        if (book.size() > 0 && book[$].port != port)
+          for (int unsigned waited = 0; !responded(book[$]) && waited < 2000; waited++)
+            env.cycles(1);
+        book.push_back(book_order(port, session, account, traders[book.size() % 3], book.size(),
+                                  coid));
+        while (env.ports[port].queue.size() > 4) env.cycles(1);
+        send(book[$]);
+      end
+
+      // Marker near the end of the pass
+      begin
+        logic [31:0] coid;
+        int position;
+        do begin
+          coid = $urandom() | 32'h8000_0000;
+          position = plan.would_place(0, coid);
+        end while (used.exists(pbr_tb_model::order_key(0, coid)) ||
+                   position < int'(BOOK_BUCKETS) - 64 || position >= int'(BOOK_BUCKETS));
+        void'(plan.place(0, coid));
+        for (int unsigned waited = 0; !responded(book[$]) && waited < 2000; waited++)
+          env.cycles(1);
+        marker = book_order(0, 0, account, traders[0], book.size(), coid);
+        book.push_back(marker);
+        send(marker);
+      end
+      env.wait_quiet(64);
+      expect_placed(book, "packed book", 1);
+    endtask
+
+    // Port 0 sends cancels of its order on session 1 (four beats), and
+    // every other port new orders of other accounts for session 1 (eight
+    // beats)
+    task load(int unsigned killed_account);
+      int unsigned k = 0;
+      foreach (env.ports[p]) env.ports[p].back_to_back = 1;
+      while (loading) begin
+        foreach (env.ports[p])
+          if (env.ports[p].queue.size() < 2) begin
+            if (p == 0) begin
+              own_load.push_back(follow_up(anchor, MSG_CANCEL, 0, 0));
+              send(own_load[$]);
+            end else begin
+              int unsigned account = book_accounts[1 + p % 4];
+              if (account == killed_account) account = book_accounts[4];
+              send(book_order(p, 1, account, traders[p % 3], k));
+              k++;
+            end
+          end
+        env.cycles(1);
+      end
+      foreach (env.ports[p]) env.ports[p].back_to_back = 0;
+    endtask
+
+    // Cancels seen of the packed orders, the marker left out
+    function int unsigned book_cancels_seen();
+      int unsigned count = 0;
+      foreach (book[b])
+        if (book[b] != marker && tap.generated_count(key_of_frame(book[b])) > 0) count++;
+      return count;
+    endfunction
+
+    // The load stops once every packed order has had its cancel, or once no
+    // new cancel has come for three stall times, so the rest of the pass
+    // runs without it
+    task wait_walk(output longint load_stop);
+      logic [31:0] status;
+      longint limit;
+      longint last_seen_cycle = env.sys.cycle;
+      int unsigned seen = 0;
+      load_stop = -1;
+      do begin
+        env.cycles(16);
+        read_status(status);
+        if (status[STATUS_PASS_WAITING] === 1'b1) waiting_seen = 1;
+        if (loading) begin
+          int unsigned now_seen = book_cancels_seen();
+          if (now_seen != seen) last_seen_cycle = env.sys.cycle;
+          seen = now_seen;
+          if (seen == book.size() - 1 || waiting_seen ||
+              env.sys.cycle - last_seen_cycle > 3 * WALK_STALL_CYCLES) begin
+            loading = 0;
+            load_stop = env.sys.cycle;
+          end
+        end
+        limit = 4 * env.scoreboard.walks.walk_bound(1);
+        if (env.sys.cycle - request > limit) begin
+          env.control_error($sformatf("%s: walk still active %0d cycles after its request, STATUS %08h",
+                                      name, env.sys.cycle - request, status));
+          break;
+        end
+      end while (status[STATUS_WALK_ACTIVE] !== 1'b0 || status[STATUS_PASS_WAITING] !== 1'b0);
+      if (loading) begin
+        loading = 0;
+        load_stop = env.sys.cycle;
+      end
+    endtask
+
+    // Issue cycle, sequence number, last beat and pass position of each
+    // generated cancel of the book on one session
+    function void collect(int unsigned session);
+      issue_of.delete();
+      seq_of.delete();
+      last_of.delete();
+      position_of.delete();
+      foreach (book[b]) begin
+        longint key = key_of_frame(book[b]);
+        pbr_tb_mc_message message;
+        logic [511:0] record;
+        if (book[b].session() != session) continue;
+        if (tap.generated_count(key) == 0 || tap.record_count(key) == 0) continue;
+        message = tap.generated_of[key][0];
+        record = tap.records_of[key][0];
+        issue_of[message.first_cycle] = cycle_of_tod(record[64+:64]);
+        seq_of[message.first_cycle] = longint'(record[63:32]);
+        last_of[message.first_cycle] = message.last_cycle;
+        position_of[message.first_cycle] = index.position_of.exists(key) ?
+            index.position_of[key] : -1;
+      end
+    endfunction
+
+    // Every cancel of the first pass comes in pass order from position 0,
+    // so a cancel that was skipped for room and sent by a later pass shows
+    // as a step back in position, at the latest from the marker
+    function int unsigned position_steps_back(string what);
+      int previous = -1;
+      int unsigned steps = 0;
+      foreach (position_of[first]) begin
+        if (position_of[first] < 0)
+          env.control_error($sformatf("%s: %s: generated cancel at cycle %0d of an order with no tracked position",
+                                      name, what, first));
+        else if (position_of[first] < previous) begin
+          steps++;
+          env.control_error($sformatf("%s: %s: generated cancel at cycle %0d is at position %0d, after one at position %0d",
+                                      name, what, first, position_of[first], previous));
+        end
+        if (position_of[first] > previous) previous = position_of[first];
+      end
+      return steps;
+    endfunction
+
+    // Longest run of cycles in which the session had a generator FIFO's
+    // worth of cancels between issue and the cycle after their last beat,
+    // which is when the specification counts it out of room
+    function longint longest_out_of_room();
+      int delta[longint];
+      int count = 0;
+      longint start = -1;
+      longint longest = 0;
+      foreach (issue_of[first]) begin
+        longint freed = last_of[first] + 1;
+        delta[issue_of[first]] = delta.exists(issue_of[first]) ? delta[issue_of[first]] + 1 : 1;
+        delta[freed] = delta.exists(freed) ? delta[freed] - 1 : -1;
+      end
+      foreach (delta[cycle]) begin
+        bit was_out = count >= int'(ROOM_TURN_CANCELS);
+        count += delta[cycle];
+        if (!was_out && count >= int'(ROOM_TURN_CANCELS)) start = cycle;
+        if (was_out && count < int'(ROOM_TURN_CANCELS) && cycle - start > longest)
+          longest = cycle - start;
+      end
+      return longest;
+    endfunction
+
+    // Longest wait of a cancel at the head of its FIFO, from the later of
+    // its offer and the last beat of the cancel ahead of it
+    function longint longest_head_wait();
+      longint previous_last = -1;
+      longint longest = 0;
+      foreach (issue_of[first]) begin
+        longint ready = issue_of[first] + HEAD_OFFER_CYCLES;
+        if (previous_last + 1 > ready) ready = previous_last + 1;
+        if (first - ready > longest) longest = first - ready;
+        previous_last = last_of[first];
+      end
+      return longest;
+    endfunction
+
+    // Most older messages of port 0 not yet started on session 1 when a
+    // cancel was offered, and the longest time from a cancel's issue until
+    // the last of them started
+    function void older_messages(output int unsigned most, output longint longest);
+      pbr_tb_mc_message copies[$];
+      longint key = key_of_frame(anchor);
+      most = 0;
+      longest = 0;
+      expectations++;
+      if (!tap.copies_of.exists(key) || tap.copies_of[key].size() != own_load.size() + 1) begin
+        env.control_error($sformatf("%s: %0d copies of the order and load of port 0, %0d messages sent",
+                                    name, tap.copies_of.exists(key) ? tap.copies_of[key].size() : 0,
+                                    own_load.size() + 1));
+        return;
+      end
+      copies = tap.copies_of[key];
+      foreach (issue_of[first]) begin
+        int unsigned older = 0;
+        longint offered = issue_of[first] + HEAD_OFFER_CYCLES;
+        foreach (own_load[m])
+          if (own_load[m].seq >= 0 && own_load[m].seq < seq_of[first] &&
+              copies[m+1].first_cycle > offered) begin
+            older++;
+            if (copies[m+1].first_cycle - issue_of[first] > longest)
+              longest = copies[m+1].first_cycle - issue_of[first];
+          end
+        if (older > most) most = older;
+      end
+    endfunction
+
+    // Figures and checks of one session's generated cancels
+    function void judge_session(string what, int unsigned session, int unsigned count);
+      string where = $sformatf("%s, session %0d", what, session);
+      longint out_of_room;
+      longint head_wait;
+      int unsigned steps;
+      collect(session);
+      steps = position_steps_back(where);
+      out_of_room = longest_out_of_room();
+      head_wait = longest_head_wait();
+      $display("%s: %s: %0d generated cancels, longest out of room %0d cycles against a stall time of %0d, longest head wait %0d cycles, %0d out of pass order",
+               name, where, issue_of.size(), out_of_room, WALK_STALL_CYCLES, head_wait, steps);
+      if (session == 0) begin
+        int unsigned older_most;
+        longint older_wait;
+        older_messages(older_most, older_wait);
+        $display("%s: %s: at most %0d older messages of port 0 behind a cancel, the last started up to %0d cycles after its issue",
+                 name, where, older_most, older_wait);
+      end
+      expectations += 3;
+      if (issue_of.size() != count)
+        env.control_error($sformatf("%s: %s: %0d generated cancels of the book with their records, expected %0d",
+                                    name, where, issue_of.size(), count));
+      if (out_of_room >= WALK_STALL_CYCLES)
+        env.control_error($sformatf("%s: %s: out of room for %0d cycles with every stream ready, stall time %0d",
+                                    name, where, out_of_room, WALK_STALL_CYCLES));
+      if (session == 0 && out_of_room == 0)
+        env.control_error($sformatf("%s: %s: never out of room, so the hold was not reached", name,
+                                    where));
+    endfunction
+
+    task round(string what, source_e source, int unsigned account, bit others);
+      int unsigned expected[longint];
+      longint load_stop;
+      longint walk_cycles;
+      longint bound;
+      int unsigned target = (source == SOURCE_SESSION) ? 0 : account;
+
+      fill(account, others);
+      own_load.delete();
+      waiting_seen = 0;
+      set_enables(5'b1 << kind_of(source));
+      loading = 1;
+      fork
+        load(account);
+      join_none
+      env.cycles(400);
+
+      mark();
+      note_kill(source, target, 1);
+      expect_scope(expected);
+      write_kill(source, target, 1);
+      request = (source == SOURCE_SESSION) ? env.axil.last_resp_cycle - 1 : request_cycle;
+      wait_walk(load_stop);
+      wait (!env.ports[0].back_to_back);
+      env.wait_walk_end(0, 1);
+      if (env.scoreboard.walks.saw_waiting) waiting_seen = 1;
+      bound = env.scoreboard.walks.walk_bound(1);
+      walk_cycles = tap.last_generated_end - request;
+      env.wait_quiet(64);
+      expect_cancels(expected, what);
+
+      $display("%s: %s: load stopped %0d cycles after the request, walk time %0d cycles, walk end %0d cycles, bound %0d, pass waiting %s",
+               name, what, load_stop - request, walk_cycles, env.scoreboard.walks.walk_cycles,
+               bound, waiting_seen ? "seen set" : "never seen");
+      expectations += 2;
+      if (expected.size() != book.size())
+        env.control_error($sformatf("%s: %s: %0d orders in the killed scope, expected the %0d of the book",
+                                    name, what, expected.size(), book.size()));
+      if (waiting_seen)
+        env.control_error($sformatf("%s: %s: STATUS pass waiting was set during the walk", name,
+                                    what));
+      judge_session(what, 0, book_size + 1);
+      if (others) judge_session(what, 1, book.size() - book_size - 1);
+
+      kill(source, target, 0);
+      set_enables(0);
+      clear_book();
+      check_levels();
+    endtask
+
+    task scenario();
+      round("session kill, cancels on session 0", SOURCE_SESSION, book_accounts[0], 0);
+      if (N_PORTS > 1)
+        round("account kill, cancels on sessions 0 and 1", SOURCE_ACCOUNT, book_accounts[0], 1);
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
   // mc_random: random traffic with kills, enables and mass cancels
   // ---------------------------------------------------------------------------
   // The traffic of random_hier, with the enables, the global kill and the
@@ -2481,6 +2850,7 @@
     pbr_tb_test_mc_full_book_min    test_full_book_min;
     pbr_tb_test_mc_reset            test_reset;
     pbr_tb_test_mc_walk_time        test_walk_time;
+    pbr_tb_test_mc_stall_time       test_stall_time;
     pbr_tb_test_mc_random           test_random;
     case (name)
       "mc_kill_kinds": begin
@@ -2522,6 +2892,10 @@
       "mc_walk_time": begin
         test_walk_time = new(env);
         return test_walk_time;
+      end
+      "mc_stall_time": begin
+        test_stall_time = new(env);
+        return test_stall_time;
       end
       "mc_random": begin
         test_random = new(env);

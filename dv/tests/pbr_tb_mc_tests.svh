@@ -2143,10 +2143,10 @@
         cancels[session] = 0;
         ports[session]   = 0;
       end
-      foreach (expected[key]) cancels[placed[key].session()]++;
+      foreach (expected[key]) cancels[placed[longint'(key)].session()]++;
       foreach (targets[t]) sends[targets[t].session()][targets[t].port] = 1;
       foreach (sends[session]) ports[session] = longint'(sends[session].size());
-      return walk_time_bound(k, live, 0, cancels, ports, targets.size() > 0, 1);
+      return walk_time_bound(longint'(k), live, 0, cancels, ports, targets.size() > 0, 1);
     endfunction
 
     // Every order with a random client order ID, all on session 0 but one

@@ -310,6 +310,35 @@ class pbr_tb_order;
     if (replace_pending && open_of(new_total, filled) > value) value = open_of(new_total, filled);
     return value;
   endfunction
+
+  function pbr_tb_order duplicate();
+    pbr_tb_order copy = new();
+    copy.port            = port;
+    copy.session         = session;
+    copy.account         = account;
+    copy.firm            = firm;
+    copy.trader          = trader;
+    copy.side            = side;
+    copy.key             = key;
+    copy.client_order_id = client_order_id;
+    copy.generated_owed  = generated_owed;
+    copy.scope_cycle     = scope_cycle;
+    copy.restore(this);
+    return copy;
+  endfunction
+
+  // Fields that a report can change
+  function void restore(pbr_tb_order saved);
+    price           = saved.price;
+    total           = saved.total;
+    filled          = saved.filled;
+    replace_pending = saved.replace_pending;
+    new_price       = saved.new_price;
+    new_total       = saved.new_total;
+    cancel_pending  = saved.cancel_pending;
+    current_level   = saved.current_level;
+    pending_level   = saved.pending_level;
+  endfunction
 endclass
 
 class pbr_tb_pair;
@@ -321,6 +350,43 @@ class pbr_tb_pair;
   function new();
     if (STP_EN) levels = new();
   endfunction
+
+  function pbr_tb_pair duplicate();
+    pbr_tb_pair copy = new();
+    copy.position   = position;
+    copy.open_buys  = open_buys;
+    copy.open_sells = open_sells;
+    if (STP_EN) begin
+      copy.levels.price    = levels.price;
+      copy.levels.count    = levels.count;
+      copy.levels.merged   = levels.merged;
+      copy.levels.versions = levels.versions;
+    end
+    return copy;
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// State that one report can change, kept to undo a trial of it
+// -----------------------------------------------------------------------------
+class pbr_tb_report_undo;
+  longint                         order_id;
+  pbr_tb_order                    order;
+  pbr_tb_order                    saved;
+  int unsigned                    levels[3];
+  bit                             had_reserved[3];
+  wide_t                          reserved[3];
+  string                          pair_name;
+  pbr_tb_pair                     pair;
+  longint                         pair_values[3];
+  longint                         level_price[];
+  longint                         level_count[];
+  bit                             level_merged[];
+  longint                         level_versions[logic [64:0]];
+  bit                             had_live;
+  int unsigned                    live;
+  longint unsigned                counters[4];
+  int unsigned                    removed;
 endclass
 
 // -----------------------------------------------------------------------------
@@ -1676,6 +1742,176 @@ class pbr_tb_model;
 
   // Notional released by the last report
   wide_t released;
+
+  // ---------------------------------------------------------------------------
+  // Copies for other placements of held reports
+  // ---------------------------------------------------------------------------
+  // Writes, symbols and kill state do not depend on where a report was
+  // placed, so a copy takes them from the model it follows before each op
+  function void take_config(pbr_tb_model from);
+    config_entries     = from.config_entries;
+    pending            = from.pending;
+    symbol_index       = from.symbol_index;
+    symbol_tick_class  = from.symbol_tick_class;
+    symbol_lot_class   = from.symbol_lot_class;
+    symbol_key_of      = from.symbol_key_of;
+    pair_refused       = from.pair_refused;
+    levels_defaulted   = from.levels_defaulted;
+    scope_epoch        = from.scope_epoch;
+    scope_history      = from.scope_history;
+    scope_cache_cycle  = -1;
+    references_dropped = from.references_dropped;
+  endfunction
+
+  // Orders, sums, pairs, buckets and counters, which depend on it
+  function void take_risk(pbr_tb_model from);
+    orders.delete();
+    foreach (from.orders[id]) orders[id] = from.orders[id].duplicate();
+    pairs.delete();
+    foreach (from.pairs[name]) pairs[name] = from.pairs[name].duplicate();
+    reserved          = from.reserved;
+    firm_reserved     = from.firm_reserved;
+    trader_reserved   = from.trader_reserved;
+    live_by_firm      = from.live_by_firm;
+    tat               = from.tat;
+    port_approvals    = from.port_approvals;
+    port_rejects      = from.port_rejects;
+    reason_rejects    = from.reason_rejects;
+    reports_applied   = from.reports_applied;
+    reports_unmatched = from.reports_unmatched;
+    reports_overfill  = from.reports_overfill;
+    reports_malformed = from.reports_malformed;
+    generated_cancels = from.generated_cancels;
+  endfunction
+
+  function pbr_tb_model duplicate();
+    pbr_tb_model copy = new();
+    copy.take_config(this);
+    copy.take_risk(this);
+    return copy;
+  endfunction
+
+  static function bit same_sums(wide_t mine[int unsigned], wide_t theirs[int unsigned]);
+    foreach (mine[i]) if (mine[i] != 0 && (!theirs.exists(i) || theirs[i] != mine[i])) return 0;
+    foreach (theirs[i]) if (theirs[i] != 0 && !mine.exists(i)) return 0;
+    return 1;
+  endfunction
+
+  // Whether two placements have come to the same state
+  function bit same_risk(pbr_tb_model other);
+    if (orders.size() != other.orders.size() || pairs.size() != other.pairs.size() ||
+        !same_sums(reserved, other.reserved) || !same_sums(firm_reserved, other.firm_reserved) ||
+        !same_sums(trader_reserved, other.trader_reserved) ||
+        reports_applied != other.reports_applied ||
+        reports_unmatched != other.reports_unmatched || reports_overfill != other.reports_overfill)
+      return 0;
+    foreach (orders[id]) begin
+      pbr_tb_order mine = orders[id];
+      pbr_tb_order theirs;
+      if (!other.orders.exists(id)) return 0;
+      theirs = other.orders[id];
+      if (mine.price != theirs.price || mine.total != theirs.total ||
+          mine.filled != theirs.filled || mine.replace_pending != theirs.replace_pending ||
+          mine.new_price != theirs.new_price || mine.new_total != theirs.new_total ||
+          mine.cancel_pending != theirs.cancel_pending ||
+          mine.current_level != theirs.current_level || mine.pending_level != theirs.pending_level)
+        return 0;
+    end
+    foreach (pairs[name]) begin
+      pbr_tb_pair mine = pairs[name];
+      pbr_tb_pair theirs;
+      if (!other.pairs.exists(name)) return 0;
+      theirs = other.pairs[name];
+      if (mine.position != theirs.position || mine.open_buys != theirs.open_buys ||
+          mine.open_sells != theirs.open_sells)
+        return 0;
+      if (STP_EN)
+        foreach (mine.levels.count[l])
+        if (mine.levels.count[l] != theirs.levels.count[l] ||
+            (mine.levels.count[l] != 0 && mine.levels.price[l] != theirs.levels.price[l]))
+          return 0;
+    end
+    return 1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reports on trial
+  // ---------------------------------------------------------------------------
+  // Applies a report so that undo_report can take it back exactly, to try
+  // the places a report may have taken before a decision
+  function pbr_tb_report_undo try_report(pbr_tb_report report);
+    pbr_tb_report_undo undo = new();
+    undo.counters = '{reports_applied, reports_unmatched, reports_overfill, reports_malformed};
+    undo.removed = removed_orders.size();
+    undo.order_id = order_key(report.port, report.client_order_id);
+    if (!report.malformed() && orders.exists(undo.order_id)) begin
+      pbr_tb_order order = orders[undo.order_id];
+      undo.order = order;
+      undo.saved = order.duplicate();
+      undo.levels = '{order.account, order.firm, order.trader};
+      undo.had_reserved = '{reserved.exists(order.account), firm_reserved.exists(order.firm),
+                            trader_reserved.exists(order.trader)};
+      undo.reserved = '{reserved_of(order.account), firm_reserved_of(order.firm),
+                        trader_reserved_of(order.trader)};
+      undo.pair_name = pair_key(order.account, order.key);
+      if (pairs.exists(undo.pair_name)) begin
+        pbr_tb_pair pair = pairs[undo.pair_name];
+        undo.pair = pair;
+        undo.pair_values = '{pair.position, pair.open_buys, pair.open_sells};
+        if (STP_EN) begin
+          undo.level_price = pair.levels.price;
+          undo.level_count = pair.levels.count;
+          undo.level_merged = pair.levels.merged;
+          undo.level_versions = pair.levels.versions;
+        end
+      end
+      undo.had_live = live_by_firm.exists(order.account) &&
+          live_by_firm[order.account].exists(order.firm);
+      if (undo.had_live) undo.live = live_by_firm[order.account][order.firm];
+    end
+    void'(apply_report(report));
+    return undo;
+  endfunction
+
+  function void undo_report(pbr_tb_report_undo undo);
+    {reports_applied, reports_unmatched, reports_overfill, reports_malformed} = {
+      undo.counters[0], undo.counters[1], undo.counters[2], undo.counters[3]
+    };
+    while (removed_orders.size() > undo.removed) begin
+      removed_records.delete(removed_orders[$]);
+      void'(removed_orders.pop_back());
+    end
+    if (undo.order == null) return;
+    undo.order.restore(undo.saved);
+    orders[undo.order_id] = undo.order;
+
+    // Sums of the account, firm and trader
+    if (undo.had_reserved[0]) reserved[undo.levels[0]] = undo.reserved[0];
+    else reserved.delete(undo.levels[0]);
+    if (undo.had_reserved[1]) firm_reserved[undo.levels[1]] = undo.reserved[1];
+    else firm_reserved.delete(undo.levels[1]);
+    if (undo.had_reserved[2]) trader_reserved[undo.levels[2]] = undo.reserved[2];
+    else trader_reserved.delete(undo.levels[2]);
+
+    // Pair and its levels
+    if (undo.pair == null) pairs.delete(undo.pair_name);
+    else begin
+      pairs[undo.pair_name] = undo.pair;
+      {undo.pair.position, undo.pair.open_buys, undo.pair.open_sells} = {
+        undo.pair_values[0], undo.pair_values[1], undo.pair_values[2]
+      };
+      if (STP_EN) begin
+        undo.pair.levels.price = undo.level_price;
+        undo.pair.levels.count = undo.level_count;
+        undo.pair.levels.merged = undo.level_merged;
+        undo.pair.levels.versions = undo.level_versions;
+      end
+    end
+
+    // Live orders by account and kept firm
+    if (undo.had_live) live_by_firm[undo.levels[0]][undo.levels[1]] = undo.live;
+    else if (live_by_firm.exists(undo.levels[0])) live_by_firm[undo.levels[0]].delete(undo.levels[1]);
+  endfunction
 
   function int unsigned apply_report(pbr_tb_report report);
     longint order_id;

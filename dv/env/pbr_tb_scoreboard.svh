@@ -14,6 +14,19 @@ class pbr_tb_latency;
   int unsigned samples[string][int];
 endclass
 
+// -----------------------------------------------------------------------------
+// Another placement of the held reports, with its own model
+// -----------------------------------------------------------------------------
+class pbr_tb_placement;
+  pbr_tb_model      model;
+  pbr_tb_report     reports   [$];
+  longint           slot_seq  [$];
+  longint           slot_first[$];
+  longint           slot_last [$];
+  pbr_tb_evaluation result;
+  longint           origin;
+endclass
+
 class pbr_tb_scoreboard;
   pbr_tb_model                  model;
   pbr_tb_coverage               coverage;
@@ -113,6 +126,23 @@ class pbr_tb_scoreboard;
   longint                       window_count;
   virtual pbr_tb_sys_if         sys;
 
+  // Without audit: numbers with no record that a walker op or a report
+  // still held can have taken, in sequence order, with their issue windows
+  longint                       slot_seq                                   [$];
+  longint                       slot_first                                 [$];
+  longint                       slot_last                                  [$];
+  longint unsigned              reports_forced;
+  longint unsigned              reports_commuted;
+
+  // Other placements that match every output so far
+  pbr_tb_placement              placements                                 [$];
+  longint unsigned              placements_opened;
+  longint unsigned              placements_closed;
+  longint unsigned              placements_taken;
+  longint unsigned              placements_merged;
+  int unsigned                  placements_most;
+  bit                           placements_overflowed;
+
   function new(virtual pbr_tb_sys_if sys);
     this.sys = sys;
     model = new();
@@ -154,7 +184,16 @@ class pbr_tb_scoreboard;
     max_audit_seq = -1;
     next_seq = 0;
     last_issue_cycle = -1;
+    placements_overflowed = 0;
+    clear_slots();
     walks.reset();
+  endfunction
+
+  function void clear_slots();
+    placements.delete();
+    slot_seq.delete();
+    slot_first.delete();
+    slot_last.delete();
   endfunction
 
   function void fail(string text);
@@ -194,6 +233,7 @@ class pbr_tb_scoreboard;
 
   function void report_sent(pbr_tb_report report);
     reports.push_back(report);
+    foreach (placements[i]) placements[i].reports.push_back(report);
     walks.report_sent();
     advance();
   endfunction
@@ -617,7 +657,6 @@ class pbr_tb_scoreboard;
         if (AUDIT_EN && !audits.exists(n)) return;
         if (waiting_for_audit()) return;
         decision_window(n, first, last);
-        if (!AUDIT_EN) place_held_reports(first, last);
         walks.before_op(last);
         process_decision(decided[n], n);
         decided.delete(n);
@@ -647,7 +686,9 @@ class pbr_tb_scoreboard;
         gap_window(n, first, last);
         walk = walks.possible(first, last);
         control_first = control_cycles.size() > 0 &&
-            (AUDIT_EN || reports.size() == 0 || control_cycles[0] < reports[0].accept_cycle);
+            (AUDIT_EN || reports.size() == 0 || control_cycles[0] < reports[0].accept_cycle ||
+             (slot_seq.size() > 0 && first <= control_cycles[0] + CONTROL_ISSUE_LATE &&
+              last >= control_cycles[0] - CONTROL_ISSUE_EARLY));
 
         // While a walk can be active, a number with no record is a control
         // op or a report only when its issue window allows, and otherwise
@@ -662,46 +703,421 @@ class pbr_tb_scoreboard;
         end else if (!AUDIT_EN && reports.size() > 0 && !walk) begin
           if (waiting_for_audit()) return;
           first = reports[0].accept_cycle + 1;
+
+          // The reports still held all follow the earlier numbers, which
+          // walker ops took
+          slot_seq.delete();
+          slot_first.delete();
+          slot_last.delete();
+          others_report(n);
           walks.before_op(first + REPORT_WAIT_MAX);
           process_report(reports.pop_front(), n);
           applied(first, 0);
         end else if (walk) begin
           walks.sequence_gaps++;
           coverage.sample_walk(WALK_GAP);
+          if (!AUDIT_EN) begin
+            slot_seq.push_back(n);
+            slot_first.push_back(first);
+            slot_last.push_back(last);
+            foreach (placements[i]) begin
+              placements[i].slot_seq.push_back(n);
+              placements[i].slot_first.push_back(first);
+              placements[i].slot_last.push_back(last);
+            end
+          end
         end else return;
       end else return;
       next_seq++;
     end
   endfunction
 
-  // Whether a report acts on the order of a frame or on an order of the
-  // same account, trader or firm
-  function bit touches(pbr_tb_report report, pbr_tb_frame frame, pbr_tb_evaluation result);
+  // ---------------------------------------------------------------------------
+  // Held reports without audit
+  // ---------------------------------------------------------------------------
+  // During a walk a number with no record is a walker op or a report. The
+  // reports stay held in queue order, and each decision fixes how many of
+  // them came before it: the fewest that make the model match its
+  // response. A held report that changes the state differently on the two
+  // sides of the decision, and also matches before it, opens another
+  // placement with its own model. Every placement is carried along until an
+  // output contradicts it. The check fails when none is left, or when more
+  // placements match than it carries.
+  localparam int unsigned PLACEMENTS_MAX = 64;
+
+  // Held reports that can come before the next decision: each in a slot
+  // after the previous one's and issued after its acceptance
+  static function int unsigned placeable(pbr_tb_placement placement, ref int unsigned slot_of[$]);
+    int unsigned slot = 0;
+    slot_of.delete();
+    while (slot_of.size() < placement.reports.size()) begin
+      while (slot < placement.slot_last.size() &&
+             placement.slot_last[slot] <= placement.reports[slot_of.size()].accept_cycle)
+        slot++;
+      if (slot >= placement.slot_last.size()) break;
+      slot_of.push_back(slot);
+      slot++;
+    end
+    return slot_of.size();
+  endfunction
+
+  function pbr_tb_placement primary();
+    pbr_tb_placement placement = new();
+    placement.model      = model;
+    placement.reports    = reports;
+    placement.slot_seq   = slot_seq;
+    placement.slot_first = slot_first;
+    placement.slot_last  = slot_last;
+    return placement;
+  endfunction
+
+  function void take_primary(pbr_tb_placement placement);
+    reports    = placement.reports;
+    slot_seq   = placement.slot_seq;
+    slot_first = placement.slot_first;
+    slot_last  = placement.slot_last;
+  endfunction
+
+  static function void clear_transients(pbr_tb_model other);
+    other.removed_orders.delete();
+    other.removed_records.delete();
+    other.cancelled_orders.delete();
+    other.violations.delete();
+  endfunction
+
+  // Applies the head report at its earliest slot, whose earlier slots were
+  // taken by walker ops. Only the primary model's reports are checked and
+  // counted.
+  function void place_head_report(pbr_tb_placement placement);
+    int unsigned slot_of[$];
+    pbr_tb_report report = placement.reports[0];
+    longint cycle;
+    longint number;
+    longint latest;
+    void'(placeable(placement, slot_of));
+    cycle  = placement.slot_first[slot_of[0]];
+    number = placement.slot_seq[slot_of[0]];
+    latest = placement.slot_last[slot_of[0]];
+    if (cycle <= report.accept_cycle) cycle = report.accept_cycle + 1;
+    void'(placement.reports.pop_front());
+    repeat (slot_of[0] + 1) begin
+      void'(placement.slot_seq.pop_front());
+      void'(placement.slot_first.pop_front());
+      void'(placement.slot_last.pop_front());
+    end
+    if (placement.model != model) begin
+      placement.model.take_config(model);
+      placement.model.settle_all_before(number, report.accept_cycle);
+      void'(placement.model.apply_report(report));
+      clear_transients(placement.model);
+      return;
+    end
+    take_primary(placement);
+    walks.before_op(latest);
+    process_report(report, number);
+    reports_forced++;
+    applied(cycle, 0);
+
+    // A generated cancel placed after the report can have forced more
+    placement.reports    = reports;
+    placement.slot_seq   = slot_seq;
+    placement.slot_first = slot_first;
+    placement.slot_last  = slot_last;
+  endfunction
+
+  // Whether a report gives the same state on either side of a decision. A
+  // rejected op changes nothing, and an approved one changes its own order
+  // and pair and adds to sums that a report of another order subtracts
+  // from.
+  function bit commutes(pbr_tb_model other, pbr_tb_report report, pbr_tb_frame frame,
+                        pbr_tb_evaluation result);
     longint id = pbr_tb_model::order_key(report.port, report.client_order_id);
     pbr_tb_order order;
-    if (report.malformed() || !model.orders.exists(id)) return 0;
-    if (id == pbr_tb_model::order_key(frame.port, frame.client_order_id())) return 1;
-    order = model.orders[id];
-    return order.account == frame.account() || order.trader == result.trader ||
-        order.firm == result.firm;
+    if (!result.approve() || report.malformed() || report.kind == REPORT_ACK_NEW) return 1;
+    if (id == pbr_tb_model::order_key(frame.port, frame.client_order_id())) begin
+      // A cancel reads and sets cancel-pending alone
+      if (frame.message_type() == MSG_CANCEL) return report.kind != REPORT_REJECT_CANCEL;
+      return 0;
+    end
+    if (!other.orders.exists(id)) return 1;
+    order = other.orders[id];
+    return !(STP_EN && PAIR_LIMIT_EN && order.account == frame.account() &&
+             order.key == frame.key());
   endfunction
 
-  // Without audit, reports are held during a walk instead of taking the
-  // first gap, because the walker's ops take gaps too. A held report is
-  // applied once a decision is issued too late for the report to follow
-  // it, or when a decision needs it (process_decision), or at the end.
-  function bit held(pbr_tb_report report);
-    return walks.possible(report.accept_cycle, report.accept_cycle + REPORT_WAIT_MAX);
+  // Places the held reports of one placement around a decision and decides
+  // it. Returns null when no place matches the response. Further places
+  // that match with another state are opened as new placements.
+  function pbr_tb_evaluation place_around(pbr_tb_placement placement, pbr_tb_decision decision,
+                                          longint seq, logic [63:0] now, output bit ambiguous,
+                                          ref pbr_tb_placement opened[$]);
+    pbr_tb_frame frame = decision.frame;
+    pbr_tb_response response = decision.response;
+    pbr_tb_model other = placement.model;
+    pbr_tb_evaluation result;
+    pbr_tb_evaluation tried;
+    pbr_tb_report_undo undo[$];
+    int unsigned slot_of[$];
+    int unsigned count = placeable(placement, slot_of);
+    int forced = -1;
+    bit fits[$];
+
+    // Fewest held reports before the decision
+    result = other.decide(frame, seq, response.valid_cycle, now, response.fail, ambiguous);
+    if (result.fail === response.fail) forced = 0;
+    for (int unsigned k = 0; forced < 0 && k < count; k++) begin
+      undo.push_back(other.try_report(placement.reports[k]));
+      tried = other.decide(frame, seq, response.valid_cycle, now, response.fail, ambiguous);
+      if (tried.fail === response.fail) forced = k + 1;
+    end
+    for (int i = undo.size() - 1; i >= 0; i--) other.undo_report(undo[i]);
+    undo.delete();
+    if (forced < 0) return null;
+    repeat (forced) place_head_report(placement);
+    if (forced > 0)
+      result = other.decide(frame, seq, response.valid_cycle, now, response.fail, ambiguous);
+
+    // Every report between two that do not commute with the decision gives
+    // the same state on either side of it, so each such run opens at most
+    // one placement: the fewest reports before the decision that match
+    count = placeable(placement, slot_of);
+    begin
+      bit breaks[$];
+      bit open_run = 0;
+      for (int unsigned k = 0; k < count; k++) begin
+        breaks.push_back(!commutes(other, placement.reports[k], frame, result));
+        if (breaks[k]) open_run = 1;
+        else reports_commuted++;
+      end
+      if (open_run && !placements_overflowed) begin
+        bit found = 1;
+
+        // A trial must not settle an open write for the model it tries on
+        pbr_tb_model writes = new();
+        writes.take_config(other);
+        for (int unsigned k = 0; k < count; k++) begin
+          undo.push_back(other.try_report(placement.reports[k]));
+          if (breaks[k]) found = 0;
+          if (found) continue;
+          tried = other.decide(frame, seq, response.valid_cycle, now, response.fail, ambiguous);
+          if (tried.fail === response.fail) begin
+            fits.push_back(1);
+            found = 1;
+          end else fits.push_back(0);
+        end
+        for (int i = undo.size() - 1; i >= 0; i--) other.undo_report(undo[i]);
+        other.take_config(writes);
+
+        // Second pass in the same order, with one entry of fits for each
+        // count tried
+        begin
+          int unsigned m = 0;
+          found = 1;
+          for (int unsigned k = 0; k < count; k++) begin
+            pbr_tb_placement next;
+            if (breaks[k]) found = 0;
+            if (found) continue;
+            if (!fits[m++]) continue;
+            found = 1;
+            if (verbose)
+              $display("[%0d] seq %0d %s: %0d held reports first also match (from the %s accepted at %0d)",
+                       sys.cycle, seq, frame.describe(), k + 1, placement.reports[k].describe(),
+                       placement.reports[k].accept_cycle);
+            next = new();
+            next.origin = seq;
+            next.model = other.duplicate();
+            next.reports = placement.reports;
+            next.slot_seq = placement.slot_seq;
+            next.slot_first = placement.slot_first;
+            next.slot_last = placement.slot_last;
+            repeat (k + 1) place_head_report(next);
+            next.result = next.model.decide(frame, seq, response.valid_cycle, now, response.fail,
+                                            ambiguous);
+            opened.push_back(next);
+          end
+        end
+      end
+    end
+    return result;
   endfunction
 
-  function void place_held_reports(longint first_issue, longint last_issue);
-    while (reports.size() > 0 && held(reports[0]) &&
-           (reports[0].accept_cycle + REPORT_WAIT_MAX < first_issue ||
-            !walks.possible(first_issue, last_issue))) begin
-      longint cycle = reports[0].accept_cycle + 1;
-      walks.before_op(cycle + REPORT_WAIT_MAX);
-      process_report(reports.pop_front(), next_seq);
-      applied(cycle, 0);
+  function pbr_tb_evaluation decide_held(pbr_tb_decision decision, longint seq, logic [63:0] now,
+                                         output bit ambiguous);
+    pbr_tb_frame frame = decision.frame;
+    pbr_tb_response response = decision.response;
+    pbr_tb_placement own = primary();
+    pbr_tb_placement kept[$];
+    pbr_tb_placement opened[$];
+    pbr_tb_evaluation result;
+    bit unused;
+
+    // Other placements, each from the writes of the primary model
+    foreach (placements[i]) begin
+      pbr_tb_placement placement = placements[i];
+      pbr_tb_evaluation outcome;
+      placement.model.take_config(model);
+      walks.model = placement.model;
+      walks.infer_pending(frame, response.fail, frame.last_cycle + 1,
+                          response.valid_cycle - longint'(STAGE_OUTPUT) + 1);
+      walks.model = model;
+      outcome = place_around(placement, decision, seq, now, unused, opened);
+      if (outcome == null) begin
+        if (verbose)
+          $display("[%0d] seq %0d: the placement opened at seq %0d no longer matches", sys.cycle,
+                   seq, placement.origin);
+        placements_closed++;
+        continue;
+      end
+      placement.result = outcome;
+      kept.push_back(placement);
+    end
+
+    result = place_around(own, decision, seq, now, ambiguous, opened);
+    take_primary(own);
+    foreach (opened[i]) kept.push_back(opened[i]);
+    placements_opened += 64'(opened.size());
+
+    // When the primary placement no longer matches, the first other one
+    // takes its place
+    if (result == null && kept.size() > 0) begin
+      pbr_tb_placement next = kept.pop_front();
+      longint gone[$];
+      foreach (model.orders[id]) if (!next.model.orders.exists(id)) gone.push_back(id);
+      model.take_risk(next.model);
+      take_primary(next);
+      foreach (gone[i]) walks.forget(gone[i]);
+      result = next.result;
+      placements_closed++;
+      placements_taken++;
+    end
+    if (result == null) begin
+      result = model.decide(frame, seq, response.valid_cycle, now, response.fail, ambiguous);
+      if (placements.size() > 0)
+        fail($sformatf("seq %0d: no placement of the held reports matches the decision", seq));
+    end
+
+    // Placements that share a state are kept once, with the longer list of
+    // free slots, which holds the other's
+    placements.delete();
+    foreach (kept[i]) begin
+      bit same = 0;
+      kept[i].model.commit(frame, kept[i].result, now);
+      clear_transients(kept[i].model);
+      if (kept[i].reports.size() == reports.size() && kept[i].model.same_risk(model)) begin
+        same = 1;
+        if (kept[i].slot_seq.size() > slot_seq.size()) begin
+          slot_seq   = kept[i].slot_seq;
+          slot_first = kept[i].slot_first;
+          slot_last  = kept[i].slot_last;
+        end
+      end
+      foreach (placements[j])
+      if (!same && kept[i].reports.size() == placements[j].reports.size() &&
+          kept[i].model.same_risk(placements[j].model)) begin
+        same = 1;
+        if (kept[i].slot_seq.size() > placements[j].slot_seq.size()) begin
+          placements[j].slot_seq   = kept[i].slot_seq;
+          placements[j].slot_first = kept[i].slot_first;
+          placements[j].slot_last  = kept[i].slot_last;
+        end
+      end
+      if (same) placements_merged++;
+      else placements.push_back(kept[i]);
+    end
+    if (placements.size() > placements_most) placements_most = placements.size();
+    // Past the limit the check cannot go on exactly, so it fails once and
+    // keeps the primary placement alone
+    if (placements.size() > PLACEMENTS_MAX) begin
+      fail($sformatf(
+           "seq %0d: %0d placements of the held reports match every output so far, more than %0d",
+           seq, placements.size() + 1, PLACEMENTS_MAX + 1));
+      placements.delete();
+      placements_overflowed = 1;
+    end
+    return result;
+  endfunction
+
+  // Other placements follow the ops that the primary model applies in
+  // sequence order: a report at a known number, and a generated cancel
+  function void others_report(longint seq);
+    pbr_tb_placement kept[$];
+    foreach (placements[i]) begin
+      pbr_tb_placement placement = placements[i];
+      pbr_tb_report report;
+      if (placement.reports.size() == 0) begin
+        placements_closed++;
+        continue;
+      end
+      report = placement.reports.pop_front();
+      placement.slot_seq.delete();
+      placement.slot_first.delete();
+      placement.slot_last.delete();
+      placement.model.take_config(model);
+      placement.model.settle_all_before(seq, report.accept_cycle);
+      void'(placement.model.apply_report(report));
+      clear_transients(placement.model);
+      kept.push_back(placement);
+    end
+    placements = kept;
+  endfunction
+
+  function void others_generated(longint id);
+    foreach (placements[i]) begin
+      pbr_tb_model other = placements[i].model;
+      if (!other.orders.exists(id)) continue;
+      if (other.orders[id].generated_owed) other.orders[id].generated_owed = 0;
+      else other.apply_generated(other.orders[id]);
+      clear_transients(other);
+    end
+  endfunction
+
+  // Applies the held reports through the first REJECT_CANCEL of an order
+  // accepted before a cycle, in every placement that holds one
+  function void reject_cancel_first(longint id, longint cycle);
+    foreach (placements[i]) begin
+      pbr_tb_placement placement = placements[i];
+      foreach (placement.reports[r]) begin
+        pbr_tb_report report = placement.reports[r];
+        if (report.kind == REPORT_REJECT_CANCEL && report.accept_cycle < cycle &&
+            pbr_tb_model::order_key(report.port, report.client_order_id) == id) begin
+          int unsigned slot_of[$];
+          repeat (r + 1) begin
+            if (placeable(placement, slot_of) > 0) place_head_report(placement);
+            else begin
+              pbr_tb_report head = placement.reports.pop_front();
+              placement.model.take_config(model);
+              void'(placement.model.apply_report(head));
+              clear_transients(placement.model);
+            end
+          end
+          break;
+        end
+      end
+    end
+    foreach (reports[r]) begin
+      if (reports[r].kind == REPORT_REJECT_CANCEL && reports[r].accept_cycle < cycle &&
+          pbr_tb_model::order_key(reports[r].port, reports[r].client_order_id) == id) begin
+        force_reports(r);
+        return;
+      end
+    end
+  endfunction
+
+  // Applies held reports in queue order through the given one, for an
+  // output that needs it
+  function void force_reports(int unsigned last);
+    int unsigned slot_of[$];
+    repeat (last + 1) begin
+      pbr_tb_placement own = primary();
+      if (own.reports.size() == 0) break;
+      if (placeable(own, slot_of) > 0) place_head_report(own);
+      else begin
+        longint cycle = reports[0].accept_cycle + 1;
+        walks.before_op(cycle + REPORT_WAIT_MAX);
+        process_report(reports.pop_front(), next_seq);
+        reports_forced++;
+        applied(cycle, 0);
+      end
     end
   endfunction
 
@@ -710,7 +1126,7 @@ class pbr_tb_scoreboard;
   function bit reached(longint cycle);
     foreach (inflight[p]) if (inflight[p].size() > 0 && inflight[p][0].last_cycle < cycle) return 0;
     foreach (decided[n]) if (decided[n].frame.last_cycle < cycle) return 0;
-    if (reports.size() > 0 && reports[0].accept_cycle < cycle) return 0;
+    if (reports.size() > 0 && reports[0].accept_cycle < cycle && slot_seq.size() == 0) return 0;
     return 1;
   endfunction
 
@@ -720,6 +1136,22 @@ class pbr_tb_scoreboard;
     if (AUDIT_EN) return;
     foreach (inflight[p]) if (inflight[p].size() > 0) return;
     if (decided.size() > 0) return;
+
+    // Every placement takes its remaining reports after all it has applied
+    foreach (placements[i]) begin
+      placements[i].slot_seq.delete();
+      placements[i].slot_first.delete();
+      placements[i].slot_last.delete();
+      while (placements[i].reports.size() > 0) begin
+        pbr_tb_report report = placements[i].reports.pop_front();
+        placements[i].model.take_config(model);
+        void'(placements[i].model.apply_report(report));
+        clear_transients(placements[i].model);
+      end
+    end
+    slot_seq.delete();
+    slot_first.delete();
+    slot_last.delete();
     while (reports.size() > 0 || control_cycles.size() > 0) begin
       longint cycle;
       if (control_cycles.size() > 0 &&
@@ -795,27 +1227,7 @@ class pbr_tb_scoreboard;
     if (AUDIT_EN)
       result = model.decide(frame, seq, response.valid_cycle, now, response.fail, ambiguous,
                             audits[seq]);
-    else result = model.decide(frame, seq, response.valid_cycle, now, response.fail, ambiguous);
-
-    // Without audit a report held during a walk may have come ahead of this
-    // decision. Held reports that can have, and that touch the decision's
-    // order, account, trader or firm, are applied first, one at a time,
-    // while the decision does not match without them. Reports of other
-    // orders commute with it and stay held.
-    if (!AUDIT_EN && result.fail !== response.fail) begin
-      int unsigned r = 0;
-      while (r < reports.size() && result.fail !== response.fail) begin
-        pbr_tb_report report = reports[r];
-        if (report.accept_cycle >= last_issue || !held(report) || !touches(report, frame, result)) begin
-          r++;
-          continue;
-        end
-        reports.delete(r);
-        process_report(report, seq);
-        walks.after_op(first_issue);
-        result = model.decide(frame, seq, response.valid_cycle, now, response.fail, ambiguous);
-      end
-    end
+    else result = decide_held(decision, seq, now, ambiguous);
     report_violations();
     if (ambiguous) ambiguous_decisions++;
     if (result.free[CHK_STALE]) stale_from_range++;

@@ -81,6 +81,7 @@ class pbr_tb_walks;
 
   // Without audit, messages wait for the model to reach their cycle
   pbr_tb_generated      unplaced[$];
+  bit                   placing;
 
   // Orders that had a generated cancel since their last cancel-pending
   // episode began, with the issue cycle (or message cycle) of the last one
@@ -150,6 +151,7 @@ class pbr_tb_walks;
     expected.delete();
     seen.delete();
     unplaced.delete();
+    placing = 0;
     last_cancel_cycle.delete();
     ungranted.delete();
     walk_begin_cycle = -1;
@@ -449,6 +451,13 @@ class pbr_tb_walks;
       foreach (open_requests[r].owed[id]) if (open_requests[r].owed[id] == OWED) count++;
     end
     return count;
+  endfunction
+
+  // An order that another placement of the held reports had removed
+  function void forget(longint id);
+    last_cancel_cycle.delete(id);
+    strategy_cancel_cycle.delete(id);
+    release_owed(id);
   endfunction
 
   function void release_owed(longint id);
@@ -803,7 +812,15 @@ class pbr_tb_walks;
   // End of test
   // ---------------------------------------------------------------------------
   function void final_check();
+    placing = 1;
     while (unplaced.size() > 0) place(unplaced.pop_front());
+    placing = 0;
+    if (!AUDIT_EN && walk_requests > 0)
+      $display(
+          "held reports: %0d placed by an output, %0d left after a decision they commute with, %0d other placements opened, %0d closed by an output, %0d merged, %0d taken over, at most %0d at once",
+          scoreboard.reports_forced, scoreboard.reports_commuted, scoreboard.placements_opened,
+          scoreboard.placements_closed, scoreboard.placements_merged, scoreboard.placements_taken,
+          scoreboard.placements_most);
     if (walk_requests > 0)
       $display(
           "mass cancel: %0d walk requests (%0d extending a walk), %0d generated cancels checked, %0d records, %0d sequence gaps, %0d owed orders found cancelled in %0d closed requests, %0d left a scope, %0d skipped as cancel-pending, %0d head holds",
@@ -838,9 +855,12 @@ class pbr_tb_walks;
   // decision issued before it, with the order as it stands then
   // ---------------------------------------------------------------------------
   function void place_messages();
+    if (placing) return;
+    placing = 1;
     while (unplaced.size() > 0 && scoreboard.reached(unplaced[0].first_cycle)) begin
       place(unplaced.pop_front());
     end
+    placing = 0;
   endfunction
 
   function void place(pbr_tb_generated got);
@@ -866,7 +886,18 @@ class pbr_tb_walks;
       return;
     end
     order = model.orders[id];
-    want  = build(order);
+
+    // A cancel-pending order that no strategy cancel of this walk explains
+    // had its pending cleared ahead of the generated cancel, so a held
+    // REJECT_CANCEL of it accepted before the message came first
+    if (order.cancel_pending && !order.generated_owed &&
+        !(strategy_cancel_cycle.exists(id) && strategy_cancel_cycle[id] >= walk_begin_cycle))
+      scoreboard.reject_cancel_first(id, got.first_cycle);
+    if (!model.orders.exists(id)) begin
+      fail($sformatf("%s: a report ahead of it removed the order", where));
+      return;
+    end
+    want = build(order);
     order_first(id, got, where);
     if (got.beats != want.beats || got.session != want.session)
       fail($sformatf(
@@ -891,6 +922,7 @@ class pbr_tb_walks;
       fail($sformatf("%s: the order was in no killed scope during the walk", where));
     if (order.generated_owed) order.generated_owed = 0;
     else model.apply_generated(order);
+    scoreboard.others_generated(id);
     paid(id, got.first_cycle);
     repeat_check(id, got.first_cycle, where);
   endfunction

@@ -274,11 +274,21 @@ Each line is a known issue with its reason. None of them fails CI.
   (measured results). Both rules of the walk held in every case.
 - The tests `mc_random_min` and `mc_random_min_stp` fail in the testbench.
   The builds without the audit stream show the decision sequence numbers of
-  orders only, so the scoreboard cannot place an execution report among the
-  gaps that walker ops leave, and under a report backlog during a walk it
-  predicts a CREDIT or UNKNOWN_ID decision on the wrong side of a report.
-  The builds with audit, and the directed mass-cancel tests at the minimum
-  build, pass.
+  orders only, and during a walk a number that no output names can be a
+  report as well as a probe or a generated cancel that did not commit. The
+  scoreboard keeps every placement of the held reports that matches every
+  response and generated cancel so far, each with its own model, and fails
+  when none matches or when more than 65 do. Both tests fail on the
+  second condition. The random traffic sends reports on orders whose new
+  order is still being decided, and such a report is unmatched on one side
+  of the new order and applied on the other. Few later outputs tell the two
+  apart, so the placements grow faster than responses close them. The
+  specification bounds a report's wait in cycles only (the 16-cycle rule),
+  and the testbench cannot tell which of the cycles around a gap the
+  sequencer issued in, nor when the walker had a ready op. An output that
+  marks the verdict cycle of every op and of every report would place each
+  report exactly. The builds with audit, and the directed mass-cancel tests
+  at the minimum builds, pass.
 - The test `random_hier_max` fails its own reach check: no order was
   rejected for account credit. The classes that mass cancel added to the
   testbench changed its random stream at that seed, and every decision and

@@ -958,7 +958,7 @@ class pbr_tb_scoreboard;
       placement.model.take_config(model);
       walks.model = placement.model;
       walks.infer_pending(frame, response.fail, frame.last_cycle + 1,
-                          response.valid_cycle - longint'(STAGE_OUTPUT) + 1);
+                          response.valid_cycle - longint'(STAGE_OUTPUT) + 1, 0);
       walks.model = model;
       outcome = place_around(placement, decision, seq, now, unused, opened);
       if (outcome == null) begin

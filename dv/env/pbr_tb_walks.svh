@@ -783,8 +783,10 @@ class pbr_tb_walks;
   // not cancel-pending, in a killed scope during a walk, follows a
   // generated cancel whose message has not been judged yet
   // ---------------------------------------------------------------------------
+  // Another placement's model takes the generated cancel alone, and the
+  // owed orders follow the primary model
   function void infer_pending(pbr_tb_frame frame, logic [31:0] observed, longint first,
-                              longint last);
+                              longint last, input bit primary = 1);
     longint id;
     pbr_tb_order order;
     longint ids[$];
@@ -802,6 +804,7 @@ class pbr_tb_walks;
     if (!any[id] && order.scope_cycle < walk_begin_cycle) return;
     model.apply_generated(order);
     order.generated_owed = 1;
+    if (!primary) return;
     paid(id, last);
     if (scoreboard.verbose)
       $display("[%0d] %s: PENDING taken as a generated cancel still to be seen", sys.cycle,

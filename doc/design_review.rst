@@ -475,8 +475,8 @@ run by ``make test``, and the proofs by ``make formal``.
        and the egress bound holds for a book spread over several sessions.
      - Top-level ``mc_walk_time`` (a full default book on one session, with
        one order of each port on the other sessions, with idle ports and
-       under full order load, each measured against the bound). The loaded
-       walk misses the bound (known issues).
+       under full order load, each measured against the bound, which counts
+       the head rule's hold in every turn of 16 generated cancels).
    * - DR-29
      - The first plan promised that every cancelled order stayed not
        cancel-pending until the walk's end, which no cancelled order meets.
@@ -509,6 +509,7 @@ run by ``make test``, and the proofs by ``make formal``.
        the same commit, for the scope test.
      - Top-level ``mc_disabled`` (a kill with the enable at 0 issues no
        walker op, and audit sequence numbers stay consecutive), every
-       release 1.3 test unchanged except ``random_hier_max`` (known issues),
-       and the top-level bound checker asserting that the two account kill
+       release 1.3 test (``random_hier`` now directs its first write turns
+       at one hierarchy level each, so that its reach no longer rests on
+       the random stream), and the top-level bound checker asserting that the two account kill
        copies agree.

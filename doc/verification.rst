@@ -477,11 +477,21 @@ name with its builds and what it covers.
        turn of writes clears the kills of the last turn and may kill one
        account, one firm and one trader, and one turn in six kills an
        account with its own firm and a trader. With audit, trader
-       and firm reads race the traffic. Every trader used and every firm
-       are read back at the end. CREDIT must have failed and a kill must
-       have rejected at each of the three levels, and, with more than one
-       firm, an account moved with live orders must have released at its
-       old firm and reserved at its new one. random_hier_s2 adds quotes,
+       and firm reads race the traffic. The first three turns are
+       directed, one level each in random order. The credit limit of a
+       random account, of its firm or of a trader is written below the
+       cost of the 2 to 5 new orders then sent for it, and the same level
+       is killed, so every one of those orders must fail CREDIT and
+       KILL_ACCOUNT at that level whatever the random stream did before.
+       A level whose turn has not come when the traffic ends gets it
+       afterwards, and with audit each directed turn also reads a level.
+       Every trader used and every firm are read back at the end. CREDIT
+       must have failed and a kill must have rejected at each of the three
+       levels, and, with more than one firm, an account moved with live
+       orders must have released at its old firm and reserved at its new
+       one. If the traffic did not reach that, an account with a live
+       order is moved once it is over, sent a new order and then a cancel
+       confirm of the live order. random_hier_s2 adds quotes,
        and random_hier_layout runs with a throttle on both sessions and
        the finer notional cost of random_layout.
    * - latency, latency_min, latency_max
@@ -2799,14 +2809,14 @@ the figures of one run at the default build.
 Ports                                Walk cycles Bound      Decisions/cycle
 ==================================== =========== ========== ================
 Idle                                 65,528      66,279     0.000
-Loaded, orders for session 0         589,236     1,113,799  0.222
-Loaded, orders for other sessions    188,106     99,051     0.750
+Loaded, orders for session 0         589,236     1,268,401  0.222
+Loaded, orders for other sessions    188,106     548,103    0.750
 ==================================== =========== ========== ================
 
-The last case misses its bound, so mc_walk_time is a known failure. Each
-generated cancel waits for the older approved messages of its port on the
-busy sessions (the head rule), and the bound counts that wait once rather
-than for each cancel. Both rules of the walk held in all three cases.
+Every case meets its bound, and both rules of the walk held in all three.
+Under load the head rule's hold recurs in every turn of 16 generated cancels
+(interface specification, Walk Time), so the loaded walks take several times
+the link time of their cancels.
 
 Deliberate Test Bugs
 ====================
@@ -3189,28 +3199,19 @@ change, M17 among them.
 Known Failures
 ==============
 
-Four registered tests are listed in dv/known_failures.list. They run in
+Two registered tests are listed in dv/known_failures.list. They run in
 ``make test`` and their failure does not fail the run. The table gives the
 reason for each.
 
 ==================== ==========================================================
 Test                 Reason
 ==================== ==========================================================
-mc_walk_time         The walk under full order load for the other sessions
-                     takes 188,106 cycles against the bound of 99,051, because
-                     the bound counts the head-rule wait once (Measured
-                     Targets).
 mc_random_min        Without the audit stream the scoreboard cannot place an
                      execution report among the sequence gaps of walker ops,
                      and under a report backlog during a walk it predicts a
                      CREDIT decision on the wrong side of a report.
 mc_random_min_stp    The same as mc_random_min, seen as an UNKNOWN_ID
                      decision.
-random_hier_max      Its reach check finds no account credit reject. The
-                     classes added for mass cancel changed the random stream
-                     at its seed. Every decision and record still matched the
-                     model, and with the environment of release 1.3 it passes
-                     on the same RTL.
 ==================== ==========================================================
 
 mc_random and mc_race at the default build pass in ``make test`` but fail

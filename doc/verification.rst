@@ -3206,12 +3206,13 @@ reason for each.
 ==================== ==========================================================
 Test                 Reason
 ==================== ==========================================================
-mc_random_min        Without the audit stream the scoreboard cannot place an
-                     execution report among the sequence gaps of walker ops,
-                     and under a report backlog during a walk it predicts a
-                     CREDIT decision on the wrong side of a report.
-mc_random_min_stp    The same as mc_random_min, seen as an UNKNOWN_ID
-                     decision.
+mc_random_min        Without the audit stream a sequence number that no output
+                     names during a walk can be a report, a probe or an
+                     uncommitted generated cancel. The scoreboard keeps every
+                     placement of the held reports that matches the outputs
+                     and fails when more than 65 do, which the random reports
+                     on orders still being decided bring about.
+mc_random_min_stp    The same as mc_random_min.
 ==================== ==========================================================
 
 mc_random and mc_race at the default build pass in ``make test`` but fail

@@ -34,9 +34,10 @@ module pbr_mass_cancel
   localparam int unsigned PASS_W = $clog2(POSITIONS + 1);
 
   // The request pulse comes one cycle after the kill takes effect. The first
-  // probe of its pass is issued START_DELAY cycles after the pulse, when every
-  // order approved before the kill has written its index way.
-  localparam int unsigned START_DELAY = 6;
+  // probe of its pass is taken START_DELAY cycles after the pulse and issued
+  // from the output buffer a cycle or more later, when every order approved
+  // before the kill has written its index way.
+  localparam int unsigned START_DELAY = 5;
 
   localparam int unsigned QUEUE_DEPTH = 4 * PROBE_KEYS;
   localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH);
@@ -44,73 +45,96 @@ module pbr_mass_cancel
   localparam int unsigned RANK_W = $clog2(PROBE_KEYS + 1);
   localparam int unsigned FLIGHT_W = $clog2(QUEUE_DEPTH / PROBE_KEYS + 1);
 
-  // Generated cancels between issue and verdict, bounded by the pipeline depth
+  // Generated cancels between take and verdict, bounded by the pipeline depth
   localparam int unsigned CANCEL_FLIGHT_W = 5;
 
   // Room is taken four cycles after issue and shows on cancel_room one cycle
-  // later, so the cancels of the last four cycles are not in the count yet
-  localparam int unsigned ROOM_W = GEN_ROOM_W;
+  // later, so the cancels still in the output buffer and those issued in the
+  // last four cycles are not in the count yet
+  localparam int unsigned BUFFER_SLOTS = 2;
+  localparam int unsigned BUFFER_W = $clog2(BUFFER_SLOTS + 1);
   localparam int unsigned UNTESTED_SLOTS = 4;
-  localparam int unsigned UNTESTED_W = $clog2(UNTESTED_SLOTS + 1);
+  localparam int unsigned UNTESTED_W = $clog2(BUFFER_SLOTS + UNTESTED_SLOTS + 1);
   localparam int unsigned STALL_TIME = 2048;
   localparam int unsigned STALL_W = $clog2(STALL_TIME + 1);
 
   // ---------------------------------------------------------------------------
-  // Offer to the sequencer
+  // Offer into the output buffer
   // ---------------------------------------------------------------------------
   logic                        at_cam;
   logic       [BOOK_BKT_W-1:0] bucket;
   logic       [    PASS_W-1:0] probes_left;
   logic       [   COUNT_W-1:0] reserved;
+  logic       [   COUNT_W-1:0] reserved_now;
   logic                        head_valid;
   probe_key_t                  head_key;
   logic       [BOOK_BKT_W-1:0] head_book0;
   logic       [BOOK_BKT_W-1:0] head_book1;
-  logic                        offer_held;
-  logic                        offer_probe_held;
 
   logic                        probe_allowed;
   logic                        cancel_allowed;
-  logic                        offer_probe;
+  logic                        offer_valid;
+  logic                        offer_ready;
+  walk_req_t                   offer_data;
   logic                        take;
   logic                        take_probe;
   logic                        take_cancel;
 
   // A probe goes only when the queue has room for every key that it and the
   // probes in flight can return
-  assign probe_allowed = (probes_left != '0) && (reserved <= COUNT_W'(QUEUE_DEPTH - PROBE_KEYS));
+  assign probe_allowed = (probes_left != '0) && (reserved_now <= COUNT_W'(QUEUE_DEPTH - PROBE_KEYS));
 
-  // An offer that was not taken keeps its kind, because a result landing in
-  // the queue can change which kind is allowed
-  assign offer_probe = offer_held ? offer_probe_held : probe_allowed;
-
-  assign walk.valid = probe_allowed || cancel_allowed;
+  assign offer_valid = probe_allowed || cancel_allowed;
 
   always_comb begin
-    walk.data = '0;
-    if (offer_probe) begin
-      walk.data.probe  = 1'b1;
-      walk.data.cam    = at_cam;
-      walk.data.bucket = bucket;
+    offer_data = '0;
+    if (probe_allowed) begin
+      offer_data.probe  = 1'b1;
+      offer_data.cam    = at_cam;
+      offer_data.bucket = bucket;
     end else begin
-      walk.data.port  = head_key.port;
-      walk.data.coid  = head_key.coid;
-      walk.data.book0 = head_book0;
-      walk.data.book1 = head_book1;
+      offer_data.port  = head_key.port;
+      offer_data.coid  = head_key.coid;
+      offer_data.book0 = head_book0;
+      offer_data.book1 = head_book1;
     end
   end
 
-  assign take        = walk.valid && walk.ready;
-  assign take_probe  = take && offer_probe;
-  assign take_cancel = take && !offer_probe;
+  assign take        = offer_valid && offer_ready;
+  assign take_probe  = take && probe_allowed;
+  assign take_cancel = take && !probe_allowed;
+
+  // ---------------------------------------------------------------------------
+  // Output buffer
+  // ---------------------------------------------------------------------------
+  // The sequencer sees registered ops and its pick lands on registers. An op
+  // in the buffer keeps its place under back-pressure, so a result landing in
+  // the key queue never changes what is offered.
+  logic                issue;
+  logic                issue_cancel;
+  logic [BUFFER_W-1:0] buffered_cancels;
+
+  pbr_eb2 #(
+      .T(walk_req_t)
+  ) u_offer_buffer (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (offer_valid),
+      .in_ready (offer_ready),
+      .in_data  (offer_data),
+      .out_valid(walk.valid),
+      .out_ready(walk.ready),
+      .out_data (walk.data)
+  );
+
+  assign issue        = walk.valid && walk.ready;
+  assign issue_cancel = issue && !walk.data.probe;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      offer_held       <= 1'b0;
-      offer_probe_held <= 1'b0;
+      buffered_cancels <= '0;
     end else begin
-      offer_held       <= walk.valid && !walk.ready;
-      offer_probe_held <= offer_probe;
+      buffered_cancels <= buffered_cancels + BUFFER_W'(take_cancel) - BUFFER_W'(issue_cancel);
     end
   end
 
@@ -186,15 +210,18 @@ module pbr_mass_cancel
     end
   end
 
-  // Keys returned and not yet sent, the one on offer included, plus the most
-  // that the probes in flight can still return
+  // Keys returned and not yet taken, the head included, plus the most that
+  // the probes in flight can still return. A probe counts from its take, so
+  // the result arriving in this cycle frees its unused keys at once to keep
+  // one probe a cycle going through the buffer's extra cycle.
+  assign reserved_now = reserved
+      - (probe_result.valid ? COUNT_W'(PROBE_KEYS) - COUNT_W'(found_count) : '0);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       reserved <= '0;
     end else begin
-      reserved <= reserved + (take_probe ? COUNT_W'(PROBE_KEYS) : '0)
-                - (probe_result.valid ? COUNT_W'(PROBE_KEYS) - COUNT_W'(found_count) : '0)
-                - COUNT_W'(take_cancel);
+      reserved <= reserved_now + (take_probe ? COUNT_W'(PROBE_KEYS) : '0) - COUNT_W'(take_cancel);
     end
   end
 
@@ -278,20 +305,20 @@ module pbr_mass_cancel
     if (!rst_n) begin
       untested_history <= '0;
     end else begin
-      untested_history <= {untested_history[UNTESTED_SLOTS-2:0], take_cancel};
+      untested_history <= {untested_history[UNTESTED_SLOTS-2:0], issue_cancel};
     end
   end
 
   always_comb begin
-    untested = '0;
+    untested = UNTESTED_W'(buffered_cancels);
     for (int slot = 0; slot < UNTESTED_SLOTS; slot++) begin
       untested = untested + UNTESTED_W'(untested_history[slot]);
     end
   end
 
   for (genvar s = 0; s < N_SESSIONS; s++) begin : g_session
-    assign out_of_room[s] = (ROOM_W + UNTESTED_W)'(cancel_room[s])
-        <= (ROOM_W + UNTESTED_W)'(untested);
+    assign out_of_room[s] = (GEN_ROOM_W + UNTESTED_W)'(cancel_room[s])
+        <= (GEN_ROOM_W + UNTESTED_W)'(untested);
     assign stalled[s] = (stall_count[s] == STALL_W'(STALL_TIME));
 
     always_ff @(posedge clk) begin

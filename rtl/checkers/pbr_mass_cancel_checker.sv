@@ -7,26 +7,29 @@ module pbr_mass_cancel_checker
 #(
     parameter int unsigned POSITIONS       = BOOK_BUCKETS + 1,
     parameter int unsigned PASS_W          = 14,
-    parameter int unsigned START_DELAY     = 6,
+    parameter int unsigned START_DELAY     = 5,
     parameter int unsigned QUEUE_DEPTH     = 32,
     parameter int unsigned COUNT_W         = 6,
     parameter int unsigned FLIGHT_W        = 3,
     parameter int unsigned CANCEL_FLIGHT_W = 5,
-    parameter int unsigned ROOM_W          = 3
+    parameter int unsigned BUFFER_SLOTS    = 2,
+    parameter int unsigned BUFFER_W        = 2,
+    parameter int unsigned UNTESTED_SLOTS  = 4,
+    parameter int unsigned UNTESTED_W      = 3
 ) (
     input logic clk,
     input logic rst_n,
 
     // Ports
-    input logic                                       walk_request,
-    input logic                                       walk_active,
-    input logic                                       pass_waiting,
-    input logic                                       walk_valid,
-    input logic                                       walk_ready,
-    input walk_req_t                                  walk_data,
-    input probe_result_t                              probe_result,
-    input logic                                       verdict_generated,
-    input logic          [N_SESSIONS-1:0][ROOM_W-1:0] cancel_room,
+    input logic                                           walk_request,
+    input logic                                           walk_active,
+    input logic                                           pass_waiting,
+    input logic                                           walk_valid,
+    input logic                                           walk_ready,
+    input walk_req_t                                      walk_data,
+    input probe_result_t                                  probe_result,
+    input logic                                           verdict_generated,
+    input logic          [N_SESSIONS-1:0][GEN_ROOM_W-1:0] cancel_room,
 
     // Walker state
     input logic                       at_cam,
@@ -43,18 +46,34 @@ module pbr_mass_cancel_checker
     input logic                       walk_idle,
     input logic [     N_SESSIONS-1:0] out_of_room,
     input logic [     N_SESSIONS-1:0] stalled,
-    input logic                       offer_held
+
+    // Output buffer
+    input logic                           offer_valid,
+    input logic                           offer_ready,
+    input walk_req_t                      offer_data,
+    input logic      [       COUNT_W-1:0] reserved_now,
+    input logic      [      BUFFER_W-1:0] buffered_cancels,
+    input logic      [UNTESTED_SLOTS-1:0] untested_history,
+    input logic      [    UNTESTED_W-1:0] untested
 );
 
-  // Result of a probe, in c4, three cycles after the walker's handshake in c1
+  // Result of a probe, in c4, three cycles after its issue in c1
   localparam int unsigned PROBE_LATENCY = 3;
 
   logic take;
   logic take_probe;
+  logic take_cancel;
+  logic issue;
+  logic issue_probe;
+  logic issue_cancel;
   logic busy;
 
-  assign take = walk_valid && walk_ready;
-  assign take_probe = take && walk_data.probe;
+  assign take = offer_valid && offer_ready;
+  assign take_probe = take && offer_data.probe;
+  assign take_cancel = take && !offer_data.probe;
+  assign issue = walk_valid && walk_ready;
+  assign issue_probe = issue && walk_data.probe;
+  assign issue_cancel = issue && !walk_data.probe;
   assign busy = (probes_left != '0) || (probes_in_flight != '0) || (queue_count != '0) ||
       head_valid || (cancels_in_flight != '0);
 
@@ -93,14 +112,31 @@ module pbr_mass_cancel_checker
       reserved == queue_count + COUNT_W'(head_valid)
       + COUNT_W'(PROBE_KEYS) * COUNT_W'(probes_in_flight) && reserved <= COUNT_W'(QUEUE_DEPTH));
 
+  // The keys of a result arriving in the take cycle count as queued
+  a_reserved_now :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reserved_now == reserved - (probe_result.valid ? COUNT_W'(PROBE_KEYS) - COUNT_W'(
+      $countones(
+      probe_result.found
+  )) : '0));
+
   a_probe_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      walk_valid && walk_data.probe |-> probes_left != '0
-      && reserved <= COUNT_W'(QUEUE_DEPTH - PROBE_KEYS));
+      take_probe |-> probes_left != '0 && reserved_now <= COUNT_W'(QUEUE_DEPTH - PROBE_KEYS));
 
   a_cancel_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) take_cancel |-> head_valid);
+
+  // A probe goes ahead of a generated cancel, and the buffer never idles
+  // while an op is allowed
+  a_probe_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      walk_valid && !walk_data.probe |-> head_valid);
+      probes_left != '0 && reserved_now <= COUNT_W'(QUEUE_DEPTH - PROBE_KEYS)
+      |-> offer_valid && offer_data.probe);
+
+  a_cancel_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_valid && (out_of_room & ~stalled) == '0 |-> offer_valid);
 
   // One result per probe, at a fixed distance
   a_result_expected :
@@ -109,12 +145,39 @@ module pbr_mass_cancel_checker
 
   a_result_timing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take_probe |-> ##PROBE_LATENCY probe_result.valid);
+      issue_probe |-> ##PROBE_LATENCY probe_result.valid);
 
   a_result_matched :
   assert property (@(posedge clk) disable iff (!rst_n) probe_result.valid |-> $past(
-      take_probe, PROBE_LATENCY
+      issue_probe, PROBE_LATENCY
   ));
+
+  // ---------------------------------------------------------------------------
+  // Output buffer
+  // ---------------------------------------------------------------------------
+  // Ready is registered, so it never waits on the offer
+  a_buffer_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) !offer_ready |-> walk_valid);
+
+  a_buffered_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buffered_cancels <= BUFFER_W'(BUFFER_SLOTS) && (walk_valid || buffered_cancels == '0));
+
+  a_buffered_count :
+  assert property (@(posedge clk) disable iff (!rst_n) buffered_cancels == $past(
+      buffered_cancels
+  ) + BUFFER_W'($past(
+      take_cancel
+  )) - BUFFER_W'($past(
+      issue_cancel
+  )));
+
+  // An op is offered a cycle or more after its take
+  a_no_pass_through :
+  assert property (@(posedge clk) disable iff (!rst_n) !walk_valid |=> !walk_valid || $past(take));
+
+  a_idle_buffer_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_idle |-> !walk_valid && offer_ready);
 
   // ---------------------------------------------------------------------------
   // Pointer and walk end
@@ -124,7 +187,7 @@ module pbr_mass_cancel_checker
 
   a_probe_names_pointer :
   assert property (@(posedge clk) disable iff (!rst_n)
-      walk_valid && walk_data.probe |-> walk_data.cam == at_cam && walk_data.bucket == bucket);
+      offer_valid && offer_data.probe |-> offer_data.cam == at_cam && offer_data.bucket == bucket);
 
   a_pointer_step :
   assert property (@(posedge clk) disable iff (!rst_n) take_probe |=> ($past(
@@ -194,11 +257,24 @@ module pbr_mass_cancel_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       verdict_generated |-> cancels_in_flight != '0);
 
-  // A generated cancel is offered only while every session that is not
-  // stalled has room, unless it was offered before and not yet taken
+  // A generated cancel is taken only while every session that is not
+  // stalled has room, counting the cancels whose room test is not yet seen
   a_room_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      walk_valid && !walk_data.probe && !offer_held |-> (out_of_room & ~stalled) == '0);
+      take_cancel |-> (out_of_room & ~stalled) == '0);
+
+  a_untested :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      untested == UNTESTED_W'(buffered_cancels) + UNTESTED_W'($countones(
+      untested_history
+  )));
+
+  a_untested_history :
+  assert property (@(posedge clk) disable iff (!rst_n) untested_history == {$past(
+      untested_history[UNTESTED_SLOTS-2:0]
+  ), $past(
+      issue_cancel
+  )});
 
   logic [N_SESSIONS-1:0] has_room;
 
@@ -248,7 +324,10 @@ bind pbr_mass_cancel pbr_mass_cancel_checker #(
     .COUNT_W        (COUNT_W),
     .FLIGHT_W       (FLIGHT_W),
     .CANCEL_FLIGHT_W(CANCEL_FLIGHT_W),
-    .ROOM_W         (ROOM_W)
+    .BUFFER_SLOTS   (BUFFER_SLOTS),
+    .BUFFER_W       (BUFFER_W),
+    .UNTESTED_SLOTS (UNTESTED_SLOTS),
+    .UNTESTED_W     (UNTESTED_W)
 ) u_pbr_mass_cancel_checker (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -275,5 +354,11 @@ bind pbr_mass_cancel pbr_mass_cancel_checker #(
     .walk_idle        (walk_idle),
     .out_of_room      (out_of_room),
     .stalled          (stalled),
-    .offer_held       (offer_held)
+    .offer_valid      (offer_valid),
+    .offer_ready      (offer_ready),
+    .offer_data       (offer_data),
+    .reserved_now     (reserved_now),
+    .buffered_cancels (buffered_cancels),
+    .untested_history (untested_history),
+    .untested         (untested)
 );

@@ -10,14 +10,19 @@ module tb_walker;
   // Rules under test
   // ---------------------------------------------------------------------------
   localparam int POSITIONS = BOOK_BUCKETS + 1;
-  localparam int START_DELAY = 6;
   localparam int PROBE_LATENCY = 3;
   localparam int VERDICT_LATENCY = 8;
   localparam int QUEUE_KEYS = 32;
   localparam int CAM_ENTRIES = 8;
   localparam int STALL_TIME = 2048;
-  localparam int ROOM_W = GEN_ROOM_W;
+  localparam int BUFFER_SLOTS = 2;
   localparam longint WATCHDOG = 2000000;
+
+  // Start point, counted from the request cycle, which is the cycle before
+  // the request pulse. The probes of its pass are taken into the output
+  // buffer from the cycle before it.
+  localparam int START_POINT = 7;
+  localparam int TAKE_START = START_POINT - 2;
 
   typedef struct {
     bit                   valid;
@@ -32,18 +37,23 @@ module tb_walker;
     logic [COID_W-1:0] coid;
   } key_t;
 
+  typedef struct {
+    walk_req_t op;
+    longint    earliest;
+  } buffered_t;
+
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
   // ---------------------------------------------------------------------------
-  logic                                       clk = 1'b0;
-  logic                                       rst_n;
-  logic                                       walk_request;
-  logic                                       walk_active;
-  logic                                       walk_ready;
-  probe_result_t                              probe_result;
-  logic                                       verdict_valid;
-  verdict_t                                   verdict_data;
-  logic          [N_SESSIONS-1:0][ROOM_W-1:0] cancel_room;
+  logic                                           clk = 1'b0;
+  logic                                           rst_n;
+  logic                                           walk_request;
+  logic                                           walk_active;
+  logic                                           walk_ready;
+  probe_result_t                                  probe_result;
+  logic                                           verdict_valid;
+  verdict_t                                       verdict_data;
+  logic          [N_SESSIONS-1:0][GEN_ROOM_W-1:0] cancel_room;
 
   always #5 clk = ~clk;
 
@@ -66,6 +76,16 @@ module tb_walker;
       .verdict     (verdict_c),
       .cancel_room (cancel_room)
   );
+
+  // The readiness and room rules apply where an op is taken into the
+  // walker's output buffer, which the ports do not show
+  logic      take_valid;
+  logic      take_ready;
+  walk_req_t take_data;
+
+  assign take_valid = dut.u_offer_buffer.in_valid;
+  assign take_ready = dut.u_offer_buffer.in_ready;
+  assign take_data  = dut.u_offer_buffer.in_data;
 
   // ---------------------------------------------------------------------------
   // Stub book: index contents, answered three cycles after each probe
@@ -170,7 +190,8 @@ module tb_walker;
   longint        pick_cycles      [         $];
   int            sent_count       [string];
   bit            pending_order    [string];
-  bit            offer_waiting;
+  buffered_t     buffer           [         $];
+  longint        pass_earliest;
 
   // ---------------------------------------------------------------------------
   // Scoreboard
@@ -206,7 +227,7 @@ module tb_walker;
 
   function automatic bit walk_idle();
     return probes_left == 0 && probes_in_flight == 0 && expected_keys.size() == 0 &&
-        cancels_flight == 0;
+        cancels_flight == 0 && buffer.size() == 0;
   endfunction
 
   function automatic bit any_marked();
@@ -219,10 +240,12 @@ module tb_walker;
     return 1;
   endfunction
 
-  // Generated cancels issued in the four cycles before this one
+  // Generated cancels in the output buffer and those issued in the four
+  // cycles before this one
   function automatic int untested();
     int count;
     count = 0;
+    foreach (buffer[k]) if (!buffer[k].op.probe) count++;
     foreach (pick_cycles[k]) if (pick_cycles[k] >= cycle - 4) count++;
     return count;
   endfunction
@@ -247,7 +270,8 @@ module tb_walker;
     probes_left      = 0;
     cancels_flight   = 0;
     last_position    = -1;
-    offer_waiting    = 0;
+    pass_earliest    = 0;
+    buffer.delete();
     foreach (marked[s]) begin
       marked[s]  = 0;
       credits[s] = GEN_FIFO_DEPTH;
@@ -265,7 +289,10 @@ module tb_walker;
     bit start_now;
     bit extra_now;
     bit blocked;
+    bit probe_ready;
     int untested_now;
+    int keys_now;
+    int flight_now;
     if (!rst_n) begin
       reset_model();
     end else begin
@@ -275,43 +302,89 @@ module tb_walker;
 
       // Start point of a request, and the extra pass once the walk is over
       start_now = 0;
-      while (request_cycles.size() > 0 && request_cycles[0] + START_DELAY <= cycle) begin
-        void'(request_cycles.pop_front());
+      while (request_cycles.size() > 0 && request_cycles[0] + TAKE_START <= cycle) begin
+        pass_earliest = request_cycles.pop_front() + START_POINT - 1;
         start_now = 1;
       end
       if (start_now) probes_left = POSITIONS;
       extra_now = !start_now && request_cycles.size() == 0 && walk_idle() && any_marked()
           && marked_have_room();
 
-      // No op without a walk, no idle slot while a probe is allowed, and a
-      // generated cancel only while every session that is not stalled has room
+      // Buffer occupancy at the start of the cycle: the walker takes an op
+      // while fewer than two are held, and offers the oldest
       untested_now = untested();
       blocked = room_blocks();
       if (blocked && expected_keys.size() > 0) held_cycles++;
       if (walk_c.valid && !walk_active) fail("walker op while no walk is active");
-      if (!walk_c.valid && probes_left > 0 &&
-          expected_keys.size() + PROBE_KEYS * (probes_in_flight + 1) <= QUEUE_KEYS) begin
-        fail("no probe offered while the queue has room");
+      if (take_ready != (buffer.size() < BUFFER_SLOTS)) begin
+        fail($sformatf("buffer ready %b with %0d ops held", take_ready, buffer.size()));
       end
-      if (walk_c.valid && !walk_c.data.probe && !offer_waiting && blocked) begin
-        fail("generated cancel offered while a session that is not stalled is out of room");
-      end
-      if (!walk_c.valid && !blocked && expected_keys.size() > 0 &&
-          expected_keys[0].cycle + 2 <= cycle) begin
-        fail("no generated cancel offered while a key waits and every session has room");
+      if (walk_c.valid != (buffer.size() > 0)) begin
+        fail($sformatf(
+             "offer valid %b with %0d ops taken and not issued", walk_c.valid, buffer.size()));
+      end else if (walk_c.valid && walk_c.data != buffer[0].op) begin
+        fail("offer is not the oldest op taken");
       end
 
-      take = walk_c.valid && walk_ready;
-      offer_waiting = walk_c.valid && !walk_ready;
-      if (take && walk_c.data.probe) begin
+      // Keys of a result arriving in this cycle count as queued
+      keys_now   = expected_keys.size();
+      flight_now = probes_in_flight;
+      if (probe_result.valid) begin
+        flight_now--;
+        for (int k = 0; k < PROBE_KEYS; k++) keys_now += int'(probe_result.found[k]);
+      end
+      probe_ready = probes_left > 0 && keys_now + PROBE_KEYS * (flight_now + 1) <= QUEUE_KEYS;
+
+      // No idle take while an op is ready, a probe ahead of a generated
+      // cancel, and a generated cancel only while every session that is not
+      // stalled has room
+      take = take_valid && take_ready;
+      if (take_ready && !take && probe_ready) fail("no probe taken while the queue has room");
+      if (take_ready && !take && !blocked && expected_keys.size() > 0 &&
+          expected_keys[0].cycle + 2 <= cycle) begin
+        fail("no generated cancel taken while a key waits and every session has room");
+      end
+      if (take && probe_ready && !take_data.probe) fail("generated cancel taken ahead of a probe");
+      if (take && !take_data.probe && blocked) begin
+        fail("generated cancel taken while a session that is not stalled is out of room");
+      end
+
+      // Issue from the buffer
+      if (walk_c.valid && walk_ready) begin
+        buffered_t head;
+        head = buffer.pop_front();
+        if (cycle < head.earliest) begin
+          fail($sformatf("probe issued %0d cycles before its start point", head.earliest - cycle));
+        end
+        if (walk_c.data.probe) begin
+          pending_results.push_back(answer(walk_c.data));
+          pending_cycles.push_back(cycle + PROBE_LATENCY);
+        end else begin
+          string name;
+          name = key_name(walk_c.data.port, walk_c.data.coid);
+          if (walk_c.data.book0 != hash_book(
+                  1'b0, walk_c.data.port, walk_c.data.coid
+              ) || walk_c.data.book1 != hash_book(
+                  1'b1, walk_c.data.port, walk_c.data.coid
+              )) begin
+            fail($sformatf("generated cancel for %s names the wrong buckets", name));
+          end
+          pick_cycles.push_back(cycle);
+          if (by_key.exists(name)) begin
+            cancels.push_back('{cycle, int'(by_key[name].session), name, 1'b0, 1'b0});
+          end else begin
+            fail($sformatf("generated cancel for %s, which is not in the book", name));
+          end
+        end
+      end
+
+      // Take into the buffer, offered from the next cycle
+      if (take && take_data.probe) begin
         int position;
-        position = position_of(walk_c.data);
+        position = position_of(take_data);
         if (probes_left == 0) fail("probe after the end of the walk");
-        if (expected_keys.size() + PROBE_KEYS * (probes_in_flight + 1) > QUEUE_KEYS) begin
-          fail($sformatf(
-               "probe with %0d keys queued and %0d probes in flight",
-               expected_keys.size(),
-               probes_in_flight
+        if (!probe_ready) begin
+          fail($sformatf("probe with %0d keys queued and %0d probes in flight", keys_now, flight_now
                ));
         end
         if (last_position >= 0 && position != (last_position + 1) % POSITIONS) begin
@@ -324,36 +397,23 @@ module tb_walker;
         if (probes_left > 0) probes_left--;
         probes_in_flight++;
         probes_total++;
-        pending_results.push_back(answer(walk_c.data));
-        pending_cycles.push_back(cycle + PROBE_LATENCY);
+        buffer.push_back('{take_data, pass_earliest});
       end else if (take) begin
         key_t  want;
         string name;
-        name = key_name(walk_c.data.port, walk_c.data.coid);
+        name = key_name(take_data.port, take_data.coid);
         if (expected_keys.size() == 0) begin
           fail($sformatf("generated cancel for %s with no key returned", name));
         end else begin
           want = expected_keys.pop_front();
-          if (want.port != walk_c.data.port || want.coid != walk_c.data.coid) begin
+          if (want.port != take_data.port || want.coid != take_data.coid) begin
             fail($sformatf(
                  "generated cancel for %s, expected %s", name, key_name(want.port, want.coid)));
           end
         end
-        if (walk_c.data.book0 != hash_book(
-                1'b0, walk_c.data.port, walk_c.data.coid
-            ) || walk_c.data.book1 != hash_book(
-                1'b1, walk_c.data.port, walk_c.data.coid
-            )) begin
-          fail($sformatf("generated cancel for %s names the wrong buckets", name));
-        end
         cancels_total++;
         cancels_flight++;
-        pick_cycles.push_back(cycle);
-        if (by_key.exists(name)) begin
-          cancels.push_back('{cycle, int'(by_key[name].session), name, 1'b0, 1'b0});
-        end else begin
-          fail($sformatf("generated cancel for %s, which is not in the book", name));
-        end
+        buffer.push_back('{take_data, 0});
       end
       if (walk_active) active_cycles++;
 
@@ -409,7 +469,8 @@ module tb_walker;
         end
       end
       if (extra_now) begin
-        probes_left = POSITIONS;
+        probes_left   = POSITIONS;
+        pass_earliest = 0;
         foreach (marked[s]) marked[s] = 0;
         extra_passes++;
       end
@@ -456,7 +517,7 @@ module tb_walker;
       end
     end
     for (int s = 0; s < N_SESSIONS; s++) begin
-      cancel_room[s] <= rst_n ? ROOM_W'(credits[s]) : ROOM_W'(GEN_FIFO_DEPTH);
+      cancel_room[s] <= rst_n ? GEN_ROOM_W'(credits[s]) : GEN_ROOM_W'(GEN_FIFO_DEPTH);
     end
     walk_ready <= ($urandom_range(99) < ready_percent);
   end
@@ -514,6 +575,9 @@ module tb_walker;
     wait_walk_end();
     while (last_beat >= cycle) @(posedge clk);
     check_sent(1, "one pass");
+    if (no_room_count != 0) begin
+      fail($sformatf("%0d generated cancels ended without room on working links", no_room_count));
+    end
     if (ready_percent == 100) begin
       issue_bound  = POSITIONS + cancels_total;
       egress_bound = 0;

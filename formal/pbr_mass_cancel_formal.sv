@@ -5,16 +5,16 @@
 module pbr_mass_cancel_formal
   import pbr_pkg::*;
 (
-    input logic                                                        clk,
-    input logic                                                        rst_n,
-    input logic                                                        walk_request,
-    input logic                                                        walk_ready,
-    input logic         [PROBE_KEYS-1:0]                               found,
-    input probe_key_t   [PROBE_KEYS-1:0]                               keys,
-    input logic                                                        verdict_valid,
-    input logic                                                        verdict_generated,
-    input gen_outcome_e                                                verdict_outcome,
-    input logic         [ SESSION_W-1:0]                               verdict_session,
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic                                          walk_request,
+    input logic                                          walk_ready,
+    input logic         [PROBE_KEYS-1:0]                 found,
+    input probe_key_t   [PROBE_KEYS-1:0]                 keys,
+    input logic                                          verdict_valid,
+    input logic                                          verdict_generated,
+    input gen_outcome_e                                  verdict_outcome,
+    input logic         [ SESSION_W-1:0]                 verdict_session,
     input logic         [N_SESSIONS-1:0][GEN_ROOM_W-1:0] cancel_room
 );
 
@@ -67,20 +67,22 @@ module pbr_mass_cancel_formal
   always_ff @(posedge clk) started <= 1'b1;
   always_comb assume (started || !rst_n);
 
-  logic take;
+  logic issue;
+  logic issue_probe;
+  logic issue_cancel;
   logic take_probe;
-  logic take_cancel;
 
-  assign take        = walk_c.valid && walk_ready;
-  assign take_probe  = take && walk_c.data.probe;
-  assign take_cancel = take && !walk_c.data.probe;
+  assign issue        = walk_c.valid && walk_ready;
+  assign issue_probe  = issue && walk_c.data.probe;
+  assign issue_cancel = issue && !walk_c.data.probe;
+  assign take_probe   = dut.take_probe;
 
-  // The book answers every probe three cycles after it is taken
+  // The book answers every probe three cycles after its issue
   logic [2:0] probe_delay;
 
   always_ff @(posedge clk) begin
     if (!rst_n) probe_delay <= '0;
-    else probe_delay <= {probe_delay[1:0], take_probe};
+    else probe_delay <= {probe_delay[1:0], issue_probe};
   end
 
   always_comb begin
@@ -90,7 +92,7 @@ module pbr_mass_cancel_formal
     probe_result.keys  = keys;
   end
 
-  // A generated verdict follows a generated cancel
+  // A generated verdict follows an issued generated cancel
   logic [4:0] cancels_out;
   logic       generated_fire;
 
@@ -98,11 +100,36 @@ module pbr_mass_cancel_formal
 
   always_ff @(posedge clk) begin
     if (!rst_n) cancels_out <= '0;
-    else cancels_out <= cancels_out + 5'(take_cancel) - 5'(generated_fire);
+    else cancels_out <= cancels_out + 5'(issue_cancel) - 5'(generated_fire);
+  end
+
+  // Generated cancels issued in the last four cycles
+  logic [3:0] issue_history;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) issue_history <= '0;
+    else issue_history <= {issue_history[2:0], issue_cancel};
+  end
+
+  // Ops held in the output buffer, by kind
+  logic [1:0] buffered_probes;
+  logic [1:0] buffered_cancels;
+
+  always_comb begin
+    buffered_probes  = '0;
+    buffered_cancels = '0;
+    if (dut.u_offer_buffer.main_valid) begin
+      if (dut.u_offer_buffer.main_data.probe) buffered_probes = buffered_probes + 1'b1;
+      else buffered_cancels = buffered_cancels + 1'b1;
+    end
+    if (dut.u_offer_buffer.skid_valid) begin
+      if (dut.u_offer_buffer.skid_data.probe) buffered_probes = buffered_probes + 1'b1;
+      else buffered_cancels = buffered_cancels + 1'b1;
+    end
   end
 
   always_comb assume (!generated_fire || cancels_out != '0);
-  always_comb assume (cancels_out != '1);
+  always_comb assume (cancels_out < 5'd24);
 
   // ---------------------------------------------------------------------------
   // Visits of the current pass
@@ -148,6 +175,16 @@ module pbr_mass_cancel_formal
       // No walker op without a walk, and no wait for room during one
       a_no_op_idle : assert (!walk_c.valid || walk_active);
       a_status : assert (!(walk_active && pass_waiting));
+
+      // Room is held back for exactly the generated cancels in the buffer
+      // and those issued in the last four cycles
+      a_untested :
+      assert (dut.untested == 3'(buffered_cancels) + 3'(issue_history[0]) + 3'(issue_history[1])
+              + 3'(issue_history[2]) + 3'(issue_history[3]));
+      a_room_take : assert (!dut.take_cancel || (dut.out_of_room & ~dut.stalled) == '0);
+
+      // The buffer is empty once the walk is idle
+      a_idle_empty : assert (!dut.walk_idle || (!walk_c.valid && dut.offer_ready));
     end
   end
 
@@ -172,16 +209,17 @@ module pbr_mass_cancel_formal
   always_ff @(posedge clk) begin
     if (started && rst_n) begin
       h_flight :
-      assert (dut.probes_in_flight == FLIGHT_W'(probe_delay[0]) + FLIGHT_W'(probe_delay[1])
-              + FLIGHT_W'(probe_delay[2]));
+      assert (dut.probes_in_flight == FLIGHT_W'(buffered_probes) + FLIGHT_W'(probe_delay[0])
+              + FLIGHT_W'(probe_delay[1]) + FLIGHT_W'(probe_delay[2]));
       h_pass : assert (dut.probes_left <= PASS_W'(POSITIONS));
       h_pass_seen : assert (pass_seen || dut.probes_left == '0);
       h_cam : assert (!dut.at_cam || dut.bucket == '0);
       h_bucket : assert (POSITION_W'(dut.bucket) < POSITION_W'(BOOK_BUCKETS));
-      h_cancels : assert (dut.cancels_in_flight == cancels_out);
+      h_cancels : assert (dut.cancels_in_flight == cancels_out + 5'(buffered_cancels));
+      h_buffered : assert (dut.buffered_cancels == buffered_cancels);
+      h_skid : assert (!dut.u_offer_buffer.skid_valid || dut.u_offer_buffer.main_valid);
+      h_history : assert (dut.untested_history == issue_history);
       h_count : assert (dut.write_pointer - dut.read_pointer == 5'(dut.queue_count));
-      h_offer_probe : assert (!(dut.offer_held && dut.offer_probe_held) || dut.probe_allowed);
-      h_offer_cancel : assert (!(dut.offer_held && !dut.offer_probe_held) || dut.head_valid);
     end
   end
 

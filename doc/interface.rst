@@ -835,22 +835,25 @@ which the sequencer picks it and whose time of day its records carry. An op
 commits seven cycles after its issue cycle and is decided (its verdict) eight
 cycles after it.
 
-The start point of a request is the cycle seven cycles after its request
-cycle, so it is never more than six cycles after the write response of a
-write is first valid. A walk runs until one whole pass of probes has been
-issued in or after the start point of its latest request, so a request that
-arrives during a walk extends it to one whole pass from the new start point.
-Until that start point the walker goes on with the pass under way. The walk
-ends when the last of these probes has been issued, the key queue is empty
-and every generated cancel issued from its keys has been decided.
+The start point of a request is the cycle seven cycles after its request cycle,
+so it is never more than six cycles after the write response of a write is
+first valid. A walk runs until one whole pass of probes has been taken into the
+walker's output buffer (section 11.4) in or after the cycle before the start
+point of its latest request, so a request that arrives during a walk extends it
+to one whole pass from the new start point. Every probe of that pass is issued
+in or after the start point. Until then the walker goes on with the pass under
+way, and probes of the earlier pass that are still in the buffer at the start
+point are issued but not counted in the new pass. The walk ends when the last
+probe of its pass has been issued, the key queue and the output buffer are
+empty and every generated cancel issued from its keys has been decided.
 
 The start point is late enough for every order approved before its kill took
 effect to have written its index way before any probe of the pass reads the
 index. The last order that can miss the kill is issued in the cycle before the
-request cycle, eight cycles before the first probe of the pass, and a probe
-sees every op issued six or more cycles before it (section 11.4). After the
-kill has taken effect no order of the killed scope can enter the index, because
-its new orders are rejected.
+request cycle, eight or more cycles before the first probe of the pass, and a
+probe sees every op issued six or more cycles before it (section 11.4). After
+the kill has taken effect no order of the killed scope can enter the index,
+because its new orders are rejected.
 
 The table gives the sizes of the walker, which the rules below refer to by
 name. None of them is a build parameter.
@@ -886,27 +889,42 @@ A generated cancel takes the key at the head of the key queue, so keys are
 cancelled in the order in which the probes returned them. It is decided as
 section 11.5 describes.
 
-A probe is ready when the pass has probes left to issue, its start point has
-come, and the keys in the queue, the key on offer included, plus 8 for every
-probe in flight and 8 for the probe itself come to no more than the key queue's
-size. A probe is in flight from the cycle after its issue cycle until its
-result is written into the queue, three cycles after its issue cycle. A
-generated cancel is ready when the key queue holds a key, an audit credit is
-free (AUDIT_EN = 1), no op one to three slots ahead has the same port and
-client order ID (section 12), and no session that is not stalled is out of
-room. A probe goes ahead of a generated cancel when both are ready, so the walk
-goes on while generated cancels wait for room, and a walker op once offered
-stays offered until it is picked.
+The walker places each op in a two-entry output buffer and offers the
+oldest op in it to the sequencer. In every cycle in which the buffer holds
+fewer than two ops at the start of the cycle, the walker takes one op into it
+if a probe or a generated cancel can be taken, and a probe goes ahead of a
+generated cancel when both can. An op taken in a cycle is offered from the
+next cycle, and it stays offered, unchanged, until it is issued.
 
-A session is out of room when its room (section 11.8), less the walker's
-generated cancels that have been issued and whose room test that room does not
-yet count, is 0 or less. A session is stalled once it has been out of room for
-the stall time in consecutive cycles, until it has room again. So the walker
-waits while a working session drains its generated cancels and goes on past a
-session whose link has stopped, and no generated cancel ends for lack of room
-unless its session is stalled. The stall time is longer than any wait of a
-working session for its round-robin turns and for the older messages of the
-ports (section 11.5), at every build.
+A probe is taken into the walker's output buffer when the pass has probes
+left, and the keys in the queue plus 8 for every probe in flight and 8 for
+the probe itself come to no more than the key queue's size. The keys in the
+queue include the key held for the next generated cancel and the keys of a
+probe result that arrives in that cycle. A probe is in flight from the cycle
+after it is taken until the cycle before its result arrives, three cycles
+after its issue cycle, so a probe that waits in the buffer is in flight. A
+generated cancel is taken into the buffer when the key queue holds a key
+whose probe result arrived two or more cycles before, and no session that is
+not stalled is out of room. So the walk goes on while generated cancels wait
+for room.
+
+A walker op is ready for the sequencer when it is offered from the buffer
+and, for a generated cancel, an audit credit is free (AUDIT_EN = 1) and no op
+one to three slots ahead has the same port and client order ID (section 12).
+
+A session is out of room when its room (section 11.8), less the generated
+cancels that the walker has taken and whose room test that room does not yet
+count, is 0 or less. These are the generated cancels in the output buffer and
+those issued in the four cycles before, because room is tested four cycles
+after issue and the room of a cycle counts the tests of earlier cycles only.
+The session of a generated cancel is not known before its record is read, so
+each of them counts against every session. A session is stalled once it has
+been out of room for the stall time in consecutive cycles, until it has room
+again. So the walker waits while a working session drains its generated cancels
+and goes on past a session whose link has stopped, and no generated cancel ends
+for lack of room unless its session is stalled. The stall time is longer than
+any wait of a working session for its round-robin turns and for the older
+messages of the ports (section 11.5), at every build.
 
 The sequencer takes ops from control, reports, the walker and the ports in
 the order below, in each cycle the first that has a ready op.

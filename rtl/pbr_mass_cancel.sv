@@ -66,6 +66,7 @@ module pbr_mass_cancel
   logic       [    PASS_W-1:0] probes_left;
   logic       [   COUNT_W-1:0] reserved;
   logic       [   COUNT_W-1:0] reserved_now;
+  logic                        probe_room;
   logic                        head_valid;
   probe_key_t                  head_key;
   logic       [BOOK_BKT_W-1:0] head_book0;
@@ -82,9 +83,9 @@ module pbr_mass_cancel
 
   // A probe goes only when the queue has room for every key that it and the
   // probes in flight can return
-  assign probe_allowed = (probes_left != '0) && (reserved_now <= COUNT_W'(QUEUE_DEPTH - PROBE_KEYS));
+  assign probe_allowed = (probes_left != '0) && probe_room;
 
-  assign offer_valid = probe_allowed || cancel_allowed;
+  assign offer_valid   = probe_allowed || cancel_allowed;
 
   always_comb begin
     offer_data = '0;
@@ -214,14 +215,29 @@ module pbr_mass_cancel
   // the probes in flight can still return. A probe counts from its take, so
   // the result arriving in this cycle frees its unused keys at once to keep
   // one probe a cycle going through the buffer's extra cycle.
+  logic [COUNT_W-1:0] free_keys;
+
   assign reserved_now = reserved
       - (probe_result.valid ? COUNT_W'(PROBE_KEYS) - COUNT_W'(found_count) : '0);
 
+  // Room for one more probe, the same test as reserved_now against the queue
+  // depth less PROBE_KEYS. The found count is compared with the free keys
+  // rather than summed into the reservation, to keep the result bus off a
+  // carry chain.
+  assign free_keys = COUNT_W'(QUEUE_DEPTH) - reserved;
+  assign probe_room = probe_result.valid ? (free_keys >= COUNT_W'(found_count))
+                                         : (free_keys >= COUNT_W'(PROBE_KEYS));
+
+  // Each sum is formed ahead of the late take
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       reserved <= '0;
+    end else if (take_probe) begin
+      reserved <= reserved_now + COUNT_W'(PROBE_KEYS);
+    end else if (take_cancel) begin
+      reserved <= reserved_now - 1'b1;
     end else begin
-      reserved <= reserved_now + (take_probe ? COUNT_W'(PROBE_KEYS) : '0) - COUNT_W'(take_cancel);
+      reserved <= reserved_now;
     end
   end
 
@@ -229,9 +245,10 @@ module pbr_mass_cancel
   // Key queue
   // ---------------------------------------------------------------------------
   probe_key_t               keys          [QUEUE_DEPTH];
-  logic       [QUEUE_W-1:0] write_pointer;
-  logic       [QUEUE_W-1:0] read_pointer;
+  logic       [COUNT_W-1:0] write_pointer;
+  logic       [COUNT_W-1:0] read_pointer;
   logic       [COUNT_W-1:0] queue_count;
+  logic       [QUEUE_W-1:0] read_entry;
 
   // The found keys of one result land in consecutive entries, in way order
   for (genvar e = 0; e < QUEUE_DEPTH; e++) begin : g_entry
@@ -239,7 +256,7 @@ module pbr_mass_cancel
     logic                     write;
     probe_key_t               data;
 
-    assign offset = QUEUE_W'(e) - write_pointer;
+    assign offset = QUEUE_W'(e) - write_pointer[QUEUE_W-1:0];
 
     always_comb begin
       write = 1'b0;
@@ -257,17 +274,19 @@ module pbr_mass_cancel
     end
   end
 
-  assign pop = (queue_count != '0) && (!head_valid || take_cancel);
+  // The pointers carry one bit past the entry index, so their difference is
+  // the fill. A count register would put the late pop in front of an adder.
+  assign queue_count = write_pointer - read_pointer;
+  assign read_entry  = read_pointer[QUEUE_W-1:0];
+  assign pop         = (queue_count != '0) && (!head_valid || take_cancel);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write_pointer <= '0;
       read_pointer  <= '0;
-      queue_count   <= '0;
     end else begin
-      write_pointer <= write_pointer + QUEUE_W'(found_count);
-      read_pointer  <= read_pointer + QUEUE_W'(pop);
-      queue_count   <= queue_count + COUNT_W'(found_count) - COUNT_W'(pop);
+      write_pointer <= write_pointer + COUNT_W'(found_count);
+      read_pointer  <= read_pointer + COUNT_W'(pop);
     end
   end
 
@@ -284,9 +303,9 @@ module pbr_mass_cancel
 
   always_ff @(posedge clk) begin
     if (pop) begin
-      head_key   <= keys[read_pointer];
-      head_book0 <= hash_book(1'b0, keys[read_pointer].port, keys[read_pointer].coid);
-      head_book1 <= hash_book(1'b1, keys[read_pointer].port, keys[read_pointer].coid);
+      head_key   <= keys[read_entry];
+      head_book0 <= hash_book(1'b0, keys[read_entry].port, keys[read_entry].coid);
+      head_book1 <= hash_book(1'b1, keys[read_entry].port, keys[read_entry].coid);
     end
   end
 

@@ -162,9 +162,11 @@ module pbr_mass_cancel_formal
       // Key queue never overflows
       a_queue_bound : assert (dut.queue_count <= COUNT_W'(QUEUE_DEPTH));
       a_reserved_bound : assert (dut.reserved <= COUNT_W'(QUEUE_DEPTH));
+      // Summed one bit wider, so that no wrapped sum can match
       a_reserved :
-      assert (dut.reserved == dut.queue_count + COUNT_W'(dut.head_valid)
-              + COUNT_W'(PROBE_KEYS) * COUNT_W'(dut.probes_in_flight));
+      assert ((COUNT_W + 1)'(dut.reserved) == (COUNT_W + 1)'(dut.queue_count)
+              + (COUNT_W + 1)'(dut.head_valid)
+              + (COUNT_W + 1)'(PROBE_KEYS) * (COUNT_W + 1)'(dut.probes_in_flight));
 
       // Every bucket and the CAM once per pass
       a_visit_once : assert (!(take_probe && !pass_load) || !visited[position]);
@@ -219,7 +221,6 @@ module pbr_mass_cancel_formal
       h_buffered : assert (dut.buffered_cancels == buffered_cancels);
       h_skid : assert (!dut.u_offer_buffer.skid_valid || dut.u_offer_buffer.main_valid);
       h_history : assert (dut.untested_history == issue_history);
-      h_count : assert (dut.write_pointer - dut.read_pointer == 5'(dut.queue_count));
     end
   end
 

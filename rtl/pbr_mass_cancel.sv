@@ -55,7 +55,10 @@ module pbr_mass_cancel
   localparam int unsigned BUFFER_W = $clog2(BUFFER_SLOTS + 1);
   localparam int unsigned UNTESTED_SLOTS = 4;
   localparam int unsigned UNTESTED_W = $clog2(BUFFER_SLOTS + UNTESTED_SLOTS + 1);
-  localparam int unsigned STALL_TIME = 2048;
+
+  // Above the longest out-of-room run of a working session at the largest
+  // build, 2,330 cycles for one turn of the room hold with 16 ports
+  localparam int unsigned STALL_TIME = 4096;
   localparam int unsigned STALL_W = $clog2(STALL_TIME + 1);
 
   // ---------------------------------------------------------------------------

@@ -447,7 +447,7 @@ endfunction
 localparam longint HEAD_OFFER_CYCLES = 12;
 
 // Cycles a session must be out of room before the walker passes it by
-localparam longint WALK_STALL_CYCLES = 2048;
+localparam longint WALK_STALL_CYCLES = 4096;
 
 // Cycles between two reads of the walk status, and the most a read takes
 localparam longint WALK_POLL_CYCLES = 16;

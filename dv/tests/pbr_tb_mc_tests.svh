@@ -1838,7 +1838,7 @@
       write_kill(source, 0, 1);
 
       // The pass ends and waits for room on the stalled session alone
-      limit = 8 * (BOOK_BUCKETS + 1 + book_size) + 4 * book_size + 2048 + 64 * N_PORTS + 4000;
+      limit = 8 * (BOOK_BUCKETS + 1 + book_size) + 4 * book_size + 32'(WALK_STALL_CYCLES) + 64 * N_PORTS + 4000;
       do begin
         env.cycles(stall_after);
         read_status(status);

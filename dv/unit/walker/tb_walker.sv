@@ -14,7 +14,7 @@ module tb_walker;
   localparam int VERDICT_LATENCY = 8;
   localparam int QUEUE_KEYS = 32;
   localparam int CAM_ENTRIES = 8;
-  localparam int STALL_TIME = 2048;
+  localparam int STALL_TIME = 4096;
   localparam int BUFFER_SLOTS = 2;
   localparam longint WATCHDOG = 2000000;
 

@@ -798,23 +798,28 @@ Signal                  From                              To                    
 ======================= ================================= ================================= ===================================================
 
 The walker keeps the position pointer, the count of probes left in the pass,
-a start counter and the key queue, 32 keys of ``probe_key_t`` and a register
-for the key on offer. Control raises ``walk_request`` one cycle after the
-request cycle, and six cycles later the probe count is loaded with
-``BOOK_BUCKETS`` + 1, so a request during a walk extends it by reloading the
-count. A probe is offered while the count is above 0 and the queued keys plus
-8 for each probe in flight and for the new one come to 32 or fewer. A
-generated cancel is offered while a key waits and no session that is not
-stalled is out of room, and a probe goes first when both can be offered. A
-session is out of room when its ``cancel_room`` count, less the walker's
-generated cancels whose take the count does not yet show, is 0. A
-per-session counter of cycles out of room marks the session stalled at 2,048.
-The walk ends when the probe count is 0, no probe is in flight, the queue is
-empty and the last generated cancel has passed c9. A generated cancel that
-the verdict tap shows with ``GEN_NO_ROOM`` marks ``verdict.session``. A walk
-that ends with marks drops ``walk_active``, raises ``pass_waiting`` and
-starts a pass of its own once every marked session's ``cancel_room`` is above
-0, clearing the marks.
+a delay line for the request and the key queue, 32 keys of ``probe_key_t``
+with a register for the head key. Its ops are taken into a two-entry output
+buffer (``pbr_eb2``) and issued from it a cycle or more later, so the
+sequencer sees registered ``walk.valid`` and ``walk.data``. Control raises
+``walk_request`` one cycle after the request cycle, and five cycles later the
+probe count is loaded with ``BOOK_BUCKETS`` + 1, so a request during a walk
+extends it by reloading the count. A probe is taken while the count is above
+0 and the queued keys plus 8 for each probe in flight and for the new one
+come to 32 or fewer. A probe counts as in flight from its take, and a result
+that arrives in the take cycle frees its unused keys at once, which keeps one
+probe a cycle going through the buffer. A generated cancel is taken while the
+head key is valid and no session that is not stalled is out of room, and a
+probe goes first when both can be taken. A session is out of room when its
+``cancel_room`` count is no more than the generated cancels whose room test
+the count does not yet show, which are those in the output buffer and those
+issued in the last four cycles. A per-session counter of cycles out of room
+marks the session stalled at 4,096. The walk ends when the probe count is 0,
+no probe is in flight, the queue and the output buffer are empty and the last
+generated cancel has passed c9. A generated cancel that the verdict tap shows
+with ``GEN_NO_ROOM`` marks ``verdict.session``. A walk that ends with marks
+drops ``walk_active``, raises ``pass_waiting`` and starts a pass of its own
+once every marked session's ``cancel_room`` is above 0, clearing the marks.
 
 The sequencer takes the ``walk`` channel between the due reports and the
 ports once the walker has had an issuable op for three slots since its last

@@ -866,7 +866,7 @@ Keys per probe, at most  8                   8
 Key queue                32 keys             32
 Generator FIFO           16 cancels per      16
                          session
-Stall time               2,048 cycles        2,048
+Stall time               4,096 cycles        4,096
 ======================== =================== ===================================
 
 Walker Ops
@@ -923,8 +923,9 @@ been out of room for the stall time in consecutive cycles, until it has room
 again. So the walker waits while a working session drains its generated cancels
 and goes on past a session whose link has stopped, and no generated cancel ends
 for lack of room unless its session is stalled. The stall time is longer than
-any wait of a working session for its round-robin turns and for the older
-messages of the ports (section 11.5), at every build.
+any out-of-room run of a working session at every build, because such a run
+lasts at most one turn of the room hold (T_R in section 11.9, 2,330 cycles at
+most).
 
 The sequencer takes ops from control, reports, the walker and the ports in
 the order below, in each cycle the first that has a ready op.
@@ -1178,12 +1179,12 @@ set while an extra pass waits for room. GEN_CANCELS counts the generated
 cancels that commit. Like every counter it is 32 bits wide and wraps.
 
 A reset of the block ends a walk in mid-pass. It clears the walker's pointer,
-key queue, pass count, marks and stalled sessions, every generator FIFO (the
-generated cancels in them are lost with the other messages inside the
-block), CANCEL_ON_KILL and GEN_CANCELS. The block has one clock domain, so
-there is no reset of the walker alone. Because CANCEL_ON_KILL is 0 after
-reset, the pin edge that follows a reset with the pin held high requests no
-walk.
+key queue, output buffer, pass count, marks and stalled sessions, every
+generator FIFO (the generated cancels in them are lost with the other
+messages inside the block), CANCEL_ON_KILL and GEN_CANCELS. The block has one
+clock domain, so there is no reset of the walker alone. Because
+CANCEL_ON_KILL is 0 after reset, the pin edge that follows a reset with the
+pin held high requests no walk.
 
 Ordering and Races
 ==================

@@ -320,8 +320,10 @@ Each line is a known issue with its reason. None of them fails CI.
   egress proof of generated cancels has idle ports.
 - The walk-time bound is stated for client order IDs spread by the hash,
   ready outputs and no stalled session (interface specification, Walk
-  Time). The 2,048-cycle stall time is an estimate of the longest wait of a
-  working session at the maximum build, not a measurement.
+  Time). The stall time of 4,096 cycles is set above the specification's
+  bound on one turn of the room hold, 2,330 cycles at the maximum build.
+  `mc_stall_time_max` measured a longest run out of room of 1,917 cycles,
+  and no test drives a working session up to the bound.
 - Strategy messages are forwarded with flags bit 7 unchanged, so a generated
   cancel can be told apart at the exchange only while the strategies keep
   that bit clear. The gate does not check it.

@@ -451,7 +451,7 @@ run by ``make test``, and the proofs by ``make formal``.
        A generated cancel without room ends with no change and marks its
        session, and once the walk ends the walker runs one more whole pass
        as soon as every marked session has room. The walker goes on past a
-       session that has had no room for 2,048 cycles.
+       session that has had no room for 4,096 cycles.
      - Top-level ``mc_stalled_session`` (a global kill with cancel enabled
        while one session is stalled; every order of the other sessions is
        cancelled and the walk ends; the stalled session's orders are

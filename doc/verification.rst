@@ -1220,6 +1220,17 @@ The table lists the tests, their builds and what each covers.
        the other sessions has had its generated cancel and none of the
        stalled session has. Once the session resumes its orders are
        cancelled exactly once each and the walk ends (DR-27).
+   * - mc_stall_time_max
+     - max
+     - A book packed into the first positions of the pass, on session 0, is
+       killed while port 0 sends short messages and every other port long
+       ones back to back to session 1. Each generated cancel of port 0 then
+       waits for the older messages of its port behind the round-robin turns
+       of session 1, and no output stream stops. No session may be out of
+       room for the stall time, and no extra pass may follow. A second round
+       adds orders of the other ports on session 1, whose generated cancels
+       take turns of their own there. The longest run out of room is printed
+       (DR-27).
    * - mc_full_book_min
      - min
      - N_ORDERS orders, of which sixteen of port 0 share both buckets, so
@@ -1269,8 +1280,11 @@ The table lists the tests, their builds and what each covers.
        the finer notional cost.
 
 The min and min_stp builds have no audit, so their runs of these tests are
-checked from the session streams alone. No run of this list is recorded with
-this plan.
+checked from the session streams alone. No run of the whole list is recorded
+with this plan. With the stall time of 4,096 cycles, mc_head_hold,
+mc_stalled_session, mc_stalled_session_layout and mc_stall_time_max were run
+under the simulator and passed. The longest run out of room in
+mc_stall_time_max was 1,917 cycles.
 
 Macro-Mapped Tests
 ------------------
@@ -1647,26 +1661,34 @@ Walker Testbench
 
 The walker testbench (``tb_walker``) drives ``pbr_mass_cancel`` alone. Its
 stub book places each order in a free way of one of its two buckets, or else
-in the overflow store, and answers each probe three cycles after it is
-taken. A model of the
-room credits, the generator FIFOs and the session links returns each verdict
-eight cycles after its generated cancel, with the outcome sent, no room or
-cancel-pending, and frees a FIFO entry after the four beats of its message.
-The walker's ready is driven at random for the share of cycles that a test
-gives. The model follows the walker cycle by cycle, and the items below are
-checked in every cycle of every test.
+in the overflow store, and answers each probe three cycles after its issue. A
+model of the room credits, the generator FIFOs and the session links returns
+each verdict eight cycles after its generated cancel's issue, with the outcome
+sent, no room or cancel-pending, and frees a FIFO entry after the four beats
+of its message. The walker's ready is driven at random for the share of
+cycles that a test gives. The readiness and room rules apply where an op is
+taken into the walker's output buffer, so the testbench watches the buffer's
+input inside the walker as well as the ``walk`` channel. The model follows
+the walker cycle by cycle, and the items below are checked in every cycle of
+every test.
 
-* No walker op is offered while no walk is active, and no probe after the
-  pass has issued its last.
-* A probe is offered whenever the pass has probes left and the key queue has
-  room for it by the rule of the specification, and never without that room.
+* No walker op is offered while no walk is active, and no probe is taken
+  after the pass has taken its last.
+* The output buffer is ready exactly while it holds fewer than two ops,
+  offers an op exactly while it holds one and always offers the oldest, and
+  no probe is issued before the start point of its pass.
+* A probe is taken whenever the buffer is ready, the pass has probes left and
+  the key queue has room for it by the rule of the specification, and never
+  without that room.
 * Probes name consecutive positions, wrapping after the overflow store, and
   the first after reset names position 0.
 * Generated cancels name the keys returned by the probes, in order, with the
   bucket of each bank computed from the key, and only orders of the book.
-* A generated cancel is not first offered while a session that is not
-  stalled is out of room, and is offered while a key waits and every session
-  has room.
+* A generated cancel is never taken ahead of a probe that can be taken, nor
+  while a session that is not stalled is out of room by the model's count of
+  the generated cancels in the buffer and those issued in the last four
+  cycles. It is taken when the buffer is ready, a key returned two or more
+  cycles before waits and every session has room.
 * Walk active does not fall while the walk has work left.
 
 At the end of each walk every order of the book must have been sent the
@@ -1700,7 +1722,7 @@ tests.
    * - walker_stall, walker_stall_max
      - min, max
      - One session link stopped. The walk is held for at least the stall
-       time of 2,048 cycles, the session stalls, a generated cancel ends for
+       time of 4,096 cycles, the session stalls, a generated cancel ends for
        lack of room, and at the pass's end walk active reads 0 and pass
        waiting 1. Once the link moves an extra pass runs, and every order is
        sent one generated cancel.
@@ -1712,7 +1734,9 @@ tests.
 For this plan the walker list, the seq_walk and cg_generated tests, the
 order book list and the egress and audit tests, 36 unit tests in all, were
 run under the simulator on the release 1.4 RTL, and every one passed. They
-were not run under Verilator.
+were not run under Verilator. The nine tests of the walker list were run
+again under the simulator with the output buffer and the stall time of 4,096
+cycles, and all passed.
 
 Egress Proof
 ============
@@ -1895,10 +1919,13 @@ at eight buckets (N_ORDERS 16), two ports and two sessions. The harness
 (``formal/pbr_mass_cancel_formal.sv``) drives the walk request, the
 walker's ready, the keys and found bits of every probe result, the verdicts
 and the room counts freely. The book answers every probe three cycles after
-it is taken, and a generated verdict comes only while a generated cancel is
-outstanding. The harness marks each position as its probe is taken and clears
-the marks when a pass is loaded, whether by a start point or by an extra
-pass. The table lists the properties and the concurrent assertion of
+its issue, and a generated verdict comes only while a generated cancel is
+outstanding, with fewer than 24 outstanding. The harness counts the probes
+and generated cancels held in the two entries of the walker's output buffer
+and keeps its own record of the generated cancels issued in the last four
+cycles. It marks each position as its probe is taken and clears the marks
+when a pass is loaded, whether by a start point or by an extra pass. The
+table lists the properties and the concurrent assertion of
 ``pbr_mass_cancel_checker`` that checks each in every simulation.
 
 .. list-table:: Walker proof properties
@@ -1912,8 +1939,9 @@ pass. The table lists the properties and the concurrent assertion of
      - The key queue and its reservation never pass 32 keys.
      - a_queue_bound
    * - a_reserved
-     - The reservation equals the keys queued, the key on offer and eight
-       keys for each probe in flight.
+     - The reservation equals the keys queued, the head key and eight keys
+       for each probe in flight, whether still in the output buffer or
+       issued.
      - a_reserved
    * - a_visit_once
      - No position is probed twice in one pass.
@@ -1928,25 +1956,68 @@ pass. The table lists the properties and the concurrent assertion of
    * - a_status
      - Walk active and pass waiting are never set together.
      - a_waiting_not_active
+   * - a_untested
+     - The untested count equals the generated cancels in the output buffer
+       plus those issued in the last four cycles.
+     - a_untested
+   * - a_room_take
+     - No generated cancel is taken while a session that is not stalled is
+       out of room.
+     - a_room_hold
+   * - a_idle_empty
+     - The output buffer is empty and ready whenever the walk is idle.
+     - a_idle_buffer_empty
 
-The job is a k-induction of length 8 over the strengthening invariants
-(``h_*``) of the harness, which relate the probes in flight, the pass count,
-the pointer, the queue pointers and the held offer to the harness's own
-counts and marks, so it is unbounded. The cover job
-``pbr_mass_cancel_cover`` reaches, within 40 cycles, a walk extended by a
-request during its pass, a full reservation with more than 16 keys queued,
-the last probe of a pass and an extra pass. Both jobs were run on the
-release 1.4 RTL for this plan. The proof passed in about 3 seconds, and the
-covers were reached at steps 8, 14, 16 and 20.
+The job is a k-induction of length 8, so it is unbounded. It rests on the
+strengthening invariants of the harness in the table below, which tie the
+walker's counters to the harness's own counts and marks.
 
-The proof leaves the room hold, the start point, the walk end and the stall
-time to simulation. The walker checker asserts that a pass is loaded
+.. list-table:: Walker proof invariants
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Invariant
+     - Meaning
+   * - h_flight
+     - The probes in flight are those in the output buffer plus those issued
+       in the last three cycles.
+   * - h_cancels
+     - The generated cancels in flight are those in the output buffer plus
+       those issued and not yet decided.
+   * - h_buffered
+     - The walker's count of buffered generated cancels matches the two
+       entries of the buffer.
+   * - h_skid
+     - The second (skid) entry of the buffer holds an op only while the
+       first entry does.
+   * - h_history
+     - The walker's record of the generated cancels issued in the last four
+       cycles matches the harness's.
+   * - h_pass, h_pass_seen
+     - The pass count is at most BOOK_BUCKETS + 1, and 0 until a pass has
+       been loaded.
+   * - h_cam, h_bucket
+     - The bucket pointer is 0 at the overflow store and below BOOK_BUCKETS
+       otherwise.
+   * - h_visited
+     - The marked positions are exactly the probes taken in the pass, which
+       lie just behind the pointer.
+
+The cover job ``pbr_mass_cancel_cover`` reaches, within 40 cycles, a walk
+extended by a request during its pass, a full reservation with more than 16
+keys queued, the last probe of a pass and an extra pass. Both jobs were run
+on the RTL with the output buffer and the stall time of 4,096 cycles. The
+proof passed in 20 seconds, and the covers were reached at steps 7, 14, 15
+and 21 in 2 minutes.
+
+The proof leaves the start point, the walk end, the stall counter and the
+extra pass to simulation. The walker checker asserts that a pass is loaded
 START_DELAY cycles after each request, that the pointer moves by one position
-exactly on each probe taken, that a generated cancel is first offered only
-while every session that is not stalled has room, and that an extra pass
-starts only with the walk idle and every marked session having room. The
-walker testbench checks the order of generated cancels against the probe
-results.
+exactly on each probe taken, that an op is offered a cycle or more after its
+take, and that an extra pass starts only with the walk idle and every marked
+session having room. The walker testbench checks the order of generated
+cancels against the probe results, and the stall time against its own count
+of the cycles that each session is out of room.
 
 Probe Result Proof
 ==================
@@ -2585,9 +2656,10 @@ their tests in the review itself.
        depth 11)
    * - DR-27
      - One generator FIFO per session, room test, extra pass, stall after
-       2,048 cycles
-     - mc_stalled_session, mc_stalled_session_layout, walker_stall,
-       walker_stall_max, cg_generated and its builds (no-room outcome)
+       4,096 cycles
+     - mc_stalled_session, mc_stalled_session_layout, mc_stall_time_max,
+       walker_stall, walker_stall_max, cg_generated and its builds (no-room
+       outcome)
    * - DR-28
      - Walk time as an issue and an egress bound, 16 cancels per FIFO
      - mc_walk_time, walker_dense, walker_dense_default, walker_sparse, and

@@ -481,6 +481,7 @@ module pbr_egress_checker
   logic    [N_SESSIONS-1:0]            gen_start;
   logic    [N_SESSIONS-1:0]            port_start;
   logic    [N_SESSIONS-1:0]            gen_last;
+  logic    [N_SESSIONS-1:0]            gen_sent;
   logic    [   N_PORTS-1:0]            port_started;
   logic    [   N_PORTS-1:0]            port_approved;
   logic    [   N_PORTS-1:0]            pending_any;
@@ -688,20 +689,21 @@ module pbr_egress_checker
     a_gen_last :
     assert property (p_gen_last);
 
-    // One credit pulse per cancel, in the cycle after its last beat is sent
-    logic gen_sent;
-
-    assign gen_sent = out_fire[s] && out_generated[s] && m_tlast[s];
+    // One credit pulse per cancel, in the cycle after its last beat is sent.
+    // The sent flag is a bit of a checker-wide vector, because Verilator
+    // 5.052 gives every copy of this block one shared $past register when
+    // its operand is declared inside the block.
+    assign gen_sent[s] = out_fire[s] && out_generated[s] && m_tlast[s];
 
     property p_credit_after_sent;
-      @(posedge clk) disable iff (!rst_n) gen_sent |=> gen_credit[s];
+      @(posedge clk) disable iff (!rst_n) gen_sent[s] |=> gen_credit[s];
     endproperty
     a_credit_after_sent :
     assert property (p_credit_after_sent);
 
     property p_credit_only_after_sent;
       @(posedge clk) disable iff (!rst_n) gen_credit[s] |-> $past(
-          gen_sent
+          gen_sent[s]
       );
     endproperty
     a_credit_only_after_sent :

@@ -9,7 +9,9 @@
 # the RTL's coverage against 90 percent. The maximum build adds no RTL lines and its long tests run only
 # in make test.
 # The build has every warning on. A warning in the testbench fails the run;
-# those of the RTL are counted and listed in the build log.
+# those of the RTL are counted and listed in the build log. A failed
+# assertion does not stop a test under Verilator, so a test whose log holds
+# an error line is reported as failed, although its coverage still counts.
 set -u
 out=$1
 jobs=${JOBS:-$(nproc)}
@@ -46,7 +48,8 @@ for build in ${COVERAGE_BUILDS:-min default}; do
     xargs -P "$jobs" -L 1 bash -c '
       name=$1 seed=$2; shift 2
       if timeout 900 "'"$obj"'/tb" +verilator+seed+"$seed" +verilator+error+limit+1000000 +verilator+coverage+file+"'"$out/$build"'/$name.dat" "$@" \
-          >"'"$out/$build"'/$name.log" 2>&1 && grep -q "^TEST PASSED" "'"$out/$build"'/$name.log"; then
+          >"'"$out/$build"'/$name.log" 2>&1 && grep -q "^TEST PASSED" "'"$out/$build"'/$name.log" \
+          && ! grep -q "%Error" "'"$out/$build"'/$name.log"; then
         echo "ran $name"
       else
         echo "ran $name (test failed; its coverage still counts)"

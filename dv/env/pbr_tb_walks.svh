@@ -658,20 +658,96 @@ class pbr_tb_walks;
            ));
   endfunction
 
-  // An order cancelled again needs a request or an extra pass since its
-  // last generated cancel. An extra pass follows only a session that was
-  // out of room for the stall time, so a session link held off that long
-  // stands for one.
+  // ---------------------------------------------------------------------------
+  // Repeat check
+  // ---------------------------------------------------------------------------
+  // A probe's keys reach the key queue three cycles after its issue and
+  // wait two more before a generated cancel takes one
+  localparam longint PROBE_TO_CANCEL_CYCLES = 6;
+
+  // Earliest issue cycle of the probe behind a generated cancel, the index
+  // of the first request of its walk and that request's cycle. Probes are
+  // issued one per cycle from the start point S, each moving the pointer p
+  // on by one, so position q is probed no earlier than
+  // S + ((q - p) mod positions). A walk of one request ends where it began,
+  // and each further request can move the end by its distance from the
+  // first request plus two probes left in the output buffer. The pointer
+  // is therefore kept as the range 0 to spread.
+  function void first_visit(longint id, longint cancel_cycle, output longint bound,
+                            output int first_request, output longint begin_cycle);
+    longint positions = longint'(BOOK_BUCKETS) + 1;
+    longint spread = 0;
+    longint nearest = longint'(BOOK_BUCKETS);
+    longint candidate;
+    int index = 0;
+
+    // Nearest position of the order: a candidate bucket or the overflow store
+    candidate = longint'(hash_book(1'b0, PORT_W'(id >> 32), COID_W'(id)));
+    if (candidate < nearest) nearest = candidate;
+    candidate = longint'(hash_book(1'b1, PORT_W'(id >> 32), COID_W'(id)));
+    if (candidate < nearest) nearest = candidate;
+    bound = cancel_cycle - PROBE_TO_CANCEL_CYCLES;
+    first_request = requests.size();
+    begin_cycle = cancel_cycle;
+
+    // A request joins the walk before it unless every request of that walk
+    // had been seen ended by its request cycle
+    while (index < requests.size()) begin
+      int last = index;
+      longint begin_request = requests[index].cycle;
+      longint last_response = requests[index].response_cycle;
+      bit open = !requests[index].closed;
+      longint end_cycle = requests[index].end_cycle;
+      while (last + 1 < requests.size() && (open || requests[last+1].cycle <= end_cycle)) begin
+        last++;
+        if (requests[last].cycle < begin_request) begin_request = requests[last].cycle;
+        if (requests[last].response_cycle > last_response)
+          last_response = requests[last].response_cycle;
+        if (!requests[last].closed) open = 1;
+        else if (requests[last].end_cycle > end_cycle) end_cycle = requests[last].end_cycle;
+      end
+
+      if (begin_request <= cancel_cycle && (open || end_cycle >= cancel_cycle)) begin
+        longint offset = (nearest > spread) ? nearest - spread : 0;
+        longint earliest = begin_request + WALK_START_CYCLES + offset;
+        if (earliest < bound) bound = earliest;
+        if (index < first_request) begin
+          first_request = index;
+          begin_cycle   = begin_request;
+        end
+      end
+
+      if (last > index) spread += last_response - begin_request + 2 * longint'(last - index);
+      if (spread >= positions) spread = positions;
+      index = last + 1;
+    end
+  endfunction
+
+  // An order cancelled again needs a REJECT_CANCEL of the earlier cancel,
+  // which the cancel-pending test of the record covers, and a pass that
+  // starts after the earlier probe. That is a later request whose start
+  // point can follow the probe's earliest issue, a later walk, or an extra
+  // pass. An extra pass needs a session that was out of room for the stall
+  // time, so a session link held off that long since the walk began stands
+  // for one.
   function void repeat_check(longint id, longint cycle, string where);
     if (AUDIT_EN && last_cancel_cycle.exists(id)) begin
-      bit again = last_stall_cycle >= last_cancel_cycle[id];
-      foreach (requests[r])
-      if (requests[r].response_cycle >= last_cancel_cycle[id] - WALK_START_CYCLES) again = 1;
+      longint bound;
+      int first_request;
+      longint begin_cycle;
+      bit again;
+      first_visit(id, last_cancel_cycle[id], bound, first_request, begin_cycle);
+      again = last_stall_cycle >= begin_cycle;
+      for (int r = first_request + 1; r < requests.size(); r++)
+      if (requests[r].response_cycle + WALK_START_CYCLES >= bound &&
+          requests[r].cycle + WALK_START_CYCLES <= cycle)
+        again = 1;
       if (!again)
         fail($sformatf(
-             "%s: second generated cancel, the first in cycle %0d, with no walk request or stalled session since",
+             "%s: second generated cancel, the first in cycle %0d from a probe in or after cycle %0d, with no later start point, extra pass or walk before it",
              where,
-             last_cancel_cycle[id]
+             last_cancel_cycle[id],
+             bound
              ));
       else coverage.sample_walk(WALK_CANCELLED_AGAIN);
     end

@@ -778,25 +778,42 @@ class pbr_tb_env;
 
   // Position load with no traffic, writing only the key and starting the op
   task load_position_fast(int unsigned account, logic [63:0] key, longint position, output bit ok);
-    logic [31:0] data;
-    int unsigned polls = 0;
     write(REG_SHADOW0, {16'h0, 16'(account)});
+    write_load_words(key, position);
+    write(REG_SHADOW0 + 20, position[63:32]);
+    issue_position_load();
+    wait_position_load(ok);
+    position_loaded(account, key, position, ok);
+  endtask
+
+  // Key and low position word of a position load
+  task write_load_words(logic [63:0] key, longint position);
     write(REG_SHADOW0 + 8, key[31:0]);
     write(REG_SHADOW0 + 12, key[63:32]);
     write(REG_SHADOW0 + 16, position[31:0]);
-    write(REG_SHADOW0 + 20, position[63:32]);
+  endtask
+
+  task issue_position_load();
     write(REG_CTL_OP, 32'(CTL_OP_LOAD_POSITION));
     scoreboard.control_issued();
+  endtask
+
+  task wait_position_load(output bit ok);
+    logic [31:0] data;
+    int unsigned polls = 0;
     do begin
       read(REG_CTL_STATUS, data);
       if (++polls > 5000) $fatal(1, "position load never finished");
     end while (data[0]);
     ok = data[1];
+  endtask
+
+  function void position_loaded(int unsigned account, logic [63:0] key, longint position, bit ok);
     if (ok) begin
       pbr_tb_pair pair = model.pair_allocate(account, key);
       pair.position = position;
     end else model.pair_refused[pbr_tb_model::pair_key(account, key)] = 1;
-  endtask
+  endfunction
 
   task load_position(int unsigned account, logic [63:0] key, longint position, bit expect_ok);
     bit ok;

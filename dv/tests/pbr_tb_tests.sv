@@ -1592,13 +1592,28 @@ package pbr_tb_tests_pkg;
       logic [63:0] loaded[$];
       logic [63:0] refused[$];
       int unsigned attempts = 0;
+      logic [63:0] key = {"P", 24'($urandom()), 32'($urandom())};
+      longint position = 1;
+
+      // Account and high position word, shared by every load
+      env.write(REG_SHADOW0, 32'd1);
+      env.write(REG_SHADOW0 + 20, 32'h0);
 
       // Loads succeed at least until half the table is used, and may be
       // refused after that when both buckets of a pair are full
-      while (refused.size() < 8 && attempts < 2 * N_PAIRS) begin
-        logic [63:0] key = {"P", 24'($urandom()), 32'($urandom())};
+      env.write_load_words(key, position);
+      env.issue_position_load();
+      forever begin
+        logic [63:0] next_key = {"P", 24'($urandom()), 32'($urandom())};
+        longint next_position = (longint'(attempts) + 1) % 5 + 1;
         bit ok;
-        env.load_position_fast(1, key, longint'(attempts) % 5 + 1, ok);
+
+        // Write the next load's words while this one is still busy. An op
+        // takes its arguments when it is issued, and the overlap cuts the
+        // fill from 29 to 17 cycles a load.
+        env.write_load_words(next_key, next_position);
+        env.wait_position_load(ok);
+        env.position_loaded(1, key, position, ok);
         attempts++;
         if (ok) loaded.push_back(key);
         else refused.push_back(key);
@@ -1606,6 +1621,11 @@ package pbr_tb_tests_pkg;
           env.control_error(
               $sformatf("position load refused with %0d of %0d pairs in use", loaded.size(), N_PAIRS
               ));
+        if (refused.size() >= 8 || attempts >= 2 * N_PAIRS) break;
+
+        env.issue_position_load();
+        key = next_key;
+        position = next_position;
       end
       $display("pair_full: %0d pairs loaded, %0d refused, after %0d loads", loaded.size(),
                refused.size(), attempts);

@@ -47,7 +47,7 @@ for build in ${COVERAGE_BUILDS:-min default}; do
     done |
     xargs -P "$jobs" -L 1 bash -c '
       name=$1 seed=$2; shift 2
-      if timeout 900 "'"$obj"'/tb" +verilator+seed+"$seed" +verilator+error+limit+1000000 +verilator+coverage+file+"'"$out/$build"'/$name.dat" "$@" \
+      if timeout 1800 "'"$obj"'/tb" +verilator+seed+"$seed" +verilator+error+limit+1000000 +verilator+coverage+file+"'"$out/$build"'/$name.dat" "$@" \
           >"'"$out/$build"'/$name.log" 2>&1 && grep -q "^TEST PASSED" "'"$out/$build"'/$name.log" \
           && ! grep -q "%Error" "'"$out/$build"'/$name.log"; then
         echo "ran $name"

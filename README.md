@@ -300,13 +300,12 @@ Each line is a known issue with its reason. None of them fails CI.
   whether a difference between the two simulators or a fault that only
   Verilator's run reaches is behind it is not known. Their coverage is
   counted, as for every test in that run.
-- The test `pair_full` did not finish within the coverage run's limit of
-  900 s a test under Verilator on the release 1.4 testbench, although it
-  passes in `make test` under the simulator of record in about a minute. Its
-  two cover bins (pair table full as a reject reason and beside other
-  failed checks), which no other test reaches, are excluded from the
-  coverage goal for that reason in dv/coverage/exclusions.txt. Why the run
-  is slow or stuck under Verilator has not been looked into.
+- Under Verilator about half of a top-level test's run time goes to
+  copying the bound checkers' shadow arrays (order slots, quote state,
+  trader totals) at every clock edge for their assertions. `pair_full` at
+  the default build took 512 s in a coverage binary on a loaded machine,
+  and `mc_race` about 1,320 s, so the coverage run allows each test 1,800 s.
+  Checkers that assert on one indexed entry would remove most of that cost.
 - At the ports a generated cancel that does not commit leaves only a gap in
   the audit sequence numbers, which a probe leaves too, so the top-level
   cover points count sent cancels, gaps, skipped cancel-pending orders and

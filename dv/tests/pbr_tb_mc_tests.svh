@@ -2659,6 +2659,7 @@
     longint       enable_writes;
     longint       pin_pulses;
     longint       walk_waits;
+    bit           walk_turn_owed;
 
     function new(pbr_tb_env env);
       super.new(env);
@@ -2667,6 +2668,7 @@
       write_gap = 240;
       void'($value$plusargs("ORDERS=%d", orders));
       tap = new(env);
+      walk_turn_owed = AUDIT_EN && BOOK_BUCKETS <= 1024;
     endfunction
 
     // The hierarchy writes of random_hier but its level reads
@@ -2688,7 +2690,28 @@
       endcase
     endtask
 
+    // Where the writes wait for walks, the first turn kills globally and
+    // waits for that walk while the ports keep sending. The random waits
+    // alone can find no walk running, or not come up at all in a short run.
+    task walk_turn();
+      if (!env.model.latest(TABLE_CANCEL_ON_KILL, 0) [CANCEL_ENABLE_GLOBAL])
+        env.set_cancel_on_kill(5'h1F);
+      env.set_global_kill(1);
+      env.cycles($urandom_range(60, 4));
+      env.set_global_kill(0);
+      if (!env.scoreboard.walks.any_open())
+        env.control_error("mc_random: the global kill of the walk turn requested no walk");
+      env.wait_walk_end();
+      walk_waits++;
+      level_read();
+    endtask
+
     virtual task random_write();
+      if (walk_turn_owed) begin
+        walk_turn_owed = 0;
+        walk_turn();
+        return;
+      end
       case ($urandom_range(9))
         0, 1: begin
           env.set_cancel_on_kill(($urandom_range(4) == 0) ? 5'h00 : 5'($urandom_range(31, 1)));

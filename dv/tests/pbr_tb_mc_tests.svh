@@ -2743,6 +2743,60 @@
       endcase
     endtask
 
+    // With the traffic over, the credit limit of one level at a time is set
+    // below the cost of every order sent in the turn, so that CREDIT fails
+    // there at every build. No kill is set, because a kill would start a
+    // walk. The accounts are many at the larger builds, and the random
+    // limits alone can leave an account's credit never reached.
+    task credit_turn(int unsigned level);
+      int unsigned account = $urandom_range(accounts_used - 1);
+      int unsigned trader = random_trader();
+      logic [511:0] risk = env.model.latest(TABLE_ACCOUNT_RISK, account);
+      int unsigned firm = 32'(risk[32*ACCOUNT_FIRM_WORD+:16]);
+      wide_t limit = wide_t'($urandom_range(100)) * REFERENCE_PRICE;
+      int unsigned table_id;
+      int unsigned index;
+      logic [511:0] saved;
+      logic [511:0] squeezed;
+      pbr_tb_frame frames[$];
+      longint unsigned credit_before = env.scoreboard.credit_levels_failed[level];
+
+      // Squeeze
+      case (level)
+        HIER_ACCOUNT: begin
+          table_id = TABLE_ACCOUNT_RISK;
+          index = account;
+        end
+        HIER_FIRM: begin
+          table_id = TABLE_FIRM_RISK;
+          index = firm;
+        end
+        default: begin
+          table_id = TABLE_TRADER_RISK;
+          index = trader;
+        end
+      endcase
+      saved = env.model.latest(table_id, index);
+      squeezed = saved;
+      squeezed[0+:96] = limit[95:0];
+      env.commit_entry(table_id, index, squeezed);
+      env.cycles(SETTLE_CYCLES);
+
+      // Costly orders
+      repeat ($urandom_range(4, 1)) begin
+        frames.push_back(costly_order(account, trader, limit));
+        send(frames[$]);
+        env.cycles($urandom_range(12));
+      end
+      wait_decided(frames);
+      env.commit_entry(table_id, index, saved);
+      if (env.scoreboard.credit_levels_failed[level] - credit_before < 64'(frames.size()))
+        env.control_error($sformatf(
+            "mc_random: %0d orders of the credit turn at the %s, credit failed %0d times",
+            frames.size(), level_names[level],
+            env.scoreboard.credit_levels_failed[level] - credit_before));
+    endtask
+
     // The exchange's answer to each generated cancel
     task respond();
       forever begin
@@ -2820,6 +2874,12 @@
       // builds is where most generated cancels come from, because their walks
       // outlast the kills written under traffic.
       env.wait_walk_end();
+      env.wait_quiet(300);
+      begin
+        int unsigned levels[$] = '{HIER_ACCOUNT, HIER_FIRM, HIER_TRADER};
+        levels.shuffle();
+        foreach (levels[l]) credit_turn(levels[l]);
+      end
       env.wait_quiet(300);
       env.set_cancel_on_kill(5'h01);
       env.set_global_kill(1);

@@ -2659,6 +2659,7 @@
     longint       enable_writes;
     longint       pin_pulses;
     longint       walk_waits;
+    bit           walk_turn_owed;
 
     function new(pbr_tb_env env);
       super.new(env);
@@ -2667,6 +2668,7 @@
       write_gap = 240;
       void'($value$plusargs("ORDERS=%d", orders));
       tap = new(env);
+      walk_turn_owed = AUDIT_EN && BOOK_BUCKETS <= 1024;
     endfunction
 
     // The hierarchy writes of random_hier but its level reads
@@ -2688,7 +2690,28 @@
       endcase
     endtask
 
+    // Where the writes wait for walks, the first turn kills globally and
+    // waits for that walk while the ports keep sending. The random waits
+    // alone can find no walk running, or not come up at all in a short run.
+    task walk_turn();
+      if (!env.model.latest(TABLE_CANCEL_ON_KILL, 0) [CANCEL_ENABLE_GLOBAL])
+        env.set_cancel_on_kill(5'h1F);
+      env.set_global_kill(1);
+      env.cycles($urandom_range(60, 4));
+      env.set_global_kill(0);
+      if (!env.scoreboard.walks.any_open())
+        env.control_error("mc_random: the global kill of the walk turn requested no walk");
+      env.wait_walk_end();
+      walk_waits++;
+      level_read();
+    endtask
+
     virtual task random_write();
+      if (walk_turn_owed) begin
+        walk_turn_owed = 0;
+        walk_turn();
+        return;
+      end
       case ($urandom_range(9))
         0, 1: begin
           env.set_cancel_on_kill(($urandom_range(4) == 0) ? 5'h00 : 5'($urandom_range(31, 1)));
@@ -2718,6 +2741,60 @@
           repeat ($urandom_range(writes_per_turn, 1)) hierarchy_write_no_read();
         end
       endcase
+    endtask
+
+    // With the traffic over, the credit limit of one level at a time is set
+    // below the cost of every order sent in the turn, so that CREDIT fails
+    // there at every build. No kill is set, because a kill would start a
+    // walk. The accounts are many at the larger builds, and the random
+    // limits alone can leave an account's credit never reached.
+    task credit_turn(int unsigned level);
+      int unsigned account = $urandom_range(accounts_used - 1);
+      int unsigned trader = random_trader();
+      logic [511:0] risk = env.model.latest(TABLE_ACCOUNT_RISK, account);
+      int unsigned firm = 32'(risk[32*ACCOUNT_FIRM_WORD+:16]);
+      wide_t limit = wide_t'($urandom_range(100)) * REFERENCE_PRICE;
+      int unsigned table_id;
+      int unsigned index;
+      logic [511:0] saved;
+      logic [511:0] squeezed;
+      pbr_tb_frame frames[$];
+      longint unsigned credit_before = env.scoreboard.credit_levels_failed[level];
+
+      // Squeeze
+      case (level)
+        HIER_ACCOUNT: begin
+          table_id = TABLE_ACCOUNT_RISK;
+          index = account;
+        end
+        HIER_FIRM: begin
+          table_id = TABLE_FIRM_RISK;
+          index = firm;
+        end
+        default: begin
+          table_id = TABLE_TRADER_RISK;
+          index = trader;
+        end
+      endcase
+      saved = env.model.latest(table_id, index);
+      squeezed = saved;
+      squeezed[0+:96] = limit[95:0];
+      env.commit_entry(table_id, index, squeezed);
+      env.cycles(SETTLE_CYCLES);
+
+      // Costly orders
+      repeat ($urandom_range(4, 1)) begin
+        frames.push_back(costly_order(account, trader, limit));
+        send(frames[$]);
+        env.cycles($urandom_range(12));
+      end
+      wait_decided(frames);
+      env.commit_entry(table_id, index, saved);
+      if (env.scoreboard.credit_levels_failed[level] - credit_before < 64'(frames.size()))
+        env.control_error($sformatf(
+            "mc_random: %0d orders of the credit turn at the %s, credit failed %0d times",
+            frames.size(), level_names[level],
+            env.scoreboard.credit_levels_failed[level] - credit_before));
     endtask
 
     // The exchange's answer to each generated cancel
@@ -2797,6 +2874,12 @@
       // builds is where most generated cancels come from, because their walks
       // outlast the kills written under traffic.
       env.wait_walk_end();
+      env.wait_quiet(300);
+      begin
+        int unsigned levels[$] = '{HIER_ACCOUNT, HIER_FIRM, HIER_TRADER};
+        levels.shuffle();
+        foreach (levels[l]) credit_turn(levels[l]);
+      end
       env.wait_quiet(300);
       env.set_cancel_on_kill(5'h01);
       env.set_global_kill(1);

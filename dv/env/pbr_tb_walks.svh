@@ -717,7 +717,7 @@ class pbr_tb_walks;
         end
       end
 
-      if (last > index) spread += last_response - begin_request + 2 * longint'(last - index);
+      if (last > index) spread += last_response - begin_request + 2 * (longint'(last) - longint'(index));
       if (spread >= positions) spread = positions;
       index = last + 1;
     end

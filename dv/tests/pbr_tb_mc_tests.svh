@@ -2684,7 +2684,7 @@
         4:
         account_risk(account, account_limit(account), 64'($urandom_range(1500, 300)),
                      64'($urandom_range(1500, 300)));
-        default: pbr_tb_test_random::random_write();
+        default: table_write();
       endcase
     endtask
 

@@ -608,6 +608,14 @@ package pbr_tb_tests_pkg;
 
     // Limits, kills and references changed under traffic
     virtual task random_write();
+      table_write();
+    endtask
+
+    // Derived tests that want these writes alone call this task. Verilator
+    // 5.052 dispatches a class-scoped call such as
+    // pbr_tb_test_random::random_write() to the override, which would run a
+    // derived test's own writes in its place.
+    task table_write();
       int unsigned account = $urandom_range(accounts_used - 1);
       int unsigned choice = $urandom_range(5);
       int unsigned symbol = $urandom_range(random_symbols - 1, 4);

@@ -15,6 +15,7 @@ class pbr_tb_env;
   pbr_tb_model          model;
   int unsigned          control_errors;
   bit                   pin_level;
+  longint               pin_change_cycle = -1;
   bit                   in_reset;
 
   // Limits given to firm 0 and trader 0 ahead of the first risk write after
@@ -135,7 +136,10 @@ class pbr_tb_env;
     scoreboard.reset();
     sys.rst_n <= 1'b1;
     in_reset = 0;
-    if (pin_level) pin_edge(1'b1);
+    if (pin_level) begin
+      pin_change_cycle = sys.cycle;
+      pin_edge(1'b1);
+    end
   endtask
 
   task wait_init();
@@ -401,10 +405,14 @@ class pbr_tb_env;
 
   // Each edge is a change seen from the cycle after it is driven. An edge
   // driven in reset is not seen, but a pin high when reset ends gives a
-  // rising edge then.
+  // rising edge then. A change in the cycle of the one before waits for the
+  // next clock. Both would otherwise land in one time step, so the pin would
+  // never take the first value while the model counted two edges.
   task set_kill_pin(bit value);
     if (value == pin_level) return;
+    if (sys.cycle == pin_change_cycle) @(posedge sys.clk);
     pin_level = value;
+    pin_change_cycle = sys.cycle;
     sys.kill <= value;
     if (in_reset) return;
     pin_edge(value);

@@ -1839,6 +1839,11 @@ package pbr_tb_tests_pkg;
       settled_probe();
       pulse(1);
       settled_probe();
+
+      // Both changes of a pulse asked for in one cycle
+      env.set_kill_pin(1);
+      env.set_kill_pin(0);
+      settled_probe();
       if (AUDIT_EN)
         $display(
             "kill_pulse: %0d pin edges, %0d in %0d pin records, %0d of them merged, largest count %0d",

@@ -211,8 +211,9 @@ compared like the other control operations.
 Kill Pin
 --------
 
-The testbench drives the kill pin on clock edges, so every level lasts at
-least one cycle and the synchronizer passes every edge. Each edge of the pin
+The testbench drives the kill pin on clock edges. A change asked for in the
+cycle of the change before waits for the next clock edge, so every level
+lasts at least one cycle and the synchronizer passes every edge. Each edge of the pin
 as driven is a pending change, owed to exactly one pin record. An edge driven
 in reset is not seen, and a pin that is high when reset ends is one rising
 edge, sampled in the first cycle with ``rst_n`` high. Pin records are matched
@@ -534,9 +535,9 @@ name with its builds and what it covers.
      - Pulses of 1 to 6 cycles, then a 700-cycle audit stall with 121 pin
        edges of random widths (exactly four pin records), edges at each of
        48 offsets from the end of a stall and an edge every one to three
-       cycles while it drains, a pin held high through reset and a pulse in
-       the first cycle after reset. Orders well after each burst see the
-       pin's level.
+       cycles while it drains, a pin held high through reset, a pulse in
+       the first cycle after reset and a pulse whose two changes are asked
+       for in one cycle. Orders well after each burst see the pin's level.
    * - saturation, saturation_min, saturation_max
      - default, min, max
      - Largest price and quantity of the build with limits at their field

@@ -3291,9 +3291,18 @@ mc_random_min_stp    The same as mc_random_min.
 mc_random and mc_race at the default build pass in ``make test`` but fail
 in the coverage run under Verilator, where the egress checker's
 a_credit_after_sent and a_credit_only_after_sent fail, often for sessions 1
-to 3 in one cycle. In mc_random the scoreboard later misses TRADER_RISK
-write records, and in mc_race it finds nothing. It has not been looked
-into. Their coverage is counted like that of every test in the run.
+to 3 in one cycle. In mc_race the scoreboard finds nothing, which has not
+been looked into. Their coverage is counted like that of every test in the
+run.
+
+In mc_random the scoreboard also missed kill pin records under Verilator
+5.052, because that simulator dispatched the class-scoped call
+pbr_tb_test_random::random_write() to the test's own override and so drove
+pin pulses back to back. The test now reaches those writes through a
+non-virtual task, and the testbench holds each pin level for at least one
+cycle. With these changes mc_random still ends with one error under
+Verilator, a second generated cancel of one order with no walk request or
+stalled session seen since the first, whose cause is not known.
 
 cg_random was listed earlier while the order book checker's
 a_new_order_level took its antecedent from a reset cycle, in which the array

@@ -294,12 +294,23 @@ Each line is a known issue with its reason. None of them fails CI.
   Verilator. There the egress checker's assertions that a generator FIFO
   returns one credit in the cycle after each generated cancel's last beat
   (`a_credit_after_sent`, `a_credit_only_after_sent`) fail, often for
-  sessions 1 to 3 in the same cycle, and in `mc_random` the scoreboard later
-  misses the audit records of TRADER_RISK writes. In `mc_race` the
-  scoreboard finds nothing at the ports. It has not been looked into, so
-  whether a difference between the two simulators or a fault that only
-  Verilator's run reaches is behind it is not known. Their coverage is
-  counted, as for every test in that run.
+  sessions 1 to 3 in the same cycle. In `mc_race` the scoreboard finds
+  nothing at the ports. That has not been looked into, so whether a
+  difference between the two simulators or a fault that only Verilator's
+  run reaches is behind it is not known. Their coverage is counted, as for
+  every test in that run.
+- In `mc_random` under Verilator 5.052 the scoreboard also missed kill pin
+  records (table 0x12, not TRADER_RISK). Verilator dispatched the test's
+  class-scoped call `pbr_tb_test_random::random_write()` to the test's own
+  override, so it drove pin pulses back to back, and the testbench counted
+  a fall and a rise asked for in one cycle as two edges that the pin never
+  showed. The testbench now calls those writes through a non-virtual task
+  and holds each pin level for at least one cycle. With both changes and
+  the egress checker fix, the default build's `mc_random` under Verilator
+  still ends with one error, a second generated cancel of one order
+  (seq 32379, order 4/955) with no walk request or stalled session seen by
+  the testbench since the first. It passes under the simulator of record,
+  and its cause is not known.
 - The test `pair_full` did not finish within the coverage run's limit of
   900 s a test under Verilator on the release 1.4 testbench, although it
   passes in `make test` under the simulator of record in about a minute. Its

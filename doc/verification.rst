@@ -211,8 +211,9 @@ compared like the other control operations.
 Kill Pin
 --------
 
-The testbench drives the kill pin on clock edges, so every level lasts at
-least one cycle and the synchronizer passes every edge. Each edge of the pin
+The testbench drives the kill pin on clock edges. A change asked for in the
+cycle of the change before waits for the next clock edge, so every level
+lasts at least one cycle and the synchronizer passes every edge. Each edge of the pin
 as driven is a pending change, owed to exactly one pin record. An edge driven
 in reset is not seen, and a pin that is high when reset ends is one rising
 edge, sampled in the first cycle with ``rst_n`` high. Pin records are matched
@@ -534,9 +535,9 @@ name with its builds and what it covers.
      - Pulses of 1 to 6 cycles, then a 700-cycle audit stall with 121 pin
        edges of random widths (exactly four pin records), edges at each of
        48 offsets from the end of a stall and an edge every one to three
-       cycles while it drains, a pin held high through reset and a pulse in
-       the first cycle after reset. Orders well after each burst see the
-       pin's level.
+       cycles while it drains, a pin held high through reset, a pulse in
+       the first cycle after reset and a pulse whose two changes are asked
+       for in one cycle. Orders well after each burst see the pin's level.
    * - saturation, saturation_min, saturation_max
      - default, min, max
      - Largest price and quantity of the build with limits at their field
@@ -3290,9 +3291,18 @@ mc_random_min_stp    The same as mc_random_min.
 mc_random and mc_race at the default build pass in ``make test`` but fail
 in the coverage run under Verilator, where the egress checker's
 a_credit_after_sent and a_credit_only_after_sent fail, often for sessions 1
-to 3 in one cycle. In mc_random the scoreboard later misses TRADER_RISK
-write records, and in mc_race it finds nothing. It has not been looked
-into. Their coverage is counted like that of every test in the run.
+to 3 in one cycle. In mc_race the scoreboard finds nothing, which has not
+been looked into. Their coverage is counted like that of every test in the
+run.
+
+In mc_random the scoreboard also missed kill pin records under Verilator
+5.052, because that simulator dispatched the class-scoped call
+pbr_tb_test_random::random_write() to the test's own override and so drove
+pin pulses back to back. The test now reaches those writes through a
+non-virtual task, and the testbench holds each pin level for at least one
+cycle. With these changes mc_random still ends with one error under
+Verilator, a second generated cancel of one order with no walk request or
+stalled session seen since the first, whose cause is not known.
 
 cg_random was listed earlier while the order book checker's
 a_new_order_level took its antecedent from a reset cycle, in which the array

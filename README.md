@@ -289,17 +289,23 @@ Each line is a known issue with its reason. None of them fails CI.
   marks the verdict cycle of every op and of every report would place each
   report exactly. The builds with audit, and the directed mass-cancel tests
   at the minimum builds, pass.
-- The tests `mc_random` and `mc_race` at the default build pass under the
-  simulator of record but fail when `make coverage` runs them under
-  Verilator. There the egress checker's assertions that a generator FIFO
-  returns one credit in the cycle after each generated cancel's last beat
-  (`a_credit_after_sent`, `a_credit_only_after_sent`) fail, often for
-  sessions 1 to 3 in the same cycle, and in `mc_random` the scoreboard later
-  misses the audit records of TRADER_RISK writes. In `mc_race` the
-  scoreboard finds nothing at the ports. It has not been looked into, so
-  whether a difference between the two simulators or a fault that only
-  Verilator's run reaches is behind it is not known. Their coverage is
-  counted, as for every test in that run.
+- Under Verilator 5.052, which `make coverage` runs, a `$past` of a
+  variable declared inside a generate block is built once and fed from the
+  block's first copy. The egress checker's credit assertions of sessions 1
+  to 3 therefore failed in `mc_random` and `mc_race` (and would have missed
+  a real fault), while the simulator of record passed them. The checker now
+  keeps those flags in one vector indexed by session, and `mc_race` passes
+  under Verilator. No other shared `$past` register was found in the
+  default build's generated model.
+- Verilator 5.052 also sends a class-scoped call of a virtual method to the
+  override, so `mc_random` drove kill pin pulses back to back there, and the
+  testbench counted a fall and a rise asked for in one cycle as two edges
+  that the pin never showed. The testbench now calls those writes through a
+  non-virtual task and holds each pin level for at least one cycle. The
+  default build's `mc_random` under Verilator still ends with one error, a
+  second generated cancel of one order (seq 32379, order 4/955) with no walk
+  request or stalled session that the testbench saw since the first. It
+  passes under the simulator of record, and its cause is not known.
 - Under Verilator about half of a top-level test's run time goes to
   copying the bound checkers' shadow arrays (order slots, quote state,
   trader totals) at every clock edge for their assertions. `pair_full` at

@@ -3288,12 +3288,12 @@ mc_random_min        Without the audit stream a sequence number that no output
 mc_random_min_stp    The same as mc_random_min.
 ==================== ==========================================================
 
-mc_random and mc_race at the default build pass in ``make test`` but fail
-in the coverage run under Verilator, where the egress checker's
-a_credit_after_sent and a_credit_only_after_sent fail, often for sessions 1
-to 3 in one cycle. In mc_race the scoreboard finds nothing, which has not
-been looked into. Their coverage is counted like that of every test in the
-run.
+Under Verilator 5.052 a $past of a variable declared inside a generate
+block is built once and fed from the block's first copy, so the egress
+checker's a_credit_after_sent and a_credit_only_after_sent of sessions 1 to
+3 compared against session 0 in the coverage run. The checker now keeps the
+sent flags in one vector indexed by session, and mc_race passes under
+Verilator.
 
 In mc_random the scoreboard also missed kill pin records under Verilator
 5.052, because that simulator dispatched the class-scoped call

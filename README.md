@@ -113,7 +113,7 @@ an hour. `make synth` synthesizes and times the full default build at the
 slow corner, and `SYNTH_OPTIONS="PBR_THROTTLE_EN=0"` (or another option)
 synthesizes it with that option changed. `make pnr` takes the layout build
 (2 ports, 2 sessions, smallest tables, widest arithmetic) through layout unit
-by unit, because the whole build (about 388,000 cells) is far past the
+by unit, because the whole build (about 415,000 cells) is far past the
 40,000 cells that one layout run may take. One synthesis keeps the border
 and ports of each leaf unit, and the whole synthesized netlist is run from an
 unknown state and through the smoke test. Each unit is then cut from that
@@ -142,54 +142,52 @@ with each, except where a row says otherwise. Targets are the requirements'.
 | Deliberate test bugs | 30, at most 2 waived | 68 rows (29 of release 1.0, 9 over the self-trade lines, 10 over the short-sale lines, 10 over the hierarchy lines and 10 over the mass-cancel lines). On the release 1.4 RTL the 10 new rows, the 14 rows that moved and 10 more in the files that mass cancel changed were run, and all 34 are killed. The other rows were last run on the release 1.3 RTL, where all were killed but M17 and M18, which are waived | `make mutants` |
 | Formal proofs | | 46 jobs: the 39 of release 1.3 (the firm and trader reserved notional of the hierarchy engine against abstract counters through its forwarding, with its credit decisions and level reads (unbounded, 2 firms, 2 traders), elastic buffer, FIFO, the request buffer FIFO against the elastic buffer it replaced (unbounded), sequencer order, credits and report age bound, response records, egress order, framing and contents (unbounded, 2 ports, 2 sessions, 8-beat buffers), order book free slots and index ways (unbounded), whole order book with its level removals (22 cycles) and pair table ownership (12 cycles), the self-trade level update at two and three levels (unbounded) and the level table pipeline (16 cycles), the RAM wrapper against its contract in flops and on both register files (unbounded), the quote path of the reference unit (unbounded)), and seven of mass cancel: the walker probes every bucket and the overflow store exactly once per pass and its key queue never overflows (unbounded, 8 buckets), the book's probe result (22 cycles), and generated cancels in the egress switch in order, framed and held behind older messages of their port (11 and 12 cycles, unbounded with idle ports), each with its covers. On the release 1.4 RTL 19 of them passed one by one: those of the walker, the order book, the hierarchy engine, the egress generated cancels and the response unit with their covers, and the two sequencer proofs without theirs. A whole `make formal` on the release 1.4 RTL had not finished when this table was written | `make formal` |
 | Worst setup slack of the default build at the ASAP7 slow corner, 360 MHz, before layout | 0 or more | +218.4 ps, TNS 0, on the release 1.4 RTL before the symbol resolver registered its init sweep | `make synth` |
-| Layout of the layout build unit by unit at 360 MHz: every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, each routed unit equal to the RTL | every unit | met by 15 of the 16 units. The symbol resolver, order book and hierarchy engine were laid out on the current RTL, and the other twelve met units on the release 1.3 RTL before the shared records of mass cancel (known issues). The pair table routes clean and is equal to the RTL, but misses setup at WC by 150.5 ps (known issues) (table below) | `make pnr` |
-| Worst setup slack of the layout build at the slow corner before placement, units kept with their ports, 360 MHz | 0 or more | +130.6 ps, TNS 0 (414,685 cells, 78,162 registers, 800 macros) on the release 1.4 RTL, from the walker's probe count through the sequencer's pick into its issue buffer. The release 1.3 RTL with the registered init sweep gave +253.8 ps (387,848 cells), on a path from the order book into the throttles | `make pnr-synth` |
-| Synthesized layout netlist from an unknown state, and the smoke test on it | every control output known after reset, test passes | both pass, on the release 1.4 netlist of the row above | `make pnr-gate` |
+| Layout of the layout build unit by unit at 360 MHz: every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, each routed unit equal to the RTL | every unit | met by 16 of the 17 units, each laid out on the release 1.4 RTL, the walker included. The pair table routes clean and is equal to the RTL, but misses setup at WC (known issues) (table below) | `make pnr` |
+| Worst setup slack of the layout build at the slow corner before placement, units kept with their ports, 360 MHz | 0 or more | +253.7 ps, TNS 0 (414,623 cells, 78,285 registers, 800 macros) on the release 1.4 RTL, from the verdict into the egress switch's generator FIFO of session 0. Before the walker's output buffer the worst path ran from the walker's probe count through the sequencer's pick (+130.6 ps) | `make pnr-synth` |
+| Synthesized layout netlist from an unknown state, and the smoke test on it | every control output known after reset, test passes | both pass, on the netlist of the row above | `make pnr-gate` |
 
 The layout figures of each unit, as printed by `make pnr`, are given below.
 Cells are the standard cells of the routed unit, hold buffers included and
 tap and filler cells left out. WNS and TNS are the setup figures at WC, and
 hold is the worst hold slack at BC, in picoseconds.
 
-The rows come from two rounds. In the release 1.3 round every unit was cut
-from one `make pnr-synth` of the release 1.3 RTL and laid out with the
-committed constraints (`make pnr`). The port budgets were then regenerated
-from the routed units (`make pnr-budgets`), and the exposure engine,
-throttles and verdict were laid out again with the new budgets (`make pnr
-UNIT=...`). The rows of those three units give that second run, and the rows
-of the ingress adapters, report ingest, sequencer, static checks, response,
-audit, egress and control give the first.
-
-The symbol resolver, order book and hierarchy engine were then laid out
-again on the current RTL, which adds the shared records of mass cancel and
-registers the init sweep inside the symbol resolver. They were cut from one
-`make pnr-synth` of that RTL and laid out with the committed constraints,
-settings and budgets (`make pnr UNIT=...`), and `make pnr-gate` ran on the
-same netlist. The pair table, whose RTL has not changed since release 1.1,
-was cut from a `make pnr-synth` of the current RTL before the symbol resolver
-change, because its run was started first. Its row is the run with the
-committed settings. A second run at a placement density of 0.60, which is
-not committed, is given in the known issues. The port budgets were not
-regenerated after this round.
+Every row is from the release 1.4 RTL, laid out with the committed
+constraints and settings. All units but the walker and the egress switch
+were cut from one `make pnr-synth` of the RTL before the walker's output
+buffer, which changed no other unit. The port budgets were first
+regenerated from that synthesis (`make pnr-budgets`), and every unit was
+laid out with them but the pair table. The budgets were then regenerated from the routed units
+of the commit group, and the order book, exposure engine, hierarchy engine,
+throttles and verdict were laid out again with the committed budgets (`make
+pnr UNIT=...`). Their rows give that second run. In the first run the exposure
+engine missed setup by 111.0 ps on the commit that it passes on to the pair
+table, because the budgets from synthesis alone placed the commit's arrival
+after the time at which the pair table's commit port must be driven. The
+second regeneration moved the commit 141 ps earlier, into the verdict's
+routed slack. The walker and the egress
+switch were cut from a `make pnr-synth` of the final RTL, on whose netlist
+`make pnr-gate` ran. The pair table's row is from the release 1.3 round with the
+shared records of mass cancel, whose RTL the pair table has kept since.
 
 | Unit | Cells | Macros | Core (um2) | Utilization | WNS WC | TNS WC | Hold BC | DRC violations | Every net routed | Equal to RTL |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `pbr_ingress__c289c747` | 3,827 | 0 | 1,649 | 32.7% | +1254.8 | 0.0 | +34.1 | 0 | yes | pass |
-| `pbr_ingress__46a09cf5` | 3,827 | 0 | 1,653 | 32.8% | +1248.6 | 0.0 | +34.3 | 0 | yes | pass |
+| `pbr_ingress__c289c747` | 3,826 | 0 | 1,649 | 32.8% | +1249.3 | 0.0 | +35.7 | 0 | yes | pass |
+| `pbr_ingress__46a09cf5` | 3,874 | 0 | 1,669 | 32.7% | +1256.0 | 0.0 | +35.2 | 0 | yes | pass |
 | `pbr_report_ingest` | 937 | 0 | 359 | 34.7% | +1302.5 | 0.0 | +24.7 | 0 | yes | pass |
-| `pbr_sequencer` | 11,403 | 0 | 4,611 | 33.7% | +726.2 | 0.0 | +24.4 | 0 | yes | pass |
-| `pbr_symbol_resolver` | 33,380 | 24 | 32,491 | 31.1% | +1345.6 | 0.0 | +6.2 | 0 | yes | pass |
-| `pbr_static_check` | 79,312 | 24 | 52,732 | 31.5% | +625.8 | 0.0 | +13.8 | 0 | yes | pass |
-| `pbr_response` | 6,647 | 0 | 2,983 | 31.8% | +1280.6 | 0.0 | +33.4 | 0 | yes | pass |
-| `pbr_audit` | 10,696 | 8 | 10,175 | 32.0% | +1296.8 | 0.0 | +9.7 | 0 | yes | pass |
-| `pbr_egress` | 39,195 | 0 | 17,740 | 31.7% | +1246.3 | 0.0 | +37.3 | 0 | yes | pass |
-| `pbr_control` | 19,833 | 0 | 7,757 | 32.9% | +1264.2 | 0.0 | +19.8 | 0 | yes | pass |
-| `pbr_order_book` | 77,279 | 164 | 150,599 | 31.4% | +161.5 | 0.0 | +19.2 | 0 | yes | pass |
-| `pbr_exposure` | 32,730 | 0 | 13,877 | 32.1% | +5.0 | 0.0 | +19.5 | 0 | yes | pass |
-| `pbr_hierarchy` | 19,598 | 4 | 10,705 | 31.0% | +426.6 | 0.0 | +19.1 | 0 | yes | pass |
+| `pbr_sequencer` | 11,849 | 0 | 4,714 | 33.8% | +724.5 | 0.0 | +22.0 | 0 | yes | pass |
+| `pbr_mass_cancel` | 10,665 | 0 | 4,397 | 32.2% | +711.0 | 0.0 | +26.0 | 0 | yes | pass |
+| `pbr_symbol_resolver` | 33,170 | 24 | 32,491 | 31.1% | +1270.7 | 0.0 | +5.3 | 0 | yes | pass |
+| `pbr_static_check` | 79,516 | 24 | 52,695 | 31.5% | +501.1 | 0.0 | +9.9 | 0 | yes | pass |
+| `pbr_response` | 6,685 | 0 | 2,989 | 31.8% | +1281.3 | 0.0 | +33.3 | 0 | yes | pass |
+| `pbr_audit` | 10,935 | 8 | 10,224 | 32.1% | +1240.5 | 0.0 | +7.6 | 0 | yes | pass |
+| `pbr_egress` | 55,206 | 0 | 24,634 | 31.7% | +1109.7 | 0.0 | +19.9 | 0 | yes | pass |
+| `pbr_control` | 21,081 | 0 | 7,968 | 33.0% | +1280.0 | 0.0 | +18.8 | 0 | yes | pass |
+| `pbr_order_book` | 79,340 | 164 | 151,228 | 31.4% | +249.9 | 0.0 | +18.6 | 0 | yes | pass |
+| `pbr_exposure` | 32,575 | 0 | 13,877 | 32.1% | +28.5 | 0.0 | +15.9 | 0 | yes | pass |
+| `pbr_hierarchy` | 20,109 | 4 | 10,817 | 31.0% | +500.8 | 0.0 | +10.6 | 0 | yes | pass |
 | `pbr_pair_table` | 144,543 | 576 | 466,773 | 31.6% | -150.5 | -4062.3 | +22.2 | 0 | yes | pass |
-| `pbr_throttle` | 37,745 | 0 | 16,601 | 31.1% | +402.1 | 0.0 | +20.6 | 0 | yes | pass |
-| `pbr_verdict` | 8,802 | 0 | 5,139 | 24.0% | +82.9 | 0.0 | +20.6 | 0 | yes | pass |
+| `pbr_throttle` | 37,759 | 0 | 16,601 | 31.2% | +491.9 | 0.0 | +20.2 | 0 | yes | pass |
+| `pbr_verdict` | 9,141 | 0 | 5,295 | 24.1% | +151.2 | 0.0 | +17.1 | 0 | yes | pass |
 
 The size of the default build, of the default build with each option left
 out, and of the layout build with eight self-trade levels, synthesized by
@@ -251,19 +249,6 @@ Each line is a known issue with its reason. None of them fails CI.
   registered pair match inside the pair table was tried twice in the release
   1.3 round and is not in this release (best -83.6 ps on `bus.commit` at a
   placement density of 0.62).
-- Mass cancel is not laid out. It adds the walker and changes the
-  sequencer, order book, hierarchy engine, verdict, response, audit, egress
-  switch and control, and none of these was laid out on the release 1.4
-  RTL (`make pnr-synth` and `make pnr-gate` pass on it). The walker's offer
-  reaches the sequencer's pick with no register at their border, and that
-  border has no port budget yet, so the walker and the sequencer cannot be
-  laid out apart until it has one. The port budgets were not regenerated.
-  The symbol resolver, order book, hierarchy
-  engine and pair table of the layout table were laid out on the release
-  1.3 RTL with the shared records of mass cancel (which widen the ports of
-  every unit a little) and, for the first three, the registered init sweep.
-  The rows of the other twelve units are from the release 1.3 RTL before
-  those records.
 - Under port traffic a walk takes several times the link time of its
   generated cancels. Each generated cancel is held until the older approved
   messages of its port have been granted, as they stand when it enters its

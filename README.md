@@ -141,7 +141,7 @@ with each, except where a row says otherwise. Targets are the requirements'.
 | RTL line and branch coverage of the top-level, self-trade, short-sale, hierarchy and mass-cancel tests, minimum and default builds | 90%, every cover point | 97.5% of lines (844 of 866), 96.7% of branches (1,066 of 1,102), 271 of 271 cover-point bins, with the two bins that only `pair_full` reaches excluded (known issues) | `make coverage` |
 | Deliberate test bugs | 30, at most 2 waived | 68 rows (29 of release 1.0, 9 over the self-trade lines, 10 over the short-sale lines, 10 over the hierarchy lines and 10 over the mass-cancel lines). On the release 1.4 RTL the 10 new rows, the 14 rows that moved and 10 more in the files that mass cancel changed were run, and all 34 are killed. The other rows were last run on the release 1.3 RTL, where all were killed but M17 and M18, which are waived | `make mutants` |
 | Formal proofs | | 46 jobs: the 39 of release 1.3 (the firm and trader reserved notional of the hierarchy engine against abstract counters through its forwarding, with its credit decisions and level reads (unbounded, 2 firms, 2 traders), elastic buffer, FIFO, the request buffer FIFO against the elastic buffer it replaced (unbounded), sequencer order, credits and report age bound, response records, egress order, framing and contents (unbounded, 2 ports, 2 sessions, 8-beat buffers), order book free slots and index ways (unbounded), whole order book with its level removals (22 cycles) and pair table ownership (12 cycles), the self-trade level update at two and three levels (unbounded) and the level table pipeline (16 cycles), the RAM wrapper against its contract in flops and on both register files (unbounded), the quote path of the reference unit (unbounded)), and seven of mass cancel: the walker probes every bucket and the overflow store exactly once per pass and its key queue never overflows (unbounded, 8 buckets), the book's probe result (22 cycles), and generated cancels in the egress switch in order, framed and held behind older messages of their port (11 and 12 cycles, unbounded with idle ports), each with its covers. On the release 1.4 RTL 19 of them passed one by one: those of the walker, the order book, the hierarchy engine, the egress generated cancels and the response unit with their covers, and the two sequencer proofs without theirs. A whole `make formal` on the release 1.4 RTL had not finished when this table was written | `make formal` |
-| Worst setup slack of the default build at the ASAP7 slow corner, 360 MHz, before layout | 0 or more | +218.4 ps, TNS 0, on the release 1.4 RTL before the symbol resolver registered its init sweep | `make synth` |
+| Worst setup slack of the default build at the ASAP7 slow corner, 360 MHz, before layout | 0 or more | +132.0 ps, TNS 0, on the release 1.4 RTL | `make synth` |
 | Layout of the layout build unit by unit at 360 MHz: every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, each routed unit equal to the RTL | every unit | met by 16 of the 17 units, each laid out on the release 1.4 RTL, the walker included. The pair table routes clean and is equal to the RTL, but misses setup at WC (known issues) (table below) | `make pnr` |
 | Worst setup slack of the layout build at the slow corner before placement, units kept with their ports, 360 MHz | 0 or more | +253.7 ps, TNS 0 (414,623 cells, 78,285 registers, 800 macros) on the release 1.4 RTL, from the verdict into the egress switch's generator FIFO of session 0. Before the walker's output buffer the worst path ran from the walker's probe count through the sequencer's pick (+130.6 ps) | `make pnr-synth` |
 | Synthesized layout netlist from an unknown state, and the smoke test on it | every control output known after reset, test passes | both pass, on the netlist of the row above | `make pnr-gate` |
@@ -192,11 +192,10 @@ shared records of mass cancel, whose RTL the pair table has kept since.
 The size of the default build, of the default build with each option left
 out, and of the layout build with eight self-trade levels, synthesized by
 `make synth` at the slow corner, is given below. The default row is the
-release 1.4 RTL before the symbol resolver registered its init sweep, which
-adds a register stage of the sweep's enable and address. The other rows were
+release 1.4 RTL. The other rows were
 synthesized on the release 1.2 RTL and were not run again, so they leave out
 the firm and trader limits and mass cancel. Every row has a TNS of 0. Mass
-cancel adds 11,320 registers and no macros to the default build of release
+cancel and the registered init sweep add about 11,500 registers and no macros to the default build of release
 1.3, most of them in the generator FIFOs (16 cancels for each of the 4
 sessions), the walker's key queue of 32 keys and the hierarchy engine's copy
 of the 1,024 account kill bits. At the default build the trader state and trader limits
@@ -217,7 +216,7 @@ words now take about twice the macros (architecture document, Memories).
 
 | Build | Cells | Registers | Register-file macros (64 by 64) | Worst slack | Command |
 |---|---|---|---|---|---|
-| default | 1,243,178 | 115,310 | 20,440 (10,240 of them the self-trade levels, 768 the quote table and 64 the trader tables) | +218.4 ps | `make synth` |
+| default | 1,242,666 | 115,468 | 20,440 (10,240 of them the self-trade levels, 768 the quote table and 64 the trader tables) | +132.0 ps | `make synth` |
 | default, throttles left out | 1,102,617 | 89,497 | 20,312 | +318.6 ps | `make synth SYNTH_OPTIONS="PBR_THROTTLE_EN=0"` |
 | default, pair limits and self-trade levels left out | 586,332 | 85,632 | 6,024 | +345.1 ps | `make synth SYNTH_OPTIONS="PBR_PAIR_LIMIT_EN=0 PBR_STP_LEVELS=0"` |
 | default, audit left out | 1,112,682 | 89,035 | 20,368 | +184.5 ps | `make synth SYNTH_OPTIONS="PBR_AUDIT_EN=0"` |

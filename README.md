@@ -156,7 +156,7 @@ constraints and settings. All units but the walker and the egress switch
 were cut from one `make pnr-synth` of the RTL before the walker's output
 buffer, which changed no other unit. The port budgets were first
 regenerated from that synthesis (`make pnr-budgets`), and every unit was
-laid out with them but the pair table. The budgets were then regenerated from the routed units
+laid out with them. The budgets were then regenerated from the routed units
 of the commit group, and the order book, exposure engine, hierarchy engine,
 throttles and verdict were laid out again with the committed budgets (`make
 pnr UNIT=...`). Their rows give that second run. In the first run the exposure
@@ -166,8 +166,7 @@ after the time at which the pair table's commit port must be driven. The
 second regeneration moved the commit 141 ps earlier, into the verdict's
 routed slack. The walker and the egress
 switch were cut from a `make pnr-synth` of the final RTL, on whose netlist
-`make pnr-gate` ran. The pair table's row is from the release 1.3 round with the
-shared records of mass cancel, whose RTL the pair table has kept since.
+`make pnr-gate` ran.
 
 | Unit | Cells | Macros | Core (um2) | Utilization | WNS WC | TNS WC | Hold BC | DRC violations | Every net routed | Equal to RTL |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -185,7 +184,7 @@ shared records of mass cancel, whose RTL the pair table has kept since.
 | `pbr_order_book` | 79,340 | 164 | 151,228 | 31.4% | +249.9 | 0.0 | +18.6 | 0 | yes | pass |
 | `pbr_exposure` | 32,575 | 0 | 13,877 | 32.1% | +28.5 | 0.0 | +15.9 | 0 | yes | pass |
 | `pbr_hierarchy` | 20,109 | 4 | 10,817 | 31.0% | +500.8 | 0.0 | +10.6 | 0 | yes | pass |
-| `pbr_pair_table` | 144,543 | 576 | 466,773 | 31.6% | -150.5 | -4062.3 | +22.2 | 0 | yes | pass |
+| `pbr_pair_table` | 151,330 | 576 | 466,773 | 31.7% | -449.0 | -47533.9 | +24.3 | 0 | yes | pass |
 | `pbr_throttle` | 37,759 | 0 | 16,601 | 31.2% | +491.9 | 0.0 | +20.2 | 0 | yes | pass |
 | `pbr_verdict` | 9,141 | 0 | 5,295 | 24.1% | +151.2 | 0.0 | +17.1 | 0 | yes | pass |
 
@@ -232,9 +231,18 @@ Each line is a known issue with its reason. None of them fails CI.
   order of an STP-enabled account can be rejected as SELF_TRADE although it
   crosses no live order (interface specification, Self-Trade Prevention). A
   cross is never missed, and accounts with STP off are not affected.
-- The pair table misses setup at WC after routing by 150.5 ps (TNS -4,062.3
-  ps, 86 endpoints, `make pnr UNIT=pbr_pair_table` with the committed
-  settings), on its budgeted ports. The worst paths run from `bus.commit`
+- The pair table misses setup at WC after routing. Laid out with the port
+  budgets of the release 1.4 round it missed by 449.0 ps (TNS -47,533.9 ps,
+  worst from `bus.commit` into `last_write`, then the symbol key and cost
+  ports into the level choice), with every net routed, no DRC violation
+  and the unit equal to the RTL. Those budgets were not corrected from a
+  routed pair table, because it was laid out last, and the layout synthesis
+  of release 1.4 gives its output borders a smaller share of their paths
+  than before (`self_trade_fail`, for example, moved from 1,495 to 1,182 ps).
+  Its best figure is from the release 1.3 round with the earlier budgets:
+  150.5 ps (TNS -4,062.3
+  ps, 86 endpoints, `make pnr UNIT=pbr_pair_table` with the settings then
+  committed), on its budgeted ports. The worst paths run from `bus.commit`
   into `last_write` and from `view_q` out to `bus.long_fail`. Its clock tree
   inserts up to about 1,120 ps at WC against the 350 ps that the port
   constraints assume, so hold repair pads its input paths with up to about

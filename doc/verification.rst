@@ -2882,8 +2882,8 @@ the figures of one run at the default build.
 Ports                                Walk cycles Bound      Decisions/cycle
 ==================================== =========== ========== ================
 Idle                                 65,528      66,279     0.000
-Loaded, orders for session 0         589,236     1,268,401  0.222
-Loaded, orders for other sessions    188,106     548,103    0.750
+Loaded, orders for session 0         589,268     1,268,401  0.222
+Loaded, orders for other sessions    192,058     548,103    0.750
 ==================================== =========== ========== ================
 
 Every case meets its bound, and both rules of the walk held in all three.

@@ -136,7 +136,7 @@ with each, except where a row says otherwise. Targets are the requirements'.
 | Decisions per cycle, 8 ports sending back-to-back 64-byte orders for one account and one symbol, 100,000 cycles | 0.95 | 0.990 (default build), 0.999 (16 ports, maximum build), 0.990 with STP on and both sides quoted (default build), 0.994 with half the orders sells short under the restriction and one reference record (quote or last sale) accepted every cycle (default build), 0.994 with one account, one trader and one firm whose credit limits each reject a share of the orders (default and maximum builds) | `make test`, tests `throughput`, `throughput_max`, `stp_throughput`, `ssr_throughput`, `hier_throughput`, `hier_throughput_max` |
 | Cycles from the last ingress beat to the first response or session beat, uncontended | at most 10, equal per length | 10 for every new, replace and cancel, approved or rejected, at the minimum, default and maximum builds, with STP on at the default and min_stp builds, SELF_TRADE rejects included, with the short-sale restriction on at the minimum, default and maximum builds, SHORT_SALE rejects included, and with firm and trader limits in force at the same builds, CREDIT and KILL_ACCOUNT rejects from each level included | `make test`, tests `latency`, `latency_min`, `latency_max`, `stp_latency`, `stp_latency_min_stp`, `ssr_latency`, `ssr_latency_min`, `ssr_latency_max`, `hier_latency`, `hier_latency_min`, `hier_latency_max` |
 | Limit write governs orders whose first beat arrives 16 or more cycles after the write response | 16 cycles, no stall | holds at offsets -4 to +25 cycles, boundary matched to the audit record, and for the short-exempt permission at -4 to +35 cycles. A quote governs every sell short whose first beat arrives 16 or more cycles after its transfer, at -35 to +26 cycles. TRADER_RISK, FIRM_RISK, FIRM_KILL and TRADER_KILL writes and an ACCOUNT_RISK commit that changes the firm and the credit limit hold at -4 to +25 cycles against orders on every port, each order judged exactly by the audit record's boundary at the builds with audit | `make test`, tests `limit_update*`, `ssr_permission*`, `ssr_race*`, `hier_limit_update*`, `hier_account_risk_update*` |
-| Walk time of mass cancel at the default build, 16,376 orders on one session and one order of each port on the others, from the kill to the end of the walk | the specification's bound (Walk Time) | idle ports: 65,528 cycles against 66,279, no port decision during the walk. Every port loaded with orders for the walked session: 589,236 cycles against 1,268,401, 0.222 decisions per cycle. Every port loaded with orders for the other sessions: 188,106 cycles against 548,103, 0.750 decisions per cycle | `make test`, test `mc_walk_time` |
+| Walk time of mass cancel at the default build, 16,376 orders on one session and one order of each port on the others, from the kill to the end of the walk | the specification's bound (Walk Time) | idle ports: 65,528 cycles against 66,279, no port decision during the walk. Every port loaded with orders for the walked session: 589,268 cycles against 1,268,401, 0.222 decisions per cycle. Every port loaded with orders for the other sessions: 192,058 cycles against 548,103, 0.750 decisions per cycle | `make test`, test `mc_walk_time` |
 | Longest wait of a report under full order load, transfer to audit record | bounded | 30 cycles | `make test`, test `throughput` |
 | RTL line and branch coverage of the top-level, self-trade, short-sale, hierarchy and mass-cancel tests, minimum and default builds | 90%, every cover point | 97.5% of lines (844 of 866), 96.7% of branches (1,066 of 1,102), 271 of 271 cover-point bins, with the two bins that only `pair_full` reaches excluded (known issues) | `make coverage` |
 | Deliberate test bugs | 30, at most 2 waived | 68 rows (29 of release 1.0, 9 over the self-trade lines, 10 over the short-sale lines, 10 over the hierarchy lines and 10 over the mass-cancel lines). On the release 1.4 RTL the 10 new rows, the 14 rows that moved and 10 more in the files that mass cancel changed were run, and all 34 are killed. The other rows were last run on the release 1.3 RTL, where all were killed but M17 and M18, which are waived | `make mutants` |
@@ -261,7 +261,7 @@ Each line is a known issue with its reason. None of them fails CI.
   messages of its port have been granted, as they stand when it enters its
   FIFO, and at most 16 cancels of a session are in flight, so the hold recurs
   in every turn of 16 cancels. With every port loaded for the other sessions
-  the walk of 16,376 orders took 188,106 cycles, where its link needs 65,504.
+  the walk of 16,376 orders took 192,058 cycles, where its link needs 65,504.
   The specification's walk time bound counts this hold (Walk Time), and
   `mc_walk_time` meets it.
 - The tests `mc_random_min` and `mc_random_min_stp` fail in the testbench.

@@ -3300,9 +3300,10 @@ In mc_random the scoreboard also missed kill pin records under Verilator
 pbr_tb_test_random::random_write() to the test's own override and so drove
 pin pulses back to back. The test now reaches those writes through a
 non-virtual task, and the testbench holds each pin level for at least one
-cycle. With these changes mc_random still ends with one error under
+cycle. With these changes mc_random still ended with one error under
 Verilator, a second generated cancel of one order with no walk request or
-stalled session seen since the first, whose cause is not known.
+stalled session seen since the first, whose cause is not known. Its
+stimulus has changed since, and in the last coverage run it passed.
 
 cg_random was listed earlier while the order book checker's
 a_new_order_level took its antecedent from a reset cycle, in which the array

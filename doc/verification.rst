@@ -2063,8 +2063,9 @@ table lists the properties and the concurrent assertions of
 
 Both jobs are BMCs of 22 cycles from reset, of which the first five are reset
 and the sweep. Both were run on the release 1.4 RTL for this plan and passed,
-pbr_book_probe in 96 seconds and pbr_book in 153 seconds. The book cover
-jobs were not run again.
+pbr_book_probe in 96 seconds and pbr_book in 153 seconds. The whole
+``make formal`` of the release 1.4 RTL, the book cover jobs included, then
+passed all 46 jobs.
 
 The sequencer flow proof (``formal/pbr_sequencer_flow.sby``) takes walker ops
 as a fourth source. Its walker offers probes only, because with generated
@@ -3262,12 +3263,9 @@ The run of ``make mutants`` recorded with the fourth draw ran the 58 rows of
 the table then: 56 were killed and M17 and M18 are waived, with no survivor.
 On the mass-cancel RTL, the ten rows of the fifth draw and the fourteen
 moved rows were run against their lists, and all 24 are killed once the
-egress reset check is in place. The ten older rows that stayed at their
-lines in files that mass cancel changed (M02, M10, M12, M25, M29, M32, M36,
-M39, M41 and M43) were run as well and are all killed. The other 34 rows
-were not run again. They are M18, which is waived and still stands at its
-line of the lifecycle, and 33 rows in files that mass cancel did not
-change, M17 among them.
+egress reset check is in place. The whole ``make mutants`` of the release 1.4 RTL, with the walker's
+output buffer and stall time, then ran all 68 rows: 66 are killed and M17
+and M18 are waived, with no survivor.
 
 Known Failures
 ==============

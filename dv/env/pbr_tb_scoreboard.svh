@@ -17,12 +17,18 @@ endclass
 // -----------------------------------------------------------------------------
 // Another placement of the held reports, with its own model
 // -----------------------------------------------------------------------------
+// A number with no record, and the first and last cycles it can have been
+// issued in
+typedef struct packed {
+  longint seq;
+  longint first;
+  longint last;
+} pbr_tb_slot_t;
+
 class pbr_tb_placement;
   pbr_tb_model      model;
-  pbr_tb_report     reports   [$];
-  longint           slot_seq  [$];
-  longint           slot_first[$];
-  longint           slot_last [$];
+  pbr_tb_report     reports[$];
+  pbr_tb_slot_t     slots  [$];
   pbr_tb_evaluation result;
   longint           origin;
 endclass
@@ -128,9 +134,7 @@ class pbr_tb_scoreboard;
 
   // Without audit: numbers with no record that a walker op or a report
   // still held can have taken, in sequence order, with their issue windows
-  longint                       slot_seq                                   [$];
-  longint                       slot_first                                 [$];
-  longint                       slot_last                                  [$];
+  pbr_tb_slot_t                 slots                                      [$];
   longint unsigned              reports_forced;
   longint unsigned              reports_commuted;
 
@@ -191,9 +195,7 @@ class pbr_tb_scoreboard;
 
   function void clear_slots();
     placements.delete();
-    slot_seq.delete();
-    slot_first.delete();
-    slot_last.delete();
+    slots.delete();
   endfunction
 
   function void fail(string text);
@@ -687,7 +689,7 @@ class pbr_tb_scoreboard;
         walk = walks.possible(first, last);
         control_first = control_cycles.size() > 0 &&
             (AUDIT_EN || reports.size() == 0 || control_cycles[0] < reports[0].accept_cycle ||
-             (slot_seq.size() > 0 && first <= control_cycles[0] + CONTROL_ISSUE_LATE &&
+             (slots.size() > 0 && first <= control_cycles[0] + CONTROL_ISSUE_LATE &&
               last >= control_cycles[0] - CONTROL_ISSUE_EARLY));
 
         // While a walk can be active, a number with no record is a control
@@ -706,9 +708,7 @@ class pbr_tb_scoreboard;
 
           // The reports still held all follow the earlier numbers, which
           // walker ops took
-          slot_seq.delete();
-          slot_first.delete();
-          slot_last.delete();
+          slots.delete();
           others_report(n);
           walks.before_op(first + REPORT_WAIT_MAX);
           process_report(reports.pop_front(), n);
@@ -717,14 +717,9 @@ class pbr_tb_scoreboard;
           walks.sequence_gaps++;
           coverage.sample_walk(WALK_GAP);
           if (!AUDIT_EN) begin
-            slot_seq.push_back(n);
-            slot_first.push_back(first);
-            slot_last.push_back(last);
-            foreach (placements[i]) begin
-              placements[i].slot_seq.push_back(n);
-              placements[i].slot_first.push_back(first);
-              placements[i].slot_last.push_back(last);
-            end
+            pbr_tb_slot_t slot = '{seq: n, first: first, last: last};
+            slots.push_back(slot);
+            foreach (placements[i]) placements[i].slots.push_back(slot);
           end
         end else return;
       end else return;
@@ -751,10 +746,10 @@ class pbr_tb_scoreboard;
     int unsigned slot = 0;
     slot_of.delete();
     while (slot_of.size() < placement.reports.size()) begin
-      while (slot < placement.slot_last.size() &&
-             placement.slot_last[slot] <= placement.reports[slot_of.size()].accept_cycle)
+      while (slot < placement.slots.size() &&
+             placement.slots[slot].last <= placement.reports[slot_of.size()].accept_cycle)
         slot++;
-      if (slot >= placement.slot_last.size()) break;
+      if (slot >= placement.slots.size()) break;
       slot_of.push_back(slot);
       slot++;
     end
@@ -763,19 +758,15 @@ class pbr_tb_scoreboard;
 
   function pbr_tb_placement primary();
     pbr_tb_placement placement = new();
-    placement.model      = model;
-    placement.reports    = reports;
-    placement.slot_seq   = slot_seq;
-    placement.slot_first = slot_first;
-    placement.slot_last  = slot_last;
+    placement.model   = model;
+    placement.reports = reports;
+    placement.slots   = slots;
     return placement;
   endfunction
 
   function void take_primary(pbr_tb_placement placement);
-    reports    = placement.reports;
-    slot_seq   = placement.slot_seq;
-    slot_first = placement.slot_first;
-    slot_last  = placement.slot_last;
+    reports = placement.reports;
+    slots   = placement.slots;
   endfunction
 
   static function void clear_transients(pbr_tb_model other);
@@ -795,16 +786,12 @@ class pbr_tb_scoreboard;
     longint number;
     longint latest;
     void'(placeable(placement, slot_of));
-    cycle  = placement.slot_first[slot_of[0]];
-    number = placement.slot_seq[slot_of[0]];
-    latest = placement.slot_last[slot_of[0]];
+    cycle  = placement.slots[slot_of[0]].first;
+    number = placement.slots[slot_of[0]].seq;
+    latest = placement.slots[slot_of[0]].last;
     if (cycle <= report.accept_cycle) cycle = report.accept_cycle + 1;
     void'(placement.reports.pop_front());
-    repeat (slot_of[0] + 1) begin
-      void'(placement.slot_seq.pop_front());
-      void'(placement.slot_first.pop_front());
-      void'(placement.slot_last.pop_front());
-    end
+    repeat (slot_of[0] + 1) void'(placement.slots.pop_front());
     if (placement.model != model) begin
       placement.model.take_config(model);
       placement.model.settle_all_before(number, report.accept_cycle);
@@ -819,10 +806,8 @@ class pbr_tb_scoreboard;
     applied(cycle, 0);
 
     // A generated cancel placed after the report can have forced more
-    placement.reports    = reports;
-    placement.slot_seq   = slot_seq;
-    placement.slot_first = slot_first;
-    placement.slot_last  = slot_last;
+    placement.reports = reports;
+    placement.slots   = slots;
   endfunction
 
   // Whether a report gives the same state on either side of a decision. A
@@ -927,9 +912,7 @@ class pbr_tb_scoreboard;
             next.origin = seq;
             next.model = other.duplicate();
             next.reports = placement.reports;
-            next.slot_seq = placement.slot_seq;
-            next.slot_first = placement.slot_first;
-            next.slot_last = placement.slot_last;
+            next.slots = placement.slots;
             repeat (k + 1) place_head_report(next);
             next.result = next.model.decide(frame, seq, response.valid_cycle, now, response.fail,
                                             ambiguous);
@@ -1005,20 +988,16 @@ class pbr_tb_scoreboard;
       clear_transients(kept[i].model);
       if (kept[i].reports.size() == reports.size() && kept[i].model.same_risk(model)) begin
         same = 1;
-        if (kept[i].slot_seq.size() > slot_seq.size()) begin
-          slot_seq   = kept[i].slot_seq;
-          slot_first = kept[i].slot_first;
-          slot_last  = kept[i].slot_last;
+        if (kept[i].slots.size() > slots.size()) begin
+          slots = kept[i].slots;
         end
       end
       foreach (placements[j])
       if (!same && kept[i].reports.size() == placements[j].reports.size() &&
           kept[i].model.same_risk(placements[j].model)) begin
         same = 1;
-        if (kept[i].slot_seq.size() > placements[j].slot_seq.size()) begin
-          placements[j].slot_seq   = kept[i].slot_seq;
-          placements[j].slot_first = kept[i].slot_first;
-          placements[j].slot_last  = kept[i].slot_last;
+        if (kept[i].slots.size() > placements[j].slots.size()) begin
+          placements[j].slots = kept[i].slots;
         end
       end
       if (same) placements_merged++;
@@ -1049,9 +1028,7 @@ class pbr_tb_scoreboard;
         continue;
       end
       report = placement.reports.pop_front();
-      placement.slot_seq.delete();
-      placement.slot_first.delete();
-      placement.slot_last.delete();
+      placement.slots.delete();
       placement.model.take_config(model);
       placement.model.settle_all_before(seq, report.accept_cycle);
       void'(placement.model.apply_report(report));
@@ -1126,7 +1103,7 @@ class pbr_tb_scoreboard;
   function bit reached(longint cycle);
     foreach (inflight[p]) if (inflight[p].size() > 0 && inflight[p][0].last_cycle < cycle) return 0;
     foreach (decided[n]) if (decided[n].frame.last_cycle < cycle) return 0;
-    if (reports.size() > 0 && reports[0].accept_cycle < cycle && slot_seq.size() == 0) return 0;
+    if (reports.size() > 0 && reports[0].accept_cycle < cycle && slots.size() == 0) return 0;
     return 1;
   endfunction
 
@@ -1139,9 +1116,7 @@ class pbr_tb_scoreboard;
 
     // Every placement takes its remaining reports after all it has applied
     foreach (placements[i]) begin
-      placements[i].slot_seq.delete();
-      placements[i].slot_first.delete();
-      placements[i].slot_last.delete();
+      placements[i].slots.delete();
       while (placements[i].reports.size() > 0) begin
         pbr_tb_report report = placements[i].reports.pop_front();
         placements[i].model.take_config(model);
@@ -1149,9 +1124,7 @@ class pbr_tb_scoreboard;
         clear_transients(placements[i].model);
       end
     end
-    slot_seq.delete();
-    slot_first.delete();
-    slot_last.delete();
+    slots.delete();
     while (reports.size() > 0 || control_cycles.size() > 0) begin
       longint cycle;
       if (control_cycles.size() > 0 &&

@@ -339,6 +339,13 @@ class pbr_tb_order;
     current_level   = saved.current_level;
     pending_level   = saved.pending_level;
   endfunction
+
+  function bit same_state(pbr_tb_order other);
+    return price == other.price && total == other.total && filled == other.filled &&
+        replace_pending == other.replace_pending && new_price == other.new_price &&
+        new_total == other.new_total && cancel_pending == other.cancel_pending &&
+        current_level == other.current_level && pending_level == other.pending_level;
+  endfunction
 endclass
 
 class pbr_tb_pair;
@@ -1805,18 +1812,8 @@ class pbr_tb_model;
         reports_applied != other.reports_applied ||
         reports_unmatched != other.reports_unmatched || reports_overfill != other.reports_overfill)
       return 0;
-    foreach (orders[id]) begin
-      pbr_tb_order mine = orders[id];
-      pbr_tb_order theirs;
-      if (!other.orders.exists(id)) return 0;
-      theirs = other.orders[id];
-      if (mine.price != theirs.price || mine.total != theirs.total ||
-          mine.filled != theirs.filled || mine.replace_pending != theirs.replace_pending ||
-          mine.new_price != theirs.new_price || mine.new_total != theirs.new_total ||
-          mine.cancel_pending != theirs.cancel_pending ||
-          mine.current_level != theirs.current_level || mine.pending_level != theirs.pending_level)
-        return 0;
-    end
+    foreach (orders[id])
+    if (!other.orders.exists(id) || !orders[id].same_state(other.orders[id])) return 0;
     foreach (pairs[name]) begin
       pbr_tb_pair mine = pairs[name];
       pbr_tb_pair theirs;

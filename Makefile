@@ -15,7 +15,9 @@ SLANG     ?= slang
 
 all: ci
 
-ci: lint test elab coverage formal mutants
+# Coverage runs beside the other stages (scripts/ci.sh)
+ci:
+	scripts/ci.sh $(OUT)/ci
 
 # -----------------------------------------------------------------------------
 # Tool presence
@@ -80,7 +82,7 @@ FORMAL_JOBS := $(wildcard formal/*.sby)
 
 # Jobs run side by side. TMPDIR is kept short because the proof engine's
 # ABC hangs on a long one.
-FORMAL_JOBS_PARALLEL ?= $(shell nproc)
+FORMAL_JOBS_PARALLEL ?= $(or $(JOBS),$(shell nproc))
 
 formal:
 	@mkdir -p $(OUT)/formal

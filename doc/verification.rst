@@ -1960,7 +1960,7 @@ table lists the properties and the concurrent assertion of
    * - a_untested
      - The untested count equals the generated cancels in the output buffer
        plus those issued in the last four cycles.
-     - a_untested
+     - a_untested_count
    * - a_room_take
      - No generated cancel is taken while a session that is not stalled is
        out of room.
@@ -2019,6 +2019,36 @@ take, and that an extra pass starts only with the walk idle and every marked
 session having room. The walker testbench checks the order of generated
 cancels against the probe results, and the stall time against its own count
 of the cycles that each session is out of room.
+
+The checker also keeps its own counts, from the probes, results and generated
+cancels that it sees taken and issued, of the keys held and of the generated
+cancels whose room test is still to come, as the interface specification
+defines them (Mass Cancel on Kill, Walker Ops). The table lists the
+properties that compare the walker with these counts.
+
+.. list-table:: Walker checker properties from the specification
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Assertion
+     - Meaning
+   * - a_reserved_keys
+     - The reservation that a probe is tested against equals the keys
+       returned and not yet taken by a generated cancel, the head key and
+       the keys of a result arriving in the cycle included, plus eight for
+       each probe taken whose result has not arrived, and it never passes
+       the key queue's 32 keys.
+   * - a_untested_count
+     - The untested count equals the generated cancels counted from the
+       cycle after their take to the fourth cycle after their issue.
+   * - a_out_of_room
+     - A session is out of room exactly when its room is no more than that
+       count.
+
+A fault applied by hand to a copy of the walker, which shortens its record
+of recent issues to three cycles in both the record and the count, fired
+none of the earlier checker's assertions, which restated those two lines. It
+fires a_untested_count in every test of ``dv/lists/walker.list``.
 
 Probe Result Proof
 ==================

@@ -14,7 +14,6 @@ module pbr_mass_cancel_checker
     parameter int unsigned CANCEL_FLIGHT_W = 5,
     parameter int unsigned BUFFER_SLOTS    = 2,
     parameter int unsigned BUFFER_W        = 2,
-    parameter int unsigned UNTESTED_SLOTS  = 4,
     parameter int unsigned UNTESTED_W      = 3
 ) (
     input logic clk,
@@ -48,13 +47,12 @@ module pbr_mass_cancel_checker
     input logic [     N_SESSIONS-1:0] stalled,
 
     // Output buffer
-    input logic                           offer_valid,
-    input logic                           offer_ready,
-    input walk_req_t                      offer_data,
-    input logic      [       COUNT_W-1:0] reserved_now,
-    input logic      [      BUFFER_W-1:0] buffered_cancels,
-    input logic      [UNTESTED_SLOTS-1:0] untested_history,
-    input logic      [    UNTESTED_W-1:0] untested
+    input logic                       offer_valid,
+    input logic                       offer_ready,
+    input walk_req_t                  offer_data,
+    input logic      [   COUNT_W-1:0] reserved_now,
+    input logic      [  BUFFER_W-1:0] buffered_cancels,
+    input logic      [UNTESTED_W-1:0] untested
 );
 
   // Result of a probe, in c4, three cycles after its issue in c1
@@ -112,13 +110,34 @@ module pbr_mass_cancel_checker
       reserved == queue_count + COUNT_W'(head_valid)
       + COUNT_W'(PROBE_KEYS) * COUNT_W'(probes_in_flight) && reserved <= COUNT_W'(QUEUE_DEPTH));
 
-  // The keys of a result arriving in the take cycle count as queued
-  a_reserved_now :
+  // Keys counted from the results and the generated cancels taken, the head
+  // and the keys arriving in this cycle included, plus eight for every probe
+  // taken whose result has not arrived
+  localparam int unsigned TALLY_W = 8;
+
+  logic [TALLY_W-1:0] keys_held;
+  logic [TALLY_W-1:0] keys_arriving;
+  logic [TALLY_W-1:0] probes_out;
+  logic [TALLY_W-1:0] keys_reserved;
+
+  assign keys_arriving = probe_result.valid ? TALLY_W'($countones(probe_result.found)) : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      keys_held  <= '0;
+      probes_out <= '0;
+    end else begin
+      keys_held  <= keys_held + keys_arriving - TALLY_W'(take_cancel);
+      probes_out <= probes_out + TALLY_W'(take_probe) - TALLY_W'(probe_result.valid);
+    end
+  end
+
+  assign keys_reserved = keys_held + keys_arriving
+      + TALLY_W'(PROBE_KEYS) * (probes_out - TALLY_W'(probe_result.valid));
+
+  a_reserved_keys :
   assert property (@(posedge clk) disable iff (!rst_n)
-      reserved_now == reserved - (probe_result.valid ? COUNT_W'(PROBE_KEYS) - COUNT_W'(
-      $countones(
-      probe_result.found
-  )) : '0));
+      keys_reserved <= TALLY_W'(QUEUE_DEPTH) && TALLY_W'(reserved_now) == keys_reserved);
 
   a_probe_room :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -263,18 +282,34 @@ module pbr_mass_cancel_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       take_cancel |-> (out_of_room & ~stalled) == '0);
 
-  a_untested :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      untested == UNTESTED_W'(buffered_cancels) + UNTESTED_W'($countones(
-      untested_history
-  )));
+  // A generated cancel is untested from the cycle after its take until its
+  // room test, four cycles after its issue
+  localparam int unsigned ROOM_TEST_LATENCY = 4;
 
-  a_untested_history :
-  assert property (@(posedge clk) disable iff (!rst_n) untested_history == {$past(
-      untested_history[UNTESTED_SLOTS-2:0]
-  ), $past(
-      issue_cancel
-  )});
+  logic [ROOM_TEST_LATENCY-1:0] issued_before;
+  logic [          TALLY_W-1:0] untested_count;
+  logic [       N_SESSIONS-1:0] short_of_room;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issued_before  <= '0;
+      untested_count <= '0;
+    end else begin
+      issued_before <= {issued_before[ROOM_TEST_LATENCY-2:0], issue_cancel};
+      untested_count <= untested_count + TALLY_W'(take_cancel)
+                      - TALLY_W'(issued_before[ROOM_TEST_LATENCY-1]);
+    end
+  end
+
+  for (genvar s = 0; s < N_SESSIONS; s++) begin : g_short
+    assign short_of_room[s] = 32'(cancel_room[s]) <= 32'(untested_count);
+  end
+
+  a_untested_count :
+  assert property (@(posedge clk) disable iff (!rst_n) TALLY_W'(untested) == untested_count);
+
+  a_out_of_room :
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_room == short_of_room);
 
   logic [N_SESSIONS-1:0] has_room;
 
@@ -326,7 +361,6 @@ bind pbr_mass_cancel pbr_mass_cancel_checker #(
     .CANCEL_FLIGHT_W(CANCEL_FLIGHT_W),
     .BUFFER_SLOTS   (BUFFER_SLOTS),
     .BUFFER_W       (BUFFER_W),
-    .UNTESTED_SLOTS (UNTESTED_SLOTS),
     .UNTESTED_W     (UNTESTED_W)
 ) u_pbr_mass_cancel_checker (
     .clk              (clk),
@@ -359,6 +393,5 @@ bind pbr_mass_cancel pbr_mass_cancel_checker #(
     .offer_data       (offer_data),
     .reserved_now     (reserved_now),
     .buffered_cancels (buffered_cancels),
-    .untested_history (untested_history),
     .untested         (untested)
 );

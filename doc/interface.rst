@@ -1522,6 +1522,16 @@ SHADOW3:SHADOW2 and position in SHADOW5:SHADOW4. CTL_STATUS reads busy until
 the result is in CTL_RESULT0-7, read as four 64-bit results r0 to r3 with the
 low word first.
 
+An operation takes its arguments from the shadow words as they stand when its
+CTL_OP write is accepted. The port accepts no other write until that write has
+been answered, which happens once the operation has been handed to the
+decision pipeline, and no later shadow write reaches the operation. The shadow
+words of the next operation (for example the key and position of the next
+position load) may therefore be rewritten as soon as the CTL_OP write response
+has been received, while CTL_STATUS still reads busy. A CTL_OP written while
+CTL_STATUS reads busy is answered only after the previous operation has its
+result.
+
 ==== ================ ===========================================================
 Code Operation        Result
 ==== ================ ===========================================================

@@ -576,7 +576,9 @@ name with its builds and what it covers.
    * - pair_full, pair_full_min, pair_full_max
      - default, min, max
      - Pair table filled by position loads, PAIR_FULL rejects alone and with a
-       band failure, a refused load and trading on loaded pairs.
+       band failure, a refused load and trading on loaded pairs. The key and
+       position of each load are written while the load before it reads
+       busy, as the interface specification allows (Control Operations).
    * - fairness, fairness_min
      - default, min
      - All ports to one session under a random sink, then two sessions with

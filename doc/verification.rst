@@ -417,6 +417,44 @@ The scoreboard checks the items below in all runs.
   messages of other ports on its session, counted from its response or from
   the first beat of its port's previous approved message, whichever is later.
 
+Checker Cost under Verilator
+----------------------------
+
+Verilator keeps a sampled copy of every variable that a concurrent assertion
+reads and refreshes it at each clock edge, whole arrays included. The bound
+checkers therefore read their shadow tables only in clocked blocks, which
+register the entry at the index that the cycle touches together with the
+values compared with it, and the assertions read those registers a cycle
+later. This applies to the order slots, index ways and written order words
+of ``pbr_order_book_checker``, the owned slots of
+``pbr_book_free_list_checker``, the quote words of
+``pbr_reference_quote_checker``, the reserved notional of
+``pbr_hierarchy_level_checker`` and the trader and firm totals of
+``pbr_hierarchy_formal_props``. Each shadow is still written only at the
+index that a cycle writes. A failing entry fails the same assertion with the
+same values, one cycle later. Like every check, the delayed check is disabled
+while reset is asserted, so an op in the last cycle before a reset is not
+checked. In the default build's top-level testbench the sampled copies fell
+from 1.9 MB to 13 KB a clock edge, and the share of run time spent refreshing
+them in ``random`` fell from 41 to 1.5 percent (sampled by perf).
+
+The table gives the run times of three top-level tests of the default build
+with the earlier and the present checkers. Both coverage binaries were built
+as ``make coverage`` builds them, and each test ran with its listed seed, the
+two versions side by side on the shared machine, whose load average was 20 to
+28 throughout. CPU time is the user time of the run.
+
+=========== ===== ===================== =====================
+Test        Seed  Earlier checkers      Present checkers
+                  (wall / CPU seconds)  (wall / CPU seconds)
+=========== ===== ===================== =====================
+random      3     54.5 / 17.0           28.5 / 8.7
+pair_full   19    480.6 / 182.3         285.9 / 95.8
+mc_race     1441  1,224.9 / 421.1       714.6 / 215.4
+=========== ===== ===================== =====================
+
+Each test passed with both versions.
+
 Test Lists
 ==========
 

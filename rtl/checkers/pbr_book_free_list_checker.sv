@@ -65,11 +65,26 @@ module pbr_book_free_list_checker
   a_pop_ready :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid);
 
+  // The bits at the popped and pushed slots are registered and checked a
+  // cycle later, because Verilator copies every vector that an assertion
+  // reads at each clock edge
+  logic popped;
+  logic pushed;
+  logic head_owned;
+  logic push_owned;
+
+  always_ff @(posedge clk) begin
+    popped     <= rst_n && pop;
+    pushed     <= rst_n && push;
+    head_owned <= owned[head_slot];
+    push_owned <= owned[push_slot];
+  end
+
   a_pop_free :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> !owned[head_slot]);
+  assert property (@(posedge clk) disable iff (!rst_n) popped |-> !head_owned);
 
   a_push_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> owned[push_slot]);
+  assert property (@(posedge clk) disable iff (!rst_n) pushed |-> push_owned);
 
   a_slots_conserved :
   assert property (@(posedge clk) disable iff (!rst_n)

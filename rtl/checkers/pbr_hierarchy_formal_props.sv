@@ -202,6 +202,53 @@ module pbr_hierarchy_formal_props
   assign firm_over   = over(firm_total[op8.firm], op8.firm_limit);
 
   // ---------------------------------------------------------------------------
+  // Entries that the op and the last writes touch
+  // ---------------------------------------------------------------------------
+  // The totals at the op's levels and at the last written indices are
+  // registered with the values compared with them, and the twins that read
+  // them are asserted a cycle later, because Verilator copies every array
+  // that an assertion reads at each clock edge
+  logic      swept9;
+  logic      valid9;
+  stage_t    op9;
+  logic      check9;
+  logic      trader_over9;
+  logic      firm_over9;
+  notional_t trader_total9;
+  notional_t firm_total9;
+  notional_t trader_reserved9;
+  notional_t firm_reserved9;
+  notional_t level_reserved9;
+  hier_map_t credit_fail9;
+  logic      trader_last_we9;
+  logic      firm_last_we9;
+  notional_t trader_last_reserved9;
+  notional_t firm_last_reserved9;
+  notional_t trader_last_total9;
+  notional_t firm_last_total9;
+
+  always_ff @(posedge clk) begin
+    swept9                <= rst_n && swept;
+    valid9                <= valid_at[LAST];
+    op9                   <= op8;
+    check9                <= check8;
+    trader_over9          <= trader_over;
+    firm_over9            <= firm_over;
+    trader_total9         <= trader_total[op8.trader];
+    firm_total9           <= firm_total[op8.firm];
+    trader_reserved9      <= trader_reserved;
+    firm_reserved9        <= firm_reserved;
+    level_reserved9       <= level_reserved;
+    credit_fail9          <= level_credit_fail;
+    trader_last_we9       <= trader_last_we;
+    firm_last_we9         <= firm_last_we;
+    trader_last_reserved9 <= trader_last_reserved;
+    firm_last_reserved9   <= firm_last_reserved;
+    trader_last_total9    <= trader_total[trader_last_index];
+    firm_last_total9      <= firm_total[firm_last_index];
+  end
+
+  // ---------------------------------------------------------------------------
   // Twins of the proved properties
   // ---------------------------------------------------------------------------
   a_level_firm :
@@ -214,40 +261,38 @@ module pbr_hierarchy_formal_props
 
   a_trader_seen :
   assert property (@(posedge clk) disable iff (!rst_n)
-      swept && valid_at[LAST] && op8.names_trader |-> trader_reserved == trader_total[op8.trader]);
+      swept9 && valid9 && op9.names_trader |-> trader_reserved9 == trader_total9);
 
   a_firm_seen :
   assert property (@(posedge clk) disable iff (!rst_n)
-      swept && valid_at[LAST] && op8.names_firm |-> firm_reserved == firm_total[op8.firm]);
+      swept9 && valid9 && op9.names_firm |-> firm_reserved9 == firm_total9);
 
   a_trader_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      swept |-> level_credit_fail[HIER_TRADER] ==
-      (valid_at[LAST] && op8.names_trader && check8 && trader_over));
+      swept9 |-> credit_fail9[HIER_TRADER] ==
+      (valid9 && op9.names_trader && check9 && trader_over9));
 
   a_firm_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      swept |-> level_credit_fail[HIER_FIRM] ==
-      (valid_at[LAST] && op8.names_firm && check8 && firm_over));
+      swept9 |-> credit_fail9[HIER_FIRM] ==
+      (valid9 && op9.names_firm && check9 && firm_over9));
 
   a_trader_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      swept && valid_at[LAST] && op8.read_trader && op8.names_trader |->
-      level_reserved == trader_total[op8.trader]);
+      swept9 && valid9 && op9.read_trader && op9.names_trader |-> level_reserved9 == trader_total9);
 
   a_firm_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      swept && valid_at[LAST] && op8.read_firm && op8.names_firm |->
-      level_reserved == firm_total[op8.firm]);
+      swept9 && valid9 && op9.read_firm && op9.names_firm |-> level_reserved9 == firm_total9);
 
   // The proof compares every stored word, which the last write stands for here
   a_trader_state :
   assert property (@(posedge clk) disable iff (!rst_n)
-      swept && trader_last_we |-> trader_last_reserved == trader_total[trader_last_index]);
+      swept9 && trader_last_we9 |-> trader_last_reserved9 == trader_last_total9);
 
   a_firm_state :
   assert property (@(posedge clk) disable iff (!rst_n)
-      swept && firm_last_we |-> firm_last_reserved == firm_total[firm_last_index]);
+      swept9 && firm_last_we9 |-> firm_last_reserved9 == firm_last_total9);
 
 endmodule
 

@@ -93,10 +93,29 @@ module pbr_hierarchy_level_checker
   // ---------------------------------------------------------------------------
   // Forwarding and credit check
   // ---------------------------------------------------------------------------
+  // The c8 entry and the results compared with it are registered and checked
+  // a cycle later, because Verilator copies every array that an assertion
+  // reads at each clock edge
+  logic                  forward_checked;
+  logic                  credit_checked;
+  logic [NOTIONAL_W-1:0] reserved_seen;
+  logic [NOTIONAL_W-1:0] shadow_seen;
+  logic                  credit_fail_seen;
+  logic                  expect_fail_seen;
+
+  always_ff @(posedge clk) begin
+    forward_checked  <= rst_n && checked8;
+    credit_checked   <= rst_n && checked8 && limit_known[8];
+    reserved_seen    <= reserved;
+    shadow_seen      <= shadow_reserved[index8];
+    credit_fail_seen <= credit_fail;
+    expect_fail_seen <= expect_fail;
+  end
+
   // Every older commit in the window reaches the op in c8
   a_reserved_forwarded :
   assert property (@(posedge clk) disable iff (!rst_n)
-      checked8 |-> reserved == shadow_reserved[index8]);
+      forward_checked |-> reserved_seen == shadow_seen);
 
   a_reserved_next :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -104,7 +123,7 @@ module pbr_hierarchy_level_checker
 
   a_credit_check :
   assert property (@(posedge clk) disable iff (!rst_n)
-      checked8 && limit_known[8] |-> credit_fail == expect_fail);
+      credit_checked |-> credit_fail_seen == expect_fail_seen);
 
   a_idle_passes :
   assert property (@(posedge clk) disable iff (!rst_n) !(active8 && in_range8) |-> !credit_fail);

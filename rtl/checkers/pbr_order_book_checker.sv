@@ -159,11 +159,29 @@ module pbr_order_book_checker
   a_head_ready :
   assert property (@(posedge clk) disable iff (!rst_n) do_insert |-> free_valid);
 
+  // Each check registers the shadow entries at the slot and ways that the
+  // commit touches and is asserted a cycle later. Verilator copies every
+  // array that an assertion reads at each clock edge, so the properties read
+  // only these registers.
+  logic inserted;
+  logic removed;
+  logic rewritten;
+  logic insert_slot_owned;
+  logic remove_slot_owned;
+
+  always_ff @(posedge clk) begin
+    inserted          <= rst_n && do_insert;
+    removed           <= rst_n && do_remove;
+    rewritten         <= rst_n && do_write && !insert;
+    insert_slot_owned <= owned[insert_slot];
+    remove_slot_owned <= owned[remove_slot];
+  end
+
   a_slot_once :
-  assert property (@(posedge clk) disable iff (!rst_n) do_insert |-> !owned[insert_slot]);
+  assert property (@(posedge clk) disable iff (!rst_n) inserted |-> !insert_slot_owned);
 
   a_slot_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) do_remove |-> owned[remove_slot]);
+  assert property (@(posedge clk) disable iff (!rst_n) removed |-> remove_slot_owned);
 
   // ---------------------------------------------------------------------------
   // Owners of slots and index ways
@@ -211,22 +229,39 @@ module pbr_order_book_checker
     if (do_insert && !insert_location.in_cam) way_owner[insert_way] <= commit_key;
   end
 
+  // Entries at the commit's slot and ways
+  logic       way_inserted;
+  logic       way_removed;
+  order_key_t touched_key;
+  order_key_t remove_slot_owner;
+  logic       insert_way_owned;
+  logic       remove_way_owned;
+  order_key_t remove_way_owner;
+
+  always_ff @(posedge clk) begin
+    way_inserted      <= rst_n && do_insert && !insert_location.in_cam;
+    way_removed       <= rst_n && do_remove && !remove_location.in_cam;
+    touched_key       <= commit_key;
+    remove_slot_owner <= slot_owner[remove_slot];
+    insert_way_owned  <= way_owned[insert_way];
+    remove_way_owned  <= way_owned[remove_way];
+    remove_way_owner  <= way_owner[remove_way];
+  end
+
   a_slot_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
-      do_remove |-> slot_owner[remove_slot] == commit_key);
+      removed |-> remove_slot_owner == touched_key);
 
   a_write_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
-      do_write && !insert |-> owned[remove_slot] && slot_owner[remove_slot] == commit_key);
+      rewritten |-> remove_slot_owned && remove_slot_owner == touched_key);
 
   a_way_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      do_insert && !insert_location.in_cam |-> !way_owned[insert_way]);
+  assert property (@(posedge clk) disable iff (!rst_n) way_inserted |-> !insert_way_owned);
 
   a_way_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
-      do_remove && !remove_location.in_cam |->
-      way_owned[remove_way] && way_owner[remove_way] == commit_key);
+      way_removed |-> remove_way_owned && remove_way_owner == touched_key);
 
   a_ways_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -244,9 +279,19 @@ module pbr_order_book_checker
     end
   end
 
+  logic                      occupancy_checked;
+  logic [1:0][BOOK_WAYS-1:0] occupancy_seen;
+  logic [1:0][BOOK_WAYS-1:0] held_seen;
+
+  always_ff @(posedge clk) begin
+    occupancy_checked <= rst_n && swept && commit_stage_valid;
+    occupancy_seen    <= occupancy8;
+    held_seen         <= held8;
+  end
+
   a_occupancy_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
-      swept && commit_stage_valid |-> occupancy8 == held8);
+      occupancy_checked |-> occupancy_seen == held_seen);
 
   // ---------------------------------------------------------------------------
   // Overflow CAM holds each key once
@@ -377,10 +422,22 @@ module pbr_order_book_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       kept_written |-> array_wdata.firm == written_firm && array_wdata.trader == written_trader);
 
+  logic [  FIRM_W-1:0] carried_firm9;
+  logic [TRADER_W-1:0] carried_trader9;
+  logic [  FIRM_W-1:0] removed_firm;
+  logic [TRADER_W-1:0] removed_trader;
+
+  always_ff @(posedge clk) begin
+    carried_firm9   <= carried_firm[8];
+    carried_trader9 <= carried_trader[8];
+    removed_firm    <= slot_firm[remove_slot];
+    removed_trader  <= slot_trader[remove_slot];
+  end
+
   a_pair_carried :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (do_write && !insert) || do_remove |->
-      carried_firm[8] == slot_firm[remove_slot] && carried_trader[8] == slot_trader[remove_slot]);
+      kept_written || removed |->
+      carried_firm9 == removed_firm && carried_trader9 == removed_trader);
 
   // ---------------------------------------------------------------------------
   // Walker probes and generated cancels
@@ -516,9 +573,19 @@ module pbr_order_book_checker
     pending_word[ENTRY_W-1:0] = cancelled(pending_word[ENTRY_W-1:0]);
   end
 
+  logic                    cancel_written;
+  logic [ORDER_WORD_W-1:0] cancel_word;
+  logic [ORDER_WORD_W-1:0] expected_word;
+
+  always_ff @(posedge clk) begin
+    cancel_written <= rst_n && array_we && cancel9;
+    cancel_word    <= array_wword;
+    expected_word  <= pending_word;
+  end
+
   a_cancel_only_flag :
   assert property (@(posedge clk) disable iff (!rst_n)
-      array_we && cancel9 |-> array_wword == pending_word);
+      cancel_written |-> cancel_word == expected_word);
 
 endmodule
 

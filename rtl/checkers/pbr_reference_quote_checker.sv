@@ -135,16 +135,9 @@ module pbr_reference_quote_checker
   // ---------------------------------------------------------------------------
   // A word is known once the sweep, a clear or a quote has written it. An
   // index is clean from its clear until its next accepted quote.
-  quote_t stored       [N_SYMBOLS];
-  logic   known        [N_SYMBOLS];
-  logic   clean        [N_SYMBOLS];
-  quote_t lookup_word;
-  logic   lookup_known;
-  logic   write_clean;
-
-  assign lookup_word  = stored[lookup_index];
-  assign lookup_known = known[lookup_index];
-  assign write_clean  = clean[quote_waddr];
+  quote_t stored[N_SYMBOLS];
+  logic   known [N_SYMBOLS];
+  logic   clean [N_SYMBOLS];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -178,12 +171,28 @@ module pbr_reference_quote_checker
   end
 
   // ---------------------------------------------------------------------------
+  // Entries that the cycle touches
+  // ---------------------------------------------------------------------------
+  // The shadow entries at the lookup and write indices are registered, and the
+  // properties read only these registers, because Verilator copies every
+  // array that an assertion reads at each clock edge
+  logic   lookup_checked;
+  quote_t lookup_word;
+  logic   path_written;
+  logic   write_clean;
+
+  always_ff @(posedge clk) begin
+    lookup_checked <= rst_n && lookup && known[lookup_index];
+    lookup_word    <= stored[lookup_index];
+    path_written   <= rst_n && path_write;
+    write_clean    <= clean[quote_waddr];
+  end
+
+  // ---------------------------------------------------------------------------
   // Table contents
   // ---------------------------------------------------------------------------
   property p_lookup_word;
-    @(posedge clk) disable iff (!rst_n) lookup && lookup_known |=> entry_quote == $past(
-        lookup_word
-    );
+    @(posedge clk) disable iff (!rst_n) lookup_checked |-> entry_quote == lookup_word;
   endproperty
   a_lookup_word :
   assert property (p_lookup_word);
@@ -200,7 +209,7 @@ module pbr_reference_quote_checker
   assert property (p_write_in_order);
 
   property p_no_write_after_clear;
-    @(posedge clk) disable iff (!rst_n) path_write |-> !write_clean;
+    @(posedge clk) disable iff (!rst_n) path_written |-> !write_clean;
   endproperty
   a_no_write_after_clear :
   assert property (p_no_write_after_clear);

@@ -438,7 +438,7 @@ checked. In the default build's top-level testbench the sampled copies fell
 from 1.9 MB to 13 KB a clock edge, and the share of run time spent refreshing
 them in ``random`` fell from 41 to 1.5 percent (sampled by perf).
 
-The table gives the run times of three top-level tests of the default build
+The table gives the run times of four top-level tests of the default build
 with the earlier and the present checkers. Both coverage binaries were built
 as ``make coverage`` builds them, and each test ran with its listed seed, the
 two versions side by side on the shared machine, whose load average was 20 to
@@ -448,6 +448,7 @@ two versions side by side on the shared machine, whose load average was 20 to
 Test        Seed  Earlier checkers      Present checkers
                   (wall / CPU seconds)  (wall / CPU seconds)
 =========== ===== ===================== =====================
+smoke       1     37.8 / 7.2            16.3 / 3.7
 random      3     54.5 / 17.0           28.5 / 8.7
 pair_full   19    480.6 / 182.3         285.9 / 95.8
 mc_race     1441  1,224.9 / 421.1       714.6 / 215.4

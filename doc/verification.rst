@@ -417,6 +417,45 @@ The scoreboard checks the items below in all runs.
   messages of other ports on its session, counted from its response or from
   the first beat of its port's previous approved message, whichever is later.
 
+Checker Cost under Verilator
+----------------------------
+
+Verilator keeps a sampled copy of every variable that a concurrent assertion
+reads and refreshes it at each clock edge, whole arrays included. The bound
+checkers therefore read their shadow tables only in clocked blocks, which
+register the entry at the index that the cycle touches together with the
+values compared with it, and the assertions read those registers a cycle
+later. This applies to the order slots, index ways and written order words
+of ``pbr_order_book_checker``, the owned slots of
+``pbr_book_free_list_checker``, the quote words of
+``pbr_reference_quote_checker``, the reserved notional of
+``pbr_hierarchy_level_checker`` and the trader and firm totals of
+``pbr_hierarchy_formal_props``. Each shadow is still written only at the
+index that a cycle writes. A failing entry fails the same assertion with the
+same values, one cycle later. Like every check, the delayed check is disabled
+while reset is asserted, so an op in the last cycle before a reset is not
+checked. In the default build's top-level testbench the sampled copies fell
+from 1.9 MB to 13 KB a clock edge, and the share of run time spent refreshing
+them in ``random`` fell from 41 to 1.5 percent (sampled by perf).
+
+The table gives the run times of four top-level tests of the default build
+with the earlier and the present checkers. Both coverage binaries were built
+as ``make coverage`` builds them, and each test ran with its listed seed, the
+two versions side by side on the shared machine, whose load average was 20 to
+28 throughout. CPU time is the user time of the run.
+
+=========== ===== ===================== =====================
+Test        Seed  Earlier checkers      Present checkers
+                  (wall / CPU seconds)  (wall / CPU seconds)
+=========== ===== ===================== =====================
+smoke       1     37.8 / 7.2            16.3 / 3.7
+random      3     54.5 / 17.0           28.5 / 8.7
+pair_full   19    480.6 / 182.3         285.9 / 95.8
+mc_race     1441  1,224.9 / 421.1       714.6 / 215.4
+=========== ===== ===================== =====================
+
+Each test passed with both versions.
+
 Test Lists
 ==========
 
@@ -576,7 +615,9 @@ name with its builds and what it covers.
    * - pair_full, pair_full_min, pair_full_max
      - default, min, max
      - Pair table filled by position loads, PAIR_FULL rejects alone and with a
-       band failure, a refused load and trading on loaded pairs.
+       band failure, a refused load and trading on loaded pairs. The key and
+       position of each load are written while the load before it reads
+       busy, as the interface specification allows (Control Operations).
    * - fairness, fairness_min
      - default, min
      - All ports to one session under a random sink, then two sessions with
@@ -1960,7 +2001,7 @@ table lists the properties and the concurrent assertion of
    * - a_untested
      - The untested count equals the generated cancels in the output buffer
        plus those issued in the last four cycles.
-     - a_untested
+     - a_untested_count
    * - a_room_take
      - No generated cancel is taken while a session that is not stalled is
        out of room.
@@ -2019,6 +2060,36 @@ take, and that an extra pass starts only with the walk idle and every marked
 session having room. The walker testbench checks the order of generated
 cancels against the probe results, and the stall time against its own count
 of the cycles that each session is out of room.
+
+The checker also keeps its own counts, from the probes, results and generated
+cancels that it sees taken and issued, of the keys held and of the generated
+cancels whose room test is still to come, as the interface specification
+defines them (Mass Cancel on Kill, Walker Ops). The table lists the
+properties that compare the walker with these counts.
+
+.. list-table:: Walker checker properties from the specification
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Assertion
+     - Meaning
+   * - a_reserved_keys
+     - The reservation that a probe is tested against equals the keys
+       returned and not yet taken by a generated cancel, the head key and
+       the keys of a result arriving in the cycle included, plus eight for
+       each probe taken whose result has not arrived, and it never passes
+       the key queue's 32 keys.
+   * - a_untested_count
+     - The untested count equals the generated cancels counted from the
+       cycle after their take to the fourth cycle after their issue.
+   * - a_out_of_room
+     - A session is out of room exactly when its room is no more than that
+       count.
+
+A fault applied by hand to a copy of the walker, which shortens its record
+of recent issues to three cycles in both the record and the count, fired
+none of the earlier checker's assertions, which restated those two lines. It
+fires a_untested_count in every test of ``dv/lists/walker.list``.
 
 Probe Result Proof
 ==================

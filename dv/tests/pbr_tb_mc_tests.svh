@@ -1367,6 +1367,120 @@
   endclass
 
   // ---------------------------------------------------------------------------
+  // mc_held_key: a key held in the key queue across a new start point
+  // ---------------------------------------------------------------------------
+  // One session holds tready low, so its generator FIFO fills and every
+  // generated cancel waits for room while the probes go on. The target's key
+  // is therefore still in the key queue when the kill is written again, and
+  // its generated cancel is issued after the new start point. The exchange
+  // rejects it, and the new pass, which began past the target's position,
+  // visits the target once more at its end.
+  class pbr_tb_test_mc_held_key extends pbr_tb_mc_position_test;
+    localparam int unsigned BLOCKERS = 24;
+    localparam int unsigned HOLD_CYCLES = 100;
+
+    function new(pbr_tb_env env);
+      super.new(env, "mc_held_key");
+      min_expectations = BLOCKERS + 4;
+      min_generated = BLOCKERS + 2;
+      min_reports = BLOCKERS;
+    endfunction
+
+    task scenario();
+      string what = "key held across a new start point";
+      int unsigned account = book_accounts[1];
+      int unsigned trader = traders[0];
+      int unsigned held = N_SESSIONS - 1;
+      pbr_tb_frame blockers[$];
+      pbr_tb_frame single[$];
+      pbr_tb_frame target;
+      pbr_tb_report report;
+      int unsigned expected[longint];
+      longint target_key;
+      longint launched;
+      longint answered;
+      int unsigned last_blocker = 0;
+      int unsigned waited = 0;
+
+      // Blockers on the held session early in the pass, then the target.
+      // Each is placed in the index as it is chosen, because a blocker that
+      // shares a bucket with an earlier one would otherwise go to its other
+      // bank, far later in the pass.
+      for (int unsigned k = 0; k < BLOCKERS; k++) begin
+        blockers.push_back(book_order(0, held, account, trader, k, coid_at(8, 48)));
+        void'(index.place(0, blockers[$].client_order_id()));
+        while (env.ports[0].queue.size() > 4) env.cycles(1);
+        send(blockers[$]);
+      end
+      env.wait_quiet(40);
+      expect_placed(blockers, "blockers");
+      foreach (blockers[k])
+        if (position(blockers[k]) > int'(last_blocker)) last_blocker = position(blockers[k]);
+      target = book_order(0, 0, account, trader, BLOCKERS,
+                          coid_at(last_blocker + 8, last_blocker + 16));
+      void'(index.place(0, target.client_order_id()));
+      send_wait(target, 40);
+      single.push_back(target);
+      expect_placed(single, "target");
+      target_key = key_of_frame(target);
+
+      // First request with the session held. The target's probe is issued
+      // within a cycle per position and per earlier generated cancel.
+      env.session_monitors[held].sink.mode = READY_NEVER;
+      set_enables(5'b00100);
+      mark();
+      note_kill(SOURCE_ACCOUNT, account, 1);
+      foreach (blockers[k]) expected[key_of_frame(blockers[k])] = 1;
+      expected[target_key] = 2;
+      launched = env.sys.cycle;
+      write_kill(SOURCE_ACCOUNT, account, 1);
+      while (env.sys.cycle < launched + 10 + longint'(position(target)) + longint'(BLOCKERS) + 40)
+        env.cycles(1);
+
+      // Second request while the key waits for room
+      write_kill(SOURCE_ACCOUNT, account, 1);
+      answered = env.axil.last_resp_cycle;
+      pointer_at_zero = 0;
+      env.cycles(HOLD_CYCLES);
+      expectations++;
+      if (tap.generated_count(target_key) != 0 || tap.record_count(target_key) != 0)
+        env.control_error($sformatf(
+                          "%s: %s: the target's generated cancel was sent before the hold ended at cycle %0d (second kill answered at %0d)",
+                          name, what, env.sys.cycle, answered));
+
+      // Room comes back, and the target's first generated cancel is rejected
+      env.session_monitors[held].sink.mode = READY_ALWAYS;
+      while (sent_since_mark(target_key) == 0) begin
+        env.cycles(1);
+        if (++waited > 20 * (BOOK_BUCKETS + 1))
+          $fatal(1, "%s: %s: no generated cancel of the target", name, what);
+      end
+      reject_cancel(target);
+      report = env.report_driver.reports[$];
+      while (env.report_driver.reports.size() > 0 || env.report_driver.busy) env.cycles(1);
+
+      // The pointer moves at most one position a cycle from the first start
+      // point, so the new pass reaches the target again no earlier than a
+      // whole pass after that point. Reports wait at most 16 cycles.
+      expectations++;
+      if (report.accept_cycle + 20 > launched + 10 + longint'(BOOK_BUCKETS) + 1 + longint'(position(target)))
+        env.control_error($sformatf("%s: %s: reject accepted at cycle %0d, too late for the second visit (first kill launched at %0d)",
+                                    name, what, report.accept_cycle, launched));
+      walk_end();
+      expect_cancels(expected, what);
+      $display("%s: target at position %0d after blockers up to %0d, second kill answered at cycle %0d, reject accepted at %0d",
+               name, position(target), last_blocker, answered, report.accept_cycle);
+
+      // Confirms release every level
+      kill(SOURCE_ACCOUNT, account, 0);
+      set_enables(0);
+      confirm_generated();
+      clear_book();
+      check_levels();
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
   // mc_race: orders approved just before the kill, and ops on one order at
   // every issue distance from its generated cancel
   // ---------------------------------------------------------------------------
@@ -2927,6 +3041,7 @@
     pbr_tb_test_mc_disabled         test_disabled;
     pbr_tb_test_mc_midwalk          test_midwalk;
     pbr_tb_test_mc_reject_cancel    test_reject_cancel;
+    pbr_tb_test_mc_held_key         test_held_key;
     pbr_tb_test_mc_race             test_race;
     pbr_tb_test_mc_head_hold        test_head_hold;
     pbr_tb_test_mc_stalled_session  test_stalled_session;
@@ -2951,6 +3066,10 @@
       "mc_reject_cancel": begin
         test_reject_cancel = new(env);
         return test_reject_cancel;
+      end
+      "mc_held_key": begin
+        test_held_key = new(env);
+        return test_held_key;
       end
       "mc_race": begin
         test_race = new(env);

@@ -1118,8 +1118,8 @@ with each. From these it states, for every walk, how many generated cancels
 each of its orders must be sent. That is one for an order that is live, not
 cancel-pending and in a killed scope, none for every other order, and a
 second only after the exchange has rejected the first and a new request has
-come. Each
-generated cancel is compared field by field with the new order that placed
+started a pass after the probe that found the order. Each generated cancel is
+compared field by field with the new order that placed
 it (session, ``tid``, four beats and framing), and with audit so is its
 record, the matched kinds included wherever the kills and enables stood still
 through the walk. A test fails when it checks fewer expectations or sees
@@ -1192,6 +1192,19 @@ The table lists the tests, their builds and what each covers.
        walk and a second kill cancel exactly those orders again.
        At the default build the test fails if the walk had ended before
        the second write.
+   * - mc_held_key
+     - default, min, min_stp, max, layout
+     - By position. The last session holds ``tready`` low, so 24 orders
+       early in the pass fill its generator FIFO and the room hold keeps
+       every later generated cancel. The key of a target order just past
+       them is probed and waits in the key queue while the account kill is
+       written again. After 100 more cycles the session resumes, the
+       target's first generated cancel, issued after the new start point,
+       is rejected, and the new pass sends it a second one when it reaches
+       the target's position. The target must be sent exactly two
+       generated cancels and each blocker one. The test also fails if the
+       target's cancel leaves before the hold ends or the reject comes too
+       late for the second visit.
    * - mc_race
      - default
      - New orders back to back on every port with an account, session,
@@ -3299,9 +3312,19 @@ pbr_tb_test_random::random_write() to the test's own override and so drove
 pin pulses back to back. The test now reaches those writes through a
 non-virtual task, and the testbench holds each pin level for at least one
 cycle. With these changes mc_random still ended with one error under
-Verilator, a second generated cancel of one order with no walk request or
-stalled session seen since the first, whose cause is not known. Its
-stimulus has changed since, and in the last coverage run it passed.
+Verilator, a second generated cancel of one order (seq 32379, order 4/955)
+with no walk request or stalled session seen since the first. The walker had
+done what the specification allows. The order's key was probed at bucket
+6123 and waited about 690 cycles in the key queue while generated cancels
+were held for room. In that time an account kill was written again, and its
+pass began at bucket 6152. The first generated cancel, issued after that
+start point, was rejected by the exchange, and the new pass reached bucket
+6123 again about 10,000 cycles later and sent a second one. The repeat check
+of that revision excused a repeat only after a request answered at most seven
+cycles before the first cancel. The current check, which bounds the issue of
+the probe behind the first cancel from the start of its walk, accepts it. The
+same run with only that check added passed under Verilator, and mc_held_key
+drives the sequence at every build.
 
 cg_random was listed earlier while the order book checker's
 a_new_order_level took its antecedent from a reset cycle, in which the array

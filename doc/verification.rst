@@ -1119,14 +1119,14 @@ each of its orders must be sent. That is one for an order that is live, not
 cancel-pending and in a killed scope, none for every other order, and a
 second only after the exchange has rejected the first and a new request has
 started a pass after the probe that found the order. Each generated cancel is
-compared field by field with the new order that placed
-it (session, ``tid``, four beats and framing), and with audit so is its
-record, the matched kinds included wherever the kills and enables stood still
-through the walk. A test fails when it checks fewer expectations or sees
-fewer generated cancels than it sets out to, and when the number of
-responses differs from the number of frames it sent. After each scenario the
-test confirms the cancelled orders, a third of them after a partial fill,
-and reads back every account, firm and trader it used.
+compared field by field with the new order that placed it (session, ``tid``,
+four beats and framing), and with audit so is its record, the matched kinds
+included wherever the kills and enables stood still through the walk. A test
+fails when it checks fewer expectations or sees fewer generated cancels than
+it sets out to, and when the number of responses differs from the number of
+frames it sent. After each scenario the test confirms the cancelled orders,
+a third of them after a partial fill, and reads back every account, firm and
+trader it used.
 
 Some tests send their orders from port 0 one after another, so that the index
 is filled in send order. The test places each order by the rule of the
@@ -3316,8 +3316,8 @@ Verilator, a second generated cancel of one order (seq 32379, order 4/955)
 with no walk request or stalled session seen since the first. The walker had
 done what the specification allows. The order's key was probed at bucket
 6123 and waited about 690 cycles in the key queue while generated cancels
-were held for room. In that time an account kill was written again, and its
-pass began at bucket 6152. The first generated cancel, issued after that
+were held for room. In that time two account kills were written, and the
+pass of the later one began at bucket 6152. The first generated cancel, issued after that
 start point, was rejected by the exchange, and the new pass reached bucket
 6123 again about 10,000 cycles later and sent a second one. The repeat check
 of that revision excused a repeat only after a request answered at most seven

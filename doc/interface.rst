@@ -1069,14 +1069,15 @@ extends the walk over it again, when an extra pass (section 11.8) visits it
 again, or by a later walk. That is the only way in which one walk sends one
 order more than one generated cancel, and each further one follows a
 REJECT_CANCEL of the one before. A request extends the walk over an order
-again when its start point follows the probe that returned the order's key.
-The generated cancel from that probe can still be issued after the start
-point, because the key waits in the key queue while generated cancels are
-held for room (section 11.4). If the exchange rejects that cancel, the order
-is sent a second one when the new pass reaches its position. Which orders are
-cancelled is decided when each is visited, from the kill state and the enables
-of that cycle, so a kill or an enable that is cleared before the visit cancels
-nothing more.
+again when the probe that returned the order's key was taken into the output
+buffer before the cycle before the request's start point, as that probe is not
+part of the new pass. The generated cancel from that probe can still be issued
+after the start point, since its key can wait in the key queue, as it does
+while generated cancels are held for room (section 11.4). If the exchange
+rejects that cancel, the new pass sends the order a second one when it reaches
+the order's position. Which orders are cancelled is decided when each is visited, from the
+kill state and the enables of that cycle, so a kill or an enable that is
+cleared before the visit cancels nothing more.
 
 Room and the Extra Pass
 -----------------------

@@ -1072,12 +1072,13 @@ REJECT_CANCEL of the one before. A request extends the walk over an order
 again when the probe that returned the order's key was taken into the output
 buffer before the cycle before the request's start point, as that probe is not
 part of the new pass. The generated cancel from that probe can still be issued
-after the start point, since its key can wait in the key queue, as it does
-while generated cancels are held for room (section 11.4). If the exchange
-rejects that cancel, the new pass sends the order a second one when it reaches
-the order's position. Which orders are cancelled is decided when each is visited, from the
-kill state and the enables of that cycle, so a kill or an enable that is
-cleared before the visit cancels nothing more.
+after the start point, since its key can wait in the key queue while probes
+go ahead of generated cancels or while generated cancels are held for room
+(section 11.4). If the exchange rejects that cancel, the new pass sends the
+order a second one when it reaches the order's position. Which orders are
+cancelled is decided when each is visited, from the kill state and the enables
+of that cycle, so a kill or an enable that is cleared before the visit cancels
+nothing more.
 
 Room and the Extra Pass
 -----------------------

@@ -3315,16 +3315,20 @@ cycle. With these changes mc_random still ended with one error under
 Verilator, a second generated cancel of one order (seq 32379, order 4/955)
 with no walk request or stalled session seen since the first. The walker had
 done what the specification allows. The order's key was probed at bucket
-6123 and waited about 690 cycles in the key queue while generated cancels
-were held for room. In that time two account kills were written, and the
-pass of the later one began at bucket 6152. The first generated cancel, issued after that
+6123 and waited about 690 cycles in the key queue. Under the port and report
+traffic the walker was picked about one cycle in eight, with no pick for up to
+120 cycles, and a probe went ahead of a generated cancel whenever the key
+queue had room for its keys, so only nine generated cancels were taken in that
+time. Meanwhile two account kills were written, and the pass of the later one
+began at bucket 6152. The first generated cancel, issued after that
 start point, was rejected by the exchange, and the new pass reached bucket
 6123 again about 10,000 cycles later and sent a second one. The repeat check
 of that revision excused a repeat only after a request answered at most seven
 cycles before the first cancel. The current check, which bounds the issue of
 the probe behind the first cancel from the start of its walk, accepts it. The
-same run with only that check added passed under Verilator, and mc_held_key
-drives the sequence at every build.
+same run with only that check added passed under Verilator. mc_held_key
+drives the same sequence at every build, with the key held by the room hold
+instead.
 
 cg_random was listed earlier while the order book checker's
 a_new_order_level took its antecedent from a reset cycle, in which the array

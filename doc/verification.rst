@@ -1294,11 +1294,18 @@ The table lists the tests, their builds and what each covers.
        the finer notional cost.
 
 The min and min_stp builds have no audit, so their runs of these tests are
-checked from the session streams alone. No run of the whole list is recorded
-with this plan. With the stall time of 4,096 cycles, mc_head_hold,
-mc_stalled_session, mc_stalled_session_layout and mc_stall_time_max were run
-under the simulator and passed. The longest run out of room in
-mc_stall_time_max was 1,917 cycles.
+checked from the session streams alone. With the stall time of 4,096 cycles,
+mc_head_hold, mc_stalled_session, mc_stalled_session_layout and
+mc_stall_time_max were run under the simulator and passed. The longest run out
+of room in mc_stall_time_max was 1,917 cycles.
+
+The whole list, with mc_held_key, was run on the release 1.4 RTL under the
+simulator (``scripts/run_tests.sh tools/sim.sh OUT dv/lists/mass_cancel.list``)
+and under Verilator 5.052, each build on its own binary made with the options
+of ``scripts/coverage.sh``. In both, every test passed except the two listed
+known failures, mc_random_min and mc_random_min_stp, which failed with more
+than 65 placements of the held reports. Under Verilator mc_kill_kinds_max took
+1,096 s and mc_disabled_max 1,407 s.
 
 Macro-Mapped Tests
 ------------------

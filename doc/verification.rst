@@ -1159,15 +1159,15 @@ with each. From these it states, for every walk, how many generated cancels
 each of its orders must be sent. That is one for an order that is live, not
 cancel-pending and in a killed scope, none for every other order, and a
 second only after the exchange has rejected the first and a new request has
-come. Each
-generated cancel is compared field by field with the new order that placed
-it (session, ``tid``, four beats and framing), and with audit so is its
-record, the matched kinds included wherever the kills and enables stood still
-through the walk. A test fails when it checks fewer expectations or sees
-fewer generated cancels than it sets out to, and when the number of
-responses differs from the number of frames it sent. After each scenario the
-test confirms the cancelled orders, a third of them after a partial fill,
-and reads back every account, firm and trader it used.
+started a pass after the probe that found the order. Each generated cancel is
+compared field by field with the new order that placed it (session, ``tid``,
+four beats and framing), and with audit so is its record, the matched kinds
+included wherever the kills and enables stood still through the walk. A test
+fails when it checks fewer expectations or sees fewer generated cancels than
+it sets out to, and when the number of responses differs from the number of
+frames it sent. After each scenario the test confirms the cancelled orders,
+a third of them after a partial fill, and reads back every account, firm and
+trader it used.
 
 Some tests send their orders from port 0 one after another, so that the index
 is filled in send order. The test places each order by the rule of the
@@ -1233,6 +1233,19 @@ The table lists the tests, their builds and what each covers.
        walk and a second kill cancel exactly those orders again.
        At the default build the test fails if the walk had ended before
        the second write.
+   * - mc_held_key
+     - default, min, min_stp, max, layout
+     - By position. The last session holds ``tready`` low, so 24 orders
+       early in the pass fill its generator FIFO and the room hold keeps
+       every later generated cancel. The key of a target order just past
+       them is probed and waits in the key queue while the account kill is
+       written again. After 100 more cycles the session resumes, the
+       target's first generated cancel, issued after the new start point,
+       is rejected, and the new pass sends it a second one when it reaches
+       the target's position. The target must be sent exactly two
+       generated cancels and each blocker one. The test also fails if the
+       target's cancel leaves before the hold ends or the reject comes too
+       late for the second visit.
    * - mc_race
      - default
      - New orders back to back on every port with an account, session,
@@ -1322,11 +1335,18 @@ The table lists the tests, their builds and what each covers.
        the finer notional cost.
 
 The min and min_stp builds have no audit, so their runs of these tests are
-checked from the session streams alone. No run of the whole list is recorded
-with this plan. With the stall time of 4,096 cycles, mc_head_hold,
-mc_stalled_session, mc_stalled_session_layout and mc_stall_time_max were run
-under the simulator and passed. The longest run out of room in
-mc_stall_time_max was 1,917 cycles.
+checked from the session streams alone. With the stall time of 4,096 cycles,
+mc_head_hold, mc_stalled_session, mc_stalled_session_layout and
+mc_stall_time_max were run under the simulator and passed. The longest run out
+of room in mc_stall_time_max was 1,917 cycles.
+
+The whole list, with mc_held_key, was run on the release 1.4 RTL under the
+simulator (``scripts/run_tests.sh tools/sim.sh OUT dv/lists/mass_cancel.list``)
+and under Verilator 5.052, each build on its own binary made with the options
+of ``scripts/coverage.sh``. In both, every test passed except the two listed
+known failures, mc_random_min and mc_random_min_stp, which failed with more
+than 65 placements of the held reports. Under Verilator mc_kill_kinds_max took
+1,096 s and mc_disabled_max 1,407 s.
 
 Macro-Mapped Tests
 ------------------
@@ -3370,9 +3390,23 @@ pbr_tb_test_random::random_write() to the test's own override and so drove
 pin pulses back to back. The test now reaches those writes through a
 non-virtual task, and the testbench holds each pin level for at least one
 cycle. With these changes mc_random still ended with one error under
-Verilator, a second generated cancel of one order with no walk request or
-stalled session seen since the first, whose cause is not known. Its
-stimulus has changed since, and in the last coverage run it passed.
+Verilator, a second generated cancel of one order (seq 32379, order 4/955)
+with no walk request or stalled session seen since the first. The walker had
+done what the specification allows. The order's key was probed at bucket
+6123 and waited about 690 cycles in the key queue. Under the port and report
+traffic the walker was picked about one cycle in eight, with no pick for up to
+120 cycles, and a probe went ahead of a generated cancel whenever the key
+queue had room for its keys, so only nine generated cancels were taken in that
+time. Meanwhile two account kills were written, and the pass of the later one
+began at bucket 6152. The first generated cancel, issued after that
+start point, was rejected by the exchange, and the new pass reached bucket
+6123 again about 10,000 cycles later and sent a second one. The repeat check
+of that revision excused a repeat only after a request answered at most seven
+cycles before the first cancel. The current check, which bounds the issue of
+the probe behind the first cancel from the start of its walk, accepts it. The
+same run with only that check added passed under Verilator. mc_held_key
+drives the same sequence at every build, with the key held by the room hold
+instead.
 
 cg_random was listed earlier while the order book checker's
 a_new_order_level took its antecedent from a reset cycle, in which the array

@@ -694,6 +694,7 @@ class pbr_tb_env;
     logic [63:0] results[4];
     wide_t expected;
     control_op(CTL_OP_READ_ACCOUNT, account, 0, 0, 0, 0, ok, results);
+    scoreboard.settle_reserved(CTL_OP_READ_ACCOUNT, account, {results[1][31:0], results[0]});
     expected = model.reserved_of(account);
     if (scoreboard.verbose) begin
       $display("[%0d] read account %0d: %0d, expected %0d", sys.cycle, account, {
@@ -715,6 +716,7 @@ class pbr_tb_env;
     logic [63:0] results[4];
     pbr_tb_pair pair;
     control_op(CTL_OP_READ_PAIR, account, 0, 0, key, 0, ok, results);
+    scoreboard.settle_pair(account, key, ok, results[0], results[1], results[2]);
     // Without the pair table no pair is ever found
     pair = PAIR_LIMIT_EN ? model.pair_of(account, key) : null;
     if (scoreboard.verbose) begin
@@ -845,6 +847,7 @@ class pbr_tb_env;
     wide_t expected;
     string level = (kind == CTL_OP_READ_TRADER) ? "trader" : "firm";
     control_op(kind, index, 0, 0, 0, 0, ok, results);
+    scoreboard.settle_reserved(kind, index, {results[1][31:0], results[0]});
     expected = (kind == CTL_OP_READ_TRADER) ? model.trader_reserved_of(index) :
         model.firm_reserved_of(index);
     if (scoreboard.verbose)
@@ -1041,6 +1044,7 @@ class pbr_tb_env;
   // Counters and identification
   // ---------------------------------------------------------------------------
   task check_counters();
+    logic [31:0] applied, unmatched, overfill, generated;
     if (scoreboard.walks.any_open()) wait_walk_end();
     wait_quiet(16);
     for (int p = 0; p < N_PORTS; p++) begin
@@ -1050,12 +1054,21 @@ class pbr_tb_env;
     end
     for (int r = 0; r < 32; r++)
       expect_read(REG_REASON_REJECTS + 16'(4 * r), 32'(model.reason_rejects[r]), "REASON");
-    expect_read(REG_RPT_APPLIED, 32'(model.reports_applied), "RPT_APPLIED");
-    expect_read(REG_RPT_UNMATCHED, 32'(model.reports_unmatched), "RPT_UNMATCHED");
-    expect_read(REG_RPT_OVERFILL, 32'(model.reports_overfill), "RPT_OVERFILL");
+    read(REG_RPT_APPLIED, applied);
+    read(REG_RPT_UNMATCHED, unmatched);
+    read(REG_RPT_OVERFILL, overfill);
+    read(REG_GEN_CANCELS, generated);
+    scoreboard.settle_counts(applied, unmatched, overfill, generated);
+    if (applied !== 32'(model.reports_applied))
+      control_error($sformatf("RPT_APPLIED read %08h, expected %08h", applied, 32'(model.reports_applied)));
+    if (unmatched !== 32'(model.reports_unmatched))
+      control_error($sformatf("RPT_UNMATCHED read %08h, expected %08h", unmatched, 32'(model.reports_unmatched)));
+    if (overfill !== 32'(model.reports_overfill))
+      control_error($sformatf("RPT_OVERFILL read %08h, expected %08h", overfill, 32'(model.reports_overfill)));
+    if (generated !== 32'(model.generated_cancels))
+      control_error($sformatf("GEN_CANCELS read %08h, expected %08h", generated, 32'(model.generated_cancels)));
     expect_read(REG_RPT_MALFORMED, 32'(model.reports_malformed), "RPT_MALFORMED");
     expect_read(REG_REF_DROPPED, 32'(model.references_dropped), "REF_DROPPED");
-    expect_read(REG_GEN_CANCELS, 32'(model.generated_cancels), "GEN_CANCELS");
   endtask
 
   task check_identity();

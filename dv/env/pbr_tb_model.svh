@@ -5,6 +5,13 @@
 typedef logic [127:0] wide_t;
 typedef logic signed [127:0] signed_wide_t;
 
+// Report counters that depend on where reports were placed
+typedef struct packed {
+  longint applied;
+  longint unmatched;
+  longint overfill;
+} report_counts_t;
+
 // Model-only keys of state that no COMMIT writes
 localparam int unsigned TABLE_ACCOUNT_KILL = 'hA;
 localparam int unsigned TABLE_GLOBAL_KILL = 'h10;
@@ -336,6 +343,7 @@ class pbr_tb_order;
     new_price       = saved.new_price;
     new_total       = saved.new_total;
     cancel_pending  = saved.cancel_pending;
+    generated_owed  = saved.generated_owed;
     current_level   = saved.current_level;
     pending_level   = saved.pending_level;
   endfunction
@@ -393,7 +401,48 @@ class pbr_tb_report_undo;
   bit                             had_live;
   int unsigned                    live;
   longint unsigned                counters[4];
+  longint unsigned                generated;
   int unsigned                    removed;
+endclass
+
+// -----------------------------------------------------------------------------
+// Another state of a merged placement, as offsets from its model
+// -----------------------------------------------------------------------------
+// Alternatives are shared between copies of a model and never changed.
+class pbr_tb_alternative;
+  report_counts_t counts;
+  longint         positions[string];
+
+  function bit empty();
+    return counts == '0 && positions.size() == 0;
+  endfunction
+
+  function bit same(pbr_tb_alternative other);
+    if (counts != other.counts || positions.size() != other.positions.size()) return 0;
+    foreach (positions[name])
+    if (!other.positions.exists(name) || other.positions[name] != positions[name]) return 0;
+    return 1;
+  endfunction
+
+  function longint position_of(string name);
+    return positions.exists(name) ? positions[name] : 0;
+  endfunction
+
+  // Offsets of this and another added (sign 1) or the other's taken away
+  // (sign -1)
+  function pbr_tb_alternative combined(pbr_tb_alternative other, longint sign);
+    pbr_tb_alternative result = new();
+    result.counts.applied = counts.applied + sign * other.counts.applied;
+    result.counts.unmatched = counts.unmatched + sign * other.counts.unmatched;
+    result.counts.overfill = counts.overfill + sign * other.counts.overfill;
+    result.positions = positions;
+    foreach (other.positions[name]) begin
+      longint value = position_of(name) + sign * other.positions[name];
+      if (value == 0) result.positions.delete(name);
+      else result.positions[name] = value;
+    end
+    return result;
+  endfunction
 endclass
 
 // -----------------------------------------------------------------------------
@@ -519,6 +568,10 @@ class pbr_tb_model;
   longint unsigned         reports_malformed;
   longint unsigned         references_dropped;
 
+  // Other states of a placement merged with others that differ only in
+  // report counters and pair positions
+  pbr_tb_alternative       alternatives                 [$];
+
   function new();
     reset();
   endfunction
@@ -550,10 +603,12 @@ class pbr_tb_model;
     reports_overfill = 0;
     reports_malformed = 0;
     references_dropped = 0;
+    alternatives.delete();
     generated_cancels = 0;
     removed_orders.delete();
     removed_records.delete();
     cancelled_orders.delete();
+    walk_removed.delete();
     scope_history.delete();
   endfunction
 
@@ -827,6 +882,15 @@ class pbr_tb_model;
   longint removed_orders[$];
   pbr_tb_order removed_records[longint];
   longint cancelled_orders[$];
+
+  // Without audit, in another placement: orders removed while a walk can
+  // be active
+  pbr_tb_order walk_removed[longint];
+
+  // Without audit: for each order with a generated cancel seen on its
+  // session and not yet judged, the first beat of the earliest such
+  // message. Shared by every placement's model.
+  static longint generated_waiting[longint];
 
   // Generated cancels applied, as the GEN_CANCELS counter counts them
   longint unsigned generated_cancels;
@@ -1788,6 +1852,7 @@ class pbr_tb_model;
     reports_unmatched = from.reports_unmatched;
     reports_overfill  = from.reports_overfill;
     reports_malformed = from.reports_malformed;
+    alternatives      = from.alternatives;
     generated_cancels = from.generated_cancels;
   endfunction
 
@@ -1804,30 +1869,133 @@ class pbr_tb_model;
     return 1;
   endfunction
 
-  // Whether two placements have come to the same state
+  // Whether two placements have come to the same state. The report
+  // counters and pair positions are left out, because they are kept as
+  // alternatives when placements merge. Without the pair table no check or
+  // control read shows a pair, so pairs are left out too.
   function bit same_risk(pbr_tb_model other);
-    if (orders.size() != other.orders.size() || pairs.size() != other.pairs.size() ||
-        !same_sums(reserved, other.reserved) || !same_sums(firm_reserved, other.firm_reserved) ||
-        !same_sums(trader_reserved, other.trader_reserved) ||
-        reports_applied != other.reports_applied ||
-        reports_unmatched != other.reports_unmatched || reports_overfill != other.reports_overfill)
+    if (orders.size() != other.orders.size() || !same_sums(reserved, other.reserved) ||
+        !same_sums(firm_reserved, other.firm_reserved) ||
+        !same_sums(trader_reserved, other.trader_reserved))
       return 0;
     foreach (orders[id])
     if (!other.orders.exists(id) || !orders[id].same_state(other.orders[id])) return 0;
+    if (!PAIR_LIMIT_EN) return 1;
+    if (pairs.size() != other.pairs.size()) return 0;
     foreach (pairs[name]) begin
       pbr_tb_pair mine = pairs[name];
       pbr_tb_pair theirs;
       if (!other.pairs.exists(name)) return 0;
       theirs = other.pairs[name];
-      if (mine.position != theirs.position || mine.open_buys != theirs.open_buys ||
-          mine.open_sells != theirs.open_sells)
-        return 0;
+      if (mine.open_buys != theirs.open_buys || mine.open_sells != theirs.open_sells) return 0;
       if (STP_EN)
         foreach (mine.levels.count[l])
         if (mine.levels.count[l] != theirs.levels.count[l] ||
             (mine.levels.count[l] != 0 && mine.levels.price[l] != theirs.levels.price[l]))
           return 0;
     end
+    return 1;
+  endfunction
+
+  // Offsets from this model to another in the same state otherwise
+  function pbr_tb_alternative offset_to(pbr_tb_model other);
+    pbr_tb_alternative result = new();
+    result.counts.applied = longint'(other.reports_applied - reports_applied);
+    result.counts.unmatched = longint'(other.reports_unmatched - reports_unmatched);
+    result.counts.overfill = longint'(other.reports_overfill - reports_overfill);
+    if (PAIR_LIMIT_EN)
+      foreach (other.pairs[name])
+      if (pairs.exists(name) && other.pairs[name].position != pairs[name].position)
+        result.positions[name] = other.pairs[name].position - pairs[name].position;
+    return result;
+  endfunction
+
+  function void add_alternative(pbr_tb_alternative alternative);
+    if (alternative.empty()) return;
+    foreach (alternatives[i]) if (alternatives[i].same(alternative)) return;
+    alternatives.push_back(alternative);
+  endfunction
+
+  // Takes the states of another placement with the same state otherwise
+  function void merge_alternatives(pbr_tb_model other);
+    pbr_tb_alternative offset = offset_to(other);
+    add_alternative(offset);
+    foreach (other.alternatives[i]) add_alternative(offset.combined(other.alternatives[i], 1));
+  endfunction
+
+  function void shift(pbr_tb_alternative alternative);
+    reports_applied += alternative.counts.applied;
+    reports_unmatched += alternative.counts.unmatched;
+    reports_overfill += alternative.counts.overfill;
+    foreach (alternative.positions[name])
+    if (pairs.exists(name)) pairs[name].position += alternative.positions[name];
+  endfunction
+
+  // Makes an alternative the model's own state, and the model's state one
+  // of the alternatives
+  function void rebase(pbr_tb_alternative alternative);
+    pbr_tb_alternative others[$] = alternatives;
+    pbr_tb_alternative zero = new();
+    shift(alternative);
+    alternatives.delete();
+    add_alternative(zero.combined(alternative, -1));
+    foreach (others[i]) add_alternative(others[i].combined(alternative, -1));
+  endfunction
+
+  // Whether the alternatives differ in the position of a pair
+  function bit position_varies(string name);
+    foreach (alternatives[i]) if (alternatives[i].positions.exists(name)) return 1;
+    return 0;
+  endfunction
+
+  // Drops the alternatives whose position of one of the pairs differs
+  function void keep_positions(string names[$]);
+    pbr_tb_alternative kept[$];
+    foreach (alternatives[i]) begin
+      bit same = 1;
+      foreach (names[n]) if (alternatives[i].positions.exists(names[n])) same = 0;
+      if (same) kept.push_back(alternatives[i]);
+    end
+    alternatives = kept;
+  endfunction
+
+  // Whether the model or one of its alternatives has the given report
+  // counters, 32 bits each as the registers hold them, and the first that
+  // does becomes the model's state
+  function bit settle_counts(logic [31:0] applied, logic [31:0] unmatched, logic [31:0] overfill);
+    pbr_tb_alternative kept[$];
+    if (applied == 32'(reports_applied) && unmatched == 32'(reports_unmatched) &&
+        overfill == 32'(reports_overfill))
+      kept.push_back(null);
+    foreach (alternatives[i])
+    if (applied == 32'(reports_applied + alternatives[i].counts.applied) &&
+        unmatched == 32'(reports_unmatched + alternatives[i].counts.unmatched) &&
+        overfill == 32'(reports_overfill + alternatives[i].counts.overfill))
+      kept.push_back(alternatives[i]);
+    return settle_to(kept);
+  endfunction
+
+  // Same for the position of a pair that exists
+  function bit settle_position(string name, longint position);
+    pbr_tb_alternative kept[$];
+    if (!pairs.exists(name)) return 0;
+    if (pairs[name].position == position) kept.push_back(null);
+    foreach (alternatives[i])
+    if (pairs[name].position + alternatives[i].position_of(name) == position)
+      kept.push_back(alternatives[i]);
+    return settle_to(kept);
+  endfunction
+
+  // Keeps the given states (null for the model's own), the first as the
+  // model's
+  function bit settle_to(pbr_tb_alternative kept[$]);
+    pbr_tb_alternative zero = new();
+    pbr_tb_alternative states[$];
+    if (kept.size() == 0) return 0;
+    foreach (kept[i]) states.push_back((kept[i] == null) ? zero : kept[i]);
+    shift(states[0]);
+    alternatives.delete();
+    for (int i = 1; i < states.size(); i++) add_alternative(states[i].combined(states[0], -1));
     return 1;
   endfunction
 
@@ -1839,6 +2007,7 @@ class pbr_tb_model;
   function pbr_tb_report_undo try_report(pbr_tb_report report);
     pbr_tb_report_undo undo = new();
     undo.counters = '{reports_applied, reports_unmatched, reports_overfill, reports_malformed};
+    undo.generated = generated_cancels;
     undo.removed = removed_orders.size();
     undo.order_id = order_key(report.port, report.client_order_id);
     if (!report.malformed() && orders.exists(undo.order_id)) begin
@@ -1874,6 +2043,7 @@ class pbr_tb_model;
     {reports_applied, reports_unmatched, reports_overfill, reports_malformed} = {
       undo.counters[0], undo.counters[1], undo.counters[2], undo.counters[3]
     };
+    generated_cancels = undo.generated;
     while (removed_orders.size() > undo.removed) begin
       removed_records.delete(removed_orders[$]);
       void'(removed_orders.pop_back());
@@ -1930,6 +2100,15 @@ class pbr_tb_model;
       return REPORT_OUTCOME_UNMATCHED;
     end
     order = orders[order_id];
+
+    // A report accepted after the first beat of a generated cancel of its
+    // order follows that cancel, whose message can still wait to be judged
+    if (!AUDIT_EN && generated_waiting.exists(order_id) &&
+        report.accept_cycle > generated_waiting[order_id] && !order.cancel_pending &&
+        !order.generated_owed) begin
+      apply_generated(order);
+      order.generated_owed = 1;
+    end
     reserve_before = order.reserve();
     open_before = order.open_quantity();
 

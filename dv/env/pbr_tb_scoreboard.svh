@@ -31,6 +31,7 @@ class pbr_tb_placement;
   pbr_tb_slot_t     slots  [$];
   pbr_tb_evaluation result;
   longint           origin;
+  longint           bound;
 endclass
 
 class pbr_tb_scoreboard;
@@ -135,6 +136,8 @@ class pbr_tb_scoreboard;
   // Without audit: numbers with no record that a walker op or a report
   // still held can have taken, in sequence order, with their issue windows
   pbr_tb_slot_t                 slots                                      [$];
+  longint                       report_bound;
+  longint                       control_history                            [$];
   longint unsigned              reports_forced;
   longint unsigned              reports_commuted;
 
@@ -145,6 +148,7 @@ class pbr_tb_scoreboard;
   longint unsigned              placements_taken;
   longint unsigned              placements_merged;
   int unsigned                  placements_most;
+  longint unsigned              placements_split;
   bit                           placements_overflowed;
 
   function new(virtual pbr_tb_sys_if sys);
@@ -196,6 +200,8 @@ class pbr_tb_scoreboard;
   function void clear_slots();
     placements.delete();
     slots.delete();
+    report_bound = -1;
+    control_history.delete();
   endfunction
 
   function void fail(string text);
@@ -254,6 +260,8 @@ class pbr_tb_scoreboard;
 
   function void control_issued(pbr_tb_control op = null);
     control_cycles.push_back(sys.cycle);
+    control_history.push_back(sys.cycle);
+    if (control_history.size() > 64) void'(control_history.pop_front());
     walks.control_issued();
     control_ops.push_back(op);
   endfunction
@@ -267,7 +275,23 @@ class pbr_tb_scoreboard;
     op = control_ops.pop_front();
     if (op == null) return;
     op.seq = n;
+    if (op.kind == CTL_OP_READ_PAIR || op.kind == CTL_OP_LOAD_POSITION) begin
+      string names[$];
+      names.push_back(pbr_tb_model::pair_key(op.account, op.key));
+      split_before(names, 0, n);
+    end
     model.control_expect(op);
+
+    // A position load changes every placement
+    if (op.kind == CTL_OP_LOAD_POSITION)
+      foreach (placements[i]) begin
+        pbr_tb_control twin = new();
+        twin.kind = op.kind;
+        twin.account = op.account;
+        twin.key = op.key;
+        twin.position = op.position;
+        placements[i].model.control_expect(twin);
+      end
   endfunction
 
   function void response_seen(pbr_tb_response response);
@@ -685,6 +709,7 @@ class pbr_tb_scoreboard;
         end
       end else if (invisible(n)) begin
         bit walk, control_first;
+        string names[$];
         gap_window(n, first, last);
         walk = walks.possible(first, last);
         control_first = control_cycles.size() > 0 &&
@@ -709,7 +734,10 @@ class pbr_tb_scoreboard;
           // The reports still held all follow the earlier numbers, which
           // walker ops took
           slots.delete();
-          others_report(n);
+          split_before(names, 1, n);
+          others_report(n, last);
+          report_bound = report_deadline(reports[0], report_bound);
+          if (last < report_bound) report_bound = last;
           walks.before_op(first + REPORT_WAIT_MAX);
           process_report(reports.pop_front(), n);
           applied(first, 0);
@@ -740,16 +768,53 @@ class pbr_tb_scoreboard;
   // placements match than it carries.
   localparam int unsigned PLACEMENTS_MAX = 64;
 
+  // The head report is due once it has waited 16 cycles and is issued in
+  // the next cycle, behind any control op and up to three slots behind an
+  // op of its own order
+  localparam longint REPORT_DUE_CYCLES = 17;
+  localparam longint REPORT_HOLD_SLOTS = 3;
+
+  // Latest issue cycle of a report, given the latest issue cycle of the
+  // report before it. A report reaches the head no earlier than the cycle
+  // after its acceptance.
+  function longint report_deadline(pbr_tb_report report, longint previous);
+    longint head = report.accept_cycle + 1;
+    longint due;
+    if (previous + 1 > head) head = previous + 1;
+    due = head + REPORT_DUE_CYCLES + REPORT_HOLD_SLOTS;
+    foreach (control_history[i]) begin
+      longint issue = control_history[i] - CONTROL_ISSUE_EARLY;
+      if (issue >= head && issue <= due) due++;
+    end
+    return due;
+  endfunction
+
+  // Held reports that must have been issued before a cycle
+  function int unsigned reports_due(pbr_tb_placement placement, longint cycle);
+    longint due = placement.bound;
+    int unsigned count = 0;
+    foreach (placement.reports[r]) begin
+      due = report_deadline(placement.reports[r], due);
+      if (due >= cycle) break;
+      count++;
+    end
+    return count;
+  endfunction
+
   // Held reports that can come before the next decision: each in a slot
-  // after the previous one's and issued after its acceptance
-  static function int unsigned placeable(pbr_tb_placement placement, ref int unsigned slot_of[$]);
+  // after the previous one's, issued after its acceptance and by its
+  // deadline
+  function int unsigned placeable(pbr_tb_placement placement, ref int unsigned slot_of[$]);
     int unsigned slot = 0;
+    longint due = placement.bound;
     slot_of.delete();
     while (slot_of.size() < placement.reports.size()) begin
-      while (slot < placement.slots.size() &&
-             placement.slots[slot].last <= placement.reports[slot_of.size()].accept_cycle)
+      pbr_tb_report report = placement.reports[slot_of.size()];
+      while (slot < placement.slots.size() && placement.slots[slot].last <= report.accept_cycle)
         slot++;
       if (slot >= placement.slots.size()) break;
+      due = report_deadline(report, due);
+      if (placement.slots[slot].first > due) break;
       slot_of.push_back(slot);
       slot++;
     end
@@ -761,15 +826,22 @@ class pbr_tb_scoreboard;
     placement.model   = model;
     placement.reports = reports;
     placement.slots   = slots;
+    placement.bound   = report_bound;
     return placement;
   endfunction
 
   function void take_primary(pbr_tb_placement placement);
-    reports = placement.reports;
-    slots   = placement.slots;
+    reports      = placement.reports;
+    slots        = placement.slots;
+    report_bound = placement.bound;
   endfunction
 
-  static function void clear_transients(pbr_tb_model other);
+  // Orders that another placement removes while a walk can be active are
+  // kept, as the primary model's are, for a generated cancel that the
+  // removing report followed
+  function void clear_transients(pbr_tb_model other);
+    if (!walks.any_open()) other.walk_removed.delete();
+    foreach (other.removed_records[id]) other.walk_removed[id] = other.removed_records[id];
     other.removed_orders.delete();
     other.removed_records.delete();
     other.cancelled_orders.delete();
@@ -779,7 +851,7 @@ class pbr_tb_scoreboard;
   // Applies the head report at its earliest slot, whose earlier slots were
   // taken by walker ops. Only the primary model's reports are checked and
   // counted.
-  function void place_head_report(pbr_tb_placement placement);
+  function void place_head_report(pbr_tb_placement placement, longint issued_by = -1);
     int unsigned slot_of[$];
     pbr_tb_report report = placement.reports[0];
     longint cycle;
@@ -790,6 +862,8 @@ class pbr_tb_scoreboard;
     number = placement.slots[slot_of[0]].seq;
     latest = placement.slots[slot_of[0]].last;
     if (cycle <= report.accept_cycle) cycle = report.accept_cycle + 1;
+    placement.bound = report_deadline(report, placement.bound);
+    if (issued_by >= 0 && issued_by < placement.bound) placement.bound = issued_by;
     void'(placement.reports.pop_front());
     repeat (slot_of[0] + 1) void'(placement.slots.pop_front());
     if (placement.model != model) begin
@@ -808,22 +882,25 @@ class pbr_tb_scoreboard;
     // A generated cancel placed after the report can have forced more
     placement.reports = reports;
     placement.slots   = slots;
+    placement.bound   = report_bound;
   endfunction
 
-  // Whether a report gives the same state on either side of a decision. A
-  // rejected op changes nothing, and an approved one changes its own order
-  // and pair and adds to sums that a report of another order subtracts
-  // from.
+  // Whether a report gives the same state and the same outcome on either
+  // side of a decision. A rejected op changes nothing, and an approved one
+  // changes its own order and pair and adds to sums that a report of
+  // another order subtracts from. An ACK_NEW changes nothing, but is
+  // unmatched ahead of its own new order and applied after it.
   function bit commutes(pbr_tb_model other, pbr_tb_report report, pbr_tb_frame frame,
                         pbr_tb_evaluation result);
     longint id = pbr_tb_model::order_key(report.port, report.client_order_id);
     pbr_tb_order order;
-    if (!result.approve() || report.malformed() || report.kind == REPORT_ACK_NEW) return 1;
+    if (!result.approve() || report.malformed()) return 1;
     if (id == pbr_tb_model::order_key(frame.port, frame.client_order_id())) begin
       // A cancel reads and sets cancel-pending alone
       if (frame.message_type() == MSG_CANCEL) return report.kind != REPORT_REJECT_CANCEL;
       return 0;
     end
+    if (report.kind == REPORT_ACK_NEW) return 1;
     if (!other.orders.exists(id)) return 1;
     order = other.orders[id];
     return !(STP_EN && PAIR_LIMIT_EN && order.account == frame.account() &&
@@ -846,11 +923,16 @@ class pbr_tb_scoreboard;
     int unsigned count = placeable(placement, slot_of);
     int forced = -1;
     bit fits[$];
+    int unsigned due = reports_due(placement, frame.last_cycle + 1);
+    longint latest = response.valid_cycle - longint'(STAGE_OUTPUT) + 1;
 
-    // Fewest held reports before the decision
+    // Fewest held reports before the decision, and at least those whose
+    // deadline has passed by its first issue cycle
+    if (due > count) return null;
+    for (int unsigned k = 0; k < due; k++) undo.push_back(other.try_report(placement.reports[k]));
     result = other.decide(frame, seq, response.valid_cycle, now, response.fail, ambiguous);
-    if (result.fail === response.fail) forced = 0;
-    for (int unsigned k = 0; forced < 0 && k < count; k++) begin
+    if (result.fail === response.fail) forced = due;
+    for (int unsigned k = due; forced < 0 && k < count; k++) begin
       undo.push_back(other.try_report(placement.reports[k]));
       tried = other.decide(frame, seq, response.valid_cycle, now, response.fail, ambiguous);
       if (tried.fail === response.fail) forced = k + 1;
@@ -858,7 +940,7 @@ class pbr_tb_scoreboard;
     for (int i = undo.size() - 1; i >= 0; i--) other.undo_report(undo[i]);
     undo.delete();
     if (forced < 0) return null;
-    repeat (forced) place_head_report(placement);
+    repeat (forced) place_head_report(placement, latest);
     if (forced > 0)
       result = other.decide(frame, seq, response.valid_cycle, now, response.fail, ambiguous);
 
@@ -911,9 +993,10 @@ class pbr_tb_scoreboard;
             next = new();
             next.origin = seq;
             next.model = other.duplicate();
+            next.model.walk_removed = (other == model) ? walks.recently_removed : other.walk_removed;
             next.reports = placement.reports;
             next.slots = placement.slots;
-            repeat (k + 1) place_head_report(next);
+            repeat (k + 1) place_head_report(next, latest);
             next.result = next.model.decide(frame, seq, response.valid_cycle, now, response.fail,
                                             ambiguous);
             opened.push_back(next);
@@ -924,15 +1007,164 @@ class pbr_tb_scoreboard;
     return result;
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Alternatives of merged placements
+  // ---------------------------------------------------------------------------
+  // A placement merged from others keeps their report counters and pair
+  // positions as alternatives. Before an op reads or frees a pair whose
+  // position differs between them, the placement is split into one for
+  // each position, so that the op's output can close the wrong ones.
+  function void split_pairs(pbr_tb_placement placement, string names[$], longint seq);
+    pbr_tb_model own = placement.model;
+    string varying[$];
+    pbr_tb_alternative done[$];
+    foreach (names[n]) if (own.position_varies(names[n])) varying.push_back(names[n]);
+    if (varying.size() == 0) return;
+    foreach (own.alternatives[i]) begin
+      pbr_tb_alternative alternative = own.alternatives[i];
+      pbr_tb_placement next;
+      bit seen = 0;
+      bit moves = 0;
+      foreach (varying[n]) if (alternative.positions.exists(varying[n])) moves = 1;
+      if (!moves) continue;
+      foreach (done[d]) begin
+        bit same = 1;
+        foreach (varying[n])
+        if (done[d].position_of(varying[n]) != alternative.position_of(varying[n])) same = 0;
+        if (same) seen = 1;
+      end
+      if (seen) continue;
+      done.push_back(alternative);
+      next = copy_placement(placement, seq);
+      next.model.rebase(alternative);
+      next.model.keep_positions(varying);
+      placements.push_back(next);
+      placements_split++;
+    end
+    own.keep_positions(varying);
+  endfunction
+
+  function pbr_tb_placement copy_placement(pbr_tb_placement placement, longint origin);
+    pbr_tb_placement next = new();
+    next.origin = origin;
+    next.model = placement.model.duplicate();
+    next.model.walk_removed = (placement.model == model) ? walks.recently_removed :
+        placement.model.walk_removed;
+    next.reports = placement.reports;
+    next.slots = placement.slots;
+    next.bound = placement.bound;
+    return next;
+  endfunction
+
+  // Pairs of the orders of reports, in one placement's model
+  static function void report_pairs(pbr_tb_model other, pbr_tb_report held[$], int unsigned count,
+                                    ref string names[$]);
+    for (int unsigned r = 0; r < count && r < held.size(); r++) begin
+      longint id = pbr_tb_model::order_key(held[r].port, held[r].client_order_id);
+      if (other.orders.exists(id))
+        names.push_back(pbr_tb_model::pair_key(other.orders[id].account, other.orders[id].key));
+    end
+  endfunction
+
+  // Splits every placement on the pairs that the next op and the first
+  // count held reports of each can read or free
+  function void split_before(string names[$], int unsigned count, longint seq);
+    pbr_tb_placement all[$];
+    if (!PAIR_LIMIT_EN) return;
+    all.push_back(primary());
+    foreach (placements[i]) all.push_back(placements[i]);
+    foreach (all[i]) begin
+      string touched[$] = names;
+      report_pairs(all[i].model, all[i].reports, count, touched);
+      split_pairs(all[i], touched, seq);
+    end
+  endfunction
+
+  // A state read back while nothing is in flight closes every placement
+  // that does not hold it, each state given by its model or one of its
+  // alternatives. When the primary placement does not, the first other
+  // that does takes its place.
+  function void settle(bit own_holds, bit holds[$]);
+    pbr_tb_placement kept[$];
+    foreach (placements[i]) begin
+      if (holds[i]) kept.push_back(placements[i]);
+      else placements_closed++;
+    end
+    if (!own_holds && kept.size() > 0) take_over(kept.pop_front());
+    else if (!own_holds) return;
+    placements = kept;
+  endfunction
+
+  function void settle_reserved(logic [2:0] kind, int unsigned index, logic [95:0] value);
+    bit holds[$];
+    foreach (placements[i]) holds.push_back(reserved_read(placements[i].model, kind, index) == value);
+    settle(reserved_read(model, kind, index) == value, holds);
+  endfunction
+
+  static function logic [95:0] reserved_read(pbr_tb_model other, logic [2:0] kind,
+                                             int unsigned index);
+    wide_t value;
+    case (kind)
+      CTL_OP_READ_TRADER: value = other.trader_reserved_of(index);
+      CTL_OP_READ_FIRM:   value = other.firm_reserved_of(index);
+      default:            value = other.reserved_of(index);
+    endcase
+    return value[95:0];
+  endfunction
+
+  function void settle_pair(int unsigned account, logic [63:0] key, bit found,
+                            logic [63:0] position, logic [63:0] buys, logic [63:0] sells);
+    bit holds[$];
+    foreach (placements[i])
+    holds.push_back(pair_holds(placements[i].model, account, key, found, position, buys, sells));
+    settle(pair_holds(model, account, key, found, position, buys, sells), holds);
+  endfunction
+
+  static function bit pair_holds(pbr_tb_model other, int unsigned account, logic [63:0] key,
+                                 bit found, logic [63:0] position, logic [63:0] buys,
+                                 logic [63:0] sells);
+    pbr_tb_pair pair = PAIR_LIMIT_EN ? other.pair_of(account, key) : null;
+    if (found != (pair != null)) return 0;
+    if (pair == null) return 1;
+    if (buys !== 64'(pair.open_buys) || sells !== 64'(pair.open_sells)) return 0;
+    return other.settle_position(pbr_tb_model::pair_key(account, key), longint'(position));
+  endfunction
+
+  function void settle_counts(logic [31:0] applied, logic [31:0] unmatched, logic [31:0] overfill,
+                              logic [31:0] generated);
+    bit holds[$];
+    foreach (placements[i])
+    holds.push_back(32'(placements[i].model.generated_cancels) == generated &&
+                    placements[i].model.settle_counts(applied, unmatched, overfill));
+    settle(32'(model.generated_cancels) == generated &&
+           model.settle_counts(applied, unmatched, overfill), holds);
+  endfunction
+
+  // Whether one placement allows every later place of the held reports
+  // that another with the same state and the same held reports allows.
+  // Both free slot lists end with the latest gaps, so the longer holds the
+  // shorter.
+  static function bit covers(pbr_tb_placement wide, pbr_tb_placement narrow);
+    return wide.slots.size() >= narrow.slots.size() && wide.bound >= narrow.bound;
+  endfunction
+
   function pbr_tb_evaluation decide_held(pbr_tb_decision decision, longint seq, logic [63:0] now,
                                          output bit ambiguous);
     pbr_tb_frame frame = decision.frame;
     pbr_tb_response response = decision.response;
-    pbr_tb_placement own = primary();
+    pbr_tb_placement own;
     pbr_tb_placement kept[$];
     pbr_tb_placement opened[$];
     pbr_tb_evaluation result;
     bit unused;
+    string names[$];
+
+    // A decision reads its own pair, and the held reports placed around it
+    // can read or free theirs
+    if (!frame.malformed())
+      names.push_back(pbr_tb_model::pair_key(frame.account(), frame.key()));
+    split_before(names, '1, seq);
+    own = primary();
 
     // Other placements, each from the writes of the primary model
     foreach (placements[i]) begin
@@ -964,14 +1196,8 @@ class pbr_tb_scoreboard;
     // takes its place
     if (result == null && kept.size() > 0) begin
       pbr_tb_placement next = kept.pop_front();
-      longint gone[$];
-      foreach (model.orders[id]) if (!next.model.orders.exists(id)) gone.push_back(id);
-      model.take_risk(next.model);
-      take_primary(next);
-      foreach (gone[i]) walks.forget(gone[i]);
+      take_over(next);
       result = next.result;
-      placements_closed++;
-      placements_taken++;
     end
     if (result == null) begin
       result = model.decide(frame, seq, response.valid_cycle, now, response.fail, ambiguous);
@@ -979,26 +1205,34 @@ class pbr_tb_scoreboard;
         fail($sformatf("seq %0d: no placement of the held reports matches the decision", seq));
     end
 
-    // Placements that share a state are kept once, with the longer list of
-    // free slots, which holds the other's
+    // Placements that share a state are kept once, as the one whose free
+    // slots and report deadline allow all that the other's do. Their
+    // report counters are kept as alternatives.
     placements.delete();
     foreach (kept[i]) begin
       bit same = 0;
       kept[i].model.commit(frame, kept[i].result, now);
       clear_transients(kept[i].model);
       if (kept[i].reports.size() == reports.size() && kept[i].model.same_risk(model)) begin
-        same = 1;
-        if (kept[i].slots.size() > slots.size()) begin
+        pbr_tb_placement own_now = primary();
+        if (covers(own_now, kept[i])) same = 1;
+        else if (covers(kept[i], own_now)) begin
           slots = kept[i].slots;
+          report_bound = kept[i].bound;
+          same = 1;
         end
+        if (same) model.merge_alternatives(kept[i].model);
       end
       foreach (placements[j])
       if (!same && kept[i].reports.size() == placements[j].reports.size() &&
           kept[i].model.same_risk(placements[j].model)) begin
-        same = 1;
-        if (kept[i].slots.size() > placements[j].slots.size()) begin
+        if (covers(placements[j], kept[i])) same = 1;
+        else if (covers(kept[i], placements[j])) begin
           placements[j].slots = kept[i].slots;
+          placements[j].bound = kept[i].bound;
+          same = 1;
         end
+        if (same) placements[j].model.merge_alternatives(kept[i].model);
       end
       if (same) placements_merged++;
       else placements.push_back(kept[i]);
@@ -1018,7 +1252,7 @@ class pbr_tb_scoreboard;
 
   // Other placements follow the ops that the primary model applies in
   // sequence order: a report at a known number, and a generated cancel
-  function void others_report(longint seq);
+  function void others_report(longint seq, longint latest);
     pbr_tb_placement kept[$];
     foreach (placements[i]) begin
       pbr_tb_placement placement = placements[i];
@@ -1029,6 +1263,8 @@ class pbr_tb_scoreboard;
       end
       report = placement.reports.pop_front();
       placement.slots.delete();
+      placement.bound = report_deadline(report, placement.bound);
+      if (latest < placement.bound) placement.bound = latest;
       placement.model.take_config(model);
       placement.model.settle_all_before(seq, report.accept_cycle);
       void'(placement.model.apply_report(report));
@@ -1041,36 +1277,152 @@ class pbr_tb_scoreboard;
   function void others_generated(longint id);
     foreach (placements[i]) begin
       pbr_tb_model other = placements[i].model;
-      if (!other.orders.exists(id)) continue;
+      if (!other.orders.exists(id)) begin
+        if (other.walk_removed.exists(id) && !other.walk_removed[id].generated_owed)
+          other.generated_cancels++;
+        other.walk_removed.delete(id);
+        continue;
+      end
       if (other.orders[id].generated_owed) other.orders[id].generated_owed = 0;
       else other.apply_generated(other.orders[id]);
       clear_transients(other);
     end
   endfunction
 
-  // Applies the held reports through the first REJECT_CANCEL of an order
-  // accepted before a cycle, in every placement that holds one
-  function void reject_cancel_first(longint id, longint cycle);
+  // Another placement becomes the primary one. The primary model object
+  // stays, because the walks and the tests hold it.
+  function void take_over(pbr_tb_placement next);
+    longint gone[$];
+    foreach (model.orders[id]) begin
+      if (!next.model.orders.exists(id)) gone.push_back(id);
+      else if (model.orders[id].scope_cycle > next.model.orders[id].scope_cycle)
+        next.model.orders[id].scope_cycle = model.orders[id].scope_cycle;
+    end
+    foreach (next.model.walk_removed[id])
+    if (!walks.recently_removed.exists(id)) walks.recently_removed[id] = next.model.walk_removed[id];
+    model.take_risk(next.model);
+    take_primary(next);
+    foreach (gone[i]) walks.forget(gone[i]);
+    placements_closed++;
+    placements_taken++;
+    if (verbose)
+      $display("[%0d] the placement opened at seq %0d takes the primary one's place", sys.cycle,
+               next.origin);
+  endfunction
+
+  // Whether a placement can have sent a generated cancel of an order: the
+  // order is live and not cancel-pending, or its cancel-pending comes from
+  // a strategy cancel of this walk or from the cancel itself, or a report
+  // that followed the cancel removed it
+  static function bit sends_generated(pbr_tb_model other, longint id, bit strategy);
+    if (!other.orders.exists(id)) return other.walk_removed.exists(id);
+    return !other.orders[id].cancel_pending || other.orders[id].generated_owed || strategy;
+  endfunction
+
+  // Whether a placement holds a REJECT_CANCEL of an order accepted before a
+  // cycle, and its index
+  static function int held_reject_cancel(pbr_tb_placement placement, longint id, longint cycle);
+    foreach (placement.reports[r]) begin
+      pbr_tb_report report = placement.reports[r];
+      if (report.kind == REPORT_REJECT_CANCEL && report.accept_cycle < cycle &&
+          pbr_tb_model::order_key(report.port, report.client_order_id) == id)
+        return r;
+    end
+    return -1;
+  endfunction
+
+  // A generated cancel seen without audit closes every placement that
+  // cannot have sent it. A cancel-pending order first takes a held
+  // REJECT_CANCEL accepted before the message, which cleared its pending.
+  // When the primary placement cannot have sent it, the first other that
+  // can takes its place.
+  function void generated_seen(longint id, longint cycle, bit strategy);
+    pbr_tb_placement kept[$];
+    pbr_tb_placement all[$];
+    pbr_tb_placement opened[$];
+    bit own;
+
+    // A held REJECT_CANCEL of the order accepted before the message can have
+    // come before the cancel too, where it found no cancel pending
+    all.push_back(primary());
+    foreach (placements[i]) all.push_back(placements[i]);
+    foreach (all[i]) begin
+      pbr_tb_model other = all[i].model;
+      int last = held_reject_cancel(all[i], id, cycle);
+      pbr_tb_placement next;
+      if (last < 0 || !other.orders.exists(id) || other.orders[id].cancel_pending ||
+          other.orders[id].generated_owed)
+        continue;
+      next = copy_placement(all[i], next_seq);
+      apply_through(next, last);
+      opened.push_back(next);
+      placements_opened++;
+    end
+    if (placements.size() == 0 && opened.size() == 0) return;
+
     foreach (placements[i]) begin
       pbr_tb_placement placement = placements[i];
-      foreach (placement.reports[r]) begin
-        pbr_tb_report report = placement.reports[r];
-        if (report.kind == REPORT_REJECT_CANCEL && report.accept_cycle < cycle &&
-            pbr_tb_model::order_key(report.port, report.client_order_id) == id) begin
-          int unsigned slot_of[$];
-          repeat (r + 1) begin
-            if (placeable(placement, slot_of) > 0) place_head_report(placement);
-            else begin
-              pbr_tb_report head = placement.reports.pop_front();
-              placement.model.take_config(model);
-              void'(placement.model.apply_report(head));
-              clear_transients(placement.model);
-            end
-          end
-          break;
-        end
+      pbr_tb_model other = placement.model;
+      int last = held_reject_cancel(placement, id, cycle);
+      if (other.orders.exists(id) && other.orders[id].cancel_pending &&
+          !other.orders[id].generated_owed && !strategy && last >= 0)
+        apply_through(placement, last);
+      if (sends_generated(other, id, strategy)) kept.push_back(placement);
+      else placements_closed++;
+    end
+    own = model.orders.exists(id) ? (sends_generated(model, id, strategy) ||
+                                     held_reject_cancel(primary(), id, cycle) >= 0) :
+        walks.recently_removed.exists(id);
+    foreach (opened[i]) kept.push_back(opened[i]);
+    if (!own && kept.size() > 0) take_over(kept.pop_front());
+    placements = kept;
+  endfunction
+
+  // Applies the held reports of another placement through the given one
+  function void apply_through(pbr_tb_placement placement, int last);
+    pbr_tb_model other = placement.model;
+    int unsigned slot_of[$];
+    string names[$];
+    report_pairs(other, placement.reports, last + 1, names);
+    split_pairs(placement, names, next_seq);
+    repeat (last + 1) begin
+      if (placeable(placement, slot_of) > 0) place_head_report(placement);
+      else begin
+        pbr_tb_report head = placement.reports.pop_front();
+        placement.bound = report_deadline(head, placement.bound);
+        other.take_config(model);
+        void'(other.apply_report(head));
+        clear_transients(other);
       end
     end
+  endfunction
+
+  // Rule one without audit: owed orders that had no generated cancel by
+  // the walk end. A placement in which each of them is cancel-pending or
+  // removed is not owed them, so when the primary placement is, the first
+  // such other takes its place and the rest are closed. Returns whether
+  // one did.
+  function bit settle_owed(longint ids[$]);
+    pbr_tb_placement kept[$];
+    if (placements.size() == 0 || ids.size() == 0) return 0;
+    foreach (placements[i]) begin
+      bit owes = 0;
+      foreach (ids[k])
+      if (placements[i].model.orders.exists(ids[k]) &&
+          !placements[i].model.orders[ids[k]].cancel_pending)
+        owes = 1;
+      if (owes) placements_closed++;
+      else kept.push_back(placements[i]);
+    end
+    if (kept.size() == 0) return 0;
+    take_over(kept.pop_front());
+    placements = kept;
+    return 1;
+  endfunction
+
+  // Applies the held reports through the first REJECT_CANCEL of an order
+  // accepted before a cycle
+  function void reject_cancel_first(longint id, longint cycle);
     foreach (reports[r]) begin
       if (reports[r].kind == REPORT_REJECT_CANCEL && reports[r].accept_cycle < cycle &&
           pbr_tb_model::order_key(reports[r].port, reports[r].client_order_id) == id) begin
@@ -1084,12 +1436,15 @@ class pbr_tb_scoreboard;
   // output that needs it
   function void force_reports(int unsigned last);
     int unsigned slot_of[$];
+    string names[$];
+    split_before(names, last + 1, next_seq);
     repeat (last + 1) begin
       pbr_tb_placement own = primary();
       if (own.reports.size() == 0) break;
       if (placeable(own, slot_of) > 0) place_head_report(own);
       else begin
         longint cycle = reports[0].accept_cycle + 1;
+        report_bound = report_deadline(reports[0], report_bound);
         walks.before_op(cycle + REPORT_WAIT_MAX);
         process_report(reports.pop_front(), next_seq);
         reports_forced++;
@@ -1115,6 +1470,10 @@ class pbr_tb_scoreboard;
     if (decided.size() > 0) return;
 
     // Every placement takes its remaining reports after all it has applied
+    begin
+      string names[$];
+      split_before(names, '1, next_seq);
+    end
     foreach (placements[i]) begin
       placements[i].slots.delete();
       while (placements[i].reports.size() > 0) begin
@@ -1123,6 +1482,14 @@ class pbr_tb_scoreboard;
         void'(placements[i].model.apply_report(report));
         clear_transients(placements[i].model);
       end
+    end
+
+    // Held reports take the gaps they fit, which have numbers below the next
+    while (reports.size() > 0) begin
+      int unsigned slot_of[$];
+      pbr_tb_placement own = primary();
+      if (placeable(own, slot_of) == 0) break;
+      place_head_report(own);
     end
     slots.delete();
     while (reports.size() > 0 || control_cycles.size() > 0) begin

@@ -158,6 +158,7 @@ class pbr_tb_walks;
     walk_begin_cycle = -1;
     strategy_cancel_cycle.delete();
     recently_removed.delete();
+    pbr_tb_model::generated_waiting.delete();
     last_stall_cycle = -1;
     restart_terms();
   endfunction
@@ -507,6 +508,15 @@ class pbr_tb_walks;
       walk_request.closed = 1;
       walk_request.end_cycle = end_cycle;
       rule_one_walks++;
+      if (!AUDIT_EN) begin
+        longint unpaid_ids[$];
+        foreach (walk_request.owed[id]) if (walk_request.owed[id] == OWED) unpaid_ids.push_back(id);
+        if (scoreboard.settle_owed(unpaid_ids))
+          foreach (unpaid_ids[i]) begin
+            walk_request.owed.delete(unpaid_ids[i]);
+            if (!model.orders.exists(unpaid_ids[i])) forget(unpaid_ids[i]);
+          end
+      end
       foreach (walk_request.owed[id]) begin
         if (walk_request.owed[id] == OWED)
           fail($sformatf(
@@ -789,6 +799,9 @@ class pbr_tb_walks;
       seen[copy.session].push_back(message);
       match(copy.session);
     end else begin
+      longint id = pbr_tb_model::order_key(message.port, message.beats[2][31:0]);
+      if (!pbr_tb_model::generated_waiting.exists(id))
+        pbr_tb_model::generated_waiting[id] = message.first_cycle;
       unplaced.push_back(message);
       place_messages();
     end
@@ -967,17 +980,26 @@ class pbr_tb_walks;
                              got.session, got.port, got.beats[2][31:0], got.first_cycle);
     generated_checked++;
     coverage.sample_walk(WALK_SENT);
+    pbr_tb_model::generated_waiting.delete(id);
+    foreach (unplaced[m])
+    if (pbr_tb_model::order_key(unplaced[m].port, unplaced[m].beats[2][31:0]) == id &&
+        !pbr_tb_model::generated_waiting.exists(id))
+      pbr_tb_model::generated_waiting[id] = unplaced[m].first_cycle;
 
     // The cancel may follow a start point that no op has passed yet
     before_op(got.first_cycle);
     if (!possible(last_end_cycle, got.first_cycle))
       fail($sformatf("%s: no walk can be active", where));
+    scoreboard.generated_seen(id, got.first_cycle,
+                              strategy_cancel_cycle.exists(id) &&
+                                  strategy_cancel_cycle[id] >= walk_begin_cycle);
     if (!model.orders.exists(id)) begin
       if (recently_removed.exists(id)) begin
         order = recently_removed[id];
         recently_removed.delete(id);
         if (got.beats != build(order).beats) fail($sformatf("%s: fields differ from the order", where));
-        model.generated_cancels++;
+        if (!order.generated_owed) model.generated_cancels++;
+        scoreboard.others_generated(id);
       end else fail($sformatf("%s: no such live order", where));
       return;
     end

@@ -88,6 +88,9 @@ class pbr_tb_change;
   bit                  had_old;
   logic        [511:0] old_data;
 
+  // Order in which changes were made, from 0 after each reset
+  longint unsigned     serial;
+
   function string describe();
     return $sformatf(
         "table %0h index %0d response cycle %0d seq_first %0d",
@@ -352,6 +355,7 @@ class pbr_tb_order;
     return price == other.price && total == other.total && filled == other.filled &&
         replace_pending == other.replace_pending && new_price == other.new_price &&
         new_total == other.new_total && cancel_pending == other.cancel_pending &&
+        generated_owed == other.generated_owed &&
         current_level == other.current_level && pending_level == other.pending_level;
   endfunction
 endclass
@@ -448,6 +452,11 @@ endclass
 // -----------------------------------------------------------------------------
 // Result of evaluating one order op
 // -----------------------------------------------------------------------------
+// Pending changes that an op can see together
+class pbr_tb_choice;
+  pbr_tb_change changes[$];
+endclass
+
 class pbr_tb_evaluation;
   logic      [31:0] fail;
   logic      [31:0] free;
@@ -603,6 +612,7 @@ class pbr_tb_model;
     reports_overfill = 0;
     reports_malformed = 0;
     references_dropped = 0;
+    changes_taken = 0;
     alternatives.delete();
     generated_cancels = 0;
     removed_orders.delete();
@@ -642,22 +652,35 @@ class pbr_tb_model;
                             TABLE_CANCEL_ON_KILL};
   endfunction
 
+  // Another placement's model keeps the replaced value itself, because the
+  // change's own copy serves the kill scope of the primary model
   function void apply_change(pbr_tb_change change);
     longint key = entry_key(change.table_id, change.index);
-    change.had_old = config_entries.exists(key);
-    if (change.had_old) change.old_data = config_entries[key];
+    if (shadow) begin
+      shadow_had[change.serial] = config_entries.exists(key);
+      if (shadow_had[change.serial]) shadow_old[change.serial] = config_entries[key];
+    end else begin
+      change.had_old = config_entries.exists(key);
+      if (change.had_old) change.old_data = config_entries[key];
+    end
     config_entries[key] = change.data;
   endfunction
 
   function void undo_change(pbr_tb_change change);
     longint key = entry_key(change.table_id, change.index);
-    if (change.had_old) config_entries[key] = change.old_data;
+    if (shadow) begin
+      if (shadow_had[change.serial]) config_entries[key] = shadow_old[change.serial];
+      else config_entries.delete(key);
+    end else if (change.had_old) config_entries[key] = change.old_data;
     else config_entries.delete(key);
   endfunction
 
   function void add_change(pbr_tb_change change);
     scope_cache_cycle = -1;
     if (scope_table(change.table_id)) scope_epoch++;
+    change.serial = change_count++;
+    change_log.push_back(change);
+    changes_taken = change_count;
     pending.push_back(change);
   endfunction
 
@@ -886,6 +909,16 @@ class pbr_tb_model;
   // Without audit, in another placement: orders removed while a walk can
   // be active
   pbr_tb_order walk_removed[longint];
+
+  // Every change made since reset, by serial, for other placements to take
+  // up, the number of them this model has taken, and whether this is
+  // another placement's model
+  static pbr_tb_change change_log[$];
+  static longint unsigned change_count;
+  longint unsigned changes_taken;
+  bit shadow;
+  logic [511:0] shadow_old[longint unsigned];
+  bit shadow_had[longint unsigned];
 
   // Without audit: for each order with a generated cancel seen on its
   // session and not yet judged, the first beat of the earliest such
@@ -1510,8 +1543,10 @@ class pbr_tb_model;
       end
       if (must_see) begin
         apply_change(change);
-        change.applied = 1;
-        scope_applied(change);
+        if (!shadow) begin
+          change.applied = 1;
+          scope_applied(change);
+        end
         if (change.table_id == TABLE_REFERENCE && !change.data[0]) invalidates.push_back(change);
         drop_older(keep, change);
       end else begin
@@ -1594,8 +1629,10 @@ class pbr_tb_model;
       if (result.accept(observed_fail, record)) begin
         foreach (open_changes[i])
         if (rank[i] < choice[group_of[i]]) begin
-          open_changes[i].applied = 1;
-          scope_applied(open_changes[i]);
+          if (!shadow) begin
+            open_changes[i].applied = 1;
+            scope_applied(open_changes[i]);
+          end
           drop_change(open_changes[i]);
           discard_overtaken(open_changes[i]);
         end
@@ -1614,6 +1651,81 @@ class pbr_tb_model;
       end
     end
     return first;
+  endfunction
+
+  // Every set of open changes with which an op would give the observed
+  // result, in the order that decide tries them, without applying any.
+  // Changes that must be seen are applied as decide applies them.
+  function void accepting_choices(pbr_tb_frame frame, longint seq, longint latest_cycle,
+                                  logic [63:0] now, logic [31:0] observed_fail,
+                                  ref pbr_tb_choice choices[$]);
+    pbr_tb_change open_changes[$];
+    pbr_tb_change read_by_op[$];
+    int unsigned group_of[$];
+    int unsigned rank[$];
+    int unsigned group_size[$];
+    int unsigned choice[$];
+    longint combinations = 1;
+    choices.delete();
+    settle(seq, frame.first_cycle, latest_cycle, open_changes);
+    foreach (open_changes[i]) if (reads(frame, open_changes[i])) read_by_op.push_back(open_changes[i]);
+    open_changes = read_by_op;
+    foreach (open_changes[i]) begin
+      int found = -1;
+      for (int g = 0; g < i; g++)
+      if (found < 0 && open_changes[g].table_id == open_changes[i].table_id &&
+          open_changes[g].index == open_changes[i].index)
+        found = group_of[g];
+      if (found < 0) begin
+        found = group_size.size();
+        group_size.push_back(0);
+        choice.push_back(0);
+      end
+      group_of.push_back(found);
+      rank.push_back(group_size[found]);
+      group_size[found]++;
+    end
+    foreach (group_size[g]) combinations *= longint'(group_size[g]) + 1;
+    if (combinations > 65536) combinations = 65536;
+    for (longint step = 0; step < combinations; step++) begin
+      pbr_tb_evaluation result;
+      pbr_tb_choice taken = new();
+      foreach (open_changes[i])
+      if (rank[i] < choice[group_of[i]]) begin
+        apply_change(open_changes[i]);
+        taken.changes.push_back(open_changes[i]);
+      end
+      result = evaluate(frame, now);
+      if (result.accept(observed_fail)) choices.push_back(taken);
+      for (int i = open_changes.size() - 1; i >= 0; i--)
+      if (rank[i] < choice[group_of[i]]) undo_change(open_changes[i]);
+      for (int g = 0; g < group_size.size(); g++) begin
+        if (choice[g] < group_size[g]) begin
+          choice[g]++;
+          break;
+        end
+        choice[g] = 0;
+      end
+    end
+  endfunction
+
+  // Decides an op with the given open changes seen, as decide does for the
+  // set it finds first
+  function pbr_tb_evaluation decide_choice(pbr_tb_frame frame, pbr_tb_choice taken,
+                                           logic [63:0] now, logic [31:0] observed_fail);
+    pbr_tb_evaluation result;
+    foreach (taken.changes[i]) apply_change(taken.changes[i]);
+    result = evaluate(frame, now);
+    void'(result.accept(observed_fail));
+    foreach (taken.changes[i]) begin
+      if (!shadow) begin
+        taken.changes[i].applied = 1;
+        scope_applied(taken.changes[i]);
+      end
+      drop_change(taken.changes[i]);
+      discard_overtaken(taken.changes[i]);
+    end
+    return result;
   endfunction
 
   // Whether evaluating the frame can read the entry of a write
@@ -1822,6 +1934,19 @@ class pbr_tb_model;
   function void take_config(pbr_tb_model from);
     config_entries     = from.config_entries;
     pending            = from.pending;
+    changes_taken      = from.changes_taken;
+    take_shared(from);
+  endfunction
+
+  // Another placement keeps its own configuration entries and open
+  // changes, because which op first saw a change can differ between
+  // placements. It takes the changes made since it last looked and the
+  // rest of the configuration from the model it follows.
+  function void take_shared(pbr_tb_model from);
+    while (changes_taken < change_count) begin
+      pending.push_back(change_log[changes_taken]);
+      changes_taken++;
+    end
     symbol_index       = from.symbol_index;
     symbol_tick_class  = from.symbol_tick_class;
     symbol_lot_class   = from.symbol_lot_class;
@@ -1858,9 +1983,42 @@ class pbr_tb_model;
 
   function pbr_tb_model duplicate();
     pbr_tb_model copy = new();
+    copy.shadow = 1;
     copy.take_config(this);
+    copy.shadow_old = shadow_old;
+    copy.shadow_had = shadow_had;
     copy.take_risk(this);
     return copy;
+  endfunction
+
+  // Whether this placement's configuration is another's with some of the
+  // other's seen changes still open here. An open change can still be
+  // seen by the next op that reads it, so this placement allows every
+  // later outcome that the other allows.
+  function bit config_covers(pbr_tb_model narrow);
+    logic [511:0] entries[longint] = config_entries;
+    bit open[longint unsigned];
+    foreach (narrow.pending[i]) open[narrow.pending[i].serial] = 1;
+    foreach (pending[i]) begin
+      if (open.exists(pending[i].serial)) open.delete(pending[i].serial);
+      else entries[entry_key(pending[i].table_id, pending[i].index)] = pending[i].data;
+    end
+    if (open.size() != 0 || entries.size() != narrow.config_entries.size()) return 0;
+    foreach (entries[key])
+    if (!narrow.config_entries.exists(key) || narrow.config_entries[key] != entries[key]) return 0;
+    return 1;
+  endfunction
+
+  // Whether two placements hold the same configuration and open changes
+  function bit same_config(pbr_tb_model other);
+    if (pending.size() != other.pending.size() ||
+        config_entries.size() != other.config_entries.size())
+      return 0;
+    foreach (pending[i]) if (pending[i] != other.pending[i]) return 0;
+    foreach (config_entries[key])
+    if (!other.config_entries.exists(key) || other.config_entries[key] != config_entries[key])
+      return 0;
+    return 1;
   endfunction
 
   static function bit same_sums(wide_t mine[int unsigned], wide_t theirs[int unsigned]);
@@ -1874,7 +2032,8 @@ class pbr_tb_model;
   // alternatives when placements merge. Without the pair table no check or
   // control read shows a pair, so pairs are left out too.
   function bit same_risk(pbr_tb_model other);
-    if (orders.size() != other.orders.size() || !same_sums(reserved, other.reserved) ||
+    if (orders.size() != other.orders.size() || generated_cancels != other.generated_cancels ||
+        !same_sums(reserved, other.reserved) ||
         !same_sums(firm_reserved, other.firm_reserved) ||
         !same_sums(trader_reserved, other.trader_reserved))
       return 0;

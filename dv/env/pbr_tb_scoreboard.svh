@@ -165,6 +165,8 @@ class pbr_tb_scoreboard;
   endfunction
 
   function void reset();
+    pbr_tb_model::change_log.delete();
+    pbr_tb_model::change_count = 0;
     model.reset();
     inflight.delete();
     decided.delete();
@@ -867,7 +869,7 @@ class pbr_tb_scoreboard;
     void'(placement.reports.pop_front());
     repeat (slot_of[0] + 1) void'(placement.slots.pop_front());
     if (placement.model != model) begin
-      placement.model.take_config(model);
+      placement.model.take_shared(model);
       placement.model.settle_all_before(number, report.accept_cycle);
       void'(placement.model.apply_report(report));
       clear_transients(placement.model);
@@ -917,10 +919,10 @@ class pbr_tb_scoreboard;
     pbr_tb_response response = decision.response;
     pbr_tb_model other = placement.model;
     pbr_tb_evaluation result;
-    pbr_tb_evaluation tried;
     pbr_tb_report_undo undo[$];
     int unsigned slot_of[$];
     int unsigned count = placeable(placement, slot_of);
+    bit unused;
     int forced = -1;
     bit fits[$];
     int unsigned due = reports_due(placement, frame.last_cycle + 1);
@@ -930,19 +932,16 @@ class pbr_tb_scoreboard;
     // deadline has passed by its first issue cycle
     if (due > count) return null;
     for (int unsigned k = 0; k < due; k++) undo.push_back(other.try_report(placement.reports[k]));
-    result = other.decide(frame, seq, response.valid_cycle, now, response.fail, ambiguous);
-    if (result.fail === response.fail) forced = due;
+    if (fits_decision(other, frame, seq, response, now)) forced = due;
     for (int unsigned k = due; forced < 0 && k < count; k++) begin
       undo.push_back(other.try_report(placement.reports[k]));
-      tried = other.decide(frame, seq, response.valid_cycle, now, response.fail, ambiguous);
-      if (tried.fail === response.fail) forced = k + 1;
+      if (fits_decision(other, frame, seq, response, now)) forced = k + 1;
     end
     for (int i = undo.size() - 1; i >= 0; i--) other.undo_report(undo[i]);
     undo.delete();
     if (forced < 0) return null;
     repeat (forced) place_head_report(placement, latest);
-    if (forced > 0)
-      result = other.decide(frame, seq, response.valid_cycle, now, response.fail, ambiguous);
+    result = decide_branching(placement, frame, seq, response, now, ambiguous, opened);
 
     // Every report between two that do not commute with the decision gives
     // the same state on either side of it, so each such run opens at most
@@ -966,8 +965,7 @@ class pbr_tb_scoreboard;
           undo.push_back(other.try_report(placement.reports[k]));
           if (breaks[k]) found = 0;
           if (found) continue;
-          tried = other.decide(frame, seq, response.valid_cycle, now, response.fail, ambiguous);
-          if (tried.fail === response.fail) begin
+          if (fits_decision(other, frame, seq, response, now)) begin
             fits.push_back(1);
             found = 1;
           end else fits.push_back(0);
@@ -990,21 +988,42 @@ class pbr_tb_scoreboard;
               $display("[%0d] seq %0d %s: %0d held reports first also match (from the %s accepted at %0d)",
                        sys.cycle, seq, frame.describe(), k + 1, placement.reports[k].describe(),
                        placement.reports[k].accept_cycle);
-            next = new();
-            next.origin = seq;
-            next.model = other.duplicate();
-            next.model.walk_removed = (other == model) ? walks.recently_removed : other.walk_removed;
-            next.reports = placement.reports;
-            next.slots = placement.slots;
+            next = copy_placement(placement, seq);
             repeat (k + 1) place_head_report(next, latest);
-            next.result = next.model.decide(frame, seq, response.valid_cycle, now, response.fail,
-                                            ambiguous);
+            next.result = decide_branching(next, frame, seq, response, now, unused, opened);
             opened.push_back(next);
           end
         end
       end
     end
     return result;
+  endfunction
+
+  // Whether some set of the open changes gives a decision its observed
+  // result, with no change applied for good
+  static function bit fits_decision(pbr_tb_model other, pbr_tb_frame frame, longint seq,
+                                    pbr_tb_response response, logic [63:0] now);
+    pbr_tb_choice choices[$];
+    other.accepting_choices(frame, seq, response.valid_cycle, now, response.fail, choices);
+    return choices.size() > 0;
+  endfunction
+
+  // Decides an op in one placement with the first set of open changes that
+  // gives its observed result. Every other such set opens a placement of
+  // its own, because it leaves other changes open.
+  function pbr_tb_evaluation decide_branching(pbr_tb_placement placement, pbr_tb_frame frame,
+                                              longint seq, pbr_tb_response response,
+                                              logic [63:0] now, output bit ambiguous,
+                                              ref pbr_tb_placement opened[$]);
+    pbr_tb_choice choices[$];
+    placement.model.accepting_choices(frame, seq, response.valid_cycle, now, response.fail, choices);
+    if (!placements_overflowed)
+      for (int i = 1; i < choices.size(); i++) begin
+        pbr_tb_placement next = copy_placement(placement, seq);
+        next.result = next.model.decide_choice(frame, choices[i], now, response.fail);
+        opened.push_back(next);
+      end
+    return placement.model.decide(frame, seq, response.valid_cycle, now, response.fail, ambiguous);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -1148,6 +1167,50 @@ class pbr_tb_scoreboard;
     return wide.slots.size() >= narrow.slots.size() && wide.bound >= narrow.bound;
   endfunction
 
+  // A placement that has applied more of the held reports than the primary
+  // one, and is in the state that the primary one reaches by applying them
+  // now, is dropped. The primary placement can still apply them before the
+  // next op, and where that op does not commute with them it tries them
+  // there.
+  function void drop_eager();
+    pbr_tb_report_undo undo[$];
+    pbr_tb_placement kept[$];
+    longint chain = report_bound;
+    int unsigned most = 0;
+    bit gone[int unsigned];
+    string violations[$] = model.violations;
+    foreach (placements[i])
+    if (reports.size() > placements[i].reports.size() &&
+        reports.size() - placements[i].reports.size() > most)
+      most = reports.size() - placements[i].reports.size();
+    for (int unsigned k = 1; k <= most; k++) begin
+      undo.push_back(model.try_report(reports[k-1]));
+      chain = report_deadline(reports[k-1], chain);
+      foreach (placements[i]) begin
+        pbr_tb_placement other = placements[i];
+        if (reports.size() - k != other.reports.size() || other.model.alternatives.size() > 0)
+          continue;
+        if (other.reports.size() > 0 && other.reports[0] != reports[k]) continue;
+        if (slots.size() < other.slots.size() + k || chain < other.bound) continue;
+        if (!model.same_risk(other.model) || !model.offset_to(other.model).empty() ||
+            !model.config_covers(other.model))
+          continue;
+        gone[i] = 1;
+      end
+    end
+    for (int i = undo.size() - 1; i >= 0; i--) model.undo_report(undo[i]);
+    model.violations = violations;
+    foreach (placements[i]) begin
+      if (gone.exists(i)) placements_merged++;
+      else kept.push_back(placements[i]);
+    end
+    placements = kept;
+  endfunction
+
+  static function bit dominates(pbr_tb_placement wide, pbr_tb_placement narrow);
+    return covers(wide, narrow) && wide.model.config_covers(narrow.model);
+  endfunction
+
   function pbr_tb_evaluation decide_held(pbr_tb_decision decision, longint seq, logic [63:0] now,
                                          output bit ambiguous);
     pbr_tb_frame frame = decision.frame;
@@ -1170,7 +1233,7 @@ class pbr_tb_scoreboard;
     foreach (placements[i]) begin
       pbr_tb_placement placement = placements[i];
       pbr_tb_evaluation outcome;
-      placement.model.take_config(model);
+      placement.model.take_shared(model);
       walks.model = placement.model;
       walks.infer_pending(frame, response.fail, frame.last_cycle + 1,
                           response.valid_cycle - longint'(STAGE_OUTPUT) + 1, 0);
@@ -1206,8 +1269,9 @@ class pbr_tb_scoreboard;
     end
 
     // Placements that share a state are kept once, as the one whose free
-    // slots and report deadline allow all that the other's do. Their
-    // report counters are kept as alternatives.
+    // slots, report deadline and open changes allow all that the other's
+    // do. Their report counters and pair positions are kept as
+    // alternatives.
     placements.delete();
     foreach (kept[i]) begin
       bit same = 0;
@@ -1215,10 +1279,12 @@ class pbr_tb_scoreboard;
       clear_transients(kept[i].model);
       if (kept[i].reports.size() == reports.size() && kept[i].model.same_risk(model)) begin
         pbr_tb_placement own_now = primary();
-        if (covers(own_now, kept[i])) same = 1;
-        else if (covers(kept[i], own_now)) begin
+        if (dominates(own_now, kept[i])) same = 1;
+        else if (dominates(kept[i], own_now)) begin
           slots = kept[i].slots;
           report_bound = kept[i].bound;
+          kept[i].model.take_shared(model);
+          model.take_config(kept[i].model);
           same = 1;
         end
         if (same) model.merge_alternatives(kept[i].model);
@@ -1226,10 +1292,11 @@ class pbr_tb_scoreboard;
       foreach (placements[j])
       if (!same && kept[i].reports.size() == placements[j].reports.size() &&
           kept[i].model.same_risk(placements[j].model)) begin
-        if (covers(placements[j], kept[i])) same = 1;
-        else if (covers(kept[i], placements[j])) begin
+        if (dominates(placements[j], kept[i])) same = 1;
+        else if (dominates(kept[i], placements[j])) begin
           placements[j].slots = kept[i].slots;
           placements[j].bound = kept[i].bound;
+          placements[j].model.take_config(kept[i].model);
           same = 1;
         end
         if (same) placements[j].model.merge_alternatives(kept[i].model);
@@ -1237,6 +1304,7 @@ class pbr_tb_scoreboard;
       if (same) placements_merged++;
       else placements.push_back(kept[i]);
     end
+    drop_eager();
     if (placements.size() > placements_most) placements_most = placements.size();
     // Past the limit the check cannot go on exactly, so it fails once and
     // keeps the primary placement alone
@@ -1265,7 +1333,7 @@ class pbr_tb_scoreboard;
       placement.slots.delete();
       placement.bound = report_deadline(report, placement.bound);
       if (latest < placement.bound) placement.bound = latest;
-      placement.model.take_config(model);
+      placement.model.take_shared(model);
       placement.model.settle_all_before(seq, report.accept_cycle);
       void'(placement.model.apply_report(report));
       clear_transients(placement.model);
@@ -1300,6 +1368,8 @@ class pbr_tb_scoreboard;
     end
     foreach (next.model.walk_removed[id])
     if (!walks.recently_removed.exists(id)) walks.recently_removed[id] = next.model.walk_removed[id];
+    next.model.take_shared(model);
+    model.take_config(next.model);
     model.take_risk(next.model);
     take_primary(next);
     foreach (gone[i]) walks.forget(gone[i]);
@@ -1390,7 +1460,7 @@ class pbr_tb_scoreboard;
       else begin
         pbr_tb_report head = placement.reports.pop_front();
         placement.bound = report_deadline(head, placement.bound);
-        other.take_config(model);
+        other.take_shared(model);
         void'(other.apply_report(head));
         clear_transients(other);
       end
@@ -1478,7 +1548,7 @@ class pbr_tb_scoreboard;
       placements[i].slots.delete();
       while (placements[i].reports.size() > 0) begin
         pbr_tb_report report = placements[i].reports.pop_front();
-        placements[i].model.take_config(model);
+        placements[i].model.take_shared(model);
         void'(placements[i].model.apply_report(report));
         clear_transients(placements[i].model);
       end

@@ -893,10 +893,10 @@ class pbr_tb_scoreboard;
   // another order subtracts from. An ACK_NEW changes nothing, but is
   // unmatched ahead of its own new order and applied after it.
   function bit commutes(pbr_tb_model other, pbr_tb_report report, pbr_tb_frame frame,
-                        pbr_tb_evaluation result);
+                        bit approved);
     longint id = pbr_tb_model::order_key(report.port, report.client_order_id);
     pbr_tb_order order;
-    if (!result.approve() || report.malformed()) return 1;
+    if (!approved || report.malformed()) return 1;
     if (id == pbr_tb_model::order_key(frame.port, frame.client_order_id())) begin
       // A cancel reads and sets cancel-pending alone
       if (frame.message_type() == MSG_CANCEL) return report.kind != REPORT_REJECT_CANCEL;
@@ -918,7 +918,6 @@ class pbr_tb_scoreboard;
     pbr_tb_frame frame = decision.frame;
     pbr_tb_response response = decision.response;
     pbr_tb_model other = placement.model;
-    pbr_tb_evaluation result;
     pbr_tb_report_undo undo[$];
     int unsigned slot_of[$];
     int unsigned count = placeable(placement, slot_of);
@@ -941,17 +940,18 @@ class pbr_tb_scoreboard;
     undo.delete();
     if (forced < 0) return null;
     repeat (forced) place_head_report(placement, latest);
-    result = decide_branching(placement, frame, seq, response, now, ambiguous, opened);
 
     // Every report between two that do not commute with the decision gives
     // the same state on either side of it, so each such run opens at most
-    // one placement: the fewest reports before the decision that match
+    // one placement: the fewest reports before the decision that match.
+    // The runs are tried before the decision takes any open change for
+    // good, so that each is tried with every set of them.
     count = placeable(placement, slot_of);
     begin
       bit breaks[$];
       bit open_run = 0;
       for (int unsigned k = 0; k < count; k++) begin
-        breaks.push_back(!commutes(other, placement.reports[k], frame, result));
+        breaks.push_back(!commutes(other, placement.reports[k], frame, response.fail == 0));
         if (breaks[k]) open_run = 1;
         else reports_commuted++;
       end
@@ -996,7 +996,7 @@ class pbr_tb_scoreboard;
         end
       end
     end
-    return result;
+    return decide_branching(placement, frame, seq, response, now, ambiguous, opened);
   endfunction
 
   // Whether some set of the open changes gives a decision its observed

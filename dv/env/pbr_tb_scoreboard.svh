@@ -839,11 +839,11 @@ class pbr_tb_scoreboard;
   endfunction
 
   // Orders that another placement removes while a walk can be active are
-  // kept, as the primary model's are, for a generated cancel that the
-  // removing report followed
+  // kept until a generated cancel names them, as the primary model's are,
+  // because the message can leave after the walk has ended
   function void clear_transients(pbr_tb_model other);
-    if (!walks.any_open()) other.walk_removed.delete();
-    foreach (other.removed_records[id]) other.walk_removed[id] = other.removed_records[id];
+    if (walks.any_open())
+      foreach (other.removed_records[id]) other.walk_removed[id] = other.removed_records[id];
     other.removed_orders.delete();
     other.removed_records.delete();
     other.cancelled_orders.delete();

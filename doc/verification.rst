@@ -319,15 +319,33 @@ generated cancel whose message must follow. The scoreboard does not check a
 second generated cancel of one order on these builds, and the directed tests
 count them instead.
 
-Without audit a report accepted while a walk can run is held instead of
-taking a gap, because the walker's ops take gaps too. It is applied ahead of
-the first decision outside the walk, ahead of a decision issued more than
-300 cycles after it, or ahead of a decision on the same order, account,
-trader or firm that matches the model only with it. Reports of other orders
-commute with a decision, so their place among the gaps does not matter. This
-placement is a heuristic. A report backlog of hundreds of cycles during a
-walk, at the minimum build, can still be placed on the wrong side of a
-decision.
+Without audit a report accepted while a walk can run is held, because the
+walker's ops take sequence numbers too. The scoreboard keeps every placement
+of the held reports among the numbers that no output names which matches
+every output so far, each with its own model, configuration entries and open
+changes. At each decision a placement applies the fewest held reports that
+reproduce the response, and at least every report whose latest issue cycle
+lies before the decision's first. That cycle follows the 16-cycle rule: 17
+cycles after the report reaches the head of the queue (no earlier than the
+cycle after its acceptance or after the report before it), plus three slots
+behind an op of its own order and one slot for every control op. A held
+report that does not commute with the decision, because it names the
+decision's order or, with STP, its pair, opens another placement in which it
+comes first. Every other set of open changes that reproduces the response
+opens one too. Reports of other orders commute with a decision, so their
+place among the gaps does not matter.
+
+Placements in the same state are merged into the one whose free numbers,
+report deadline and open changes allow all that the other's do, and their
+report counters and pair positions are kept as alternatives. A placement
+with alternatives is split again before an op reads or frees a pair whose
+position differs between them. A placement that the primary one reaches by
+applying some of its held reports at once is dropped. A generated cancel on
+a session stream, a walk end under rule 1 and every state read back at the
+end of a test close the placements that cannot have produced them, and the
+first placement left takes the primary one's place when that one is closed.
+The check fails when no placement matches an output or when more than 65
+do.
 
 A generated cancel takes no response. A response record on a port with no
 frame in flight fails, and the mass-cancel tests compare the number of
@@ -3277,13 +3295,20 @@ reason for each.
 ==================== ==========================================================
 Test                 Reason
 ==================== ==========================================================
-mc_random_min        Without the audit stream a sequence number that no output
-                     names during a walk can be a report, a probe or an
-                     uncommitted generated cancel. The scoreboard keeps every
-                     placement of the held reports that matches the outputs
-                     and fails when more than 65 do, which the random reports
-                     on orders still being decided bring about.
-mc_random_min_stp    The same as mc_random_min.
+mc_random_min        Passes at its registered seed under the simulator of
+                     record, with at most 35 placements. Other seeds and the
+                     Verilator run of the same seed still end with no
+                     placement left that matches, or with more placements
+                     than the check carries. The 16-cycle rule bounds each
+                     held report only behind the one before it, so under
+                     steady report traffic a placement holds several hundred
+                     reports, and a response stall leaves many new orders
+                     with a report that can lie on either side of them.
+mc_random_min_stp    Keeps at most 48 placements at its registered seed, but
+                     the pair position and report counters read back at the
+                     end match none of those left. A placement allowed by the
+                     outputs was closed or merged away, and where is not yet
+                     known.
 ==================== ==========================================================
 
 Under Verilator 5.052 a $past of a variable declared inside a generate

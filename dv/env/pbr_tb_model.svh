@@ -5,6 +5,13 @@
 typedef logic [127:0] wide_t;
 typedef logic signed [127:0] signed_wide_t;
 
+// Report counters that depend on where reports were placed
+typedef struct packed {
+  longint applied;
+  longint unmatched;
+  longint overfill;
+} report_counts_t;
+
 // Model-only keys of state that no COMMIT writes
 localparam int unsigned TABLE_ACCOUNT_KILL = 'hA;
 localparam int unsigned TABLE_GLOBAL_KILL = 'h10;
@@ -80,6 +87,9 @@ class pbr_tb_change;
   // Value replaced while trying it out
   bit                  had_old;
   logic        [511:0] old_data;
+
+  // Order in which changes were made, from 0 after each reset
+  longint unsigned     serial;
 
   function string describe();
     return $sformatf(
@@ -336,6 +346,7 @@ class pbr_tb_order;
     new_price       = saved.new_price;
     new_total       = saved.new_total;
     cancel_pending  = saved.cancel_pending;
+    generated_owed  = saved.generated_owed;
     current_level   = saved.current_level;
     pending_level   = saved.pending_level;
   endfunction
@@ -344,6 +355,7 @@ class pbr_tb_order;
     return price == other.price && total == other.total && filled == other.filled &&
         replace_pending == other.replace_pending && new_price == other.new_price &&
         new_total == other.new_total && cancel_pending == other.cancel_pending &&
+        generated_owed == other.generated_owed &&
         current_level == other.current_level && pending_level == other.pending_level;
   endfunction
 endclass
@@ -393,12 +405,58 @@ class pbr_tb_report_undo;
   bit                             had_live;
   int unsigned                    live;
   longint unsigned                counters[4];
+  longint unsigned                generated;
   int unsigned                    removed;
+endclass
+
+// -----------------------------------------------------------------------------
+// Another state of a merged placement, as offsets from its model
+// -----------------------------------------------------------------------------
+// Alternatives are shared between copies of a model and never changed.
+class pbr_tb_alternative;
+  report_counts_t counts;
+  longint         positions[string];
+
+  function bit empty();
+    return counts == '0 && positions.size() == 0;
+  endfunction
+
+  function bit same(pbr_tb_alternative other);
+    if (counts != other.counts || positions.size() != other.positions.size()) return 0;
+    foreach (positions[name])
+    if (!other.positions.exists(name) || other.positions[name] != positions[name]) return 0;
+    return 1;
+  endfunction
+
+  function longint position_of(string name);
+    return positions.exists(name) ? positions[name] : 0;
+  endfunction
+
+  // Offsets of this and another added (sign 1) or the other's taken away
+  // (sign -1)
+  function pbr_tb_alternative combined(pbr_tb_alternative other, longint sign);
+    pbr_tb_alternative result = new();
+    result.counts.applied = counts.applied + sign * other.counts.applied;
+    result.counts.unmatched = counts.unmatched + sign * other.counts.unmatched;
+    result.counts.overfill = counts.overfill + sign * other.counts.overfill;
+    result.positions = positions;
+    foreach (other.positions[name]) begin
+      longint value = position_of(name) + sign * other.positions[name];
+      if (value == 0) result.positions.delete(name);
+      else result.positions[name] = value;
+    end
+    return result;
+  endfunction
 endclass
 
 // -----------------------------------------------------------------------------
 // Result of evaluating one order op
 // -----------------------------------------------------------------------------
+// Pending changes that an op can see together
+class pbr_tb_choice;
+  pbr_tb_change changes[$];
+endclass
+
 class pbr_tb_evaluation;
   logic      [31:0] fail;
   logic      [31:0] free;
@@ -519,6 +577,10 @@ class pbr_tb_model;
   longint unsigned         reports_malformed;
   longint unsigned         references_dropped;
 
+  // Other states of a placement merged with others that differ only in
+  // report counters and pair positions
+  pbr_tb_alternative       alternatives                 [$];
+
   function new();
     reset();
   endfunction
@@ -550,10 +612,13 @@ class pbr_tb_model;
     reports_overfill = 0;
     reports_malformed = 0;
     references_dropped = 0;
+    changes_taken = 0;
+    alternatives.delete();
     generated_cancels = 0;
     removed_orders.delete();
     removed_records.delete();
     cancelled_orders.delete();
+    walk_removed.delete();
     scope_history.delete();
   endfunction
 
@@ -587,22 +652,35 @@ class pbr_tb_model;
                             TABLE_CANCEL_ON_KILL};
   endfunction
 
+  // Another placement's model keeps the replaced value itself, because the
+  // change's own copy serves the kill scope of the primary model
   function void apply_change(pbr_tb_change change);
     longint key = entry_key(change.table_id, change.index);
-    change.had_old = config_entries.exists(key);
-    if (change.had_old) change.old_data = config_entries[key];
+    if (shadow) begin
+      shadow_had[change.serial] = config_entries.exists(key);
+      if (shadow_had[change.serial]) shadow_old[change.serial] = config_entries[key];
+    end else begin
+      change.had_old = config_entries.exists(key);
+      if (change.had_old) change.old_data = config_entries[key];
+    end
     config_entries[key] = change.data;
   endfunction
 
   function void undo_change(pbr_tb_change change);
     longint key = entry_key(change.table_id, change.index);
-    if (change.had_old) config_entries[key] = change.old_data;
+    if (shadow) begin
+      if (shadow_had[change.serial]) config_entries[key] = shadow_old[change.serial];
+      else config_entries.delete(key);
+    end else if (change.had_old) config_entries[key] = change.old_data;
     else config_entries.delete(key);
   endfunction
 
   function void add_change(pbr_tb_change change);
     scope_cache_cycle = -1;
     if (scope_table(change.table_id)) scope_epoch++;
+    change.serial = change_count++;
+    change_log.push_back(change);
+    changes_taken = change_count;
     pending.push_back(change);
   endfunction
 
@@ -827,6 +905,25 @@ class pbr_tb_model;
   longint removed_orders[$];
   pbr_tb_order removed_records[longint];
   longint cancelled_orders[$];
+
+  // Without audit, in another placement: orders removed while a walk can
+  // be active
+  pbr_tb_order walk_removed[longint];
+
+  // Every change made since reset, by serial, for other placements to take
+  // up, the number of them this model has taken, and whether this is
+  // another placement's model
+  static pbr_tb_change change_log[$];
+  static longint unsigned change_count;
+  longint unsigned changes_taken;
+  bit shadow;
+  logic [511:0] shadow_old[longint unsigned];
+  bit shadow_had[longint unsigned];
+
+  // Without audit: for each order with a generated cancel seen on its
+  // session and not yet judged, the first beat of the earliest such
+  // message. Shared by every placement's model.
+  static longint generated_waiting[longint];
 
   // Generated cancels applied, as the GEN_CANCELS counter counts them
   longint unsigned generated_cancels;
@@ -1446,8 +1543,10 @@ class pbr_tb_model;
       end
       if (must_see) begin
         apply_change(change);
-        change.applied = 1;
-        scope_applied(change);
+        if (!shadow) begin
+          change.applied = 1;
+          scope_applied(change);
+        end
         if (change.table_id == TABLE_REFERENCE && !change.data[0]) invalidates.push_back(change);
         drop_older(keep, change);
       end else begin
@@ -1530,8 +1629,10 @@ class pbr_tb_model;
       if (result.accept(observed_fail, record)) begin
         foreach (open_changes[i])
         if (rank[i] < choice[group_of[i]]) begin
-          open_changes[i].applied = 1;
-          scope_applied(open_changes[i]);
+          if (!shadow) begin
+            open_changes[i].applied = 1;
+            scope_applied(open_changes[i]);
+          end
           drop_change(open_changes[i]);
           discard_overtaken(open_changes[i]);
         end
@@ -1550,6 +1651,81 @@ class pbr_tb_model;
       end
     end
     return first;
+  endfunction
+
+  // Every set of open changes with which an op would give the observed
+  // result, in the order that decide tries them, without applying any.
+  // Changes that must be seen are applied as decide applies them.
+  function void accepting_choices(pbr_tb_frame frame, longint seq, longint latest_cycle,
+                                  logic [63:0] now, logic [31:0] observed_fail,
+                                  ref pbr_tb_choice choices[$]);
+    pbr_tb_change open_changes[$];
+    pbr_tb_change read_by_op[$];
+    int unsigned group_of[$];
+    int unsigned rank[$];
+    int unsigned group_size[$];
+    int unsigned choice[$];
+    longint combinations = 1;
+    choices.delete();
+    settle(seq, frame.first_cycle, latest_cycle, open_changes);
+    foreach (open_changes[i]) if (reads(frame, open_changes[i])) read_by_op.push_back(open_changes[i]);
+    open_changes = read_by_op;
+    foreach (open_changes[i]) begin
+      int found = -1;
+      for (int g = 0; g < i; g++)
+      if (found < 0 && open_changes[g].table_id == open_changes[i].table_id &&
+          open_changes[g].index == open_changes[i].index)
+        found = group_of[g];
+      if (found < 0) begin
+        found = group_size.size();
+        group_size.push_back(0);
+        choice.push_back(0);
+      end
+      group_of.push_back(found);
+      rank.push_back(group_size[found]);
+      group_size[found]++;
+    end
+    foreach (group_size[g]) combinations *= longint'(group_size[g]) + 1;
+    if (combinations > 65536) combinations = 65536;
+    for (longint step = 0; step < combinations; step++) begin
+      pbr_tb_evaluation result;
+      pbr_tb_choice taken = new();
+      foreach (open_changes[i])
+      if (rank[i] < choice[group_of[i]]) begin
+        apply_change(open_changes[i]);
+        taken.changes.push_back(open_changes[i]);
+      end
+      result = evaluate(frame, now);
+      if (result.accept(observed_fail)) choices.push_back(taken);
+      for (int i = open_changes.size() - 1; i >= 0; i--)
+      if (rank[i] < choice[group_of[i]]) undo_change(open_changes[i]);
+      for (int g = 0; g < group_size.size(); g++) begin
+        if (choice[g] < group_size[g]) begin
+          choice[g]++;
+          break;
+        end
+        choice[g] = 0;
+      end
+    end
+  endfunction
+
+  // Decides an op with the given open changes seen, as decide does for the
+  // set it finds first
+  function pbr_tb_evaluation decide_choice(pbr_tb_frame frame, pbr_tb_choice taken,
+                                           logic [63:0] now, logic [31:0] observed_fail);
+    pbr_tb_evaluation result;
+    foreach (taken.changes[i]) apply_change(taken.changes[i]);
+    result = evaluate(frame, now);
+    void'(result.accept(observed_fail));
+    foreach (taken.changes[i]) begin
+      if (!shadow) begin
+        taken.changes[i].applied = 1;
+        scope_applied(taken.changes[i]);
+      end
+      drop_change(taken.changes[i]);
+      discard_overtaken(taken.changes[i]);
+    end
+    return result;
   endfunction
 
   // Whether evaluating the frame can read the entry of a write
@@ -1758,6 +1934,19 @@ class pbr_tb_model;
   function void take_config(pbr_tb_model from);
     config_entries     = from.config_entries;
     pending            = from.pending;
+    changes_taken      = from.changes_taken;
+    take_shared(from);
+  endfunction
+
+  // Another placement keeps its own configuration entries and open
+  // changes, because which op first saw a change can differ between
+  // placements. It takes the changes made since it last looked and the
+  // rest of the configuration from the model it follows.
+  function void take_shared(pbr_tb_model from);
+    while (changes_taken < change_count) begin
+      pending.push_back(change_log[changes_taken]);
+      changes_taken++;
+    end
     symbol_index       = from.symbol_index;
     symbol_tick_class  = from.symbol_tick_class;
     symbol_lot_class   = from.symbol_lot_class;
@@ -1788,14 +1977,48 @@ class pbr_tb_model;
     reports_unmatched = from.reports_unmatched;
     reports_overfill  = from.reports_overfill;
     reports_malformed = from.reports_malformed;
+    alternatives      = from.alternatives;
     generated_cancels = from.generated_cancels;
   endfunction
 
   function pbr_tb_model duplicate();
     pbr_tb_model copy = new();
+    copy.shadow = 1;
     copy.take_config(this);
+    copy.shadow_old = shadow_old;
+    copy.shadow_had = shadow_had;
     copy.take_risk(this);
     return copy;
+  endfunction
+
+  // Whether this placement's configuration is another's with some of the
+  // other's seen changes still open here. An open change can still be
+  // seen by the next op that reads it, so this placement allows every
+  // later outcome that the other allows.
+  function bit config_covers(pbr_tb_model narrow);
+    logic [511:0] entries[longint] = config_entries;
+    bit open[longint unsigned];
+    foreach (narrow.pending[i]) open[narrow.pending[i].serial] = 1;
+    foreach (pending[i]) begin
+      if (open.exists(pending[i].serial)) open.delete(pending[i].serial);
+      else entries[entry_key(pending[i].table_id, pending[i].index)] = pending[i].data;
+    end
+    if (open.size() != 0 || entries.size() != narrow.config_entries.size()) return 0;
+    foreach (entries[key])
+    if (!narrow.config_entries.exists(key) || narrow.config_entries[key] != entries[key]) return 0;
+    return 1;
+  endfunction
+
+  // Whether two placements hold the same configuration and open changes
+  function bit same_config(pbr_tb_model other);
+    if (pending.size() != other.pending.size() ||
+        config_entries.size() != other.config_entries.size())
+      return 0;
+    foreach (pending[i]) if (pending[i] != other.pending[i]) return 0;
+    foreach (config_entries[key])
+    if (!other.config_entries.exists(key) || other.config_entries[key] != config_entries[key])
+      return 0;
+    return 1;
   endfunction
 
   static function bit same_sums(wide_t mine[int unsigned], wide_t theirs[int unsigned]);
@@ -1804,30 +2027,134 @@ class pbr_tb_model;
     return 1;
   endfunction
 
-  // Whether two placements have come to the same state
+  // Whether two placements have come to the same state. The report
+  // counters and pair positions are left out, because they are kept as
+  // alternatives when placements merge. Without the pair table no check or
+  // control read shows a pair, so pairs are left out too.
   function bit same_risk(pbr_tb_model other);
-    if (orders.size() != other.orders.size() || pairs.size() != other.pairs.size() ||
-        !same_sums(reserved, other.reserved) || !same_sums(firm_reserved, other.firm_reserved) ||
-        !same_sums(trader_reserved, other.trader_reserved) ||
-        reports_applied != other.reports_applied ||
-        reports_unmatched != other.reports_unmatched || reports_overfill != other.reports_overfill)
+    if (orders.size() != other.orders.size() || generated_cancels != other.generated_cancels ||
+        !same_sums(reserved, other.reserved) ||
+        !same_sums(firm_reserved, other.firm_reserved) ||
+        !same_sums(trader_reserved, other.trader_reserved))
       return 0;
     foreach (orders[id])
     if (!other.orders.exists(id) || !orders[id].same_state(other.orders[id])) return 0;
+    if (!PAIR_LIMIT_EN) return 1;
+    if (pairs.size() != other.pairs.size()) return 0;
     foreach (pairs[name]) begin
       pbr_tb_pair mine = pairs[name];
       pbr_tb_pair theirs;
       if (!other.pairs.exists(name)) return 0;
       theirs = other.pairs[name];
-      if (mine.position != theirs.position || mine.open_buys != theirs.open_buys ||
-          mine.open_sells != theirs.open_sells)
-        return 0;
+      if (mine.open_buys != theirs.open_buys || mine.open_sells != theirs.open_sells) return 0;
       if (STP_EN)
         foreach (mine.levels.count[l])
         if (mine.levels.count[l] != theirs.levels.count[l] ||
             (mine.levels.count[l] != 0 && mine.levels.price[l] != theirs.levels.price[l]))
           return 0;
     end
+    return 1;
+  endfunction
+
+  // Offsets from this model to another in the same state otherwise
+  function pbr_tb_alternative offset_to(pbr_tb_model other);
+    pbr_tb_alternative result = new();
+    result.counts.applied = longint'(other.reports_applied - reports_applied);
+    result.counts.unmatched = longint'(other.reports_unmatched - reports_unmatched);
+    result.counts.overfill = longint'(other.reports_overfill - reports_overfill);
+    if (PAIR_LIMIT_EN)
+      foreach (other.pairs[name])
+      if (pairs.exists(name) && other.pairs[name].position != pairs[name].position)
+        result.positions[name] = other.pairs[name].position - pairs[name].position;
+    return result;
+  endfunction
+
+  function void add_alternative(pbr_tb_alternative alternative);
+    if (alternative.empty()) return;
+    foreach (alternatives[i]) if (alternatives[i].same(alternative)) return;
+    alternatives.push_back(alternative);
+  endfunction
+
+  // Takes the states of another placement with the same state otherwise
+  function void merge_alternatives(pbr_tb_model other);
+    pbr_tb_alternative offset = offset_to(other);
+    add_alternative(offset);
+    foreach (other.alternatives[i]) add_alternative(offset.combined(other.alternatives[i], 1));
+  endfunction
+
+  function void shift(pbr_tb_alternative alternative);
+    reports_applied += alternative.counts.applied;
+    reports_unmatched += alternative.counts.unmatched;
+    reports_overfill += alternative.counts.overfill;
+    foreach (alternative.positions[name])
+    if (pairs.exists(name)) pairs[name].position += alternative.positions[name];
+  endfunction
+
+  // Makes an alternative the model's own state, and the model's state one
+  // of the alternatives
+  function void rebase(pbr_tb_alternative alternative);
+    pbr_tb_alternative others[$] = alternatives;
+    pbr_tb_alternative zero = new();
+    shift(alternative);
+    alternatives.delete();
+    add_alternative(zero.combined(alternative, -1));
+    foreach (others[i]) add_alternative(others[i].combined(alternative, -1));
+  endfunction
+
+  // Whether the alternatives differ in the position of a pair
+  function bit position_varies(string name);
+    foreach (alternatives[i]) if (alternatives[i].positions.exists(name)) return 1;
+    return 0;
+  endfunction
+
+  // Drops the alternatives whose position of one of the pairs differs
+  function void keep_positions(string names[$]);
+    pbr_tb_alternative kept[$];
+    foreach (alternatives[i]) begin
+      bit same = 1;
+      foreach (names[n]) if (alternatives[i].positions.exists(names[n])) same = 0;
+      if (same) kept.push_back(alternatives[i]);
+    end
+    alternatives = kept;
+  endfunction
+
+  // Whether the model or one of its alternatives has the given report
+  // counters, 32 bits each as the registers hold them, and the first that
+  // does becomes the model's state
+  function bit settle_counts(logic [31:0] applied, logic [31:0] unmatched, logic [31:0] overfill);
+    pbr_tb_alternative kept[$];
+    if (applied == 32'(reports_applied) && unmatched == 32'(reports_unmatched) &&
+        overfill == 32'(reports_overfill))
+      kept.push_back(null);
+    foreach (alternatives[i])
+    if (applied == 32'(reports_applied + alternatives[i].counts.applied) &&
+        unmatched == 32'(reports_unmatched + alternatives[i].counts.unmatched) &&
+        overfill == 32'(reports_overfill + alternatives[i].counts.overfill))
+      kept.push_back(alternatives[i]);
+    return settle_to(kept);
+  endfunction
+
+  // Same for the position of a pair that exists
+  function bit settle_position(string name, longint position);
+    pbr_tb_alternative kept[$];
+    if (!pairs.exists(name)) return 0;
+    if (pairs[name].position == position) kept.push_back(null);
+    foreach (alternatives[i])
+    if (pairs[name].position + alternatives[i].position_of(name) == position)
+      kept.push_back(alternatives[i]);
+    return settle_to(kept);
+  endfunction
+
+  // Keeps the given states (null for the model's own), the first as the
+  // model's
+  function bit settle_to(pbr_tb_alternative kept[$]);
+    pbr_tb_alternative zero = new();
+    pbr_tb_alternative states[$];
+    if (kept.size() == 0) return 0;
+    foreach (kept[i]) states.push_back((kept[i] == null) ? zero : kept[i]);
+    shift(states[0]);
+    alternatives.delete();
+    for (int i = 1; i < states.size(); i++) add_alternative(states[i].combined(states[0], -1));
     return 1;
   endfunction
 
@@ -1839,6 +2166,7 @@ class pbr_tb_model;
   function pbr_tb_report_undo try_report(pbr_tb_report report);
     pbr_tb_report_undo undo = new();
     undo.counters = '{reports_applied, reports_unmatched, reports_overfill, reports_malformed};
+    undo.generated = generated_cancels;
     undo.removed = removed_orders.size();
     undo.order_id = order_key(report.port, report.client_order_id);
     if (!report.malformed() && orders.exists(undo.order_id)) begin
@@ -1874,6 +2202,7 @@ class pbr_tb_model;
     {reports_applied, reports_unmatched, reports_overfill, reports_malformed} = {
       undo.counters[0], undo.counters[1], undo.counters[2], undo.counters[3]
     };
+    generated_cancels = undo.generated;
     while (removed_orders.size() > undo.removed) begin
       removed_records.delete(removed_orders[$]);
       void'(removed_orders.pop_back());
@@ -1930,6 +2259,15 @@ class pbr_tb_model;
       return REPORT_OUTCOME_UNMATCHED;
     end
     order = orders[order_id];
+
+    // A report accepted after the first beat of a generated cancel of its
+    // order follows that cancel, whose message can still wait to be judged
+    if (!AUDIT_EN && generated_waiting.exists(order_id) &&
+        report.accept_cycle > generated_waiting[order_id] && !order.cancel_pending &&
+        !order.generated_owed) begin
+      apply_generated(order);
+      order.generated_owed = 1;
+    end
     reserve_before = order.reserve();
     open_before = order.open_quantity();
 

@@ -141,7 +141,7 @@ PNR_FLOW  := $(PNR_OUT)/flow
 PNR_SRC   := $(wildcard rtl/*.sv) rtl/pbr_files.f rtl/pbr_$(PNR_BUILD).f tools/synth.tcl \
              tools/border_times.tcl syn/port_borders.txt
 
-.PHONY: pnr pnr-synth pnr-gate pnr-units pnr-budgets
+.PHONY: pnr pnr-synth pnr-gate pnr-units pnr-budgets pnr-cts pnr-latency
 
 pnr: $(if $(UNIT),,pnr-gate) pnr-units
 
@@ -173,13 +173,15 @@ pnr-gate: $(PNR_NET)
 # Units run side by side and share PNR_CORES, and a failed unit does not stop
 # the others. Each routed unit is proved inside pbr_top with the other units
 # as black boxes, because a unit with interface ports cannot be the top.
-pnr-units: $(PNR_NET)
-	@units="$(or $(UNIT),$$(cat $(PNR_LIST)))"; \
+PNR_EACH = units="$(or $(UNIT),$$(cat $(PNR_LIST)))"; \
 	[ -n "$$units" ] || { echo "FAIL: no layout units"; exit 1; }; \
 	jobs=$$(echo $$units | wc -w); [ $$jobs -le $(PNR_JOBS) ] || jobs=$(PNR_JOBS); \
 	cores=$$(( $(PNR_CORES) / jobs )); [ $$cores -ge 1 ] || cores=1; \
 	$(MAKE) --no-print-directory -k -j $$jobs PNR_UNIT_CORES=$$cores \
-	  $$(for unit in $$units; do echo pnr-unit-$$unit; done); \
+	  $$(for unit in $$units; do echo $(1)-$$unit; done)
+
+pnr-units: $(PNR_NET)
+	@$(call PNR_EACH,pnr-unit); \
 	python3 scripts/pnr_report.py $(PNR_FLOW) $(PNR_OUT)/eq $$units
 
 pnr-unit-%: $(PNR_NET)
@@ -192,3 +194,26 @@ pnr-unit-%: $(PNR_NET)
 	@boxes=$$(python3 scripts/unit_netlist.py $(PNR_NET) --context $* \
 	  $(PNR_FLOW)/results/asap7/pbr_layout/$*/6_final.v $(PNR_OUT)/units/$*/context.v "$(PNR_UNITS)") && \
 	$(call EQ_RUN,$(PNR_BUILD),$(PNR_OUT)/units/$*/context.v,$(PNR_OUT)/synth/stages,$(PNR_OUT)/eq/$*,$$boxes)
+
+# -----------------------------------------------------------------------------
+# Port clock latency of each unit
+# -----------------------------------------------------------------------------
+# make pnr-cts takes the units through clock tree synthesis only, and make
+# pnr-latency writes the mean insertion of each unit's registers into the
+# latency table from the clock tree reports that the flow folder holds, of
+# either target. A unit that the table lacks is timed at the single port
+# latency of the constraints, which only make pnr-cts allows.
+pnr-cts: $(PNR_NET)
+	@$(call PNR_EACH,pnr-cts)
+
+pnr-cts-%: $(PNR_NET)
+	@rm -rf $(PNR_OUT)/units/$* $(PNR_OUT)/eq/$* $(foreach dir,logs objects reports results,$(PNR_FLOW)/$(dir)/asap7/pbr_layout/$*)
+	@mkdir -p $(PNR_OUT)/units/$* $(PNR_FLOW)
+	python3 scripts/unit_netlist.py $(PNR_NET) $* $(PNR_OUT)/units/$*/$*.v
+	cp $(PNR_OUT)/synth/border_times.txt $(PNR_OUT)/units/$*/
+	PORT_LATENCY_UNMEASURED=1 $(call PNR_FLOW_RUN,$(PNR_FLOW),$(PNR_OUT)/units/$*/$*.v,$*,$(PNR_UNIT_CORES)) cts \
+	  > $(PNR_OUT)/units/$*/flow.log 2>&1 || { tail -20 $(PNR_OUT)/units/$*/flow.log; exit 1; }
+	@cat $(PNR_FLOW)/reports/asap7/pbr_layout/$*/4_cts_insertion.rpt
+
+pnr-latency: $(PNR_NET)
+	python3 scripts/port_latency.py $(PNR_FLOW) syn/port_latency.txt $$(cat $(PNR_LIST))

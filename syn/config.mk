@@ -24,6 +24,11 @@ export SDC_FILE            = $(SYN_DIR)layout.sdc
 export PORT_BORDERS        = $(SYN_DIR)port_borders.txt
 export PORT_BUDGETS        = $(SYN_DIR)port_budgets.txt
 
+# Generated port clock latency of each unit, and the report after the tree
+# that it is generated from
+export PORT_LATENCY        = $(SYN_DIR)port_latency.txt
+export POST_CTS_TCL        = $(SYN_DIR)clock_insertion.tcl
+
 # -----------------------------------------------------------------------------
 # Macros
 # -----------------------------------------------------------------------------

@@ -5,20 +5,58 @@
 # -----------------------------------------------------------------------------
 # Clocks
 # -----------------------------------------------------------------------------
-set clk_period    2777
-set clk_insertion 350
-set fast_ratio    0.5
+set clk_period 2777
+set fast_ratio 0.5
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
-# Ports are timed against a virtual clock that arrives as late as the real one
-# does through the tree, because every neighbour of a unit is a register on
-# the same tree. An ideal port clock made hold repair buffer every port path
-# by the insertion delay. The virtual latency is source latency, since
-# network latency on a virtual clock is dropped once the tree is built, and
-# clk carries the same value as ideal latency before the tree. The value is
-# the largest insertion at WC that an ideal port clock gave, 345 ps on
-# pbr_static_check. Smaller trees are padded up to it.
+# Rows of a generated or hand-kept table
+proc table_rows {path width} {
+  set rows {}
+  set fh [open $path]
+  foreach line [split [read $fh] "\n"] {
+    set line [string trim $line]
+    if {$line eq "" || [string index $line 0] eq "#"} {
+      continue
+    }
+    if {[llength $line] != $width} {
+      error "layout.sdc: $path: unparsed line: $line"
+    }
+    lappend rows $line
+  }
+  close $fh
+  return $rows
+}
+
+# The chip's clock tree balances the registers of every unit to one latency,
+# so the registers that face a unit's ports are clocked when the unit's own
+# registers are. Ports are therefore timed against a virtual clock whose
+# source latency is the unit's own insertion, the mean over its registers at
+# WC after clock tree synthesis, from the latency table. One figure for every
+# unit (350 ps) left the pair table, whose tree inserts about 1,100 ps, with
+# hold buffers on its input paths and its outputs starting about 770 ps late.
+# The latency is source latency, since network latency on a virtual clock is
+# dropped once the tree is built, and clk carries the same value as ideal
+# latency before the tree.
+set unit [current_design]
+set latencies [dict create]
+if {[file exists $::env(PORT_LATENCY)]} {
+  foreach row [table_rows $::env(PORT_LATENCY) 5] {
+    dict set latencies [lindex $row 0] [lindex $row 3]
+  }
+}
+
+# A unit that the table lacks stops the run, unless it is only taken through
+# the clock tree to be measured, where the port latency hardly moves the tree
+if {[dict exists $latencies $unit]} {
+  set clk_insertion [dict get $latencies $unit]
+} elseif {[info exists ::env(PORT_LATENCY_UNMEASURED)]} {
+  set clk_insertion 350
+  puts "layout.sdc: $unit has no measured port latency, $clk_insertion ps taken"
+} else {
+  error "layout.sdc: $unit has no port latency in $::env(PORT_LATENCY)"
+}
+
 create_clock -name clk_port -period $clk_period
 set_clock_latency -source $clk_insertion [get_clocks clk_port]
 set_clock_latency         $clk_insertion [get_clocks clk]
@@ -62,32 +100,14 @@ set_output_delay -min $output_delay_min -clock clk_port $timed_outputs
 # unit as the rest of the period, so the units on a path add up to exactly
 # one period. The border list is kept by hand and the arrivals are generated
 # from synthesis and the routed units. Values are in ps at the slow corner.
-proc budget_rows {path width} {
-  set rows {}
-  set fh [open $path]
-  foreach line [split [read $fh] "\n"] {
-    set line [string trim $line]
-    if {$line eq "" || [string index $line 0] eq "#"} {
-      continue
-    }
-    if {[llength $line] != $width} {
-      error "layout.sdc: $path: unparsed line: $line"
-    }
-    lappend rows $line
-  }
-  close $fh
-  return $rows
-}
-
 set arrivals [dict create]
-foreach row [budget_rows $::env(PORT_BUDGETS) 5] {
+foreach row [table_rows $::env(PORT_BUDGETS) 5] {
   dict set arrivals [lindex $row 0] [lindex $row 4]
 }
 
 # A port that is not found stops the run, because a budget that binds
 # nothing would leave its path timed by the quarter period again
-set unit [current_design]
-foreach row [budget_rows $::env(PORT_BORDERS) 4] {
+foreach row [table_rows $::env(PORT_BORDERS) 4] {
   lassign $row border role owner name
   if {$owner ne $unit || $role eq "via"} {
     continue

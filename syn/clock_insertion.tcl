@@ -1,0 +1,40 @@
+# =============================================================================
+# clock_insertion.tcl : register clock insertion after the tree
+# =============================================================================
+
+# The late arrival over both corners is the one at WC. Macro clock pins are
+# left out, because their trees are inside the macro model.
+set registers 0
+set unclocked 0
+set total     0.0
+set minimum   {}
+set maximum   {}
+foreach pin [all_registers -clock_pins -edge_triggered] {
+  if {[get_property [get_cells -of_objects $pin] is_macro]} {
+    continue
+  }
+  set arrival [get_property $pin arrival_max_rise]
+  if {![string is double -strict $arrival] || abs($arrival) > 1e6} {
+    incr unclocked
+    continue
+  }
+  incr registers
+  set total [expr {$total + $arrival}]
+  if {$minimum eq "" || $arrival < $minimum} {
+    set minimum $arrival
+  }
+  if {$maximum eq "" || $arrival > $maximum} {
+    set maximum $arrival
+  }
+}
+
+set report [open $::env(REPORTS_DIR)/4_cts_insertion.rpt w]
+puts $report [format "registers  %d" $registers]
+puts $report [format "unclocked  %d" $unclocked]
+if {$registers > 0} {
+  puts $report [format "minimum_ps %.1f" $minimum]
+  puts $report [format "mean_ps    %.1f" [expr {$total / $registers}]]
+  puts $report [format "maximum_ps %.1f" $maximum]
+}
+close $report
+report_clock_latency -corner WC

@@ -198,11 +198,10 @@ pnr-unit-%: $(PNR_NET)
 # -----------------------------------------------------------------------------
 # Port clock latency of each unit
 # -----------------------------------------------------------------------------
-# make pnr-cts takes the units through clock tree synthesis only, and make
-# pnr-latency writes the mean insertion of each unit's registers into the
-# latency table from the clock tree reports that the flow folder holds, of
-# either target. A unit that the table lacks is timed at the single port
-# latency of the constraints, which only make pnr-cts allows.
+# make pnr-cts takes the units through clock tree synthesis only, with no
+# port latency, and make pnr-latency writes the mean insertion of each
+# unit's registers into the latency table from the clock tree reports that
+# the flow folder holds.
 pnr-cts: $(PNR_NET)
 	@$(call PNR_EACH,pnr-cts)
 
@@ -211,7 +210,7 @@ pnr-cts-%: $(PNR_NET)
 	@mkdir -p $(PNR_OUT)/units/$* $(PNR_FLOW)
 	python3 scripts/unit_netlist.py $(PNR_NET) $* $(PNR_OUT)/units/$*/$*.v
 	cp $(PNR_OUT)/synth/border_times.txt $(PNR_OUT)/units/$*/
-	PORT_LATENCY_UNMEASURED=1 $(call PNR_FLOW_RUN,$(PNR_FLOW),$(PNR_OUT)/units/$*/$*.v,$*,$(PNR_UNIT_CORES)) cts \
+	PORT_LATENCY_MEASURE=1 $(call PNR_FLOW_RUN,$(PNR_FLOW),$(PNR_OUT)/units/$*/$*.v,$*,$(PNR_UNIT_CORES)) cts \
 	  > $(PNR_OUT)/units/$*/flow.log 2>&1 || { tail -20 $(PNR_OUT)/units/$*/flow.log; exit 1; }
 	@cat $(PNR_FLOW)/reports/asap7/pbr_layout/$*/4_cts_insertion.rpt
 

@@ -28,7 +28,21 @@ foreach pin [all_registers -clock_pins -edge_triggered] {
   }
 }
 
+# Port latency that the tree was built against, found as the constraints
+# find it, because the tree leans towards the port clock
+set timed 0
+if {![info exists ::env(PORT_LATENCY_MEASURE)]} {
+  set fh [open $::env(PORT_LATENCY)]
+  foreach line [split [read $fh] "\n"] {
+    if {[lindex $line 0] eq $::env(DESIGN_NAME)} {
+      set timed [lindex $line 3]
+    }
+  }
+  close $fh
+}
+
 set report [open $::env(REPORTS_DIR)/4_cts_insertion.rpt w]
+puts $report [format "timed_ps   %.1f" $timed]
 puts $report [format "registers  %d" $registers]
 puts $report [format "unclocked  %d" $unclocked]
 if {$registers > 0} {

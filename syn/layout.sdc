@@ -41,18 +41,19 @@ proc table_rows {path width} {
 set unit [current_design]
 set latencies [dict create]
 if {[file exists $::env(PORT_LATENCY)]} {
-  foreach row [table_rows $::env(PORT_LATENCY) 5] {
+  foreach row [table_rows $::env(PORT_LATENCY) 6] {
     dict set latencies [lindex $row 0] [lindex $row 3]
   }
 }
 
-# A unit that the table lacks stops the run, unless it is only taken through
-# the clock tree to be measured, where the port latency hardly moves the tree
-if {[dict exists $latencies $unit]} {
+# Clock tree synthesis leans the tree towards the port clock, so make
+# pnr-cts builds it with no port latency to measure the unit's own tree. A
+# unit that the table lacks stops any other run.
+if {[info exists ::env(PORT_LATENCY_MEASURE)]} {
+  set clk_insertion 0
+  puts "layout.sdc: $unit is measured with no port latency"
+} elseif {[dict exists $latencies $unit]} {
   set clk_insertion [dict get $latencies $unit]
-} elseif {[info exists ::env(PORT_LATENCY_UNMEASURED)]} {
-  set clk_insertion 350
-  puts "layout.sdc: $unit has no measured port latency, $clk_insertion ps taken"
 } else {
   error "layout.sdc: $unit has no port latency in $::env(PORT_LATENCY)"
 }

@@ -28,17 +28,18 @@ foreach pin [all_registers -clock_pins -edge_triggered] {
   }
 }
 
-# Port latency that the tree was built against, found as the constraints
-# find it, because the tree leans towards the port clock
-set timed 0
-if {![info exists ::env(PORT_LATENCY_MEASURE)]} {
-  set fh [open $::env(PORT_LATENCY)]
-  foreach line [split [read $fh] "\n"] {
-    if {[lindex $line 0] eq $::env(DESIGN_NAME)} {
-      set timed [lindex $line 3]
-    }
+# Port latency that the tree was built against, from the constraints that
+# this step loaded, because the tree leans towards the port clock
+set timed {}
+set fh [open $::env(RESULTS_DIR)/3_place.sdc]
+foreach line [split [read $fh] "\n"] {
+  if {[regexp {^set_clock_latency -source ([-0-9.]+) \[get_clocks \{?clk_port\}?\]} $line -> value]} {
+    set timed $value
   }
-  close $fh
+}
+close $fh
+if {$timed eq ""} {
+  error "clock_insertion.tcl: no source latency of clk_port in 3_place.sdc"
 }
 
 set report [open $::env(REPORTS_DIR)/4_cts_insertion.rpt w]

@@ -29,6 +29,8 @@ COLUMNS = (
     ("drc", "DRC", "{:.0f}"),
     ("all_routed", "Routed", "{}"),
     ("equal", "Equal", "{}"),
+    ("timed_ps", "Port lat", "{:.1f}"),
+    ("mean_ps", "Insertion", "{:.1f}"),
 )
 REQUIRED = ("routed", "setup_ws_BC", "hold_ws_WC", "reset_setup_ws")
 
@@ -68,13 +70,15 @@ def read_unit(flow, equal_dir, unit):
     reports = flow / "reports" / PLATFORM / NICKNAME / unit
     logs = flow / "logs" / PLATFORM / NICKNAME / unit
     signoff = reports / "6_signoff.rpt"
+    insertion = reports / "4_cts_insertion.rpt"
     drc = reports / "5_route_drc.rpt"
     route_metrics = logs / "5_2_route.json"
     equal = equal_dir / unit / "status"
-    for path in (signoff, drc, route_metrics, equal):
+    for path in (signoff, insertion, drc, route_metrics, equal):
         if not path.is_file():
             raise ValueError(f"missing report {path}")
     values = read_signoff(signoff)
+    values.update(read_signoff(insertion))
     values["drc"] = count_drc(drc, route_metrics)
     values["equal"] = read_equal(equal)
     if "routed" in values:

@@ -200,8 +200,7 @@ pnr-unit-%: $(PNR_NET)
 # -----------------------------------------------------------------------------
 # make pnr-cts takes the units through clock tree synthesis only, with no
 # port latency, and make pnr-latency writes the mean insertion of each
-# unit's registers into the latency table from the clock tree reports that
-# the flow folder holds.
+# unit's registers into the latency table from those clock tree reports.
 pnr-cts: $(PNR_NET)
 	@$(call PNR_EACH,pnr-cts)
 

@@ -78,6 +78,15 @@ ifeq ($(UNIT),pbr_static_check)
 export HOLD_SLACK_MARGIN   = 40
 endif
 
+# The order book's clock tree comes out about 90 ps earlier than its port
+# latency, so the hold check of its outputs at BC asks for about half that
+# much more. With the 20 ps margin the cost outputs ended 9.0 ps short,
+# because detailed route took up to 53 ps off the hold slack that repair
+# after global route had left there, so the book repairs to 80 ps.
+ifeq ($(UNIT),pbr_order_book)
+export HOLD_SLACK_MARGIN   = 80
+endif
+
 # The pair table's 576 macros spread its 62,000 cells over a 684 um core, and
 # paths from the macro rows to the bucket view crossed it in buffer chains
 # (-453 ps after global route at 0.50), so its cells are placed denser

@@ -24,6 +24,11 @@ export SDC_FILE            = $(SYN_DIR)layout.sdc
 export PORT_BORDERS        = $(SYN_DIR)port_borders.txt
 export PORT_BUDGETS        = $(SYN_DIR)port_budgets.txt
 
+# Generated port clock latency of each unit, and the report after the tree
+# that it is generated from
+export PORT_LATENCY        = $(SYN_DIR)port_latency.txt
+export POST_CTS_TCL        = $(SYN_DIR)clock_insertion.tcl
+
 # -----------------------------------------------------------------------------
 # Macros
 # -----------------------------------------------------------------------------
@@ -71,6 +76,15 @@ export HOLD_SLACK_MARGIN   = 20
 # (result.data) with the 20 ps margin, so it repairs to 40 ps
 ifeq ($(UNIT),pbr_static_check)
 export HOLD_SLACK_MARGIN   = 40
+endif
+
+# The order book's clock tree comes out about 90 ps earlier than its port
+# latency, so the hold check of its outputs at BC asks for about half that
+# much more. With the 20 ps margin the cost outputs ended 9.0 ps short,
+# because detailed route took up to 53 ps off the hold slack that repair
+# after global route had left there, so the book repairs to 80 ps.
+ifeq ($(UNIT),pbr_order_book)
+export HOLD_SLACK_MARGIN   = 80
 endif
 
 # The pair table's 576 macros spread its 62,000 cells over a 684 um core, and

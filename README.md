@@ -142,51 +142,48 @@ with each, except where a row says otherwise. Targets are the requirements'.
 | Deliberate test bugs | 30, at most 2 waived | 68 rows (29 of release 1.0, 9 over the self-trade lines, 10 over the short-sale lines, 10 over the hierarchy lines and 10 over the mass-cancel lines), every one run on the release 1.4 RTL: 66 killed, and M17 and M18 waived | `make mutants` |
 | Formal proofs | | 46 jobs: the 39 of release 1.3 (the firm and trader reserved notional of the hierarchy engine against abstract counters through its forwarding, with its credit decisions and level reads (unbounded, 2 firms, 2 traders), elastic buffer, FIFO, the request buffer FIFO against the elastic buffer it replaced (unbounded), sequencer order, credits and report age bound, response records, egress order, framing and contents (unbounded, 2 ports, 2 sessions, 8-beat buffers), order book free slots and index ways (unbounded), whole order book with its level removals (22 cycles) and pair table ownership (12 cycles), the self-trade level update at two and three levels (unbounded) and the level table pipeline (16 cycles), the RAM wrapper against its contract in flops and on both register files (unbounded), the quote path of the reference unit (unbounded)), and seven of mass cancel: the walker probes every bucket and the overflow store exactly once per pass and its key queue never overflows (unbounded, 8 buckets), the book's probe result (22 cycles), and generated cancels in the egress switch in order, framed and held behind older messages of their port (11 and 12 cycles, unbounded with idle ports), each with its covers. Every job passes on the release 1.4 RTL, the walker's with its output buffer | `make formal` |
 | Worst setup slack of the default build at the ASAP7 slow corner, 360 MHz, before layout | 0 or more | +132.0 ps, TNS 0, on the release 1.4 RTL | `make synth` |
-| Layout of the layout build unit by unit at 360 MHz: every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, each routed unit equal to the RTL | every unit | met by 16 of the 17 units, each laid out on the release 1.4 RTL, the walker included. The pair table routes clean and is equal to the RTL, but misses setup at WC (known issues) (table below) | `make pnr` |
-| Worst setup slack of the layout build at the slow corner before placement, units kept with their ports, 360 MHz | 0 or more | +253.7 ps, TNS 0 (414,623 cells, 78,285 registers, 800 macros) on the release 1.4 RTL, from the verdict into the egress switch's generator FIFO of session 0. Before the walker's output buffer the worst path ran from the walker's probe count through the sequencer's pick (+130.6 ps) | `make pnr-synth` |
+| Layout of the layout build unit by unit at 360 MHz: every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, each routed unit equal to the RTL | every unit | met by all 17 units on the release 1.4 RTL, each timed against its own port clock latency (table below) | `make pnr` |
+| Worst setup slack of the layout build at the slow corner before placement, units kept with their ports, 360 MHz | 0 or more | +253.7 ps, TNS 0 (414,623 cells, 78,285 registers, 800 macros) on the release 1.4 RTL, from the verdict into the egress switch's generator FIFO of session 0 | `make pnr-synth` |
 | Synthesized layout netlist from an unknown state, and the smoke test on it | every control output known after reset, test passes | both pass, on the netlist of the row above | `make pnr-gate` |
 
 The layout figures of each unit, as printed by `make pnr`, are given below.
 Cells are the standard cells of the routed unit, hold buffers included and
 tap and filler cells left out. WNS and TNS are the setup figures at WC, and
-hold is the worst hold slack at BC, in picoseconds.
+hold is the worst hold slack at BC, in picoseconds. Latency is the port clock
+latency that the unit was timed with, from `syn/port_latency.txt`, and
+insertion is the mean clock arrival at the routed unit's own registers at
+WC, both in picoseconds.
 
-Every row is from the release 1.4 RTL, laid out with the committed
-constraints and settings. All units but the walker and the egress switch
-were cut from one `make pnr-synth` of the RTL before the walker's output
-buffer, which changed no other unit. The port budgets were first
-regenerated from that synthesis (`make pnr-budgets`), and every unit was
-laid out with them. The budgets were then regenerated from the routed units
-of the commit group, and the order book, exposure engine, hierarchy engine,
-throttles and verdict were laid out again with the committed budgets (`make
-pnr UNIT=...`). Their rows give that second run. In the first run the exposure
-engine missed setup by 111.0 ps on the commit that it passes on to the pair
-table, because the budgets from synthesis alone placed the commit's arrival
-after the time at which the pair table's commit port must be driven. The
-second regeneration moved the commit 141 ps earlier, into the verdict's
-routed slack. The walker and the egress
-switch were cut from a `make pnr-synth` of the final RTL, on whose netlist
-`make pnr-gate` ran.
+Each unit's ports are timed against a virtual clock whose latency is that
+unit's own clock tree insertion, because the chip's tree balances every
+unit's registers to one latency (architecture document, Layout Units). The
+latency table was written by `make pnr-latency` from `make pnr-cts`, which
+takes every unit to its clock tree with no port latency, because the router's
+tree leans towards whatever port latency it is built against. The port
+budgets were regenerated once from the layout synthesis (`make pnr-budgets`),
+and every unit was then laid out with the committed table and budgets (`make
+pnr UNIT=...`, commit group first). Every row is from the release 1.4 RTL,
+cut from one `make pnr-synth`, on whose netlist `make pnr-gate` ran.
 
-| Unit | Cells | Macros | Core (um2) | Utilization | WNS WC | TNS WC | Hold BC | DRC violations | Every net routed | Equal to RTL |
-|---|---|---|---|---|---|---|---|---|---|---|
-| `pbr_ingress__c289c747` | 3,826 | 0 | 1,649 | 32.8% | +1249.3 | 0.0 | +35.7 | 0 | yes | pass |
-| `pbr_ingress__46a09cf5` | 3,874 | 0 | 1,669 | 32.7% | +1256.0 | 0.0 | +35.2 | 0 | yes | pass |
-| `pbr_report_ingest` | 937 | 0 | 359 | 34.7% | +1302.5 | 0.0 | +24.7 | 0 | yes | pass |
-| `pbr_sequencer` | 11,849 | 0 | 4,714 | 33.8% | +724.5 | 0.0 | +22.0 | 0 | yes | pass |
-| `pbr_mass_cancel` | 10,665 | 0 | 4,397 | 32.2% | +711.0 | 0.0 | +26.0 | 0 | yes | pass |
-| `pbr_symbol_resolver` | 33,170 | 24 | 32,491 | 31.1% | +1270.7 | 0.0 | +5.3 | 0 | yes | pass |
-| `pbr_static_check` | 79,516 | 24 | 52,695 | 31.5% | +501.1 | 0.0 | +9.9 | 0 | yes | pass |
-| `pbr_response` | 6,685 | 0 | 2,989 | 31.8% | +1281.3 | 0.0 | +33.3 | 0 | yes | pass |
-| `pbr_audit` | 10,935 | 8 | 10,224 | 32.1% | +1240.5 | 0.0 | +7.6 | 0 | yes | pass |
-| `pbr_egress` | 55,206 | 0 | 24,634 | 31.7% | +1109.7 | 0.0 | +19.9 | 0 | yes | pass |
-| `pbr_control` | 21,081 | 0 | 7,968 | 33.0% | +1280.0 | 0.0 | +18.8 | 0 | yes | pass |
-| `pbr_order_book` | 79,340 | 164 | 151,228 | 31.4% | +249.9 | 0.0 | +18.6 | 0 | yes | pass |
-| `pbr_exposure` | 32,575 | 0 | 13,877 | 32.1% | +28.5 | 0.0 | +15.9 | 0 | yes | pass |
-| `pbr_hierarchy` | 20,109 | 4 | 10,817 | 31.0% | +500.8 | 0.0 | +10.6 | 0 | yes | pass |
-| `pbr_pair_table` | 151,330 | 576 | 466,773 | 31.7% | -449.0 | -47533.9 | +24.3 | 0 | yes | pass |
-| `pbr_throttle` | 37,759 | 0 | 16,601 | 31.2% | +491.9 | 0.0 | +20.2 | 0 | yes | pass |
-| `pbr_verdict` | 9,141 | 0 | 5,295 | 24.1% | +151.2 | 0.0 | +17.1 | 0 | yes | pass |
+| Unit | Cells | Macros | Core (um2) | Utilization | WNS WC | TNS WC | Hold BC | DRC violations | Every net routed | Equal to RTL | Latency | Insertion |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `pbr_ingress__c289c747` | 3,811 | 0 | 1,651 | 32.7% | +1248.9 | 0.0 | +34.8 | 0 | yes | pass | 96.9 | 97.5 |
+| `pbr_ingress__46a09cf5` | 3,773 | 0 | 1,649 | 32.6% | +1248.5 | 0.0 | +35.7 | 0 | yes | pass | 94.2 | 93.5 |
+| `pbr_report_ingest` | 927 | 0 | 359 | 34.4% | +1302.4 | 0.0 | +31.2 | 0 | yes | pass | 77.9 | 77.2 |
+| `pbr_sequencer` | 11,772 | 0 | 4,711 | 33.6% | +806.5 | 0.0 | +34.1 | 0 | yes | pass | 146.3 | 152.1 |
+| `pbr_mass_cancel` | 10,661 | 0 | 4,397 | 32.1% | +734.7 | 0.0 | +34.3 | 0 | yes | pass | 123.6 | 134.3 |
+| `pbr_symbol_resolver` | 33,233 | 24 | 32,491 | 31.1% | +1343.0 | 0.0 | +7.5 | 0 | yes | pass | 415.8 | 381.3 |
+| `pbr_static_check` | 77,961 | 24 | 52,695 | 31.4% | +651.1 | 0.0 | +15.5 | 0 | yes | pass | 466.6 | 404.5 |
+| `pbr_response` | 6,684 | 0 | 2,989 | 31.8% | +1259.6 | 0.0 | +33.7 | 0 | yes | pass | 112.3 | 147.5 |
+| `pbr_audit` | 11,091 | 8 | 10,224 | 32.2% | +1270.7 | 0.0 | +10.9 | 0 | yes | pass | 280.7 | 239.9 |
+| `pbr_egress` | 54,854 | 0 | 24,634 | 31.6% | +1129.3 | 0.0 | +32.8 | 0 | yes | pass | 230.6 | 230.7 |
+| `pbr_control` | 19,986 | 0 | 7,824 | 32.9% | +1268.8 | 0.0 | +29.9 | 0 | yes | pass | 165.6 | 173.1 |
+| `pbr_order_book` | 93,272 | 164 | 151,228 | 32.2% | +153.9 | 0.0 | +28.7 | 0 | yes | pass | 661.7 | 573.5 |
+| `pbr_exposure` | 32,797 | 0 | 13,877 | 32.2% | +4.8 | 0.0 | +23.6 | 0 | yes | pass | 201.9 | 241.4 |
+| `pbr_hierarchy` | 19,959 | 4 | 10,817 | 30.9% | +456.9 | 0.0 | +15.7 | 0 | yes | pass | 296.4 | 270.4 |
+| `pbr_pair_table` | 123,109 | 576 | 466,773 | 31.3% | +185.5 | 0.0 | +19.4 | 0 | yes | pass | 978.3 | 898.5 |
+| `pbr_throttle` | 37,792 | 0 | 16,601 | 31.2% | +432.1 | 0.0 | +20.3 | 0 | yes | pass | 215.2 | 215.0 |
+| `pbr_verdict` | 9,137 | 0 | 5,295 | 24.1% | +163.5 | 0.0 | +19.7 | 0 | yes | pass | 172.0 | 170.7 |
 
 The size of the default build, of the default build with each option left
 out, and of the layout build with eight self-trade levels, synthesized by
@@ -231,31 +228,6 @@ Each line is a known issue with its reason. None of them fails CI.
   order of an STP-enabled account can be rejected as SELF_TRADE although it
   crosses no live order (interface specification, Self-Trade Prevention). A
   cross is never missed, and accounts with STP off are not affected.
-- The pair table misses setup at WC after routing. Laid out with the port
-  budgets of the release 1.4 round it missed by 449.0 ps (TNS -47,533.9 ps,
-  worst from `bus.commit` into `last_write`, then the symbol key and cost
-  ports into the level choice), with every net routed, no DRC violation
-  and the unit equal to the RTL. Those budgets were not corrected from a
-  routed pair table, because it was laid out last, and the layout synthesis
-  of release 1.4 gives its output borders a smaller share of their paths
-  than before (`self_trade_fail`, for example, moved from 1,495 to 1,182 ps).
-  Its best figure is from the release 1.3 round with the earlier budgets:
-  150.5 ps (TNS -4,062.3
-  ps, 86 endpoints, `make pnr UNIT=pbr_pair_table` with the settings then
-  committed), on its budgeted ports. The worst paths run from `bus.commit`
-  into `last_write` and from `view_q` out to `bus.long_fail`. Its clock tree
-  inserts up to about 1,120 ps at WC against the 350 ps that the port
-  constraints assume, so hold repair pads its input paths with up to about
-  1.2 ns of buffers, and its output paths start about 770 ps later than the
-  constraints allow for. A second run at a placement density of 0.60, which
-  is not committed, missed by 151.7 ps (TNS -2,718.2 ps, 50 endpoints, worst
-  from `last_write` out to `bus.full`), also with every net routed, no DRC
-  violation and the unit equal to the RTL. Its RTL is that of release 1.1,
-  and its port budgets keep their release 1.2 corrections, so the pair-table
-  side of the exposure engine's borders is not checked on this synthesis. A
-  registered pair match inside the pair table was tried twice in the release
-  1.3 round and is not in this release (best -83.6 ps on `bus.commit` at a
-  placement density of 0.62).
 - Under port traffic a walk takes several times the link time of its
   generated cancels. Each generated cancel is held until the older approved
   messages of its port have been granted, as they stand when it enters its
@@ -385,15 +357,24 @@ Each line is a known issue with its reason. None of them fails CI.
   units of the last `make pnr`), so the budgets settle over layout rounds
   rather than in one. The whole of each such path is timed only before
   placement.
-- The pair table's own clock tree inserts about 960 to 1,120 ps at WC, far
-  more than the 350 ps that the port constraints take for every unit, so the
-  budgets of its ports do not see the skew between its tree and its
-  neighbours'. Hold repair at WC pads its late port paths with hold buffers
-  for that reason.
-- The virtual port clock has one latency, the WC insertion of 350 ps, at both
-  corners. At BC the tree inserts about half of that, so input hold at BC is
-  checked about 175 ps optimistic. Output hold takes the BC tree into account
-  through its minimum delay, which leaves output hold at WC as loose.
+- The router's clock tree leans towards the port clock that it is built
+  against, so the routed trees do not match the latency table exactly. Units
+  with macros came out 26 to 88 ps earlier than their port latency, and
+  `pbr_response` and `pbr_exposure` 35 and 40 ps later. Where a tree is early,
+  output setup and input hold are checked that much optimistic. Each routed
+  unit timed once more against its own routed mean, outside the make targets,
+  still met setup and hold at both corners (worst setup: exposure engine
+  +24.6 ps, order book +80.8 ps), but `make pnr` does not make that check.
+- The port clock latency is the WC figure at both corners. At BC the tree
+  inserts about half of it, so input hold at BC is checked optimistic by
+  about half the unit's latency (about 490 ps on the pair table). Output hold
+  takes the BC tree into account through the minimum output delay.
+- The order book repairs hold to 80 ps instead of 20 ps, because with 20 ps
+  its `cost` outputs ended 9.0 ps short at BC after routing. The margin adds
+  about 14,000 hold cells.
+- The exposure engine meets setup by 4.8 ps, on its output `pair.same_pair`.
+  A second budget round from the routed units would move the commit group's
+  arrivals by -209 to +301 ps, and was not run.
 - Each routed unit is proved equal to the RTL inside the whole design, with
   its routed netlist in place of its synthesized one and the other units as
   black boxes on both sides, because the reference cannot take a module with

@@ -1,0 +1,5 @@
+rtl/pbr_link_pkg.sv
+rtl/pbr_async_fifo.sv
+rtl/pbr_side_link_crc.sv
+rtl/pbr_side_link_tx_frame.sv
+rtl/pbr_side_link_rx_frame.sv

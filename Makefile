@@ -10,7 +10,7 @@ LISTS     := $(wildcard dv/lists/*.list)
 VERILATOR ?= verilator
 SLANG     ?= slang
 
-.PHONY: all ci lint test elab coverage formal mutants mutants-draw synth tools-check hash-pkg lint-macros $(addprefix lint-,$(BUILDS)) \
+.PHONY: all ci lint test elab coverage formal mutants mutants-draw synth tools-check hash-pkg lint-macros lint-side-link $(addprefix lint-,$(BUILDS)) \
         $(addprefix elab-,$(BUILDS))
 
 all: ci
@@ -31,7 +31,7 @@ tools-check:
 # Useless-cast warnings are off because a cast that is needed at one build's
 # widths is redundant at another's. Verilator waivers and their reasons are in
 # rtl/lint/verilator.vlt.
-lint: $(addprefix lint-,$(BUILDS)) lint-macros
+lint: $(addprefix lint-,$(BUILDS)) lint-macros lint-side-link
 
 $(addprefix lint-,$(BUILDS)): lint-%: tools-check
 	$(VERILATOR) --lint-only -Wall --top-module pbr_top rtl/lint/verilator.vlt -f rtl/pbr_$*.f
@@ -44,6 +44,15 @@ lint-macros: tools-check
 	  -f rtl/pbr_default.f -f syn/macro_models.f
 	$(SLANG) --top pbr_top -Wextra -Wno-useless-cast -Werror -DPBR_RAM_MACROS -f rtl/pbr_default.f \
 	  -f syn/macro_models.f
+
+# The side link on its own, with the primitives that it uses, until it is
+# part of the gate
+SIDE_LINK_FILES := rtl/pbr_sync.sv rtl/pbr_eb2.sv rtl/pbr_ram_flops.sv -f rtl/pbr_side_link.f
+
+lint-side-link: tools-check
+	$(VERILATOR) --lint-only -Wall --top-module pbr_side_link rtl/lint/verilator.vlt rtl/lint/side_link.vlt \
+	  $(SIDE_LINK_FILES)
+	$(SLANG) --top pbr_side_link -Wextra -Wno-useless-cast -Werror $(SIDE_LINK_FILES)
 
 # -----------------------------------------------------------------------------
 # Self-checking tests under the simulator of record

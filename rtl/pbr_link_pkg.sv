@@ -101,6 +101,7 @@ package pbr_link_pkg;
     logic       crc_error;
     logic       flit_dropped;
     logic       frame_dropped;
+    logic       send_stale;
     logic       nak_sent;
     logic       nak_received;
     logic       protocol_error;

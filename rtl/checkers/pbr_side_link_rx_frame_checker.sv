@@ -15,7 +15,7 @@ module pbr_side_link_rx_frame_checker (
   // A completed frame is passed on or flagged, never both
   a_frame_or_error :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      complete |=> frame_valid != crc_error);
+      complete && !flush |=> frame_valid != crc_error);
 
   a_nothing_without_frame :
   assert property (@(posedge clk) disable iff (!rst_n || flush)

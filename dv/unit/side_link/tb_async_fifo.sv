@@ -18,20 +18,20 @@ module tb_async_fifo;
   // ---------------------------------------------------------------------------
   // Clocks, resets and DUT
   // ---------------------------------------------------------------------------
-  int unsigned      write_period;
-  int unsigned      read_period;
-  logic             wr_clk = 1'b0;
-  logic             rd_clk = 1'b0;
-  logic             wr_rst_n;
-  logic             rd_rst_n;
-  logic             in_valid;
-  logic             in_ready;
-  logic [WIDTH-1:0] in_data;
-  logic             wr_running;
-  logic             out_valid;
-  logic             out_ready;
-  logic [WIDTH-1:0] out_data;
-  logic             rd_running;
+  int unsigned             write_period;
+  int unsigned             read_period;
+  logic                    wr_clk = 1'b0;
+  logic                    rd_clk = 1'b0;
+  logic                    wr_rst_n;
+  logic                    rd_rst_n;
+  logic                    in_valid;
+  logic                    in_ready;
+  logic        [WIDTH-1:0] in_data;
+  logic                    wr_running;
+  logic                    out_valid;
+  logic                    out_ready;
+  logic        [WIDTH-1:0] out_data;
+  logic                    rd_running;
 
   pbr_async_fifo #(
       .T    (logic [WIDTH-1:0]),
@@ -198,8 +198,8 @@ module tb_async_fifo;
     rd_rst_n       = 1'b0;
     last_reset_end = 0;
     #(20 * (write_period + read_period));
-    wr_rst_n       = 1'b1;
-    rd_rst_n       = 1'b1;
+    wr_rst_n = 1'b1;
+    rd_rst_n = 1'b1;
     wait_running("the first reset");
 
     // Full rate with an always-ready sink

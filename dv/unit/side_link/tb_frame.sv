@@ -37,22 +37,22 @@ module tb_frame;
   // ---------------------------------------------------------------------------
   // Clock and DUTs
   // ---------------------------------------------------------------------------
-  logic                  clk = 1'b0;
-  logic                  rst_n;
-  logic [CRC_DATA_W-1:0] crc_data;
-  logic [     CRC_W-1:0] crc;
-  logic                  tx_valid;
-  logic                  tx_ready;
-  link_frame_t           tx_frame;
-  logic                  flit_valid;
-  logic                  flit_ready;
-  logic [    FLIT_W-1:0] flit;
-  logic                  rx_flit_valid;
-  logic [    FLIT_W-1:0] rx_flit;
-  logic                  rx_valid;
-  link_frame_t           rx_frame;
-  logic                  crc_error;
-  logic                  flit_dropped;
+  logic                         clk = 1'b0;
+  logic                         rst_n;
+  logic        [CRC_DATA_W-1:0] crc_data;
+  logic        [     CRC_W-1:0] crc;
+  logic                         tx_valid;
+  logic                         tx_ready;
+  link_frame_t                  tx_frame;
+  logic                         flit_valid;
+  logic                         flit_ready;
+  logic        [    FLIT_W-1:0] flit;
+  logic                         rx_flit_valid;
+  logic        [    FLIT_W-1:0] rx_flit;
+  logic                         rx_valid;
+  link_frame_t                  rx_frame;
+  logic                         crc_error;
+  logic                         flit_dropped;
 
   always #5 clk = ~clk;
 
@@ -88,24 +88,24 @@ module tb_frame;
   // ---------------------------------------------------------------------------
   // Bookkeeping
   // ---------------------------------------------------------------------------
-  int          errors;
-  link_frame_t sent           [$];
-  fault_e      faults         [$];
-  link_frame_t expected       [$];
-  logic        [FLIT_W-1:0]   channel[$];
-  logic        [FLIT_W-1:0]   pending_head;
-  bit          head_seen;
-  int          frames_sent;
-  int          frames_received;
-  int          expected_crc_errors;
-  int          expected_dropped;
-  int          crc_errors;
-  int          dropped;
-  int          corrupt_percent;
-  int          ready_percent;
-  int          fault_counts   [fault_e];
-  bit          isolated;
-  bit          last_faulty;
+  int                       errors;
+  link_frame_t              sent                [      $];
+  fault_e                   faults              [      $];
+  link_frame_t              expected            [      $];
+  logic        [FLIT_W-1:0] channel             [      $];
+  logic        [FLIT_W-1:0] pending_head;
+  bit                       head_seen;
+  int                       frames_sent;
+  int                       frames_received;
+  int                       expected_crc_errors;
+  int                       expected_dropped;
+  int                       crc_errors;
+  int                       dropped;
+  int                       corrupt_percent;
+  int                       ready_percent;
+  int                       fault_counts        [fault_e];
+  bit                       isolated;
+  bit                       last_faulty;
 
   function automatic link_frame_t random_frame();
     link_frame_t frame;
@@ -114,7 +114,7 @@ module tb_frame;
   endfunction
 
   function automatic logic [FLIT_W-1:0] flip_bits(logic [FLIT_W-1:0] word, int unsigned count,
-                                                   bit keep_start);
+                                                  bit keep_start);
     int unsigned top;
     top = keep_start ? FLIT_W - 2 : FLIT_W - 1;
     for (int unsigned flip = 0; flip < count; flip++) begin
@@ -144,8 +144,8 @@ module tb_frame;
   // CRC, then pass through the faulty channel
   always @(posedge clk) begin
     if (!rst_n) begin
-      flit_ready <= 1'b0;
-      head_seen  <= 1'b0;
+      flit_ready  <= 1'b0;
+      head_seen   <= 1'b0;
       last_faulty <= 1'b0;
     end else begin
       flit_ready <= $urandom_range(99) < ready_percent;
@@ -165,8 +165,7 @@ module tb_frame;
           head = covered[CRC_DATA_W-1-:FLIT_W];
           tail = {covered[CRC_DATA_W-FLIT_W-1:0], reference_crc(covered, CRC_DATA_W)};
           if (pending_head != head || flit != tail) begin
-            $error("frame %h sent as %h %h, expected %h %h", frame, pending_head, flit, head,
-                   tail);
+            $error("frame %h sent as %h %h, expected %h %h", frame, pending_head, flit, head, tail);
             errors++;
           end
 
@@ -260,14 +259,14 @@ module tb_frame;
   // ---------------------------------------------------------------------------
   initial begin
     logic [CRC_DATA_W-1:0] check_string;
-    errors          = 0;
-    isolated        = 1;
-    corrupt_percent = 0;
-    ready_percent   = 100;
-    rst_n           = 1'b0;
+    errors             = 0;
+    isolated           = 1;
+    corrupt_percent    = 0;
+    ready_percent      = 100;
+    rst_n              = 1'b0;
 
     // The reference itself against the catalog check value of "123456789"
-    check_string    = '0;
+    check_string       = '0;
     check_string[71:0] = "123456789";
     if (reference_crc(check_string, 72) != 16'h29B1) begin
       $error("reference CRC of the check string is %h", reference_crc(check_string, 72));

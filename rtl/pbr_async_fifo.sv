@@ -28,16 +28,8 @@ module pbr_async_fifo #(
     $error("async FIFO depth must be a power of two of at least 4");
   end
 
-  typedef enum logic [1:0] {
-    WRITE_DRAIN,
-    WRITE_REQUEST,
-    WRITE_RELEASE,
-    WRITE_RUN
-  } write_state_e;
-
-  typedef enum logic [1:0] {
-    READ_NEED,
-    READ_ACK,
+  typedef enum logic {
+    READ_FLUSH,
     READ_RUN
   } read_state_e;
 
@@ -45,100 +37,100 @@ module pbr_async_fifo #(
     return value ^ (value >> 1);
   endfunction
 
+  // Phases count 00, 01, 11, 10 in gray code. The odd ones (01 and 10) ask
+  // the read side to flush, the even ones let both sides run.
+  function automatic logic [1:0] next_phase(logic [1:0] phase);
+    return {phase[0], ~phase[1]};
+  endfunction
+
+  function automatic logic flushing(logic [1:0] phase);
+    return phase[1] ^ phase[0];
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Crossing signals
   // ---------------------------------------------------------------------------
-  // Every signal that crosses is a flop output. The write side leads the
-  // flush handshake: it raises write_request once it sees read_ack low, the
-  // read side flushes and raises read_ack, and both run again once the
-  // request and the acknowledge are low and both pointers are seen at zero.
-  // A read-side reset asks for the handshake with read_need.
-  logic             write_request;
+  // Every signal that crosses is a flop output and moves one bit at a time.
+  // The write side steps write_phase, and the read side copies a flushing
+  // phase into read_phase once it has flushed, and a running phase once it
+  // sees the write pointer at zero. A phase moves on only after the other
+  // side has copied it, so a late sample shows an older phase, which is never
+  // taken for the current one. A read-side reset asks for a flush with
+  // read_need.
+  logic [      1:0] write_phase;
   logic [PTR_W-1:0] write_gray;
-  logic             read_ack;
+  logic             write_in_reset;
+  logic [      1:0] read_phase;
   logic             read_need;
   logic [PTR_W-1:0] read_gray;
 
-  logic             write_sees_ack;
+  logic [      1:0] write_sees_phase;
   logic             write_sees_need;
   logic [PTR_W-1:0] write_sees_read_gray;
-  logic             read_sees_request;
+  logic [      1:0] read_sees_phase;
   logic [PTR_W-1:0] read_sees_write_gray;
+  logic             read_sees_write_reset;
+
+  always_ff @(posedge wr_clk) write_in_reset <= !wr_rst_n;
 
   pbr_sync #(
-      .WIDTH(PTR_W + 2)
+      .WIDTH(PTR_W + 3)
   ) u_write_sync (
       .clk     (wr_clk),
       .rst_n   (wr_rst_n),
-      .async_in({read_gray, read_ack, read_need}),
-      .sync_out({write_sees_read_gray, write_sees_ack, write_sees_need})
+      .async_in({read_gray, read_phase, read_need}),
+      .sync_out({write_sees_read_gray, write_sees_phase, write_sees_need})
   );
 
   pbr_sync #(
-      .WIDTH(PTR_W + 1)
+      .WIDTH(PTR_W + 3)
   ) u_read_sync (
       .clk     (rd_clk),
       .rst_n   (rd_rst_n),
-      .async_in({write_gray, write_request}),
-      .sync_out({read_sees_write_gray, read_sees_request})
+      .async_in({write_gray, write_phase, write_in_reset}),
+      .sync_out({read_sees_write_gray, read_sees_phase, read_sees_write_reset})
   );
 
   // ---------------------------------------------------------------------------
   // Write side
   // ---------------------------------------------------------------------------
-  write_state_e             write_state;
-  logic         [PTR_W-1:0] write_bin;
-  logic                     full;
-  logic                     push;
+  logic [PTR_W-1:0] write_bin;
+  logic             flushed;
+  logic             full;
+  logic             push;
 
+  assign flushed = flushing(write_phase) && write_sees_phase == write_phase;
+  assign wr_running = !flushing(write_phase) && write_sees_phase == write_phase;
   assign full = write_gray == {~write_sees_read_gray[PTR_W-1-:2], write_sees_read_gray[PTR_W-3:0]};
-  assign in_ready = wr_rst_n && (write_state == WRITE_RUN) && !write_sees_need && !full;
+  assign in_ready = wr_rst_n && wr_running && !write_sees_need && !full;
   assign push = in_valid && in_ready;
-  assign wr_running = write_state == WRITE_RUN;
 
   always_ff @(posedge wr_clk) begin
     if (!wr_rst_n) begin
-      write_state   <= WRITE_DRAIN;
-      write_request <= 1'b0;
-      write_bin     <= '0;
-    end else begin
-      case (write_state)
-        WRITE_DRAIN: begin
-          if (!write_sees_ack) begin
-            write_state   <= WRITE_REQUEST;
-            write_request <= 1'b1;
-          end
-        end
-        WRITE_REQUEST: begin
-          if (write_sees_ack) begin
-            write_state   <= WRITE_RELEASE;
-            write_request <= 1'b0;
-          end
-        end
-        WRITE_RELEASE: begin
-          if (!write_sees_ack && write_sees_read_gray == '0) begin
-            write_state <= WRITE_RUN;
-          end
-        end
-        WRITE_RUN: begin
-          if (write_sees_need) begin
-            write_state <= WRITE_DRAIN;
-            write_bin   <= '0;
-          end else if (push) begin
-            write_bin <= write_bin + 1'b1;
-          end
-        end
-        default: write_state <= WRITE_DRAIN;
-      endcase
+      write_bin <= '0;
+    end else if (!flushing(write_phase) && write_sees_need) begin
+      write_bin <= '0;
+    end else if (push) begin
+      write_bin <= write_bin + 1'b1;
     end
   end
 
-  // The pointer that the read side sees holds through a write-side reset and
-  // is cleared only while the read side acknowledges a flush, because a jump
-  // while the read side runs would show it words that were never written.
-  // The read side leaves its flush only once it sees the cleared pointer.
+  // A write-side reset does not clear the phase or the pointer that the read
+  // side sees, because the jump would reach a running read side as a
+  // multi-bit change, and a phase moved back could match a phase that the
+  // read side copied long ago. A reset steps the phase to the next flush,
+  // and the pointer is cleared once the read side has flushed. Any starting
+  // phase works.
   always_ff @(posedge wr_clk) begin
-    if (wr_rst_n && write_state != WRITE_RUN && write_state != WRITE_RELEASE && write_sees_ack) begin
+    if (!wr_rst_n) begin
+      if (!flushing(write_phase)) write_phase <= next_phase(write_phase);
+    end else if (flushed || (!flushing(write_phase) && write_sees_need)) begin
+      write_phase <= next_phase(write_phase);
+    end
+  end
+
+  always_ff @(posedge wr_clk) begin
+    if (wr_rst_n && flushed) begin
       write_gray <= '0;
     end else if (push) begin
       write_gray <= to_gray(write_bin + 1'b1);
@@ -152,47 +144,60 @@ module pbr_async_fifo #(
   logic        [PTR_W-1:0] read_bin;
   logic                    empty;
   logic                    pop;
+  logic        [      1:0] read_settle;
+  logic                    read_settled;
+  logic                    resume;
+  logic        [      1:0] running_phase;
 
   assign empty = read_gray == read_sees_write_gray;
-  assign out_valid = rd_rst_n && (read_state == READ_RUN) && !empty;
-  assign pop = out_valid && out_ready;
   assign rd_running = read_state == READ_RUN;
+  assign out_valid = rd_rst_n && rd_running && !empty;
+  assign pop = out_valid && out_ready;
+
+  // The synchronizer shows zeros for two cycles after a read-side reset,
+  // which could pass for a running phase and a cleared pointer, and a
+  // write side in reset may still move its phase and pointer, so the read
+  // side waits until both have settled before it follows the phase
+  always_ff @(posedge rd_clk) begin
+    if (!rd_rst_n || read_sees_write_reset) begin
+      read_settle <= '0;
+    end else if (!read_settled) begin
+      read_settle <= read_settle + 1'b1;
+    end
+  end
+
+  assign read_settled = read_settle == '1;
+  assign running_phase = next_phase(read_phase);
+  assign resume = read_settled && read_sees_phase == running_phase && read_sees_write_gray == '0;
 
   always_ff @(posedge rd_clk) begin
     if (!rd_rst_n) begin
-      read_state <= READ_NEED;
+      read_state <= READ_FLUSH;
       read_need  <= 1'b1;
-      read_ack   <= 1'b0;
       read_bin   <= '0;
       read_gray  <= '0;
-    end else begin
-      case (read_state)
-        READ_NEED: begin
-          if (read_sees_request) begin
-            read_state <= READ_ACK;
-            read_need  <= 1'b0;
-            read_ack   <= 1'b1;
-          end
-        end
-        READ_ACK: begin
-          if (!read_sees_request && read_sees_write_gray == '0) begin
-            read_state <= READ_RUN;
-            read_ack   <= 1'b0;
-          end
-        end
-        READ_RUN: begin
-          if (read_sees_request) begin
-            read_state <= READ_ACK;
-            read_ack   <= 1'b1;
-            read_bin   <= '0;
-            read_gray  <= '0;
-          end else if (pop) begin
-            read_bin  <= read_bin + 1'b1;
-            read_gray <= to_gray(read_bin + 1'b1);
-          end
-        end
-        default: read_state <= READ_NEED;
-      endcase
+    end else if (read_state == READ_FLUSH) begin
+      if (read_settled && flushing(read_sees_phase)) begin
+        read_need <= 1'b0;
+      end else if (resume) begin
+        read_state <= READ_RUN;
+      end
+    end else if (read_sees_phase != read_phase) begin
+      read_state <= READ_FLUSH;
+      read_bin   <= '0;
+      read_gray  <= '0;
+    end else if (pop) begin
+      read_bin  <= read_bin + 1'b1;
+      read_gray <= to_gray(read_bin + 1'b1);
+    end
+  end
+
+  // The copied phase holds through a read-side reset for the same reasons
+  always_ff @(posedge rd_clk) begin
+    if (rd_rst_n && read_state == READ_FLUSH && (read_settled && flushing(
+            read_sees_phase
+        ) || resume)) begin
+      read_phase <= read_sees_phase;
     end
   end
 

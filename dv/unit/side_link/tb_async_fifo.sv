@@ -170,6 +170,13 @@ module tb_async_fifo;
     in_reset = 0;
   endtask
 
+  // Write side's step in a flush: asking the read side to flush, waiting for
+  // it to run again, or running
+  function automatic int unsigned flush_step();
+    if (^dut.write_phase) return 0;
+    return dut.wr_running ? 2 : 1;
+  endfunction
+
   task automatic run_traffic(int unsigned in_rate, int unsigned out_rate, int unsigned cycles);
     in_percent  = in_rate;
     out_percent = out_rate;
@@ -248,12 +255,12 @@ module tb_async_fifo;
     // starts. The DUT's own state only times the stimulus.
     for (int unsigned round = 0; round < RESETS; round++) begin
       int unsigned step;
-      step = $urandom_range(3);
+      step = $urandom_range(2);
       repeat ($urandom_range(20, 80)) @(posedge wr_clk);
       fork
         reset_read($urandom_range(1, 3));
       join_none
-      for (int unsigned waited = 0; waited < 200 && int'(dut.write_state) != step; waited++) begin
+      for (int unsigned waited = 0; waited < 200 && flush_step() != step; waited++) begin
         @(posedge wr_clk);
       end
       repeat ($urandom_range(0, 3)) @(posedge wr_clk);

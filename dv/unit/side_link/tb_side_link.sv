@@ -9,6 +9,8 @@ module tb_side_link;
   localparam longint WATCHDOG_CYCLES = 3000000;
   localparam int unsigned CHANNEL_ROOM = 48;
   localparam int unsigned SETTLE_CYCLES = 20000;
+  // Mean delivery bound under single-flit faults, in core cycles, for a
+  // link clock period of 3600. It scales with the slower link clock.
   localparam int unsigned MEAN_LATENCY_BOUND = 300;
   localparam int unsigned RESTORE_CYCLES = 24;
 
@@ -36,11 +38,14 @@ module tb_side_link;
   logic              phy_link_up;
 
   for (genvar chip = 0; chip < 2; chip++) begin : g_clocks
+    // Periods are set at time 0 by the sequence below
     initial begin
+      #1;
       #(core_period[chip] / (3 + chip));
       forever #(core_period[chip] / 2) clk[chip] = ~clk[chip];
     end
     initial begin
+      #1;
       #(link_period[chip] / (5 + chip));
       forever #(link_period[chip] / 2) link_clk[chip] = ~link_clk[chip];
     end
@@ -203,6 +208,7 @@ module tb_side_link;
   longint                    cycle;
   longint                    latency_sum;
   longint                    latency_count;
+  longint                    latency_bound;
   bit                        measuring;
   logic        [EPOCH_W-1:0] void_done_epoch    [2];
 
@@ -434,10 +440,10 @@ module tb_side_link;
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "mixed";
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 12;
-    core_period[0]     = 2778;
-    core_period[1]     = 2778;
-    link_period[0]     = 2778;
-    link_period[1]     = 3600;
+    core_period[0] = 2778;
+    core_period[1] = 2778;
+    if (!$value$plusargs("link_period0=%d", link_period[0])) link_period[0] = 2778;
+    if (!$value$plusargs("link_period1=%d", link_period[1])) link_period[1] = 3600;
     delay_cycles       = 20;
     fault_permille     = 0;
     send_percent       = 30;
@@ -466,6 +472,10 @@ module tb_side_link;
     settle("the first reset");
     run(5000);
 
+    latency_bound = MEAN_LATENCY_BOUND * longint'(link_period[0] > link_period[1] ?
+                                                   link_period[0] : link_period[1]) / 3600;
+    if (latency_bound < MEAN_LATENCY_BOUND) latency_bound = MEAN_LATENCY_BOUND;
+
     // Faults on single flits, with a replay timeout long enough that the
     // mean delay shows whether NAKs start the replays
     fault_permille = (test_name == "clean") ? 0 : 5;
@@ -479,9 +489,8 @@ module tb_side_link;
     settle("single-flit faults");
     $display("mean delivery %0d cycles over %0d frames with faults", latency_sum / latency_count,
              latency_count);
-    if (latency_sum > latency_count * MEAN_LATENCY_BOUND) begin
-      $error("mean delivery %0d cycles, bound %0d", latency_sum / latency_count,
-             MEAN_LATENCY_BOUND);
+    if (latency_sum > latency_count * latency_bound) begin
+      $error("mean delivery %0d cycles, bound %0d", latency_sum / latency_count, latency_bound);
       errors++;
     end
 

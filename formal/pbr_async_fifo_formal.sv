@@ -23,6 +23,7 @@ module pbr_async_fifo_formal (
   logic  in_ready;
   word_t in_data;
   logic  wr_running;
+  logic  wr_peer_reset;
   logic  out_valid;
   word_t out_data;
   logic  rd_running;
@@ -31,46 +32,46 @@ module pbr_async_fifo_formal (
       .T    (word_t),
       .DEPTH(DEPTH)
   ) dut (
-      .wr_clk    (wr_clk),
-      .wr_rst_n  (wr_rst_n),
-      .in_valid  (in_valid),
-      .in_ready  (in_ready),
-      .in_data   (in_data),
-      .wr_running(wr_running),
-      .rd_clk    (rd_clk),
-      .rd_rst_n  (rd_rst_n),
-      .out_valid (out_valid),
-      .out_ready (out_ready),
-      .out_data  (out_data),
-      .rd_running(rd_running)
+      .wr_clk       (wr_clk),
+      .wr_rst_n     (wr_rst_n),
+      .in_valid     (in_valid),
+      .in_ready     (in_ready),
+      .in_data      (in_data),
+      .wr_running   (wr_running),
+      .wr_peer_reset(wr_peer_reset),
+      .rd_clk       (rd_clk),
+      .rd_rst_n     (rd_rst_n),
+      .out_valid    (out_valid),
+      .out_ready    (out_ready),
+      .out_data     (out_data),
+      .rd_running   (rd_running)
   );
 
-  // Both sides start in reset together, held for three edges of each clock,
-  // as at power-up. Later resets of either side are free.
-  logic [1:0] write_edges = '0;
-  logic [1:0] read_edges = '0;
-  logic       write_started;
-  logic       read_started;
+  // Every flop of the FIFO starts at any value. Each side is in reset at its
+  // own first edge, whatever the other side is doing, and free after that.
+  logic write_started = 1'b0;
+  logic read_started = 1'b0;
 
-  always_ff @(posedge wr_clk) if (!write_started) write_edges <= write_edges + 1'b1;
-  always_ff @(posedge rd_clk) if (!read_started) read_edges <= read_edges + 1'b1;
+  always_ff @(posedge wr_clk) write_started <= 1'b1;
+  always_ff @(posedge rd_clk) read_started <= 1'b1;
 
-  assign write_started = write_edges == 2'd3;
-  assign read_started  = read_edges == 2'd3;
+  always_comb assume (write_started || !wr_rst_n);
+  always_comb assume (read_started || !rd_rst_n);
 
-  always_comb assume (write_started && read_started || !wr_rst_n && !rd_rst_n);
+  // Each word names its run of the write side, which starts in the first
+  // running cycle after a stop, and its position in the run
+  logic             write_was_running = 1'b0;
+  logic [RUN_W-1:0] write_run = '0;
+  logic [RUN_W-1:0] current_run;
 
-  // Each word names its run of the write side, which starts when the read
-  // side has flushed, and its position in the run
-  logic [RUN_W-1:0] write_run;
-
-  initial write_run = '0;
+  assign current_run = write_run + RUN_W'(wr_running && !write_was_running);
 
   always_ff @(posedge wr_clk) begin
-    if (wr_rst_n && dut.flushed) write_run <= write_run + 1'b1;
+    write_was_running <= wr_running;
+    write_run         <= current_run;
   end
 
-  assign in_data.run      = write_run;
+  assign in_data.run      = current_run;
   assign in_data.position = dut.write_bin;
 
   // Every word read is the one written at its position in the current run,
@@ -78,7 +79,7 @@ module pbr_async_fifo_formal (
   always_ff @(posedge rd_clk) begin
     if (read_started && rd_rst_n && write_started && out_valid) begin
       a_position : assert (out_data.position == dut.read_bin);
-      a_current_run : assert (out_data.run == write_run);
+      a_current_run : assert (out_data.run == current_run);
     end
   end
 

@@ -40,20 +40,23 @@ module pbr_side_link_port
       .T    (logic [FLIT_W-1:0]),
       .DEPTH(FLIT_FIFO_DEPTH)
   ) u_tx_fifo (
-      .wr_clk    (clk),
-      .wr_rst_n  (rst_n),
-      .in_valid  (tx_flit_valid),
-      .in_ready  (tx_flit_ready),
-      .in_data   (tx_flit),
-      .wr_running(tx_running),
-      .rd_clk    (link_clk),
-      .rd_rst_n  (link_rst_n),
-      .out_valid (tx_out_valid),
-      .out_ready (tx_out_ready),
-      .out_data  (tx_out_flit),
+      .wr_clk       (clk),
+      .wr_rst_n     (rst_n),
+      .in_valid     (tx_flit_valid),
+      .in_ready     (tx_flit_ready),
+      .in_data      (tx_flit),
+      .wr_running   (tx_running),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .wr_peer_reset(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .rd_clk       (link_clk),
+      .rd_rst_n     (link_rst_n),
+      .out_valid    (tx_out_valid),
+      .out_ready    (tx_out_ready),
+      .out_data     (tx_out_flit),
       // The link side has no state to flush
       /* verilator lint_off PINCONNECTEMPTY */
-      .rd_running()
+      .rd_running   ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
@@ -103,29 +106,30 @@ module pbr_side_link_port
       .T    (logic [FLIT_W-1:0]),
       .DEPTH(FLIT_FIFO_DEPTH)
   ) u_rx_fifo (
-      .wr_clk    (link_clk),
-      .wr_rst_n  (link_rst_n),
-      .in_valid  (rx_in_valid),
+      .wr_clk       (link_clk),
+      .wr_rst_n     (link_rst_n),
+      .in_valid     (rx_in_valid),
       /* verilator lint_off PINCONNECTEMPTY */
-      .in_ready  (),
+      .in_ready     (),
       /* verilator lint_on PINCONNECTEMPTY */
-      .in_data   (rx_in_flit),
+      .in_data      (rx_in_flit),
       /* verilator lint_off PINCONNECTEMPTY */
-      .wr_running(),
+      .wr_running   (),
+      .wr_peer_reset(),
       /* verilator lint_on PINCONNECTEMPTY */
-      .rd_clk    (clk),
-      .rd_rst_n  (rst_n),
-      .out_valid (rx_flit_valid),
-      .out_ready (1'b1),
-      .out_data  (rx_flit),
-      .rd_running(rx_running)
+      .rd_clk       (clk),
+      .rd_rst_n     (rst_n),
+      .out_valid    (rx_flit_valid),
+      .out_ready    (1'b1),
+      .out_data     (rx_flit),
+      .rd_running   (rx_running)
   );
 
   // ---------------------------------------------------------------------------
   // Link state
   // ---------------------------------------------------------------------------
-  // A link-domain reset stops both FIFOs on the core side until their flush
-  // ends, which the link layer sees as a link-down and a link-up.
+  // A link-domain reset stops both FIFOs on the core side until their reset
+  // handshakes end, which the link layer sees as a link-down and a link-up.
   pbr_sync #(
       .WIDTH(1)
   ) u_phy_up_sync (

@@ -15,7 +15,9 @@ module pbr_async_fifo_checker #(
     input logic [PTR_W-1:0] write_bin,
     input logic [PTR_W-1:0] write_gray,
     input logic [PTR_W-1:0] write_sees_read_gray,
-    input logic             write_sees_need,
+    input logic [      1:0] write_phase,
+    input logic [      1:0] write_sees_phase,
+    input logic [      1:0] write_sees_echo,
 
     input logic             rd_clk,
     input logic             rd_rst_n,
@@ -25,8 +27,13 @@ module pbr_async_fifo_checker #(
     input logic             rd_running,
     input logic [PTR_W-1:0] read_bin,
     input logic [PTR_W-1:0] read_gray,
-    input logic [PTR_W-1:0] read_sees_write_gray
+    input logic [PTR_W-1:0] read_sees_write_gray,
+    input logic [      1:0] read_phase,
+    input logic [      1:0] read_sees_phase,
+    input logic [      1:0] read_sees_echo
 );
+
+  localparam logic [1:0] PHASE_DONE = 2'b00;
 
   function automatic logic [PTR_W-1:0] from_gray(logic [PTR_W-1:0] gray);
     logic [PTR_W-1:0] value;
@@ -46,17 +53,30 @@ module pbr_async_fifo_checker #(
   // ---------------------------------------------------------------------------
   // Write side
   // ---------------------------------------------------------------------------
-  // No transfer while the side is in reset or flushing
+  // No transfer in reset or while a handshake is open
   a_write_idle_in_reset :
   assert property (@(posedge wr_clk) !wr_rst_n |-> !in_ready);
 
   a_write_only_running :
   assert property (@(posedge wr_clk) disable iff (!wr_rst_n) in_ready |-> wr_running);
 
-  // Occupancy bound, until a read-side reset is seen
+  // Reset handshakes
+  // A phase steps only on its own echo, and is never left once done
+  a_write_phase_held :
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n)
+      write_sees_echo != write_phase || write_phase == PHASE_DONE |=> $stable(
+      write_phase
+  ));
+
+  a_write_closed_when_ready :
+  assert property (@(posedge wr_clk) in_ready |->
+      write_phase == PHASE_DONE && write_sees_phase == PHASE_DONE &&
+      write_sees_echo == PHASE_DONE);
+
+  // Occupancy bound while running
   a_write_fill_bound :
   assert property (@(posedge wr_clk) disable iff (!wr_rst_n)
-      wr_running && !write_sees_need |-> 32'(write_fill) <= DEPTH);
+      wr_running |-> 32'(write_fill) <= DEPTH);
 
   // Exported pointer follows the binary one
   a_write_gray_match :
@@ -77,6 +97,17 @@ module pbr_async_fifo_checker #(
   a_read_idle_in_reset :
   assert property (@(posedge rd_clk) !rd_rst_n |-> !out_valid);
 
+  a_read_phase_held :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
+      read_sees_echo != read_phase || read_phase == PHASE_DONE |=> $stable(
+      read_phase
+  ));
+
+  a_read_closed_when_valid :
+  assert property (@(posedge rd_clk) out_valid |->
+      read_phase == PHASE_DONE && read_sees_phase == PHASE_DONE &&
+      read_sees_echo == PHASE_DONE);
+
   a_read_only_running :
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n) out_valid |-> rd_running);
 
@@ -94,7 +125,7 @@ module pbr_async_fifo_checker #(
       read_gray ^ $past(read_gray)
   ) <= 1);
 
-  // Output held with its data until taken, unless a flush starts
+  // Output held with its data until taken, unless a reset is seen
   a_out_stable :
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
       out_valid && !out_ready |=> out_valid || !rd_running);
@@ -120,7 +151,9 @@ bind pbr_async_fifo pbr_async_fifo_checker #(
     .write_bin           (write_bin),
     .write_gray          (write_gray),
     .write_sees_read_gray(write_sees_read_gray),
-    .write_sees_need     (write_sees_need),
+    .write_phase         (write_phase),
+    .write_sees_phase    (write_sees_phase),
+    .write_sees_echo     (write_sees_echo),
     .rd_clk              (rd_clk),
     .rd_rst_n            (rd_rst_n),
     .out_valid           (out_valid),
@@ -129,5 +162,8 @@ bind pbr_async_fifo pbr_async_fifo_checker #(
     .rd_running          (rd_running),
     .read_bin            (read_bin),
     .read_gray           (read_gray),
-    .read_sees_write_gray(read_sees_write_gray)
+    .read_sees_write_gray(read_sees_write_gray),
+    .read_phase          (read_phase),
+    .read_sees_phase     (read_sees_phase),
+    .read_sees_echo      (read_sees_echo)
 );

@@ -28,6 +28,7 @@ module tb_async_fifo;
   logic                    in_ready;
   logic        [WIDTH-1:0] in_data;
   logic                    wr_running;
+  logic                    wr_peer_reset;
   logic                    out_valid;
   logic                    out_ready;
   logic        [WIDTH-1:0] out_data;
@@ -37,18 +38,19 @@ module tb_async_fifo;
       .T    (logic [WIDTH-1:0]),
       .DEPTH(DEPTH)
   ) dut (
-      .wr_clk    (wr_clk),
-      .wr_rst_n  (wr_rst_n),
-      .in_valid  (in_valid),
-      .in_ready  (in_ready),
-      .in_data   (in_data),
-      .wr_running(wr_running),
-      .rd_clk    (rd_clk),
-      .rd_rst_n  (rd_rst_n),
-      .out_valid (out_valid),
-      .out_ready (out_ready),
-      .out_data  (out_data),
-      .rd_running(rd_running)
+      .wr_clk       (wr_clk),
+      .wr_rst_n     (wr_rst_n),
+      .in_valid     (in_valid),
+      .in_ready     (in_ready),
+      .in_data      (in_data),
+      .wr_running   (wr_running),
+      .wr_peer_reset(wr_peer_reset),
+      .rd_clk       (rd_clk),
+      .rd_rst_n     (rd_rst_n),
+      .out_valid    (out_valid),
+      .out_ready    (out_ready),
+      .out_data     (out_data),
+      .rd_running   (rd_running)
   );
 
   initial begin
@@ -170,11 +172,11 @@ module tb_async_fifo;
     in_reset = 0;
   endtask
 
-  // Write side's step in a flush: asking the read side to flush, waiting for
-  // it to run again, or running
+  // Write side's step in a read-side handshake: read side not yet seen done,
+  // read side seen done but not yet echoing, or running again
   function automatic int unsigned flush_step();
-    if (^dut.write_phase) return 0;
-    return dut.wr_running ? 2 : 1;
+    if (dut.wr_running) return 2;
+    return (dut.write_sees_phase == 2'b00) ? 1 : 0;
   endfunction
 
   task automatic run_traffic(int unsigned in_rate, int unsigned out_rate, int unsigned cycles);

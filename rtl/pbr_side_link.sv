@@ -50,6 +50,7 @@ module pbr_side_link
   // Flit FIFOs and PHY registers
   // ---------------------------------------------------------------------------
   logic              link_up;
+  logic              link_reset_seen;
   logic              tx_flit_valid;
   logic              tx_flit_ready;
   logic [FLIT_W-1:0] tx_flit;
@@ -57,23 +58,24 @@ module pbr_side_link
   logic [FLIT_W-1:0] rx_flit;
 
   pbr_side_link_port u_port (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .tx_flit_valid(tx_flit_valid),
-      .tx_flit_ready(tx_flit_ready),
-      .tx_flit      (tx_flit),
-      .rx_flit_valid(rx_flit_valid),
-      .rx_flit      (rx_flit),
-      .phy_up       (phy_up),
-      .link_up      (link_up),
-      .link_clk     (link_clk),
-      .link_rst_n   (link_rst_n),
-      .phy_link_up  (phy_link_up),
-      .phy_tx_valid (phy_tx_valid),
-      .phy_tx_ready (phy_tx_ready),
-      .phy_tx_flit  (phy_tx_flit),
-      .phy_rx_valid (phy_rx_valid),
-      .phy_rx_flit  (phy_rx_flit)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .tx_flit_valid  (tx_flit_valid),
+      .tx_flit_ready  (tx_flit_ready),
+      .tx_flit        (tx_flit),
+      .rx_flit_valid  (rx_flit_valid),
+      .rx_flit        (rx_flit),
+      .phy_up         (phy_up),
+      .link_up        (link_up),
+      .link_reset_seen(link_reset_seen),
+      .link_clk       (link_clk),
+      .link_rst_n     (link_rst_n),
+      .phy_link_up    (phy_link_up),
+      .phy_tx_valid   (phy_tx_valid),
+      .phy_tx_ready   (phy_tx_ready),
+      .phy_tx_flit    (phy_tx_flit),
+      .phy_rx_valid   (phy_rx_valid),
+      .phy_rx_flit    (phy_rx_flit)
   );
 
   // ---------------------------------------------------------------------------
@@ -132,6 +134,7 @@ module pbr_side_link
       .clk            (clk),
       .rst_n          (rst_n),
       .link_up        (link_up),
+      .link_reset_seen(link_reset_seen),
       .fresh          (fresh),
       .init_retry     (init_retry),
       .init_valid     (init_valid),

@@ -9,6 +9,7 @@ module pbr_side_link_init
     input logic rst_n,
 
     input logic               link_up,
+    input logic               link_reset_seen,
     input logic               fresh,
     input logic [TIMER_W-1:0] init_retry,
 
@@ -91,11 +92,26 @@ module pbr_side_link_init
     end
   end
 
-  // The round number is kept through a core reset, so that the first INIT
-  // after the reset never repeats the round of the INIT before it, which the
-  // peer would take for a duplicate. Any starting value works.
+  // The round number is kept through a core reset alone and through a
+  // link-domain reset alone, because a round that starts again from a fixed
+  // value can repeat the round that the peer last saw, which it takes for a
+  // repeat of the completing INIT. It is cleared only when both domains were
+  // reset (at power-up), which the transmit FIFO shows as a link side still
+  // in its reset handshake in the first round after a core reset.
+  logic round_open;
+
   always_ff @(posedge clk) begin
-    if (start_round) begin
+    if (!rst_n) begin
+      round_open <= 1'b1;
+    end else if (start_round) begin
+      round_open <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (round_open && link_reset_seen) begin
+      round <= '0;
+    end else if (start_round) begin
       round <= round + 1'b1;
     end
   end

@@ -16,6 +16,7 @@ module pbr_side_link_port
     output logic [FLIT_W-1:0] rx_flit,
     output logic              phy_up,
     output logic              link_up,
+    output logic              link_reset_seen,
 
     // Link clock side
     input  logic              link_clk,
@@ -46,9 +47,7 @@ module pbr_side_link_port
       .in_ready     (tx_flit_ready),
       .in_data      (tx_flit),
       .wr_running   (tx_running),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .wr_peer_reset(),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .wr_peer_reset(link_reset_seen),
       .rd_clk       (link_clk),
       .rd_rst_n     (link_rst_n),
       .out_valid    (tx_out_valid),
@@ -130,6 +129,9 @@ module pbr_side_link_port
   // ---------------------------------------------------------------------------
   // A link-domain reset stops both FIFOs on the core side until their reset
   // handshakes end, which the link layer sees as a link-down and a link-up.
+  // The transmit FIFO's core side shows the link side in its handshake
+  // (link_reset_seen) for at least one cycle out of core reset, before the
+  // link can come up again.
   pbr_sync #(
       .WIDTH(1)
   ) u_phy_up_sync (

@@ -195,6 +195,8 @@ module tb_side_link;
   int unsigned               send_percent;
   int unsigned               ready_percent;
   bit                        probe              [2];
+  bit                        hold_receive       [2];
+  int unsigned               walk_minimum;
   int                        errors;
   longint                    delivered          [2];
   longint                    discarded          [2];
@@ -341,7 +343,7 @@ module tb_side_link;
             // Void walk: a few RESTOREs, then VOID_DONE
             if (walk_epoch != epoch[chip]) begin
               walk_epoch <= epoch[chip];
-              walk_left = $urandom_range(3);
+              walk_left = $urandom_range(3, walk_minimum);
               walk_done <= 1'b0;
             end
             core_send_valid <= 1'b1;
@@ -369,7 +371,7 @@ module tb_side_link;
           end
         end
 
-        core_receive_ready <= $urandom_range(99) < ready_percent;
+        core_receive_ready <= !hold_receive[chip] && $urandom_range(99) < ready_percent;
         if (receive_valid[chip] && core_receive_ready) take(Peer, receive_op[chip], epoch[chip]);
         if (deny_valid[chip]) take(Peer, deny[chip], epoch[chip]);
 
@@ -383,6 +385,78 @@ module tb_side_link;
           $error("chip %0d counted a protocol error", chip);
           errors++;
         end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Control outputs known once the first resets have ended
+  // ---------------------------------------------------------------------------
+  // A run without a random start begins every flop at X, so this shows that
+  // reset alone brings each output to a known value. Kinds and frames are
+  // checked only with their valid bits.
+  bit outputs_checked;
+
+  for (genvar chip = 0; chip < 2; chip++) begin : g_known
+    always @(posedge clk[chip]) begin
+      if (outputs_checked) begin
+        if ($isunknown(
+                {
+                  send_ready[chip],
+                  receive_valid[chip],
+                  phy_up[chip],
+                  established[chip],
+                  epoch[chip],
+                  fresh[chip],
+                  peer_fresh[chip],
+                  deny_valid[chip]
+                }
+            )) begin
+          $error("chip %0d has an unknown control output", chip);
+          errors++;
+        end
+        if ($isunknown(
+                {
+                  events[chip].frame_sent,
+                  events[chip].frame_accepted,
+                  events[chip].replay,
+                  events[chip].crc_error,
+                  events[chip].flit_dropped,
+                  events[chip].frame_dropped,
+                  events[chip].send_stale,
+                  events[chip].nak_sent,
+                  events[chip].nak_received,
+                  events[chip].protocol_error,
+                  events[chip].epoch_new,
+                  events[chip].epoch_resumed
+                }
+            ) || (events[chip].frame_sent && $isunknown(
+                events[chip].sent_kind
+            )) || (events[chip].frame_accepted && $isunknown(
+                events[chip].accepted_kind
+            ))) begin
+          $error("chip %0d has an unknown event", chip);
+          errors++;
+        end
+        if ((receive_valid[chip] && $isunknown(
+                receive_op[chip]
+            )) || (deny_valid[chip] && $isunknown(
+                deny[chip]
+            ))) begin
+          $error("chip %0d passed an unknown frame", chip);
+          errors++;
+        end
+      end
+    end
+
+    always @(posedge link_clk[chip]) begin
+      if (outputs_checked && ($isunknown(
+              phy_tx_valid[chip]
+          ) || (phy_tx_valid[chip] && $isunknown(
+              phy_tx_flit[chip]
+          )))) begin
+        $error("chip %0d has an unknown PHY output", chip);
+        errors++;
       end
     end
   end
@@ -426,6 +500,41 @@ module tb_side_link;
     end
   endtask
 
+  // The peer's core resets while this chip has taken VOID_DONE and its
+  // RESTOREs still wait in the receive queue, so that a new epoch starts
+  // inside the few cycles in which the chip is fresh after VOID_DONE
+  task automatic void_window(int chip, int unsigned round);
+    int unsigned waited;
+    hold_receive[chip] = 1;
+    walk_minimum = 1;
+    core_reset(chip, $urandom_range(1, 20));
+    waited = 0;
+    while (!(events[chip].frame_accepted && events[chip].accepted_kind == KIND_VOID_DONE) &&
+           waited < SETTLE_CYCLES) begin
+      @(posedge clk[chip]);
+      waited++;
+    end
+    if (waited == SETTLE_CYCLES || !fresh[chip]) begin
+      $error("void window %0d: chip %0d %s", round, chip,
+             fresh[chip] ? "never took VOID_DONE" : "was not fresh after VOID_DONE");
+      errors++;
+    end
+    repeat ($urandom_range(0, 20)) @(posedge clk[chip]);
+    core_reset(1 - chip, $urandom_range(1, 20));
+    waited = 0;
+    while (!events[chip].epoch_new && waited < SETTLE_CYCLES) begin
+      @(posedge clk[chip]);
+      waited++;
+    end
+    if (waited == SETTLE_CYCLES) begin
+      $error("void window %0d: no new epoch at chip %0d", round, chip);
+      errors++;
+    end
+    hold_receive[chip] = 0;
+    walk_minimum = 0;
+    settle($sformatf("void window %0d of chip %0d", round, chip));
+  endtask
+
   task automatic run(int unsigned cycles);
     repeat (cycles) @(posedge clk[0]);
   endtask
@@ -456,12 +565,15 @@ module tb_side_link;
     protocol_errors    = 0;
     not_ready_in_reset = 0;
     probe              = '{0, 0};
+    hold_receive       = '{0, 0};
+    walk_minimum       = 0;
     blackhole          = 0;
     measuring          = 0;
     cycle              = 0;
     latency_sum        = 0;
     latency_count      = 0;
     phy_link_up        = 1'b1;
+    outputs_checked    = 1'b0;
     rst_n              = '0;
     link_rst_n         = '0;
     last_due           = '{0, 0};
@@ -469,6 +581,9 @@ module tb_side_link;
     link_rst_n = '1;
     #(7 * 2778);
     rst_n = '1;
+    @(posedge clk[0]);
+    @(posedge clk[1]);
+    outputs_checked = 1'b1;
     settle("the first reset");
     run(5000);
 
@@ -528,8 +643,11 @@ module tb_side_link;
       int unsigned pick;
       int chip;
       chip = $urandom_range(1);
-      pick = (test_name == "link") ?
-          $urandom_range(0, 1) : (test_name == "core") ? 2 : $urandom_range(0, 2);
+      if (test_name == "link") pick = $urandom_range(0, 1);
+      else if (test_name == "core") pick = 2;
+      else if (test_name == "void_window") pick = 3;
+      else if (test_name == "power_up") pick = 4;
+      else pick = $urandom_range(0, 2);
       run($urandom_range(200, 3000));
       epoch_before = epoch[0];
       unique case (pick)
@@ -552,6 +670,25 @@ module tb_side_link;
           if (epoch[0] != epoch_before) begin
             $error("link-domain reset %0d changed the epoch from %0d to %0d", round, epoch_before,
                    epoch[0]);
+            errors++;
+          end
+        end
+        3: begin
+          void_window(chip, round);
+          if (epoch[0] == epoch_before) begin
+            $error("core resets in void window %0d kept epoch %0d", round, epoch_before);
+            errors++;
+          end
+        end
+        4: begin
+          // Both domains of one chip, as at power-up, with the PHY up
+          fork
+            link_reset(chip, $urandom_range(1, 20));
+            core_reset(chip, $urandom_range(1, 20));
+          join
+          settle($sformatf("power-up of chip %0d", chip));
+          if (epoch[0] == epoch_before) begin
+            $error("power-up of chip %0d kept epoch %0d", chip, epoch_before);
             errors++;
           end
         end

@@ -83,6 +83,33 @@ module pbr_async_fifo_formal (
     end
   end
 
+  // After a read-side reset no word is delivered until the write side has
+  // started a new run, so none that came out before the reset comes out
+  // again. A parity of the write side's runs is enough, because a second
+  // new run needs a read-side edge after the first.
+  logic write_run_parity = 1'b0;
+  logic read_reset_parity = 1'b0;
+  logic read_reset_stale = 1'b0;
+
+  always_ff @(posedge wr_clk) begin
+    if (wr_running && !write_was_running) write_run_parity <= !write_run_parity;
+  end
+
+  always_ff @(posedge rd_clk) begin
+    if (!rd_rst_n) begin
+      read_reset_stale  <= 1'b1;
+      read_reset_parity <= write_run_parity;
+    end else if (write_run_parity != read_reset_parity) begin
+      read_reset_stale <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge rd_clk) begin
+    if (read_started && rd_rst_n && write_started && out_valid) begin
+      a_nothing_from_before_read_reset : assert (!read_reset_stale);
+    end
+  end
+
   // Reader never runs ahead of the writer
   always_ff @(posedge rd_clk) begin
     if (read_started && rd_rst_n && write_started && rd_running && wr_running) begin

@@ -9,6 +9,9 @@ SIM_RUN      := tools/sim.sh
 # multiply driven nets are errors
 ELAB_RUN      = gatesyn lint --top pbr_top --rules chip --no-latches -f rtl/pbr_$(1).f
 
+# The same read of one unit on its own: TOP FILES
+ELAB_UNIT_RUN = gatesyn lint --top $(1) --rules chip --no-latches $(2)
+
 # Tool presence, checked before any target that needs them
 TOOLS_NEEDED := poppy gatesyn
 PNR_TOOLS    := laypnr eqcheck

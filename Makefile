@@ -10,7 +10,7 @@ LISTS     := $(wildcard dv/lists/*.list)
 VERILATOR ?= verilator
 SLANG     ?= slang
 
-.PHONY: all ci lint test elab coverage formal mutants mutants-draw synth tools-check hash-pkg lint-macros lint-side-link $(addprefix lint-,$(BUILDS)) \
+.PHONY: all ci lint test elab elab-side-link coverage formal mutants mutants-draw synth tools-check hash-pkg lint-macros lint-side-link $(addprefix lint-,$(BUILDS)) \
         $(addprefix elab-,$(BUILDS))
 
 all: ci
@@ -65,12 +65,18 @@ test: tools-check
 # -----------------------------------------------------------------------------
 # Synthesis read of the whole design
 # -----------------------------------------------------------------------------
-elab: $(addprefix elab-,$(BUILDS))
+elab: $(addprefix elab-,$(BUILDS)) elab-side-link
 
 $(addprefix elab-,$(BUILDS)): elab-%: tools-check
 	@mkdir -p $(OUT)/elab
 	$(call ELAB_RUN,$*) > $(OUT)/elab/$*.log 2>&1 || { cat $(OUT)/elab/$*.log; exit 1; }
 	@echo "elab $*: clean"
+
+elab-side-link: tools-check
+	@mkdir -p $(OUT)/elab
+	$(call ELAB_UNIT_RUN,pbr_side_link,$(SIDE_LINK_FILES)) > $(OUT)/elab/side_link.log 2>&1 \
+	  || { cat $(OUT)/elab/side_link.log; exit 1; }
+	@echo "elab side_link: clean"
 
 # -----------------------------------------------------------------------------
 # Generated hash masks

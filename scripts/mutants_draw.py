@@ -46,6 +46,7 @@ UNIT_LISTS = [
     ("pbr_audit", "sequencer"), ("pbr_control", "control"), ("pbr_counter_bank", "control"),
     ("pbr_eb2", "primitives"), ("pbr_fifo", "primitives"), ("pbr_ram_1r1w", "primitives"),
     ("pbr_sync", "control"), ("pbr_mass_cancel", "walker"),
+    ("pbr_side_link", "side_link"), ("pbr_async_fifo", "side_link"), ("pbr_link_pkg", "side_link"),
 ]
 
 

@@ -37,8 +37,10 @@ if number < 1 or number > len(lines) or lines[number - 1] != old or old == new:
 lines[number - 1] = new
 open(path, "w").write("\n".join(lines))
 PY
-  # The named test list runs in order until one of its tests fails
-  specs=$(grep -hv '^\s*\(#\|$\)' "dv/lists/${test#list:}.list" 2>/dev/null)
+  # The named test list runs in order until one of its tests fails. A known
+  # failure fails without the fault too, so it is left out.
+  specs=$(grep -hv '^\s*\(#\|$\)' "dv/lists/${test#list:}.list" 2>/dev/null |
+          awk 'NR == FNR { known[$1] = 1; next } !($1 in known)' dv/known_failures.list -)
   [ -n "$specs" ] || { echo "$id untested no-list-$test" >"$out/$id.result"; return; }
   verdict=survived catcher=$test
   while read -r name build list top dut seed plusargs; do

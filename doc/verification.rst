@@ -3376,6 +3376,77 @@ egress reset check is in place. The whole ``make mutants`` of the release 1.4 RT
 output buffer and stall time, then ran all 68 rows: 66 are killed and M17
 and M18 are waived, with no survivor.
 
+The side link's unit tests pass in the landing that adds its link layer, so
+its share joined the table then, in a sixth draw made with ``--since
+9e159d4`` (the last revision before the side link) and the default seed.
+The side link's files map to the side link list, whose known failure is
+left out of every row's run because it fails without the fault. Ten rows
+(M77 to M86) were drawn, five control and five data. M78 does not build,
+because ``>=`` makes the CRC loop of a constant function endless, so it left
+the table and M87 was drawn in its place with ``--count 1``. The first ten
+rows were run once before the table was committed, and the table was not
+changed by their results. The table gives the result of each row.
+
+.. list-table:: Rows drawn over the side link lines
+   :header-rows: 1
+   :widths: 8 30 16 10 36
+
+   * - Row
+     - File
+     - Operator
+     - Class
+     - Result
+   * - M77
+     - pbr_side_link_tx_frame.sv
+     - zero_to_one
+     - control
+     - Killed by frame_faults
+   * - M79
+     - pbr_side_link_tx.sv
+     - and_to_or
+     - control
+     - Killed by side_link_clean
+   * - M80
+     - pbr_async_fifo.sv
+     - and_to_or
+     - control
+     - Killed by async_fifo_equal
+   * - M81
+     - pbr_side_link_tx.sv
+     - eq_to_ne
+     - control
+     - Killed by side_link_clean
+   * - M82
+     - pbr_side_link_rx.sv
+     - and_to_or
+     - data
+     - Killed by side_link_clean
+   * - M83
+     - pbr_side_link_rx.sv
+     - plus_to_minus
+     - data
+     - Killed by side_link_clean
+   * - M84
+     - pbr_side_link_init.sv
+     - eq_to_ne
+     - data
+     - Killed by side_link_clean
+   * - M85
+     - pbr_async_fifo.sv
+     - one_to_zero
+     - data
+     - Killed by async_fifo_equal
+   * - M86
+     - pbr_side_link_queue.sv
+     - eq_to_ne
+     - control
+     - Killed by side_link_clean
+   * - M87
+     - pbr_side_link_rx.sv
+     - one_to_zero
+     - data
+     - Killed by side_link_clean
+
 Known Failures
 ==============
 

@@ -19,10 +19,11 @@ change of risk state has one total order, visible as the decision sequence
 number.
 
 The block has one clock (``clk``) and one synchronous active-low reset
-(``rst_n``). The kill pin is the only asynchronous input.
+(``rst_n``). The kill pin is the only asynchronous input. The side link of
+version 1.5 adds a second clock domain with its own reset (section 16.8).
 
-This specification describes version 1.4 of the block, whose VERSION register
-reads 0x00010004 (major version in bits 31:16, minor in bits 15:0). Version 1.1
+This specification describes version 1.5 of the block, whose VERSION register
+reads 0x00010005 (major version in bits 31:16, minor in bits 15:0). Version 1.1
 added self-trade prevention (section 6.5) to version 1.0 and renumbered check
 bits 30 and 31 (section 5.1). Version 1.2 added the short-sale price test
 (section 7.3), which widens check bit 12 from LOCATE to SHORT_SALE and adds
@@ -30,7 +31,12 @@ quote records to the reference stream (section 7.2). Version 1.3 adds firm and
 trader limits (section 6.6), which give every new order a trader in beat 0
 and widen CREDIT and KILL_ACCOUNT to three levels. Version 1.4 adds mass cancel
 on kill (section 11), in which a kill whose enable is set makes the gate send
-a cancel of its own for every live order in the killed scope.
+a cancel of its own for every live order in the killed scope. Version 1.5
+adds exposure sharing between two gates over a side link (section 16). The
+gate implements section 16 from VERSION 0x00010005. The RTL of release 1.4
+reads 0x00010004 and has none of the ports, registers, fields and records
+that section 16 adds. Everything else behaves the same in both versions while
+no share bit is set.
 
 Parameters and Builds
 =====================
@@ -107,6 +113,9 @@ tod                 in     64                    Time of day in nanoseconds
 kill_in             in     1                     Kill pin, asynchronous, active high
 s_axil_*            in/out 16-bit addr, 32 data  AXI4-Lite slave
 init_done           out    1                     Init sweep complete
+link_*              in/out 1, 64                 Side link: clock, reset, PHY link up,
+                                                  and the flit streams ``m_link_*`` and
+                                                  ``s_link_*`` (version 1.5, section 16.8)
 =================== ====== ===================== =====================================
 
 Port vectors are packed with port 0 (or session 0) in the least significant
@@ -662,7 +671,8 @@ k is bits 64k+63 to 64k).
 Lane   Bits     Field
 ====== ======== ==============================================================
 0      7:0      Kind: 1 decision, 2 report, 3 limit write, 4 kill, 5 symbol,
-                6 generated cancel (section 11.6)
+                6 generated cancel (section 11.6), 7 link op (section
+                16.7)
 0      15:8     Op kind (decision: 1 new, 2 cancel, 3 replace, 4 malformed;
                 report: report type) or table ID (limit write)
 0      23:16    Port
@@ -699,7 +709,8 @@ Lane   Bits     Field
 7      63:58    Firm of the op (decision)
 ====== ======== ==============================================================
 
-A limit-write record carries shadow words 0 to 7 in lanes 3 to 6. A symbol
+A limit-write record carries shadow words 0 to 7 in lanes 3 to 6, and from
+version 1.5 words 9 and 10 in lane 7 (word 9 in bits 31:0). A symbol
 record carries the index in lane 2, the key in lane 3, and in lane 4 the
 command ([1:0]), the final status ([10:8]), the tick class ([19:16]) and the
 lot class ([23:20]); its sequence number is that of the first decision issued
@@ -1190,7 +1201,8 @@ Ordering and Races
 ==================
 
 The cases below are every place where requests meet on one resource, with the
-outcome the testbench must accept.
+outcome the testbench must accept. Section 16.15 adds the cases of the side
+link.
 
 =========================================== ==================================================
 Case                                        Outcome
@@ -1312,11 +1324,12 @@ lists the registers.
 Offset     Name             Type Content
 ========== ================ ==== ==============================================
 0x0000     ID               RO   0x50425452
-0x0004     VERSION          RO   0x00010004
+0x0004     VERSION          RO   0x00010005 (section 1)
 0x0008     BUILD0           RO   [7:0] N_PORTS, [15:8] N_SESSIONS,
                                  [23:16] PRICE_W, [31:24] QTY_W
 0x000C     BUILD1           RO   [0] THROTTLE_EN, [1] PAIR_LIMIT_EN,
-                                 [2] AUDIT_EN, [7:4] STP_LEVELS,
+                                 [2] AUDIT_EN, [3] side link, 1 from
+                                 version 1.5, [7:4] STP_LEVELS,
                                  [15:8] N_FIRMS, [31:16] N_TRADERS
 0x0010     N_SYMBOLS        RO   Parameter value
 0x0014     N_ACCOUNTS       RO   Parameter value
@@ -1349,9 +1362,18 @@ Offset     Name             Type Content
 0x028C     RPT_MALFORMED    RO   Malformed reports
 0x0290     REF_DROPPED      RO   Reference records dropped, of both kinds
 0x0294     GEN_CANCELS      RO   Generated cancels committed (section 11.5)
+0x0300     LINK_STATUS      RO   Side link state (section 16.14)
+0x0304     LINK_BUILD       RO   Side link sizes (section 16.14)
+0x0308     SHARE_HOLDOFF    RW   Hold-off of a denied request (section 16.14)
+0x030C     LINK_REPLAY_TIME RW   Replay timeout (section 16.14)
+0x0310     LINK_IDLE_TIME   RW   Keep-alive interval (section 16.14)
+0x0314     LINK_INIT_TIME   RW   INIT resend interval (section 16.14)
+0x0340+4k  LINK_COUNT_k     RO   Side link counters, k = 0 to 9 (section
+                                 16.14)
 ========== ================ ==== ==============================================
 
-All registers reset to 0 except ID, VERSION and the build registers. Counters
+All registers reset to 0 except ID, VERSION, the build registers and the
+side link timers (section 16.14). Counters
 are 32 bits, wrap, and are cleared by reset only. Address bits 1:0 are
 ignored, and byte strobes apply to SHADOW0-15, KILL, SESSION_KILL and
 CANCEL_ON_KILL only. A
@@ -1406,7 +1428,8 @@ ID   Table             Index    Shadow words
                                 permission
 0x2  ACCOUNT_RISK      account  w0-w2 credit limit (96 bits), w3[0] STP
                                 enable, w4-w5 long limit, w6-w7 short limit
-                                (64 bits each), w8[15:0] firm
+                                (64 bits each), w8[15:0] firm, w3[1] share
+                                bit and w9-w10 quantum (section 16.14)
 0x3  ACCOUNT_THROTTLE  account  w0 message interval, w1 message tolerance,
                                 w2[6:0] notional shift, w3 notional tolerance,
                                 w4[0] message enable, w4[1] notional enable
@@ -1417,8 +1440,10 @@ ID   Table             Index    Shadow words
 0x8  STALE_LIMIT       0        w0-w1 stale limit in ns (64 bits)
 0x9  REF_INVALIDATE    symbol   None; marks the reference invalid and leaves
                                 the quote unchanged
-0xC  TRADER_RISK       trader   w0-w2 credit limit (96 bits)
-0xD  FIRM_RISK         firm     w0-w2 credit limit (96 bits)
+0xC  TRADER_RISK       trader   w0-w2 credit limit (96 bits), w3[1] share bit,
+                                w9-w10 quantum (section 16.14)
+0xD  FIRM_RISK         firm     w0-w2 credit limit (96 bits), w3[1] share bit,
+                                w9-w10 quantum (section 16.14)
 ==== ================= ======== ================================================
 
 A limit wider than its field saturates to the field's maximum. After reset
@@ -1525,7 +1550,8 @@ low word first.
 ==== ================ ===========================================================
 Code Operation        Result
 ==== ================ ===========================================================
-1    Read account     r0-r1 reserved notional (96 bits)
+1    Read account     r0-r1 reserved notional (96 bits), r2-r3 transfer
+                      balance T (section 16.2)
 2    Read pair        r0 position (sign-extended), r1 open buys, r2 open sells,
                       ok when the pair exists
 3    Load position    Sets the pair's position, allocating the pair if needed,
@@ -1534,8 +1560,10 @@ Code Operation        Result
                       filled, r2 pending price, r3 [31:0] pending total, [32]
                       replace pending, [33] cancel pending, ok when live
 5    Read throttle    r0 account message TAT, r1 account notional TAT
-6    Read trader      r0-r1 the trader's reserved notional (96 bits), ok
-7    Read firm        r0-r1 the firm's reserved notional (96 bits), ok
+6    Read trader      r0-r1 the trader's reserved notional (96 bits), r2-r3
+                      its T (section 16.2), ok
+7    Read firm        r0-r1 the firm's reserved notional (96 bits), r2-r3
+                      its T (section 16.2), ok
 ==== ================ ===========================================================
 
 With PAIR_LIMIT_EN = 0, read pair and load position return ok = 0.
@@ -1553,7 +1581,8 @@ effect after it, and its write response waits. Messages already inside the
 block when reset is asserted are lost with their responses. After the sweep
 every symbol's quote is cleared, so every symbol is restricted with no usable
 bid until its first quote (section 7.2). A reset ends a mass-cancel walk and
-clears the generated cancels not yet sent (section 11.10).
+clears the generated cancels not yet sent (section 11.10). Section 16.13
+gives a reset of the core alone and of the link domain alone.
 
 Latency and Throughput
 ======================
@@ -1568,3 +1597,652 @@ the latency of 10 cycles during a walk. Walker ops take issue slots and
 generated cancels take turns on the session streams only while a walk is
 active (section 11.4). With no walk the issue order, the latency and the
 throughput are those of version 1.3.
+
+Exposure Sharing
+================
+
+Operation
+---------
+
+Two gates on two gateway chips can share the credit limits of their
+accounts, firms and traders over a side link between the chips. Both gates
+must be built with the same N_ACCOUNTS, N_FIRMS and N_TRADERS and must number
+accounts, firms and traders alike, so that an index names the same entry on
+both. Sharing is set per entry of ACCOUNT_RISK, FIRM_RISK and TRADER_RISK by a
+share bit and a quantum Q (section 16.14). Position limits, per-order limits,
+throttles, self-trade prevention, kills and mass cancel stay local to each
+gate.
+
+On each gate the credit limit L of a shared entry is that gate's allowance.
+Headroom moves between the gates in transfers. Every entry keeps a signed
+transfer balance T, which is the headroom it has lent to the peer less the
+headroom it has borrowed from it, and the credit check of every level counts
+T (section 16.2). A gate asks its peer for headroom when a shared entry runs
+short (section 16.5), and the peer grants or denies the request in its own
+decision pipeline (section 16.3).
+
+The feature is built in every build. A gate that has every share bit clear
+and receives no REQUEST, GRANT or RESTORE frame decides every message exactly
+as version 1.4, sequence numbers included, so a single-chip box leaves the
+share bits clear. Clearing the share bit of an entry makes it local again,
+and any T that it holds stays in its check, at the software's own risk.
+
+Balance and Credit Check
+------------------------
+
+For every entry of the three levels the gate keeps the transfer balance T
+beside the reserved notional R of sections 6.1 and 6.6, and checks X = R + T.
+R stays exact as before, and T changes only by the link ops of section 16.3.
+The table gives the widths, where TW = min(NOTIONAL_W, 64) and TMAX = 2^TW - 1.
+
+========= ============================ =====================================
+Quantity  Width                        Range
+========= ============================ =====================================
+L         NOTIONAL_W bits, unsigned    Credit limit, as in section 13.1
+Q         TW bits, unsigned            Quantum, saturated to TMAX
+R         NOTIONAL_W + 1 bits,         0 to L + TMAX
+          unsigned
+T         TW + 1 bits, signed          -TMAX to TMAX
+X         NOTIONAL_W + 2 bits, signed  R + T
+========= ============================ =====================================
+
+CREDIT fails at a level for a new order or replace of cost c (section 6.2)
+when c > 0 and either X + c > L or growth on a shared entry is blocked at
+that level (section 16.12). This replaces the rule of section 6.2 and equals
+it while T is 0 and nothing is blocked. Every reservation and release of
+section 6 changes R and X by the same amount and leaves T unchanged.
+
+Control operations 1 (read account), 6 (read trader) and 7 (read firm)
+return R in r0-r1 and T in r2-r3, sign-extended to 128 bits, as every op with
+a smaller sequence number has left them.
+
+Transfers
+---------
+
+A transfer is decided by the lender as one op in its own pipeline and applied
+by the borrower as one op in its own. The side link turns each received
+REQUEST, GRANT and RESTORE frame into one link op, and the void walk of
+section 16.12 issues a void op for every entry. The table gives what each op
+does to the entry that its level and index name.
+
+=============== ======================================= =========================================
+Op              Condition                               Effect
+=============== ======================================= =========================================
+Grant decision  Grants when the entry's share bit is    Granted: X + q into X, T + q into T, and
+(REQUEST of q)  set, X + q + Q <= L and T + q <= TMAX,  a GRANT of q is sent. Denied: no change,
+                with the lender's own L and Q. Denies   and a DENY is sent.
+                otherwise.
+Grant receipt   None, whatever the share bit            X - q into X, T - q into T. The request
+(GRANT of q)                                            table entry is freed (section 16.5).
+Restore         None, whatever the share bit            X - T + a into X, a into T.
+(RESTORE of a)
+Void            None, whatever the share bit            T > 0: X - T into X, 0 into T.
+                                                        T < 0: no change, a RESTORE of -T is
+                                                        sent. T = 0: nothing.
+=============== ======================================= =========================================
+
+The amount q of a request is the requester's own Q, and a grant is for
+exactly that amount or is a denial. A grant never takes the lender below its
+own quantum of headroom, and the lender's T never exceeds TMAX, so no
+amount on the link exceeds TMAX. A transfer is checked against nothing else,
+no kill or other limit included. A restore sets T rather than adding to it,
+because the fresh gate holds no other T, and a RESTORE that a second void
+walk sends again for the same entry must not count twice (section 16.12).
+
+Rules of Sharing
+----------------
+
+Two rules hold for every shared entry, and the two-chip testbench checks both
+after every link op on either gate. A grant is in flight from the commit of
+the grant decision that granted it to the commit of its receipt on the peer.
+A restart lasts from a core reset of either gate until both gates have ended
+their void walks and are no longer fresh (section 16.12).
+
+1. Balance. Outside a restart, T on gate A plus T on gate B equals the sum of
+   q over the grants in flight between them, so it is never negative. Each
+   grant of an epoch is applied exactly once, and no grant of an earlier
+   epoch is applied.
+2. Limit. An op raises X on a gate only after a check against that gate's own
+   L. A new order or growing replace commits only when X + c <= L at each
+   level, and a grant only when X + q + Q <= L. Receipts, releases and the
+   voids of lent headroom lower X, and only a restore or a limit write can
+   leave X above L.
+
+So while each gate's X is at most its L, R on gate A plus R on gate B is at
+most L on A plus L on B, because the sum of R is the sum of X less the sum of
+T, and that balance is never negative.
+
+Requests
+--------
+
+A need for headroom is raised for an entry at one level by an op on it. It is
+raised when the entry's share bit is set, its Q is above 0, and either of the
+following holds.
+
+* A new order, replace or execution report that the level takes part in
+  commits, and afterwards X + Q > L at that level.
+* A new order or replace fails CREDIT at that level, which its audit record
+  names in lane 7.
+
+The share bit and Q are those that the op was checked against. A cancel, a
+control op, a walker op and a link op raise no need. An entry with Q = 0
+lends but never asks.
+
+The request table holds 16 entries, each naming a level and an index that is
+outstanding or held off. A need is entered when the gate is share ready
+(LINK_STATUS bit 2, section 16.14) and the table holds no entry for the same
+level and index. It then takes a free entry, which becomes outstanding, and a
+REQUEST of q = Q is sent. A need that finds the table full is dropped and
+counted in LINK_NEEDS_DROPPED. Every other need that is not entered is
+dropped without a count. The needs of one op are taken in the order account,
+firm, trader, and those of different ops in sequence number order. No request
+is retried by a timer, because a later op on the entry raises the need again.
+
+An outstanding entry is freed by the commit of its GRANT's receipt, so the
+need of every op with a larger sequence number finds it free. A DENY makes it
+held off from the cycle in which the DENY is accepted, and SHARE_HOLDOFF
+cycles of ``clk`` later it is freed. A SHARE_HOLDOFF of 0 frees it at once. A
+new epoch ends every entry (section 16.11).
+
+Link Ops
+--------
+
+Each link op takes one issue slot and one decision sequence number, like a
+walker op, and produces no response record. Grant decisions, receipts and
+restores are issued from the head of the receive queue in the order in which
+their frames were accepted, and voids come from the void walk. A grant
+decision or a void is issued only with an entry of the transmit queue
+reserved for the frame that it may send, and with AUDIT_EN = 1 every link op
+takes an audit credit. No link op is issued before ``init_done`` rises. Link
+ops go on issuing from the receive queue while the link is down, and their
+frames wait in the transmit queue.
+
+From version 1.5 the sequencer takes ops in the order below, in each cycle
+the first that has a ready op. The list replaces that of section 11.4.
+
+1. A control op.
+2. A report that is due under the every-other-cycle rule or the 16-cycle rule
+   of section 12.
+3. A link op that is due. It is due when the head of the receive queue was
+   written into the queue 16 or more cycles before, or when the side link has
+   had a ready link op in seven cycles since its last link op without being
+   picked while the receive queue holds more than 16 frames or a void walk
+   runs.
+4. A walker op on its turn (section 11.4).
+5. A port request, round-robin.
+6. A link op.
+7. A report.
+8. A walker op.
+
+So link ops take every cycle in which no port request is ready, and at least
+one cycle in eight while the receive queue is more than half full or a void
+walk runs. A link op at the head of the receive queue for 16 cycles is issued
+in the first later cycle with no control op and no due report. With no
+control op in that time this is at most 33 cycles after it was written into
+the queue, because at most 16 reports can be due in a row. The walker keeps
+its share of one cycle in four, not counting the cycles taken by control
+ops, by reports due under the 16-cycle rule and by due link ops.
+
+Audit Record of a Link Op
+-------------------------
+
+With AUDIT_EN = 1 every link op produces one 512-bit record of kind 7, placed
+in sequence number order among the decision, report and generated-cancel
+records, except a void that finds T at 0. That void produces no record and
+leaves a gap in the audit sequence numbers, as a probe does. The table lists
+the fields.
+
+====== ======== ==============================================================
+Lane   Bits     Field
+====== ======== ==============================================================
+0      7:0      Kind, 7
+0      15:8     Link op: 1 grant decision, 2 grant receipt, 3 restore, 4 void
+0      63:32    Sequence number
+1      63:0     Time of day of the issue cycle
+2      15:0     Index
+2      17:16    Level: 0 account, 1 firm, 2 trader
+2      31:24    Epoch in which the op was issued
+2      62       RESTORE sent (a void of a negative T)
+2      63       Granted (grant decision), 1 for every other link op
+3      63:0     Amount: q (grant decision, receipt), a (restore), the
+                magnitude of T before the op (void)
+4, 5   127:0    T after the op, signed
+====== ======== ==============================================================
+
+Every other bit is 0. A denied grant decision has lane 2 bit 63 clear and
+carries the q that was asked for.
+
+Side Link Ports and Clock
+-------------------------
+
+The side link is one 64-bit flit stream each way between the gate and the
+PHY, in its own clock domain. The PHY is outside the block. It may corrupt or
+lose flits, and loses every flit while it is down. The table lists the ports,
+which ``pbr_top`` has from version 1.5.
+
+=============== ==== ===== =====================================================
+Port            Dir  Width Meaning
+=============== ==== ===== =====================================================
+link_clk        in   1     Link clock
+link_rst_n      in   1     Link-domain reset, synchronous to ``link_clk``,
+                           active low
+link_phy_up     in   1     PHY link up, synchronous to ``link_clk``
+m_link_tdata    out  64    Flit to the PHY
+m_link_tvalid   out  1     Flit valid
+m_link_tready   in   1     The PHY takes the flit
+s_link_tdata    in   64    Flit from the PHY
+s_link_tvalid   in   1     Flit valid, taken in every cycle in which it is high
+=============== ==== ===== =====================================================
+
+``link_clk`` runs at up to 360 MHz and never faster than ``clk``, tolerances
+included, with no phase relation to it. ``s_link`` has no ready. The gate
+takes one flit per cycle of ``link_clk`` from it, and the link layer, which
+runs on ``clk``, drains them at least as fast. Only the two asynchronous flit
+FIFOs and the registers that face the PHY run on ``link_clk``. Each of the two
+resets must be held low for at least four cycles of ``link_clk``. ``m_link``
+follows the rules of AXI4-Stream, so a flit that is offered stays offered
+until the PHY takes it.
+
+The link is up while ``link_phy_up`` is high and neither domain is in reset.
+LINK_STATUS bit 0 shows it after a two-flop synchronizer into ``clk``. While
+the link is down the gate starts no frame on ``m_link`` and takes no flit
+from ``s_link``.
+
+Frames
+------
+
+A frame is two 64-bit flits. Bit 63 of each flit is the frame-start bit, set
+in the first flit and clear in the second. Bits 62:0 of the first flit hold
+frame bits 109:47, bits 62:16 of the second flit hold frame bits 46:0, and
+bits 15:0 of the second flit hold the CRC. The table gives the frame fields,
+all unsigned.
+
+======== ===== ========== =====================================================
+Field    Width Frame bits Content
+======== ===== ========== =====================================================
+type     4     109:106    Frame type
+epoch    8     105:98     Sender's epoch, or the announced epoch in INIT
+seq      6     97:92      Sequence number, 0 in an unsequenced frame
+ack      6     91:86      Cumulative acknowledgement, the next frame wanted
+credit   6     85:80      Cumulative credit count
+level    2     79:78      0 account, 1 firm, 2 trader
+index    14    77:64      Account, firm or trader index
+amount   64    63:0       Amount q or a, or the INIT fields
+======== ===== ========== =====================================================
+
+The CRC is CRC-16/CCITT-FALSE (polynomial 0x1021, initial value 0xFFFF, no
+reflection, no final XOR) over the other 112 bits of the two flits,
+frame-start bits included, first flit first and most significant bit first.
+For example, a GRANT of 1,000 for account 7 in epoch 1, with sequence number
+5, acknowledgement 3 and credit count 33, is sent as the flits
+0xC808A1C2000E0000 and 0x0000000003E8C520. The table lists the frame types.
+Bit 3 of the code marks a sequenced frame, and a credited frame needs a place
+in the receiver's queue.
+
+========= ==== ========= ======== ===========================================
+Type      Code Sequenced Credited Use
+========= ==== ========= ======== ===========================================
+IDLE      0x0  No        No       Keep-alive, carries the acknowledgement and
+                                  credit count
+INIT      0x1  No        No       INIT exchange (section 16.11)
+NAK       0x2  No        No       Asks for a replay from its acknowledgement
+REQUEST   0x8  Yes       Yes      Level, index and q. Becomes a grant
+                                  decision.
+GRANT     0x9  Yes       Yes      Level, index and q. Becomes a receipt.
+DENY      0xA  Yes       No       Level and index. Taken by the link layer.
+RESTORE   0xB  Yes       Yes      Level, index and a. Becomes a restore.
+VOID_DONE 0xC  Yes       No       Ends a void walk. Taken by the link layer.
+========= ==== ========= ======== ===========================================
+
+Fields that a type does not use are sent as 0 and ignored on receipt. A frame
+of any other code is dropped as a protocol error. INIT carries its own fields
+in the amount field, as the table gives.
+
+=========== ========== =====================================================
+Field       Amount bit Content
+=========== ========== =====================================================
+fresh       0          The sender is fresh (section 16.11)
+round       2:1        Sender's round, modulo 4
+echo round  4:3        Round of the last INIT received from the peer
+echo valid  5          The echo round is valid
+=========== ========== =====================================================
+
+Sequence, Replay and Credits
+----------------------------
+
+The receiver expects a frame start after the link comes up and after each
+complete frame. While it expects one, it drops a flit without frame start.
+It holds a first flit until the next flit arrives. A flit with frame start
+replaces a held flit, and a flit without it completes the frame, which is
+passed on only with a good CRC. The held flit is dropped when the link goes
+down. A lost or corrupted flit therefore costs at most the frame that
+contains it.
+
+Each direction has its own sequence, counted modulo 64 and started at 0 in
+each epoch. The sender gives each new sequenced frame the next sequence
+number and keeps it in the replay buffer, which holds up to 32 frames, until
+the peer acknowledges it. A new sequenced frame is sent only when the replay
+buffer has room and, for a credited type, a credit is held. Replays and new
+frames are sent from one pointer, so a replay resends every unacknowledged
+frame in order before any new one.
+
+A received frame with a good CRC and the current epoch frees, by its
+acknowledgement, every replay entry before the frame that it names. An
+acknowledgement beyond the last frame sent is a protocol error and is
+ignored. A sequenced frame is accepted only when its sequence number is the
+one expected, and the expected number then steps by one. Every other
+sequenced frame is dropped. The acknowledgement of every frame sent is the
+next sequence number expected. A frame of another epoch is dropped whatever
+its type, except INIT.
+
+A receiver that drops a sequenced frame out of sequence, or any frame with a
+bad CRC, sends one NAK, and sends no further NAK until it next accepts a
+frame. A NAK frees replay entries by its acknowledgement and then makes the
+sender go back to its oldest unacknowledged frame. A NAK with nothing
+unacknowledged is ignored. The replay timer runs while the replay buffer
+holds a frame and restarts at each acknowledgement that frees an entry. When
+it reaches LINK_REPLAY_TIME the sender goes back to its oldest
+unacknowledged frame. A gate in LINK_UP that has sent nothing for
+LINK_IDLE_TIME cycles sends IDLE, so an acknowledgement or credit count lost with a frame is
+repeated within that time. LINK_REPLAY_TIME must be longer than the round
+trip of a frame and its acknowledgement, LINK_IDLE_TIME included, or frames
+are replayed that were not lost.
+
+REQUEST, GRANT and RESTORE each take one credit. The receive queue holds 32
+frames. The receiver counts the queue entries freed in the epoch and sends
+that count plus 32, modulo 64, as its credit count in every frame. The sender
+counts the credited frames that it has sent for the first time in the epoch,
+and sends a new credited frame only while that count differs from the last
+credit count received, which is 32 at the start of an epoch. Replays take no
+credit. Every REQUEST in a receive queue belongs to an outstanding entry of
+the peer's request table and every GRANT to one of the receiver's own, and
+RESTOREs are sent only while no request is outstanding. So no REQUEST or GRANT
+ever waits for a credit, and no received frame is dropped for lack of room.
+
+The transmit queue holds 32 frames, 16 of them kept for REQUESTs, so a need
+is refused for lack of room only when the request table is full.
+
+INIT Exchange and Epochs
+------------------------
+
+An epoch is one unbroken run of the state of both cores, numbered 1 to 255,
+with 0 meaning none. A gate is fresh from the end of its core reset until it
+stops being fresh after VOID_DONE (section 16.12). The link layer of a gate is
+in one of the three states below.
+
+=========== ===================================================================
+State       Meaning
+=========== ===================================================================
+LINK_DOWN   The link is down, or ``init_done`` has not yet risen
+LINK_INIT   INIT sent, waiting for the peer's INIT that echoes this round
+LINK_UP     Epoch established, sequenced frames sent and accepted
+=========== ===================================================================
+
+In LINK_DOWN and LINK_INIT every received frame other than INIT is dropped.
+
+A gate starts a round when the link comes up in LINK_DOWN, when
+``init_done`` rises with the link up, and when it receives in LINK_UP an INIT
+whose round is not the one with which it completed its last round. Starting
+a round steps the gate's own round number, latches its announcement (its
+epoch and its fresh bit), clears the echo and enters LINK_INIT. The gate
+sends INIT at once and again every LINK_INIT_TIME cycles while it stays in
+LINK_INIT. Every INIT carries the latched announcement, the sender's round
+and the echo.
+
+A gate in LINK_INIT that receives INIT records its round as the echo. If the
+INIT echoes the gate's own round, the round is complete. The gate then sets
+the epoch from the two announcements, enters LINK_UP and sends INIT once more
+so that the peer completes too. Otherwise it answers with its own INIT and
+waits. A gate in LINK_UP that receives an INIT whose round equals the echo
+with which it completed answers with its own INIT and stays in LINK_UP,
+because the peer has not yet seen the completing INIT.
+
+At the completion of a round the epoch follows from the two announcements.
+
+* When neither gate is fresh and the epochs are equal, the epoch resumes. The
+  sequences, credit counts, replay buffer, receive queue and request table
+  are kept, and the sender goes back to its oldest unacknowledged frame.
+* When either gate is fresh, a new epoch starts. Its number is the first
+  value after the larger announced epoch, counting 1 to 255 and wrapping to
+  1, that equals neither announced epoch.
+* When neither gate is fresh and the epochs differ, which two conforming
+  gates never show, the gate counts a protocol error and starts a new epoch
+  as if both were fresh.
+
+At the start of a new epoch each gate drops every received frame of another
+epoch from then on and empties its receive queue, transmit queue and replay
+buffer. It sets every sequence number, acknowledgement and credit count to
+0 and ends every request table entry. It also drops the GRANT or DENY of
+every grant decision issued before the new epoch when that op commits. The
+op itself still commits, and the void walk takes back what it lent. If the
+peer announced fresh, the gate then runs a void walk (section 16.12). If the
+gate is fresh itself, it stays fresh.
+
+When the link goes down the link layer enters LINK_DOWN and drops its held
+flit. The request table, the queues, the replay buffer, the void walk and the
+epoch are kept. A link outage in which both cores kept their state therefore
+resumes the epoch without a void, and every frame not yet acknowledged is
+replayed. The gate has no receive timeout, so only ``link_phy_up`` and the
+resets take the link down.
+
+Restarts and the Void Walk
+--------------------------
+
+A core reset clears X and T on the fresh gate while the survivor keeps its
+own, so the balance of section 16.4 no longer holds. A positive T on the
+survivor is headroom lent to a gate that no longer holds it. It can be taken
+back, because the orders that used it left with the peer's book. A negative T
+is headroom borrowed from an allowance that the fresh gate will use again. It
+cannot be taken back, because the survivor's live orders may stand on it, so
+it is given back to the fresh gate as a RESTORE.
+
+A gate whose peer announced fresh runs a void walk once every link op issued
+in the earlier epoch has committed. The walk issues one void op for every
+account, then every firm, then every trader, each in index order, so
+N_ACCOUNTS + N_FIRMS + N_TRADERS ops (2,064 at the default build). When the
+last void op has committed and its RESTORE, if any, is in the transmit queue,
+the gate sends VOID_DONE, which in-order delivery puts behind every RESTORE
+of the walk. A fresh gate applies each RESTORE as a restore op. It stops
+being fresh once it has accepted VOID_DONE and every RESTORE accepted before
+it has committed. When both gates start fresh, both walk over balances of 0
+and both wait for VOID_DONE.
+
+A walk is pending from the start of the new epoch until its first void op
+and runs until its last void op commits. LINK_STATUS bit 3 is set while a
+walk is pending or running. The survivor's balances no longer change while
+it walks, because no transfer is in flight, so each void reads a settled T.
+If the link goes down during the walk, the walk goes on and its frames wait
+in the transmit queue. If the peer starts fresh again before it has stopped
+being fresh, the next round starts a new epoch and the survivor walks again.
+Its positive balances are 0 by then and its negative ones unchanged, so each
+RESTORE is sent again for the same amount and sets the same T.
+
+While a walk is pending or running, and while a gate is fresh, growth on
+every shared entry is blocked. A new order or replace with c > 0 then fails
+CREDIT at each level whose entry is shared. An op is blocked when the block
+is in force in its issue cycle. On the survivor the block starts at most 16
+cycles of ``clk`` and 4 of ``link_clk`` after the last flit of the INIT that
+completes the round is taken from ``s_link``. It is lifted at the end of the
+cycle in which the last void op commits, so an op issued one to seven cycles
+after the last void op is blocked and one issued eight or more cycles after
+it is free. On a fresh gate the block is lifted at the end of the cycle in
+which the gate stops being fresh.
+
+A gate is share ready (LINK_STATUS bit 2) while it is in LINK_UP, is not
+fresh and has no walk pending or running. Needs are entered only while it is
+share ready, so the survivor sends no REQUEST until its walk has ended, and a
+fresh gate none until it has stopped being fresh. A REQUEST or GRANT accepted
+by a gate with a walk pending or running, or by a fresh gate that has not yet
+accepted VOID_DONE, is a protocol error and is dropped, and so are a RESTORE
+or VOID_DONE accepted by a gate that is not fresh, and a GRANT or DENY that
+matches no outstanding entry. No transfer therefore overlaps a walk. After
+both gates have finished, T on the two gates sums to 0 with no grant in
+flight, and a gate that never meets its peer after its reset never approves
+growth on a shared entry.
+
+Reset of One Domain
+-------------------
+
+A reset of the core (``rst_n``) and a reset of the link domain
+(``link_rst_n``) can each come alone. A core reset makes the gate fresh. It
+clears X, T and every other risk state as section 14 describes, and also the
+request table, the receive and transmit queues, the replay buffer and the
+epoch, which becomes 0. The link domain keeps running, and both flit FIFOs
+are emptied. The gate starts its first round when ``init_done`` rises with
+the link up, whatever the state of the peer. A link-domain reset loses only
+the flits in the two FIFOs and the registers that face the PHY. The link
+layer takes it as a link down followed by a link up, so the epoch resumes and
+no risk state changes.
+
+No port accepts a transfer while the logic behind it is in reset. The table
+gives what each port does while each reset is asserted. When a reset ends,
+every port behaves as the rest of this specification describes from the
+first cycle with that reset high, so an access or a transfer in that cycle
+is answered or refused as at any other time.
+
+====================== =================================== ===================================
+Ports                  ``rst_n`` low                       ``link_rst_n`` low
+====================== =================================== ===================================
+Stream inputs          ``tready`` low, and until           Unchanged
+                       ``init_done`` rises (section 14)
+Stream outputs         ``tvalid`` low                      Unchanged
+``s_axil_*``           Answered from the first cycle       Unchanged. LINK_STATUS bit 0 reads
+                       after reset (section 14)            0.
+``m_link_*``           A flit already offered stays        ``m_link_tvalid`` low
+                       offered until taken. No other flit
+                       is offered until the gate starts a
+                       round.
+``s_link_*``           Flits are not taken                 Flits are not taken
+``link_phy_up``        Ignored                             Ignored
+====================== =================================== ===================================
+
+A flit that is not taken is lost as if the PHY had lost it, and the link
+protocol recovers from the loss. The one flit that a core reset can leave on
+``m_link`` is part of a frame of the earlier epoch, and the peer drops it.
+
+Registers
+---------
+
+The share bit and the quantum are word 3 bit 1 and words 9 and 10 of the
+three risk tables (section 13.1). They are shadowed and committed with the
+rest of the entry, are governed by the 16-cycle rule of section 12 and are 0
+after reset.
+
+The table lists the registers of the side link. Times are in cycles of
+``clk``, and each register resets to the value given. A timer write takes
+effect at the next start of its timer.
+
+========== ================ ==== ========= ==========================================
+Offset     Name             Type Reset     Content
+========== ================ ==== ========= ==========================================
+0x0300     LINK_STATUS      RO   0         [0] link up, [1] LINK_UP (epoch
+                                           established), [2] share ready,
+                                           [3] void walk pending or running,
+                                           [4] fresh, [15:8] epoch
+0x0304     LINK_BUILD       RO   ---       [7:0] request table entries (16),
+                                           [15:8] receive queue frames (32),
+                                           [23:16] transmit queue frames (32),
+                                           [31:24] replay buffer frames (32)
+0x0308     SHARE_HOLDOFF    RW   1,024     [23:0] hold-off of a denied entry
+0x030C     LINK_REPLAY_TIME RW   2,048     [15:0] replay timeout
+0x0310     LINK_IDLE_TIME   RW   256       [15:0] keep-alive interval
+0x0314     LINK_INIT_TIME   RW   4,096     [15:0] INIT resend interval
+========== ================ ==== ========= ==========================================
+
+The counters below count events of the side link. Like every counter they
+are 32 bits, wrap and are cleared only by a core reset.
+
+========== ===================== ================================================
+Offset     Name                  Counts
+========== ===================== ================================================
+0x0340     LINK_REQUESTS_SENT    REQUEST frames sent for the first time
+0x0344     LINK_GRANTS_SENT      GRANT frames sent for the first time
+0x0348     LINK_DENIES_SENT      DENY frames sent for the first time
+0x034C     LINK_GRANTS_RECEIVED  GRANT frames accepted
+0x0350     LINK_DENIES_RECEIVED  DENY frames accepted
+0x0354     LINK_REPLAYS          Frames sent again from the replay buffer
+0x0358     LINK_CRC_ERRORS       Frames received with a bad CRC
+0x035C     LINK_FRAMES_DROPPED   Frames with a good CRC dropped as out of
+                                 sequence, of another epoch or received
+                                 outside LINK_UP
+0x0360     LINK_NEEDS_DROPPED    Needs dropped because the request table was full
+0x0364     LINK_ERRORS           Protocol errors
+========== ===================== ================================================
+
+Ordering
+--------
+
+Link ops meet orders, reports, control operations and limit writes on the
+state of an entry. The table gives the outcome that the testbench must
+accept for each case.
+
+=========================================== ==================================================
+Case                                        Outcome
+=========================================== ==================================================
+Transfer and an order or replace of the     Decided in sequence number order at every
+same entry                                  distance. Each sees X and T as every op with a
+                                            smaller sequence number has left them, so an
+                                            order issued one slot after a receipt is checked
+                                            with the borrowed headroom, and a grant decision
+                                            one slot after an approved order sees its
+                                            reservation.
+Transfer and a report of an order of the    Applied in sequence number order. A need raised
+same entry                                  by the later one sees X after both.
+Transfer and a control read of the same     The read returns R and T after every op with a
+entry                                       smaller sequence number.
+Limit write and a link op of the same       A link op issued after the write response sees
+entry                                       the new L, share bit and Q. One issued before it
+                                            may see either. With AUDIT_EN the record of the
+                                            write names the first sequence number that sees
+                                            the new value, which is exact.
+Share bit cleared while a request of the    The GRANT is applied when it arrives. No later
+entry is outstanding                        need is raised, and the peer's later REQUESTs
+                                            for the entry are denied.
+Two needs of one entry close together       The first takes a table entry and sends one
+                                            REQUEST. The second is dropped while the entry
+                                            is outstanding or held off.
+REQUESTs from the peer for an entry for     Decided in the order of acceptance, each against
+which this gate also has a request          the lender's own L and Q. Both gates can grant,
+outstanding                                 and each grant is applied once.
+Void walk and orders of the entry           Growth on a shared entry fails CREDIT while the
+                                            walk is pending or running. Releases go on and
+                                            are ordered with the void by sequence number.
+Restart of the peer while grant decisions   The GRANT or DENY of every grant decision issued
+are in this gate's pipeline                 before the new epoch is dropped. The state
+                                            change of a grant stays, and the void walk takes
+                                            it back.
+=========================================== ==================================================
+
+Latency and Throughput
+----------------------
+
+Link ops add no stage, so strategy messages keep the latency of 10 cycles and
+the rate of one decision per cycle. The gate meets the bounds below with no
+frame ahead in the transmit path, a credit held and ``m_link_tready`` high.
+T_TX runs from the commit of an op that sends a frame, or that raises the
+need of a REQUEST, to the first flit of the frame on ``m_link``. T_RX runs
+from the transfer of the second flit of a frame on ``s_link`` to the frame's
+acceptance.
+
+==== ===========================================
+Term Bound
+==== ===========================================
+T_TX 8 cycles of ``clk`` and 4 of ``link_clk``
+T_RX 8 cycles of ``clk`` and 4 of ``link_clk``
+==== ===========================================
+
+The round trip from the commit of the op that raises a need to the commit of
+the receipt of its grant is then at most 2 x (T_TX + 1 + D + T_RX + W + 7).
+The 1 is a cycle of ``link_clk`` for the second flit, D is the delay of the
+PHY and the wire from ``m_link`` of one gate to ``s_link`` of the other, and W
+is the wait of a link op in the receive queue (section 16.6). W is 1 with
+idle ports and at most 33 under full port load with no control op. With
+``link_clk`` equal to ``clk`` under full port load the round trip is at most
+2 x D + 130 cycles.
+
+In the throughput case every port sends back-to-back 64-byte new orders for
+one account and one symbol, and the gate must make at least 0.95 decisions
+per cycle over 100,000 cycles. The target also holds with that account, its
+firm and its trader shared on both gates and the peer granting at a quantum
+of at least 64 times the cost of one order. Receipts at the three levels
+then take under 2.5% of the issue slots.

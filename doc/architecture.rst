@@ -1231,3 +1231,159 @@ quarter period, because a border arrival would leave the engine only the
 clock-to-output time of those registers. A unit port that the table does not name,
 including the other ports of the commit group units, keeps the quarter
 period.
+
+Exposure Sharing
+================
+
+Version 1.5 lets two gates share the credit limits of their accounts, firms
+and traders over a side link, as the interface specification describes in
+its section Exposure Sharing. The decision pipeline keeps its stages, its
+latency of 10 cycles and its rate of one decision per clock. A new unit, the
+side link, becomes the sequencer's fifth op source. The exposure engine and
+the hierarchy engine keep the transfer balance T beside the reserved notional
+R and check X = R + T, so their commit loop is that of version 1.4 on a wider
+signed word. Nothing is sized by a parameter, and the feature is built in
+every build.
+
+Side Link
+---------
+
+``pbr_side_link`` (``u_side_link``) holds the link layer, the request table,
+the receive and transmit queues and the void walk. All of it runs on ``clk``
+except the two flit FIFOs (``pbr_async_fifo``, eight flits each) and the
+registers that face the PHY, which run on ``link_clk``. The table lists its
+storage, all in flops.
+
+=================== ======= =================================================
+Store               Entries Content
+=================== ======= =================================================
+Replay buffer       32      Sequenced frames sent and not yet acknowledged
+Receive queue       32      Accepted REQUEST, GRANT and RESTORE frames
+Transmit queue      32      Frames made by link ops and needs, 16 kept for
+                            REQUESTs
+Request table       16      Level, index, state and hold-off count, searched
+                            as a CAM
+Flit FIFOs          2 x 8   64-bit flits, one FIFO each way
+=================== ======= =================================================
+
+The transmit side takes frames from the replay buffer first and then from
+the transmit queue, adds the epoch, the acknowledgement and the credit count,
+forms the CRC in one cycle from a constant XOR matrix and writes the two
+flits into the outgoing FIFO. The receive side pairs flits by their
+frame-start bits, checks the CRC, the epoch and the sequence number, takes
+the acknowledgement and the credit count from every good frame, and writes
+REQUEST, GRANT and RESTORE frames into the receive queue. DENY, VOID_DONE,
+INIT, NAK and IDLE are taken by the link layer. The round, the epoch and the
+replay, keep-alive and INIT timers are kept in one state machine.
+
+The request table takes up to three needs per cycle, one per level, from the
+commit group, compares each with its 16 entries and with the needs of the
+same cycle, and fills free entries in the order account, firm, trader. A
+held-off entry counts down its hold-off and frees itself. A receipt frees its
+entry when the commit group reports the receipt's commit.
+
+The void walk steps one index counter over the accounts, the firms and the
+traders. It offers a void op only when a transmit queue entry is reserved for
+its RESTORE, and sends VOID_DONE once the last void op has committed.
+
+Sequencer
+---------
+
+The side link offers one link op at a time on the ``link`` channel, a void
+while a walk runs and otherwise the head of the receive queue, with the due
+flag of the age and share rules. The sequencer takes it in the order that
+the interface specification gives in its section Link Ops, and reserves a
+transmit queue entry for a grant decision or a void at issue. A link op takes
+an audit credit and no response credit, and enters no key history, because it
+names no order. The sequencer also samples the side link's block flag in the
+issue cycle and carries it with every op.
+
+Commit Group
+------------
+
+A link op carries its level, index and amount from issue. At c4 the key bus
+names its entry at that one level, so the exposure engine reads the account's
+words, or the hierarchy engine the trader's or the firm's, as for a control
+read, and no other level is active.
+
+The account state word in ``u_reserved`` holds X (NOTIONAL_W + 2 bits,
+signed) and T (TW + 1 bits, signed) in place of the reserved notional, and the
+trader and firm state words of the hierarchy engine grow alike. Both parts
+are forwarded from c5 to c8 exactly as the reserved notional is, and written
+at c8 (account) or c9 (trader and firm). Orders, reports and releases add
+their cost or release to X alone. The bound of a grant decision is formed at
+c7 as L - q - Q, and its commit compares the forwarded X with the bound and,
+in parallel, the forwarded T with TMAX - q. A receipt, a restore and a void
+change X and T without a check, like a release. A control read forms R as X
+minus T at c8.
+
+CREDIT at a level also fails when the carried block flag is set, the entry is
+shared and the cost is above 0. The share bit and Q are read with the limits
+at c4. After the commit each engine compares X + Q with L from its last-write
+register at c9, and passes to the side link at c10, for each active level of
+an order or report, whether a need is raised, with the index and Q.
+
+``pbr_verdict`` commits every link op and sets the grant outcome from the
+compare. ``pbr_response`` ignores link ops. ``pbr_audit`` writes a record of
+kind 7 for every link op except a void that found T at 0, whose audit credit
+it returns. The commit group returns to the side link the outcome and amount
+of each grant decision and void, which become its GRANT, DENY or RESTORE.
+
+Clock Domains
+-------------
+
+``link_phy_up`` enters ``clk`` through ``pbr_sync``. Each flit FIFO passes its
+gray-coded pointers through ``pbr_sync``. A reset of either domain empties
+both FIFOs. Each side takes the other domain's reset through a synchronizer
+and holds its pointers at zero until both resets have ended, which is why
+each reset must last four cycles of ``link_clk``. ``link_clk`` is never
+faster than ``clk``, so the receive side drains its FIFO without a ready
+toward the PHY.
+
+Control
+-------
+
+``pbr_control_regs`` adds LINK_STATUS, LINK_BUILD, SHARE_HOLDOFF and the three
+link timers, which it passes to the side link, and ``pbr_counter_bank`` takes
+the side link's event pulses for the ten link counters. An ACCOUNT_RISK,
+TRADER_RISK or FIRM_RISK commit writes the share bit and Q with the rest of
+the entry, and the limit-write record takes words 9 and 10 in lane 7. Read
+account, read trader and read firm return T in r2-r3.
+
+Memories and Cost
+-----------------
+
+The account risk limits take Q and grow from 192 to 256 bits, which fills
+four columns of macros exactly, so the share bit is kept in its own one-bit
+array, as the STP enable is. The trader limits grow to 161 bits with the
+share bit and Q. The table gives the growth at the default build.
+
+=========================== ===== ====== ========== =========
+Table                       Depth Width  Added bits Macros
+=========================== ===== ====== ========== =========
+Account state (X and T)     1,024 163    68,608     32 to 48
+Account risk limits         1,024 256    65,536     48 to 64
+Account share bits          1,024 1      1,024      Flops
+Trader state (X and T)      1,024 163    68,608     32 to 48
+Trader credit limits        1,024 161    66,560     32 to 48
+Firm state and limits       16    324    1,072 and  Flops
+                                         1,040
+=========================== ===== ====== ========== =========
+
+The whole feature adds about 272 Kbit of tables and 64 macros at the default
+build, besides the flops of the side link.
+
+Protocol Models
+---------------
+
+The link protocol is model-checked in Murphi before its RTL is written, and
+``make model`` runs the two models outside CI. The message model holds two
+gates with one shared entry, joined by a link that loses and corrupts single
+flits and goes down, with each core able to restart while the link is up or
+down. It checks that every grant and restore of an epoch is applied exactly
+once, that the transfer balances equal the grants in flight, that each
+gate's X stays within its L, and that nothing deadlocks. The pipeline model
+runs one entry through the pipeline cycle by cycle, with the reads,
+forwarding and write-back of X and T for orders, grant decisions, receipts,
+restores and voids. The design review names the runs that cover each of its
+findings on the feature.

@@ -14,11 +14,15 @@ implementation six more (R3 rows). A code review of the finished block added
 five (R4 rows). The self-trade prevention plan of release 1.1 was reviewed in
 the same way by one reviewer who had no part in it (DR-13 to DR-17), and so
 was the short-sale price test of release 1.2 (DR-18 to DR-21) and the firm
-and trader limits of release 1.3 (DR-22 to DR-25) and mass cancel on kill
-of release 1.4 (DR-26 to DR-30). Each
+and trader limits of release 1.3 (DR-22 to DR-25), mass cancel on kill
+of release 1.4 (DR-26 to DR-30) and exposure sharing of release 1.5 (DR-31
+to DR-35). Each
 finding below is a case that failed on the plan or the design, with its
 severity, the change made to the design and the test or run that covers it. The tests named are registered in the lists under dv/lists and
-run by ``make test``, and the proofs by ``make formal``.
+run by ``make test``, and the proofs by ``make formal``. The two-chip tests
+and the protocol model runs of ``make model`` named in rows DR-31 to DR-35 are
+written from the interface specification and are not yet run, as each row
+says.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -513,3 +517,89 @@ run by ``make test``, and the proofs by ``make formal``.
        at one hierarchy level each, so that its reach no longer rests on
        the random stream), and the top-level bound checker asserting that the two account kill
        copies agree.
+   * - DR-31
+     - Gate B restarts, and its forced CREDIT failures send REQUESTs at once.
+       Gate A decides them while its void walk, at one slot in eight, has not
+       yet reached the entry, grants six quanta, and the walk then writes A's
+       T back to 0. T on the two gates sums to -600,000 with nothing in
+       flight, so they can reserve 600,000 beyond their joint limit. A grant
+       decision already in A's pipeline when it learns of the restart does the
+       same on a smaller scale.
+     - High
+     - No transfer overlaps a walk. Needs are entered only while a gate is
+       share ready, so the survivor sends no REQUEST until its walk has
+       ended and a fresh gate none until it has stopped being fresh after
+       VOID_DONE. A REQUEST or GRANT that reaches a walking or fresh gate is
+       a protocol error and is dropped. The GRANT or DENY of a grant decision
+       issued before the new epoch is dropped, and the walk takes back what
+       it lent.
+     - Not yet run. Two-chip test ``share_restart_walk`` (B's core reset
+       while its orders fail CREDIT and A is under full port load; no
+       REQUEST crosses the link while either gate walks or is fresh, and T
+       sums to 0 after both have finished) and the message model of
+       ``make model`` with a transfer racing the walk.
+   * - DR-32
+     - Gate A has borrowed 400,000 from gate B and holds 1,400,000 of live
+       orders against L = 1,000,000. B restarts. The first plan voided every
+       T, so A's orders stayed live on X = 1,400,000 while B used its full
+       1,000,000 again, 2,400,000 against a joint 2,000,000.
+     - High
+     - A void takes back only a positive T. A negative T is kept, and its
+       amount goes to the fresh gate in a RESTORE, which sets the fresh
+       gate's T to the amount and adds it to X before VOID_DONE ends the
+       gate's freshness. Setting rather than adding keeps a RESTORE that a
+       second walk sends again from counting twice.
+     - Not yet run. Two-chip test ``share_restore`` (the same case, with B's
+       T at +400,000 and its headroom at 600,000 after the restart, the
+       joint reserved notional never above the joint limit, and a second
+       restart of B before VOID_DONE) and the message model of ``make model``
+       with borrowed headroom at the restart.
+   * - DR-33
+     - Under the throughput load every cycle has an issuable port op, so a
+       lone GRANT in a receive queue that was not more than half full never
+       issued. The borrower rejected every order for 100,000 cycles while the
+       lender held the headroom, and the round trip had no bound.
+     - Medium
+     - A link op is due once the head of the receive queue has waited 16
+       cycles, and goes after control ops and due reports only, so it issues
+       within 33 cycles with no control op. Link ops also take one slot in
+       eight while the receive queue is more than half full or a walk runs.
+       Receipts at three levels at one per 64 approved orders take under
+       2.5% of the slots.
+     - Not yet run. Two-chip test ``share_throughput`` (the throughput case
+       with its account, firm and trader shared and the peer granting at a
+       quantum of 64 orders' cost; 0.95 decisions per cycle or more over
+       100,000 cycles, every receipt issued within 33 cycles of its frame's
+       acceptance by assertion, and the round trip measured against its
+       bound).
+   * - DR-34
+     - The PHY loses the second flit of one frame. With nothing in a flit
+       that marks a frame's start, the receiver paired flits of two frames
+       from then on, every frame and replay failed its CRC, and the link
+       never recovered while the PHY stayed up. A link-domain reset between
+       the two flits of a frame did the same.
+     - Medium
+     - Every flit carries a frame-start bit. A receiver that expects a frame
+       start drops flits without it, and a flit with it replaces a held
+       first flit, so a lost or corrupted flit costs at most its own frame,
+       which is then replayed.
+     - Not yet run. Two-chip test ``share_flit_loss`` (single flits of each
+       frame type lost and corrupted, and a link-domain reset between the
+       flits of a frame; every transfer applied exactly once afterwards) and
+       the message model of ``make model`` with single-flit loss.
+   * - DR-35
+     - Gate B's core is reset alone while the PHY stays up on both sides. The
+       first plan sent INIT only after a link-up, so A never learned of the
+       restart, dropped B's frames as out of sequence, kept its lent headroom
+       stranded, and B failed CREDIT on every shared entry until the PHY
+       happened to drop.
+     - Medium
+     - A gate starts an INIT round when ``init_done`` rises with the link
+       up. INIT is taken outside the sequence check in every state, and an
+       INIT in LINK_UP that is not the answer to the gate's own completed
+       round starts a new round, which the receiver answers with its own
+       INIT.
+     - Not yet run. Two-chip test ``share_core_reset`` (each core reset alone
+       in mid-traffic with the PHY up, then an order and a control access in
+       the first cycle after reset) and the message model of ``make model``
+       with a core restart while the link stays up.

@@ -1721,8 +1721,8 @@ following holds.
 
 * A new order, replace or execution report that the level takes part in
   commits, and afterwards X + Q > L at that level.
-* A new order or replace fails CREDIT at that level, which its audit record
-  names in lane 7.
+* A new order or replace fails CREDIT at that level, as the failed credit
+  levels of its audit record show (section 9.3).
 
 The share bit and Q are those that the op was checked against. A cancel, a
 control op, a walker op and a link op raise no need. An entry with Q = 0
@@ -1774,8 +1774,9 @@ the first that has a ready op. The list replaces that of section 11.4.
 7. A report.
 8. A walker op.
 
-So link ops take every cycle in which no port request is ready, and at least
-one cycle in eight while the receive queue is more than half full or a void
+So link ops take the cycles in which no port request is ready, ahead of
+reports that are not due and walker ops off their turn, and at least one
+cycle in eight while the receive queue is more than half full or a void
 walk runs. A link op at the head of the receive queue for 16 cycles is issued
 in the first later cycle with no control op and no due report. With no
 control op in that time this is at most 33 cycles after it was written into
@@ -1845,8 +1846,8 @@ until the PHY takes it.
 
 The link is up while ``link_phy_up`` is high and neither domain is in reset.
 LINK_STATUS bit 0 shows it after a two-flop synchronizer into ``clk``. While
-the link is down the gate starts no frame on ``m_link`` and takes no flit
-from ``s_link``.
+the link is down the gate starts no frame on ``m_link`` and ignores every
+flit on ``s_link``.
 
 Frames
 ------
@@ -1943,8 +1944,8 @@ unacknowledged is ignored. The replay timer runs while the replay buffer
 holds a frame and restarts at each acknowledgement that frees an entry. When
 it reaches LINK_REPLAY_TIME the sender goes back to its oldest
 unacknowledged frame. A gate in LINK_UP that has sent nothing for
-LINK_IDLE_TIME cycles sends IDLE, so an acknowledgement or credit count lost with a frame is
-repeated within that time. LINK_REPLAY_TIME must be longer than the round
+LINK_IDLE_TIME cycles sends IDLE, so an acknowledgement or credit count lost
+with a frame is repeated within that time. LINK_REPLAY_TIME must be longer than the round
 trip of a frame and its acknowledgement, LINK_IDLE_TIME included, or frames
 are replayed that were not lost.
 
@@ -2044,8 +2045,8 @@ last void op has committed and its RESTORE, if any, is in the transmit queue,
 the gate sends VOID_DONE, which in-order delivery puts behind every RESTORE
 of the walk. A fresh gate applies each RESTORE as a restore op. It stops
 being fresh once it has accepted VOID_DONE and every RESTORE accepted before
-it has committed. When both gates start fresh, both walk over balances of 0
-and both wait for VOID_DONE.
+it has committed. When both gates are fresh, both walk, and each waits for
+the other's VOID_DONE.
 
 A walk is pending from the start of the new epoch until its first void op
 and runs until its last void op commits. LINK_STATUS bit 3 is set while a
@@ -2135,7 +2136,7 @@ effect at the next start of its timer.
 ========== ================ ==== ========= ==========================================
 Offset     Name             Type Reset     Content
 ========== ================ ==== ========= ==========================================
-0x0300     LINK_STATUS      RO   0         [0] link up, [1] LINK_UP (epoch
+0x0300     LINK_STATUS      RO   0x10      [0] link up, [1] LINK_UP (epoch
                                            established), [2] share ready,
                                            [3] void walk pending or running,
                                            [4] fresh, [15:8] epoch

@@ -1719,14 +1719,14 @@ A need for headroom is raised for an entry at one level by an op on it. It is
 raised when the entry's share bit is set, its Q is above 0, and either of the
 following holds.
 
-* A new order, replace or execution report that the level takes part in
-  commits, and afterwards X + Q > L at that level.
+* A new order, replace, execution report or link op that the level takes
+  part in commits, and afterwards X + Q > L at that level.
 * A new order or replace fails CREDIT at that level, as the failed credit
   levels of its audit record show (section 9.3).
 
 The share bit and Q are those that the op was checked against. A cancel, a
-control op, a walker op and a link op raise no need. An entry with Q = 0
-lends but never asks.
+control op and a walker op raise no need. An entry with Q = 0 lends but never
+asks.
 
 The request table holds 16 entries, each naming a level and an index that is
 outstanding or held off. A need is entered when the gate is share ready
@@ -1985,7 +1985,10 @@ A gate starts a round when the link comes up in LINK_DOWN, when
 ``init_done`` rises with the link up, and when it receives in LINK_UP an INIT
 whose round is not the one with which it completed its last round. Starting
 a round steps the gate's own round number, latches its announcement (its
-epoch and its fresh bit), clears the echo and enters LINK_INIT. The gate
+epoch and its fresh bit), clears the echo and enters LINK_INIT. The round
+number is cleared by a link-domain reset and kept through a core reset, so
+that an INIT echoing a round from before a core reset cannot complete a round
+after it. The gate
 sends INIT at once and again every LINK_INIT_TIME cycles while it stays in
 LINK_INIT. Every INIT carries the latched announcement, the sender's round
 and the echo.

@@ -1895,8 +1895,9 @@ RESTORE   0xB  Yes       Yes      Level, index and a. Becomes a restore.
 VOID_DONE 0xC  Yes       No       Ends a void walk. Taken by the link layer.
 ========= ==== ========= ======== ===========================================
 
-Fields that a type does not use are sent as 0 and ignored on receipt. A frame
-of any other code is dropped as a protocol error. INIT carries its own fields
+Fields that a type does not use are sent as 0 and ignored on receipt. INIT
+uses none of seq, ack and credit. A frame of any other code is dropped as a
+protocol error. INIT carries its own fields
 in the amount field, as the table gives.
 
 =========== ========== =====================================================
@@ -1927,10 +1928,11 @@ buffer has room and, for a credited type, a credit is held. Replays and new
 frames are sent from one pointer, so a replay resends every unacknowledged
 frame in order before any new one.
 
-A received frame with a good CRC and the current epoch frees, by its
-acknowledgement, every replay entry before the frame that it names. An
-acknowledgement beyond the last frame sent is a protocol error and is
-ignored. A sequenced frame is accepted only when its sequence number is the
+Every frame other than INIT that is received with a good CRC and the current
+epoch in LINK_UP carries an acknowledgement and a credit count, and no other
+frame is read for them. The acknowledgement frees every replay entry before
+the frame that it names. One beyond the last frame sent is a protocol error
+and is ignored. A sequenced frame is accepted only when its sequence number is the
 one expected, and the expected number then steps by one. Every other
 sequenced frame is dropped. The acknowledgement of every frame sent is the
 next sequence number expected. A frame of another epoch is dropped whatever
@@ -2016,9 +2018,10 @@ At the completion of a round the epoch follows from the two announcements.
 At the start of a new epoch each gate drops every received frame of another
 epoch from then on and empties its receive queue, transmit queue and replay
 buffer. It sets every sequence number, acknowledgement and credit count to
-0 and ends every request table entry. It also drops the GRANT or DENY of
-every grant decision issued before the new epoch when that op commits. The
-op itself still commits, and the void walk takes back what it lent. If the
+0 and ends every request table entry. Every frame made before the new epoch
+and not yet sent is dropped, and so is the GRANT or DENY of a grant decision
+issued before it, when that op commits. The op itself still commits, and the
+void walk takes back what it lent. If the
 peer announced fresh, the gate then runs a void walk (section 16.12). If the
 gate is fresh itself, it stays fresh.
 
@@ -2147,7 +2150,7 @@ Offset     Name             Type Reset     Content
                                            [15:8] receive queue frames (32),
                                            [23:16] transmit queue frames (32),
                                            [31:24] replay buffer frames (32)
-0x0308     SHARE_HOLDOFF    RW   1,024     [23:0] hold-off of a denied entry
+0x0308     SHARE_HOLDOFF    RW   1,024     [15:0] hold-off of a denied entry
 0x030C     LINK_REPLAY_TIME RW   2,048     [15:0] replay timeout
 0x0310     LINK_IDLE_TIME   RW   256       [15:0] keep-alive interval
 0x0314     LINK_INIT_TIME   RW   4,096     [15:0] INIT resend interval

@@ -1647,8 +1647,8 @@ X         NOTIONAL_W + 2 bits, signed  R + T
 ========= ============================ =====================================
 
 CREDIT fails at a level for a new order or replace of cost c (section 6.2)
-when c > 0 and either X + c > L or growth on a shared entry is blocked at
-that level (section 16.12). This replaces the rule of section 6.2 and equals
+when c > 0 and either R + T + c > L, which is X + c > L, or growth on a
+shared entry is blocked at that level (section 16.12). This replaces the rule of section 6.2 and equals
 it while T is 0 and nothing is blocked. Every reservation and release of
 section 6 changes R and X by the same amount and leaves T unchanged.
 

@@ -534,8 +534,8 @@ says.
        issued before the new epoch is dropped, and the walk takes back what
        it lent.
      - Not yet run. Two-chip test ``share_restart_walk`` (B's core reset
-       while its orders fail CREDIT and A is under full port load; no
-       REQUEST crosses the link while either gate walks or is fresh, and T
+       while its orders fail CREDIT and A is under full port load, checking
+       that no REQUEST crosses the link while either gate walks or is fresh, and T
        sums to 0 after both have finished) and the message model of
        ``make model`` with a transfer racing the walk.
    * - DR-32
@@ -568,7 +568,7 @@ says.
        2.5% of the slots.
      - Not yet run. Two-chip test ``share_throughput`` (the throughput case
        with its account, firm and trader shared and the peer granting at a
-       quantum of 64 orders' cost; 0.95 decisions per cycle or more over
+       quantum of 64 orders' cost, with 0.95 decisions per cycle or more over
        100,000 cycles, every receipt issued within 33 cycles of its frame's
        acceptance by assertion, and the round trip measured against its
        bound).
@@ -585,7 +585,7 @@ says.
        which is then replayed.
      - Not yet run. Two-chip test ``share_flit_loss`` (single flits of each
        frame type lost and corrupted, and a link-domain reset between the
-       flits of a frame; every transfer applied exactly once afterwards) and
+       flits of a frame, with every transfer applied exactly once afterwards) and
        the message model of ``make model`` with single-flit loss.
    * - DR-35
      - Gate B's core is reset alone while the PHY stays up on both sides. The

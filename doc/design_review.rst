@@ -529,14 +529,14 @@ says.
      - No transfer overlaps a walk. Needs are entered only while a gate is
        share ready, so the survivor sends no REQUEST until its walk has
        ended and a fresh gate none until it has stopped being fresh after
-       VOID_DONE. A REQUEST or GRANT that reaches a walking or fresh gate is
-       a protocol error and is dropped. The GRANT or DENY of a grant decision
+       VOID_DONE. A REQUEST or GRANT that reaches a walking gate, or a fresh
+       gate before its VOID_DONE, is a protocol error and is dropped. The GRANT or DENY of a grant decision
        issued before the new epoch is dropped, and the walk takes back what
        it lent.
      - Not yet run. Two-chip test ``share_restart_walk`` (B's core reset
        while its orders fail CREDIT and A is under full port load, checking
-       that no REQUEST crosses the link while either gate walks or is fresh, and T
-       sums to 0 after both have finished) and the message model of
+       that no REQUEST crosses the link while either gate walks or is
+       fresh, and that T sums to 0 after both have finished) and the message model of
        ``make model`` with a transfer racing the walk.
    * - DR-32
      - Gate A has borrowed 400,000 from gate B and holds 1,400,000 of live

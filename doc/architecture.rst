@@ -1333,10 +1333,12 @@ Clock Domains
 -------------
 
 ``link_phy_up`` enters ``clk`` through ``pbr_sync``. Each flit FIFO passes its
-gray-coded pointers through ``pbr_sync``. A reset of either domain empties
-both FIFOs. Each side takes the other domain's reset through a synchronizer
-and holds its pointers at zero until both resets have ended, which is why
-each reset must last four cycles of ``link_clk``. ``link_clk`` is never
+gray-coded pointers through ``pbr_sync``, and each of its two sides resets
+alone. The write side leads a flush through a two-bit gray phase that only
+moves forward, so after a reset of either side the FIFO is emptied, and no
+flit is delivered twice, out of order or from before the flush. The flits
+written in the few cycles before the other side sees the reset are lost,
+which the link protocol recovers like any lost flit. ``link_clk`` is never
 faster than ``clk``, so the receive side drains its FIFO without a ready
 toward the PHY.
 

@@ -1839,8 +1839,7 @@ s_link_tvalid   in   1     Flit valid, taken in every cycle in which it is high
 included, with no phase relation to it. ``s_link`` has no ready. The gate
 takes one flit per cycle of ``link_clk`` from it, and the link layer, which
 runs on ``clk``, drains them at least as fast. Only the two asynchronous flit
-FIFOs and the registers that face the PHY run on ``link_clk``. Each of the two
-resets must be held low for at least four cycles of ``link_clk``. ``m_link``
+FIFOs and the registers that face the PHY run on ``link_clk``. ``m_link``
 follows the rules of AXI4-Stream, so a flit that is offered stays offered
 until the PHY takes it.
 

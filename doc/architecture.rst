@@ -1321,7 +1321,7 @@ CREDIT at a level also fails when the carried block flag is set, the entry is
 shared and the cost is above 0. The share bit and Q are read with the limits
 at c4. After the commit each engine compares X + Q with L from its last-write
 register at c9, and passes to the side link at c10, for each active level of
-an order or report, whether a need is raised, with the index and Q.
+an order, report or link op, whether a need is raised, with the index and Q.
 
 ``pbr_verdict`` commits every link op and sets the grant outcome from the
 compare. ``pbr_response`` ignores link ops. ``pbr_audit`` writes a record of

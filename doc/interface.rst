@@ -1987,9 +1987,9 @@ A gate starts a round when the link comes up in LINK_DOWN, when
 whose round is not the one with which it completed its last round. Starting
 a round steps the gate's own round number, latches its announcement (its
 epoch and its fresh bit), clears the echo and enters LINK_INIT. The round
-number is cleared by a link-domain reset and kept through a core reset, so
-that an INIT echoing a round from before a core reset cannot complete a round
-after it. The gate
+number is kept through both resets, so that an INIT echoing a round from
+before a core reset cannot complete a round after it. Rounds are only
+compared for equality, so the number may start at any value. The gate
 sends INIT at once and again every LINK_INIT_TIME cycles while it stays in
 LINK_INIT. Every INIT carries the latched announcement, the sender's round
 and the echo.

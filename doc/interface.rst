@@ -1906,6 +1906,7 @@ fresh       0          The sender is fresh (section 16.11)
 round       2:1        Sender's round, modulo 4
 echo round  4:3        Round of the last INIT received from the peer
 echo valid  5          The echo round is valid
+up          6          The sender is in LINK_UP
 =========== ========== =====================================================
 
 Sequence, Replay and Credits
@@ -1987,20 +1988,23 @@ A gate starts a round when the link comes up in LINK_DOWN, when
 whose round is not the one with which it completed its last round. Starting
 a round steps the gate's own round number, latches its announcement (its
 epoch and its fresh bit), clears the echo and enters LINK_INIT. The round
-number is kept through both resets, so that an INIT echoing a round from
-before a core reset cannot complete a round after it. Rounds are only
-compared for equality, so the number may start at any value. The gate
+number is cleared by a link-domain reset and kept through a core reset, so
+that the first INIT after a core reset never repeats the round of the INIT
+before it, which the peer would take for a repeat. The gate
 sends INIT at once and again every LINK_INIT_TIME cycles while it stays in
-LINK_INIT. Every INIT carries the latched announcement, the sender's round
-and the echo.
+LINK_INIT. Every INIT carries the latched announcement, the sender's round,
+the echo and whether the sender is in LINK_UP.
 
 A gate in LINK_INIT that receives INIT records its round as the echo. If the
 INIT echoes the gate's own round, the round is complete. The gate then sets
 the epoch from the two announcements, enters LINK_UP and sends INIT once more
 so that the peer completes too. Otherwise it answers with its own INIT and
-waits. A gate in LINK_UP that receives an INIT whose round equals the echo
-with which it completed answers with its own INIT and stays in LINK_UP,
-because the peer has not yet seen the completing INIT.
+waits. A gate in LINK_UP that receives an INIT which echoes its own round
+and whose round equals the echo with which it completed stays in LINK_UP.
+It answers that INIT with its own only when the INIT's up bit is clear,
+because the peer has then not yet seen the completing INIT, and two gates in
+LINK_UP would otherwise answer each other without end. Any other INIT
+received in LINK_UP starts a round.
 
 At the completion of a round the epoch follows from the two announcements.
 

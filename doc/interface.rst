@@ -1985,7 +1985,7 @@ In LINK_DOWN and LINK_INIT every received frame other than INIT is dropped.
 
 A gate starts a round when the link comes up in LINK_DOWN, when
 ``init_done`` rises with the link up, and when it receives in LINK_UP an INIT
-whose round is not the one with which it completed its last round. Starting
+that is not a repeat of the peer's last round, as given below. Starting
 a round steps the gate's own round number, latches its announcement (its
 epoch and its fresh bit), clears the echo and enters LINK_INIT. The round
 number is cleared by a link-domain reset and kept through a core reset, so

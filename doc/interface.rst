@@ -2026,7 +2026,8 @@ and not yet sent is dropped, and so is the GRANT or DENY of a grant decision
 issued before it, when that op commits. The op itself still commits, and the
 void walk takes back what it lent. If the
 peer announced fresh, the gate then runs a void walk (section 16.12). If the
-gate is fresh itself, it stays fresh.
+gate is fresh itself, it stays fresh, and a VOID_DONE that it accepted in the
+earlier epoch no longer counts.
 
 When the link goes down the link layer enters LINK_DOWN and drops its held
 flit. The request table, the queues, the replay buffer, the void walk and the

@@ -2127,8 +2127,11 @@ Stream outputs         ``tvalid`` low                      Unchanged
 ``link_phy_up``        Ignored                             Ignored
 ====================== =================================== ===================================
 
-A flit that is not taken is lost as if the PHY had lost it, and the link
-protocol recovers from the loss. The one flit that a core reset can leave on
+The side link ports are the exception to the first cycle. After either
+reset, flits on ``s_link`` are dropped, and no flit is offered on
+``m_link``, until the flit FIFOs have finished their flush, which takes a
+few cycles of each clock. A flit that is not taken is lost as if the PHY had
+lost it, and the link protocol recovers from the loss. The one flit that a core reset can leave on
 ``m_link`` is part of a frame of the earlier epoch, and the peer drops it.
 
 Registers

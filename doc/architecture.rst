@@ -1282,9 +1282,11 @@ same cycle, and fills free entries in the order account, firm, trader. A
 held-off entry counts down its hold-off and frees itself. A receipt frees its
 entry when the commit group reports the receipt's commit.
 
-The void walk steps one index counter over the accounts, the firms and the
-traders. It offers a void op only when a transmit queue entry is reserved for
-its RESTORE, and sends VOID_DONE once the last void op has committed.
+The void walk runs at the start of every new epoch on both gates, and the
+receive queue issues nothing while it runs. It steps one index counter over
+the accounts, the firms and the traders, offers a void op only when a
+transmit queue entry is reserved for its RESTORE, and queues VOID_DONE once
+the last void op has committed.
 
 Sequencer
 ---------

@@ -526,17 +526,18 @@ says.
        decision already in A's pipeline when it learns of the restart does the
        same on a smaller scale.
      - High
-     - No transfer overlaps a walk. Needs are entered only while a gate is
-       share ready, so the survivor sends no REQUEST until its walk has
-       ended and a fresh gate none until it has stopped being fresh after
-       VOID_DONE. A REQUEST or GRANT that reaches a walking gate, or a fresh
-       gate before its VOID_DONE, is a protocol error and is dropped. The GRANT or DENY of a grant decision
-       issued before the new epoch is dropped, and the walk takes back what
-       it lent.
+     - No transfer overlaps a walk. Both gates walk at every new epoch, and
+       a gate is share ready again only when its own walk has ended and it
+       has applied the peer's VOID_DONE and every RESTORE before it. Needs
+       are entered only while a gate is share ready, and growth on a shared
+       entry fails CREDIT until then on both gates. A REQUEST that arrives
+       before the peer's VOID_DONE is a protocol error and is dropped. The
+       GRANT or DENY of a grant decision issued before the new epoch is
+       dropped, and the walk takes back what it lent.
      - Not yet run. Two-chip test ``share_restart_walk`` (B's core reset
        while its orders fail CREDIT and A is under full port load, checking
-       that no REQUEST crosses the link while either gate walks or is
-       fresh, and that T sums to 0 after both have finished) and the message model of
+       that no REQUEST crosses the link while either gate is not share
+       ready, and that T sums to 0 once both are) and the message model of
        ``make model`` with a transfer racing the walk.
    * - DR-32
      - Gate A has borrowed 400,000 from gate B and holds 1,400,000 of live
@@ -545,10 +546,10 @@ says.
        1,000,000 again, 2,400,000 against a joint 2,000,000.
      - High
      - A void takes back only a positive T. A negative T is kept, and its
-       amount goes to the fresh gate in a RESTORE, which sets the fresh
-       gate's T to the amount and adds it to X before VOID_DONE ends the
-       gate's freshness. Setting rather than adding keeps a RESTORE that a
-       second walk sends again from counting twice.
+       amount goes to the peer in a RESTORE, which the peer adds to its X
+       and T after its own walk and before it becomes share ready. Because
+       both gates walk at every new epoch, a restored balance that a later
+       epoch takes back is sent again by the next walk and counted once.
      - Not yet run. Two-chip test ``share_restore`` (the same case, with B's
        T at +400,000 and its headroom at 600,000 after the restart, the
        joint reserved notional never above the joint limit, and a second

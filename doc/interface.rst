@@ -1674,7 +1674,7 @@ Grant decision  Grants when the entry's share bit is    Granted: X + q into X, T
                 otherwise.
 Grant receipt   None, whatever the share bit            X - q into X, T - q into T. The request
 (GRANT of q)                                            table entry is freed (section 16.5).
-Restore         None, whatever the share bit            X - T + a into X, a into T.
+Restore         None, whatever the share bit            X + a into X, T + a into T.
 (RESTORE of a)
 Void            None, whatever the share bit            T > 0: X - T into X, 0 into T.
                                                         T < 0: no change, a RESTORE of -T is
@@ -1685,9 +1685,7 @@ The amount q of a request is the requester's own Q, and a grant is for
 exactly that amount or is a denial. A grant never takes the lender below its
 own quantum of headroom, and the lender's T never exceeds TMAX, so no
 amount on the link exceeds TMAX. A transfer is checked against nothing else,
-no kill or other limit included. A restore sets T rather than adding to it,
-because the fresh gate holds no other T, and a RESTORE that a second void
-walk sends again for the same entry must not count twice (section 16.12).
+no kill or other limit included.
 
 Rules of Sharing
 ----------------
@@ -1695,8 +1693,8 @@ Rules of Sharing
 Two rules hold for every shared entry, and the two-chip testbench checks both
 after every link op on either gate. A grant is in flight from the commit of
 the grant decision that granted it to the commit of its receipt on the peer.
-A restart lasts from a core reset of either gate until both gates have ended
-their void walks and are no longer fresh (section 16.12).
+A restart lasts from a core reset of either gate, or from the start of a new
+epoch, until both gates are share ready (section 16.12).
 
 1. Balance. Outside a restart, T on gate A plus T on gate B equals the sum of
    q over the grants in flight between them, so it is never negative. Each
@@ -1729,9 +1727,9 @@ control op and a walker op raise no need. An entry with Q = 0 lends but never
 asks.
 
 The request table holds 16 entries, each naming a level and an index that is
-outstanding or held off. A need is entered when the gate is share ready
-(LINK_STATUS bit 2, section 16.14) and the table holds no entry for the same
-level and index. It then takes a free entry, which becomes outstanding, and a
+outstanding or held off. A need is entered when the gate is share ready and
+in LINK_UP (section 16.12) and the table holds no entry for the same level
+and index. It then takes a free entry, which becomes outstanding, and a
 REQUEST of q = Q is sent. A need that finds the table full is dropped and
 counted in LINK_NEEDS_DROPPED. Every other need that is not entered is
 dropped without a count. The needs of one op are taken in the order account,
@@ -1750,7 +1748,8 @@ Link Ops
 Each link op takes one issue slot and one decision sequence number, like a
 walker op, and produces no response record. Grant decisions, receipts and
 restores are issued from the head of the receive queue in the order in which
-their frames were accepted, and voids come from the void walk. A grant
+their frames were accepted, and voids come from the void walk. While a void
+walk runs no op is issued from the receive queue. A grant
 decision or a void is issued only with an entry of the transmit queue
 reserved for the frame that it may send, and with AUDIT_EN = 1 every link op
 takes an audit credit. No link op is issued before ``init_done`` rises. Link
@@ -1902,11 +1901,10 @@ in the amount field, as the table gives.
 =========== ========== =====================================================
 Field       Amount bit Content
 =========== ========== =====================================================
-fresh       0          The sender is fresh (section 16.11)
-round       2:1        Sender's round, modulo 4
-echo round  4:3        Round of the last INIT received from the peer
-echo valid  5          The echo round is valid
-up          6          The sender is in LINK_UP
+round       7:0        Sender's round
+echo round  15:8       Round of the last INIT received from the peer
+echo valid  16         The echo round is valid
+up          17         The sender is in LINK_UP
 =========== ========== =====================================================
 
 Sequence, Replay and Credits
@@ -1968,10 +1966,10 @@ is refused for lack of room only when the request table is full.
 INIT Exchange and Epochs
 ------------------------
 
-An epoch is one unbroken run of the state of both cores, numbered 1 to 255,
-with 0 meaning none. A gate is fresh from the end of its core reset until it
-stops being fresh after VOID_DONE (section 16.12). The link layer of a gate is
-in one of the three states below.
+An epoch is one unbroken run of the state of both cores, numbered 1 to 255.
+A gate is fresh from its core reset until it completes its first round, and
+announces epoch 0 while it is fresh. The link layer of a gate is in one of
+the three states below.
 
 =========== ===================================================================
 State       Meaning
@@ -1985,38 +1983,42 @@ In LINK_DOWN and LINK_INIT every received frame other than INIT is dropped.
 
 A gate starts a round when the link comes up in LINK_DOWN, when
 ``init_done`` rises with the link up, and when it receives in LINK_UP an INIT
-that is not a repeat of the peer's last round, as given below. Starting
-a round steps the gate's own round number, latches its announcement (its
-epoch and its fresh bit), clears the echo and enters LINK_INIT. The round
-number is cleared by a link-domain reset and kept through a core reset, so
-that the first INIT after a core reset never repeats the round of the INIT
-before it, which the peer would take for a repeat. The gate
-sends INIT at once and again every LINK_INIT_TIME cycles while it stays in
-LINK_INIT. Every INIT carries the latched announcement, the sender's round,
-the echo and whether the sender is in LINK_UP.
+that is not a repeat of its last round, as given below. Starting a round
+steps the gate's own round number (modulo 256), latches its epoch as its
+announcement, clears the echo and enters LINK_INIT. The gate sends INIT at
+once and again every LINK_INIT_TIME cycles while it stays in LINK_INIT. Every
+INIT carries the latched announcement, the sender's round, the echo (the
+round of the last INIT received from the peer, with a valid bit) and an up
+bit, which is set when the sender is in LINK_UP. The round number is cleared
+by a link-domain reset and never by a core reset, because a gate whose round
+restarted with its core would take an INIT that the peer sent to its earlier
+self, echoing the same number, as the answer to its new round.
 
 A gate in LINK_INIT that receives INIT records its round as the echo. If the
 INIT echoes the gate's own round, the round is complete. The gate then sets
-the epoch from the two announcements, enters LINK_UP and sends INIT once more
-so that the peer completes too. Otherwise it answers with its own INIT and
-waits. A gate in LINK_UP that receives an INIT which echoes its own round
-and whose round equals the echo with which it completed stays in LINK_UP.
-It answers that INIT with its own only when the INIT's up bit is clear,
-because the peer has then not yet seen the completing INIT, and two gates in
-LINK_UP would otherwise answer each other without end. Any other INIT
-received in LINK_UP starts a round.
+the epoch from the two announcements, enters LINK_UP and sends INIT once more,
+with the up bit set, so that the peer completes too. Otherwise it answers
+with its own INIT and waits. A gate in LINK_UP that receives an INIT which
+echoes its own round, and whose round is the echo with which it completed, has
+received a repeat. It answers a repeat with its own INIT when the repeat's up
+bit is clear, because the peer has then not yet completed, and ignores it
+otherwise. Any other INIT received in LINK_UP starts a round and is recorded
+as its echo.
 
 At the completion of a round the epoch follows from the two announcements.
 
-* When neither gate is fresh and the epochs are equal, the epoch resumes. The
-  sequences, credit counts, replay buffer, receive queue and request table
-  are kept, and the sender goes back to its oldest unacknowledged frame.
-* When either gate is fresh, a new epoch starts. Its number is the first
-  value after the larger announced epoch, counting 1 to 255 and wrapping to
-  1, that equals neither announced epoch.
-* When neither gate is fresh and the epochs differ, which two conforming
-  gates never show, the gate counts a protocol error and starts a new epoch
-  as if both were fresh.
+* When both are the same epoch, and not 0, the epoch resumes. The sequences,
+  credit counts, replay buffer, queues, request table and a void walk in
+  progress are kept, and the sender goes back to its oldest unacknowledged
+  frame.
+* Otherwise a new epoch starts. Its number is the first value after the
+  larger announced epoch, counting 1 to 255 and wrapping to 1, that equals
+  neither announced epoch.
+
+A new epoch therefore starts after a core reset of either gate, and also when
+a link outage ends a round that one gate has completed and the other has
+not, so that they announce different epochs. That case is safe because both
+gates walk at every new epoch (section 16.12).
 
 At the start of a new epoch each gate drops every received frame of another
 epoch from then on and empties its receive queue, transmit queue and replay
@@ -2024,72 +2026,72 @@ buffer. It sets every sequence number, acknowledgement and credit count to
 0 and ends every request table entry. Every frame made before the new epoch
 and not yet sent is dropped, and so is the GRANT or DENY of a grant decision
 issued before it, when that op commits. The op itself still commits, and the
-void walk takes back what it lent. If the
-peer announced fresh, the gate then runs a void walk (section 16.12). If the
-gate is fresh itself, it stays fresh, and a VOID_DONE that it accepted in the
-earlier epoch no longer counts.
+void walk takes back what it lent. The gate is not share ready until the
+walks of the epoch have ended, and it starts its own void walk once every
+link op issued in the earlier epoch has committed.
 
 When the link goes down the link layer enters LINK_DOWN and drops its held
-flit. The request table, the queues, the replay buffer, the void walk and the
-epoch are kept. A link outage in which both cores kept their state therefore
-resumes the epoch without a void, and every frame not yet acknowledged is
+flit. The request table, the queues, the replay buffer, the void walk, the
+epoch and share readiness are kept, and link ops go on issuing from the
+receive queue. A link outage in which both cores kept their state therefore
+resumes the epoch without a walk, and every frame not yet acknowledged is
 replayed. The gate has no receive timeout, so only ``link_phy_up`` and the
 resets take the link down.
 
 Restarts and the Void Walk
 --------------------------
 
-A core reset clears X and T on the fresh gate while the survivor keeps its
-own, so the balance of section 16.4 no longer holds. A positive T on the
+A core reset clears X and T on the restarted gate while the survivor keeps
+its own, so the balance of section 16.4 no longer holds. A positive T on the
 survivor is headroom lent to a gate that no longer holds it. It can be taken
 back, because the orders that used it left with the peer's book. A negative T
-is headroom borrowed from an allowance that the fresh gate will use again. It
-cannot be taken back, because the survivor's live orders may stand on it, so
-it is given back to the fresh gate as a RESTORE.
+is headroom borrowed from an allowance that the restarted gate will use
+again. It cannot be taken back, because the survivor's live orders may stand
+on it, so it is given back to the peer as a RESTORE.
 
-A gate whose peer announced fresh runs a void walk once every link op issued
-in the earlier epoch has committed. The walk issues one void op for every
-account, then every firm, then every trader, each in index order, so
-N_ACCOUNTS + N_FIRMS + N_TRADERS ops (2,064 at the default build). When the
-last void op has committed and its RESTORE, if any, is in the transmit queue,
-the gate sends VOID_DONE, which in-order delivery puts behind every RESTORE
-of the walk. A fresh gate applies each RESTORE as a restore op. It stops
-being fresh once it has accepted VOID_DONE and every RESTORE accepted before
-it has committed. When both gates are fresh, both walk, and each waits for
-the other's VOID_DONE.
-
-A walk is pending from the start of the new epoch until its first void op
-and runs until its last void op commits. LINK_STATUS bit 3 is set while a
-walk is pending or running. The survivor's balances no longer change while
-it walks, because no transfer is in flight, so each void reads a settled T.
+Both gates run a void walk at the start of every new epoch. The walk issues
+one void op for every account, then every firm, then every trader, each in
+index order, so N_ACCOUNTS + N_FIRMS + N_TRADERS ops (2,064 at the default
+build). While it runs no op is issued from the receive queue, so no other op
+changes T and each void reads a settled T. After the last void op has
+committed and its RESTORE, if any, is in the transmit queue, the gate queues
+VOID_DONE, which in-order delivery puts behind every RESTORE of the walk. The
+walk ends when VOID_DONE leaves the transmit queue for the replay buffer, so
+VOID_DONE never holds a transmit entry that a REQUEST or a GRANT needs.
+LINK_STATUS bit 3 is set from the start of the new epoch until the walk ends.
 If the link goes down during the walk, the walk goes on and its frames wait
-in the transmit queue. If the peer starts fresh again before it has stopped
-being fresh, the next round starts a new epoch and the survivor walks again.
-Its positive balances are 0 by then and its negative ones unchanged, so each
-RESTORE is sent again for the same amount and sets the same T.
+in the transmit queue.
 
-While a walk is pending or running, and while a gate is fresh, growth on
-every shared entry is blocked. A new order or replace with c > 0 then fails
-CREDIT at each level whose entry is shared. An op is blocked when the block
-is in force in its issue cycle. On the survivor the block starts at most 16
+A RESTORE of amount a is applied as a restore op, which adds a to X and T.
+It is issued from the receive queue only after the receiver's own walk has
+ended, so the receiver has already taken back any positive T of the entry. A
+restored balance that a later new epoch takes back is therefore sent again
+by the peer's next walk and counted once.
+
+A gate becomes share ready (LINK_STATUS bit 2) when its own walk has ended,
+it has accepted the peer's VOID_DONE of the epoch and every RESTORE accepted
+before that VOID_DONE has committed. It is not share ready after a core reset
+or from the start of a new epoch until then, and it stays share ready through
+a link outage. Needs are entered only while the gate is share ready and in
+LINK_UP.
+
+While a gate is not share ready, growth on every shared entry is blocked. A
+new order or replace with c > 0 then fails CREDIT at each level whose entry
+is shared. Both gates are blocked at a new epoch, not only a restarted one,
+because a gate that takes back a positive T gains headroom that the peer may
+still be using until the peer's RESTORE arrives. An op is blocked when its
+gate is not share ready in its issue cycle. The block starts at most 16
 cycles of ``clk`` and 4 of ``link_clk`` after the last flit of the INIT that
-completes the round is taken from ``s_link``. It is lifted at the end of the
-cycle in which the last void op commits, so an op issued one to seven cycles
-after the last void op is blocked and one issued eight or more cycles after
-it is free. On a fresh gate the block is lifted at the end of the cycle in
-which the gate stops being fresh.
+completes the round is taken from ``s_link``, and it is lifted at the end of
+the cycle in which the gate becomes share ready.
 
-A gate is share ready (LINK_STATUS bit 2) while it is in LINK_UP, is not
-fresh and has no walk pending or running. Needs are entered only while it is
-share ready, so the survivor sends no REQUEST until its walk has ended, and a
-fresh gate none until it has stopped being fresh. A REQUEST or GRANT accepted
-by a gate with a walk pending or running, or by a fresh gate that has not yet
-accepted VOID_DONE, is a protocol error and is dropped, and so are a RESTORE
-or VOID_DONE accepted by a gate that is not fresh, and a GRANT or DENY that
-matches no outstanding entry. No transfer therefore overlaps a walk. After
-both gates have finished, T on the two gates sums to 0 with no grant in
-flight, and a gate that never meets its peer after its reset never approves
-growth on a shared entry.
+The frames below are protocol errors and are dropped: a REQUEST accepted
+before the peer's VOID_DONE of the epoch, a RESTORE accepted after it, a
+second VOID_DONE in an epoch, and a GRANT or DENY that matches no outstanding
+entry. No transfer therefore overlaps a walk. Once both gates are share
+ready, T on the two gates sums to 0 with no grant in flight, and a gate that
+never meets its peer after its reset never approves growth on a shared
+entry.
 
 Reset of One Domain
 -------------------
@@ -2151,8 +2153,8 @@ Offset     Name             Type Reset     Content
 ========== ================ ==== ========= ==========================================
 0x0300     LINK_STATUS      RO   0x10      [0] link up, [1] LINK_UP (epoch
                                            established), [2] share ready,
-                                           [3] void walk pending or running,
-                                           [4] fresh, [15:8] epoch
+                                           [3] own void walk pending or
+                                           running, [4] fresh, [15:8] epoch
 0x0304     LINK_BUILD       RO   ---       [7:0] request table entries (16),
                                            [15:8] receive queue frames (32),
                                            [23:16] transmit queue frames (32),
@@ -2218,8 +2220,8 @@ Two needs of one entry close together       The first takes a table entry and se
 REQUESTs from the peer for an entry for     Decided in the order of acceptance, each against
 which this gate also has a request          the lender's own L and Q. Both gates can grant,
 outstanding                                 and each grant is applied once.
-Void walk and orders of the entry           Growth on a shared entry fails CREDIT while the
-                                            walk is pending or running. Releases go on and
+Void walk and orders of the entry           Growth on a shared entry fails CREDIT until the
+                                            gate is share ready again. Releases go on and
                                             are ordered with the void by sequence number.
 Restart of the peer while grant decisions   The GRANT or DENY of every grant decision issued
 are in this gate's pipeline                 before the new epoch is dropped. The state

@@ -2028,7 +2028,7 @@ and not yet sent is dropped, and so is the GRANT or DENY of a grant decision
 issued before it, when that op commits. The op itself still commits, and the
 void walk takes back what it lent. The gate is not share ready until the
 walks of the epoch have ended, and it starts its own void walk once every
-link op issued in the earlier epoch has committed.
+link op issued in the earlier epoch has written its state word.
 
 When the link goes down the link layer enters LINK_DOWN and drops its held
 flit. The request table, the queues, the replay buffer, the void walk, the

@@ -1989,21 +1989,26 @@ announcement, clears the echo and enters LINK_INIT. The gate sends INIT at
 once and again every LINK_INIT_TIME cycles while it stays in LINK_INIT. Every
 INIT carries the latched announcement, the sender's round, the echo (the
 round of the last INIT received from the peer, with a valid bit) and an up
-bit, which is set when the sender is in LINK_UP. The round number is cleared
-by a link-domain reset and never by a core reset, because a gate whose round
-restarted with its core would take an INIT that the peer sent to its earlier
-self, echoing the same number, as the answer to its new round.
+bit, which is set when the sender is in LINK_UP. The round number is kept
+through a reset of either domain alone and cleared only when both are reset
+together, because a gate whose round restarted would take an INIT that the
+peer sent to its earlier self, echoing the same number, as the answer to its
+new round.
 
 A gate in LINK_INIT that receives INIT records its round as the echo. If the
 INIT echoes the gate's own round, the round is complete. The gate then sets
 the epoch from the two announcements, enters LINK_UP and sends INIT once more,
 with the up bit set, so that the peer completes too. Otherwise it answers
 with its own INIT and waits. A gate in LINK_UP that receives an INIT which
-echoes its own round, and whose round is the echo with which it completed, has
-received a repeat. It answers a repeat with its own INIT when the repeat's up
-bit is clear, because the peer has then not yet completed, and ignores it
-otherwise. Any other INIT received in LINK_UP starts a round and is recorded
-as its echo.
+echoes its own round, and whose round is the echo with which it completed,
+has received a repeat. It ignores a repeat whose up bit is set. A repeat
+whose up bit is clear comes from a peer that has not yet completed, and the
+gate answers it with its own INIT, but only until it has received the first
+frame other than INIT of the epoch from the peer. The peer sends such frames
+only in LINK_UP, so an INIT with the up bit clear after one of them means
+that the peer has started a new round. Every INIT received in LINK_UP that is
+not answered or ignored as a repeat starts a round and is recorded as its
+echo.
 
 At the completion of a round the epoch follows from the two announcements.
 

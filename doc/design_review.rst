@@ -596,10 +596,13 @@ says.
        happened to drop.
      - Medium
      - A gate starts an INIT round when ``init_done`` rises with the link
-       up. INIT is taken outside the sequence check in every state, and an
-       INIT in LINK_UP that is not the answer to the gate's own completed
-       round starts a new round, which the receiver answers with its own
-       INIT.
+       up. INIT is taken outside the sequence check in every state. In
+       LINK_UP only a repeat of the last round is answered or ignored, and
+       every other INIT starts a new round. A repeat echoes the gate's own
+       round, and one with the up bit clear counts only until the peer's
+       first other frame of the epoch. The round number survives a reset of
+       either domain alone, so the first INIT after a core reset is never a
+       repeat.
      - Not yet run. Two-chip test ``share_core_reset`` (each core reset alone
        in mid-traffic with the PHY up, then an order and a control access in
        the first cycle after reset) and the message model of ``make model``

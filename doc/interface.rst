@@ -2003,8 +2003,8 @@ with its own INIT and waits. A gate in LINK_UP that receives an INIT which
 echoes its own round, and whose round is the echo with which it completed,
 has received a repeat. It ignores a repeat whose up bit is set. A repeat
 whose up bit is clear comes from a peer that has not yet completed, and the
-gate answers it with its own INIT, but only until it has received the first
-frame other than INIT of the epoch from the peer. The peer sends such frames
+gate answers it with its own INIT, but only until it has received from the
+peer the first frame other than INIT since it completed the round. The peer sends such frames
 only in LINK_UP, so an INIT with the up bit clear after one of them means
 that the peer has started a new round. Every INIT received in LINK_UP that is
 not answered or ignored as a repeat starts a round and is recorded as its

@@ -10,6 +10,14 @@ written in SystemVerilog for one clock at 360 MHz in the ASAP7 reference flow.
 This is release 1.4 (the VERSION register reads 0x00010004), which adds mass
 cancel on kill to release 1.3.
 
+Release 1.5, exposure sharing between two gates over a side link, is under
+way and is not part of the gate yet. Its specification is section 16 of the
+interface specification, and the link layer of the side link
+(`pbr_side_link`, with its flit FIFOs across the link clock) is in `rtl/`,
+linted, read by synthesis and tested on its own by two link layers over a
+faulty channel model (`dv/lists/side_link.list`), with two proofs. The rest
+of the feature is listed in the known issues.
+
 ## Block diagram
 
 ```
@@ -101,12 +109,15 @@ The test command is `make ci`, which CI runs through `.ci/run`. It runs:
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the five builds, on the min_odd test build (3 firms, 24 traders), and on the default build with its tables on the register-file macros |
+| `make lint` | Verilator `-Wall` and slang on the five builds, on the min_odd test build (3 firms, 24 traders), on the default build with its tables on the register-file macros, and on the side link alone |
 | `make test` | Every registered unit and top-level test under the simulator of record, from a random initial state, with assertions on |
-| `make elab` | The synthesis tool reads each build and the min_odd test build and refuses latches, loops, undriven and multiply driven nets |
+| `make elab` | The synthesis tool reads each build, the min_odd test build and the side link alone, and refuses latches, loops, undriven and multiply driven nets |
 | `make coverage` | Line and branch coverage of the top-level tests under Verilator |
 | `make formal` | SymbiYosys proofs at small sizes |
 | `make mutants` | Deliberate one-line faults, each applied to a copy of the RTL and run against its test |
+
+`make ci` runs coverage beside the chain of the other five stages, each side
+with half of the cores, and prints each stage's log and wall time as it ends.
 
 Two targets run outside CI because they take from several minutes to about
 an hour. `make synth` synthesizes and times the full default build at the
@@ -236,23 +247,30 @@ Each line is a known issue with its reason. None of them fails CI.
   the walk of 16,376 orders took 192,058 cycles, where its link needs 65,504.
   The specification's walk time bound counts this hold (Walk Time), and
   `mc_walk_time` meets it.
-- The tests `mc_random_min` and `mc_random_min_stp` fail in the testbench.
+- The test `mc_random_min_stp` fails in the testbench, and `mc_random_min`
+  passes at its registered seed under the simulator of record but fails
+  under Verilator (whose random stream differs) and at some other seeds.
   The builds without the audit stream show the decision sequence numbers of
   orders only, and during a walk a number that no output names can be a
   report as well as a probe or a generated cancel that did not commit. The
   scoreboard keeps every placement of the held reports that matches every
-  response and generated cancel so far, each with its own model, and fails
-  when none matches or when more than 65 do. Both tests fail on the
-  second condition. The random traffic sends reports on orders whose new
-  order is still being decided, and such a report is unmatched on one side
-  of the new order and applied on the other. Few later outputs tell the two
-  apart, so the placements grow faster than responses close them. The
-  specification bounds a report's wait in cycles only (the 16-cycle rule),
-  and the testbench cannot tell which of the cycles around a gap the
-  sequencer issued in, nor when the walker had a ready op. An output that
-  marks the verdict cycle of every op and of every report would place each
-  report exactly. The builds with audit, and the directed mass-cancel tests
-  at the minimum builds, pass.
+  response and generated cancel so far, each with its own model and its own
+  open limit writes. It merges placements that differ only in report
+  counters and pair positions, splits them again before an op reads a pair
+  they disagree on, closes them on every later output that rules them out,
+  and bounds each held report's issue by the 16-cycle rule from the head of
+  the report queue. It fails when none matches or when more than 65 do.
+  `mc_random_min_stp` now fails at its end-of-test reads, which match no
+  remaining placement (a pair's position and the report counters), because
+  the placement with a fill ahead of its new order was opened and later
+  lost. The cause of that loss was not found. Under steady report traffic
+  the 16-cycle rule bounds each report only behind the one before it, so a
+  placement can hold hundreds of reports. Control ops issued during traffic,
+  rule 1's owed orders and the walk's kill-scope readings are compared
+  against the primary placement only, and throttle state is not compared
+  when placements merge (no shipped build without audit has throttles). The
+  builds with audit, and the directed mass-cancel tests at the minimum
+  builds, pass.
 - Under Verilator 5.052, which `make coverage` runs, a `$past` of a
   variable declared inside a generate block is built once and fed from the
   block's first copy. The egress checker's credit assertions of sessions 1
@@ -265,19 +283,27 @@ Each line is a known issue with its reason. None of them fails CI.
   override, so `mc_random` drove kill pin pulses back to back there, and the
   testbench counted a fall and a rise asked for in one cycle as two edges
   that the pin never showed. The testbench now calls those writes through a
-  non-virtual task and holds each pin level for at least one cycle. The
-  default build's `mc_random` under Verilator still ended with one error, a
-  second generated cancel of one order (seq 32379, order 4/955) with no walk
-  request or stalled session that the testbench saw since the first. Its
-  cause is not known. The test's stimulus has changed since (its reach
-  turns), and in the last `make coverage` it passed under Verilator, so the
-  case is not reproduced by any registered run.
-- Under Verilator about half of a top-level test's run time goes to
-  copying the bound checkers' shadow arrays (order slots, quote state,
-  trader totals) at every clock edge for their assertions. `pair_full` at
-  the default build took 512 s in a coverage binary on a loaded machine,
-  and `mc_race` about 1,320 s, so the coverage run allows each test 1,800 s.
-  Checkers that assert on one indexed entry would remove most of that cost.
+  non-virtual task and holds each pin level for at least one cycle.
+- A generated cancel can be issued after a new start point although its
+  order's probe came before it, because its key can wait in the key queue
+  while probes go ahead of generated cancels. If the exchange rejects that
+  cancel, the new pass sends the order a second one, as the interface
+  specification now states (Rules of the Walk). The second cancel that the
+  default build's `mc_random` showed once under Verilator (seq 32379, order
+  4/955) was this case, flagged by an older repeat check of the testbench
+  on a branch that predated its fix, and the RTL was not at fault.
+  `mc_held_key` reproduces the sequence at every build, holding the key with
+  the room hold rather than with probe priority under load, which no test
+  drives. In a sparse book such a key can wait until the pass ends. The
+  testbench's repeat check saturates its estimate of the walk pointer after
+  several requests in one walk, so from then on any later request excuses a
+  repeat that follows a REJECT_CANCEL (found by reading the check).
+- The bound checkers register the shadow entry that each cycle touches and
+  assert on it a cycle later, because Verilator refreshed a sampled copy of
+  every whole shadow array at every clock edge (1.9 MB an edge, 41% of the
+  run time of `random`). A delayed check is masked when reset is asserted in
+  the very next cycle, so an op in the last cycle before a reset is not
+  checked by those assertions. The coverage run allows each test 1,800 s.
 - At the ports a generated cancel that does not commit leaves only a gap in
   the audit sequence numbers, which a probe leaves too, so the top-level
   cover points count sent cancels, gaps, skipped cancel-pending orders and
@@ -411,3 +437,40 @@ Each line is a known issue with its reason. None of them fails CI.
   mapping of the RAM wrapper is covered by its unit tests and proofs only. The
   proofs' induction invariant names the wrapper's inner blocks, so a renamed
   block fails them rather than passing.
+- Exposure sharing (release 1.5) is not built into the gate. Of its units
+  only the side link's link layer exists, on its own. The request table,
+  the transmit queue's reservations, the void walk, the sequencer's fifth
+  source, X and T in the exposure and hierarchy engines, the link op
+  outcomes and audit records, the control registers, the top's link ports,
+  the two-gate testbench and its tests, and the layout of the new logic are
+  still to be built.
+- The side link RTL does not yet follow section 16 of the interface
+  specification in its INIT frame. It carries a fresh bit and a 2-bit round
+  where the specification has an 8-bit round, its echo and an up bit, and it
+  takes any INIT in LINK_UP that is not the answer to its own round as the
+  start of a new round, where the specification counts an INIT as a repeat
+  only if it echoes the receiver's own round, and one with the up bit clear
+  only until the peer's first frame of another type. Whether two gates can
+  then answer each other's INIT without end was found by reading and not run.
+- The test `side_link_power_up` fails. A gate that powers up (both of its
+  domains reset) while the PHY stays up and its peer is in LINK_UP sends
+  round 1, which the peer has already echoed and takes as a repeat, so the
+  two gates end in different epochs. The INIT round is kept through a reset
+  of either domain alone and cleared only when both are reset, so that every
+  flop has a reset. The specification's repeat rule above is meant to close
+  this case, but it is not yet in the RTL or checked by the protocol model.
+- The flit FIFO loses a flit that it accepted in the two or three write-clock
+  cycles before the other side's reset is seen, and the link layer replays
+  it. The FIFO proof shows word order and no word twice across resets with
+  free clocks and resets, but the jump of a pointer to zero at a reset is
+  argued, not proved, because the proof does not model metastability. The
+  FIFO proof takes 6 to 10 minutes of the proof stage.
+- The frame CRC is CRC-16/CCITT-FALSE, because a 32-bit CRC does not fit in
+  two flits beside a 64-bit amount and the header. Transfer amounts are
+  therefore 64 bits wide, and the specification denies a grant that would
+  take a transfer balance past that range.
+- Two faults planted by hand in copies of the side link (not rows of the
+  deliberate test bug table) survive its tests, because the acknowledgement
+  window check and the epoch check cannot be reached with a link that keeps
+  flits in order. The side link's checkers
+  bind only from its unit testbench.

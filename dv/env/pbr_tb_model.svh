@@ -5,11 +5,13 @@
 typedef logic [127:0] wide_t;
 typedef logic signed [127:0] signed_wide_t;
 
-// Report counters that depend on where reports were placed
+// Report and generated cancel counters that depend on where reports were
+// placed
 typedef struct packed {
   longint applied;
   longint unmatched;
   longint overfill;
+  longint generated;
 } report_counts_t;
 
 // Model-only keys of state that no COMMIT writes
@@ -352,11 +354,15 @@ class pbr_tb_order;
   endfunction
 
   function bit same_state(pbr_tb_order other);
+    return same_apart_from_levels(other) && current_level == other.current_level &&
+        pending_level == other.pending_level;
+  endfunction
+
+  function bit same_apart_from_levels(pbr_tb_order other);
     return price == other.price && total == other.total && filled == other.filled &&
         replace_pending == other.replace_pending && new_price == other.new_price &&
         new_total == other.new_total && cancel_pending == other.cancel_pending &&
-        generated_owed == other.generated_owed &&
-        current_level == other.current_level && pending_level == other.pending_level;
+        generated_owed == other.generated_owed;
   endfunction
 endclass
 
@@ -439,6 +445,7 @@ class pbr_tb_alternative;
     result.counts.applied = counts.applied + sign * other.counts.applied;
     result.counts.unmatched = counts.unmatched + sign * other.counts.unmatched;
     result.counts.overfill = counts.overfill + sign * other.counts.overfill;
+    result.counts.generated = counts.generated + sign * other.counts.generated;
     result.positions = positions;
     foreach (other.positions[name]) begin
       longint value = position_of(name) + sign * other.positions[name];
@@ -578,7 +585,7 @@ class pbr_tb_model;
   longint unsigned         references_dropped;
 
   // Other states of a placement merged with others that differ only in
-  // report counters and pair positions
+  // report and generated cancel counters and pair positions
   pbr_tb_alternative       alternatives                 [$];
 
   function new();
@@ -2027,18 +2034,28 @@ class pbr_tb_model;
     return 1;
   endfunction
 
-  // Whether two placements have come to the same state. The report
-  // counters and pair positions are left out, because they are kept as
-  // alternatives when placements merge. Without the pair table no check or
-  // control read shows a pair, so pairs are left out too.
+  // Whether two placements have come to the same state. The report and
+  // generated cancel counters and pair positions are left out, because
+  // they are kept as alternatives when placements merge. Without the pair
+  // table no check or control read shows a pair, so pairs are left out too.
   function bit same_risk(pbr_tb_model other);
-    if (orders.size() != other.orders.size() || generated_cancels != other.generated_cancels ||
+    if (orders.size() != other.orders.size() ||
         !same_sums(reserved, other.reserved) ||
         !same_sums(firm_reserved, other.firm_reserved) ||
         !same_sums(trader_reserved, other.trader_reserved))
       return 0;
-    foreach (orders[id])
-    if (!other.orders.exists(id) || !orders[id].same_state(other.orders[id])) return 0;
+    foreach (orders[id]) begin
+      pbr_tb_order mine;
+      pbr_tb_order theirs;
+      if (!other.orders.exists(id)) return 0;
+      mine = orders[id];
+      theirs = other.orders[id];
+      if (!mine.same_apart_from_levels(theirs) ||
+          !same_level(mine, mine.current_level, other, theirs.current_level) ||
+          (mine.replace_pending &&
+           !same_level(mine, mine.pending_level, other, theirs.pending_level)))
+        return 0;
+    end
     if (!PAIR_LIMIT_EN) return 1;
     if (pairs.size() != other.pairs.size()) return 0;
     foreach (pairs[name]) begin
@@ -2047,13 +2064,48 @@ class pbr_tb_model;
       if (!other.pairs.exists(name)) return 0;
       theirs = other.pairs[name];
       if (mine.open_buys != theirs.open_buys || mine.open_sells != theirs.open_sells) return 0;
-      if (STP_EN)
-        foreach (mine.levels.count[l])
-        if (mine.levels.count[l] != theirs.levels.count[l] ||
-            (mine.levels.count[l] != 0 && mine.levels.price[l] != theirs.levels.price[l]))
-          return 0;
+      if (STP_EN && !same_levels(mine.levels, theirs.levels)) return 0;
     end
     return 1;
+  endfunction
+
+  // Levels in use are compared by price, not by index. Every level choice
+  // depends on prices and counts alone, so two placements that filled the
+  // same levels in another order behave alike.
+  static function bit same_levels(pbr_tb_levels mine, pbr_tb_levels theirs);
+    for (int side = 0; side < 2; side++) begin
+      int unsigned base = side * mine.depth;
+      if (mine.levels_in_use(side) != theirs.levels_in_use(side)) return 0;
+      for (int l = 0; l < mine.depth; l++) begin
+        bit found = 0;
+        if (mine.count[base+l] == 0) continue;
+        for (int k = 0; k < theirs.depth; k++)
+        if (theirs.count[base+k] != 0 && theirs.price[base+k] == mine.price[base+l] &&
+            theirs.count[base+k] == mine.count[base+l])
+          found = 1;
+        if (!found) return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  // Whether an order's level in this model is its level in another, by
+  // price when both are in use
+  function bit same_level(pbr_tb_order order, int unsigned level, pbr_tb_model other,
+                          int unsigned other_level);
+    string name = pair_key(order.account, order.key);
+    pbr_tb_levels mine;
+    pbr_tb_levels theirs;
+    int unsigned side;
+    if (!STP_EN || !pairs.exists(name) || !other.pairs.exists(name) ||
+        level >= STP_LEVELS || other_level >= STP_LEVELS)
+      return level == other_level;
+    mine = pairs[name].levels;
+    theirs = other.pairs[name].levels;
+    side = pbr_tb_levels::side_of(order.side);
+    if (mine.level_count(side, level) == 0 || theirs.level_count(side, other_level) == 0)
+      return level == other_level;
+    return mine.level_price(side, level) == theirs.level_price(side, other_level);
   endfunction
 
   // Offsets from this model to another in the same state otherwise
@@ -2062,6 +2114,7 @@ class pbr_tb_model;
     result.counts.applied = longint'(other.reports_applied - reports_applied);
     result.counts.unmatched = longint'(other.reports_unmatched - reports_unmatched);
     result.counts.overfill = longint'(other.reports_overfill - reports_overfill);
+    result.counts.generated = longint'(other.generated_cancels - generated_cancels);
     if (PAIR_LIMIT_EN)
       foreach (other.pairs[name])
       if (pairs.exists(name) && other.pairs[name].position != pairs[name].position)
@@ -2086,6 +2139,7 @@ class pbr_tb_model;
     reports_applied += alternative.counts.applied;
     reports_unmatched += alternative.counts.unmatched;
     reports_overfill += alternative.counts.overfill;
+    generated_cancels += alternative.counts.generated;
     foreach (alternative.positions[name])
     if (pairs.exists(name)) pairs[name].position += alternative.positions[name];
   endfunction
@@ -2121,15 +2175,17 @@ class pbr_tb_model;
   // Whether the model or one of its alternatives has the given report
   // counters, 32 bits each as the registers hold them, and the first that
   // does becomes the model's state
-  function bit settle_counts(logic [31:0] applied, logic [31:0] unmatched, logic [31:0] overfill);
+  function bit settle_counts(logic [31:0] applied, logic [31:0] unmatched, logic [31:0] overfill,
+                             logic [31:0] generated);
     pbr_tb_alternative kept[$];
     if (applied == 32'(reports_applied) && unmatched == 32'(reports_unmatched) &&
-        overfill == 32'(reports_overfill))
+        overfill == 32'(reports_overfill) && generated == 32'(generated_cancels))
       kept.push_back(null);
     foreach (alternatives[i])
     if (applied == 32'(reports_applied + alternatives[i].counts.applied) &&
         unmatched == 32'(reports_unmatched + alternatives[i].counts.unmatched) &&
-        overfill == 32'(reports_overfill + alternatives[i].counts.overfill))
+        overfill == 32'(reports_overfill + alternatives[i].counts.overfill) &&
+        generated == 32'(generated_cancels + alternatives[i].counts.generated))
       kept.push_back(alternatives[i]);
     return settle_to(kept);
   endfunction

@@ -1153,10 +1153,8 @@ class pbr_tb_scoreboard;
                               logic [31:0] generated);
     bit holds[$];
     foreach (placements[i])
-    holds.push_back(32'(placements[i].model.generated_cancels) == generated &&
-                    placements[i].model.settle_counts(applied, unmatched, overfill));
-    settle(32'(model.generated_cancels) == generated &&
-           model.settle_counts(applied, unmatched, overfill), holds);
+    holds.push_back(placements[i].model.settle_counts(applied, unmatched, overfill, generated));
+    settle(model.settle_counts(applied, unmatched, overfill, generated), holds);
   endfunction
 
   // Whether one placement allows every later place of the held reports
@@ -1412,8 +1410,22 @@ class pbr_tb_scoreboard;
     pbr_tb_placement opened[$];
     bit own;
 
+    // Split on the pairs of the held reports that can be applied below
+    // before any of them is. The copies that a split inside the loops added
+    // were dropped with the placements the loops closed.
+    all.push_back(primary());
+    foreach (placements[i]) all.push_back(placements[i]);
+    foreach (all[i]) begin
+      int last = held_reject_cancel(all[i], id, cycle);
+      string names[$];
+      if (last < 0) continue;
+      report_pairs(all[i].model, all[i].reports, last + 1, names);
+      split_pairs(all[i], names, next_seq);
+    end
+
     // A held REJECT_CANCEL of the order accepted before the message can have
     // come before the cancel too, where it found no cancel pending
+    all.delete();
     all.push_back(primary());
     foreach (placements[i]) all.push_back(placements[i]);
     foreach (all[i]) begin

@@ -337,15 +337,17 @@ place among the gaps does not matter.
 
 Placements in the same state are merged into the one whose free numbers,
 report deadline and open changes allow all that the other's do, and their
-report counters and pair positions are kept as alternatives. A placement
-with alternatives is split again before an op reads or frees a pair whose
-position differs between them. A placement that the primary one reaches by
-applying some of its held reports at once is dropped. A generated cancel on
-a session stream, a walk end under rule 1 and every state read back at the
-end of a test close the placements that cannot have produced them, and the
-first placement left takes the primary one's place when that one is closed.
-The check fails when no placement matches an output or when more than 65
-do.
+report and generated cancel counters and pair positions are kept as
+alternatives. The self-trade levels of a pair are compared by price, and an
+order's level by the price of that level, because the index a level takes
+changes no later outcome. A placement with alternatives is split again
+before an op reads or frees a pair whose position differs between them. A
+placement that the primary one reaches by applying some of its held reports
+at once is dropped. A generated cancel on a session stream, a walk end
+under rule 1 and every state read back at the end of a test close the
+placements that cannot have produced them, and the first placement left
+takes the primary one's place when that one is closed. The check fails when
+no placement matches an output or when more than 65 do.
 
 A generated cancel takes no response. A response record on a port with no
 frame in flight fails, and the mass-cancel tests compare the number of
@@ -3450,9 +3452,9 @@ changed by their results. The table gives the result of each row.
 Known Failures
 ==============
 
-Two registered tests are listed in dv/known_failures.list. They run in
-``make test`` and their failure does not fail the run. The table gives the
-reason for each.
+Tests listed in dv/known_failures.list run in ``make test``, and their
+failure does not fail the run. The table gives the reason for each test of
+the held report placements.
 
 ==================== ==========================================================
 Test                 Reason
@@ -3466,11 +3468,6 @@ mc_random_min        Passes at its registered seed under the simulator of
                      steady report traffic a placement holds several hundred
                      reports, and a response stall leaves many new orders
                      with a report that can lie on either side of them.
-mc_random_min_stp    Keeps at most 48 placements at its registered seed, but
-                     the pair position and report counters read back at the
-                     end match none of those left. A placement allowed by the
-                     outputs was closed or merged away, and where is not yet
-                     known.
 ==================== ==========================================================
 
 Under Verilator 5.052 a $past of a variable declared inside a generate

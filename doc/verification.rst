@@ -3453,21 +3453,36 @@ Known Failures
 ==============
 
 Tests listed in dv/known_failures.list run in ``make test``, and their
-failure does not fail the run. The table gives the reason for each test of
-the held report placements.
+failure does not fail the run. The table gives the reason for each listed
+test, and for the two random tests of the minimum builds, which pass at
+their registered seeds but not at every seed.
 
 ==================== ==========================================================
 Test                 Reason
 ==================== ==========================================================
-mc_random_min        Passes at its registered seed under the simulator of
-                     record, with at most 35 placements. Other seeds and the
-                     Verilator run of the same seed still end with no
-                     placement left that matches, or with more placements
-                     than the check carries. The 16-cycle rule bounds each
-                     held report only behind the one before it, so under
-                     steady report traffic a placement holds several hundred
-                     reports, and a response stall leaves many new orders
-                     with a report that can lie on either side of them.
+side_link_power_up   Listed. A gate that powers up (both of its domains reset)
+                     while the PHY stays up and its peer is in LINK_UP sends
+                     INIT round 1, which the peer has already echoed and takes
+                     as a repeat, so the two gates end in different epochs.
+                     The repeat rule of the interface specification (INIT
+                     Exchange and Epochs) is meant to close it, and is not yet
+                     in the side link RTL or checked by the protocol model.
+mc_random_min        Not listed. Passes at its registered seed under the
+                     simulator of record, with at most 35 placements. Other
+                     seeds and the Verilator run of the same seed end with no
+                     placement left that matches, or with more placements than
+                     the check carries. The 16-cycle rule bounds each held
+                     report only behind the one before it, so under steady
+                     report traffic a placement holds several hundred reports,
+                     and a response stall leaves many new orders with a report
+                     that can lie on either side of them.
+mc_random_min_stp    Not listed. Passes at its registered seed with at most 18
+                     placements. Seeds 1506 and 1507 end with 70 and 84
+                     placements, over the limit of 65, because placements
+                     still multiply with every independent ambiguity of report
+                     order (the cancel-pending of one order against another's
+                     report, for example), which one placement cannot hold as
+                     separate choices.
 ==================== ==========================================================
 
 Under Verilator 5.052 a $past of a variable declared inside a generate

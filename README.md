@@ -247,25 +247,25 @@ Each line is a known issue with its reason. None of them fails CI.
   the walk of 16,376 orders took 192,058 cycles, where its link needs 65,504.
   The specification's walk time bound counts this hold (Walk Time), and
   `mc_walk_time` meets it.
-- The test `mc_random_min_stp` fails in the testbench, and `mc_random_min`
-  passes at its registered seed under the simulator of record but fails
-  under Verilator (whose random stream differs) and at some other seeds.
+- The tests `mc_random_min` and `mc_random_min_stp` pass at their
+  registered seeds under the simulator of record, but `mc_random_min` fails
+  under Verilator (whose random stream differs), and both fail at some other
+  seeds (`mc_random_min_stp` at 1506 and 1507 with 70 and 84 placements).
   The builds without the audit stream show the decision sequence numbers of
   orders only, and during a walk a number that no output names can be a
   report as well as a probe or a generated cancel that did not commit. The
   scoreboard keeps every placement of the held reports that matches every
   response and generated cancel so far, each with its own model and its own
-  open limit writes. It merges placements that differ only in report
-  counters and pair positions, splits them again before an op reads a pair
+  open limit writes. It merges placements that differ only in report and
+  generated cancel counters, pair positions and the slots of equal
+  self-trade levels, splits them again before an op reads a pair
   they disagree on, closes them on every later output that rules them out,
   and bounds each held report's issue by the 16-cycle rule from the head of
   the report queue. It fails when none matches or when more than 65 do.
-  `mc_random_min_stp` now fails at its end-of-test reads, which match no
-  remaining placement (a pair's position and the report counters), because
-  the placement with a fill ahead of its new order was opened and later
-  lost. The cause of that loss was not found. Under steady report traffic
-  the 16-cycle rule bounds each report only behind the one before it, so a
-  placement can hold hundreds of reports. Control ops issued during traffic,
+  Placements still multiply with every independent ambiguity of report
+  order, which one placement cannot hold as separate choices, and under
+  steady report traffic the 16-cycle rule bounds each report only behind
+  the one before it, so a placement can hold hundreds of reports. Control ops issued during traffic,
   rule 1's owed orders and the walk's kill-scope readings are compared
   against the primary placement only, and throttle state is not compared
   when placements merge (no shipped build without audit has throttles). The

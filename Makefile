@@ -10,7 +10,7 @@ LISTS     := $(wildcard dv/lists/*.list)
 VERILATOR ?= verilator
 SLANG     ?= slang
 
-.PHONY: all ci lint test elab coverage formal mutants mutants-draw synth tools-check hash-pkg lint-macros $(addprefix lint-,$(BUILDS)) \
+.PHONY: all ci lint test elab coverage formal mutants mutants-draw synth tools-check hash-pkg lint-macros model $(addprefix lint-,$(BUILDS)) \
         $(addprefix elab-,$(BUILDS))
 
 all: ci
@@ -60,6 +60,12 @@ $(addprefix elab-,$(BUILDS)): elab-%: tools-check
 	@mkdir -p $(OUT)/elab
 	$(call ELAB_RUN,$*) > $(OUT)/elab/$*.log 2>&1 || { cat $(OUT)/elab/$*.log; exit 1; }
 	@echo "elab $*: clean"
+
+# -----------------------------------------------------------------------------
+# Protocol models of the side link, outside CI
+# -----------------------------------------------------------------------------
+model:
+	scripts/model.sh $(OUT)/model
 
 # -----------------------------------------------------------------------------
 # Generated hash masks

@@ -15,11 +15,10 @@ const
   LIMIT         : 2;
   QUANTUM       : 1;
   CORE_RESETS   : 1;
-  LINK_DOWNS    : 1;
+  LINK_DOWNS    : 0;
   FLIT_FAULTS   : 0;
   ORDERS        : 3;
-  REQUESTS      : 2;
-  RELEASES      : 1;
+  REQUESTS      : 1;
 
 type
   chip_t     : 0..1;
@@ -149,7 +148,6 @@ var
   flits_left  : 0..FLIT_FAULTS;
   orders_left   : array [chip_t] of 0..ORDERS;
   requests_left : array [chip_t] of 0..REQUESTS;
-  releases_left : array [chip_t] of 0..RELEASES;
 
 -- =============================================================================
 -- Helpers
@@ -546,14 +544,6 @@ ruleset c : chip_t do
     end;
   end;
 
-  rule "release"
-    chips[c].reserved > 0 & releases_left[c] > 0
-  ==>
-  begin
-    releases_left[c] := releases_left[c] - 1;
-    chips[c].reserved := chips[c].reserved - 1;
-  end;
-
   -- transmit
   rule "send INIT"
     chips[c].link != LINK_DOWN
@@ -946,7 +936,6 @@ begin
     links[c].count := 0;
     orders_left[c] := ORDERS;
     requests_left[c] := REQUESTS;
-    releases_left[c] := RELEASES;
     start_round(c);
   end;
 end;

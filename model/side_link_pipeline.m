@@ -40,7 +40,7 @@ var
   -- side link state seen by the issue rules
   walking    : boolean;
   void_sent  : boolean;
-  fresh      : boolean;
+  ready      : boolean;
 
   -- reference, one op at a time in issue order
   reserved   : reserved_t;
@@ -129,9 +129,9 @@ begin
   case DECIDE:
     return !walking & balance_high() < BALANCE_MAX;
   case RECEIPT:
-    return !walking & !fresh & balance_low() > -BALANCE_MAX;
+    return !walking & ready & balance_low() > -BALANCE_MAX;
   case RESTORE:
-    return !walking & fresh & balance_high() < BALANCE_MAX;
+    return !walking & !ready & balance_high() < BALANCE_MAX;
   case VOID:
     return walking & !void_sent & !link_op_in_flight();
   end;
@@ -267,7 +267,7 @@ begin
   undefine stages[4];
   stages[4].kind := k;
   if k = ORDER then
-    stages[4].allowed := !walking & !fresh;
+    stages[4].allowed := !walking & ready;
   end;
   if k = VOID then
     void_sent := true;
@@ -293,6 +293,7 @@ rule "new epoch, walk starts"
 begin
   walking := true;
   void_sent := false;
+  ready := false;
 end;
 
 rule "walk ends"
@@ -303,11 +304,11 @@ begin
   void_sent := false;
 end;
 
-rule "fresh chip ready"
-  fresh & !walking & !kind_in_flight(RESTORE)
+rule "share-ready"
+  !ready & !walking & !kind_in_flight(RESTORE)
 ==>
 begin
-  fresh := false;
+  ready := true;
 end;
 
 -- =============================================================================
@@ -327,7 +328,7 @@ ruleset start_fresh : boolean do
     undefine last_write;
     walking := false;
     void_sent := false;
-    fresh := start_fresh;
+    ready := !start_fresh;
     reserved := 0;
     balance := 0;
   end;

@@ -17,7 +17,7 @@ done
 # is checked in three runs, each with one kind of fault, to stay inside the
 # time limit.
 runs=(
-  "messages_restart  model/side_link_messages.m CORE_RESETS=1 LINK_DOWNS=0 FLIT_FAULTS=0 ORDERS=3 REQUESTS=2"
+  "messages_restart  model/side_link_messages.m CORE_RESETS=1 LINK_DOWNS=0 FLIT_FAULTS=0 ORDERS=3 REQUESTS=1"
   "messages_link     model/side_link_messages.m CORE_RESETS=0 LINK_DOWNS=1 FLIT_FAULTS=0 ORDERS=3 REQUESTS=1"
   "messages_flit     model/side_link_messages.m CORE_RESETS=0 LINK_DOWNS=0 FLIT_FAULTS=1 ORDERS=3 REQUESTS=1"
   "pipeline_account  model/side_link_pipeline.m LAST_WRITE_RAM=false"

@@ -3307,3 +3307,215 @@ cg_random was listed earlier while the order book checker's
 a_new_order_level took its antecedent from a reset cycle, in which the array
 write is held off. The antecedents of that assertion and of a_replace_level
 now require a cycle out of reset.
+
+Protocol Models
+===============
+
+The side link protocol is checked by two Murphi models under ``model/``
+before its RTL is written. ``make model`` generates each checker with rumur,
+compiles it with ``-O2 -mcx16`` and runs it. It runs outside CI, installs
+nothing, and fails when rumur or the C compiler is missing, when a run
+reports an error, an invariant or liveness failure, or when a run does not
+complete within 300 seconds. Every run reaches a full fixed point, with no
+depth bound. The rules that the models check are those of the side link
+protocol in the interface specification.
+
+Message Model
+-------------
+
+``model/side_link_messages.m`` holds two endpoints joined by one flit
+channel each way, with one shared entry. Each endpoint has the link layer
+(rounds and epochs, sequence numbers, cumulative acknowledgement, NAK,
+go-back-N replay, credits, frame-start alignment), a one-entry request table
+with its hold-off, a receive queue, a transmit queue, one link op in its
+pipeline at a time and the void walk. Orders reserve one unit each on the
+entry. The environment can lose a flit, corrupt a flit or its frame-start
+bit, take the PHY down and up, and reset either core with the link up or
+down. The sizes are those at which requests collide and frames wait for each
+other. The table lists them.
+
+================== ===== =====================================================
+Constant           Value Meaning
+================== ===== =====================================================
+SEQ_MOD, WINDOW    3, 2  Sequence modulus and replay window
+RX_DEPTH           2     Receive queue, twice the request table
+TX_DEPTH           2     Transmit queue
+CHANNEL_FLITS      2     Flits in flight each way (one frame)
+EPOCH_MAX          3     Epoch numbers 1 to 3
+ROUND_MOD          3     INIT round numbers
+LIMIT, QUANTUM     2, 1  Credit limit and quantum of each chip, in units
+ORDERS             3     Order attempts of each chip
+REQUESTS           1     Needs that each chip may raise
+================== ===== =====================================================
+
+The model checks the properties below in every state.
+
+* The reserved notional of the two chips never exceeds the sum of their
+  limits, and X never exceeds L.
+* While both chips are up and share-ready in one epoch, the sum of T equals
+  the grants decided and not yet applied.
+* Each GRANT and RESTORE is applied in order of sending, exactly once, and
+  only in the epoch that sent it. When both chips have settled every count
+  of sent and applied frames agrees and the sum of T is 0.
+* No growth is approved after a core reset before VOID_DONE is accepted.
+* A frame that its receiver's state does not expect is an error: a GRANT or
+  DENY without an outstanding request, a REQUEST before the peer's
+  VOID_DONE, a RESTORE after it, a second VOID_DONE, an acknowledgement
+  beyond the last frame sent, a credit count beyond the receive queue, a
+  frame received without a credit and a full transmit queue.
+* From every reachable state a settled state can be reached, in which both
+  chips are up, share-ready and in one epoch with every queue, buffer and
+  channel empty (rumur liveness).
+
+The link does not reorder flits. Three abstractions keep the states few. The
+two flits of a whole frame are received in one step. A keep-alive IDLE is
+sent only when both directions are quiet and the peer waits for an
+acknowledgement or a credit, and a replay timeout is taken only when the
+peer has not received the oldest frame, which stands for the timer ordering
+that the specification states.
+
+Pipeline Model
+--------------
+
+``model/side_link_pipeline.m`` follows one shared entry through the commit
+group cycle by cycle, from the state word read at c4 to its write, with a
+new op or a bubble in every cycle. An op is an order of one unit, a grant
+decision, a grant receipt, a restore or a void, and a bubble stands for an op
+on another entry. The forwarding is that of the account and level state
+words and nothing else: the c5 view merges the write of the op that
+committed in the cycle before, as do c6 and c7, and the commit at c8 takes
+the last write when the op one ahead committed. With ``LAST_WRITE_RAM`` the
+word is written at c9 from the last-write register and the c5 bypass takes
+the write of the cycle of the c4 read, as at the firm and trader levels.
+Without it the word is written at c8, as at the account level. A void takes
+the positive T of its c5 view as a release of a known amount. The issue rules
+are those of the specification: a void only when no link op is in flight, no
+grant decision, receipt or restore while the walk runs, restores only on a
+chip that is not yet share-ready, and no growth while the chip is not
+share-ready. Cycles c1 to c3 are left out because no op touches the word
+there.
+
+A reference applies each op alone at its commit, in issue order. At every
+commit the model checks that the forwarded X equals R + T and T equals the
+reference T, that every credit and grant decision equals the reference
+decision, and that the written word again holds X = R + T.
+
+Runs
+----
+
+``make model`` runs the message model three times, with one kind of fault in
+each, and the pipeline model at each write stage. The table gives the figures
+that ``make model`` measured, with two threads per run.
+
+================== =================================== ========== ============ =======
+Run                Faults or option                    States     Rules fired  Seconds
+================== =================================== ========== ============ =======
+messages_restart   one core reset                      2,717,818  11,276,560   67
+messages_link      one link-down                       4,238,049  16,686,760   105
+messages_flit      one flit lost or corrupted          3,184,394  13,756,554   93
+pipeline_account   state word written at c8            770,918    3,054,446    4
+pipeline_level     state word written at c9            860,142    3,418,057    4
+================== =================================== ========== ============ =======
+
+What the Models Leave Out
+-------------------------
+
+The message model was cut down to finish each run within five minutes. The
+list below gives what it leaves out.
+
+* Two faults in one run. A run with one core reset and one link-down
+  passed 33 million states without an error and did not finish within 400
+  seconds, so a core reset while the link is down, two resets and a reset
+  after a lost flit are not checked.
+* Releases of reserved notional. An order that ends only lowers X, which the
+  pipeline model covers.
+* More than one entry and more than one frame in flight each way.
+* The share bit, which is set on both chips, and the DENY of a clear share
+  bit.
+* Time. The timers fire in any order that their stated ordering allows, and
+  the bound on a transfer's round trip is not checked.
+
+The pipeline model leaves out more than one entry and the arithmetic width.
+
+Counterexamples
+---------------
+
+The cases below were found by the models while the protocol was written.
+Each is fixed in the specification and becomes a directed test of the
+two-chip testbench.
+
+=========================== ================================================ ========================
+Case                        Trace                                            Directed test
+=========================== ================================================ ========================
+Round reused after reset    A's core was reset just after B completed a      Reset A's core in the
+                            round with it. B's completing INIT echoed A's    cycle after B enters
+                            round 1, which A used again after its reset, so  LINK_UP, check that B
+                            A completed its new round with B's old           starts a new epoch and
+                            announcement and entered B's epoch. B never      walks.
+                            learned of the reset. The round number now
+                            survives the core reset.
+RESTORE after fresh ended   A link-down started a new epoch while the        Drop the link while the
+                            reset chip's last RESTORE op was in its          reset chip's last RESTORE
+                            pipeline. The chip announced fresh, stopped      op is in its pipeline,
+                            being fresh before the round completed and then  check T on both chips
+                            received the survivor's second RESTORE as an     and the joint reserved
+                            unexpected frame. Both chips now walk at every   notional after both
+                            new epoch, a RESTORE is accepted at any chip     walks.
+                            before the peer's VOID_DONE, and both chips stay
+                            blocked until both walks have ended, because a
+                            chip that takes back a restored T would
+                            otherwise hold headroom that the survivor still
+                            uses.
+VOID_DONE holds an entry    A chip became ready while its VOID_DONE waited   Orders that fail CREDIT
+                            in the transmit queue, decided a REQUEST and     on the reset chip in the
+                            raised a need of its own: three frames for two   cycle its walk ends,
+                            entries. The walk now ends when VOID_DONE        with the peer's REQUEST
+                            leaves the transmit queue.                       queued.
+=========================== ================================================ ========================
+
+Decisions
+---------
+
+The protocol's writer had to decide the points below. They are written into
+the specification.
+
+* A new epoch starts whenever either chip announces epoch 0 or the announced
+  epochs differ, and at every new epoch both chips walk. A void takes back a
+  positive T and restores a negative one, and RESTORE adds.
+* Both chips stay blocked on shared entries until both walks have ended, not
+  only the reset chip, because a chip that takes back lent headroom gains it
+  before the peer's RESTORE arrives.
+* No op is issued from the receive queue while the chip's own walk runs, so
+  a void reads a settled T and a RESTORE never meets a void of its entry.
+* The INIT exchange completes on an INIT that echoes the chip's own round,
+  and the up bit keeps the last INIT of a round from being answered.
+* REQUEST, GRANT and RESTORE take credits, and the receive queue holds twice
+  the request table, so no REQUEST or GRANT waits on a credit.
+* A need raised while the link is down is dropped.
+
+Deliberate Faults in the Models
+-------------------------------
+
+Each property was broken once by hand in a scratch copy of a model under
+``build/`` to see that the model catches it. These are deliberate test bugs,
+and none is committed. The table lists them.
+
+============================================ ================ ==================================================
+Fault                                        Run              Caught by
+============================================ ================ ==================================================
+Sequenced frame accepted whatever its number messages_flit    Assertion of a second VOID_DONE in an epoch
+Receive queue kept at a new epoch            messages_restart Assertion of a link op of an earlier epoch
+Void takes back a negative T too             messages_restart Invariant of X within the limit
+Share-ready without the peer's VOID_DONE     messages_restart Assertion of growth after a reset before VOID_DONE
+Receipt leaves T unchanged                   messages_flit    Invariant of the sum of T and the grants in flight
+Replay timer removed                         messages_flit    Liveness of both chips settling
+c5 bypass of the c9 write removed            pipeline_level   Forwarded X differs from R + T
+Void issued with a link op in flight         pipeline_level   Written X differs from R + T
+c5 merge of the last write removed           pipeline_level   Forwarded X differs from R + T
+Commit ignores the last write                pipeline_level   Forwarded X differs from R + T
+Grant decision without the lender's quantum  pipeline_level   Grant decision differs from the reference
+============================================ ================ ==================================================
+
+The message model faults were run before the model's release rule was taken
+out, with one release per chip, and their restart runs allowed two needs per
+chip instead of one.

@@ -10,7 +10,7 @@ LISTS     := $(wildcard dv/lists/*.list)
 VERILATOR ?= verilator
 SLANG     ?= slang
 
-.PHONY: all ci lint test elab elab-side-link coverage formal mutants mutants-draw synth tools-check hash-pkg lint-macros lint-side-link $(addprefix lint-,$(BUILDS)) \
+.PHONY: all ci lint test elab elab-side-link coverage formal mutants mutants-draw synth tools-check hash-pkg lint-macros lint-side-link model $(addprefix lint-,$(BUILDS)) \
         $(addprefix elab-,$(BUILDS))
 
 all: ci
@@ -77,6 +77,12 @@ elab-side-link: tools-check
 	$(call ELAB_UNIT_RUN,pbr_side_link,$(SIDE_LINK_FILES)) > $(OUT)/elab/side_link.log 2>&1 \
 	  || { cat $(OUT)/elab/side_link.log; exit 1; }
 	@echo "elab side_link: clean"
+
+# -----------------------------------------------------------------------------
+# Protocol models of the side link, outside CI
+# -----------------------------------------------------------------------------
+model:
+	scripts/model.sh $(OUT)/model
 
 # -----------------------------------------------------------------------------
 # Generated hash masks

@@ -19,10 +19,12 @@ of release 1.4 (DR-26 to DR-30) and exposure sharing of release 1.5 (DR-31
 to DR-35). Each
 finding below is a case that failed on the plan or the design, with its
 severity, the change made to the design and the test or run that covers it. The tests named are registered in the lists under dv/lists and
-run by ``make test``, and the proofs by ``make formal``. The two-chip tests
-and the protocol model runs of ``make model`` named in rows DR-31 to DR-35 are
-written from the interface specification and are not yet run, as each row
-says.
+run by ``make test``, and the proofs by ``make formal``. The protocol model
+runs of rows DR-31 to DR-35 are those of ``make model``, and the side link
+tests those of its unit testbench (``dv/lists/side_link.list``). The two-gate
+tests named in those rows are written from the interface specification and
+are not yet run, because the feature is not yet built into the gate, as each
+row says.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -534,11 +536,12 @@ says.
        before the peer's VOID_DONE is a protocol error and is dropped. The
        GRANT or DENY of a grant decision issued before the new epoch is
        dropped, and the walk takes back what it lent.
-     - Not yet run. Two-chip test ``share_restart_walk`` (B's core reset
+     - The message model's run ``messages_restart`` of ``make model``, with
+       a transfer racing the walk, passes. Not yet run: two-gate test
+       ``share_restart_walk`` (B's core reset
        while its orders fail CREDIT and A is under full port load, checking
        that no REQUEST crosses the link while either gate is not share
-       ready, and that T sums to 0 once both are) and the message model of
-       ``make model`` with a transfer racing the walk.
+       ready, and that T sums to 0 once both are).
    * - DR-32
      - Gate A has borrowed 400,000 from gate B and holds 1,400,000 of live
        orders against L = 1,000,000. B restarts. The first plan voided every
@@ -550,11 +553,12 @@ says.
        and T after its own walk and before it becomes share ready. Because
        both gates walk at every new epoch, a restored balance that a later
        epoch takes back is sent again by the next walk and counted once.
-     - Not yet run. Two-chip test ``share_restore`` (the same case, with B's
+     - The message model's run ``messages_restart`` of ``make model``, with
+       borrowed headroom at the restart, passes. Not yet run: two-gate test
+       ``share_restore`` (the same case, with B's
        T at +400,000 and its headroom at 600,000 after the restart, the
        joint reserved notional never above the joint limit, and a second
-       restart of B before VOID_DONE) and the message model of ``make model``
-       with borrowed headroom at the restart.
+       restart of B before VOID_DONE).
    * - DR-33
      - Under the throughput load every cycle has an issuable port op, so a
        lone GRANT in a receive queue that was not more than half full never
@@ -567,7 +571,7 @@ says.
        eight while the receive queue is more than half full or a walk runs.
        Receipts at three levels at one per 64 approved orders take under
        2.5% of the slots.
-     - Not yet run. Two-chip test ``share_throughput`` (the throughput case
+     - Not yet run: two-gate test ``share_throughput`` (the throughput case
        with its account, firm and trader shared and the peer granting at a
        quantum of 64 orders' cost, with 0.95 decisions per cycle or more over
        100,000 cycles, every receipt issued within 33 cycles of its frame's
@@ -584,10 +588,14 @@ says.
        start drops flits without it, and a flit with it replaces a held
        first flit, so a lost or corrupted flit costs at most its own frame,
        which is then replayed.
-     - Not yet run. Two-chip test ``share_flit_loss`` (single flits of each
+     - The message model's run ``messages_flit`` of ``make model`` passes,
+       and the side link tests ``frame_faults``, ``side_link_mixed`` and
+       ``side_link_link`` lose, corrupt and misalign single flits and reset
+       the link domain alone, with every frame delivered exactly once. Not
+       yet run: two-gate test ``share_flit_loss`` (single flits of each
        frame type lost and corrupted, and a link-domain reset between the
-       flits of a frame, with every transfer applied exactly once afterwards) and
-       the message model of ``make model`` with single-flit loss.
+       flits of a frame, with every transfer applied exactly once
+       afterwards).
    * - DR-35
      - Gate B's core is reset alone while the PHY stays up on both sides. The
        first plan sent INIT only after a link-up, so A never learned of the
@@ -603,7 +611,12 @@ says.
        first other frame of the epoch. The round number survives a reset of
        either domain alone, so the first INIT after a core reset is never a
        repeat.
-     - Not yet run. Two-chip test ``share_core_reset`` (each core reset alone
+     - The message model's run ``messages_restart`` of ``make model``, with a
+       core restart while the link stays up, passes, and the side link test
+       ``side_link_core`` resets each core alone with the PHY up. The side
+       link RTL does not yet take the repeat rule above, and
+       ``side_link_power_up`` (a gate powered up while its peer is in
+       LINK_UP) fails. Not yet run: two-gate test ``share_core_reset`` (each
+       core reset alone
        in mid-traffic with the PHY up, then an order and a control access in
-       the first cycle after reset) and the message model of ``make model``
-       with a core restart while the link stays up.
+       the first cycle after reset).

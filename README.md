@@ -119,8 +119,9 @@ The test command is `make ci`, which CI runs through `.ci/run`. It runs:
 `make ci` runs coverage beside the chain of the other five stages, each side
 with half of the cores, and prints each stage's log and wall time as it ends.
 
-Two targets run outside CI because they take from several minutes to about
-an hour. `make synth` synthesizes and times the full default build at the
+Three targets run outside CI because they take from several minutes to about
+an hour. `make model` checks the two Murphi models of the side link protocol
+(`model/`) with rumur, which CI does not install. `make synth` synthesizes and times the full default build at the
 slow corner, and `SYNTH_OPTIONS="PBR_THROTTLE_EN=0"` (or another option)
 synthesizes it with that option changed. `make pnr` takes the layout build
 (2 ports, 2 sessions, smallest tables, widest arithmetic) through layout unit
@@ -156,6 +157,7 @@ with each, except where a row says otherwise. Targets are the requirements'.
 | Layout of the layout build unit by unit at 360 MHz: every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, each routed unit equal to the RTL | every unit | met by all 17 units on the release 1.4 RTL, each timed against its own port clock latency (table below) | `make pnr` |
 | Worst setup slack of the layout build at the slow corner before placement, units kept with their ports, 360 MHz | 0 or more | +253.7 ps, TNS 0 (414,623 cells, 78,285 registers, 800 macros) on the release 1.4 RTL, from the verdict into the egress switch's generator FIFO of session 0 | `make pnr-synth` |
 | Synthesized layout netlist from an unknown state, and the smoke test on it | every control output known after reset, test passes | both pass, on the netlist of the row above | `make pnr-gate` |
+| Side link protocol models, every run to its fixed point with no depth bound | no error, each run under 300 s | all five runs pass: the message model with one core reset (2,717,818 states, 67 s), one link-down (4,238,049 states, 105 s) and one lost or corrupted flit (3,184,394 states, 93 s), and the pipeline model with the account word written at c8 (770,918 states, 4 s) and the firm and trader words at c9 (860,142 states, 4 s). Two faults in one run are not checked (verification plan, Protocol Models) | `make model` |
 
 The layout figures of each unit, as printed by `make pnr`, are given below.
 Cells are the standard cells of the routed unit, hold buffers included and

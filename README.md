@@ -475,4 +475,6 @@ Each line is a known issue with its reason. None of them fails CI.
   deliberate test bug table) survive its tests, because the acknowledgement
   window check and the epoch check cannot be reached with a link that keeps
   flits in order. The side link's checkers
-  bind only from its unit testbench.
+  bind only from its unit testbench, and `make coverage` measures the
+  gate's RTL only, so the side link's line and branch coverage is not
+  measured by a make target.

@@ -3449,6 +3449,32 @@ changed by their results. The table gives the result of each row.
      - data
      - Killed by side_link_clean
 
+CI Stages
+=========
+
+``make ci`` runs coverage beside a chain of the other five stages (lint,
+elaboration, tests, proofs and deliberate test bugs), each side with half of
+the cores, and the jobs of each stage in parallel. The coverage stage builds
+its two Verilator models side by side and runs the tests of both builds in
+one pool, longest first. The bound checkers assert on the shadow entry that
+each cycle touches rather than on whole shadow arrays, which halved the
+Verilator run time of the top-level tests (Checker Cost under Verilator).
+The table gives the wall time of each stage in one run of ``.ci/run`` on a clean clone with an
+empty HOME, on 8 cores with no other load, and the whole run took 22
+minutes, against about 62 minutes with the stages in series and the earlier
+checkers.
+
+========= ==== ========== =====================================================
+Stage     Jobs Wall time  Result
+========= ==== ========== =====================================================
+lint      1    153 s      Clean at every build and on the side link alone
+elab      1    4 s        Clean at every build and on the side link alone
+test      4    465 s      415 passed, 1 known failure
+coverage  4    772 s      97.5% of lines, 96.8% of branches, 273 of 273 bins
+formal    4    513 s      48 of 48 jobs pass
+mutants   4    124 s      76 killed, 2 waived, 0 survived, 0 not run
+========= ==== ========== =====================================================
+
 Known Failures
 ==============
 

@@ -49,7 +49,7 @@ lint-macros: tools-check
 
 # The side link on its own, with the primitives that it uses, until it is
 # part of the gate
-SIDE_LINK_FILES := rtl/pbr_sync.sv rtl/pbr_eb2.sv rtl/pbr_ram_flops.sv rtl/pbr_fifo.sv -f rtl/pbr_side_link.f
+SIDE_LINK_FILES := rtl/pbr_sync.sv rtl/pbr_eb2.sv rtl/pbr_ram_flops.sv -f rtl/pbr_side_link.f
 
 lint-side-link: tools-check
 	$(VERILATOR) --lint-only -Wall --top-module pbr_side_link rtl/lint/verilator.vlt rtl/lint/side_link.vlt \

@@ -3387,7 +3387,10 @@ left out of every row's run because it fails without the fault. Ten rows
 because ``>=`` makes the CRC loop of a constant function endless, so it left
 the table and M87 was drawn in its place with ``--count 1``. The first ten
 rows were run once before the table was committed, and the table was not
-changed by their results. The table gives the result of each row.
+changed by their results. M88 was drawn with ``--count 1 --kind control``
+when a rewrite of the frame queue took away the line of M86. The rewrite was
+taken back, because it broke the side link tests, so M86 stands again and
+M88 is kept. The table gives the result of each row.
 
 .. list-table:: Rows drawn over the side link lines
    :header-rows: 1
@@ -3448,6 +3451,11 @@ changed by their results. The table gives the result of each row.
      - one_to_zero
      - data
      - Killed by side_link_clean
+   * - M88
+     - pbr_side_link_tx_frame.sv
+     - zero_to_one
+     - control
+     - Killed by frame_faults
 
 CI Stages
 =========
@@ -3472,7 +3480,8 @@ elab      1    4 s        Clean at every build and on the side link alone
 test      4    465 s      415 passed, 1 known failure
 coverage  4    772 s      97.5% of lines, 96.8% of branches, 273 of 273 bins
 formal    4    513 s      48 of 48 jobs pass
-mutants   4    124 s      76 killed, 2 waived, 0 survived, 0 not run
+mutants   4    124 s      76 killed, 2 waived, 0 survived, 0 not run (M88 was
+                          drawn after this run)
 ========= ==== ========== =====================================================
 
 Known Failures

@@ -308,6 +308,41 @@ end;
 -- Rounds and epochs
 -- =============================================================================
 
+-- State of a core just out of reset, with the round it keeps
+procedure clear_chip(c : chip_t; round : round_t);
+begin
+  undefine chips[c];
+  chips[c].reserved := 0;
+  chips[c].balance := 0;
+  chips[c].link := LINK_DOWN;
+  chips[c].epoch := 0;
+  chips[c].ready := false;
+  chips[c].peer_done := false;
+  chips[c].walk := WALK_IDLE;
+  chips[c].round := round;
+  chips[c].echo_valid := false;
+  chips[c].init_due := false;
+  chips[c].tx_base := 0;
+  chips[c].tx_count := 0;
+  chips[c].tx_sent := 0;
+  chips[c].rx_expected := 0;
+  chips[c].nak := NAK_NONE;
+  chips[c].tx_credited := 0;
+  chips[c].credit_limit := RX_DEPTH % CREDIT_MOD;
+  chips[c].rx_freed := 0;
+  chips[c].txq_count := 0;
+  chips[c].rxq_count := 0;
+  chips[c].held := false;
+  chips[c].op_valid := false;
+  chips[c].request := ENTRY_FREE;
+  chips[c].grants_sent := 0;
+  chips[c].grants_applied := 0;
+  chips[c].restores_sent := 0;
+  chips[c].restores_applied := 0;
+  chips[c].lent := 0;
+  chips[c].void_done_seen := false;
+end;
+
 procedure start_round(c : chip_t);
 begin
   chips[c].round := (chips[c].round + 1) % ROUND_MOD;
@@ -792,36 +827,7 @@ ruleset c : chip_t do
   begin
     resets_left := resets_left - 1;
     round := chips[c].round;
-    undefine chips[c];
-    chips[c].reserved := 0;
-    chips[c].balance := 0;
-    chips[c].link := LINK_DOWN;
-    chips[c].epoch := 0;
-    chips[c].ready := false;
-    chips[c].peer_done := false;
-    chips[c].walk := WALK_IDLE;
-    chips[c].round := round;
-    chips[c].echo_valid := false;
-    chips[c].init_due := false;
-    chips[c].tx_base := 0;
-    chips[c].tx_count := 0;
-    chips[c].tx_sent := 0;
-    chips[c].rx_expected := 0;
-    chips[c].nak := NAK_NONE;
-    chips[c].tx_credited := 0;
-    chips[c].credit_limit := RX_DEPTH % CREDIT_MOD;
-    chips[c].rx_freed := 0;
-    chips[c].txq_count := 0;
-    chips[c].rxq_count := 0;
-    chips[c].held := false;
-    chips[c].op_valid := false;
-    chips[c].request := ENTRY_FREE;
-    chips[c].grants_sent := 0;
-    chips[c].grants_applied := 0;
-    chips[c].restores_sent := 0;
-    chips[c].restores_applied := 0;
-    chips[c].lent := 0;
-    chips[c].void_done_seen := false;
+    clear_chip(c, round);
     undefine links[peer(c)];
     links[peer(c)].count := 0;
     if phy_up then
@@ -904,35 +910,7 @@ begin
   downs_left := LINK_DOWNS;
   flits_left := FLIT_FAULTS;
   for c : chip_t do
-    chips[c].reserved := 0;
-    chips[c].balance := 0;
-    chips[c].link := LINK_DOWN;
-    chips[c].epoch := 0;
-    chips[c].ready := false;
-    chips[c].peer_done := false;
-    chips[c].walk := WALK_IDLE;
-    chips[c].round := 0;
-    chips[c].echo_valid := false;
-    chips[c].init_due := false;
-    chips[c].tx_base := 0;
-    chips[c].tx_count := 0;
-    chips[c].tx_sent := 0;
-    chips[c].rx_expected := 0;
-    chips[c].nak := NAK_NONE;
-    chips[c].tx_credited := 0;
-    chips[c].credit_limit := RX_DEPTH % CREDIT_MOD;
-    chips[c].rx_freed := 0;
-    chips[c].txq_count := 0;
-    chips[c].rxq_count := 0;
-    chips[c].held := false;
-    chips[c].op_valid := false;
-    chips[c].request := ENTRY_FREE;
-    chips[c].grants_sent := 0;
-    chips[c].grants_applied := 0;
-    chips[c].restores_sent := 0;
-    chips[c].restores_applied := 0;
-    chips[c].lent := 0;
-    chips[c].void_done_seen := false;
+    clear_chip(c, 0);
     links[c].count := 0;
     orders_left[c] := ORDERS;
     requests_left[c] := REQUESTS;

@@ -214,8 +214,8 @@ Bit Name             Types Fails when
 20  MAX_NOTIONAL     NR    Price x quantity > the account's maximum order notional
 21  DUPLICATE_ID     N     The order (port, client order ID) is live
 22  UNKNOWN_ID       RC    No live order has this port and client order ID
-23  MISMATCH         RC    Session, account, symbol key or side differs from the
-                           live order
+23  MISMATCH         RC    Session, account, symbol key or side byte differs
+                           from the live order (sell and sell short differ)
 24  PENDING          R     A replace or a cancel of the order is pending
 25  BOOK_FULL        N     The order book has no place for the order
 26  PAIR_FULL        N     The pair table has no place for a new pair
@@ -289,8 +289,8 @@ versions. The risk state satisfies these invariants after every decision.
 * Worst-case long = position + open buys. Worst-case short = open sells -
   position.
 
-Reserved notional is an unsigned NOTIONAL_W-bit value. Positions are signed
-and open quantities unsigned, POS_W bits each.
+Reserved notional is an unsigned NOTIONAL_W-bit value. Positions are signed,
+and open quantities and position limits unsigned, POS_W bits each.
 
 Checks on State
 ---------------
@@ -466,12 +466,13 @@ A new order or replace passes credit only when the account, the firm and the
 trader each pass with the same cost c (section 6.2), each against its own
 reserved notional and credit limit. When it is approved, c is added at all
 three levels, and every release of section 6.3 is subtracted at all three.
-Reserved notional at each level saturates as the account's does. KILL_ACCOUNT
-fails for a new order or replace when the account, the firm or the trader is
-killed, where a new order is checked against the firm that the account's entry
-names at its decision and a replace against the kept firm and trader. Cancels
-pass every level's credit and kill (section 5.3). A new order whose trader is
-N_TRADERS or more fails BAD_ACCOUNT, a field error (section 5.2).
+KILL_ACCOUNT fails for a new order or replace when the account, the firm or
+the trader is killed, where a new order is checked against the firm that the
+account's entry names at its decision and a replace against the kept firm and
+trader. A replace with UNKNOWN_ID has no kept firm or trader and is checked
+against its account's kill bit alone. Cancels pass every level's credit and
+kill (section 5.3). A new order whose trader is N_TRADERS or more fails
+BAD_ACCOUNT, a field error (section 5.2).
 
 No check bit is added. The audit decision record names the levels behind a
 CREDIT or KILL_ACCOUNT reject, and carries the trader and firm of the op
@@ -662,10 +663,13 @@ Audit Stream
 
 With AUDIT_EN = 1 every decision on an order message, every execution report,
 every generated cancel that commits (section 11.6), every limit write, every
-kill change and every completed symbol command produces one 512-bit record, one record per transfer. Decision, report and
-generated-cancel records leave in sequence number order, and the records of control writes
-and kills are placed between them. The fields are given by 64-bit lane (lane
-k is bits 64k+63 to 64k).
+kill change and every completed symbol command produces one 512-bit record,
+one record per transfer. Decision, report and generated-cancel records leave
+in sequence number order. A limit-write, kill or symbol record can leave ahead
+of decision, report and generated-cancel records with smaller sequence
+numbers, but never after one numbered at or above the sequence number that
+it carries in lane 0. The fields are given by 64-bit lane (lane k is bits
+64k+63 to 64k).
 
 ====== ======== ==============================================================
 Lane   Bits     Field
@@ -716,8 +720,10 @@ command ([1:0]), the final status ([10:8]), the tick class ([19:16]) and the
 lot class ([23:20]); its sequence number is that of the first decision issued
 after the status became final. The commits that precede an insert produce no
 records of their own. In a decision record the notional is price times
-quantity of the message (0 for a cancel and a malformed frame), and in a
-report record lanes 6 and 7 carry the released notional. The failed rate
+quantity of the message (0 for a cancel and a malformed frame). A report
+record carries the port and client order ID of the report, the low QTY_W bits
+of its bits 95:64 as quantity and the released notional in lanes 6 and 7, and
+its session, account, side, symbol key and price are 0. The failed rate
 buckets are 0 whenever RATE (bit 30) of the decision's bitmap is 0, the
 failed short-sale parts whenever SHORT_SALE (bit 12) is 0, the failed credit
 levels whenever CREDIT (bit 27) is 0 and the killed levels whenever
@@ -1233,11 +1239,12 @@ Reports under a full order load             A report is issued in any cycle with
                                             than half full, and in the next cycle once the
                                             head report has waited 16 cycles.
 Limit write, kill, attribute write, last     Governs every order whose first beat arrives 16 or
-sale or quote against an order              more cycles after the write response (the record's
-                                            transfer, or the kill pin's assertion). An earlier
-                                            order may see either value. With AUDIT_EN the
-                                            record of a write names the first sequence
-                                            number that sees the new value, which is exact.
+sale or quote against an order              more cycles after the write response is first
+                                            valid (the record's transfer, or the kill pin's
+                                            assertion). An earlier order may see either
+                                            value. With AUDIT_EN the record of a write names
+                                            the first sequence number that sees the new
+                                            value, which is exact.
 Quote and short sale of the same symbol     A short sale whose first beat arrives 16 or more
                                             cycles after the quote's transfer is tested
                                             against that quote (restriction, bid and bid
@@ -1569,7 +1576,7 @@ result.
 Code Operation        Result
 ==== ================ ===========================================================
 1    Read account     r0-r1 reserved notional (96 bits), r2-r3 transfer
-                      balance T (section 16.2)
+                      balance T (section 16.2), ok
 2    Read pair        r0 position (sign-extended), r1 open buys, r2 open sells,
                       ok when the pair exists
 3    Load position    Sets the pair's position, allocating the pair if needed,
@@ -1577,7 +1584,7 @@ Code Operation        Result
 4    Read order       r0 current price, r1 [31:0] current total and [63:32]
                       filled, r2 pending price, r3 [31:0] pending total, [32]
                       replace pending, [33] cancel pending, ok when live
-5    Read throttle    r0 account message TAT, r1 account notional TAT
+5    Read throttle    r0 account message TAT, r1 account notional TAT, ok
 6    Read trader      r0-r1 the trader's reserved notional (96 bits), r2-r3
                       its T (section 16.2), ok
 7    Read firm        r0-r1 the firm's reserved notional (96 bits), r2-r3

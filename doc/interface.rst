@@ -734,8 +734,9 @@ and the firm of the account's entry, and for a replace or cancel of a live
 order its kept trader and firm. They are 0 for a malformed frame, a message
 with a field error and a replace or cancel with UNKNOWN_ID. The time of day of a
 decision or report record is that of its issue cycle. A malformed report has
-report type 0. In the record of a message with a field error the session,
-account and side fields are not defined. Unused bits are 0.
+report type 0 in lanes 0 and 7, whatever its type byte. In the record of a
+message with a field error the session, account and side fields are not
+defined. Unused bits are 0.
 
 Execution Report Stream
 =======================
@@ -1598,16 +1599,25 @@ Reset and Initialization
 
 Reset clears every control register, counter, queue and buffer. After reset
 the init sweep initializes every table whose contents are read, one entry of
-each per cycle, for as many cycles as the deepest table has entries. While reset is asserted and until the
-sweep completes, ``init_done`` is low and every stream input holds ``tready``
-low, so no frame, update or report is accepted. The AXI4-Lite port answers
-from the first cycle after reset. A COMMIT written during the sweep takes
-effect after it, and its write response waits. Messages already inside the
-block when reset is asserted are lost with their responses. After the sweep
-every symbol's quote is cleared, so every symbol is restricted with no usable
-bid until its first quote (section 7.2). A reset ends a mass-cancel walk and
-clears the generated cancels not yet sent (section 11.10). Section 16.13
-gives a reset of the core alone and of the link domain alone.
+each per cycle, for as many cycles as the deepest table has entries.
+
+In every cycle in which ``rst_n`` is low, the first included, ``init_done``,
+the ``tready`` of every stream input, the ``tvalid`` of every stream output
+and the AXI4-Lite ``awready``, ``wready``, ``arready``, ``bvalid`` and
+``rvalid`` are 0. They are gated with ``rst_n`` rather than waiting for the
+clock edge that samples it. Messages inside the block when reset is asserted
+are lost with their responses, and so is a response or output beat that was
+held when reset came. The side link ports follow section 16.13.
+
+After reset ``init_done`` and the ``tready`` of every stream input stay low
+until the sweep completes, so no frame, update or report is accepted before
+then. The AXI4-Lite port answers from the first cycle after reset. A COMMIT
+written during the sweep takes effect after it, and its write response waits.
+After the sweep every symbol's quote is cleared, so every symbol is restricted
+with no usable bid until its first quote (section 7.2). A reset ends a
+mass-cancel walk and clears the generated cancels not yet sent (section
+11.10). Section 16.13 gives a reset of the core alone and of the link domain
+alone.
 
 Latency and Throughput
 ======================
@@ -2149,8 +2159,9 @@ Ports                  ``rst_n`` low                       ``link_rst_n`` low
 Stream inputs          ``tready`` low, and until           Unchanged
                        ``init_done`` rises (section 14)
 Stream outputs         ``tvalid`` low                      Unchanged
-``s_axil_*``           Answered from the first cycle       Unchanged. LINK_STATUS bit 0 reads
-                       after reset (section 14)            0.
+``s_axil_*``           Ready and response valids low,      Unchanged. LINK_STATUS bit 0 reads
+                       answered from the first cycle       0.
+                       after reset (section 14)
 ``m_link_*``           A flit already offered stays        ``m_link_tvalid`` low
                        offered until taken. No other flit
                        is offered until the gate starts a

@@ -1604,10 +1604,9 @@ each per cycle, for as many cycles as the deepest table has entries.
 In every cycle in which ``rst_n`` is low, the first included, ``init_done``,
 the ``tready`` of every stream input, the ``tvalid`` of every stream output
 and the AXI4-Lite ``awready``, ``wready``, ``arready``, ``bvalid`` and
-``rvalid`` are 0. They are gated with ``rst_n`` rather than waiting for the
-clock edge that samples it. Messages inside the block when reset is asserted
-are lost with their responses, and so is a response or output beat that was
-held when reset came. The side link ports follow section 16.13.
+``rvalid`` are 0. Messages inside the block when reset is asserted are lost
+with their responses, and so is a response or output beat that was held when
+reset came. The side link ports follow section 16.13.
 
 After reset ``init_done`` and the ``tready`` of every stream input stay low
 until the sweep completes, so no frame, update or report is accepted before

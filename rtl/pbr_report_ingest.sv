@@ -52,10 +52,12 @@ module pbr_report_ingest
   logic type_ok;
   logic port_ok;
   logic fill_bad;
+  logic malformed;
 
-  assign type_ok  = (raw_type != '0) && (raw_type <= FIELD_W'(TYPE_LAST));
-  assign port_ok  = (raw_port < FIELD_W'(N_PORTS));
-  assign fill_bad = (raw_type == FIELD_W'(RPT_FILL)) && ((raw_qty == '0) || |(raw_qty & QTY_OVER));
+  assign type_ok   = (raw_type != '0) && (raw_type <= FIELD_W'(TYPE_LAST));
+  assign port_ok   = (raw_port < FIELD_W'(N_PORTS));
+  assign fill_bad  = (raw_type == FIELD_W'(RPT_FILL)) && ((raw_qty == '0) || |(raw_qty & QTY_OVER));
+  assign malformed = !type_ok || !port_ok || fill_bad;
 
   // ---------------------------------------------------------------------------
   // Report op
@@ -64,8 +66,8 @@ module pbr_report_ingest
 
   always_comb begin
     parsed            = '0;
-    parsed.rpt        = type_ok ? rpt_kind_e'(raw_type[3:0]) : RPT_NONE;
-    parsed.malformed  = !type_ok || !port_ok || fill_bad;
+    parsed.rpt        = malformed ? RPT_NONE : rpt_kind_e'(raw_type[3:0]);
+    parsed.malformed  = malformed;
     parsed.port       = raw_port[PORT_W-1:0];
     parsed.coid       = raw_coid;
     parsed.qty        = raw_qty[QTY_W-1:0];

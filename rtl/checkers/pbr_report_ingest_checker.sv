@@ -30,6 +30,11 @@ module pbr_report_ingest_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       report_valid && !report_data.malformed |-> 32'(report_data.port) < N_PORTS);
 
+  // Malformed reports carry no type
+  a_malformed_none :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      report_valid && report_data.malformed |-> report_data.rpt == RPT_NONE);
+
 endmodule
 
 bind pbr_report_ingest pbr_report_ingest_checker u_pbr_report_ingest_checker (

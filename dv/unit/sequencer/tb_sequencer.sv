@@ -439,12 +439,14 @@ module tb_sequencer;
 
     type_ok = raw_type >= 1 && raw_type <= 7;
     parsed = '0;
-    parsed.rpt = type_ok ? rpt_kind_e'(raw_type[3:0]) : RPT_NONE;
     parsed.port = PORT_W'(raw_port);
     parsed.coid = coid;
     parsed.qty = QTY_W'(raw_qty);
     parsed.malformed = !type_ok || int'(raw_port) >= N_PORTS
         || (raw_type == 8'(RPT_FILL) && (raw_qty == 0 || 64'(raw_qty) >= (64'd1 << QTY_W)));
+
+    // A malformed report of any cause has type 0
+    parsed.rpt = parsed.malformed ? RPT_NONE : rpt_kind_e'(raw_type[3:0]);
     parsed.hash.book0 = hash_book(1'b0, parsed.port, coid);
     parsed.hash.book1 = hash_book(1'b1, parsed.port, coid);
     report_records.push_back(raw);

@@ -303,6 +303,9 @@ module pbr_reference_quote_formal
     end
   end
 
+  a_closed_in_reset :
+  assert property (@(posedge clk) rst_n || !s_ref_tready);
+
   // Strengthening invariants
   always_ff @(posedge clk) begin
     if (started && rst_n) begin

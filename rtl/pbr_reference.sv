@@ -125,7 +125,7 @@ module pbr_reference
     end
   end
 
-  assign s_ref_tready = sweep_done & ~spare_valid;
+  assign s_ref_tready = rst_n & sweep_done & ~spare_valid;
   assign accept = s_ref_tvalid & s_ref_tready;
 
   // The reference table's write port belongs to the sweep and to

@@ -68,6 +68,12 @@ module pbr_reference_checker
   // ---------------------------------------------------------------------------
   // Input handshake
   // ---------------------------------------------------------------------------
+  property p_closed_in_reset;
+    @(posedge clk) !rst_n |-> !s_ref_tready;
+  endproperty
+  a_closed_in_reset :
+  assert property (p_closed_in_reset);
+
   property p_no_accept_in_sweep;
     @(posedge clk) disable iff (!rst_n) sweep |-> !s_ref_tready;
   endproperty

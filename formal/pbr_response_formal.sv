@@ -172,6 +172,9 @@ module pbr_response_formal
   a_verdict_ready :
   assert property (@(posedge clk) verdict_c.ready);
 
+  a_closed_in_reset :
+  assert property (@(posedge clk) rst_n || m_tvalid == '0);
+
   // Reachability, checked in cover mode
   always_ff @(posedge clk) begin
     if (started && rst_n) begin

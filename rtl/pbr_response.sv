@@ -100,9 +100,13 @@ module pbr_response
         /* verilator lint_on PINCONNECTEMPTY */
     );
 
+    // Valid is gated by reset, because the buffer count clears only at the edge
+    // that samples reset
+    assign m_tvalid[p] = rst_n && head_valid;
+
     // Beat select
-    assign beat_fire = head_valid && m_tready[p];
-    assign head_take = beat_fire && second_beat;
+    assign beat_fire   = m_tvalid[p] && m_tready[p];
+    assign head_take   = beat_fire && second_beat;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -113,7 +117,6 @@ module pbr_response
     end
 
     // Stream
-    assign m_tvalid[p] = head_valid;
     assign m_tkeep[p] = '1;
     assign m_tlast[p] = second_beat;
     assign m_tdata[p]     = second_beat ? {head.fail, head.coid}

@@ -37,6 +37,10 @@ module pbr_response_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       verdict_valid && verdict_generated |-> buffer_write == '0);
 
+  // Closed in reset
+  a_closed_in_reset :
+  assert property (@(posedge clk) !rst_n |-> m_tvalid == '0);
+
   for (genvar p = 0; p < N_PORTS; p++) begin : g_port
     // Stream rules
     a_stable :

@@ -259,20 +259,24 @@ module pbr_audit
   // ---------------------------------------------------------------------------
   // Events go first. They are rare, and a credited record that waits behind
   // one only lengthens the credit loop.
+  logic    out_valid;
   logic    out_load;
   logic    out_credited;
   record_t out_record;
 
+  // Valid is gated by reset, because the output register clears only at the
+  // edge that samples reset
+  assign m_tvalid      = rst_n && out_valid;
   assign out_load      = !m_tvalid || m_tready;
   assign event_take    = out_load && event_valid;
   assign prefetch_take = out_load && !event_valid && prefetch_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      m_tvalid     <= 1'b0;
+      out_valid    <= 1'b0;
       out_credited <= 1'b0;
     end else if (out_load) begin
-      m_tvalid     <= event_valid || prefetch_valid;
+      out_valid    <= event_valid || prefetch_valid;
       out_credited <= !event_valid && prefetch_valid;
     end
   end

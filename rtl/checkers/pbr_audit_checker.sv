@@ -45,6 +45,9 @@ module pbr_audit_checker
   a_event_closed :
   assert property (@(posedge clk) !rst_n |-> !event_ready);
 
+  a_stream_closed :
+  assert property (@(posedge clk) !rst_n |-> !m_tvalid);
+
   // Stream rules
   a_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -823,6 +823,9 @@ module pbr_egress_formal
 
   assign track_live = track_state inside {TRACK_QUEUED, TRACK_SENDING};
 
+  a_closed_in_reset :
+  assert property (@(posedge clk) rst_n || m_tvalid == '0);
+
   if (JOB != JOB_DATA) begin : g_order
     for (genvar p = 0; p < N_PORTS; p++) begin : g_port
       always_ff @(posedge clk) begin

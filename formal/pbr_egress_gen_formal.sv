@@ -408,6 +408,9 @@ module pbr_egress_gen_formal
 
   assign out_position = track_state == TRACK_QUEUED ? '0 : track_sent;
 
+  a_closed_in_reset :
+  assert property (@(posedge clk) rst_n || m_tvalid == '0);
+
   for (genvar s = 0; s < N_SESSIONS; s++) begin : g_session_props
     always_ff @(posedge clk) begin
       if (started && rst_n) begin

@@ -360,6 +360,8 @@ module pbr_egress
     session_beat_t               gen_first_beat;
     session_beat_t               gen_next_beat;
     session_beat_t               out_beat;
+    logic                        out_valid;
+    logic                        out_taken;
 
     for (genvar p = 0; p < N_PORTS; p++) begin : g_request
       assign request[p] = offer[p] & offer_session[p][s];
@@ -431,10 +433,15 @@ module pbr_egress
         .in_valid (write[s]),
         .in_ready (out_ready),
         .in_data  (write_beat[s]),
-        .out_valid(m_tvalid[s]),
-        .out_ready(m_tready[s]),
+        .out_valid(out_valid),
+        .out_ready(out_taken),
         .out_data (out_beat)
     );
+
+    // Valid is gated by reset, because the buffer clears only at the edge that
+    // samples reset. The buffer advances only on a beat taken at the port.
+    assign m_tvalid[s] = rst_n && out_valid;
+    assign out_taken = m_tvalid[s] && m_tready[s];
 
     assign m_tdata[s] = out_beat.data;
     assign m_tkeep[s] = '1;

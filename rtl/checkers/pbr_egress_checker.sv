@@ -81,6 +81,12 @@ module pbr_egress_checker
   // ---------------------------------------------------------------------------
   // Session side
   // ---------------------------------------------------------------------------
+  property p_closed_in_reset;
+    @(posedge clk) !rst_n |-> m_tvalid == '0;
+  endproperty
+  a_closed_in_reset :
+  assert property (p_closed_in_reset);
+
   for (genvar s = 0; s < N_SESSIONS; s++) begin : g_session
     logic             in_message;
     logic [TID_W-1:0] message_tid;

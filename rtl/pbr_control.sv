@@ -79,21 +79,25 @@ module pbr_control
   // ---------------------------------------------------------------------------
   logic               sweep;
   logic [SWEEP_W-1:0] sweep_addr;
+  logic               sweep_finished;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sweep      <= 1'b1;
-      sweep_addr <= '0;
-      init_done  <= 1'b0;
+      sweep          <= 1'b1;
+      sweep_addr     <= '0;
+      sweep_finished <= 1'b0;
     end else if (sweep) begin
       if (sweep_addr == SWEEP_W'(SWEEP_DEPTH - 1)) begin
-        sweep     <= 1'b0;
-        init_done <= 1'b1;
+        sweep          <= 1'b0;
+        sweep_finished <= 1'b1;
       end else begin
         sweep_addr <= sweep_addr + 1'b1;
       end
     end
   end
+
+  // Gated by reset, because the flag clears only at the edge that samples reset
+  assign init_done      = rst_n & sweep_finished;
 
   assign cfg.sweep      = sweep;
   assign cfg.sweep_addr = sweep_addr;

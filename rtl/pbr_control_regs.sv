@@ -144,12 +144,12 @@ module pbr_control_regs
   logic  [              1:0] b_resp;
   logic                      b_fire;
 
-  // Ready is gated by reset so that nothing is taken while the block is held
+  // Ready and valid are gated by reset so that nothing is taken or offered in reset
   assign s_axil_awready = rst_n & ~aw_held;
   assign s_axil_wready  = rst_n & ~w_held;
-  assign s_axil_bvalid  = b_valid;
+  assign s_axil_bvalid  = rst_n & b_valid;
   assign s_axil_bresp   = b_resp;
-  assign b_fire         = b_valid & s_axil_bready;
+  assign b_fire         = s_axil_bvalid & s_axil_bready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -489,7 +489,7 @@ module pbr_control_regs
   sym_status_e symbol_status_shown;
 
   assign s_axil_arready = rst_n & ~rd_addr_valid & ~r_valid;
-  assign s_axil_rvalid  = r_valid;
+  assign s_axil_rvalid  = rst_n & r_valid;
 
   always_comb begin
     if (commands.symbol_busy || wr_state == WR_SYMBOL_SEND) begin
@@ -560,7 +560,7 @@ module pbr_control_regs
         s_axil_rdata  <= rd_value;
         s_axil_rresp  <= rd_mapped ? RESP_OKAY : RESP_SLVERR;
       end
-      if (r_valid && s_axil_rready) r_valid <= 1'b0;
+      if (s_axil_rvalid && s_axil_rready) r_valid <= 1'b0;
     end
   end
 

@@ -141,6 +141,9 @@ module pbr_control_checker
   a_closed_in_reset :
   assert property (@(posedge clk) !rst_n |-> !awready && !wready && !arready);
 
+  a_silent_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !bvalid && !rvalid);
+
   a_one_write :
   assert property (@(posedge clk) disable iff (!rst_n) awvalid && awready |-> !aw_open);
 
@@ -168,6 +171,9 @@ module pbr_control_checker
   // ---------------------------------------------------------------------------
   // Init sweep
   // ---------------------------------------------------------------------------
+  a_init_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !init_done);
+
   a_sweep_length :
   assert property (@(posedge clk) disable iff (!rst_n)
       init_done == (cycles >= SWEEP_COUNT_W'(SWEEP_DEPTH)));

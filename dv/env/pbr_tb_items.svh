@@ -186,17 +186,23 @@ class pbr_tb_report;
   int unsigned        port;
   logic        [31:0] client_order_id;
   logic        [31:0] quantity;
+  logic        [15:0] ignored_middle  = '0;
+  logic        [31:0] ignored_top     = '0;
   longint             accept_cycle;
   longint             seq             = -1;
 
   function logic [127:0] pack();
-    return {32'h0, quantity, client_order_id, 16'h0, 8'(port), 8'(kind)};
+    return {ignored_top, quantity, client_order_id, ignored_middle, 8'(port), 8'(kind)};
   endfunction
 
+  // Judged on the fields as sent, which carry the low eight bits of each
   function bit malformed();
-    if (kind < 1 || kind > 7) return 1;
-    if (port >= N_PORTS) return 1;
-    if (kind == REPORT_FILL && (quantity == 0 || (QTY_W < 32 && 33'(quantity) >= (33'd1 << QTY_W))))
+    logic [7:0] type_field = 8'(kind);
+    logic [7:0] port_field = 8'(port);
+    if (type_field < 8'd1 || type_field > 8'd7) return 1;
+    if (32'(port_field) >= N_PORTS) return 1;
+    if (type_field == 8'(REPORT_FILL) &&
+        (quantity == 0 || (QTY_W < 32 && 33'(quantity) >= (33'd1 << QTY_W))))
       return 1;
     return 0;
   endfunction

@@ -2377,4 +2377,29 @@ class pbr_tb_model;
     return outcome;
   endfunction
 
+  // Audit record of the last report applied. A malformed report has report
+  // type 0, whatever type it carried, and keeps its port and client order ID.
+  function logic [511:0] report_record(pbr_tb_report report, int unsigned outcome, longint seq,
+                                       logic [63:0] time_of_day);
+    logic [511:0] record      = '0;
+    logic [  7:0] report_type = report.malformed() ? 8'h00 : 8'(report.kind);
+    logic [ 31:0] quantity    = '0;
+    quantity[QTY_W-1:0] = report.quantity[QTY_W-1:0];
+
+    // Header and time
+    record[7:0]     = AUD_REPORT;
+    record[15:8]    = report_type;
+    record[23:16]   = 8'(report.port);
+    record[63:32]   = 32'(seq);
+    record[64+:64]  = time_of_day;
+
+    // Order and release
+    record[256+:32] = report.client_order_id;
+    record[288+:32] = quantity;
+    record[384+:96] = released[95:0];
+    record[480+:8]  = report_type;
+    record[488+:2]  = 2'(outcome);
+    return record;
+  endfunction
+
 endclass

@@ -1826,40 +1826,50 @@ class pbr_tb_scoreboard;
     end
     if (AUDIT_EN && audits.exists(seq)) begin
       pbr_tb_audit record = audits[seq];
-
-      // A report type outside 1 to 7 is audited as 0, as a malformed frame is
-      logic [7:0] expected_type = (report.kind >= 1 && report.kind <= 7) ? 8'(report.kind) : 8'h00;
+      logic [511:0] expected = model.report_record(report, outcome, seq, record.time_of_day());
       if (record.cycle - report.accept_cycle > max_report_delay)
         max_report_delay = record.cycle - report.accept_cycle;
-      if (record.notional() !== model.released[95:0])
+      if (record.raw !== expected)
         fail($sformatf(
-             "seq %0d %s: audit released notional %0d, expected %0d",
+             "seq %0d %s: audit report record%s%s%s%s%s%s%s%s%s%s%s%s%s",
              seq,
              report.describe(),
-             record.notional(),
-             model.released
+             field_text("kind", record.raw, expected, 0, 8),
+             field_text("op kind", record.raw, expected, 8, 8),
+             field_text("port", record.raw, expected, 16, 8),
+             field_text("session", record.raw, expected, 24, 8),
+             field_text("sequence", record.raw, expected, 32, 32),
+             field_text("lane 2", record.raw, expected, 128, 64),
+             field_text("key", record.raw, expected, 192, 64),
+             field_text("client order ID", record.raw, expected, 256, 32),
+             field_text("quantity", record.raw, expected, 288, 32),
+             field_text("price", record.raw, expected, 320, 64),
+             field_text("released notional", record.raw, expected, 384, 96),
+             field_text("report type", record.raw, expected, 480, 8),
+             field_text("outcome (lane 7 bits 63:40)", record.raw, expected, 488, 24)
              ));
-      if (!report.malformed() && (record.port() !== 8'(report.port) || record.client_order_id() !== report.client_order_id))
+      if (cycle_of_tod.exists(record.time_of_day()) &&
+          (cycle_of_tod[record.time_of_day()] < report.accept_cycle ||
+           cycle_of_tod[record.time_of_day()] > record.cycle))
         fail($sformatf(
-             "seq %0d %s: audit port %0d client_order_id %0d",
+             "seq %0d %s: audit time of cycle %0d, outside %0d to %0d",
              seq,
              report.describe(),
-             record.port(),
-             record.client_order_id()
-             ));
-      // Report records carry no trader, firm or decision details
-      if (record.kind() !== AUD_REPORT || 32'(record.report_outcome()) !== outcome ||
-          record.report_type() !== expected_type || record.raw[448+42+:22] !== '0)
-        fail($sformatf(
-             "seq %0d %s: audit outcome %0d type %0d, expected %0d",
-             seq,
-             report.describe(),
-             record.report_outcome(),
-             record.report_type(),
-             outcome
+             cycle_of_tod[record.time_of_day()],
+             report.accept_cycle,
+             record.cycle
              ));
       audits.delete(seq);
     end
+  endfunction
+
+  // One field of a record, named when it differs from the expected one
+  static function string field_text(string name, logic [511:0] seen, logic [511:0] expected,
+                                    int unsigned low, int unsigned width);
+    logic [511:0] mask = ({512{1'b1}} >> (512 - width)) << low;
+    if ((seen & mask) === (expected & mask)) return "";
+    return $sformatf(" %s %0h, expected %0h;", name, (seen & mask) >> low,
+                     (expected & mask) >> low);
   endfunction
 
   // Ops that read a firm's and a trader's state: new orders and replaces of

@@ -68,9 +68,10 @@ N_SYMBOLS, N_ACCOUNTS, N_ORDERS and N_PAIRS must be powers of two, because
 the table hashes keep low bits, and a build with another value is refused at
 elaboration. Self-trade prevention needs the pair table, so a build with
 STP_LEVELS above 0 and PAIR_LIMIT_EN = 0, or with STP_LEVELS of 1 or above 8,
-is refused at elaboration too. Derived widths: NOTIONAL_W = PRICE_W + QTY_W bits (reserved notional and
-notional limits) and POS_W = QTY_W + 16 bits (positions, open quantities and
-position limits).
+is refused at elaboration too. Derived widths: NOTIONAL_W = PRICE_W + QTY_W
+bits (reserved notional and notional limits), POS_W = QTY_W + 16 bits
+(positions, open quantities and position limits) and PORT_W = ceil(log2
+N_PORTS) bits, at least 1 (port numbers inside the gate).
 
 Five builds ship. The table lists their settings.
 
@@ -721,9 +722,11 @@ lot class ([23:20]); its sequence number is that of the first decision issued
 after the status became final. The commits that precede an insert produce no
 records of their own. In a decision record the notional is price times
 quantity of the message (0 for a cancel and a malformed frame). A report
-record carries the port and client order ID of the report, the low QTY_W bits
-of its bits 95:64 as quantity and the released notional in lanes 6 and 7, and
-its session, account, side, symbol key and price are 0. The failed rate
+record carries the low PORT_W bits of the report's port, its client order ID,
+the low QTY_W bits of its bits 95:64 as quantity and the released notional in
+lanes 6 and 7, and its session, account, side, symbol key and price are 0. A
+report malformed by a port of N_PORTS or more therefore shows its port
+reduced to PORT_W bits. The failed rate
 buckets are 0 whenever RATE (bit 30) of the decision's bitmap is 0, the
 failed short-sale parts whenever SHORT_SALE (bit 12) is 0, the failed credit
 levels whenever CREDIT (bit 27) is 0 and the killed levels whenever

@@ -2378,18 +2378,20 @@ class pbr_tb_model;
   endfunction
 
   // Audit record of the last report applied. A malformed report has report
-  // type 0, whatever type it carried, and keeps its port and client order ID.
+  // type 0, whatever type it carried, and keeps its client order ID and the
+  // low port bits of the gate.
   function logic [511:0] report_record(pbr_tb_report report, int unsigned outcome, longint seq,
                                        logic [63:0] time_of_day);
     logic [511:0] record      = '0;
     logic [  7:0] report_type = report.malformed() ? 8'h00 : 8'(report.kind);
+    int unsigned  port_bits   = (N_PORTS > 1) ? $clog2(N_PORTS) : 1;
     logic [ 31:0] quantity    = '0;
     quantity[QTY_W-1:0] = report.quantity[QTY_W-1:0];
 
     // Header and time
     record[7:0]     = AUD_REPORT;
     record[15:8]    = report_type;
-    record[23:16]   = 8'(report.port);
+    record[23:16]   = 8'(report.port % (1 << port_bits));
     record[63:32]   = 32'(seq);
     record[64+:64]  = time_of_day;
 

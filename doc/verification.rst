@@ -646,6 +646,18 @@ name with its builds and what it covers.
      - default, min
      - Each report type applied, unmatched and malformed, an overfill and
        malformed fills and types.
+   * - rpt_malformed, rpt_malformed_min, rpt_malformed_max,
+       rpt_malformed_layout
+     - default, min, max, layout
+     - Malformed reports of every cause (undefined types, each defined type
+       with a port of N_PORTS or more, fills of quantity 0 and, at QTY_W =
+       24, of 2^QTY_W or more, and several causes at once) aimed at live,
+       replacing and cancelling orders, alone, among well-formed reports and
+       new orders and under an audit stall. Every report record is compared
+       whole with the model's, and the report counters, the orders, accounts
+       and pairs must show no effect. A fill of 2^QTY_W or more has an audit
+       record only at a build with audit and QTY_W = 24, which no shipped
+       build is.
    * - notional_edge, notional_edge_min, notional_edge_max,
        notional_edge_layout
      - default, min, max, layout

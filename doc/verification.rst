@@ -167,8 +167,10 @@ trader (bits 43:32), the credit detail (46:44), the kill detail (57:55) and
 the firm (63:58), which are 0 for a malformed frame, a field error and a
 replace or cancel with UNKNOWN_ID. When a decision inside a write's window
 can be explained by more than one set of writes, only a set that also
-reproduces these fields is accepted. Lane 7 bits 63:42 of a report record
-must be 0.
+reproduces these fields is accepted. A report record is compared whole with
+the one that the model builds from the report, its outcome and released
+notional, so every unused bit must be 0, and its issue cycle must lie between
+the report's acceptance and the record.
 
 Firm 0 and trader 0 carry the default traffic. The first ACCOUNT_RISK,
 TRADER_RISK or FIRM_RISK commit after each reset is preceded by a commit of

@@ -169,9 +169,8 @@ replace or cancel with UNKNOWN_ID. When a decision inside a write's window
 can be explained by more than one set of writes, only a set that also
 reproduces these fields is accepted. A report record is compared whole with
 the one that the model builds from the report, its outcome and released
-notional, so every unused bit must be 0, and its issue cycle (from its time of
-day) must lie between
-the report's acceptance and the record.
+notional, so every unused bit must be 0, and its issue cycle (from its time
+of day) must lie between the report's acceptance and the record.
 
 Firm 0 and trader 0 carry the default traffic. The first ACCOUNT_RISK,
 TRADER_RISK or FIRM_RISK commit after each reset is preceded by a commit of

@@ -26,6 +26,7 @@ class pbr_tb_port_driver;
   bit                    busy;
   bit                    abort;
   int unsigned           beats_accepted;
+  longint unsigned       beats_taken;
 
   function new(int unsigned port, virtual pbr_tb_axis_if vif, virtual pbr_tb_sys_if sys);
     this.port = port;
@@ -48,6 +49,11 @@ class pbr_tb_port_driver;
 
   function void flush();
     queue.delete();
+  endfunction
+
+  // A ready seen while reset is asserted is no transfer
+  function bit taken();
+    return vif.ready === 1'b1 && sys.rst_n === 1'b1;
   endfunction
 
   task run();
@@ -75,8 +81,9 @@ class pbr_tb_port_driver;
         vif.data  <= frame.beats[b];
         vif.keep  <= frame.keeps[b];
         vif.last  <= frame.lasts[b];
-        do @(posedge vif.clk); while (!(vif.ready === 1'b1) && !abort);
+        do @(posedge vif.clk); while (!taken() && !abort);
         if (abort) break;
+        beats_taken++;
         beats_accepted = b + 1;
         if (b == 0) frame.first_cycle = sys.cycle;
         if (b == frame.beats.size() - 1) begin
@@ -104,11 +111,12 @@ class pbr_tb_record_driver;
   virtual pbr_tb_sys_if    sys;
   pbr_tb_scoreboard        scoreboard;
   bit                      is_report;
-  pbr_tb_report            reports    [$];
-  pbr_tb_ref_update        updates    [$];
-  int unsigned             gap_percent     = 50;
+  pbr_tb_report            reports       [$];
+  pbr_tb_ref_update        updates       [$];
+  int unsigned             gap_percent        = 50;
   bit                      busy;
   bit                      abort;
+  longint unsigned         records_taken;
 
   function new(bit is_report, virtual pbr_tb_record_if vif, virtual pbr_tb_sys_if sys);
     this.is_report = is_report;
@@ -124,6 +132,10 @@ class pbr_tb_record_driver;
   function void flush();
     reports.delete();
     updates.delete();
+  endfunction
+
+  function bit taken();
+    return vif.ready === 1'b1 && sys.rst_n === 1'b1;
   endfunction
 
   function int unsigned pending_count();
@@ -150,16 +162,18 @@ class pbr_tb_record_driver;
       vif.valid <= 1'b1;
       if (is_report) vif.data <= 512'(reports[0].pack());
       else vif.data <= 512'(updates[0].pack());
-      do @(posedge vif.clk); while (!(vif.ready === 1'b1) && !abort);
+      do @(posedge vif.clk); while (!taken() && !abort);
       if (abort) begin
         flush();
         abort = 0;
       end else if (is_report) begin
         pbr_tb_report report = reports.pop_front();
+        records_taken++;
         report.accept_cycle = sys.cycle;
         scoreboard.report_sent(report);
       end else begin
         pbr_tb_ref_update update = updates.pop_front();
+        records_taken++;
         update.accept_cycle = sys.cycle;
         update.accept_tod   = sys.tod;
         scoreboard.reference_sent(update);
@@ -377,6 +391,7 @@ class pbr_tb_axil_master;
     vif.bready  <= 1'b1;
     forever begin
       @(posedge vif.clk);
+      if (sys.rst_n !== 1'b1) break;
       if (!aw_done && vif.awready === 1'b1) begin
         aw_done = 1;
         vif.awvalid <= 1'b0;
@@ -388,6 +403,15 @@ class pbr_tb_axil_master;
       if (aw_done && w_done && last_accept_cycle < 0) last_accept_cycle = sys.cycle;
       if (vif.bvalid === 1'b1) break;
       if (++wait_cycles > timeout) $fatal(1, "AXI4-Lite write %04h got no response", addr);
+    end
+
+    // A reset loses the access, which then has no response
+    if (sys.rst_n !== 1'b1) begin
+      idle();
+      response_code   = 2'bxx;
+      last_resp_cycle = sys.cycle;
+      lock.put();
+      return;
     end
     if (!aw_done || !w_done) $error("AXI4-Lite write %04h: response before address and data", addr);
     response_code   = vif.bresp;
@@ -410,12 +434,20 @@ class pbr_tb_axil_master;
     vif.rready  <= 1'b1;
     forever begin
       @(posedge vif.clk);
+      if (sys.rst_n !== 1'b1) break;
       if (!ar_done && vif.arready === 1'b1) begin
         ar_done = 1;
         vif.arvalid <= 1'b0;
       end
       if (vif.rvalid === 1'b1) break;
       if (++wait_cycles > timeout) $fatal(1, "AXI4-Lite read %04h got no response", addr);
+    end
+    if (sys.rst_n !== 1'b1) begin
+      idle();
+      data = 'x;
+      response_code = 2'bxx;
+      lock.put();
+      return;
     end
     data = vif.rdata;
     response_code = vif.rresp;

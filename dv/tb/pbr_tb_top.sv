@@ -181,19 +181,59 @@ module pbr_tb_top;
   pbr_tb_env env;
 
   // ---------------------------------------------------------------------------
-  // Inputs held off until the init sweep ends
+  // Ports in reset and during the init sweep
   // ---------------------------------------------------------------------------
-  // The first edge of a reset is skipped, because the state before it is random
-  logic reset_seen;
+  // Every rule holds from the first cycle of reset, power-up included, so
+  // each is checked from the first edge. The values are those sampled just
+  // before the edge that ends the cycle.
+  function automatic void port_fault(string port, string state, longint cycle);
+    if (env != null) env.control_errors++;
+    $error("[%0d] %s high %s", cycle, port, state);
+  endfunction
 
-  always @(posedge clk) begin
-    reset_seen <= (sys.rst_n === 1'b0);
-    if (sys.cycle >= 2 && (reset_seen || sys.init_done !== 1'b1)) begin
-      if ((|s_order_tready) !== 1'b0 || reference_if.ready !== 1'b0 || report_if.ready !== 1'b0) begin
-        if (env != null) env.control_error("stream input ready during reset or before init_done");
-      end
-    end
+  for (genvar p = 0; p < N_PORTS; p++) begin : g_port_rules
+    assert property (@(posedge clk) !sys.rst_n |-> !s_order_tready[p])
+    else port_fault($sformatf("s_order_tready[%0d]", p), "with rst_n low", $sampled(sys.cycle));
+    assert property (@(posedge clk) sys.rst_n && !sys.init_done |-> !s_order_tready[p])
+    else port_fault($sformatf("s_order_tready[%0d]", p), "before init_done", $sampled(sys.cycle));
+    assert property (@(posedge clk) !sys.rst_n |-> !m_resp_tvalid[p])
+    else port_fault($sformatf("m_resp_tvalid[%0d]", p), "with rst_n low", $sampled(sys.cycle));
   end
+
+  for (genvar s = 0; s < N_SESSIONS; s++) begin : g_session_rules
+    assert property (@(posedge clk) !sys.rst_n |-> !m_sess_tvalid[s])
+    else port_fault($sformatf("m_sess_tvalid[%0d]", s), "with rst_n low", $sampled(sys.cycle));
+  end
+
+  // Record streams
+  assert property (@(posedge clk) !sys.rst_n |-> !reference_if.ready)
+  else port_fault("s_ref_tready", "with rst_n low", $sampled(sys.cycle));
+  assert property (@(posedge clk) sys.rst_n && !sys.init_done |-> !reference_if.ready)
+  else port_fault("s_ref_tready", "before init_done", $sampled(sys.cycle));
+  assert property (@(posedge clk) !sys.rst_n |-> !report_if.ready)
+  else port_fault("s_rpt_tready", "with rst_n low", $sampled(sys.cycle));
+  assert property (@(posedge clk) sys.rst_n && !sys.init_done |-> !report_if.ready)
+  else port_fault("s_rpt_tready", "before init_done", $sampled(sys.cycle));
+  assert property (@(posedge clk) !sys.rst_n |-> !m_audit_tvalid)
+  else port_fault("m_audit_tvalid", "with rst_n low", $sampled(sys.cycle));
+
+  // AXI4-Lite
+  assert property (@(posedge clk) !sys.rst_n |-> !axil_if.awready)
+  else port_fault("s_axil_awready", "with rst_n low", $sampled(sys.cycle));
+  assert property (@(posedge clk) !sys.rst_n |-> !axil_if.wready)
+  else port_fault("s_axil_wready", "with rst_n low", $sampled(sys.cycle));
+  assert property (@(posedge clk) !sys.rst_n |-> !axil_if.arready)
+  else port_fault("s_axil_arready", "with rst_n low", $sampled(sys.cycle));
+  assert property (@(posedge clk) !sys.rst_n |-> !axil_if.bvalid)
+  else port_fault("s_axil_bvalid", "with rst_n low", $sampled(sys.cycle));
+  assert property (@(posedge clk) !sys.rst_n |-> !axil_if.rvalid)
+  else port_fault("s_axil_rvalid", "with rst_n low", $sampled(sys.cycle));
+
+  // Init sweep
+  assert property (@(posedge clk) !sys.rst_n |-> !sys.init_done)
+  else port_fault("init_done", "with rst_n low", $sampled(sys.cycle));
+  assert property (@(posedge clk) sys.rst_n && $past(!sys.rst_n) |-> !sys.init_done)
+  else port_fault("init_done", "in the first cycle after reset", $sampled(sys.cycle));
 
   // ---------------------------------------------------------------------------
   // Watchdog

@@ -2914,6 +2914,7 @@ package pbr_tb_tests_pkg;
   `include "dv/tests/pbr_tb_random_hier.svh"
   `include "dv/tests/pbr_tb_hier_race_tests.svh"
   `include "dv/tests/pbr_tb_mc_tests.svh"
+  `include "dv/tests/pbr_tb_reset_tests.svh"
 
   // ---------------------------------------------------------------------------
   // Selection by name
@@ -3048,6 +3049,7 @@ package pbr_tb_tests_pkg;
       if (test == null) test = random_hier_test(name, env);
       if (test == null) test = hier_race_test(name, env);
       if (test == null) test = mc_test(name, env);
+      if (test == null) test = reset_test(name, env);
       if (test == null) $fatal(1, "unknown test '%s'", name);
     end
     test.run();

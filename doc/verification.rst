@@ -53,6 +53,10 @@ pbr_tb_env             Builds the above, gives register access by name and
                        reads committed state back through control operations.
 ====================== ========================================================
 
+The drivers and the AXI4-Lite master take a handshake only at an edge that
+samples ``rst_n`` high, so a ready seen in reset is never counted as a
+transfer. A reset ends an AXI4-Lite access without a response.
+
 Tests are classes derived from ``pbr_tb_test`` in ``pbr_tb_tests_pkg`` and are
 selected with ``+TEST=name``. A cycle watchdog (``+WATCHDOG``, 4,000,000
 cycles by default) ends a hung run with ``$fatal``.
@@ -432,7 +436,14 @@ The scoreboard checks the items below in all runs.
   model's counts at the end of the test. A control operation issued while
   orders are in flight is compared with the model's state at its own sequence
   number, which is the number that no response or audit record takes.
-* No stream input is ready during reset or before ``init_done``.
+* In every cycle in which ``rst_n`` is low, from the first cycle of each
+  reset and from power-up on, every stream input holds ``tready`` low, every
+  stream output holds ``tvalid`` low, the AXI4-Lite port holds ``awready``,
+  ``wready``, ``arready``, ``bvalid`` and ``rvalid`` low, and ``init_done`` is
+  low. Stream inputs also hold ``tready`` low until ``init_done`` rises, and
+  ``init_done`` is low in the first cycle after reset. Assertions in
+  ``pbr_tb_top`` check each port on the values sampled just before the edge
+  that ends the cycle, and name the port and cycle when one fails.
 * With ``check_fairness`` set, an approved message leaves within N_PORTS
   messages of other ports on its session, counted from its response or from
   the first beat of its port's previous approved message, whichever is later.
@@ -575,6 +586,20 @@ name with its builds and what it covers.
      - default, min
      - Six resets, each landing while all input streams offer a transfer
        and the session and audit streams are stalled, then traffic again.
+   * - reset_edge, reset_edge_min, reset_edge_max, reset_edge_layout,
+       reset_edge_min_stp
+     - default, min, max, layout, min_stp
+     - Four resets, each asserted while every port offers an order, s_ref a
+       quote or a last sale and s_rpt a report, with the response, session
+       and audit streams stalled and an AXI4-Lite write or read response (or
+       both) held with ``bready`` or ``rready`` low. The inputs stay offered
+       until two cycles before reset ends, and no driver may count a transfer
+       in reset. In the first cycle after reset every port offers an order,
+       s_ref and s_rpt a record, and an AXI4-Lite write and ID read are
+       offered. Both must be answered during the init sweep, the stream
+       inputs must be taken only after ``init_done``, and the held write's
+       register must read 0. Traffic between resets is checked against the
+       model, and the test fails if no reset caught one of the states above.
    * - ref_race
      - default
      - Reference updates moving the band just before an order of the symbol.

@@ -75,7 +75,7 @@
           frame = follow_up(recent[$urandom_range(recent.size() - 1)], MSG_CANCEL, 0, 0);
         else
           frame = order(p, $urandom_range(N_SESSIONS - 1), 1, $urandom_range(1),
-                        $urandom_range(1) ? SIDE_BUY : SIDE_SELL, 10, REFERENCE_PRICE);
+                        ($urandom_range(1) == 1) ? SIDE_BUY : SIDE_SELL, 10, REFERENCE_PRICE);
         send(frame);
         if (frame.message_type() == MSG_NEW) recent.push_back(frame);
         if (recent.size() > 32) void'(recent.pop_front());

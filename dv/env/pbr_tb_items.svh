@@ -184,8 +184,8 @@ endclass
 class pbr_tb_report;
   int unsigned        kind;
   int unsigned        port;
-  logic        [31:0] client_order_id;
-  logic        [31:0] quantity;
+  logic        [31:0] client_order_id = '0;
+  logic        [31:0] quantity        = '0;
   logic        [15:0] ignored_middle  = '0;
   logic        [31:0] ignored_top     = '0;
   longint             accept_cycle;

@@ -127,14 +127,23 @@ module pbr_tb_gate_reset;
     errors = 0;
     rst_n  = 1'b0;
 
-    // A run that does not start from unknown state checks nothing
+    // A run that does not start from unknown state checks nothing. The data
+    // outputs come from registers alone, while every control output is gated
+    // low by reset from the first cycle.
     #1;
-    if (!$isunknown(controls)) begin
+    if (!$isunknown({m_resp_tdata, m_sess_tdata, s_axil_rdata})) begin
       errors++;
-      $error("control outputs known before the first clock edge");
+      $error("data outputs known before the first clock edge");
     end
 
-    repeat (RESET_CYCLES) @(posedge clk);
+    repeat (RESET_CYCLES) begin
+      if (controls !== '0) begin
+        errors++;
+        if (errors <= 10) $error("control outputs %b with rst_n low", controls);
+      end
+      @(posedge clk);
+      #1;
+    end
     rst_n <= 1'b1;
 
     cycles_to_init = 0;

@@ -1137,9 +1137,11 @@ only. A unit that the table lacks stops ``make pnr``, and a unit with no
 report of ``make pnr-cts`` in the flow folder keeps its row.
 
 The routed units do not reproduce these trees exactly. The units without
-macros came within 11 ps of their port latency, except the response unit
-(35 ps later) and the exposure engine (40 ps later). Every unit with macros
-came out earlier, by 26 ps (hierarchy engine) to 88 ps (order book). Taking
+macros came within 11 ps of their port latency, except the sequencer (14 ps
+later), the response unit (38 ps later), the exposure engine (40 ps later)
+and the control unit (45 ps later). The units with macros came out earlier,
+by 24 ps (audit unit) to 88 ps (order book), except the static checks, which
+came within 1 ps. Taking
 the routed means as the next port latencies of the order book, hierarchy
 engine and pair table did not close the gap, because each of their trees
 then came out earlier again, by 32 to 81 ps. A unit whose tree is earlier

@@ -154,10 +154,10 @@ with each, except where a row says otherwise. Targets are the requirements'.
 | Deliberate test bugs | 30, at most 2 waived | 79 rows (29 of release 1.0, 9 over the self-trade lines, 10 over the short-sale lines, 10 over the hierarchy lines, 10 over the mass-cancel lines and 11 over the side link's lines): 77 killed, and M17 and M18 waived. The whole run of `make ci` ran the first 78 rows, and M88, drawn after it, was run alone (`ROWS=M88`) | `make mutants` |
 | CI run, `.ci/run` on a clean clone with an empty HOME, 8 cores | about half an hour | 22 minutes: lint 153 s, elab 4 s, test 465 s, formal 513 s and mutants 124 s in series, beside coverage 772 s (verification plan, CI Stages) | `make ci` |
 | Formal proofs | | 48 jobs: the 39 of release 1.3 (the firm and trader reserved notional of the hierarchy engine against abstract counters through its forwarding, with its credit decisions and level reads (unbounded, 2 firms, 2 traders), elastic buffer, FIFO, the request buffer FIFO against the elastic buffer it replaced (unbounded), sequencer order, credits and report age bound, response records, egress order, framing and contents (unbounded, 2 ports, 2 sessions, 8-beat buffers), order book free slots and index ways (unbounded), whole order book with its level removals (22 cycles) and pair table ownership (12 cycles), the self-trade level update at two and three levels (unbounded) and the level table pipeline (16 cycles), the RAM wrapper against its contract in flops and on both register files (unbounded), the quote path of the reference unit (unbounded)), and seven of mass cancel: the walker probes every bucket and the overflow store exactly once per pass and its key queue never overflows (unbounded, 8 buckets), the book's probe result (22 cycles), and generated cancels in the egress switch in order, framed and held behind older messages of their port (11 and 12 cycles, unbounded with idle ports), each with its covers, and two of the side link: its flit FIFO gives every word in order and none twice across resets of either side, with free clocks and resets and any start state that a reset reaches (unbounded), and its send window stays inside the replay buffer (unbounded). All 48 jobs pass on the present RTL | `make formal` |
-| Worst setup slack of the default build at the ASAP7 slow corner, 360 MHz, before layout | 0 or more | +132.0 ps, TNS 0, on the release 1.4 RTL | `make synth` |
-| Layout of the layout build unit by unit at 360 MHz: every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, each routed unit equal to the RTL | every unit | met by all 17 units on the release 1.4 RTL, each timed against its own port clock latency (table below) | `make pnr` |
-| Worst setup slack of the layout build at the slow corner before placement, units kept with their ports, 360 MHz | 0 or more | +253.7 ps, TNS 0 (414,623 cells, 78,285 registers, 800 macros) on the release 1.4 RTL, from the verdict into the egress switch's generator FIFO of session 0 | `make pnr-synth` |
-| Synthesized layout netlist from an unknown state, and the smoke test on it | every control output known after reset, test passes | both pass, on the netlist of the row above | `make pnr-gate` |
+| Worst setup slack of the default build at the ASAP7 slow corner, 360 MHz, before layout | 0 or more | +116.1 ps, TNS 0, on the release 1.4 RTL with the reset gating of the port valids and readies and the malformed report type, from the order book's write-back way into the egress switch's generator FIFO of session 3 | `make synth` |
+| Layout of the layout build unit by unit at 360 MHz: every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, each routed unit equal to the RTL | every unit | met by all 17 units on the release 1.4 RTL with the reset gating of the port valids and readies and the malformed report type, each timed against its own port clock latency (table below) | `make pnr` |
+| Worst setup slack of the layout build at the slow corner before placement, units kept with their ports, 360 MHz | 0 or more | +262.5 ps, TNS 0 (415,378 cells, 78,285 registers, 800 macros) on the release 1.4 RTL with the reset gating of the port valids and readies and the malformed report type, from a row select register of the pair table's register files through the worst-case short sum into its bucket view | `make pnr-synth` |
+| Synthesized layout netlist from an unknown state, and the smoke test on it | every control output known after reset, test passes | the reset check fails and the smoke test passes, on the netlist of the row above. After reset every control output was known and `init_done` rose 1,024 cycles after reset, but the check that the run starts from an unknown state failed, because every gated control output is 0 while `rst_n` is low (known issues). The failure stopped the target, and the smoke test was run alone with the target's own command | `make pnr-gate` |
 | Side link protocol models, every run to its fixed point with no depth bound | no error, each run under 300 s | all five runs pass: the message model with one core reset (2,717,818 states, 67 s), one link-down (4,238,049 states, 105 s) and one lost or corrupted flit (3,184,394 states, 93 s), and the pipeline model with the account word written at c8 (770,918 states, 4 s) and the firm and trader words at c9 (860,142 states, 4 s). Two faults in one run are not checked (verification plan, Protocol Models) | `make model` |
 
 The layout figures of each unit, as printed by `make pnr`, are given below.
@@ -174,24 +174,27 @@ unit's registers to one latency (architecture document, Layout Units). The
 latency table was written by `make pnr-latency` from `make pnr-cts`, which
 takes every unit to its clock tree with no port latency, because the router's
 tree leans towards whatever port latency it is built against. The port
-budgets were regenerated once from the layout synthesis (`make pnr-budgets`),
-and every unit was then laid out with the committed table and budgets (`make
-pnr UNIT=...`, commit group first). Every row is from the release 1.4 RTL,
-cut from one `make pnr-synth`, on whose netlist `make pnr-gate` ran.
+budgets were regenerated once from the layout synthesis (`make pnr-budgets`).
+Both tables were generated before the reset gating of the port valids and
+readies and the malformed report type, and were not generated again. Every
+unit was laid out with the committed tables (`make pnr UNIT=...`, the changed
+units first). Every row is from the release 1.4 RTL with the reset gating of
+the port valids and readies and the malformed report type, cut from one `make
+pnr-synth`, on whose netlist `make pnr-gate` ran.
 
 | Unit | Cells | Macros | Core (um2) | Utilization | WNS WC | TNS WC | Hold BC | DRC violations | Every net routed | Equal to RTL | Latency | Insertion |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `pbr_ingress__c289c747` | 3,811 | 0 | 1,651 | 32.7% | +1248.9 | 0.0 | +34.8 | 0 | yes | pass | 96.9 | 97.5 |
-| `pbr_ingress__46a09cf5` | 3,773 | 0 | 1,649 | 32.6% | +1248.5 | 0.0 | +35.7 | 0 | yes | pass | 94.2 | 93.5 |
-| `pbr_report_ingest` | 927 | 0 | 359 | 34.4% | +1302.4 | 0.0 | +31.2 | 0 | yes | pass | 77.9 | 77.2 |
-| `pbr_sequencer` | 11,772 | 0 | 4,711 | 33.6% | +806.5 | 0.0 | +34.1 | 0 | yes | pass | 146.3 | 152.1 |
+| `pbr_ingress__c289c747` | 3,766 | 0 | 1,649 | 32.7% | +1252.7 | 0.0 | +34.8 | 0 | yes | pass | 96.9 | 99.5 |
+| `pbr_ingress__46a09cf5` | 3,757 | 0 | 1,649 | 32.7% | +1248.2 | 0.0 | +34.2 | 0 | yes | pass | 94.2 | 94.1 |
+| `pbr_report_ingest` | 941 | 0 | 360 | 34.6% | +1307.5 | 0.0 | +31.2 | 0 | yes | pass | 77.9 | 85.0 |
+| `pbr_sequencer` | 11,949 | 0 | 4,711 | 33.8% | +721.2 | 0.0 | +34.0 | 0 | yes | pass | 146.3 | 160.5 |
 | `pbr_mass_cancel` | 10,661 | 0 | 4,397 | 32.1% | +734.7 | 0.0 | +34.3 | 0 | yes | pass | 123.6 | 134.3 |
-| `pbr_symbol_resolver` | 33,233 | 24 | 32,491 | 31.1% | +1343.0 | 0.0 | +7.5 | 0 | yes | pass | 415.8 | 381.3 |
-| `pbr_static_check` | 77,961 | 24 | 52,695 | 31.4% | +651.1 | 0.0 | +15.5 | 0 | yes | pass | 466.6 | 404.5 |
-| `pbr_response` | 6,684 | 0 | 2,989 | 31.8% | +1259.6 | 0.0 | +33.7 | 0 | yes | pass | 112.3 | 147.5 |
-| `pbr_audit` | 11,091 | 8 | 10,224 | 32.2% | +1270.7 | 0.0 | +10.9 | 0 | yes | pass | 280.7 | 239.9 |
-| `pbr_egress` | 54,854 | 0 | 24,634 | 31.6% | +1129.3 | 0.0 | +32.8 | 0 | yes | pass | 230.6 | 230.7 |
-| `pbr_control` | 19,986 | 0 | 7,824 | 32.9% | +1268.8 | 0.0 | +29.9 | 0 | yes | pass | 165.6 | 173.1 |
+| `pbr_symbol_resolver` | 33,625 | 24 | 32,549 | 31.1% | +1394.2 | 0.0 | +18.1 | 0 | yes | pass | 415.8 | 374.7 |
+| `pbr_static_check` | 78,447 | 24 | 52,695 | 31.4% | +651.4 | 0.0 | +18.9 | 0 | yes | pass | 466.6 | 466.8 |
+| `pbr_response` | 7,605 | 0 | 3,506 | 31.9% | +1216.3 | 0.0 | +43.0 | 0 | yes | pass | 112.3 | 150.2 |
+| `pbr_audit` | 10,913 | 8 | 10,224 | 32.1% | +1202.2 | 0.0 | +16.1 | 0 | yes | pass | 280.7 | 256.5 |
+| `pbr_egress` | 54,471 | 0 | 24,625 | 31.6% | +1170.4 | 0.0 | +33.0 | 0 | yes | pass | 230.6 | 229.0 |
+| `pbr_control` | 20,580 | 0 | 7,819 | 33.5% | +1228.8 | 0.0 | +31.5 | 0 | yes | pass | 165.6 | 211.0 |
 | `pbr_order_book` | 93,272 | 164 | 151,228 | 32.2% | +153.9 | 0.0 | +28.7 | 0 | yes | pass | 661.7 | 573.5 |
 | `pbr_exposure` | 32,797 | 0 | 13,877 | 32.2% | +4.8 | 0.0 | +23.6 | 0 | yes | pass | 201.9 | 241.4 |
 | `pbr_hierarchy` | 19,959 | 4 | 10,817 | 30.9% | +456.9 | 0.0 | +15.7 | 0 | yes | pass | 296.4 | 270.4 |
@@ -202,7 +205,8 @@ cut from one `make pnr-synth`, on whose netlist `make pnr-gate` ran.
 The size of the default build, of the default build with each option left
 out, and of the layout build with eight self-trade levels, synthesized by
 `make synth` at the slow corner, is given below. The default row is the
-release 1.4 RTL. The other rows were
+release 1.4 RTL with the reset gating of the port valids and readies and the
+malformed report type. The other rows were
 synthesized on the release 1.2 RTL and were not run again, so they leave out
 the firm and trader limits and mass cancel. Every row has a TNS of 0. Mass
 cancel and the registered init sweep add about 11,500 registers and no macros to the default build of release
@@ -226,7 +230,7 @@ words now take about twice the macros (architecture document, Memories).
 
 | Build | Cells | Registers | Register-file macros (64 by 64) | Worst slack | Command |
 |---|---|---|---|---|---|
-| default | 1,242,666 | 115,468 | 20,440 (10,240 of them the self-trade levels, 768 the quote table and 64 the trader tables) | +132.0 ps | `make synth` |
+| default | 1,245,793 | 115,468 | 20,440 (10,240 of them the self-trade levels, 768 the quote table and 64 the trader tables) | +116.1 ps | `make synth` |
 | default, throttles left out | 1,102,617 | 89,497 | 20,312 | +318.6 ps | `make synth SYNTH_OPTIONS="PBR_THROTTLE_EN=0"` |
 | default, pair limits and self-trade levels left out | 586,332 | 85,632 | 6,024 | +345.1 ps | `make synth SYNTH_OPTIONS="PBR_PAIR_LIMIT_EN=0 PBR_STP_LEVELS=0"` |
 | default, audit left out | 1,112,682 | 89,035 | 20,368 | +184.5 ps | `make synth SYNTH_OPTIONS="PBR_AUDIT_EN=0"` |
@@ -388,12 +392,14 @@ Each line is a known issue with its reason. None of them fails CI.
   placement.
 - The router's clock tree leans towards the port clock that it is built
   against, so the routed trees do not match the latency table exactly. Units
-  with macros came out 26 to 88 ps earlier than their port latency, and
-  `pbr_response` and `pbr_exposure` 35 and 40 ps later. Where a tree is early,
-  output setup and input hold are checked that much optimistic. Each routed
-  unit timed once more against its own routed mean, outside the make targets,
-  still met setup and hold at both corners (worst setup: exposure engine
-  +24.6 ps, order book +80.8 ps), but `make pnr` does not make that check.
+  with macros came out 24 to 88 ps earlier than their port latency, except
+  the static checks, which came within 1 ps of it. `pbr_sequencer`,
+  `pbr_response`, `pbr_exposure` and `pbr_control` came out 14, 38, 40 and
+  45 ps later. Where a tree is early, output setup and input hold are
+  checked that much optimistic. Each routed unit timed once more against its
+  own routed mean, outside the make targets, still met setup and hold at both
+  corners (worst setup: exposure engine +24.6 ps, order book +80.8 ps), but
+  `make pnr` does not make that check.
 - The port clock latency is the WC figure at both corners. At BC the tree
   inserts about half of it, so input hold at BC is checked optimistic by
   about half the unit's latency (about 490 ps on the pair table). Output hold
@@ -403,7 +409,12 @@ Each line is a known issue with its reason. None of them fails CI.
   about 14,000 hold cells.
 - The exposure engine meets setup by 4.8 ps, on its output `pair.same_pair`.
   A second budget round from the routed units would move the commit group's
-  arrivals by -209 to +301 ps, and was not run.
+  arrivals by -214 to +301 ps, and was not run.
+- The reset check of the synthesized netlist (`make pnr-gate`) fails. It
+  first requires the control outputs to be unknown before the first clock
+  edge, to show that the run starts from an unknown state, but every ready,
+  valid and `init_done` output is now 0 in every cycle of reset, the first
+  included. Its checks after reset pass.
 - Each routed unit is proved equal to the RTL inside the whole design, with
   its routed netlist in place of its synthesized one and the other units as
   black boxes on both sides, because the reference cannot take a module with

@@ -154,10 +154,10 @@ with each, except where a row says otherwise. Targets are the requirements'.
 | Deliberate test bugs | 30, at most 2 waived | 79 rows (29 of release 1.0, 9 over the self-trade lines, 10 over the short-sale lines, 10 over the hierarchy lines, 10 over the mass-cancel lines and 11 over the side link's lines): 77 killed, and M17 and M18 waived. The whole run of `make ci` ran the first 78 rows, and M88, drawn after it, was run alone (`ROWS=M88`) | `make mutants` |
 | CI run, `.ci/run` on a clean clone with an empty HOME, 8 cores | about half an hour | 22 minutes: lint 153 s, elab 4 s, test 465 s, formal 513 s and mutants 124 s in series, beside coverage 772 s (verification plan, CI Stages) | `make ci` |
 | Formal proofs | | 48 jobs: the 39 of release 1.3 (the firm and trader reserved notional of the hierarchy engine against abstract counters through its forwarding, with its credit decisions and level reads (unbounded, 2 firms, 2 traders), elastic buffer, FIFO, the request buffer FIFO against the elastic buffer it replaced (unbounded), sequencer order, credits and report age bound, response records, egress order, framing and contents (unbounded, 2 ports, 2 sessions, 8-beat buffers), order book free slots and index ways (unbounded), whole order book with its level removals (22 cycles) and pair table ownership (12 cycles), the self-trade level update at two and three levels (unbounded) and the level table pipeline (16 cycles), the RAM wrapper against its contract in flops and on both register files (unbounded), the quote path of the reference unit (unbounded)), and seven of mass cancel: the walker probes every bucket and the overflow store exactly once per pass and its key queue never overflows (unbounded, 8 buckets), the book's probe result (22 cycles), and generated cancels in the egress switch in order, framed and held behind older messages of their port (11 and 12 cycles, unbounded with idle ports), each with its covers, and two of the side link: its flit FIFO gives every word in order and none twice across resets of either side, with free clocks and resets and any start state that a reset reaches (unbounded), and its send window stays inside the replay buffer (unbounded). All 48 jobs pass on the present RTL | `make formal` |
-| Worst setup slack of the default build at the ASAP7 slow corner, 360 MHz, before layout | 0 or more | +116.1 ps, TNS 0, on the release 1.4 RTL with the reset gating of the port valids and readies and the malformed report type, from the order book's write-back way into the egress switch's generator FIFO of session 3 | `make synth` |
-| Layout of the layout build unit by unit at 360 MHz: every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, each routed unit equal to the RTL | every unit | met by all 17 units on the release 1.4 RTL with the reset gating of the port valids and readies and the malformed report type, each timed against its own port clock latency (table below) | `make pnr` |
-| Worst setup slack of the layout build at the slow corner before placement, units kept with their ports, 360 MHz | 0 or more | +262.5 ps, TNS 0 (415,378 cells, 78,285 registers, 800 macros) on the release 1.4 RTL with the reset gating of the port valids and readies and the malformed report type, from a row select register of the pair table's register files through the worst-case short sum into its bucket view | `make pnr-synth` |
-| Synthesized layout netlist from an unknown state, and the smoke test on it | every control output known after reset, test passes | the reset check fails and the smoke test passes, on the netlist of the row above. After reset every control output was known and `init_done` rose 1,024 cycles after reset, but the check that the run starts from an unknown state failed, because every gated control output is 0 while `rst_n` is low (known issues). The failure stopped the target, and the smoke test was run alone with the target's own command | `make pnr-gate` |
+| Worst setup slack of the default build at the ASAP7 slow corner, 360 MHz, before layout | 0 or more | +116.1 ps, TNS 0, on the present RTL, from the order book's write-back way into the egress switch's generator FIFO of session 3 | `make synth` |
+| Layout of the layout build unit by unit at 360 MHz: every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, each routed unit equal to the RTL | every unit | met by all 17 units on the present RTL, each timed against its own port clock latency (table below) | `make pnr` |
+| Worst setup slack of the layout build at the slow corner before placement, units kept with their ports, 360 MHz | 0 or more | +262.5 ps, TNS 0 (415,378 cells, 78,285 registers, 800 macros) on the present RTL, from a row select register of the pair table's register files through the worst-case short sum into its bucket view | `make pnr-synth` |
+| Synthesized layout netlist from an unknown state, and the smoke test on it | every control output known after reset, test passes | both pass, on the netlist of the row above: the registered data outputs are unknown before the first edge, every control output is 0 in every cycle of reset and known after it, and `init_done` rises 1,024 cycles after reset | `make pnr-gate` |
 | Side link protocol models, every run to its fixed point with no depth bound | no error, each run under 300 s | all five runs pass: the message model with one core reset (2,717,818 states, 67 s), one link-down (4,238,049 states, 105 s) and one lost or corrupted flit (3,184,394 states, 93 s), and the pipeline model with the account word written at c8 (770,918 states, 4 s) and the firm and trader words at c9 (860,142 states, 4 s). Two faults in one run are not checked (verification plan, Protocol Models) | `make model` |
 
 The layout figures of each unit, as printed by `make pnr`, are given below.
@@ -174,13 +174,12 @@ unit's registers to one latency (architecture document, Layout Units). The
 latency table was written by `make pnr-latency` from `make pnr-cts`, which
 takes every unit to its clock tree with no port latency, because the router's
 tree leans towards whatever port latency it is built against. The port
-budgets were regenerated once from the layout synthesis (`make pnr-budgets`).
-Both tables were generated before the reset gating of the port valids and
-readies and the malformed report type, and were not generated again. Every
-unit was laid out with the committed tables (`make pnr UNIT=...`, the changed
-units first). Every row is from the release 1.4 RTL with the reset gating of
-the port valids and readies and the malformed report type, cut from one `make
-pnr-synth`, on whose netlist `make pnr-gate` ran.
+budgets were regenerated once from the layout synthesis (`make pnr-budgets`)
+of the release 1.4 RTL, before the ports were gated with reset and malformed
+reports were given report type 0, and were not generated again. Every unit
+was then laid out with the committed tables (`make pnr UNIT=...`). Every row
+is from the present RTL, cut from one `make pnr-synth`, on whose netlist
+`make pnr-gate` ran.
 
 | Unit | Cells | Macros | Core (um2) | Utilization | WNS WC | TNS WC | Hold BC | DRC violations | Every net routed | Equal to RTL | Latency | Insertion |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -205,8 +204,7 @@ pnr-synth`, on whose netlist `make pnr-gate` ran.
 The size of the default build, of the default build with each option left
 out, and of the layout build with eight self-trade levels, synthesized by
 `make synth` at the slow corner, is given below. The default row is the
-release 1.4 RTL with the reset gating of the port valids and readies and the
-malformed report type. The other rows were
+present RTL. The other rows were
 synthesized on the release 1.2 RTL and were not run again, so they leave out
 the firm and trader limits and mass cancel. Every row has a TNS of 0. Mass
 cancel and the registered init sweep add about 11,500 registers and no macros to the default build of release
@@ -410,11 +408,6 @@ Each line is a known issue with its reason. None of them fails CI.
 - The exposure engine meets setup by 4.8 ps, on its output `pair.same_pair`.
   A second budget round from the routed units would move the commit group's
   arrivals by -214 to +301 ps, and was not run.
-- The reset check of the synthesized netlist (`make pnr-gate`) fails. It
-  first requires the control outputs to be unknown before the first clock
-  edge, to show that the run starts from an unknown state, but every ready,
-  valid and `init_done` output is now 0 in every cycle of reset, the first
-  included. Its checks after reset pass.
 - Each routed unit is proved equal to the RTL inside the whole design, with
   its routed netlist in place of its synthesized one and the other units as
   black boxes on both sides, because the reference cannot take a module with

@@ -459,6 +459,21 @@ Each line is a known issue with its reason. None of them fails CI.
   only if it echoes the receiver's own round, and one with the up bit clear
   only until the peer's first frame of another type. Whether two gates can
   then answer each other's INIT without end was found by reading and not run.
+- A report that is malformed by a port of N_PORTS or more is audited with
+  the low PORT_W bits of its port (interface specification, Audit Stream),
+  so its record does not show the port that was sent.
+- No build with the audit stream has a quantity of 24 bits, so the audit
+  record of a fill of 2^QTY_W or more is never seen. At the minimum build
+  `rpt_malformed` checks such fills by the counters and the orders only.
+- The lint targets read the shipped RTL only. A lint of the bound checkers
+  with Verilator at the default build gives 5 width warnings in the audit
+  checker and a replication warning in the mass-cancel checker, and slang
+  gives 2 shadowing warnings in the egress checker.
+- In `reset_edge` the kind of reference record (quote or last sale) that is
+  offered when reset comes is steered by the test, not certain, so a later
+  RTL whose reference input stalls at another moment can fail its check that
+  each kind was caught. The testbench's copy of the AXI4-Lite shadow words is
+  not cleared by a reset of the environment, and only that test clears it.
 - The test `side_link_power_up` fails. A gate that powers up (both of its
   domains reset) while the PHY stays up and its peer is in LINK_UP sends
   round 1, which the peer has already echoed and takes as a repeat, so the

@@ -467,7 +467,7 @@ Each line is a known issue with its reason. None of them fails CI.
   `rpt_malformed` checks such fills by the counters and the orders only.
 - The lint targets read the shipped RTL only. A lint of the bound checkers
   with Verilator at the default build gives 5 width warnings in the audit
-  checker and a replication warning in the mass-cancel checker, and slang
+  checker and a concatenation width warning in the mass-cancel checker, and slang
   gives 2 shadowing warnings in the egress checker.
 - In `reset_edge` the kind of reference record (quote or last sale) that is
   offered when reset comes is steered by the test, not certain, so a later

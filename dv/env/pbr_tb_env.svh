@@ -74,6 +74,13 @@ class pbr_tb_env;
     join_none
   endfunction
 
+  // Outputs offering a beat in the last cycle before a reset. Reset gates
+  // every output valid low from its first cycle, so the valids are kept from
+  // the cycle before.
+  bit response_offered[N_PORTS];
+  bit session_offered[N_SESSIONS];
+  bit audit_offered;
+
   // Time of day by cycle, and the streams caught by a reset
   task watch();
     logic was_running = 1'b0;
@@ -84,6 +91,9 @@ class pbr_tb_env;
       scoreboard.record_tod();
       if (was_running === 1'b1 && sys.rst_n === 1'b0) sample_reset();
       was_running = sys.rst_n;
+      foreach (response_monitors[p]) response_offered[p] = (response_monitors[p].vif.valid === 1'b1);
+      foreach (session_monitors[s]) session_offered[s] = (session_monitors[s].vif.valid === 1'b1);
+      audit_offered = (audit_monitor.vif.valid === 1'b1);
 
       // A session link held off for the stall time may make the walker
       // mark it and run an extra pass
@@ -101,12 +111,12 @@ class pbr_tb_env;
     if (reference_driver.vif.valid === 1'b1) scoreboard.coverage.sample_reset(STREAM_REFERENCE);
     if (report_driver.vif.valid === 1'b1) scoreboard.coverage.sample_reset(STREAM_REPORT);
     foreach (response_monitors[p])
-    if (response_monitors[p].beats_seen > 0 || response_monitors[p].vif.valid === 1'b1)
+    if (response_monitors[p].beats_seen > 0 || response_offered[p])
       scoreboard.coverage.sample_reset(STREAM_RESPONSE);
     foreach (session_monitors[s])
-    if (session_monitors[s].beats_seen > 0 || session_monitors[s].vif.valid === 1'b1)
+    if (session_monitors[s].beats_seen > 0 || session_offered[s])
       scoreboard.coverage.sample_reset(STREAM_SESSION);
-    if (audit_monitor.vif.valid === 1'b1) scoreboard.coverage.sample_reset(STREAM_AUDIT);
+    if (audit_offered) scoreboard.coverage.sample_reset(STREAM_AUDIT);
   endfunction
 
   function void control_error(string text);

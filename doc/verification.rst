@@ -3514,13 +3514,12 @@ checkers.
 ========= ==== ========== =====================================================
 Stage     Jobs Wall time  Result
 ========= ==== ========== =====================================================
-lint      1    153 s      Clean at every build and on the side link alone
+lint      1    126 s      Clean at every build and on the side link alone
 elab      1    4 s        Clean at every build and on the side link alone
-test      4    465 s      415 passed, 1 known failure
-coverage  4    772 s      97.5% of lines, 96.8% of branches, 273 of 273 bins
-formal    4    513 s      48 of 48 jobs pass
-mutants   4    124 s      76 killed, 2 waived, 0 survived, 0 not run (M88 was
-                          drawn after this run)
+test      4    547 s      424 passed, 1 known failure
+coverage  4    797 s      97.5% of lines, 96.9% of branches, 273 of 273 bins
+formal    4    528 s      48 of 48 jobs pass
+mutants   4    128 s      77 killed, 2 waived, 0 survived, 0 not run
 ========= ==== ========== =====================================================
 
 Known Failures

@@ -150,9 +150,9 @@ with each, except where a row says otherwise. Targets are the requirements'.
 | Limit write governs orders whose first beat arrives 16 or more cycles after the write response | 16 cycles, no stall | holds at offsets -4 to +25 cycles, boundary matched to the audit record, and for the short-exempt permission at -4 to +35 cycles. A quote governs every sell short whose first beat arrives 16 or more cycles after its transfer, at -35 to +26 cycles. TRADER_RISK, FIRM_RISK, FIRM_KILL and TRADER_KILL writes and an ACCOUNT_RISK commit that changes the firm and the credit limit hold at -4 to +25 cycles against orders on every port, each order judged exactly by the audit record's boundary at the builds with audit | `make test`, tests `limit_update*`, `ssr_permission*`, `ssr_race*`, `hier_limit_update*`, `hier_account_risk_update*` |
 | Walk time of mass cancel at the default build, 16,376 orders on one session and one order of each port on the others, from the kill to the end of the walk | the specification's bound (Walk Time) | idle ports: 65,528 cycles against 66,279, no port decision during the walk. Every port loaded with orders for the walked session: 589,268 cycles against 1,268,401, 0.222 decisions per cycle. Every port loaded with orders for the other sessions: 192,058 cycles against 548,103, 0.750 decisions per cycle | `make test`, test `mc_walk_time` |
 | Longest wait of a report under full order load, transfer to audit record | bounded | 30 cycles | `make test`, test `throughput` |
-| RTL line and branch coverage of the top-level, self-trade, short-sale, hierarchy and mass-cancel tests, minimum and default builds | 90%, every cover point | 97.5% of lines (848 of 870), 96.8% of branches (1,065 of 1,100), 273 of 273 cover-point bins, none excluded, with the checkers that assert on the entry each cycle touches. Every test of the run passed under Verilator but `mc_random_min` (known issues). The side link is not measured | `make coverage` |
-| Deliberate test bugs | 30, at most 2 waived | 79 rows (29 of release 1.0, 9 over the self-trade lines, 10 over the short-sale lines, 10 over the hierarchy lines, 10 over the mass-cancel lines and 11 over the side link's lines): 77 killed, and M17 and M18 waived. The whole run of `make ci` ran the first 78 rows, and M88, drawn after it, was run alone (`ROWS=M88`) | `make mutants` |
-| CI run, `.ci/run` on a clean clone with an empty HOME, 8 cores | about half an hour | 22 minutes: lint 153 s, elab 4 s, test 465 s, formal 513 s and mutants 124 s in series, beside coverage 772 s (verification plan, CI Stages) | `make ci` |
+| RTL line and branch coverage of the top-level, self-trade, short-sale, hierarchy and mass-cancel tests, minimum and default builds | 90%, every cover point | 97.5% of lines (848 of 870), 96.9% of branches (1,066 of 1,100), 273 of 273 cover-point bins, none excluded, with the checkers that assert on the entry each cycle touches. Every test of the run passed under Verilator but `mc_random_min` (known issues). The side link is not measured | `make coverage` |
+| Deliberate test bugs | 30, at most 2 waived | 79 rows (29 of release 1.0, 9 over the self-trade lines, 10 over the short-sale lines, 10 over the hierarchy lines, 10 over the mass-cancel lines and 11 over the side link's lines): 77 killed, and M17 and M18 waived, all in one run of `make ci` | `make mutants` |
+| CI run, `.ci/run` on a clean clone with an empty HOME, 8 cores | about half an hour | 22 minutes: lint 126 s, elab 4 s, test 547 s, formal 528 s and mutants 128 s in series, beside coverage 797 s (verification plan, CI Stages) | `make ci` |
 | Formal proofs | | 48 jobs: the 39 of release 1.3 (the firm and trader reserved notional of the hierarchy engine against abstract counters through its forwarding, with its credit decisions and level reads (unbounded, 2 firms, 2 traders), elastic buffer, FIFO, the request buffer FIFO against the elastic buffer it replaced (unbounded), sequencer order, credits and report age bound, response records, egress order, framing and contents (unbounded, 2 ports, 2 sessions, 8-beat buffers), order book free slots and index ways (unbounded), whole order book with its level removals (22 cycles) and pair table ownership (12 cycles), the self-trade level update at two and three levels (unbounded) and the level table pipeline (16 cycles), the RAM wrapper against its contract in flops and on both register files (unbounded), the quote path of the reference unit (unbounded)), and seven of mass cancel: the walker probes every bucket and the overflow store exactly once per pass and its key queue never overflows (unbounded, 8 buckets), the book's probe result (22 cycles), and generated cancels in the egress switch in order, framed and held behind older messages of their port (11 and 12 cycles, unbounded with idle ports), each with its covers, and two of the side link: its flit FIFO gives every word in order and none twice across resets of either side, with free clocks and resets and any start state that a reset reaches (unbounded), and its send window stays inside the replay buffer (unbounded). All 48 jobs pass on the present RTL | `make formal` |
 | Worst setup slack of the default build at the ASAP7 slow corner, 360 MHz, before layout | 0 or more | +116.1 ps, TNS 0, on the present RTL, from the order book's write-back way into the egress switch's generator FIFO of session 3 | `make synth` |
 | Layout of the layout build unit by unit at 360 MHz: every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, each routed unit equal to the RTL | every unit | met by all 17 units on the present RTL, each timed against its own port clock latency (table below) | `make pnr` |

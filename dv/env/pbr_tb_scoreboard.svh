@@ -1827,6 +1827,7 @@ class pbr_tb_scoreboard;
     if (AUDIT_EN && audits.exists(seq)) begin
       pbr_tb_audit record = audits[seq];
       logic [511:0] expected = model.report_record(report, outcome, seq, record.time_of_day());
+      longint issue_cycle;
       if (record.cycle - report.accept_cycle > max_report_delay)
         max_report_delay = record.cycle - report.accept_cycle;
       if (record.raw !== expected)
@@ -1848,14 +1849,13 @@ class pbr_tb_scoreboard;
              field_text("report type", record.raw, expected, 480, 8),
              field_text("outcome (lane 7 bits 63:40)", record.raw, expected, 488, 24)
              ));
-      if (cycle_of_tod.exists(record.time_of_day()) &&
-          (cycle_of_tod[record.time_of_day()] < report.accept_cycle ||
-           cycle_of_tod[record.time_of_day()] > record.cycle))
+      issue_cycle = issue_cycle_of(record);
+      if (issue_cycle < report.accept_cycle || issue_cycle > record.cycle)
         fail($sformatf(
              "seq %0d %s: audit time of cycle %0d, outside %0d to %0d",
              seq,
              report.describe(),
-             cycle_of_tod[record.time_of_day()],
+             issue_cycle,
              report.accept_cycle,
              record.cycle
              ));
